@@ -1,0 +1,310 @@
+LDPC codec: formats and algorithms
+==================================
+
+This page fixes everything that the codec RTL, the code-table generator and the reference model
+must agree on bit for bit: bit order, sector and codeword layout, code structure, code-table
+image, the randomizer, the encoder, the bit-flip rule, the offset min-sum rule, the soft-read
+mapping and the ports of the codec units. The unit pages (``ldpc_ctab.rst``, ``ldpc_enc.rst``,
+``ldpc_bf.rst``, ``ldpc_ms.rst``, ``ldpc_soft.rst``) describe how the RTL implements it.
+
+The codes follow the references: quasi-cyclic codes built from circulant permutation matrices
+("Design of an Area-Efficient High-Throughput Shift-Based LDPC Decoder", section 3), encoding
+through an approximately lower-triangular parity part ("Design of the Low-Density Parity-Check
+CODEC for Non-Volatile Memories", section 3.1), layered belief propagation on integer log-domain
+messages (same thesis, sections 3.2.3 and 3.2.4) with the compact check-message memory of its
+section 4.5.3, and two codewords fed alternately (the journal paper, section 4).
+
+Notation
+--------
+
+- ``Z``: circulant size, a power of two, ``2**z_log2``.
+- ``M_b``: block rows; ``N_b``: block columns; ``K_b = N_b - M_b``: information block columns.
+- ``W``: buffer word width in bits, equal to the AXI data width (128 at enterprise-8ch, 64 at
+  boot-2ch).
+- ``rot(v, s)``: for a ``Z``-bit vector ``v``, ``rot(v, s)[r] = v[(r + s) mod Z]``. Its inverse
+  is ``rot(v, (Z - s) mod Z)``.
+
+Bit order and layout
+--------------------
+
+Codeword bit ``n`` (``0 <= n < N_b * Z``) is bit ``k = n mod Z`` of block column ``j = n / Z``.
+In a codeword buffer slot, bit ``n`` is bit ``n mod W`` of word ``n / W`` (``W`` and ``Z`` are
+powers of two, so these are shifts and masks). At enterprise-8ch (``W = Z = 128``) word ``j`` is
+block column ``j``; at boot-2ch (``W = 64``, ``Z = 32``) word ``j`` holds block column ``2j`` in
+bits 31:0 and ``2j + 1`` in bits 63:32.
+
+Bytes: byte ``b`` of a sector or codeword is bits ``8b`` (least significant) to ``8b + 7``. On
+AXI, byte ``b`` of a word sits on byte lane ``b mod (W/8)``: the layout is little-endian, as AXI
+is.
+
+Sector and codeword
+-------------------
+
+Every resident code carries the same information part of 2,080 bytes = 16,640 bits, which is
+``K_b = 130`` block columns at ``Z = 128`` and ``K_b = 520`` at ``Z = 32``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - content
+   * - 0 .. 2047
+     - sector data
+   * - 2048 .. 2075
+     - metadata (28 bytes)
+   * - 2076 .. 2079
+     - CRC-32 of bytes 0 .. 2075, computed as zlib's ``crc32`` does (reflected polynomial
+       0xEDB88320, initial value 0xFFFFFFFF, final inversion), least significant byte first
+       (byte 2076 holds ``crc[7:0]``)
+   * - 2080 ..
+     - parity: block columns ``K_b .. N_b - 1``
+
+The codeword has ``N_b * Z / 8`` bytes: 2,304 for the rate-0.903 codes. On the host side a sector
+is 2,048 bytes of data plus a 32-byte metadata record: record bytes 0 .. 27 are the metadata,
+bytes 28 .. 31 the CRC-32 (written to the host on reads; ignored on programs, where the DMA
+computes it).
+
+Page layout: a page holds ``CW_PER_PAGE`` codewords (register, 1 to 8) of one code; codeword
+``c`` starts at byte (column) address ``c * CW_BYTES``, where ``CW_BYTES = N_b << (z_log2 - 3)``,
+formed by shift-and-add, never by a multiplier on a signal. The NAND page data area of the die
+model is 18,432 bytes.
+
+Code structure
+--------------
+
+The parity-check matrix ``H`` is an ``M_b x N_b`` array of ``Z x Z`` blocks, each zero or a
+circulant permutation. A circulant ``(i, j, s)`` (block row ``i``, block column ``j``, shift
+``0 <= s < Z``) means: check ``r`` of block row ``i`` involves bit ``(r + s) mod Z`` of block
+column ``j``. Block row ``i``'s contribution to the syndrome from column vector ``c_j`` is
+therefore ``rot(c_j, s)``, and the syndrome of block row ``i`` is the XOR of ``rot(c_j, s)`` over
+its circulants.
+
+- Information columns ``0 .. K_b - 1``: at most 4 circulants each, in distinct block rows
+  (the resident codes use exactly 4: column weight 4).
+- Parity part, approximately lower-triangular in the dual-diagonal form with a gap of one block
+  row. With ``R_MID = M_b / 2`` (integer division, ``M_b >= 4``):
+
+  - column ``K_b`` (parity block ``p_0``): circulants ``(0, K_b, 1)``, ``(R_MID, K_b, 0)``,
+    ``(M_b - 1, K_b, 1)``;
+  - column ``K_b + t`` for ``t = 1 .. M_b - 1`` (parity block ``p_t``): circulants
+    ``(t - 1, K_b + t, 0)`` and ``(t, K_b + t, 0)``.
+
+- Every code has girth at least six: no two block columns share two block rows ``a``, ``b`` with
+  ``s(a, j1) - s(a, j2) + s(b, j2) - s(b, j1) = 0 mod Z``.
+
+Encoding (the thesis, section 3.1): with ``u_j`` the information block columns,
+
+1. ``lambda_i = XOR over the information circulants (i, j, s) of rot(u_j, s)``, for every block
+   row ``i``;
+2. ``p_0 = XOR of all lambda_i`` (the two shift-1 circulants of ``p_0`` cancel in the sum of all
+   rows, and every bidiagonal block appears twice);
+3. ``p_1 = lambda_0 XOR rot(p_0, 1)``;
+4. ``p_(t+1) = lambda_t XOR p_t``, XOR ``p_0`` as well when ``t = R_MID``, for
+   ``t = 1 .. M_b - 2``.
+
+The last block row's equation, ``lambda_(M_b-1) XOR p_(M_b-1) XOR rot(p_0, 1) = 0``, then holds
+by construction; the generator and the tests check ``H * c = 0`` on every encoded codeword.
+
+Resident codes
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - code
+     - ``Z``
+     - ``M_b``
+     - ``N_b``
+     - rate
+   * - enterprise-8ch
+     - 0, 1, 2, 3
+     - 128
+     - 14, 12, 10, 8
+     - 144, 142, 140, 138
+     - 0.903, 0.915, 0.929, 0.942
+   * - boot-2ch
+     - 0, 1
+     - 32
+     - 56, 48
+     - 576, 568
+     - 0.903, 0.915
+
+The generator ``dv/model/gen_codes.py`` (NumPy and galois) builds them from a fixed seed, checks
+girth and ``H * c = 0``, orders each layer's circulants for the min-sum lanes, and writes the code
+images into ``dv/tests/cases/``.
+
+Code-table image
+----------------
+
+A code is loaded as an image of 32-bit words written through the register window (one code index
+at a time, word address 0 upwards); the register file broadcasts each write to every consumer's
+copy. Word addresses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - fields
+   * - 0 (header 0)
+     - ``[3:0] z_log2``, ``[15:8] m_b``, ``[25:16] n_b``
+   * - 1 (header 1)
+     - ``[9:0] k_b``, ``[27:16] n_col`` (column-major entries)
+   * - 2 (header 2)
+     - ``[11:0] n_row`` (row-major entries, bubbles included)
+   * - 3 .. 15
+     - reserved, written as zero
+   * - ``COL_BASE = 16`` ..
+     - ``n_col`` column-major entries
+   * - ``ROW_BASE = 16 + CTAB_COL_MAX`` ..
+     - ``n_row`` row-major entries
+
+``CTAB_COL_MAX = 4 * BC_MAX`` (576 at enterprise-8ch, 2,304 at boot-2ch) and
+``CTAB_ROW_MAX = CTAB_COL_MAX + 2 * BR_MAX``.
+
+Column-major entry (all ``N_b`` columns, parity included; by block column ascending, each
+column's circulants by block row ascending): ``[7:0] shift``, ``[13:8] block row``,
+``[23:14] block column``, ``[31] last circulant of its column``.
+
+Row-major entry (for the min-sum decoder; by layer = block row ascending; within a layer in lane
+order): ``[7:0] shift``, ``[17:8] block column``, ``[30] valid`` (0: bubble, no edge),
+``[31] last entry of its layer``. With ``CPC = 2`` entries come in pairs: entry ``2p`` feeds
+lane 0, which holds the even block columns, entry ``2p + 1`` lane 1, the odd block columns; a
+layer has an even number of entries, a bubble filling a lane that has no circulant in that pair.
+With ``CPC = 1`` there is one lane and no bubble. The edge index ``e`` of a valid entry is its
+position among the valid entries of its layer (0, 1, 2, ... in list order); a layer has at most
+``ROW_W_MAX = 64`` edges.
+
+Writing a code whose index a job is using is refused: the register file answers with PSLVERR
+and sets the code-table error bit (``doc/registers.rst``). A code is usable once its header
+word 0 has been written with a nonzero ``n_b`` after its entries (write the header last).
+
+Randomizer
+----------
+
+Page data (every codeword bit, parity included; never ID, status or feature bytes) is XORed with a
+PRBS: a 23-bit Fibonacci LFSR, state ``s[22:0]``, polynomial ``x^23 + x^18 + 1``. Each step
+outputs ``o = s[22]`` and then ``s <= {s[21:0], s[22] ^ s[17]}``. Codeword bit ``n`` is XORed with
+the ``n``-th output. The sequence restarts at every codeword from
+``seed = RAND_SEED[22:0] ^ {row[19:0], cw[2:0]}``, with ``row`` the page's row address
+(``{block[11:0], page[7:0]}``, the plane being ``block[0]``) and ``cw`` the codeword index in the
+page; a seed of zero is replaced by 1. ``RAND_EN = 0`` turns the randomizer off.
+
+Bit-flip decoding
+-----------------
+
+Column-layered hard-decision bit flipping with a fixed update lag. State: the hard bits ``c``
+(``N_b * Z``) and the syndrome ``S`` (``M_b * Z`` bits).
+
+- Ingest: ``c`` is the read codeword; ``S`` is computed from it. If ``S = 0`` the decode succeeds
+  with 0 iterations.
+- Pass (one iteration): block columns ``j = 0 .. N_b - 1`` in order. At the start of the pass,
+  with syndrome weight ``w = popcount(S)``, the threshold is ``T = BF_THR_T[0]`` if
+  ``w >= BF_THR_W[0]``, else ``BF_THR_T[1]`` if ``w >= BF_THR_W[1]``, else ``BF_THR_T[2]`` if
+  ``w >= BF_THR_W[2]``, else ``BF_THR_T[3]`` (registers; ``T`` from 1 to 4).
+- For column ``j`` with ``d_j`` circulants ``(i_t, j, s_t)``: bit ``k`` has
+  ``u_k = sum over t of S'_(i_t)[(k - s_t) mod Z]``, i.e. the unsatisfied-check vector of row
+  ``i_t`` is ``rot(S'_(i_t), (Z - s_t) mod Z)``; the flip vector is
+  ``f[k] = (u_k >= min(T, d_j))``; ``c_j ^= f``; and every row gets ``S_(i_t) ^= rot(f, s_t)``.
+- ``S'`` is the syndrome that column ``j`` sees: the syndrome at the start of the pass with the
+  updates of columns ``0 .. j - BF_LAG - 1`` of this pass applied, but not those of columns
+  ``j - BF_LAG .. j - 1``. ``BF_LAG = 4`` in every configuration. (This fixed lag lets the RTL
+  pipeline the read, rotate, count and update steps; the reference model applies each column's
+  update ``BF_LAG`` columns late.)
+- After the pass, with every update applied: ``S = 0`` succeeds; otherwise, when the pass count
+  reaches ``BF_MAX_ITER`` (register, 1 to 63), the decode fails; else another pass.
+- Result: success flag, iterations (passes run), flips (total bits flipped over all passes, a bit
+  flipped twice counting twice, saturating at 65,535). On success the information part of ``c``
+  (block columns ``0 .. K_b - 1``) is written back to the slot, except when no bit was flipped
+(the slot already holds it: a clean codeword costs no write-back); on failure the slot is
+untouched.
+
+Offset min-sum decoding
+-----------------------
+
+Layered offset min-sum on integer log-domain messages. Widths: posterior ``P`` 8-bit two's
+complement saturated to [-127, 127]; ``Q`` the same; check-message magnitudes 5 bits (0 to 31).
+Positive means bit 0.
+
+- Input: hard jobs ``P = +MS_HARD_MAG`` for a 0 bit and ``-MS_HARD_MAG`` for a 1 bit; soft jobs
+  take the 3-bit input ``{sign, mag[1:0]}`` of each bit and set
+  ``P = (sign ? -1 : +1) * MS_SOFT_MAG[mag]`` (registers, 7-bit magnitudes).
+- Compact check message per layer and check row ``r``: ``min1``, ``min2`` (5 bits each), ``idx``
+  (6 bits, the edge index of ``min1``) and one sign bit ``rs_e`` per edge. The decoded message of
+  edge ``e`` is ``R_e = (rs_e ? -1 : +1) * max((e == idx ? min2 : min1) - MS_OFFSET, 0)``. At the
+  start of a decode every ``R_e`` is 0.
+- Layer ``i``, for each check ``r`` (``Z`` in parallel) and edge ``e`` with circulant
+  ``(i, j_e, s_e)``: ``P_e = P[j_e][(r + s_e) mod Z]``; ``Q_e = sat(P_e - R_e_old)``;
+  ``m_e = min(|Q_e|, 31)``; ``min1 = min m_e``; ``idx`` the smallest ``e`` with
+  ``m_e = min1``; ``min2 = min over e != idx of m_e``; ``sq_e = (Q_e < 0)``;
+  ``rs_e = sq_e XOR (XOR over all edges of sq)``; ``R_e_new`` from the new compact message;
+  ``P[j_e][(r + s_e) mod Z] = sat(Q_e + R_e_new)``.
+- Layers run in block-row order 0 .. ``M_b - 1``; an iteration is one pass over all layers. Each
+  layer reads the posteriors that every earlier layer wrote: the decoder's hazard logic keeps this
+  order exactly, whatever the interleaving with the other codeword.
+- Early termination: an iteration ends the decode successfully when, in every layer, the hard
+  decisions of the posteriors as read (``P_e < 0`` means 1) satisfy all ``Z`` checks, and no
+  posterior written during the iteration changed its sign. Then the final hard decisions satisfy
+  ``H``. Otherwise, at ``MS_MAX_ITER`` iterations (register, 1 to 63), the decode fails.
+- Result: success flag, iterations run. On success the hard decisions of the information part are
+  written back to the slot (for a soft job, to the job's write-back slot); on failure the slot is
+  untouched.
+
+Soft-read combiner
+------------------
+
+A soft job streams one codeword from three slots, read at the three offset sets of the soft
+step, in lockstep. For each bit the triple ``t = {b2, b1, b0}`` (``b0`` from the first slot)
+selects ``SOFT_LLR[t]`` (register table, eight 3-bit entries ``{sign, mag[1:0]}``), which feeds the
+min-sum decoder's soft input. A hard min-sum job streams one slot with ``{bit, 2'b00}`` per bit
+(the decoder ignores the magnitude of hard jobs).
+
+Read-retry ladder
+-----------------
+
+``RETRY_SET[k]`` (k = 0 .. 7) holds an offset set: four bytes written to the vendor read-offset
+feature address by set-features before the read. ``RETRY_STEPS`` (0 to 8) is the ladder length.
+Soft decoding reads at ``RETRY_SET[SOFT_SET[0..2]]``. The default set (index value 0xF) is the
+die's power-on setting, restored through the next read op (``doc/rcv.rst``).
+
+Codec unit ports
+----------------
+
+All codec units sit on ``clk``/``rst_n``. Slot and word indices use ``SLOT_W = $clog2(BUF_SLOTS)``
+and ``WORD_W = $clog2(BC_MAX * Z_MAX / W)`` bits.
+
+Buffer ports (``doc/interfaces.rst``, "Buffer agent port") connect each unit to the buffer
+manager: a read request (slot, first word, word count) answered by an in-order data stream, and a
+word-addressed write stream.
+
+Code-table broadcast (from the register file to each consumer copy):
+``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[11:0]`` (image word address),
+``ctab_wr_data[31:0]``; each consumer drives ``<unit>_code_busy[NUM_CODES-1:0]`` (a job is using
+the code), which the register file ORs to refuse writes.
+
+Job and result handshakes (valid/ready, payload named):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - job in
+     - result out
+   * - ``bnf_ldpc_enc``
+     - ``enc_job_*``: ``slot``, ``code[1:0]``, ``tag``
+     - ``enc_done_*``: ``slot``, ``tag``
+   * - ``bnf_ldpc_bf``
+     - ``bf_job_*``: ``slot``, ``code[1:0]``, ``ctx``
+     - ``bf_res_*``: ``ctx``, ``ok``, ``iter[5:0]``, ``flips[15:0]``
+   * - ``bnf_ldpc_soft``
+     - ``sc_job_*``: ``soft``, ``slot0``, ``slot1``, ``slot2``, ``code[1:0]``
+     - LLR stream ``sc_llr_*``: ``data[Z_MAX*3-1:0]``, one block column per beat in column
+       order (bit ``k`` of the column in bits ``3k+2:3k``), ``last`` on column ``N_b - 1``
+   * - ``bnf_ldpc_ms``
+     - ``ms_job_*``: ``soft``, ``wb_slot``, ``code[1:0]``, ``ctx``; then the LLR stream
+     - ``ms_res_*``: ``ctx``, ``ok``, ``iter[5:0]``
+
+The encoder reads the ``K_b * Z / W`` information words of its slot and writes the
+``M_b * Z / W`` parity words after them. The bit-flip decoder reads all ``N_b * Z / W`` words and,
+on success, writes the ``K_b * Z / W`` information words back before its result. The min-sum
+decoder writes its ``K_b * Z / W`` information words to ``wb_slot`` on success before its result.

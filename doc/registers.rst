@@ -1,0 +1,363 @@
+Registers
+=========
+
+APB4 slave, 16-bit byte address, 32-bit registers at word-aligned offsets, no wait states
+(``pready`` is high in every access phase). ``pstrb`` selects the written bytes of RW fields;
+a read-only or write-one-to-clear register ignores bytes whose strobe is low. ``pslverr`` answers
+an access to an unmapped offset, a write to a read-only register, a misaligned address, and a
+code-table write to a code in use; such a write changes nothing. Access: RW read/write, RO read
+only, W1C write one to clear, WO write only (reads 0), DB doorbell (write only, the written value
+is kept and a pulse goes to the unit).
+
+Each RW field drives a level ``cfg_<field>`` (lower case, as listed) to its unit; each RO field is
+an input ``sts_<field>``. Reset values below are the specification's defaults; the decoder
+defaults are chosen in ``doc/codec.rst`` ("Default settings") and repeated here.
+
+Identification and global control (0x0000)
+------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset)
+   * - 0x000
+     - ID
+     - RO
+     - ``[31:0]`` 0x424E4643 ("BNFC")
+   * - 0x004
+     - VERSION
+     - RO
+     - ``[15:0]`` minor 0x0001, ``[31:16]`` major 0x0001
+   * - 0x008
+     - CONFIG0
+     - RO
+     - ``[3:0]`` NUM_CH, ``[7:4]`` DIES_PER_CH, ``[15:8]`` NUM_TAGS, ``[23:16]`` AXI_DW / 8,
+       ``[27:24]`` NUM_BF, ``[31:28]`` CPC
+   * - 0x00C
+     - CONFIG1
+     - RO
+     - ``[7:0]`` Z_MAX, ``[11:8]`` NUM_CODES, ``[23:12]`` BC_MAX, ``[31:24]`` BUF_SLOTS / 4
+   * - 0x010
+     - CTRL
+     - RW
+     - ``[0]`` ``enable`` (0): descriptor fetch and scheduling run; ``[1]`` ``rand_en`` (1)
+   * - 0x014
+     - RAND_SEED
+     - RW
+     - ``[22:0]`` ``rand_seed`` (0x5A5A5A)
+   * - 0x018
+     - PAGE_CFG
+     - RW
+     - ``[3:0]`` ``cw_per_page`` (8)
+   * - 0x01C
+     - POOL
+     - RW
+     - ``[7:0]`` ``pool_read_min`` (BUF_SLOTS / 4); ``[23:16]`` ``sts_pool_free`` (RO)
+
+Rings (0x0100)
+--------------
+
+Submission ring ``r`` (0 host read, 1 host write, 2 background, 3 erase and maintenance) at
+``0x100 + 0x20 * r``; the completion ring at 0x180.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset)
+   * - +0x00
+     - SQ_BASE_LO
+     - RW
+     - ``[31:0]`` ``sq_base[r]`` bits 31:0 (0), 64-byte aligned
+   * - +0x04
+     - SQ_BASE_HI
+     - RW
+     - ``[31:0]`` ``sq_base[r]`` bits 63:32 (0)
+   * - +0x08
+     - SQ_SIZE
+     - RW
+     - ``[15:0]`` ``sq_size[r]`` entries (2 to 65,535; 0 disables the ring) (0)
+   * - +0x0C
+     - SQ_TAIL
+     - DB
+     - ``[15:0]`` ``sq_tail[r]``: the producer's next free slot; pulse ``rg_sq_db[r]``
+   * - +0x10
+     - SQ_HEAD
+     - RO
+     - ``[15:0]`` ``sts_sq_head[r]``: the next slot the block will fetch
+   * - +0x14
+     - SQ_ARB
+     - RW
+     - ``[7:0]`` ``sq_weight[r]`` (ring 0: 8, others 2), fetches per arbitration round;
+       ``[23:16]`` ``sq_tag_resv[r]`` tags kept for this ring (ring 0: NUM_TAGS / 8, others 0)
+   * - 0x180
+     - CQ_BASE_LO
+     - RW
+     - ``[31:0]`` ``cq_base`` bits 31:0 (0), 16-byte aligned
+   * - 0x184
+     - CQ_BASE_HI
+     - RW
+     - ``[31:0]`` ``cq_base`` bits 63:32 (0)
+   * - 0x188
+     - CQ_SIZE
+     - RW
+     - ``[15:0]`` ``cq_size`` entries (0)
+   * - 0x18C
+     - CQ_HEAD
+     - DB
+     - ``[15:0]`` ``cq_head``: the consumer's next entry to read; pulse ``rg_cq_db``
+   * - 0x190
+     - CQ_TAIL
+     - RO
+     - ``[15:0]`` ``sts_cq_tail``, ``[16]`` ``sts_cq_phase``, ``[31:17]`` ``sts_cq_lost``
+       (entries lost to completion-write errors, saturating)
+   * - 0x1A0
+     - ABORT
+     - WO
+     - ``[15:0]`` ``abort_cid``; a write sends ``rg_abort_valid``
+   * - 0x1A4
+     - ABORT_STATUS
+     - RO
+     - ``[0]`` ``sts_abort_busy``, ``[1]`` ``sts_abort_found`` (last request matched a tag)
+
+Interrupts and errors (0x0200)
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset)
+   * - 0x200
+     - IRQ_STATUS
+     - W1C
+     - ``[0]`` completion interrupt pending
+   * - 0x204
+     - CMPL_COAL
+     - RW
+     - ``[7:0]`` ``coal_count`` (1): entries that raise ``irq_cmpl``; ``[31:16]``
+       ``coal_timeout`` (0 = off) in units of 16 core cycles after the first uncounted entry
+   * - 0x208
+     - ERR_STATUS
+     - W1C
+     - ``[0]`` descriptor fetch error, ``[1]`` host read error, ``[2]`` host write error,
+       ``[3]`` completion write error, ``[4]`` uncorrectable codeword, ``[5]`` program or erase
+       fail, ``[6]`` time-out, ``[7]`` die offline, ``[8]`` write-path CRC mismatch, ``[9]``
+       code-table write refused, ``[10]`` error log overflow, ``[11]`` invalid descriptor
+   * - 0x20C
+     - ERR_MASK
+     - RW
+     - ``[11:0]`` ``err_mask`` (0x000): a set bit keeps that status bit from ``irq_err``
+
+``irq_cmpl`` is high while IRQ_STATUS[0] is set; it sets when ``coal_count`` completion entries
+have been written since it was last cleared, or when ``coal_timeout`` expires with at least one
+entry written. ``irq_err`` is high while ``ERR_STATUS & ~ERR_MASK`` is nonzero.
+
+Scheduler (0x0300)
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset)
+   * - 0x300
+     - SCHED_CTRL
+     - RW
+     - ``[0]`` ``mp_en`` (1) multi-plane pairing, ``[1]`` ``cache_en`` (1) cache-read chaining,
+       ``[2]`` ``susp_en`` (1) suspend for reads
+   * - 0x304
+     - AGE_LIMIT
+     - RW
+     - ``[15:0]`` ``age_limit`` (2048) in units of 64 core cycles: a queued program or erase
+       older than this is served before reads
+   * - 0x308
+     - SUSP_LIMIT
+     - RW
+     - ``[7:0]`` ``susp_reads`` (8) reads served per suspend, ``[31:16]`` ``susp_time`` (1024)
+       in units of 64 core cycles
+
+Flash (0x0400 global, 0x1000 + 0x40 * c per channel)
+----------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset)
+   * - 0x400
+     - TO_READ_PROG
+     - RW
+     - ``[15:0]`` ``to_read`` (64), ``[31:16]`` ``to_prog`` (1024): busy time-out limits in
+       units of 1,024 core cycles
+   * - 0x404
+     - TO_ERASE_OTHER
+     - RW
+     - ``[15:0]`` ``to_erase`` (4096), ``[31:16]`` ``to_other`` (64)
+   * - 0x408
+     - RETRY
+     - RW
+     - ``[3:0]`` ``retry_max`` (2): die resets and retries after a time-out
+   * - 0x40C
+     - VENDOR_OPC
+     - RW
+     - ``[7:0]`` ``opc_suspend`` (0x84), ``[15:8]`` ``opc_resume`` (0xD2), ``[23:16]``
+       ``feat_read_offset`` (0x89) feature address of the read offset, ``[26:24]``
+       ``stat_susp_bit`` (2) status bit that reads 1 while suspended
+   * - 0x1000 + 0x40 * c
+     - CH_TIMING0
+     - RW
+     - ``[7:0]`` ``t_wb[c]`` (20), ``[15:8]`` ``t_whr[c]`` (24), ``[23:16]`` ``t_adl[c]`` (60),
+       ``[31:24]`` ``t_ccs[c]`` (60), all in PHY clocks
+   * - +0x04
+     - CH_TIMING1
+     - RW
+     - ``[7:0]`` ``t_rhw[c]`` (40), ``[15:8]`` ``t_rr[c]`` (8), ``[31:16]`` ``t_feat[c]`` (200)
+   * - +0x08
+     - CH_TIMING2
+     - RW
+     - ``[15:0]`` ``t_rst[c]`` (1000), ``[31:16]`` ``t_susp[c]`` (400): suspend wait before the
+       status read
+   * - +0x0C
+     - CH_CTRL
+     - RW
+     - ``[0]`` ``poll_mode[c]`` (0): 0 watch ready/busy, 1 poll status; ``[31:16]``
+       ``poll_interval[c]`` (64) core cycles between status polls
+
+Codec (0x0600)
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields (reset)
+   * - 0x600
+     - BF_CTRL
+     - RW
+     - ``[5:0]`` ``bf_max_iter``
+   * - 0x604, 0x608
+     - BF_THR_W01, BF_THR_W2
+     - RW
+     - ``bf_thr_w[47:0]``: W0 ``[15:0]``, W1 ``[31:16]`` of 0x604; W2 ``[15:0]`` of 0x608
+   * - 0x60C
+     - BF_THR_T
+     - RW
+     - ``bf_thr_t[11:0]``: T0 ``[2:0]`` .. T3 ``[11:9]``
+   * - 0x610
+     - MS_CTRL
+     - RW
+     - ``[5:0]`` ``ms_max_iter``, ``[10:8]`` ``ms_offset``, ``[22:16]`` ``ms_hard_mag``
+   * - 0x614
+     - MS_SOFT_MAG
+     - RW
+     - ``ms_soft_mag[27:0]``: mag0 ``[6:0]`` .. mag3 ``[27:21]``
+   * - 0x618
+     - SOFT_LLR
+     - RW
+     - ``soft_llr[23:0]``: entry t in ``[3t+2:3t]``
+   * - 0x61C
+     - RETRY_LADDER
+     - RW
+     - ``[3:0]`` ``retry_steps`` (4), ``[11:8]``, ``[15:12]``, ``[19:16]`` ``soft_set[11:0]``
+       (1, 2, 3): the three offset sets of a soft read
+   * - 0x620 + 4k
+     - RETRY_SET[k]
+     - RW
+     - ``retry_set[k][31:0]``: the four offset bytes written with the read-offset feature
+       (k = 0 .. 7)
+   * - 0x640
+     - CTAB_SEL
+     - RW
+     - ``[1:0]`` ``ctab_code``; ``[27:16]`` ``ctab_addr``, incremented after each CTAB_DATA write
+   * - 0x644
+     - CTAB_DATA
+     - WO
+     - a write broadcasts ``ctab_wr_*`` with the code, the address and the data; refused with
+       PSLVERR and ERR_STATUS[9] while a job uses the code
+   * - 0x648
+     - CTAB_STATUS
+     - RO
+     - ``[3:0]`` ``sts_code_busy``, ``[11:8]`` ``sts_code_loaded`` (a header with nonzero n_b
+       was written)
+
+Error log (0x0800)
+------------------
+
+A 16-entry FIFO of error records written by the queue manager for each failed command (and each
+lost completion). Reading LOG_DATA3 pops the entry; ``ERR_STATUS[10]`` records a record dropped
+because the log was full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x800
+     - LOG_COUNT
+     - RO
+     - ``[4:0]`` entries held
+   * - 0x804 .. 0x810
+     - LOG_DATA0 .. LOG_DATA3
+     - RO
+     - the oldest record; reading LOG_DATA3 removes it
+
+Record (128 bits, ``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, ``[31:24]`` tag,
+``[51:32]`` row address, ``[59:52]`` die, ``[63:60]`` ring and reserved, ``[71:64]`` failed
+codeword mask, ``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations,
+``[85]`` CRC mismatch, ``[95:86]`` reserved, ``[127:96]`` core cycle count at logging (low 32 bits).
+
+Performance and per-die counters (0x0900, 0x0A00)
+-------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x900
+     - PERF_CTRL
+     - RW
+     - ``[0]`` ``perf_clear`` (write 1: clears every counter below; reads 0)
+   * - 0x904, 0x908
+     - CYCLES_LO, CYCLES_HI
+     - RO
+     - core cycles since the last clear
+   * - 0x910 + 4c
+     - PHY_WORDS[c]
+     - RO
+     - PHY data words moved on channel ``c`` (one per busy PHY data cycle)
+   * - 0x940, 0x944
+     - MS_EDGES_USED, MS_EDGES_OFFERED
+     - RO
+     - min-sum edge-update counters (``doc/codec.rst``)
+   * - 0x948 + 4t
+     - DEC_TIER[t]
+     - RO
+     - codewords finished at tier t (0 bit-flip, 1 hard min-sum, 2 retry, 3 soft)
+   * - 0x958
+     - DEC_UNCORR
+     - RO
+     - uncorrectable codewords
+   * - 0xA00 + 4d
+     - DIE_ERR[d]
+     - RO
+     - die ``d``: ``[7:0]`` program fails, ``[15:8]`` erase fails, ``[23:16]`` uncorrectable
+       codewords, ``[31:24]`` time-outs (each saturating)
