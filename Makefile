@@ -30,14 +30,20 @@ RUN_FLAGS  := +verilator+rand+reset+2
 
 UNIT_TESTS :=
 TOP_TESTS  :=
+PREBUILD   :=
 -include $(sort $(wildcard dv/unit/*/unit.mk))
+-include dv/model/model.mk
 -include dv/tests/top.mk
+-include dv/formal/formal.mk
 
-.PHONY: all lint test elab list-tests clean
+.PHONY: all lint test elab list-tests prebuild clean
 all: lint test elab
 
 list-tests:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
+
+# Shared simulation models (one per configuration) are built before the tests run in parallel.
+prebuild: $(PREBUILD)
 
 test:
 	@$(PYTHON) dv/run_tests.py --make "$(MAKE)" --build $(BUILD) $(UNIT_TESTS) $(TOP_TESTS)
@@ -52,8 +58,8 @@ define ELAB_RULE
 elab-$(1):
 	@mkdir -p $(BUILD)/elab/$(1)
 	@$(YOSYS) -q -l $(BUILD)/elab/$(1)/yosys.log \
-	  -p "read_slang -Irtl/include $(call cfg_gflags,$(1)) -F $(RTL_F) --top bnf_top" \
-	  -s syn/elab.ys || { echo "elab $(1): FAILED (see $(BUILD)/elab/$(1)/yosys.log)"; exit 1; }
+	  -p "read_slang -Irtl/include $(call cfg_gflags,$(1)) -F $(RTL_F) --top bnf_top; script syn/elab.ys" \
+	  || { echo "elab $(1): FAILED (see $(BUILD)/elab/$(1)/yosys.log)"; exit 1; }
 	@echo "elab $(1): passed"
 endef
 $(foreach c,$(CONFIGS),$(eval $(call ELAB_RULE,$(c))))

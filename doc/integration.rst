@@ -1,0 +1,137 @@
+Integration
+===========
+
+This page is for the SoC integrator: the top module, its parameters and configurations, clocks
+and resets, the memories, the constraints and how to build.
+
+Top module
+----------
+
+``bnf_top`` (``rtl/top/bnf_top.v``); the file list is ``rtl/bnf.f`` (use ``-F``, include path
+``rtl/include``). Every port is listed in ``doc/interfaces.rst`` ("Top-level ports"). All
+outputs are registered.
+
+Parameters and configurations
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - legal values
+     - enterprise-8ch
+     - boot-2ch
+   * - ``NUM_CH``
+     - 1 .. 8
+     - 8
+     - 2
+   * - ``DIES_PER_CH``
+     - 1 .. 8, ``NUM_CH * DIES_PER_CH <= 32``
+     - 4
+     - 2
+   * - ``NUM_PLANES``
+     - 1, 2
+     - 2
+     - 2
+   * - ``NUM_TAGS``
+     - power of two, 4 .. 64
+     - 64
+     - 8
+   * - ``PREFETCH``
+     - 1 .. 8
+     - 8
+     - 4
+   * - ``AXI_DW``
+     - 64, 128
+     - 128
+     - 64
+   * - ``AXI_IDW``
+     - 4
+     - 4
+     - 4
+   * - ``AXI_AW``
+     - 32 .. 64
+     - 48
+     - 48
+   * - ``NUM_BF``
+     - 1 .. 4
+     - 2
+     - 1
+   * - ``CPC``
+     - 1, 2
+     - 2
+     - 1
+   * - ``BF_COL_PER_CYC``
+     - 0 (one circulant per cycle), 1 (one block column per cycle)
+     - 1
+     - 0
+   * - ``Z_MAX``
+     - 32, 64, 128
+     - 128
+     - 32
+   * - ``BC_MAX``, ``BR_MAX``
+     - up to 576, 56
+     - 144, 14
+     - 576, 56
+   * - ``NUM_CODES``
+     - 1 .. 4
+     - 4
+     - 2
+   * - ``BUF_SLOTS``
+     - power of two, >= 8
+     - 128
+     - 16
+   * - ``BUF_BANKS``
+     - 1, 2, 4
+     - 4
+     - 2
+
+A configuration is a localparam include file, ``rtl/include/bnf_cfg_<name>.vh``, one line per
+parameter. The testbench includes it; the Makefile turns it into ``-G`` overrides for lint,
+elaboration and synthesis. Illegal values stop elaboration with an error naming the check
+(``g_chk_<what>``).
+
+Clocks and resets
+-----------------
+
+- ``clk``: core clock, 500 MHz target. APB4 and AXI4 are synchronous to it.
+- ``phy_clk[c]``: one PHY clock per channel, 200 MHz target, asynchronous to ``clk`` and to each
+  other.
+- ``rst_n``, ``phy_rst_n[c]``: active-low asynchronous resets, synchronized inside
+  (``bnf_rst_sync``). Assert both domains' resets together; the block leaves reset with every
+  queue empty, every die idle and every register at its reset value.
+- ``test_mode``: high during scan; forces the clock gates on and passes the raw resets through
+  the reset synchronizers.
+- Clock-domain crossings are only inside ``bnf_phy_adapter`` through ``bnf_fifo_async`` and
+  ``bnf_sync_bit``; for CDC sign-off, the Gray pointers and ready/busy levels are the only signals
+  that cross.
+
+Memories
+--------
+
+All RAMs are behind ``bnf_ram_1p`` (one port) and ``bnf_ram_2p`` (one read, one write port).
+The behavioural models are the default; with ``BNF_ASAP7`` defined, arrays of more than 4,096
+bits tile the ASAP7 fakeram (one-port) and fakeregfile (two-port) macros
+(``doc/common.rst``). To map to another technology, replace the bodies of these two wrappers
+and of ``bnf_clk_gate``.
+
+Constraints
+-----------
+
+``syn/`` holds the SDC and the OpenROAD flow settings (``doc/integration.rst`` is kept true to
+them): ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns, the clock groups asynchronous to each
+other, input and output delays on every port relative to its clock, and the Gray pointers of the
+asynchronous FIFOs constrained with a maximum delay of one destination period instead of being
+false paths.
+
+Software
+--------
+
+``sw/bnf_regs.h`` gives the register offsets and fields, ``sw/bnf_drv.c`` a small driver (ring
+set-up, submission, completion polling, code-table loading, error-log reads).
+
+Build
+-----
+
+``make lint``, ``make test``, ``make elab`` are the per-landing checks; ``make synth`` and
+``make pnr`` run the flow (``README.md`` says what has been run).

@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+"""make lint: Verilator -Wall and slang on each configuration, Verible format check.
+
+Verilator lints the RTL (rtl/bnf.f) with the waivers of lint/verilator.vlt; slang elaborates the
+RTL together with the bound checkers (dv/checkers/checkers.f) with the flags of lint/slang.flags;
+verible-verilog-format --verify checks every RTL, checker and testbench source against the
+project style (lint/verible.flags). Every waiver in those files carries its reason. Any tool
+missing, any error or any file that would be reformatted fails the target.
+"""
+import argparse
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+
+def cfg_gflags(cfg):
+    flags = []
+    with open('rtl/include/bnf_cfg_%s.vh' % cfg) as f:
+        for line in f:
+            m = re.match(r'\s*localparam\s+integer\s+(\w+)\s*=\s*(\d+)\s*;', line)
+            if m:
+                flags.append('-G%s=%s' % m.groups())
+    return flags
+
+
+def flag_file(path):
+    """Flags one per line; '#' starts a comment (the reason)."""
+    out = []
+    with open(path) as f:
+        for line in f:
+            line = line.split('#', 1)[0].strip()
+            if line:
+                out.extend(line.split())
+    return out
+
+
+def run(name, cmd, log):
+    res = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    with open(log, 'w') as f:
+        f.write(' '.join(cmd) + '\n' + res.stdout)
+    ok = res.returncode == 0
+    print('lint %-34s %s' % (name, 'passed' if ok else 'FAILED (see %s)' % log), flush=True)
+    if not ok:
+        print('\n'.join(res.stdout.splitlines()[:40]))
+    return ok
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument('--build', default='build')
+    ap.add_argument('--config', action='append', required=True)
+    args = ap.parse_args()
+    out = os.path.join(args.build, 'lint')
+    os.makedirs(out, exist_ok=True)
+    for tool in ('verilator', 'slang', 'verible-verilog-format'):
+        if shutil.which(tool) is None:
+            print('lint: %s not found: FAILED' % tool)
+            return 1
+    ok = True
+    for cfg in args.config:
+        g = cfg_gflags(cfg)
+        ok &= run('verilator -Wall (%s)' % cfg,
+                  ['verilator', '--lint-only', '-Wall', '-Irtl/include', '--top-module', 'bnf_top',
+                   'lint/verilator.vlt', '-F', 'rtl/bnf.f'] + g,
+                  os.path.join(out, 'verilator_%s.log' % cfg))
+        gs = [x for p in g for x in ('-G', p[2:])]
+        ok &= run('slang (%s)' % cfg,
+                  ['slang', '-Irtl/include', '--top', 'bnf_top'] + flag_file('lint/slang.flags') +
+                  ['-F', 'rtl/bnf.f', '-F', 'dv/checkers/checkers.f'] + gs,
+                  os.path.join(out, 'slang_%s.log' % cfg))
+    srcs = sorted(set(glob.glob('rtl/**/*.v', recursive=True) +
+                      glob.glob('rtl/**/*.vh', recursive=True) +
+                      glob.glob('dv/**/*.sv', recursive=True) +
+                      glob.glob('dv/**/*.svh', recursive=True)))
+    ok &= run('verible-verilog-format --verify',
+              ['verible-verilog-format', '--verify', '--inplace'] + flag_file('lint/verible.flags') + srcs,
+              os.path.join(out, 'verible_format.log'))
+    return 0 if ok else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())

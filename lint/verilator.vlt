@@ -1,0 +1,2 @@
+// Lint waivers for make lint, one per line, each with its reason.
+`verilator_config

@@ -1,0 +1,1 @@
+bnf_top.v
