@@ -1,1 +1,1 @@
-
+-F common_chk.f

@@ -1,0 +1,31 @@
+// fakeregfile_128x64: simulation model of the ASAP7 macro of this name (128 words of 64 bits, one
+// read and one write port), for simulating the BNF_ASAP7 mapping of bnf_ram_2p. Pins as in the
+// macro abstract.
+module fakeregfile_128x64 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out
+);
+
+  bnf_fakeram_2p_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule

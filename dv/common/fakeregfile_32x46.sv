@@ -1,0 +1,31 @@
+// fakeregfile_32x46: simulation model of the ASAP7 macro of this name (32 words of 46 bits, one
+// read and one write port), for simulating the BNF_ASAP7 mapping of bnf_ram_2p. Pins as in the
+// macro abstract.
+module fakeregfile_32x46 (
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out
+);
+
+  bnf_fakeram_2p_model #(
+      .WORDS(32),
+      .BITS (46)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
