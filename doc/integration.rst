@@ -118,11 +118,11 @@ and of ``bnf_clk_gate``.
 Constraints
 -----------
 
-``syn/`` holds the SDC and the OpenROAD flow settings (``doc/integration.rst`` is kept true to
-them): ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns, the clock groups asynchronous to each
-other, input and output delays on every port relative to its clock, and the Gray pointers of the
-asynchronous FIFOs constrained with a maximum delay of one destination period instead of being
-false paths.
+``syn/bnf_top.sdc``: ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns, the clock groups
+asynchronous to each other, input and output delays of a quarter period on every port relative to
+its own clock (the PHY interface of channel ``c`` to ``phy_clk[c]``, everything else to ``clk``).
+The skew of the Gray-coded FIFO pointers between domains is not yet constrained (a maximum delay
+of one destination period would be); the README lists it.
 
 Software
 --------

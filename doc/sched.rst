@@ -1,0 +1,102 @@
+Die scheduler (bnf_sched)
+=========================
+
+The die scheduler keeps every accepted command on a queue of its die and class, enforces the
+ordering rules, and hands die operations to the channel sequencers. Interfaces are those of
+``doc/interfaces.rst`` (``qm_cmd_*``, ``sd_done_*``, ``dh_stg_*``, ``rc_rd_*``, ``qm_abort_*``,
+``sd_op_*``, ``cs_done_*``, ``cs_ctx_busy``).
+
+Entries
+-------
+
+The scheduler holds ``NE = NUM_TAGS + NRR`` entries in flops: entry ``t < NUM_TAGS`` belongs to
+tag ``t``; entries ``NUM_TAGS .. NE - 1`` are re-read entries (``NRR = max(2, NUM_TAGS / 4)``)
+taken from a free list for each ``rc_rd_*`` request, which is held off (``rc_rd_ready = 0``) while
+none is free. An entry records: die, class, kind, row, codeword range, code, feature address and
+data, the no-pair and no-cache flags, for programs the staged-codeword count and the slot of each
+codeword, for re-reads the command's tag, context, offset set and soft flag, the insertion time
+(in units of 64 cycles), the predecessor-wait bit, the successor pointer, the "latest for its
+block" bit, the aborted bit, and the next pointer of its queue.
+
+Classes
+-------
+
+``C_HRD`` host read (ring 0 reads), ``C_BRD`` background read (ring 2 reads), ``C_WR`` write
+(programs of rings 1 and 2), ``C_ER`` erase and maintenance (ring 3: erase, reset, read ID, read
+status, get and set features). A re-read takes the class of its command's read (host or
+background).
+
+Rules
+-----
+
+1. Insertion. A command from ``qm_cmd_*`` (or a re-read from ``rc_rd_*``; a command has priority
+   when both arrive) is appended at the tail of the queue of its die and class.
+2. Same-block order. On insertion the entry's (die, block) is compared, in parallel, with every
+   valid entry whose "latest for its block" bit is set (block = ``row[19:8]``). At most one
+   matches. If one does, the new entry's predecessor-wait bit is set, the matching entry's
+   successor pointer names the new entry and its latest bit is cleared. The new entry's latest bit
+   is set. Commands without a block (reset, read ID, read status, get and set features) take no
+   part in this. Re-reads take no part either (they re-read a page whose command is already on the
+   same chain and past its predecessor).
+3. The predecessor-wait bit of an entry clears when its predecessor's array operation ends
+   (rule 9) or when the predecessor leaves without one (abort, staging error, offline). An entry
+   is eligible when its predecessor-wait bit is clear and, for a program, all ``cw_cnt``
+   codewords are staged (rule 4).
+4. Staging. Each ``dh_stg_*`` report with ``err = 0`` records the slot of codeword ``cw`` and
+   increments the staged count of the tag's entry. A report with ``err = 1`` removes the program
+   when it reaches its queue's head (rule 7) and answers ``sd_done`` with HOST_RD_ERR.
+5. Per-die candidate, evaluated for every die that is not busy and not offline: the head of
+   ``C_WR`` or ``C_ER`` if it is eligible and older than ``cfg_age_limit`` (``C_WR`` first if
+   both are), else the head of ``C_HRD`` if eligible, else ``C_BRD``, else ``C_WR``, else
+   ``C_ER``. Only queue heads are candidates: an ineligible head blocks the entries behind it in
+   its class (not the other classes).
+6. Per channel, a round robin over the channel's dies that have a candidate and whose sequencer
+   context is free (``cs_ctx_busy`` low) picks one die; its candidate is removed from the queue
+   head, the die becomes busy with that entry, and the operation goes to ``sd_op_*``. At most one
+   operation per channel per cycle. The candidate stage and the channel stage are separated by a
+   register; a candidate is re-qualified against the die's busy bit and its queue head in the
+   channel stage, so a stale candidate is never issued.
+7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
+   any entry of an offline die leave their queue as soon as they are at its head, one per queue
+   per cycle, regardless of eligibility, and report ``sd_done`` with ABORTED, HOST_RD_ERR or
+   DIE_OFFLINE (re-read entries report nothing; their recovery context learns of the abort from
+   ``qm_abort_*``).
+8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry and of every re-read entry of
+   that tag. An operation already on the die is not affected.
+9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
+   successor (rule 2) is released; an entry that is still latest for its block clears that bit;
+   ``sd_done_*`` reports the command (tag, status, data) except for a re-read; the entry is freed
+   (a re-read entry returns to its free list). ``offline = 1`` marks the die offline (rule 7).
+   The done inputs of the channels are accepted one per cycle, round robin.
+10. ``sd_done_*`` is a FIFO output; when it is full the done inputs and the head removals of
+    rule 7 wait.
+11. Suspend, multi-plane pairing and cache-read chaining extend rules 5 and 6: see "Extensions".
+
+Pipeline and timing
+-------------------
+
+- Insertion: compare stage (the block compare over ``NE`` entries, registered one-hot match),
+  then the update stage (pointer and bit writes). Two cycles per insertion; the input is
+  accepted every other cycle at most, which is far above the command rate.
+- Per-die candidates are computed from registered queue heads and registered eligibility into a
+  register per die; the channel round robin (``bnf_arb_rr`` over ``DIES_PER_CH``) and the operation
+  payload mux (one entry of ``NE``) form the next stage, registered into the ``sd_op_*`` output.
+- No ``NE``-way select and no 32-way arbitration sit in one cycle.
+
+Extensions
+----------
+
+- Multi-plane pairing: when the chosen head is a program (or read) and the next entry of the
+  same queue is to the other plane (``block[0]`` differs) of the same die and page, both eligible
+  and neither has no-pair set and ``cfg_mp_en``, they leave together as one ``mp`` operation.
+- Cache-read chaining: while further eligible reads of the die are queued and ``cfg_cache_en``,
+  consecutive reads are chained with ``CACHE_FIRST`` / ``CACHE_NEXT`` / ``CACHE_LAST``.
+- Suspend: with ``cfg_susp_en``, a read that becomes a candidate for a die busy with a program or
+  erase that has not been suspended sends ``OPK_SUSPEND``; the die then serves up to
+  ``cfg_susp_reads`` reads (or ``cfg_susp_time``), then ``OPK_RESUME``; an operation is suspended
+  at most once; ``susp_done`` on the suspend's done means the operation had already finished.
+
+Not yet in RTL
+--------------
+
+Everything on this page is the specification; ``README.md`` lists what the RTL implements.

@@ -1,0 +1,66 @@
+# Timing constraints of bnf_top (units: ASAP7 libraries use picoseconds).
+#
+# clk: core clock, 500 MHz. phy_clk[c]: one PHY clock per channel, 200 MHz, asynchronous to clk
+# and to each other. Every port has a delay relative to its own clock: the APB, AXI, interrupt,
+# reset and test-mode ports to clk, the PHY interface of channel c to phy_clk[c]. The only paths
+# between clock domains are the Gray-coded pointers of the asynchronous FIFOs and the ready/busy
+# levels into their synchronizers (bnf_fifo_async, bnf_sync_bit), so the clock groups are
+# asynchronous. The skew of a Gray pointer bus between domains is not constrained yet (a
+# max-delay of one destination period would be); README lists this.
+
+set core_period 2000
+set phy_period  5000
+set io_pct      0.25
+
+create_clock -name clk -period $core_period [get_ports clk]
+
+set phy_clocks {}
+set num_ch [llength [get_ports {phy_clk[*]}]]
+for {set c 0} {$c < $num_ch} {incr c} {
+  create_clock -name phy_clk_$c -period $phy_period [get_ports "phy_clk\[$c\]"]
+  lappend phy_clocks phy_clk_$c
+}
+
+set groups [list -group clk]
+foreach pc $phy_clocks {
+  lappend groups -group $pc
+}
+set_clock_groups -asynchronous {*}$groups
+
+# Core-side ports.
+set core_in [list]
+foreach p [all_inputs -no_clocks] {
+  set n [get_full_name $p]
+  if {![string match "phy_*" $n]} {
+    lappend core_in $p
+  }
+}
+set core_out [list]
+foreach p [all_outputs] {
+  set n [get_full_name $p]
+  if {![string match "phy_*" $n]} {
+    lappend core_out $p
+  }
+}
+set_input_delay  [expr {$core_period * $io_pct}] -clock clk $core_in
+set_output_delay [expr {$core_period * $io_pct}] -clock clk $core_out
+
+# PHY ports of channel c, relative to phy_clk[c]; ce_n and rb_n are per die.
+set dies [expr {[llength [get_ports {phy_ce_n[*]}]] / $num_ch}]
+for {set c 0} {$c < $num_ch} {incr c} {
+  set ins  [list [get_ports "phy_rst_n\[$c\]"] [get_ports "phy_din_valid\[$c\]"]]
+  set outs [list [get_ports "phy_cle\[$c\]"] [get_ports "phy_ale\[$c\]"] \
+                 [get_ports "phy_wen\[$c\]"] [get_ports "phy_ren\[$c\]"]]
+  for {set b 0} {$b < 16} {incr b} {
+    set i [expr {$c * 16 + $b}]
+    lappend ins  [get_ports "phy_din\[$i\]"]
+    lappend outs [get_ports "phy_dout\[$i\]"]
+  }
+  for {set d 0} {$d < $dies} {incr d} {
+    set i [expr {$c * $dies + $d}]
+    lappend ins  [get_ports "phy_rb_n\[$i\]"]
+    lappend outs [get_ports "phy_ce_n\[$i\]"]
+  }
+  set_input_delay  [expr {$phy_period * $io_pct}] -clock phy_clk_$c $ins
+  set_output_delay [expr {$phy_period * $io_pct}] -clock phy_clk_$c $outs
+}
