@@ -286,9 +286,9 @@ Recovery controller to die scheduler: re-read (``rc_rd_*``)
   ``oset[3:0]``, ``soft`` (three reads at ``SOFT_SET``). The scheduler queues it in the class of
   its command; the data comes back as ``ph_cw_*`` with ``rctx_vld``.
 
-Die scheduler to recovery controller: re-read ended without data (``sd_rrd_*``, pulse)
-  ``sd_rrd_valid``, ``sd_rrd_ctx``, ``sd_rrd_status[7:0]``: a re-read that ended with a time-out,
-  an offline die or an abort, so that its context does not wait for data that will not come.
+Die scheduler to recovery controller: re-read dropped (``sd_rd_drop_*``)
+  ``valid``, ``ready``, ``ctx``: a re-read that will bring no data (time-out, offline die,
+  abort), so that its recovery context does not wait for it.
 
 Recovery controller to DMA: sector release (``rc_s2h_*``)
   ``valid``, ``ready``, ``tag``, ``ctx``, ``slot``, ``cw[2:0]`` (page-relative).

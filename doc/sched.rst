@@ -59,14 +59,14 @@ Rules
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
    any entry of an offline die leave their queue as soon as they are at its head, one per queue
    per cycle, regardless of eligibility, and report ``sd_done`` with ABORTED, HOST_RD_ERR or
-   DIE_OFFLINE (re-read entries report nothing; their recovery context learns of the abort from
-   ``qm_abort_*``).
+   DIE_OFFLINE; a re-read entry instead reports ``sd_rd_drop_*`` with its context.
 8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry and of every re-read entry of
    that tag. An operation already on the die is not affected.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
    successor (rule 2) is released; an entry that is still latest for its block clears that bit;
-   ``sd_done_*`` reports the command (tag, status, data) except for a re-read; the entry is freed
-   (a re-read entry returns to its free list). ``offline = 1`` marks the die offline (rule 7).
+   ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
+   status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise; the
+   entry is freed (a re-read entry returns to its free list). ``offline = 1`` marks the die offline (rule 7).
    The done inputs of the channels are accepted one per cycle, round robin.
 10. ``sd_done_*`` is a FIFO output; when it is full the done inputs and the head removals of
     rule 7 wait.
