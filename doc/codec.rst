@@ -278,7 +278,7 @@ manager: a read request (slot, first word, word count) answered by an in-order d
 word-addressed write stream.
 
 Code-table broadcast (from the register file to each consumer copy):
-``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[11:0]`` (image word address),
+``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]`` (image word address; 13 bits because the boot-2ch image reaches word 4,735),
 ``ctab_wr_data[31:0]``; each consumer drives ``<unit>_code_busy[NUM_CODES-1:0]`` (a job is using
 the code), which the register file ORs to refuse writes.
 

@@ -282,7 +282,7 @@ Codec (0x0600)
    * - 0x640
      - CTAB_SEL
      - RW
-     - ``[1:0]`` ``ctab_code``; ``[27:16]`` ``ctab_addr``, incremented after each CTAB_DATA write
+     - ``[1:0]`` ``ctab_code``; ``[28:16]`` ``ctab_addr``, incremented after each CTAB_DATA write
    * - 0x644
      - CTAB_DATA
      - WO
