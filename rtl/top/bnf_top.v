@@ -120,40 +120,1656 @@ module bnf_top #(
   `BNF_ELAB_CHECK(g_chk_banks, BUF_BANKS == 1 || BUF_BANKS == 2 || BUF_BANKS == 4)
 
   // --------------------------------------------------------------------------------------------
-  // The units are wired below as they land; until then the outputs are held inactive.
+  // Derived widths
   // --------------------------------------------------------------------------------------------
-  assign prdata        = 32'd0;
-  assign pready        = 1'b1;
-  assign pslverr       = psel & penable;
-  assign m_axi_awid    = {AXI_IDW{1'b0}};
-  assign m_axi_awaddr  = {AXI_AW{1'b0}};
-  assign m_axi_awlen   = 8'd0;
-  assign m_axi_awsize  = 3'd0;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = 3'b000;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_wdata   = {AXI_DW{1'b0}};
-  assign m_axi_wstrb   = {(AXI_DW / 8) {1'b0}};
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_bready  = 1'b1;
-  assign m_axi_arid    = {AXI_IDW{1'b0}};
-  assign m_axi_araddr  = {AXI_AW{1'b0}};
-  assign m_axi_arlen   = 8'd0;
-  assign m_axi_arsize  = 3'd0;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = 3'b000;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_rready  = 1'b1;
-  assign irq_cmpl      = 1'b0;
-  assign irq_err       = 1'b0;
-  assign phy_cle       = {NUM_CH{1'b0}};
-  assign phy_ale       = {NUM_CH{1'b0}};
-  assign phy_wen       = {NUM_CH{1'b0}};
-  assign phy_ren       = {NUM_CH{1'b0}};
-  assign phy_dout      = {(NUM_CH * 16) {1'b0}};
-  assign phy_ce_n      = {(NUM_CH * DIES_PER_CH) {1'b1}};
+  localparam integer NDIE = NUM_CH * DIES_PER_CH;
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+  localparam integer SLOT_W = $clog2(BUF_SLOTS);
+  localparam integer CTX_W = SLOT_W;
+  localparam integer DIE_W = (NDIE > 1) ? $clog2(NDIE) : 1;
+  localparam integer CE_W = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
+  localparam integer WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW);
+  localparam integer CTAB_AW = 13;  // code-table image word address (doc/codec.rst)
+  localparam integer STRB_W = AXI_DW / 8;
+
+  // --------------------------------------------------------------------------------------------
+  // Reset synchronizer of the core domain (the PHY domains' are inside the PHY adapters)
+  // --------------------------------------------------------------------------------------------
+  wire rst_n_sync;
+
+  bnf_rst_sync #(
+      .STAGES(2)
+  ) u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .test_mode(test_mode),
+      .rst_n_out(rst_n_sync)
+  );
+
+  // --------------------------------------------------------------------------------------------
+  // Register file outputs (configuration levels, doorbells, code-table broadcast)
+  // --------------------------------------------------------------------------------------------
+  wire                           cfg_enable;
+  wire                           cfg_rand_en;
+  wire    [                22:0] cfg_rand_seed;
+  wire    [                 3:0] cfg_cw_per_page;
+  wire    [                 7:0] cfg_pool_read_min;
+  wire    [            4*64-1:0] cfg_sq_base;
+  wire    [            4*16-1:0] cfg_sq_size;
+  wire    [            4*16-1:0] cfg_sq_tail;
+  wire    [                 3:0] rg_sq_db;
+  wire    [             4*8-1:0] cfg_sq_weight;
+  wire    [             4*8-1:0] cfg_sq_tag_resv;
+  wire    [                63:0] cfg_cq_base;
+  wire    [                15:0] cfg_cq_size;
+  wire    [                15:0] cfg_cq_head;
+  wire                           rg_cq_db;
+  wire    [                15:0] cfg_abort_cid;
+  wire                           rg_abort_valid;
+  wire                           cfg_mp_en;
+  wire                           cfg_cache_en;
+  wire                           cfg_susp_en;
+  wire    [                15:0] cfg_age_limit;
+  wire    [                 7:0] cfg_susp_reads;
+  wire    [                15:0] cfg_susp_time;
+  wire    [                15:0] cfg_to_read;
+  wire    [                15:0] cfg_to_prog;
+  wire    [                15:0] cfg_to_erase;
+  wire    [                15:0] cfg_to_other;
+  wire    [                 3:0] cfg_retry_max;
+  wire    [                 7:0] cfg_opc_suspend;
+  wire    [                 7:0] cfg_opc_resume;
+  wire    [                 7:0] cfg_feat_read_offset;
+  wire    [                 2:0] cfg_stat_susp_bit;
+  wire    [        NUM_CH*8-1:0] cfg_t_wb;
+  wire    [        NUM_CH*8-1:0] cfg_t_whr;
+  wire    [        NUM_CH*8-1:0] cfg_t_adl;
+  wire    [        NUM_CH*8-1:0] cfg_t_ccs;
+  wire    [        NUM_CH*8-1:0] cfg_t_rhw;
+  wire    [        NUM_CH*8-1:0] cfg_t_rr;
+  wire    [       NUM_CH*16-1:0] cfg_t_feat;
+  wire    [       NUM_CH*16-1:0] cfg_t_rst;
+  wire    [       NUM_CH*16-1:0] cfg_t_susp;
+  wire    [          NUM_CH-1:0] cfg_poll_mode;
+  wire    [       NUM_CH*16-1:0] cfg_poll_interval;
+  wire    [                 5:0] cfg_bf_max_iter;
+  wire    [                47:0] cfg_bf_thr_w;
+  wire    [                11:0] cfg_bf_thr_t;
+  wire    [                 5:0] cfg_ms_max_iter;
+  wire    [                 2:0] cfg_ms_offset;
+  wire    [                 6:0] cfg_ms_hard_mag;
+  wire    [                27:0] cfg_ms_soft_mag;
+  wire    [                23:0] cfg_soft_llr;
+  wire    [                 3:0] cfg_retry_steps;
+  wire    [                11:0] cfg_soft_set;
+  wire    [            8*32-1:0] cfg_retry_set;
+  wire                           ctab_wr_valid;
+  wire    [                 1:0] ctab_wr_code;
+  wire    [         CTAB_AW-1:0] ctab_wr_addr;
+  wire    [                31:0] ctab_wr_data;
+  wire    [       NUM_CODES-1:0] rg_code_loaded;
+  wire                           rg_perf_clear;
+
+  // Code-busy flags of every code-table consumer, ORed for the register file's write refusal
+  wire    [       NUM_CODES-1:0] enc_code_busy;
+  wire    [NUM_BF*NUM_CODES-1:0] bf_code_busy;
+  wire    [       NUM_CODES-1:0] ms_code_busy;
+  wire    [       NUM_CODES-1:0] sc_code_busy;
+  wire    [NUM_CH*NUM_CODES-1:0] cs_code_busy;
+  reg     [       NUM_CODES-1:0] code_busy_any;
+
+  integer                        i_busy;
+  always @(*) begin
+    code_busy_any = enc_code_busy | ms_code_busy | sc_code_busy;
+    for (i_busy = 0; i_busy < NUM_BF; i_busy = i_busy + 1) begin
+      code_busy_any = code_busy_any | bf_code_busy[i_busy*NUM_CODES+:NUM_CODES];
+    end
+    for (i_busy = 0; i_busy < NUM_CH; i_busy = i_busy + 1) begin
+      code_busy_any = code_busy_any | cs_code_busy[i_busy*NUM_CODES+:NUM_CODES];
+    end
+  end
+
+  // --------------------------------------------------------------------------------------------
+  // Status and events into the register file
+  // --------------------------------------------------------------------------------------------
+  wire [              SLOT_W:0] sts_pool_free;
+  wire [              4*16-1:0] sts_sq_head;
+  wire [                  15:0] sts_cq_tail;
+  wire                          sts_cq_phase;
+  wire [                  14:0] sts_cq_lost;
+  wire                          sts_abort_busy;
+  wire                          sts_abort_found;
+  wire                          ev_cmpl;
+  wire                          ev_fetch_err;
+  wire                          ev_host_rd_err;
+  wire                          ev_host_wr_err;
+  wire                          ev_cpl_wr_err;
+  wire                          ev_uncorr;
+  wire                          ev_pe_fail;
+  wire                          ev_timeout;
+  wire                          ev_die_offline;
+  wire                          ev_wcrc_err;
+  wire                          ev_invalid;
+  wire                          qm_log_valid;
+  wire                          qm_log_ready;
+  wire [                 127:0] qm_log_data;
+  wire                          qm_cnt_valid;
+  wire [             DIE_W-1:0] qm_cnt_die;
+  wire [                   1:0] qm_cnt_kind;
+  wire [            NUM_CH-1:0] ph_perf_word;
+  wire [            NUM_CH-1:0] ph_pause;
+  wire [                  31:0] ms_edges_used;
+  wire [                  31:0] ms_edges_offered;
+  wire [                   3:0] rc_ev_tier;
+  wire                          rc_ev_uncorr;
+
+  // --------------------------------------------------------------------------------------------
+  // AXI requesters
+  // --------------------------------------------------------------------------------------------
+  wire                          qf_ar_valid;
+  wire                          qf_ar_ready;
+  wire [           AXI_IDW-1:0] qf_ar_id;
+  wire [            AXI_AW-1:0] qf_ar_addr;
+  wire [                   7:0] qf_ar_len;
+  wire                          qf_r_valid;
+  wire                          qf_r_ready;
+  wire [           AXI_IDW-1:0] qf_r_id;
+  wire [            AXI_DW-1:0] qf_r_data;
+  wire [                   1:0] qf_r_resp;
+  wire                          qf_r_last;
+  wire                          dh_ar_valid;
+  wire                          dh_ar_ready;
+  wire [           AXI_IDW-1:0] dh_ar_id;
+  wire [            AXI_AW-1:0] dh_ar_addr;
+  wire [                   7:0] dh_ar_len;
+  wire                          dh_r_valid;
+  wire                          dh_r_ready;
+  wire [           AXI_IDW-1:0] dh_r_id;
+  wire [            AXI_DW-1:0] dh_r_data;
+  wire [                   1:0] dh_r_resp;
+  wire                          dh_r_last;
+  wire                          qc_aw_valid;
+  wire                          qc_aw_ready;
+  wire [           AXI_IDW-1:0] qc_aw_id;
+  wire [            AXI_AW-1:0] qc_aw_addr;
+  wire [                   7:0] qc_aw_len;
+  wire                          qc_w_valid;
+  wire                          qc_w_ready;
+  wire [            AXI_DW-1:0] qc_w_data;
+  wire [            STRB_W-1:0] qc_w_strb;
+  wire                          qc_w_last;
+  wire                          qc_b_valid;
+  wire                          qc_b_ready;
+  wire [           AXI_IDW-1:0] qc_b_id;
+  wire [                   1:0] qc_b_resp;
+  wire                          ds_aw_valid;
+  wire                          ds_aw_ready;
+  wire [           AXI_IDW-1:0] ds_aw_id;
+  wire [            AXI_AW-1:0] ds_aw_addr;
+  wire [                   7:0] ds_aw_len;
+  wire                          ds_w_valid;
+  wire                          ds_w_ready;
+  wire [            AXI_DW-1:0] ds_w_data;
+  wire [            STRB_W-1:0] ds_w_strb;
+  wire                          ds_w_last;
+  wire                          ds_b_valid;
+  wire                          ds_b_ready;
+  wire [           AXI_IDW-1:0] ds_b_id;
+  wire [                   1:0] ds_b_resp;
+
+  // --------------------------------------------------------------------------------------------
+  // Queue manager, scheduler, DMA, recovery controller
+  // --------------------------------------------------------------------------------------------
+  wire                          qm_cmd_valid;
+  wire                          qm_cmd_ready;
+  wire [             TAG_W-1:0] qm_cmd_tag;
+  wire [                   1:0] qm_cmd_ring;
+  wire [                   3:0] qm_cmd_kind;
+  wire [             DIE_W-1:0] qm_cmd_die;
+  wire [                  19:0] qm_cmd_row;
+  wire [                   2:0] qm_cmd_cw_start;
+  wire [                   3:0] qm_cmd_cw_cnt;
+  wire [                   1:0] qm_cmd_code;
+  wire [                   7:0] qm_cmd_faddr;
+  wire [                  31:0] qm_cmd_fdata;
+  wire                          qm_cmd_nopair;
+  wire                          qm_cmd_nocache;
+  wire                          sd_done_valid;
+  wire                          sd_done_ready;
+  wire [             TAG_W-1:0] sd_done_tag;
+  wire [                   7:0] sd_done_status;
+  wire [                  31:0] sd_done_data;
+  wire                          qm_h2s_valid;
+  wire                          qm_h2s_ready;
+  wire [             TAG_W-1:0] qm_h2s_tag;
+  wire [            AXI_AW-1:0] qm_h2s_daddr;
+  wire [            AXI_AW-1:0] qm_h2s_maddr;
+  wire [                   3:0] qm_h2s_cw_cnt;
+  wire [                   1:0] qm_h2s_code;
+  wire [             TAG_W-1:0] ds_tt_tag;
+  wire [            AXI_AW-1:0] qm_tt_daddr;
+  wire [            AXI_AW-1:0] qm_tt_maddr;
+  wire [                   2:0] qm_tt_cw_start;
+  wire                          qm_tt_aborted;
+  wire                          rc_cw_valid;
+  wire                          rc_cw_ready;
+  wire [             TAG_W-1:0] rc_cw_tag;
+  wire [                   2:0] rc_cw_cw;
+  wire [                   7:0] rc_cw_status;
+  wire [                   2:0] rc_cw_tier;
+  wire [                   5:0] rc_cw_iter;
+  wire [                  15:0] rc_cw_flips;
+  wire [                   3:0] rc_cw_retry;
+  wire                          rc_cw_crc_err;
+  wire                          qm_abort_valid;
+  wire [             TAG_W-1:0] qm_abort_tag;
+  wire                          dh_stg_valid;
+  wire                          dh_stg_ready;
+  wire [             TAG_W-1:0] dh_stg_tag;
+  wire [                   2:0] dh_stg_cw;
+  wire [            SLOT_W-1:0] dh_stg_slot;
+  wire                          dh_stg_err;
+  wire                          rc_rd_valid;
+  wire                          rc_rd_ready;
+  wire [             TAG_W-1:0] rc_rd_tag;
+  wire [             CTX_W-1:0] rc_rd_ctx;
+  wire [             DIE_W-1:0] rc_rd_die;
+  wire [                  19:0] rc_rd_row;
+  wire [                   2:0] rc_rd_cw;
+  wire [                   1:0] rc_rd_code;
+  wire [                   3:0] rc_rd_oset;
+  wire                          rc_rd_soft;
+  wire                          sd_rd_drop_valid;
+  wire                          sd_rd_drop_ready;
+  wire [             CTX_W-1:0] sd_rd_drop_ctx;
+  wire                          rc_s2h_valid;
+  wire                          rc_s2h_ready;
+  wire [             TAG_W-1:0] rc_s2h_tag;
+  wire [             CTX_W-1:0] rc_s2h_ctx;
+  wire [            SLOT_W-1:0] rc_s2h_slot;
+  wire [                   2:0] rc_s2h_cw;
+  wire                          ds_done_valid;
+  wire                          ds_done_ready;
+  wire [             CTX_W-1:0] ds_done_ctx;
+  wire [                   7:0] ds_done_status;
+
+  // Die operations and dones, channel c in [c*W +: W]
+  wire [            NUM_CH-1:0] sd_op_valid;
+  wire [            NUM_CH-1:0] sd_op_ready;
+  wire [          NUM_CH*4-1:0] sd_op_kind;
+  wire [       NUM_CH*CE_W-1:0] sd_op_ce;
+  wire [      NUM_CH*TAG_W-1:0] sd_op_tag;
+  wire [         NUM_CH*20-1:0] sd_op_row;
+  wire [          NUM_CH*3-1:0] sd_op_cw_start;
+  wire [          NUM_CH*4-1:0] sd_op_cw_cnt;
+  wire [          NUM_CH*2-1:0] sd_op_code;
+  wire [          NUM_CH*4-1:0] sd_op_oset;
+  wire [          NUM_CH*2-1:0] sd_op_nreads;
+  wire [      NUM_CH*CTX_W-1:0] sd_op_rctx;
+  wire [            NUM_CH-1:0] sd_op_rctx_vld;
+  wire [          NUM_CH*8-1:0] sd_op_faddr;
+  wire [         NUM_CH*32-1:0] sd_op_fdata;
+  wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots;
+  wire [          NUM_CH*2-1:0] sd_op_cache;
+  wire [            NUM_CH-1:0] sd_op_mp;
+  wire [      NUM_CH*TAG_W-1:0] sd_op_tag2;
+  wire [         NUM_CH*20-1:0] sd_op_row2;
+  wire [          NUM_CH*3-1:0] sd_op_cw_start2;
+  wire [          NUM_CH*4-1:0] sd_op_cw_cnt2;
+  wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots2;
+  wire [NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy;
+  wire [            NUM_CH-1:0] cs_done_valid;
+  wire [            NUM_CH-1:0] cs_done_ready;
+  wire [       NUM_CH*CE_W-1:0] cs_done_ce;
+  wire [          NUM_CH*4-1:0] cs_done_kind;
+  wire [      NUM_CH*TAG_W-1:0] cs_done_tag;
+  wire [      NUM_CH*TAG_W-1:0] cs_done_tag2;
+  wire [            NUM_CH-1:0] cs_done_mp;
+  wire [          NUM_CH*8-1:0] cs_done_status;
+  wire [         NUM_CH*32-1:0] cs_done_data;
+  wire [            NUM_CH-1:0] cs_done_offline;
+  wire [            NUM_CH-1:0] cs_done_susp_done;
+
+  // Per-channel buffer ports of the PHY adapters and the sequencers' slot reservations
+  wire [            NUM_CH-1:0] ph_rreq_valid;
+  wire [            NUM_CH-1:0] ph_rreq_ready;
+  wire [     NUM_CH*SLOT_W-1:0] ph_rreq_slot;
+  wire [     NUM_CH*WORD_W-1:0] ph_rreq_word;
+  wire [     NUM_CH*WORD_W-1:0] ph_rreq_len;
+  wire [            NUM_CH-1:0] ph_rdat_valid;
+  wire [            NUM_CH-1:0] ph_rdat_ready;
+  wire [     NUM_CH*AXI_DW-1:0] ph_rdat_data;
+  wire [            NUM_CH-1:0] ph_rdat_last;
+  wire [            NUM_CH-1:0] ph_wr_valid;
+  wire [            NUM_CH-1:0] ph_wr_ready;
+  wire [     NUM_CH*SLOT_W-1:0] ph_wr_slot;
+  wire [     NUM_CH*WORD_W-1:0] ph_wr_word;
+  wire [     NUM_CH*AXI_DW-1:0] ph_wr_data;
+  wire [            NUM_CH-1:0] ph_free_valid;
+  wire [            NUM_CH-1:0] ph_free_ready;
+  wire [     NUM_CH*SLOT_W-1:0] ph_free_slot;
+  wire [            NUM_CH-1:0] cs_alloc_valid;
+  wire [            NUM_CH-1:0] cs_alloc_ready;
+  wire [            NUM_CH-1:0] cs_alloc_pool;
+  wire [          NUM_CH*4-1:0] cs_alloc_n;
+  wire [            NUM_CH-1:0] cs_agnt_valid;
+  wire [     NUM_CH*SLOT_W-1:0] cs_agnt_slot;
+
+  // Codewords arriving from the PHY adapters
+  wire [            NUM_CH-1:0] ph_cw_valid;
+  wire [            NUM_CH-1:0] ph_cw_ready;
+  wire [      NUM_CH*TAG_W-1:0] ph_cw_tag;
+  wire [     NUM_CH*SLOT_W-1:0] ph_cw_slot;
+  wire [          NUM_CH*3-1:0] ph_cw_cw;
+  wire [          NUM_CH*2-1:0] ph_cw_code;
+  wire [      NUM_CH*CTX_W-1:0] ph_cw_rctx;
+  wire [            NUM_CH-1:0] ph_cw_rctx_vld;
+  wire [         NUM_CH*20-1:0] ph_cw_row;
+  wire [       NUM_CH*CE_W-1:0] ph_cw_ce;
+
+  // Codec buffer ports and jobs
+  wire                          enc_rreq_valid;
+  wire                          enc_rreq_ready;
+  wire [            SLOT_W-1:0] enc_rreq_slot;
+  wire [            WORD_W-1:0] enc_rreq_word;
+  wire [            WORD_W-1:0] enc_rreq_len;
+  wire                          enc_rdat_valid;
+  wire                          enc_rdat_ready;
+  wire [            AXI_DW-1:0] enc_rdat_data;
+  wire                          enc_rdat_last;
+  wire                          enc_wr_valid;
+  wire                          enc_wr_ready;
+  wire [            SLOT_W-1:0] enc_wr_slot;
+  wire [            WORD_W-1:0] enc_wr_word;
+  wire [            AXI_DW-1:0] enc_wr_data;
+  wire                          enc_job_valid;
+  wire                          enc_job_ready;
+  wire [            SLOT_W-1:0] enc_job_slot;
+  wire [                   1:0] enc_job_code;
+  wire [             TAG_W-1:0] enc_job_tag;
+  wire                          enc_done_valid;
+  wire                          enc_done_ready;
+  wire [            SLOT_W-1:0] enc_done_slot;
+  wire [             TAG_W-1:0] enc_done_tag;
+  wire [            NUM_BF-1:0] bf_rreq_valid;
+  wire [            NUM_BF-1:0] bf_rreq_ready;
+  wire [     NUM_BF*SLOT_W-1:0] bf_rreq_slot;
+  wire [     NUM_BF*WORD_W-1:0] bf_rreq_word;
+  wire [     NUM_BF*WORD_W-1:0] bf_rreq_len;
+  wire [            NUM_BF-1:0] bf_rdat_valid;
+  wire [            NUM_BF-1:0] bf_rdat_ready;
+  wire [     NUM_BF*AXI_DW-1:0] bf_rdat_data;
+  wire [            NUM_BF-1:0] bf_rdat_last;
+  wire [            NUM_BF-1:0] bf_wr_valid;
+  wire [            NUM_BF-1:0] bf_wr_ready;
+  wire [     NUM_BF*SLOT_W-1:0] bf_wr_slot;
+  wire [     NUM_BF*WORD_W-1:0] bf_wr_word;
+  wire [     NUM_BF*AXI_DW-1:0] bf_wr_data;
+  wire [            NUM_BF-1:0] bf_job_valid;
+  wire [            NUM_BF-1:0] bf_job_ready;
+  wire [     NUM_BF*SLOT_W-1:0] bf_job_slot;
+  wire [          NUM_BF*2-1:0] bf_job_code;
+  wire [      NUM_BF*CTX_W-1:0] bf_job_ctx;
+  wire [            NUM_BF-1:0] bf_res_valid;
+  wire [            NUM_BF-1:0] bf_res_ready;
+  wire [      NUM_BF*CTX_W-1:0] bf_res_ctx;
+  wire [            NUM_BF-1:0] bf_res_ok;
+  wire [          NUM_BF*6-1:0] bf_res_iter;
+  wire [         NUM_BF*16-1:0] bf_res_flips;
+  wire                          sc0_rreq_valid;
+  wire                          sc0_rreq_ready;
+  wire [            SLOT_W-1:0] sc0_rreq_slot;
+  wire [            WORD_W-1:0] sc0_rreq_word;
+  wire [            WORD_W-1:0] sc0_rreq_len;
+  wire                          sc0_rdat_valid;
+  wire                          sc0_rdat_ready;
+  wire [            AXI_DW-1:0] sc0_rdat_data;
+  wire                          sc0_rdat_last;
+  wire                          sc1_rreq_valid;
+  wire                          sc1_rreq_ready;
+  wire [            SLOT_W-1:0] sc1_rreq_slot;
+  wire [            WORD_W-1:0] sc1_rreq_word;
+  wire [            WORD_W-1:0] sc1_rreq_len;
+  wire                          sc1_rdat_valid;
+  wire                          sc1_rdat_ready;
+  wire [            AXI_DW-1:0] sc1_rdat_data;
+  wire                          sc1_rdat_last;
+  wire                          sc2_rreq_valid;
+  wire                          sc2_rreq_ready;
+  wire [            SLOT_W-1:0] sc2_rreq_slot;
+  wire [            WORD_W-1:0] sc2_rreq_word;
+  wire [            WORD_W-1:0] sc2_rreq_len;
+  wire                          sc2_rdat_valid;
+  wire                          sc2_rdat_ready;
+  wire [            AXI_DW-1:0] sc2_rdat_data;
+  wire                          sc2_rdat_last;
+  wire                          sc_job_valid;
+  wire                          sc_job_ready;
+  wire                          sc_job_soft;
+  wire [            SLOT_W-1:0] sc_job_slot0;
+  wire [            SLOT_W-1:0] sc_job_slot1;
+  wire [            SLOT_W-1:0] sc_job_slot2;
+  wire [                   1:0] sc_job_code;
+  wire                          sc_llr_valid;
+  wire                          sc_llr_ready;
+  wire [           Z_MAX*3-1:0] sc_llr_data;
+  wire                          sc_llr_last;
+  wire                          ms_job_valid;
+  wire                          ms_job_ready;
+  wire                          ms_job_soft;
+  wire [            SLOT_W-1:0] ms_job_wb_slot;
+  wire [                   1:0] ms_job_code;
+  wire [             CTX_W-1:0] ms_job_ctx;
+  wire                          ms_res_valid;
+  wire                          ms_res_ready;
+  wire [             CTX_W-1:0] ms_res_ctx;
+  wire                          ms_res_ok;
+  wire [                   5:0] ms_res_iter;
+  wire                          ms_wr_valid;
+  wire                          ms_wr_ready;
+  wire [            SLOT_W-1:0] ms_wr_slot;
+  wire [            WORD_W-1:0] ms_wr_word;
+  wire [            AXI_DW-1:0] ms_wr_data;
+  wire                          dh_wr_valid;
+  wire                          dh_wr_ready;
+  wire [            SLOT_W-1:0] dh_wr_slot;
+  wire [            WORD_W-1:0] dh_wr_word;
+  wire [            AXI_DW-1:0] dh_wr_data;
+  wire                          dh_alloc_valid;
+  wire                          dh_alloc_ready;
+  wire                          dh_alloc_pool;
+  wire [                   3:0] dh_alloc_n;
+  wire                          dh_agnt_valid;
+  wire [            SLOT_W-1:0] dh_agnt_slot;
+  wire                          dh_free_valid;
+  wire                          dh_free_ready;
+  wire [            SLOT_W-1:0] dh_free_slot;
+  wire                          ds_rreq_valid;
+  wire                          ds_rreq_ready;
+  wire [            SLOT_W-1:0] ds_rreq_slot;
+  wire [            WORD_W-1:0] ds_rreq_word;
+  wire [            WORD_W-1:0] ds_rreq_len;
+  wire                          ds_rdat_valid;
+  wire                          ds_rdat_ready;
+  wire [            AXI_DW-1:0] ds_rdat_data;
+  wire                          ds_rdat_last;
+  wire                          ds_free_valid;
+  wire                          ds_free_ready;
+  wire [            SLOT_W-1:0] ds_free_slot;
+  wire                          rc_free_valid;
+  wire                          rc_free_ready;
+  wire [            SLOT_W-1:0] rc_free_slot;
+
+  // ============================================================================================
+  // Register file
+  // ============================================================================================
+  bnf_regs #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .AXI_DW     (AXI_DW),
+      .NUM_BF     (NUM_BF),
+      .CPC        (CPC),
+      .Z_MAX      (Z_MAX),
+      .BC_MAX     (BC_MAX),
+      .NUM_CODES  (NUM_CODES),
+      .BUF_SLOTS  (BUF_SLOTS)
+  ) u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .paddr               (paddr),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .prdata              (prdata),
+      .pready              (pready),
+      .pslverr             (pslverr),
+      .irq_cmpl            (irq_cmpl),
+      .irq_err             (irq_err),
+      .cfg_enable          (cfg_enable),
+      .cfg_rand_en         (cfg_rand_en),
+      .cfg_rand_seed       (cfg_rand_seed),
+      .cfg_cw_per_page     (cfg_cw_per_page),
+      .cfg_pool_read_min   (cfg_pool_read_min),
+      .sts_pool_free       (sts_pool_free[7:0]),
+      .cfg_sq_base         (cfg_sq_base),
+      .cfg_sq_size         (cfg_sq_size),
+      .cfg_sq_tail         (cfg_sq_tail),
+      .rg_sq_db            (rg_sq_db),
+      .cfg_sq_weight       (cfg_sq_weight),
+      .cfg_sq_tag_resv     (cfg_sq_tag_resv),
+      .sts_sq_head         (sts_sq_head),
+      .cfg_cq_base         (cfg_cq_base),
+      .cfg_cq_size         (cfg_cq_size),
+      .cfg_cq_head         (cfg_cq_head),
+      .rg_cq_db            (rg_cq_db),
+      .sts_cq_tail         (sts_cq_tail),
+      .sts_cq_phase        (sts_cq_phase),
+      .sts_cq_lost         (sts_cq_lost),
+      .cfg_abort_cid       (cfg_abort_cid),
+      .rg_abort_valid      (rg_abort_valid),
+      .sts_abort_busy      (sts_abort_busy),
+      .sts_abort_found     (sts_abort_found),
+      .ev_cmpl             (ev_cmpl),
+      .ev_fetch_err        (ev_fetch_err),
+      .ev_host_rd_err      (ev_host_rd_err),
+      .ev_host_wr_err      (ev_host_wr_err),
+      .ev_cpl_wr_err       (ev_cpl_wr_err),
+      .ev_uncorr           (ev_uncorr),
+      .ev_pe_fail          (ev_pe_fail),
+      .ev_timeout          (ev_timeout),
+      .ev_die_offline      (ev_die_offline),
+      .ev_wcrc_err         (ev_wcrc_err),
+      .ev_invalid          (ev_invalid),
+      .cfg_mp_en           (cfg_mp_en),
+      .cfg_cache_en        (cfg_cache_en),
+      .cfg_susp_en         (cfg_susp_en),
+      .cfg_age_limit       (cfg_age_limit),
+      .cfg_susp_reads      (cfg_susp_reads),
+      .cfg_susp_time       (cfg_susp_time),
+      .cfg_to_read         (cfg_to_read),
+      .cfg_to_prog         (cfg_to_prog),
+      .cfg_to_erase        (cfg_to_erase),
+      .cfg_to_other        (cfg_to_other),
+      .cfg_retry_max       (cfg_retry_max),
+      .cfg_opc_suspend     (cfg_opc_suspend),
+      .cfg_opc_resume      (cfg_opc_resume),
+      .cfg_feat_read_offset(cfg_feat_read_offset),
+      .cfg_stat_susp_bit   (cfg_stat_susp_bit),
+      .cfg_t_wb            (cfg_t_wb),
+      .cfg_t_whr           (cfg_t_whr),
+      .cfg_t_adl           (cfg_t_adl),
+      .cfg_t_ccs           (cfg_t_ccs),
+      .cfg_t_rhw           (cfg_t_rhw),
+      .cfg_t_rr            (cfg_t_rr),
+      .cfg_t_feat          (cfg_t_feat),
+      .cfg_t_rst           (cfg_t_rst),
+      .cfg_t_susp          (cfg_t_susp),
+      .cfg_poll_mode       (cfg_poll_mode),
+      .cfg_poll_interval   (cfg_poll_interval),
+      .cfg_bf_max_iter     (cfg_bf_max_iter),
+      .cfg_bf_thr_w        (cfg_bf_thr_w),
+      .cfg_bf_thr_t        (cfg_bf_thr_t),
+      .cfg_ms_max_iter     (cfg_ms_max_iter),
+      .cfg_ms_offset       (cfg_ms_offset),
+      .cfg_ms_hard_mag     (cfg_ms_hard_mag),
+      .cfg_ms_soft_mag     (cfg_ms_soft_mag),
+      .cfg_soft_llr        (cfg_soft_llr),
+      .cfg_retry_steps     (cfg_retry_steps),
+      .cfg_soft_set        (cfg_soft_set),
+      .cfg_retry_set       (cfg_retry_set),
+      .ctab_wr_valid       (ctab_wr_valid),
+      .ctab_wr_code        (ctab_wr_code),
+      .ctab_wr_addr        (ctab_wr_addr),
+      .ctab_wr_data        (ctab_wr_data),
+      .code_busy           (code_busy_any),
+      .rg_code_loaded      (rg_code_loaded),
+      .qm_log_valid        (qm_log_valid),
+      .qm_log_ready        (qm_log_ready),
+      .qm_log_data         (qm_log_data),
+      .rg_perf_clear       (rg_perf_clear),
+      .ph_perf_word        (ph_perf_word),
+      .ms_edges_used       (ms_edges_used),
+      .ms_edges_offered    (ms_edges_offered),
+      .rc_ev_tier          (rc_ev_tier),
+      .rc_ev_uncorr        (rc_ev_uncorr),
+      .qm_cnt_valid        (qm_cnt_valid),
+      .qm_cnt_die          (qm_cnt_die),
+      .qm_cnt_kind         (qm_cnt_kind)
+  );
+
+  // ============================================================================================
+  // AXI master
+  // ============================================================================================
+  bnf_axi_mst #(
+      .AXI_DW (AXI_DW),
+      .AXI_IDW(AXI_IDW),
+      .AXI_AW (AXI_AW)
+  ) u_axi (
+      .clk          (clk),
+      .rst_n        (rst_n_sync),
+      .qf_ar_valid  (qf_ar_valid),
+      .qf_ar_ready  (qf_ar_ready),
+      .qf_ar_id     (qf_ar_id),
+      .qf_ar_addr   (qf_ar_addr),
+      .qf_ar_len    (qf_ar_len),
+      .qf_r_valid   (qf_r_valid),
+      .qf_r_ready   (qf_r_ready),
+      .qf_r_id      (qf_r_id),
+      .qf_r_data    (qf_r_data),
+      .qf_r_resp    (qf_r_resp),
+      .qf_r_last    (qf_r_last),
+      .dh_ar_valid  (dh_ar_valid),
+      .dh_ar_ready  (dh_ar_ready),
+      .dh_ar_id     (dh_ar_id),
+      .dh_ar_addr   (dh_ar_addr),
+      .dh_ar_len    (dh_ar_len),
+      .dh_r_valid   (dh_r_valid),
+      .dh_r_ready   (dh_r_ready),
+      .dh_r_id      (dh_r_id),
+      .dh_r_data    (dh_r_data),
+      .dh_r_resp    (dh_r_resp),
+      .dh_r_last    (dh_r_last),
+      .qc_aw_valid  (qc_aw_valid),
+      .qc_aw_ready  (qc_aw_ready),
+      .qc_aw_id     (qc_aw_id),
+      .qc_aw_addr   (qc_aw_addr),
+      .qc_aw_len    (qc_aw_len),
+      .qc_w_valid   (qc_w_valid),
+      .qc_w_ready   (qc_w_ready),
+      .qc_w_data    (qc_w_data),
+      .qc_w_strb    (qc_w_strb),
+      .qc_w_last    (qc_w_last),
+      .qc_b_valid   (qc_b_valid),
+      .qc_b_ready   (qc_b_ready),
+      .qc_b_id      (qc_b_id),
+      .qc_b_resp    (qc_b_resp),
+      .ds_aw_valid  (ds_aw_valid),
+      .ds_aw_ready  (ds_aw_ready),
+      .ds_aw_id     (ds_aw_id),
+      .ds_aw_addr   (ds_aw_addr),
+      .ds_aw_len    (ds_aw_len),
+      .ds_w_valid   (ds_w_valid),
+      .ds_w_ready   (ds_w_ready),
+      .ds_w_data    (ds_w_data),
+      .ds_w_strb    (ds_w_strb),
+      .ds_w_last    (ds_w_last),
+      .ds_b_valid   (ds_b_valid),
+      .ds_b_ready   (ds_b_ready),
+      .ds_b_id      (ds_b_id),
+      .ds_b_resp    (ds_b_resp),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // ============================================================================================
+  // Queue manager
+  // ============================================================================================
+  bnf_qm #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .PREFETCH   (PREFETCH),
+      .AXI_DW     (AXI_DW),
+      .AXI_IDW    (AXI_IDW),
+      .AXI_AW     (AXI_AW),
+      .NUM_CODES  (NUM_CODES)
+  ) u_qm (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .cfg_enable     (cfg_enable),
+      .cfg_cw_per_page(cfg_cw_per_page),
+      .cfg_sq_base    (cfg_sq_base),
+      .cfg_sq_size    (cfg_sq_size),
+      .cfg_sq_tail    (cfg_sq_tail),
+      .cfg_sq_weight  (cfg_sq_weight),
+      .cfg_sq_tag_resv(cfg_sq_tag_resv),
+      .cfg_cq_base    (cfg_cq_base),
+      .cfg_cq_size    (cfg_cq_size),
+      .cfg_cq_head    (cfg_cq_head),
+      .rg_abort_valid (rg_abort_valid),
+      .cfg_abort_cid  (cfg_abort_cid),
+      .rg_code_loaded (rg_code_loaded),
+      .sts_sq_head    (sts_sq_head),
+      .sts_cq_tail    (sts_cq_tail),
+      .sts_cq_phase   (sts_cq_phase),
+      .sts_cq_lost    (sts_cq_lost),
+      .sts_abort_busy (sts_abort_busy),
+      .sts_abort_found(sts_abort_found),
+      .ev_cmpl        (ev_cmpl),
+      .ev_fetch_err   (ev_fetch_err),
+      .ev_host_rd_err (ev_host_rd_err),
+      .ev_host_wr_err (ev_host_wr_err),
+      .ev_cpl_wr_err  (ev_cpl_wr_err),
+      .ev_uncorr      (ev_uncorr),
+      .ev_pe_fail     (ev_pe_fail),
+      .ev_timeout     (ev_timeout),
+      .ev_die_offline (ev_die_offline),
+      .ev_wcrc_err    (ev_wcrc_err),
+      .ev_invalid     (ev_invalid),
+      .qm_log_valid   (qm_log_valid),
+      .qm_log_ready   (qm_log_ready),
+      .qm_log_data    (qm_log_data),
+      .qm_cnt_valid   (qm_cnt_valid),
+      .qm_cnt_die     (qm_cnt_die),
+      .qm_cnt_kind    (qm_cnt_kind),
+      .qf_ar_valid    (qf_ar_valid),
+      .qf_ar_ready    (qf_ar_ready),
+      .qf_ar_id       (qf_ar_id),
+      .qf_ar_addr     (qf_ar_addr),
+      .qf_ar_len      (qf_ar_len),
+      .qf_r_valid     (qf_r_valid),
+      .qf_r_ready     (qf_r_ready),
+      .qf_r_id        (qf_r_id),
+      .qf_r_data      (qf_r_data),
+      .qf_r_resp      (qf_r_resp),
+      .qf_r_last      (qf_r_last),
+      .qc_aw_valid    (qc_aw_valid),
+      .qc_aw_ready    (qc_aw_ready),
+      .qc_aw_id       (qc_aw_id),
+      .qc_aw_addr     (qc_aw_addr),
+      .qc_aw_len      (qc_aw_len),
+      .qc_w_valid     (qc_w_valid),
+      .qc_w_ready     (qc_w_ready),
+      .qc_w_data      (qc_w_data),
+      .qc_w_strb      (qc_w_strb),
+      .qc_w_last      (qc_w_last),
+      .qc_b_valid     (qc_b_valid),
+      .qc_b_ready     (qc_b_ready),
+      .qc_b_id        (qc_b_id),
+      .qc_b_resp      (qc_b_resp),
+      .qm_cmd_valid   (qm_cmd_valid),
+      .qm_cmd_ready   (qm_cmd_ready),
+      .qm_cmd_tag     (qm_cmd_tag),
+      .qm_cmd_ring    (qm_cmd_ring),
+      .qm_cmd_kind    (qm_cmd_kind),
+      .qm_cmd_die     (qm_cmd_die),
+      .qm_cmd_row     (qm_cmd_row),
+      .qm_cmd_cw_start(qm_cmd_cw_start),
+      .qm_cmd_cw_cnt  (qm_cmd_cw_cnt),
+      .qm_cmd_code    (qm_cmd_code),
+      .qm_cmd_faddr   (qm_cmd_faddr),
+      .qm_cmd_fdata   (qm_cmd_fdata),
+      .qm_cmd_nopair  (qm_cmd_nopair),
+      .qm_cmd_nocache (qm_cmd_nocache),
+      .sd_done_valid  (sd_done_valid),
+      .sd_done_ready  (sd_done_ready),
+      .sd_done_tag    (sd_done_tag),
+      .sd_done_status (sd_done_status),
+      .sd_done_data   (sd_done_data),
+      .qm_h2s_valid   (qm_h2s_valid),
+      .qm_h2s_ready   (qm_h2s_ready),
+      .qm_h2s_tag     (qm_h2s_tag),
+      .qm_h2s_daddr   (qm_h2s_daddr),
+      .qm_h2s_maddr   (qm_h2s_maddr),
+      .qm_h2s_cw_cnt  (qm_h2s_cw_cnt),
+      .qm_h2s_code    (qm_h2s_code),
+      .ds_tt_tag      (ds_tt_tag),
+      .qm_tt_daddr    (qm_tt_daddr),
+      .qm_tt_maddr    (qm_tt_maddr),
+      .qm_tt_cw_start (qm_tt_cw_start),
+      .qm_tt_aborted  (qm_tt_aborted),
+      .rc_cw_valid    (rc_cw_valid),
+      .rc_cw_ready    (rc_cw_ready),
+      .rc_cw_tag      (rc_cw_tag),
+      .rc_cw_cw       (rc_cw_cw),
+      .rc_cw_status   (rc_cw_status),
+      .rc_cw_tier     (rc_cw_tier),
+      .rc_cw_iter     (rc_cw_iter),
+      .rc_cw_flips    (rc_cw_flips),
+      .rc_cw_retry    (rc_cw_retry),
+      .rc_cw_crc_err  (rc_cw_crc_err),
+      .qm_abort_valid (qm_abort_valid),
+      .qm_abort_tag   (qm_abort_tag)
+  );
+
+  // ============================================================================================
+  // Die scheduler
+  // ============================================================================================
+  bnf_sched #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_PLANES (NUM_PLANES),
+      .NUM_TAGS   (NUM_TAGS),
+      .BUF_SLOTS  (BUF_SLOTS)
+  ) u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .cfg_enable       (cfg_enable),
+      .cfg_mp_en        (cfg_mp_en),
+      .cfg_cache_en     (cfg_cache_en),
+      .cfg_susp_en      (cfg_susp_en),
+      .cfg_age_limit    (cfg_age_limit),
+      .cfg_susp_reads   (cfg_susp_reads),
+      .cfg_susp_time    (cfg_susp_time),
+      .qm_cmd_valid     (qm_cmd_valid),
+      .qm_cmd_ready     (qm_cmd_ready),
+      .qm_cmd_tag       (qm_cmd_tag),
+      .qm_cmd_ring      (qm_cmd_ring),
+      .qm_cmd_kind      (qm_cmd_kind),
+      .qm_cmd_die       (qm_cmd_die),
+      .qm_cmd_row       (qm_cmd_row),
+      .qm_cmd_cw_start  (qm_cmd_cw_start),
+      .qm_cmd_cw_cnt    (qm_cmd_cw_cnt),
+      .qm_cmd_code      (qm_cmd_code),
+      .qm_cmd_faddr     (qm_cmd_faddr),
+      .qm_cmd_fdata     (qm_cmd_fdata),
+      .qm_cmd_nopair    (qm_cmd_nopair),
+      .qm_cmd_nocache   (qm_cmd_nocache),
+      .sd_done_valid    (sd_done_valid),
+      .sd_done_ready    (sd_done_ready),
+      .sd_done_tag      (sd_done_tag),
+      .sd_done_status   (sd_done_status),
+      .sd_done_data     (sd_done_data),
+      .dh_stg_valid     (dh_stg_valid),
+      .dh_stg_ready     (dh_stg_ready),
+      .dh_stg_tag       (dh_stg_tag),
+      .dh_stg_cw        (dh_stg_cw),
+      .dh_stg_slot      (dh_stg_slot),
+      .dh_stg_err       (dh_stg_err),
+      .rc_rd_valid      (rc_rd_valid),
+      .rc_rd_ready      (rc_rd_ready),
+      .rc_rd_tag        (rc_rd_tag),
+      .rc_rd_ctx        (rc_rd_ctx),
+      .rc_rd_die        (rc_rd_die),
+      .rc_rd_row        (rc_rd_row),
+      .rc_rd_cw         (rc_rd_cw),
+      .rc_rd_code       (rc_rd_code),
+      .rc_rd_oset       (rc_rd_oset),
+      .rc_rd_soft       (rc_rd_soft),
+      .sd_rd_drop_valid (sd_rd_drop_valid),
+      .sd_rd_drop_ready (sd_rd_drop_ready),
+      .sd_rd_drop_ctx   (sd_rd_drop_ctx),
+      .qm_abort_valid   (qm_abort_valid),
+      .qm_abort_tag     (qm_abort_tag),
+      .sd_op_valid      (sd_op_valid),
+      .sd_op_ready      (sd_op_ready),
+      .sd_op_kind       (sd_op_kind),
+      .sd_op_ce         (sd_op_ce),
+      .sd_op_tag        (sd_op_tag),
+      .sd_op_row        (sd_op_row),
+      .sd_op_cw_start   (sd_op_cw_start),
+      .sd_op_cw_cnt     (sd_op_cw_cnt),
+      .sd_op_code       (sd_op_code),
+      .sd_op_oset       (sd_op_oset),
+      .sd_op_nreads     (sd_op_nreads),
+      .sd_op_rctx       (sd_op_rctx),
+      .sd_op_rctx_vld   (sd_op_rctx_vld),
+      .sd_op_faddr      (sd_op_faddr),
+      .sd_op_fdata      (sd_op_fdata),
+      .sd_op_slots      (sd_op_slots),
+      .sd_op_cache      (sd_op_cache),
+      .sd_op_mp         (sd_op_mp),
+      .sd_op_tag2       (sd_op_tag2),
+      .sd_op_row2       (sd_op_row2),
+      .sd_op_cw_start2  (sd_op_cw_start2),
+      .sd_op_cw_cnt2    (sd_op_cw_cnt2),
+      .sd_op_slots2     (sd_op_slots2),
+      .cs_ctx_busy      (cs_ctx_busy),
+      .cs_done_valid    (cs_done_valid),
+      .cs_done_ready    (cs_done_ready),
+      .cs_done_ce       (cs_done_ce),
+      .cs_done_kind     (cs_done_kind),
+      .cs_done_tag      (cs_done_tag),
+      .cs_done_tag2     (cs_done_tag2),
+      .cs_done_mp       (cs_done_mp),
+      .cs_done_status   (cs_done_status),
+      .cs_done_data     (cs_done_data),
+      .cs_done_offline  (cs_done_offline),
+      .cs_done_susp_done(cs_done_susp_done)
+  );
+
+  // ============================================================================================
+  // Channels: sequencer and PHY adapter per channel
+  // ============================================================================================
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CH; c = c + 1) begin : g_ch
+      wire                   cs_uop_valid;
+      wire                   cs_uop_ready;
+      wire [            2:0] cs_uop_type;
+      wire [       CE_W-1:0] cs_uop_ce;
+      wire [           15:0] cs_uop_arg;
+      wire                   cs_uop_sink;
+      wire [     SLOT_W-1:0] cs_uop_slot;
+      wire [      TAG_W-1:0] cs_uop_tag;
+      wire [            2:0] cs_uop_cw;
+      wire [           19:0] cs_uop_row;
+      wire [            1:0] cs_uop_code;
+      wire [      CTX_W-1:0] cs_uop_rctx;
+      wire                   cs_uop_rctx_vld;
+      wire                   cs_free_valid;
+      wire                   cs_free_ready;
+      wire [     SLOT_W-1:0] cs_free_slot;
+      wire                   ph_st_valid;
+      wire [           15:0] ph_st_data;
+      wire                   ph_sync_valid;
+      wire [       CE_W-1:0] ph_sync_ce;
+      wire                   ph_crc_valid;
+      wire                   ph_crc_ok;
+      wire [DIES_PER_CH-1:0] ph_rb_n;
+
+      bnf_chseq #(
+          .DIES_PER_CH(DIES_PER_CH),
+          .NUM_TAGS   (NUM_TAGS),
+          .BUF_SLOTS  (BUF_SLOTS),
+          .NUM_CODES  (NUM_CODES)
+      ) u_chseq (
+          .clk                 (clk),
+          .rst_n               (rst_n_sync),
+          .sd_op_valid         (sd_op_valid[c]),
+          .sd_op_ready         (sd_op_ready[c]),
+          .sd_op_kind          (sd_op_kind[c*4+:4]),
+          .sd_op_ce            (sd_op_ce[c*CE_W+:CE_W]),
+          .sd_op_tag           (sd_op_tag[c*TAG_W+:TAG_W]),
+          .sd_op_row           (sd_op_row[c*20+:20]),
+          .sd_op_cw_start      (sd_op_cw_start[c*3+:3]),
+          .sd_op_cw_cnt        (sd_op_cw_cnt[c*4+:4]),
+          .sd_op_code          (sd_op_code[c*2+:2]),
+          .sd_op_oset          (sd_op_oset[c*4+:4]),
+          .sd_op_nreads        (sd_op_nreads[c*2+:2]),
+          .sd_op_rctx          (sd_op_rctx[c*CTX_W+:CTX_W]),
+          .sd_op_rctx_vld      (sd_op_rctx_vld[c]),
+          .sd_op_faddr         (sd_op_faddr[c*8+:8]),
+          .sd_op_fdata         (sd_op_fdata[c*32+:32]),
+          .sd_op_slots         (sd_op_slots[c*8*SLOT_W+:8*SLOT_W]),
+          .sd_op_cache         (sd_op_cache[c*2+:2]),
+          .sd_op_mp            (sd_op_mp[c]),
+          .sd_op_tag2          (sd_op_tag2[c*TAG_W+:TAG_W]),
+          .sd_op_row2          (sd_op_row2[c*20+:20]),
+          .sd_op_cw_start2     (sd_op_cw_start2[c*3+:3]),
+          .sd_op_cw_cnt2       (sd_op_cw_cnt2[c*4+:4]),
+          .sd_op_slots2        (sd_op_slots2[c*8*SLOT_W+:8*SLOT_W]),
+          .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
+          .cs_done_valid       (cs_done_valid[c]),
+          .cs_done_ready       (cs_done_ready[c]),
+          .cs_done_ce          (cs_done_ce[c*CE_W+:CE_W]),
+          .cs_done_kind        (cs_done_kind[c*4+:4]),
+          .cs_done_tag         (cs_done_tag[c*TAG_W+:TAG_W]),
+          .cs_done_tag2        (cs_done_tag2[c*TAG_W+:TAG_W]),
+          .cs_done_mp          (cs_done_mp[c]),
+          .cs_done_status      (cs_done_status[c*8+:8]),
+          .cs_done_data        (cs_done_data[c*32+:32]),
+          .cs_done_offline     (cs_done_offline[c]),
+          .cs_done_susp_done   (cs_done_susp_done[c]),
+          .cs_uop_valid        (cs_uop_valid),
+          .cs_uop_ready        (cs_uop_ready),
+          .cs_uop_type         (cs_uop_type),
+          .cs_uop_ce           (cs_uop_ce),
+          .cs_uop_arg          (cs_uop_arg),
+          .cs_uop_sink         (cs_uop_sink),
+          .cs_uop_slot         (cs_uop_slot),
+          .cs_uop_tag          (cs_uop_tag),
+          .cs_uop_cw           (cs_uop_cw),
+          .cs_uop_row          (cs_uop_row),
+          .cs_uop_code         (cs_uop_code),
+          .cs_uop_rctx         (cs_uop_rctx),
+          .cs_uop_rctx_vld     (cs_uop_rctx_vld),
+          .cs_free_valid       (cs_free_valid),
+          .cs_free_ready       (cs_free_ready),
+          .cs_free_slot        (cs_free_slot),
+          .ph_st_valid         (ph_st_valid),
+          .ph_st_data          (ph_st_data),
+          .ph_sync_valid       (ph_sync_valid),
+          .ph_sync_ce          (ph_sync_ce),
+          .ph_crc_valid        (ph_crc_valid),
+          .ph_crc_ok           (ph_crc_ok),
+          .ph_rb_n             (ph_rb_n),
+          .cs_alloc_valid      (cs_alloc_valid[c]),
+          .cs_alloc_ready      (cs_alloc_ready[c]),
+          .cs_alloc_pool       (cs_alloc_pool[c]),
+          .cs_alloc_n          (cs_alloc_n[c*4+:4]),
+          .cs_agnt_valid       (cs_agnt_valid[c]),
+          .cs_agnt_slot        (cs_agnt_slot[c*SLOT_W+:SLOT_W]),
+          .ctab_wr_valid       (ctab_wr_valid),
+          .ctab_wr_code        (ctab_wr_code),
+          .ctab_wr_addr        (ctab_wr_addr),
+          .ctab_wr_data        (ctab_wr_data),
+          .cs_code_busy        (cs_code_busy[c*NUM_CODES+:NUM_CODES]),
+          .cfg_t_wb            (cfg_t_wb[c*8+:8]),
+          .cfg_t_whr           (cfg_t_whr[c*8+:8]),
+          .cfg_t_adl           (cfg_t_adl[c*8+:8]),
+          .cfg_t_ccs           (cfg_t_ccs[c*8+:8]),
+          .cfg_t_rhw           (cfg_t_rhw[c*8+:8]),
+          .cfg_t_rr            (cfg_t_rr[c*8+:8]),
+          .cfg_t_feat          (cfg_t_feat[c*16+:16]),
+          .cfg_t_rst           (cfg_t_rst[c*16+:16]),
+          .cfg_t_susp          (cfg_t_susp[c*16+:16]),
+          .cfg_poll_mode       (cfg_poll_mode[c]),
+          .cfg_poll_interval   (cfg_poll_interval[c*16+:16]),
+          .cfg_to_read         (cfg_to_read),
+          .cfg_to_prog         (cfg_to_prog),
+          .cfg_to_erase        (cfg_to_erase),
+          .cfg_to_other        (cfg_to_other),
+          .cfg_retry_max       (cfg_retry_max),
+          .cfg_opc_suspend     (cfg_opc_suspend),
+          .cfg_opc_resume      (cfg_opc_resume),
+          .cfg_feat_read_offset(cfg_feat_read_offset),
+          .cfg_stat_susp_bit   (cfg_stat_susp_bit),
+          .cfg_retry_set       (cfg_retry_set),
+          .cfg_soft_set        (cfg_soft_set)
+      );
+
+      bnf_phy_adapter #(
+          .DIES_PER_CH(DIES_PER_CH),
+          .NUM_TAGS   (NUM_TAGS),
+          .BUF_SLOTS  (BUF_SLOTS),
+          .AXI_DW     (AXI_DW),
+          .Z_MAX      (Z_MAX),
+          .BC_MAX     (BC_MAX)
+      ) u_phy (
+          .clk            (clk),
+          .rst_n          (rst_n_sync),
+          .test_mode      (test_mode),
+          .phy_clk        (phy_clk[c]),
+          .phy_rst_n      (phy_rst_n[c]),
+          .phy_cle        (phy_cle[c]),
+          .phy_ale        (phy_ale[c]),
+          .phy_wen        (phy_wen[c]),
+          .phy_ren        (phy_ren[c]),
+          .phy_dout       (phy_dout[c*16+:16]),
+          .phy_din        (phy_din[c*16+:16]),
+          .phy_din_valid  (phy_din_valid[c]),
+          .phy_ce_n       (phy_ce_n[c*DIES_PER_CH+:DIES_PER_CH]),
+          .phy_rb_n       (phy_rb_n[c*DIES_PER_CH+:DIES_PER_CH]),
+          .cs_uop_valid   (cs_uop_valid),
+          .cs_uop_ready   (cs_uop_ready),
+          .cs_uop_type    (cs_uop_type),
+          .cs_uop_ce      (cs_uop_ce),
+          .cs_uop_arg     (cs_uop_arg),
+          .cs_uop_sink    (cs_uop_sink),
+          .cs_uop_slot    (cs_uop_slot),
+          .cs_uop_tag     (cs_uop_tag),
+          .cs_uop_cw      (cs_uop_cw),
+          .cs_uop_row     (cs_uop_row),
+          .cs_uop_code    (cs_uop_code),
+          .cs_uop_rctx    (cs_uop_rctx),
+          .cs_uop_rctx_vld(cs_uop_rctx_vld),
+          .cs_free_valid  (cs_free_valid),
+          .cs_free_ready  (cs_free_ready),
+          .cs_free_slot   (cs_free_slot),
+          .ph_st_valid    (ph_st_valid),
+          .ph_st_data     (ph_st_data),
+          .ph_sync_valid  (ph_sync_valid),
+          .ph_sync_ce     (ph_sync_ce),
+          .ph_crc_valid   (ph_crc_valid),
+          .ph_crc_ok      (ph_crc_ok),
+          .ph_rb_n        (ph_rb_n),
+          .ph_perf_word   (ph_perf_word[c]),
+          .ph_pause       (ph_pause[c]),
+          .ph_rreq_valid  (ph_rreq_valid[c]),
+          .ph_rreq_ready  (ph_rreq_ready[c]),
+          .ph_rreq_slot   (ph_rreq_slot[c*SLOT_W+:SLOT_W]),
+          .ph_rreq_word   (ph_rreq_word[c*WORD_W+:WORD_W]),
+          .ph_rreq_len    (ph_rreq_len[c*WORD_W+:WORD_W]),
+          .ph_rdat_valid  (ph_rdat_valid[c]),
+          .ph_rdat_ready  (ph_rdat_ready[c]),
+          .ph_rdat_data   (ph_rdat_data[c*AXI_DW+:AXI_DW]),
+          .ph_rdat_last   (ph_rdat_last[c]),
+          .ph_wr_valid    (ph_wr_valid[c]),
+          .ph_wr_ready    (ph_wr_ready[c]),
+          .ph_wr_slot     (ph_wr_slot[c*SLOT_W+:SLOT_W]),
+          .ph_wr_word     (ph_wr_word[c*WORD_W+:WORD_W]),
+          .ph_wr_data     (ph_wr_data[c*AXI_DW+:AXI_DW]),
+          .ph_free_valid  (ph_free_valid[c]),
+          .ph_free_ready  (ph_free_ready[c]),
+          .ph_free_slot   (ph_free_slot[c*SLOT_W+:SLOT_W]),
+          .ph_cw_valid    (ph_cw_valid[c]),
+          .ph_cw_ready    (ph_cw_ready[c]),
+          .ph_cw_tag      (ph_cw_tag[c*TAG_W+:TAG_W]),
+          .ph_cw_slot     (ph_cw_slot[c*SLOT_W+:SLOT_W]),
+          .ph_cw_cw       (ph_cw_cw[c*3+:3]),
+          .ph_cw_code     (ph_cw_code[c*2+:2]),
+          .ph_cw_rctx     (ph_cw_rctx[c*CTX_W+:CTX_W]),
+          .ph_cw_rctx_vld (ph_cw_rctx_vld[c]),
+          .ph_cw_row      (ph_cw_row[c*20+:20]),
+          .ph_cw_ce       (ph_cw_ce[c*CE_W+:CE_W]),
+          .cfg_rand_en    (cfg_rand_en),
+          .cfg_rand_seed  (cfg_rand_seed)
+      );
+    end
+  endgenerate
+
+  // ============================================================================================
+  // Codeword buffer and DMA
+  // ============================================================================================
+  bnf_buf #(
+      .NUM_CH   (NUM_CH),
+      .NUM_BF   (NUM_BF),
+      .AXI_DW   (AXI_DW),
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .BUF_SLOTS(BUF_SLOTS),
+      .BUF_BANKS(BUF_BANKS)
+  ) u_buf (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .ph_rreq_valid    (ph_rreq_valid),
+      .ph_rreq_ready    (ph_rreq_ready),
+      .ph_rreq_slot     (ph_rreq_slot),
+      .ph_rreq_word     (ph_rreq_word),
+      .ph_rreq_len      (ph_rreq_len),
+      .ph_rdat_valid    (ph_rdat_valid),
+      .ph_rdat_ready    (ph_rdat_ready),
+      .ph_rdat_data     (ph_rdat_data),
+      .ph_rdat_last     (ph_rdat_last),
+      .ph_wr_valid      (ph_wr_valid),
+      .ph_wr_ready      (ph_wr_ready),
+      .ph_wr_slot       (ph_wr_slot),
+      .ph_wr_word       (ph_wr_word),
+      .ph_wr_data       (ph_wr_data),
+      .ph_free_valid    (ph_free_valid),
+      .ph_free_ready    (ph_free_ready),
+      .ph_free_slot     (ph_free_slot),
+      .cs_alloc_valid   (cs_alloc_valid),
+      .cs_alloc_ready   (cs_alloc_ready),
+      .cs_alloc_pool    (cs_alloc_pool),
+      .cs_alloc_n       (cs_alloc_n),
+      .cs_agnt_valid    (cs_agnt_valid),
+      .cs_agnt_slot     (cs_agnt_slot),
+      .enc_rreq_valid   (enc_rreq_valid),
+      .enc_rreq_ready   (enc_rreq_ready),
+      .enc_rreq_slot    (enc_rreq_slot),
+      .enc_rreq_word    (enc_rreq_word),
+      .enc_rreq_len     (enc_rreq_len),
+      .enc_rdat_valid   (enc_rdat_valid),
+      .enc_rdat_ready   (enc_rdat_ready),
+      .enc_rdat_data    (enc_rdat_data),
+      .enc_rdat_last    (enc_rdat_last),
+      .enc_wr_valid     (enc_wr_valid),
+      .enc_wr_ready     (enc_wr_ready),
+      .enc_wr_slot      (enc_wr_slot),
+      .enc_wr_word      (enc_wr_word),
+      .enc_wr_data      (enc_wr_data),
+      .bf_rreq_valid    (bf_rreq_valid),
+      .bf_rreq_ready    (bf_rreq_ready),
+      .bf_rreq_slot     (bf_rreq_slot),
+      .bf_rreq_word     (bf_rreq_word),
+      .bf_rreq_len      (bf_rreq_len),
+      .bf_rdat_valid    (bf_rdat_valid),
+      .bf_rdat_ready    (bf_rdat_ready),
+      .bf_rdat_data     (bf_rdat_data),
+      .bf_rdat_last     (bf_rdat_last),
+      .bf_wr_valid      (bf_wr_valid),
+      .bf_wr_ready      (bf_wr_ready),
+      .bf_wr_slot       (bf_wr_slot),
+      .bf_wr_word       (bf_wr_word),
+      .bf_wr_data       (bf_wr_data),
+      .sc0_rreq_valid   (sc0_rreq_valid),
+      .sc0_rreq_ready   (sc0_rreq_ready),
+      .sc0_rreq_slot    (sc0_rreq_slot),
+      .sc0_rreq_word    (sc0_rreq_word),
+      .sc0_rreq_len     (sc0_rreq_len),
+      .sc0_rdat_valid   (sc0_rdat_valid),
+      .sc0_rdat_ready   (sc0_rdat_ready),
+      .sc0_rdat_data    (sc0_rdat_data),
+      .sc0_rdat_last    (sc0_rdat_last),
+      .sc1_rreq_valid   (sc1_rreq_valid),
+      .sc1_rreq_ready   (sc1_rreq_ready),
+      .sc1_rreq_slot    (sc1_rreq_slot),
+      .sc1_rreq_word    (sc1_rreq_word),
+      .sc1_rreq_len     (sc1_rreq_len),
+      .sc1_rdat_valid   (sc1_rdat_valid),
+      .sc1_rdat_ready   (sc1_rdat_ready),
+      .sc1_rdat_data    (sc1_rdat_data),
+      .sc1_rdat_last    (sc1_rdat_last),
+      .sc2_rreq_valid   (sc2_rreq_valid),
+      .sc2_rreq_ready   (sc2_rreq_ready),
+      .sc2_rreq_slot    (sc2_rreq_slot),
+      .sc2_rreq_word    (sc2_rreq_word),
+      .sc2_rreq_len     (sc2_rreq_len),
+      .sc2_rdat_valid   (sc2_rdat_valid),
+      .sc2_rdat_ready   (sc2_rdat_ready),
+      .sc2_rdat_data    (sc2_rdat_data),
+      .sc2_rdat_last    (sc2_rdat_last),
+      .ms_wr_valid      (ms_wr_valid),
+      .ms_wr_ready      (ms_wr_ready),
+      .ms_wr_slot       (ms_wr_slot),
+      .ms_wr_word       (ms_wr_word),
+      .ms_wr_data       (ms_wr_data),
+      .dh_wr_valid      (dh_wr_valid),
+      .dh_wr_ready      (dh_wr_ready),
+      .dh_wr_slot       (dh_wr_slot),
+      .dh_wr_word       (dh_wr_word),
+      .dh_wr_data       (dh_wr_data),
+      .dh_alloc_valid   (dh_alloc_valid),
+      .dh_alloc_ready   (dh_alloc_ready),
+      .dh_alloc_pool    (dh_alloc_pool),
+      .dh_alloc_n       (dh_alloc_n),
+      .dh_agnt_valid    (dh_agnt_valid),
+      .dh_agnt_slot     (dh_agnt_slot),
+      .dh_free_valid    (dh_free_valid),
+      .dh_free_ready    (dh_free_ready),
+      .dh_free_slot     (dh_free_slot),
+      .ds_rreq_valid    (ds_rreq_valid),
+      .ds_rreq_ready    (ds_rreq_ready),
+      .ds_rreq_slot     (ds_rreq_slot),
+      .ds_rreq_word     (ds_rreq_word),
+      .ds_rreq_len      (ds_rreq_len),
+      .ds_rdat_valid    (ds_rdat_valid),
+      .ds_rdat_ready    (ds_rdat_ready),
+      .ds_rdat_data     (ds_rdat_data),
+      .ds_rdat_last     (ds_rdat_last),
+      .ds_free_valid    (ds_free_valid),
+      .ds_free_ready    (ds_free_ready),
+      .ds_free_slot     (ds_free_slot),
+      .rc_free_valid    (rc_free_valid),
+      .rc_free_ready    (rc_free_ready),
+      .rc_free_slot     (rc_free_slot),
+      .cfg_pool_read_min(cfg_pool_read_min),
+      .sts_pool_free    (sts_pool_free)
+  );
+
+  bnf_dma #(
+      .NUM_TAGS (NUM_TAGS),
+      .AXI_DW   (AXI_DW),
+      .AXI_AW   (AXI_AW),
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_dma (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .qm_h2s_valid  (qm_h2s_valid),
+      .qm_h2s_ready  (qm_h2s_ready),
+      .qm_h2s_tag    (qm_h2s_tag),
+      .qm_h2s_daddr  (qm_h2s_daddr),
+      .qm_h2s_maddr  (qm_h2s_maddr),
+      .qm_h2s_cw_cnt (qm_h2s_cw_cnt),
+      .qm_h2s_code   (qm_h2s_code),
+      .dh_alloc_valid(dh_alloc_valid),
+      .dh_alloc_ready(dh_alloc_ready),
+      .dh_alloc_pool (dh_alloc_pool),
+      .dh_alloc_n    (dh_alloc_n),
+      .dh_agnt_valid (dh_agnt_valid),
+      .dh_agnt_slot  (dh_agnt_slot),
+      .dh_wr_valid   (dh_wr_valid),
+      .dh_wr_ready   (dh_wr_ready),
+      .dh_wr_slot    (dh_wr_slot),
+      .dh_wr_word    (dh_wr_word),
+      .dh_wr_data    (dh_wr_data),
+      .dh_free_valid (dh_free_valid),
+      .dh_free_ready (dh_free_ready),
+      .dh_free_slot  (dh_free_slot),
+      .dh_ar_valid   (dh_ar_valid),
+      .dh_ar_ready   (dh_ar_ready),
+      .dh_ar_id      (dh_ar_id),
+      .dh_ar_addr    (dh_ar_addr),
+      .dh_ar_len     (dh_ar_len),
+      .dh_r_valid    (dh_r_valid),
+      .dh_r_ready    (dh_r_ready),
+      .dh_r_id       (dh_r_id),
+      .dh_r_data     (dh_r_data),
+      .dh_r_resp     (dh_r_resp),
+      .dh_r_last     (dh_r_last),
+      .enc_job_valid (enc_job_valid),
+      .enc_job_ready (enc_job_ready),
+      .enc_job_slot  (enc_job_slot),
+      .enc_job_code  (enc_job_code),
+      .enc_job_tag   (enc_job_tag),
+      .enc_done_valid(enc_done_valid),
+      .enc_done_ready(enc_done_ready),
+      .enc_done_slot (enc_done_slot),
+      .enc_done_tag  (enc_done_tag),
+      .dh_stg_valid  (dh_stg_valid),
+      .dh_stg_ready  (dh_stg_ready),
+      .dh_stg_tag    (dh_stg_tag),
+      .dh_stg_cw     (dh_stg_cw),
+      .dh_stg_slot   (dh_stg_slot),
+      .dh_stg_err    (dh_stg_err),
+      .rc_s2h_valid  (rc_s2h_valid),
+      .rc_s2h_ready  (rc_s2h_ready),
+      .rc_s2h_tag    (rc_s2h_tag),
+      .rc_s2h_ctx    (rc_s2h_ctx),
+      .rc_s2h_slot   (rc_s2h_slot),
+      .rc_s2h_cw     (rc_s2h_cw),
+      .ds_tt_tag     (ds_tt_tag),
+      .qm_tt_daddr   (qm_tt_daddr),
+      .qm_tt_maddr   (qm_tt_maddr),
+      .qm_tt_cw_start(qm_tt_cw_start),
+      .qm_tt_aborted (qm_tt_aborted),
+      .ds_rreq_valid (ds_rreq_valid),
+      .ds_rreq_ready (ds_rreq_ready),
+      .ds_rreq_slot  (ds_rreq_slot),
+      .ds_rreq_word  (ds_rreq_word),
+      .ds_rreq_len   (ds_rreq_len),
+      .ds_rdat_valid (ds_rdat_valid),
+      .ds_rdat_ready (ds_rdat_ready),
+      .ds_rdat_data  (ds_rdat_data),
+      .ds_rdat_last  (ds_rdat_last),
+      .ds_free_valid (ds_free_valid),
+      .ds_free_ready (ds_free_ready),
+      .ds_free_slot  (ds_free_slot),
+      .ds_aw_valid   (ds_aw_valid),
+      .ds_aw_ready   (ds_aw_ready),
+      .ds_aw_id      (ds_aw_id),
+      .ds_aw_addr    (ds_aw_addr),
+      .ds_aw_len     (ds_aw_len),
+      .ds_w_valid    (ds_w_valid),
+      .ds_w_ready    (ds_w_ready),
+      .ds_w_data     (ds_w_data),
+      .ds_w_strb     (ds_w_strb),
+      .ds_w_last     (ds_w_last),
+      .ds_b_valid    (ds_b_valid),
+      .ds_b_ready    (ds_b_ready),
+      .ds_b_id       (ds_b_id),
+      .ds_b_resp     (ds_b_resp),
+      .ds_done_valid (ds_done_valid),
+      .ds_done_ready (ds_done_ready),
+      .ds_done_ctx   (ds_done_ctx),
+      .ds_done_status(ds_done_status),
+      .qm_abort_valid(qm_abort_valid),
+      .qm_abort_tag  (qm_abort_tag)
+  );
+
+  // ============================================================================================
+  // Recovery controller
+  // ============================================================================================
+  bnf_rcv #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .NUM_BF     (NUM_BF),
+      .BUF_SLOTS  (BUF_SLOTS)
+  ) u_rcv (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .ph_cw_valid     (ph_cw_valid),
+      .ph_cw_ready     (ph_cw_ready),
+      .ph_cw_tag       (ph_cw_tag),
+      .ph_cw_slot      (ph_cw_slot),
+      .ph_cw_cw        (ph_cw_cw),
+      .ph_cw_code      (ph_cw_code),
+      .ph_cw_rctx      (ph_cw_rctx),
+      .ph_cw_rctx_vld  (ph_cw_rctx_vld),
+      .ph_cw_row       (ph_cw_row),
+      .ph_cw_ce        (ph_cw_ce),
+      .bf_job_valid    (bf_job_valid),
+      .bf_job_ready    (bf_job_ready),
+      .bf_job_slot     (bf_job_slot),
+      .bf_job_code     (bf_job_code),
+      .bf_job_ctx      (bf_job_ctx),
+      .bf_res_valid    (bf_res_valid),
+      .bf_res_ready    (bf_res_ready),
+      .bf_res_ctx      (bf_res_ctx),
+      .bf_res_ok       (bf_res_ok),
+      .bf_res_iter     (bf_res_iter),
+      .bf_res_flips    (bf_res_flips),
+      .sc_job_valid    (sc_job_valid),
+      .sc_job_ready    (sc_job_ready),
+      .sc_job_soft     (sc_job_soft),
+      .sc_job_slot0    (sc_job_slot0),
+      .sc_job_slot1    (sc_job_slot1),
+      .sc_job_slot2    (sc_job_slot2),
+      .sc_job_code     (sc_job_code),
+      .ms_job_valid    (ms_job_valid),
+      .ms_job_ready    (ms_job_ready),
+      .ms_job_soft     (ms_job_soft),
+      .ms_job_wb_slot  (ms_job_wb_slot),
+      .ms_job_code     (ms_job_code),
+      .ms_job_ctx      (ms_job_ctx),
+      .ms_res_valid    (ms_res_valid),
+      .ms_res_ready    (ms_res_ready),
+      .ms_res_ctx      (ms_res_ctx),
+      .ms_res_ok       (ms_res_ok),
+      .ms_res_iter     (ms_res_iter),
+      .rc_rd_valid     (rc_rd_valid),
+      .rc_rd_ready     (rc_rd_ready),
+      .rc_rd_tag       (rc_rd_tag),
+      .rc_rd_ctx       (rc_rd_ctx),
+      .rc_rd_die       (rc_rd_die),
+      .rc_rd_row       (rc_rd_row),
+      .rc_rd_cw        (rc_rd_cw),
+      .rc_rd_code      (rc_rd_code),
+      .rc_rd_oset      (rc_rd_oset),
+      .rc_rd_soft      (rc_rd_soft),
+      .sd_rd_drop_valid(sd_rd_drop_valid),
+      .sd_rd_drop_ready(sd_rd_drop_ready),
+      .sd_rd_drop_ctx  (sd_rd_drop_ctx),
+      .rc_s2h_valid    (rc_s2h_valid),
+      .rc_s2h_ready    (rc_s2h_ready),
+      .rc_s2h_tag      (rc_s2h_tag),
+      .rc_s2h_ctx      (rc_s2h_ctx),
+      .rc_s2h_slot     (rc_s2h_slot),
+      .rc_s2h_cw       (rc_s2h_cw),
+      .ds_done_valid   (ds_done_valid),
+      .ds_done_ready   (ds_done_ready),
+      .ds_done_ctx     (ds_done_ctx),
+      .ds_done_status  (ds_done_status),
+      .rc_cw_valid     (rc_cw_valid),
+      .rc_cw_ready     (rc_cw_ready),
+      .rc_cw_tag       (rc_cw_tag),
+      .rc_cw_cw        (rc_cw_cw),
+      .rc_cw_status    (rc_cw_status),
+      .rc_cw_tier      (rc_cw_tier),
+      .rc_cw_iter      (rc_cw_iter),
+      .rc_cw_flips     (rc_cw_flips),
+      .rc_cw_retry     (rc_cw_retry),
+      .rc_cw_crc_err   (rc_cw_crc_err),
+      .rc_free_valid   (rc_free_valid),
+      .rc_free_ready   (rc_free_ready),
+      .rc_free_slot    (rc_free_slot),
+      .qm_abort_valid  (qm_abort_valid),
+      .qm_abort_tag    (qm_abort_tag),
+      .cfg_retry_steps (cfg_retry_steps),
+      .rc_ev_tier      (rc_ev_tier),
+      .rc_ev_uncorr    (rc_ev_uncorr)
+  );
+
+  // ============================================================================================
+  // LDPC codec: encoder, bit-flip decoders, soft-read combiner, min-sum decoder
+  // ============================================================================================
+  bnf_ldpc_enc #(
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .BR_MAX   (BR_MAX),
+      .NUM_CODES(NUM_CODES),
+      .AXI_DW   (AXI_DW),
+      .CPC      (CPC),
+      .BUF_SLOTS(BUF_SLOTS),
+      .NUM_TAGS (NUM_TAGS)
+  ) u_enc (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .ctab_wr_valid (ctab_wr_valid),
+      .ctab_wr_code  (ctab_wr_code),
+      .ctab_wr_addr  (ctab_wr_addr),
+      .ctab_wr_data  (ctab_wr_data),
+      .enc_code_busy (enc_code_busy),
+      .enc_job_valid (enc_job_valid),
+      .enc_job_ready (enc_job_ready),
+      .enc_job_slot  (enc_job_slot),
+      .enc_job_code  (enc_job_code),
+      .enc_job_tag   (enc_job_tag),
+      .enc_done_valid(enc_done_valid),
+      .enc_done_ready(enc_done_ready),
+      .enc_done_slot (enc_done_slot),
+      .enc_done_tag  (enc_done_tag),
+      .enc_rreq_valid(enc_rreq_valid),
+      .enc_rreq_ready(enc_rreq_ready),
+      .enc_rreq_slot (enc_rreq_slot),
+      .enc_rreq_word (enc_rreq_word),
+      .enc_rreq_len  (enc_rreq_len),
+      .enc_rdat_valid(enc_rdat_valid),
+      .enc_rdat_ready(enc_rdat_ready),
+      .enc_rdat_data (enc_rdat_data),
+      .enc_rdat_last (enc_rdat_last),
+      .enc_wr_valid  (enc_wr_valid),
+      .enc_wr_ready  (enc_wr_ready),
+      .enc_wr_slot   (enc_wr_slot),
+      .enc_wr_word   (enc_wr_word),
+      .enc_wr_data   (enc_wr_data)
+  );
+
+  genvar b;
+  generate
+    for (b = 0; b < NUM_BF; b = b + 1) begin : g_bf
+      bnf_ldpc_bf #(
+          .Z_MAX         (Z_MAX),
+          .BC_MAX        (BC_MAX),
+          .BR_MAX        (BR_MAX),
+          .NUM_CODES     (NUM_CODES),
+          .AXI_DW        (AXI_DW),
+          .BF_COL_PER_CYC(BF_COL_PER_CYC),
+          .BUF_SLOTS     (BUF_SLOTS)
+      ) u_bf (
+          .clk            (clk),
+          .rst_n          (rst_n_sync),
+          .ctab_wr_valid  (ctab_wr_valid),
+          .ctab_wr_code   (ctab_wr_code),
+          .ctab_wr_addr   (ctab_wr_addr),
+          .ctab_wr_data   (ctab_wr_data),
+          .bf_code_busy   (bf_code_busy[b*NUM_CODES+:NUM_CODES]),
+          .cfg_bf_max_iter(cfg_bf_max_iter),
+          .cfg_bf_thr_w   (cfg_bf_thr_w),
+          .cfg_bf_thr_t   (cfg_bf_thr_t),
+          .bf_job_valid   (bf_job_valid[b]),
+          .bf_job_ready   (bf_job_ready[b]),
+          .bf_job_slot    (bf_job_slot[b*SLOT_W+:SLOT_W]),
+          .bf_job_code    (bf_job_code[b*2+:2]),
+          .bf_job_ctx     (bf_job_ctx[b*CTX_W+:CTX_W]),
+          .bf_res_valid   (bf_res_valid[b]),
+          .bf_res_ready   (bf_res_ready[b]),
+          .bf_res_ctx     (bf_res_ctx[b*CTX_W+:CTX_W]),
+          .bf_res_ok      (bf_res_ok[b]),
+          .bf_res_iter    (bf_res_iter[b*6+:6]),
+          .bf_res_flips   (bf_res_flips[b*16+:16]),
+          .bf_rreq_valid  (bf_rreq_valid[b]),
+          .bf_rreq_ready  (bf_rreq_ready[b]),
+          .bf_rreq_slot   (bf_rreq_slot[b*SLOT_W+:SLOT_W]),
+          .bf_rreq_word   (bf_rreq_word[b*WORD_W+:WORD_W]),
+          .bf_rreq_len    (bf_rreq_len[b*WORD_W+:WORD_W]),
+          .bf_rdat_valid  (bf_rdat_valid[b]),
+          .bf_rdat_ready  (bf_rdat_ready[b]),
+          .bf_rdat_data   (bf_rdat_data[b*AXI_DW+:AXI_DW]),
+          .bf_rdat_last   (bf_rdat_last[b]),
+          .bf_wr_valid    (bf_wr_valid[b]),
+          .bf_wr_ready    (bf_wr_ready[b]),
+          .bf_wr_slot     (bf_wr_slot[b*SLOT_W+:SLOT_W]),
+          .bf_wr_word     (bf_wr_word[b*WORD_W+:WORD_W]),
+          .bf_wr_data     (bf_wr_data[b*AXI_DW+:AXI_DW])
+      );
+    end
+  endgenerate
+
+  bnf_ldpc_soft #(
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .NUM_CODES(NUM_CODES),
+      .AXI_DW   (AXI_DW),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_soft (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .ctab_wr_valid (ctab_wr_valid),
+      .ctab_wr_code  (ctab_wr_code),
+      .ctab_wr_addr  (ctab_wr_addr),
+      .ctab_wr_data  (ctab_wr_data),
+      .sc_code_busy  (sc_code_busy),
+      .sc_job_valid  (sc_job_valid),
+      .sc_job_ready  (sc_job_ready),
+      .sc_job_soft   (sc_job_soft),
+      .sc_job_slot0  (sc_job_slot0),
+      .sc_job_slot1  (sc_job_slot1),
+      .sc_job_slot2  (sc_job_slot2),
+      .sc_job_code   (sc_job_code),
+      .sc0_rreq_valid(sc0_rreq_valid),
+      .sc0_rreq_ready(sc0_rreq_ready),
+      .sc0_rreq_slot (sc0_rreq_slot),
+      .sc0_rreq_word (sc0_rreq_word),
+      .sc0_rreq_len  (sc0_rreq_len),
+      .sc0_rdat_valid(sc0_rdat_valid),
+      .sc0_rdat_ready(sc0_rdat_ready),
+      .sc0_rdat_data (sc0_rdat_data),
+      .sc0_rdat_last (sc0_rdat_last),
+      .sc1_rreq_valid(sc1_rreq_valid),
+      .sc1_rreq_ready(sc1_rreq_ready),
+      .sc1_rreq_slot (sc1_rreq_slot),
+      .sc1_rreq_word (sc1_rreq_word),
+      .sc1_rreq_len  (sc1_rreq_len),
+      .sc1_rdat_valid(sc1_rdat_valid),
+      .sc1_rdat_ready(sc1_rdat_ready),
+      .sc1_rdat_data (sc1_rdat_data),
+      .sc1_rdat_last (sc1_rdat_last),
+      .sc2_rreq_valid(sc2_rreq_valid),
+      .sc2_rreq_ready(sc2_rreq_ready),
+      .sc2_rreq_slot (sc2_rreq_slot),
+      .sc2_rreq_word (sc2_rreq_word),
+      .sc2_rreq_len  (sc2_rreq_len),
+      .sc2_rdat_valid(sc2_rdat_valid),
+      .sc2_rdat_ready(sc2_rdat_ready),
+      .sc2_rdat_data (sc2_rdat_data),
+      .sc2_rdat_last (sc2_rdat_last),
+      .sc_llr_valid  (sc_llr_valid),
+      .sc_llr_ready  (sc_llr_ready),
+      .sc_llr_data   (sc_llr_data),
+      .sc_llr_last   (sc_llr_last),
+      .cfg_soft_llr  (cfg_soft_llr)
+  );
+
+  bnf_ldpc_ms #(
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .BR_MAX   (BR_MAX),
+      .NUM_CODES(NUM_CODES),
+      .AXI_DW   (AXI_DW),
+      .CPC      (CPC),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_ms (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .ctab_wr_valid   (ctab_wr_valid),
+      .ctab_wr_code    (ctab_wr_code),
+      .ctab_wr_addr    (ctab_wr_addr),
+      .ctab_wr_data    (ctab_wr_data),
+      .ms_code_busy    (ms_code_busy),
+      .ms_job_valid    (ms_job_valid),
+      .ms_job_ready    (ms_job_ready),
+      .ms_job_soft     (ms_job_soft),
+      .ms_job_wb_slot  (ms_job_wb_slot),
+      .ms_job_code     (ms_job_code),
+      .ms_job_ctx      (ms_job_ctx),
+      .sc_llr_valid    (sc_llr_valid),
+      .sc_llr_ready    (sc_llr_ready),
+      .sc_llr_data     (sc_llr_data),
+      .sc_llr_last     (sc_llr_last),
+      .ms_res_valid    (ms_res_valid),
+      .ms_res_ready    (ms_res_ready),
+      .ms_res_ctx      (ms_res_ctx),
+      .ms_res_ok       (ms_res_ok),
+      .ms_res_iter     (ms_res_iter),
+      .ms_wr_valid     (ms_wr_valid),
+      .ms_wr_ready     (ms_wr_ready),
+      .ms_wr_slot      (ms_wr_slot),
+      .ms_wr_word      (ms_wr_word),
+      .ms_wr_data      (ms_wr_data),
+      .cfg_ms_max_iter (cfg_ms_max_iter),
+      .cfg_ms_offset   (cfg_ms_offset),
+      .cfg_ms_hard_mag (cfg_ms_hard_mag),
+      .cfg_ms_soft_mag (cfg_ms_soft_mag),
+      .perf_clear      (rg_perf_clear),
+      .ms_edges_used   (ms_edges_used),
+      .ms_edges_offered(ms_edges_offered)
+  );
+
+  // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
+  // needed; the bus engine's pause events are observed by the testbench's coverage only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,269 @@
+// bnf_sched_pick: the die scheduler's arbitration pipeline (doc/sched.rst, rules 5 to 7).
+//
+// Function: stage 1 registers one candidate per die (a head that must leave without an
+//   operation, else an aged write or erase, else host read, background read, write, erase);
+//   stage 2 registers one pick per channel (round robin over its dies); stage 3 chooses one
+//   channel per cycle (round robin over channels) and registers the decision on ex_*.
+// Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
+//   its pick have been recomputed from the state after the pop, so a stale candidate is never
+//   executed. The sequencer's context-busy flag and the op register are checked at stage 3.
+// Latency: a change of a queue head reaches ex_* after three cycles.
+// Handshakes: none; ex_valid is a one-cycle decision that the scheduler acts on.
+`include "bnf_assert.vh"
+
+module bnf_sched_pick #(
+    parameter integer NUM_CH      = 8,
+    parameter integer DIES_PER_CH = 4,
+    parameter integer NE          = 80,  // entries
+    parameter integer NQ_PER_DIE  = 4    // classes
+) (
+    // clock and reset
+    input  wire                                                     clk,
+    input  wire                                                     rst_n,
+    // queue heads, queue q = die * NQ_PER_DIE + class
+    input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] q_ne,
+    input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] q_head,
+    // per-entry flags
+    input  wire [                                           NE-1:0] f_elig,
+    input  wire [                                           NE-1:0] f_drain,
+    input  wire [                                           NE-1:0] f_aged,
+    // die and channel state
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] d_busy,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] d_offline,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy,
+    input  wire [                                       NUM_CH-1:0] op_free,
+    input  wire                                                     rep_room,
+    input  wire                                                     cfg_enable,
+    // decision
+    output reg                                                      ex_valid,
+    output reg  [          ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
+    output reg  [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ex_ce,
+    output reg  [                                              1:0] ex_cls,
+    output reg                                                      ex_drain,
+    output reg  [                                   $clog2(NE)-1:0] ex_entry
+);
+
+  `include "bnf_sched_defs.vh"
+
+  localparam integer NDIE = NUM_CH * DIES_PER_CH;
+  localparam integer EW = $clog2(NE);
+  localparam integer CHW = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer CEW = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
+  localparam integer HOLD = 3;
+
+  `BNF_ELAB_CHECK(g_chk_classes, NQ_PER_DIE == 4)
+  `BNF_ELAB_CHECK(g_chk_ch_pow2, (NUM_CH & (NUM_CH - 1)) == 0 && NUM_CH >= 2)
+  `BNF_ELAB_CHECK(g_chk_dies_pow2, (DIES_PER_CH & (DIES_PER_CH - 1)) == 0 && DIES_PER_CH >= 2)
+
+  // First set bit of req at or after ptr (round robin); N a power of two.
+  function automatic [7:0] f_rr_pick(input [7:0] req, input [2:0] ptr, input integer n);
+    integer k;
+    reg [2:0] idx;
+    reg found;
+    begin
+      found = 1'b0;
+      f_rr_pick = 8'd0;
+      for (k = 0; k < 8; k = k + 1) begin
+        idx = ptr + k[2:0];
+        idx = idx & (n[2:0] - 3'd1);
+        if (k < n && !found && req[idx]) begin
+          found = 1'b1;
+          f_rr_pick = {found, 4'd0, idx};
+        end
+      end
+      f_rr_pick[7] = found;
+    end
+  endfunction
+
+  // ------------------------------------------------------------------ stage 1: die candidates
+  reg [NDIE-1:0] cand_v_q;
+  reg [NDIE-1:0] cand_drain_q;
+  reg [NDIE*2-1:0] cand_cls_q;
+  reg [NDIE*EW-1:0] cand_entry_q;
+
+  reg [NDIE-1:0] cand_v_d;
+  reg [NDIE-1:0] cand_drain_d;
+  reg [NDIE*2-1:0] cand_cls_d;
+  reg [NDIE*EW-1:0] cand_entry_d;
+
+  integer d;
+  integer c;
+  reg [EW-1:0] h[0:NQ_PER_DIE-1];
+  reg [NQ_PER_DIE-1:0] c_drain;
+  reg [NQ_PER_DIE-1:0] c_elig;
+  reg [NQ_PER_DIE-1:0] c_aged;
+  reg [1:0] sel_cls;
+  reg sel_v;
+  reg sel_drain;
+
+  always @(*) begin
+    cand_v_d     = {NDIE{1'b0}};
+    cand_drain_d = {NDIE{1'b0}};
+    cand_cls_d   = {(NDIE * 2) {1'b0}};
+    cand_entry_d = {(NDIE * EW) {1'b0}};
+    for (d = 0; d < NDIE; d = d + 1) begin
+      for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
+        h[c]       = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
+        c_drain[c] = q_ne[d*NQ_PER_DIE+c] && (f_drain[h[c]] || d_offline[d]);
+        c_elig[c]  = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
+        c_aged[c]  = c_elig[c] && f_aged[h[c]];
+      end
+      sel_v     = 1'b0;
+      sel_drain = 1'b0;
+      sel_cls   = CLS_HRD;
+      if (|c_drain) begin
+        sel_v = 1'b1;
+        sel_drain = 1'b1;
+        sel_cls   = c_drain[CLS_HRD] ? CLS_HRD : c_drain[CLS_BRD] ? CLS_BRD :
+                    c_drain[CLS_WR] ? CLS_WR : CLS_ER;
+      end else if (!d_busy[d] && !d_offline[d]) begin
+        sel_v = |c_elig;
+        if (c_aged[CLS_WR]) sel_cls = CLS_WR;
+        else if (c_aged[CLS_ER]) sel_cls = CLS_ER;
+        else if (c_elig[CLS_HRD]) sel_cls = CLS_HRD;
+        else if (c_elig[CLS_BRD]) sel_cls = CLS_BRD;
+        else if (c_elig[CLS_WR]) sel_cls = CLS_WR;
+        else sel_cls = CLS_ER;
+      end
+      cand_v_d[d]            = sel_v;
+      cand_drain_d[d]        = sel_drain;
+      cand_cls_d[d*2+:2]     = sel_cls;
+      cand_entry_d[d*EW+:EW] = h[sel_cls];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_v_q <= {NDIE{1'b0}};
+    end else begin
+      cand_v_q <= cand_v_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    cand_drain_q <= cand_drain_d;
+    cand_cls_q   <= cand_cls_d;
+    cand_entry_q <= cand_entry_d;
+  end
+
+  // ------------------------------------------------------------------ stage 2: channel picks
+  reg [NUM_CH-1:0] pick_v_q;
+  reg [NUM_CH-1:0] pick_drain_q;
+  reg [NUM_CH*CEW-1:0] pick_ce_q;
+  reg [NUM_CH*2-1:0] pick_cls_q;
+  reg [NUM_CH*EW-1:0] pick_entry_q;
+  reg [NUM_CH*CEW-1:0] die_ptr_q;
+  reg [NUM_CH*2-1:0] hold_q;
+
+  reg [NUM_CH-1:0] pick_v_d;
+  reg [NUM_CH*CEW-1:0] pick_ce_d;
+  reg [7:0] rr_die;
+  reg [7:0] die_req;
+  integer k;
+
+  always @(*) begin
+    pick_v_d  = {NUM_CH{1'b0}};
+    pick_ce_d = {(NUM_CH * CEW) {1'b0}};
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      die_req = 8'd0;
+      for (k = 0; k < DIES_PER_CH; k = k + 1) begin
+        die_req[k] = cand_v_q[c*DIES_PER_CH+k];
+      end
+      ptr3 = 3'd0;
+      ptr3[CEW-1:0] = die_ptr_q[c*CEW+:CEW];
+      rr_die = f_rr_pick(die_req, ptr3, DIES_PER_CH);
+      pick_v_d[c] = rr_die[7] && (hold_q[c*2+:2] == 2'd0);
+      pick_ce_d[c*CEW+:CEW] = rr_die[CEW-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_v_q <= {NUM_CH{1'b0}};
+    end else begin
+      pick_v_q <= pick_v_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      pick_ce_q[c*CEW+:CEW] <= pick_ce_d[c*CEW+:CEW];
+      for (k = 0; k < DIES_PER_CH; k = k + 1) begin
+        if (pick_ce_d[c*CEW+:CEW] == k[CEW-1:0]) begin
+          pick_drain_q[c] <= cand_drain_q[c*DIES_PER_CH+k];
+          pick_cls_q[c*2+:2] <= cand_cls_q[(c*DIES_PER_CH+k)*2+:2];
+          pick_entry_q[c*EW+:EW] <= cand_entry_q[(c*DIES_PER_CH+k)*EW+:EW];
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------ stage 3: one channel
+  reg [NUM_CH-1:0] ch_ok;
+  reg [7:0] rr_ch;
+  reg [7:0] ch_req;
+  reg [CHW-1:0] ch_ptr_q;
+  wire [CHW-1:0] win_ch;
+  wire win_v;
+
+  always @(*) begin
+    ch_req = 8'd0;
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      ch_ok[c] = rep_room;
+      if (!pick_drain_q[c]) begin
+        ch_ok[c] = 1'b0;
+        for (k = 0; k < DIES_PER_CH; k = k + 1) begin
+          if (pick_ce_q[c*CEW+:CEW] == k[CEW-1:0]) begin
+            ch_ok[c] = op_free[c] && cfg_enable && !cs_ctx_busy[c*DIES_PER_CH+k];
+          end
+        end
+      end
+      ch_req[c] = pick_v_q[c] && ch_ok[c] && (hold_q[c*2+:2] == 2'd0);
+    end
+    chptr3 = 3'd0;
+    chptr3[CHW-1:0] = ch_ptr_q;
+    rr_ch = f_rr_pick(ch_req, chptr3, NUM_CH);
+  end
+
+  assign win_v  = rr_ch[7];
+  assign win_ch = rr_ch[CHW-1:0];
+
+  // Round-robin pointers and channel holds are control state.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ch_ptr_q  <= {CHW{1'b0}};
+      die_ptr_q <= {(NUM_CH * CEW) {1'b0}};
+      hold_q    <= {(NUM_CH * 2) {1'b0}};
+      ex_valid  <= 1'b0;
+    end else begin
+      ex_valid <= win_v;
+      if (win_v) begin
+        ch_ptr_q <= win_ch + 1'b1;
+        die_ptr_q[win_ch*CEW+:CEW] <= pick_ce_q[win_ch*CEW+:CEW] + 1'b1;
+      end
+      for (c = 0; c < NUM_CH; c = c + 1) begin
+        if (win_v && win_ch == c[CHW-1:0]) begin
+          hold_q[c*2+:2] <= HOLD[1:0];
+        end else if (hold_q[c*2+:2] != 2'd0) begin
+          hold_q[c*2+:2] <= hold_q[c*2+:2] - 2'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (win_v) begin
+      ex_ch    <= win_ch;
+      ex_ce    <= pick_ce_q[win_ch*CEW+:CEW];
+      ex_cls   <= pick_cls_q[win_ch*2+:2];
+      ex_drain <= pick_drain_q[win_ch];
+      ex_entry <= pick_entry_q[win_ch*EW+:EW];
+    end
+  end
+
+  // High bits of the round-robin results and of the function's index are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, rr_die, rr_ch};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

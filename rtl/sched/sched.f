@@ -1,0 +1,3 @@
++incdir+.
+bnf_sched_pick.v
+bnf_sched.v
