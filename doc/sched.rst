@@ -96,7 +96,15 @@ Extensions
   ``cfg_susp_reads`` reads (or ``cfg_susp_time``), then ``OPK_RESUME``; an operation is suspended
   at most once; ``susp_done`` on the suspend's done means the operation had already finished.
 
-Not yet in RTL
+Implementation
 --------------
 
-Everything on this page is the specification; ``README.md`` lists what the RTL implements.
+``rtl/sched/bnf_sched.v`` holds the entries, the queues, the insertion pipeline, the done and
+leave reports and the operation registers; ``rtl/sched/bnf_sched_pick.v`` the three arbitration
+stages (die candidate, channel round robin, one channel per cycle). A channel that was given an
+operation is held for three cycles so that its candidates are recomputed from the popped queue:
+a channel issues at most one operation every five cycles, far above the rate of die operations.
+``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
+
+Not yet in RTL: the extensions (multi-plane pairing, cache-read chaining, suspend and resume);
+their ``sd_op_*`` fields are driven inactive.
