@@ -1,1 +1,2 @@
 -F common_chk.f
+-F host_chk.f

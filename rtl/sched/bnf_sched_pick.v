@@ -159,6 +159,7 @@ module bnf_sched_pick #(
   reg [NUM_CH*CEW-1:0] pick_ce_d;
   reg [7:0] rr_die;
   reg [7:0] die_req;
+  reg [2:0] ptr3;
   integer k;
 
   always @(*) begin
@@ -202,6 +203,7 @@ module bnf_sched_pick #(
   reg [NUM_CH-1:0] ch_ok;
   reg [7:0] rr_ch;
   reg [7:0] ch_req;
+  reg [2:0] chptr3;
   reg [CHW-1:0] ch_ptr_q;
   wire [CHW-1:0] win_ch;
   wire win_v;
