@@ -326,7 +326,13 @@ Register file to units
   Configuration fields as ``cfg_<field>`` levels (names in ``doc/registers.rst``), doorbells as
   pulses ``rg_sq_db[3:0]`` and ``rg_cq_db`` with the written values in ``cfg_sq_tail`` /
   ``cfg_cq_head``, the abort request ``rg_abort_valid`` with ``cfg_abort_cid``, the code-table
-  broadcast ``ctab_wr_*`` (``doc/codec.rst``).
+  broadcast ``ctab_wr_*`` (``doc/codec.rst``), the loaded codes ``rg_code_loaded[NUM_CODES-1:0]``
+  (to the queue manager's validation) and the counter clear pulse ``rg_perf_clear``. Flattened
+  per-ring fields carry ring ``r`` in ``[r*W +: W]`` (``cfg_sq_base[4*64-1:0]``,
+  ``cfg_sq_size``, ``cfg_sq_tail`` and ``sts_sq_head`` 16 bits, ``cfg_sq_weight`` and
+  ``cfg_sq_tag_resv`` 8 bits); per-channel timing fields carry channel ``c`` in ``[c*W +: W]``.
+  The register file's ``code_busy[NUM_CODES-1:0]`` input is the OR of every consumer's
+  ``<unit>_code_busy``.
 
 Units to register file
   Status levels ``sts_<field>`` (ring heads, completion tail and phase, pool free count, die
@@ -334,7 +340,13 @@ Units to register file
   log write ``qm_log_valid``, ``qm_log_ready``, ``qm_log_data[127:0]`` (format in
   ``doc/registers.rst``); per-die counter events ``qm_cnt_valid``, ``qm_cnt_die``,
   ``qm_cnt_kind[1:0]``; performance inputs (``ph_perf_word`` per channel, ``ms_edges_used``,
-  ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``).
+  ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``). The queue
+  manager drives the event pulses ``ev_cmpl`` (an entry's OKAY write response), ``ev_fetch_err``,
+  ``ev_host_rd_err``, ``ev_host_wr_err``, ``ev_cpl_wr_err``, ``ev_uncorr``, ``ev_pe_fail``,
+  ``ev_timeout``, ``ev_die_offline``, ``ev_wcrc_err`` and ``ev_invalid`` (ERR_STATUS bits 0-8
+  and 11), and ``sts_cq_lost[14:0]``, ``sts_abort_busy``, ``sts_abort_found``.
+  ``qm_log_ready`` is always 1: a record that finds the log full is dropped and flagged.
+  ``qm_cnt_kind``: 0 program fail, 1 erase fail, 2 uncorrectable codeword, 3 time-out.
 
 Buffer agent port
 -----------------

@@ -6,8 +6,9 @@ APB4 slave, 16-bit byte address, 32-bit registers at word-aligned offsets, no wa
 a read-only or write-one-to-clear register ignores bytes whose strobe is low. ``pslverr`` answers
 an access to an unmapped offset, a write to a read-only register, a misaligned address, and a
 code-table write to a code in use; such a write changes nothing. Access: RW read/write, RO read
-only, W1C write one to clear, WO write only (reads 0), DB doorbell (write only, the written value
-is kept and a pulse goes to the unit).
+only, W1C write one to clear, WO write only (reads 0), DB doorbell (the written value is kept,
+reads back, and a pulse goes to the unit). A write-only register writes unstrobed bytes as zero
+(CTAB_DATA) or keeps them (ABORT).
 
 Each RW field drives a level ``cfg_<field>`` (lower case, as listed) to its unit; each RO field is
 an input ``sts_<field>``. Reset values below are the specification's defaults; the decoder
@@ -158,7 +159,10 @@ Interrupts and errors (0x0200)
 
 ``irq_cmpl`` is high while IRQ_STATUS[0] is set; it sets when ``coal_count`` completion entries
 have been written since it was last cleared, or when ``coal_timeout`` expires with at least one
-entry written. ``irq_err`` is high while ``ERR_STATUS & ~ERR_MASK`` is nonzero.
+entry written. An entry counts when its write response is OKAY. A ``coal_count`` of 0 turns the
+count trigger off (as a ``coal_timeout`` of 0 turns the timer off); while IRQ_STATUS[0] is set,
+entries are not counted and the timer is stopped. ``irq_err`` is high while
+``ERR_STATUS & ~ERR_MASK`` is nonzero.
 
 Scheduler (0x0300)
 ------------------
@@ -287,12 +291,13 @@ Codec (0x0600)
      - CTAB_DATA
      - WO
      - a write broadcasts ``ctab_wr_*`` with the code, the address and the data; refused with
-       PSLVERR and ERR_STATUS[9] while a job uses the code
+       PSLVERR and ERR_STATUS[9] while a job uses the code or when ``ctab_code`` is not below
+       NUM_CODES (a refused write does not advance the address)
    * - 0x648
      - CTAB_STATUS
      - RO
      - ``[3:0]`` ``sts_code_busy``, ``[11:8]`` ``sts_code_loaded`` (a header with nonzero n_b
-       was written)
+       was written, and no other word of the code since)
 
 Error log (0x0800)
 ------------------
@@ -315,12 +320,14 @@ because the log was full.
    * - 0x804 .. 0x810
      - LOG_DATA0 .. LOG_DATA3
      - RO
-     - the oldest record; reading LOG_DATA3 removes it
+     - the oldest record (zero when the log is empty); reading LOG_DATA3 removes it
 
 Record (128 bits, ``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, ``[31:24]`` tag,
 ``[51:32]`` row address, ``[59:52]`` die, ``[63:60]`` ring and reserved, ``[71:64]`` failed
 codeword mask, ``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations,
-``[85]`` CRC mismatch, ``[95:86]`` reserved, ``[127:96]`` core cycle count at logging (low 32 bits).
+``[85]`` CRC mismatch, ``[86]`` lost completion (the record of an entry whose completion write
+failed), ``[95:87]`` reserved, ``[127:96]`` core cycle count at logging (CYCLES_LO). The decode
+history fields are zero for commands other than reads.
 
 Performance and per-die counters (0x0900, 0x0A00)
 -------------------------------------------------
@@ -339,7 +346,7 @@ Performance and per-die counters (0x0900, 0x0A00)
    * - 0x904, 0x908
      - CYCLES_LO, CYCLES_HI
      - RO
-     - core cycles since the last clear
+     - core cycles since the last clear; a read of CYCLES_LO latches the CYCLES_HI value read next
    * - 0x910 + 4c
      - PHY_WORDS[c]
      - RO
@@ -361,3 +368,6 @@ Performance and per-die counters (0x0900, 0x0A00)
      - RO
      - die ``d``: ``[7:0]`` program fails, ``[15:8]`` erase fails, ``[23:16]`` uncorrectable
        codewords, ``[31:24]`` time-outs (each saturating)
+
+The 32-bit performance counters wrap; the DIE_ERR counts saturate at 255. PERF_CTRL clears the
+DIE_ERR counts as well.

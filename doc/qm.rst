@@ -1,0 +1,245 @@
+Queue manager (bnf_qm)
+======================
+
+``bnf_qm`` takes commands from the four submission rings in host memory, gives each a tag,
+validates it, hands valid commands to the die scheduler (``qm_cmd_*``) and program staging to
+the DMA (``qm_h2s_*``), collects the pieces of every command, and writes completions out of
+order into the completion ring. It also aborts commands by id and feeds the error log, the
+per-die counters and the error and completion events of the register file. Interfaces and
+formats: ``doc/interfaces.rst`` ("Descriptor", "Completion entry", "Status codes" and the
+unit-to-unit handshakes); registers: ``doc/registers.rst``.
+
+The RTL is in ``rtl/qm/``, one submodule per function, each with a bound checker
+``dv/checkers/bnf_qm*_chk.sv``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+   * - ``bnf_qm``
+     - top: wiring only
+   * - ``bnf_qm_fetch``
+     - ring pointers, descriptor bursts on ``qf``, prefetch buffer
+   * - ``bnf_qm_wrr``
+     - weighted round robin over the rings (fetch and tag allocation)
+   * - ``bnf_qm_intake``
+     - free-tag list, per-ring tag reserve, descriptor read, decode and validation
+   * - ``bnf_qm_ttab``
+     - tag-table storage: completion fields and host addresses (two-port RAMs), flops
+   * - ``bnf_qm_disp``
+     - command and staging queues, output register, drop of aborted commands
+   * - ``bnf_qm_piece``
+     - per-tag piece tracking, status precedence, read summary, completion queue, events
+   * - ``bnf_qm_abort``
+     - command-id compare, abort marks, broadcast
+   * - ``bnf_qm_cpl``
+     - completion writer on ``qc``, ring tail and phase, lost entries, error-log records
+
+Parameters: ``NUM_CH``, ``DIES_PER_CH``, ``NUM_TAGS`` (power of two, 4 to 256), ``PREFETCH``
+(power of two, 2 to 16), ``AXI_DW`` (64 or 128), ``AXI_IDW`` (4), ``AXI_AW``, ``NUM_CODES``.
+
+Block diagram
+-------------
+
+::
+
+   cfg_sq_* --> bnf_qm_fetch --qf AR/R--> AXI master
+                  | prefetch RAM (4 rings x PREFETCH x 256 bits), per-entry error/reserved flags
+                  v
+   free list --> bnf_qm_intake (grant: WRR + reserve rule, read 256/AXI_DW beats, decode)
+                  | tw_* (tag-table write)                    | dp_* (valid commands)
+                  v                                           v
+            bnf_qm_ttab   bnf_qm_abort   bnf_qm_piece <--fc-- bnf_qm_disp --> qm_cmd_*, qm_h2s_*
+            (RAMs, flops) (cid flops)    (records)
+                  ^            |   marks    ^   ^  sd_done_*, rc_cw_*
+     ds_tt_tag ---+            v            |   completion queue (tags)
+                          qm_abort_*        v
+                                       bnf_qm_cpl --qc AW/W/B--> AXI master
+                                            |--> free tag (to the intake), qm_log_*, ev_cmpl
+
+Ring fetch
+----------
+
+Each ring has its base (64-byte aligned; the low six bits are ignored), size, tail level
+(SQ_TAIL), a fetch pointer (next slot to request), a head (next slot whose data has not
+arrived; SQ_HEAD) and a consumer slot (the oldest prefetched descriptor). A ring is active
+while ``cfg_enable`` is set, its size is at least 2, and tail and fetch pointer are below the
+size; a size of 0 resets its slot pointers to 0 (reconfigure a ring only while it is idle).
+
+Stage 1 registers per ring the burst limit: the descriptors before the tail (or, when the tail
+has wrapped, before the ring end), the free prefetch entries, and the largest burst (16 beats:
+4 descriptors at 128 bits, 2 at 64 bits); and the descriptor address ``base + 64 * fetch
+pointer`` (one adder per ring). Stage 2 arbitrates (``bnf_qm_wrr``), applies the 4 KiB limit
+(``64 - address[11:6]`` descriptors), and loads the AR register: ID = ring, length = the
+descriptors times ``512 / AXI_DW`` beats. The prefetch entries are reserved at issue, so R beats
+are always accepted (``qf_r_ready = 1``). A ring just issued sits out one cycle while its
+stage-1 values catch up with the new fetch pointer, and a new burst is issued only after the
+previous AR was accepted.
+
+R beats are registered, then the first ``256 / AXI_DW`` beats of each descriptor (words 0-7)
+are written to the prefetch RAM (``bnf_ram_2p``, ``4 * PREFETCH * 256 / AXI_DW`` words of
+``AXI_DW`` bits) at ``{ring, entry, beat}``; the remaining beats (words 8-15, reserved) only
+set the entry's reserved-nonzero flag, and a SLVERR/DECERR on any beat sets its fetch-error
+flag. Beats of different rings may interleave; each ring counts its own beats and entries. The
+last beat of a descriptor advances the head. An entry is read only after it has arrived and
+written only after it was released, so the RAM ports never meet on one address.
+
+Weighted round robin: a round gives ring ``r`` up to ``sq_weight[r]`` descriptors (a weight of
+0 counts as 1); the lowest requesting ring with credit left is served (host reads first); when
+no requesting ring has credit the round ends and all credits refill in the same cycle.
+
+Tag allocation and decode
+-------------------------
+
+The free list (``bnf_fifo_sync`` of ``NUM_TAGS`` tags) is filled with every tag after reset.
+Per ring the intake counts the tags held; the unused reserve of a ring is
+``max(sq_tag_resv - held, 0)``. Ring ``r`` may take a tag only while the free tags outnumber
+the sum of the other rings' unused reserves; both stages are registered, and the intake's
+next grant comes at least five cycles after the last one, when they are fresh again (frees
+only make the registered values conservative). Among the rings that hold a descriptor and pass
+the rule, ``bnf_qm_wrr`` with the ring weights picks one.
+
+Every descriptor takes a tag, invalid ones included, so that every completion goes the same
+way. The intake reads the granted descriptor beat by beat (``pf_rd_*``, one cycle latency),
+releases the entry with the last read, decodes it in one registered stage and writes the tag
+table (``tw_valid``, one pulse) in the first cycle of WRITE, together with the dispatch push
+for a valid command. States: ``IN_INIT`` (fill the free list), ``IN_IDLE``, ``IN_READ``,
+``IN_LAST``, ``IN_DEC``, ``IN_WRITE``; a descriptor takes ``5 + 256 / AXI_DW`` cycles.
+
+Validation follows ``doc/interfaces.rst`` "Descriptor": unknown opcode; die not below
+``NUM_CH * DIES_PER_CH``; a read with ``cw_count = 0`` or ``cw_start + cw_count >
+cw_per_page``; a program with ``cw_start != 0`` or ``cw_count != cw_per_page``; for reads and
+programs a code not below ``NUM_CODES`` or not loaded (``rg_code_loaded``), a data address not
+aligned to ``AXI_DW / 8`` bytes, a metadata address not aligned to 32 bytes, or an address with
+bits above ``AXI_AW``; a nonzero reserved field (word 0 [15:10], word 1 [23:20], word 2 [3],
+[15:10], [31:24], words 8-15). The code and the addresses of other commands are not checked. An
+invalid descriptor completes with INVALID; one with a fetch error completes with FETCH_ERR and
+command id FFFFh, row and die 0, naming its ring and slot.
+
+Tag table
+---------
+
+``bnf_qm_ttab`` holds, per tag: command id, ring, slot, ring head after the descriptor, row and
+die (78 bits, ``bnf_ram_2p`` read by the completion writer); the data and metadata host
+addresses (``2 * AXI_AW`` bits, ``bnf_ram_2p`` read by the DMA lookup); cw_start and the die
+index in flops (for the piece tracker and the lookup). The lookup (``ds_tt_tag`` every cycle,
+``qm_tt_*`` one cycle later) does not read the RAM when the same tag is being written; it
+returns the written addresses instead. ``qm_tt_aborted`` is the tag's abort mark.
+
+Dispatch
+--------
+
+A valid command goes to the command queue (2 entries) and, for a program, its staging job to
+the staging queue (8 entries, so reads do not wait behind programs whose staging waits for
+buffer slots); both leave in allocation order. The command queue feeds the ``qm_cmd_*``
+register; ``qm_h2s_*`` comes from the staging queue head. A non-program command whose tag is
+aborted while it waits in the command queue is not sent: it goes to the piece tracker as a
+forced completion and completes with ABORTED. A program is always sent, because its staging job
+may already be with the DMA and the scheduler reports the staging result.
+
+Pieces and status
+-----------------
+
+``bnf_qm_piece`` keeps per tag: open flag, array-result flag, codeword reports received and
+expected (``cw_cnt`` for a valid read, 0 otherwise), status, word 1 (read summary or the
+``sd_done`` data), failed-codeword mask. A command completes once its ``sd_done_*`` and all its
+``rc_cw_*`` reports are in, or at once for an invalid or fetch-error descriptor, or on a forced
+completion.
+
+- The status keeps the report whose code ranks highest in ``doc/interfaces.rst`` precedence
+  (ABORTED, FETCH_ERR, INVALID, DIE_OFFLINE, TIMEOUT, INT_DATA_ERR, PROG_FAIL, ERASE_FAIL,
+  HOST_RD_ERR, HOST_WR_ERR, UNCORR, then OK; an unknown code ranks with UNCORR).
+- The read summary: most iterations, highest tier (TIER_NONE, a codeword not decoded, does not
+  count), most retry steps, OR of the CRC-mismatch flags, flips summed and saturated at 65,535.
+  Bit ``i`` of the mask is set for a codeword report whose status is not OK, with
+  ``i = cw - cw_start``.
+
+Pipeline: P0 arbitrates one event per cycle, fixed priority: allocation (always granted),
+forced completion, array result, codeword report (``sd_done_ready`` and ``rc_cw_ready`` are the
+grants); P1 reads the tag's record through the per-tag multiplexers, or takes P2's new record
+when P2 holds the same tag (back-to-back reports of one command); P2 computes and writes the
+record, and a completing tag is pushed into the completion queue (``NUM_TAGS`` entries: it
+never fills). An event of a tag that is not open changes nothing (the checker reports it).
+
+Events: each applied report raises the ERR_STATUS event of its status (FETCH_ERR,
+INVALID, HOST_RD_ERR, HOST_WR_ERR, UNCORR, PROG_FAIL or ERASE_FAIL, TIMEOUT, DIE_OFFLINE,
+INT_DATA_ERR) and, for PROG_FAIL, ERASE_FAIL, UNCORR (per codeword) and TIMEOUT, a per-die
+counter event ``qm_cnt_*``; all are registered pulses, at most one per cycle.
+
+Abort
+-----
+
+An abort request compares ``cfg_abort_cid`` with the command id of every tag in parallel
+(``NUM_TAGS`` 16-bit compares, registered), then picks the lowest open, unmarked tag that
+matches (priority encoder, registered), then marks it unless it completes in that same cycle,
+and broadcasts ``qm_abort_valid`` / ``qm_abort_tag`` from a register: three cycles after the
+request. ``sts_abort_found`` tells whether the last request found a tag, ``sts_abort_busy`` is
+high while one is in the pipeline. A command is found only while it is open: not yet allocated
+(still in a ring or the prefetch buffer) or already fully reported, it is not. The completion of
+a marked tag carries ABORTED; the units drop their work and still report (with ABORTED), so
+the command completes exactly once. A command aborted before it left the dispatch is dropped
+there (see Dispatch). A command that was offered to the scheduler but not yet taken when the
+broadcast passes runs normally and completes with ABORTED.
+
+Completion writer
+-----------------
+
+``bnf_qm_cpl`` takes tags from the completion queue in completion order: IDLE (pop, read the
+tag table and the record), READ (build the 16-byte entry and the 96-bit log record), ISSUE
+(wait for ring space, an outstanding slot and, for a failed command, log room), SEND (AW and
+the ``128 / AXI_DW`` W beats). The entry goes to ``cq_base + 16 * tail`` (the base's low four
+bits and bits above ``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the
+tail wraps to 0. The ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring
+size below 2 holds every entry; a size of 0 resets tail and phase.
+
+When the entry issues, its tag is freed (back to the intake's free list and reserve count) and
+its log record enters the outstanding queue (8 entries, one per write in flight). A failed
+command (status not OK) writes its record to the log queue (4 entries, ``qm_log_*``). The write
+response pops the outstanding queue: OKAY raises ``ev_cmpl`` (the completion-written event of
+the coalescing); SLVERR/DECERR counts the entry as lost (``sts_cq_lost``, saturating), raises
+``ev_cpl_wr_err`` and logs the record again with bit 86 (lost) set. ``qc_b_ready`` is the log
+queue's room, so a lost entry's record is never dropped. Gathering contiguous entries into one
+burst is not done.
+
+Log record (``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, ``[31:24]`` tag,
+``[51:32]`` row, ``[59:52]`` die, ``[61:60]`` ring, ``[71:64]`` failed codeword mask,
+``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations (the last four
+zero for commands other than reads), ``[85]`` CRC mismatch, ``[86]`` lost completion,
+``[127:96]`` zero (the register file inserts the time stamp).
+
+Latency and throughput
+----------------------
+
+- Doorbell to AR: 3 cycles (tail level into stage 1, stage 2, AR register), plus 1 in the AXI
+  master.
+- Last beat of a descriptor to ``qm_cmd_valid``: about ``9 + 256 / AXI_DW`` cycles (R register,
+  grant, read, decode, write, command queue, output register).
+- Last piece report to the completion's AW on the AXI port: 7 cycles (P1, P2, queue, IDLE,
+  READ, ISSUE, the AXI master's slice), measured by the smoke test from the ``sd_done``
+  handshake to the AW handshake with ``awready`` high; to ``ev_cmpl`` add the AXI write
+  latency.
+- Intake: one descriptor per ``5 + 256 / AXI_DW`` cycles; completion writer: one entry per 4 to
+  5 cycles with up to 8 writes in flight; piece tracker: one report per cycle. At queue depth
+  64 over 32 dies the command rate is one per several hundred cycles.
+
+Timing
+------
+
+Every stage is one adder or one wide multiplexer: the per-ring address adder (48 bits) and
+burst limits are registered before the arbitration; the reserve sum is two registered stages;
+the per-tag record multiplexers (64 to 1) are one stage (P1) and the record update (a 16-bit
+saturating add and small compares) the next (P2); the abort compare and its priority pick are
+separate stages; the completion address adder is registered every cycle.
+
+Not implemented, weaknesses
+---------------------------
+
+- A command offered to the scheduler before an abort broadcast but accepted after it still
+  executes (it completes with ABORTED).
+- At a 64-bit AXI a completion entry is one two-beat burst with the phase bit in the first
+  beat; the host must not observe the first beat before the second (the interconnect must make
+  a burst visible as a whole). Writing the second half first and waiting for its response would
+  remove the assumption at a cost of one write latency per entry.
+- A ring reconfigured while it holds prefetched descriptors keeps them with their old slots.
+- An abort marks only the lowest open tag with the id; duplicate ids are the firmware's.

@@ -1,0 +1,134 @@
+Register file (bnf_regs)
+========================
+
+``bnf_regs`` is the APB4 slave that holds the register map of ``doc/registers.rst``: every
+configuration field as a ``cfg_*`` level, the doorbell and abort pulses, the code-table window
+and its broadcast, the 16-entry error log, interrupt coalescing and error status, and the
+performance and per-die counters. The RTL is in ``rtl/regs/``: ``bnf_regs.v`` (APB, global,
+ring, interrupt, scheduler and flash-global registers, read multiplexer, error log),
+``bnf_regs_chan.v`` (per-channel timing), ``bnf_regs_codec.v`` (codec registers and code-table
+window), ``bnf_regs_irq.v`` (coalescing and ERR_STATUS) and ``bnf_regs_cnt.v`` (counters). Each
+has a bound checker ``dv/checkers/bnf_regs*_chk.sv``.
+
+Parameters: ``NUM_CH``, ``DIES_PER_CH``, ``NUM_TAGS``, ``AXI_DW``, ``NUM_BF``, ``CPC``,
+``Z_MAX``, ``BC_MAX``, ``NUM_CODES``, ``BUF_SLOTS`` (for CONFIG0/1 and reset values).
+
+Block diagram
+-------------
+
+::
+
+   APB setup phase: paddr --> decode (global / rings / irq / sched / flash in bnf_regs,
+                              channels in bnf_regs_chan, codec in bnf_regs_codec,
+                              counters in bnf_regs_cnt) --> {hit, read-only, word}
+                    --> error = misaligned | !hit | (write & read-only) | refused ctab write
+                    --> ap_rdata_q, ap_err_q, ap_addr_q, ap_wen_q    (flops)
+   APB access phase: prdata = ap_rdata_q, pslverr = ap_err_q
+                     write: field <= (field & ~strobes) | (pwdata & strobes)
+                     side effects: LOG_DATA3 pops the log, CYCLES_LO snapshots CYCLES_HI,
+                     doorbell / abort / perf_clear / ctab_wr pulses (registered, next cycle)
+   qm_log_* --> [bnf_fifo_sync 16 x 128, time stamp inserted] --> LOG_DATA0..3
+   ev_* ----------> bnf_regs_irq --> ERR_STATUS, IRQ_STATUS --> irq_err, irq_cmpl
+   ph_perf_word, ms_edges_*, rc_ev_*, qm_cnt_* --> bnf_regs_cnt
+
+APB timing
+----------
+
+No wait states: ``pready`` is constant 1. The setup phase (``psel && !penable``) decodes the
+address and registers the read word, the error flag and the address; the access phase drives
+``prdata`` and ``pslverr`` from those flops and performs the write with the access phase's
+``pwdata`` and ``pstrb``. A transfer therefore reads the register value of its setup cycle.
+``pslverr`` is high exactly in the access phase of a failing transfer. A failing write changes
+nothing. ``pprot`` is ignored.
+
+The read multiplexer is split by block: each block decodes its own offsets and drives zero
+when not addressed, and ``bnf_regs`` ORs the blocks' words; the deepest path is one block's
+case multiplexer (about 40 entries) plus a four-input OR, within the setup cycle.
+
+Access rules
+------------
+
+- RW: ``pstrb`` selects the written bytes; read-only fields inside a RW register (POOL's
+  ``sts_pool_free``) ignore writes.
+- RO: a write answers PSLVERR.
+- W1C (IRQ_STATUS, ERR_STATUS): a one in a strobed byte clears the bit; an event in the same
+  cycle wins.
+- WO (ABORT, CTAB_DATA, PERF_CTRL): reads return 0; unstrobed bytes are written as zero
+  (CTAB_DATA) or keep their value (ABORT).
+- DB (SQ_TAIL, CQ_HEAD): the written value is kept (and reads back) and a pulse goes out the
+  next cycle (``rg_sq_db[r]``, ``rg_cq_db``). The queue manager samples the levels every cycle,
+  so the pulses are informational.
+- Unmapped offsets (including channels at and above ``NUM_CH``, PHY counters at and above
+  ``NUM_CH``, die counters at and above ``NUM_CH * DIES_PER_CH``) and misaligned addresses
+  answer PSLVERR.
+
+Code-table window
+-----------------
+
+CTAB_SEL holds the code index and a 13-bit word address; a CTAB_DATA write broadcasts
+``ctab_wr_valid`` with ``ctab_wr_code``, ``ctab_wr_addr`` and ``ctab_wr_data`` in the next
+cycle and increments the address. The write is refused (PSLVERR, ERR_STATUS[9], no broadcast,
+no increment) when ``code_busy`` (the OR of every consumer's busy vector, formed at the top)
+has the selected code's bit, evaluated in the setup phase, or when the code index is not below
+``NUM_CODES``. The loaded flag of a code (CTAB_STATUS[11:8], ``rg_code_loaded`` to the queue
+manager's validation) is set by a write of header word 0 with a nonzero ``n_b`` and cleared by
+a write of any other word of that code, so a code being reloaded is invalid until its header is
+written again.
+
+Interrupts
+----------
+
+- ``irq_cmpl`` is IRQ_STATUS[0]. The completion-written event ``ev_cmpl`` (the queue manager
+  raises it on the OKAY write response of an entry) counts while the bit is clear; the bit sets
+  when the count since the last clear reaches ``coal_count``, or when ``coal_timeout`` periods
+  of 16 cycles have passed since the first entry counted after the clear. A value of 0 turns the
+  corresponding trigger off. While the bit is set nothing is counted and the timer stops; the
+  clear restarts both (an entry in the clear's cycle counts after it).
+- ERR_STATUS bits set on their event pulses: bits 0-8 and 11 come from the queue manager
+  (``ev_*``), bit 9 from a refused code-table write, bit 10 from a log record dropped because
+  the log was full. ``irq_err`` is registered from ``|(ERR_STATUS & ~ERR_MASK)``.
+
+Error log
+---------
+
+A ``bnf_fifo_sync`` of 16 records of 128 bits. ``qm_log_ready`` is always 1: a record that
+arrives while the log is full is dropped and sets ERR_STATUS[10]. The register file writes the
+time stamp field ``[127:96]`` from the low half of the CYCLES counter. LOG_DATA0..3 read the
+oldest record (zero when the log is empty); the access phase of a LOG_DATA3 read pops it.
+
+Counters
+--------
+
+CYCLES is 64 bits, split into two 32-bit halves with a registered carry; a read of CYCLES_LO
+snapshots the high half, which CYCLES_HI returns. PHY_WORDS[c], DEC_TIER[t] and DEC_UNCORR are
+32-bit event counters that wrap. MS_EDGES_USED/OFFERED read the decoder's own counters.
+DIE_ERR[d] holds four 8-bit counts that saturate at 255, incremented one cycle after a
+registered ``qm_cnt_*`` event. PERF_CTRL[0] clears every counter (``rg_perf_clear`` also goes
+to the min-sum decoder).
+
+Reset values
+------------
+
+As listed in ``doc/registers.rst``. The decoder fields use BF_MAX_ITER 16, W = {200, 60, 20},
+T = {4, 4, 3, 3}, MS_MAX_ITER 20, MS_OFFSET 1, MS_HARD_MAG 12, MS_SOFT_MAG {2, 6, 12, 20} and a
+SOFT_LLR table that runs from a strong 0 (``t = 0``: sign 0, magnitude 3) to a strong 1
+(``t = 7``: sign 1, magnitude 3), the interim values until ``doc/codec.rst`` "Default settings"
+fixes them. RETRY_SET[k] resets to zero; firmware programs the ladder.
+
+Verification
+------------
+
+The checkers assert: ``pready`` constant, ``pslverr`` only in access phases, known read data,
+one-hot doorbells, broadcasts and abort pulses only after accepted writes of their registers,
+no pop of an empty log, ``irq_err`` against ERR_STATUS and ERR_MASK, IRQ_STATUS set only by a
+trigger and cleared by the W1C, sticky error bits, the CYCLES increment and die counters moving
+by at most one. The smoke test (``dv/unit/host_smoke``) checks reset values, access errors,
+byte strobes, the code-table window (broadcast, 13-bit address, refusal while busy, loaded
+flag), the error log contents, die counters, ERR_STATUS with the mask and the completion
+interrupt.
+
+Not implemented
+---------------
+
+- No wait states and no APB-side protection (``pprot``).
+- The code-table window does not read the tables back.

@@ -1,0 +1,15 @@
+// bnf_hs_apb_if: APB4 signals between the smoke test's driver and bnf_regs.
+interface bnf_hs_apb_if (
+    input logic clk
+);
+  logic [15:0] paddr;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+endinterface

@@ -1,0 +1,2 @@
+bnf_axi_slice.v
+bnf_axi_mst.v

@@ -1,0 +1,196 @@
+// bnf_qm_disp: dispatch of valid commands to the die scheduler and of program staging jobs
+//   to the DMA.
+//
+// Function: a command pushed by the intake goes to the command queue and, for a program, its
+//   staging job to the staging queue (H2S_DEPTH deep, so reads are not held behind programs
+//   waiting for buffer slots). Both leave in tag allocation order. The command queue feeds the
+//   qm_cmd_* output register. A non-program command whose tag was aborted before it was offered
+//   to the scheduler is not sent: it is handed to the piece tracker as a forced completion
+//   (fc_*), which completes it with ABORTED. A program is always sent, since its staging job may
+//   already be with the DMA and the scheduler must see the staging result.
+// Latency: a command pushed in cycle t is offered on qm_cmd_* from cycle t+2; a staging job on
+//   qm_h2s_* from cycle t+1.
+// Handshakes: dp_* valid/ready (ready needs room in both queues for a program); qm_cmd_* from a
+//   register; qm_h2s_* from the staging queue head; fc_* valid/ready.
+`include "bnf_assert.vh"
+
+module bnf_qm_disp #(
+    parameter integer NUM_CH      = 8,
+    parameter integer DIES_PER_CH = 4,
+    parameter integer NUM_TAGS    = 64,
+    parameter integer AXI_AW      = 48
+) (
+    // clock and reset
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    // push from the intake
+    input  wire                                  dp_valid,
+    output wire                                  dp_ready,
+    input  wire [          $clog2(NUM_TAGS)-1:0] dp_tag,
+    input  wire [                           1:0] dp_ring,
+    input  wire [                           3:0] dp_kind,
+    input  wire                                  dp_is_prog,
+    input  wire [$clog2(NUM_CH*DIES_PER_CH)-1:0] dp_die,
+    input  wire [                          19:0] dp_row,
+    input  wire [                           2:0] dp_cw_start,
+    input  wire [                           3:0] dp_cw_cnt,
+    input  wire [                           1:0] dp_code,
+    input  wire [                           7:0] dp_faddr,
+    input  wire [                          31:0] dp_fdata,
+    input  wire                                  dp_nopair,
+    input  wire                                  dp_nocache,
+    input  wire [                    AXI_AW-1:0] dp_daddr,
+    input  wire [                    AXI_AW-1:0] dp_maddr,
+    // abort marks
+    input  wire [                  NUM_TAGS-1:0] ab_aborted,
+    // forced completion of a dropped command
+    output wire                                  fc_valid,
+    input  wire                                  fc_ready,
+    output wire [          $clog2(NUM_TAGS)-1:0] fc_tag,
+    // command to the die scheduler
+    output reg                                   qm_cmd_valid,
+    input  wire                                  qm_cmd_ready,
+    output reg  [          $clog2(NUM_TAGS)-1:0] qm_cmd_tag,
+    output reg  [                           1:0] qm_cmd_ring,
+    output reg  [                           3:0] qm_cmd_kind,
+    output reg  [$clog2(NUM_CH*DIES_PER_CH)-1:0] qm_cmd_die,
+    output reg  [                          19:0] qm_cmd_row,
+    output reg  [                           2:0] qm_cmd_cw_start,
+    output reg  [                           3:0] qm_cmd_cw_cnt,
+    output reg  [                           1:0] qm_cmd_code,
+    output reg  [                           7:0] qm_cmd_faddr,
+    output reg  [                          31:0] qm_cmd_fdata,
+    output reg                                   qm_cmd_nopair,
+    output reg                                   qm_cmd_nocache,
+    // program staging job to the DMA
+    output wire                                  qm_h2s_valid,
+    input  wire                                  qm_h2s_ready,
+    output wire [          $clog2(NUM_TAGS)-1:0] qm_h2s_tag,
+    output wire [                    AXI_AW-1:0] qm_h2s_daddr,
+    output wire [                    AXI_AW-1:0] qm_h2s_maddr,
+    output wire [                           3:0] qm_h2s_cw_cnt,
+    output wire [                           1:0] qm_h2s_code
+);
+
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+  localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
+  localparam integer CMD_DEPTH = 2;
+  localparam integer H2S_DEPTH = 8;
+  localparam integer CMD_PW = TAG_W + 2 + 4 + 1 + DIE_W + 20 + 3 + 4 + 2 + 8 + 32 + 2;
+  localparam integer H2S_PW = TAG_W + 2 * AXI_AW + 4 + 2;
+
+  `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && (1 << TAG_W) == NUM_TAGS)
+  `BNF_ELAB_CHECK(g_chk_dies, NUM_CH * DIES_PER_CH >= 2)
+
+  wire                       dq_cmd_wr_ready;
+  wire                       dq_cmd_rd_valid;
+  wire                       dq_cmd_rd_ready;
+  wire [         CMD_PW-1:0] dq_cmd_rd_data;
+  wire                       dq_h2s_wr_ready;
+  wire [         H2S_PW-1:0] dq_h2s_rd_data;
+  wire                       dq_push;
+
+  // Occupancies are not needed: the handshakes carry full and empty.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(CMD_DEPTH):0] dq_cmd_count;
+  wire [$clog2(H2S_DEPTH):0] dq_h2s_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dp_ready = dq_cmd_wr_ready && (!dp_is_prog || dq_h2s_wr_ready);
+  assign dq_push  = dp_valid && dp_ready;
+
+  bnf_fifo_sync #(
+      .WIDTH(CMD_PW),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_q (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(dq_push),
+      .wr_ready(dq_cmd_wr_ready),
+      .wr_data({
+        dp_tag,
+        dp_ring,
+        dp_kind,
+        dp_is_prog,
+        dp_die,
+        dp_row,
+        dp_cw_start,
+        dp_cw_cnt,
+        dp_code,
+        dp_faddr,
+        dp_fdata,
+        dp_nopair,
+        dp_nocache
+      }),
+      .rd_valid(dq_cmd_rd_valid),
+      .rd_ready(dq_cmd_rd_ready),
+      .rd_data(dq_cmd_rd_data),
+      .count(dq_cmd_count)
+  );
+
+  bnf_fifo_sync #(
+      .WIDTH(H2S_PW),
+      .DEPTH(H2S_DEPTH)
+  ) u_h2s_q (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(dq_push && dp_is_prog),
+      .wr_ready(dq_h2s_wr_ready),
+      .wr_data ({dp_tag, dp_daddr, dp_maddr, dp_cw_cnt, dp_code}),
+      .rd_valid(qm_h2s_valid),
+      .rd_ready(qm_h2s_ready),
+      .rd_data (dq_h2s_rd_data),
+      .count   (dq_h2s_count)
+  );
+
+  assign qm_h2s_tag    = dq_h2s_rd_data[H2S_PW-1-:TAG_W];
+  assign qm_h2s_daddr  = dq_h2s_rd_data[6+AXI_AW+:AXI_AW];
+  assign qm_h2s_maddr  = dq_h2s_rd_data[6+:AXI_AW];
+  assign qm_h2s_cw_cnt = dq_h2s_rd_data[5:2];
+  assign qm_h2s_code   = dq_h2s_rd_data[1:0];
+
+  // Command queue head fields.
+  wire [TAG_W-1:0] hd_tag;
+  wire             hd_is_prog;
+  wire             hd_abort;
+  wire             hd_drop;
+  wire             hd_load;
+
+  assign hd_tag          = dq_cmd_rd_data[CMD_PW-1-:TAG_W];
+  assign hd_is_prog      = dq_cmd_rd_data[CMD_PW-TAG_W-7];
+  assign hd_abort        = ab_aborted[hd_tag] && !hd_is_prog;
+  // Drop only a command not yet offered: the output register is empty when it is dropped.
+  assign hd_drop         = dq_cmd_rd_valid && hd_abort && !qm_cmd_valid;
+  assign hd_load         = dq_cmd_rd_valid && !hd_abort && (!qm_cmd_valid || qm_cmd_ready);
+
+  assign fc_valid        = hd_drop;
+  assign fc_tag          = hd_tag;
+  assign dq_cmd_rd_ready = hd_load || (hd_drop && fc_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qm_cmd_valid <= 1'b0;
+    end else if (hd_load) begin
+      qm_cmd_valid <= 1'b1;
+    end else if (qm_cmd_ready) begin
+      qm_cmd_valid <= 1'b0;
+    end
+  end
+
+  // The program flag of the head is not sent: the kind carries it.
+  always @(posedge clk) begin
+    if (hd_load) begin
+      {qm_cmd_tag, qm_cmd_ring, qm_cmd_kind} <= dq_cmd_rd_data[CMD_PW-1-:TAG_W+6];
+      {qm_cmd_die,
+       qm_cmd_row,
+       qm_cmd_cw_start,
+       qm_cmd_cw_cnt,
+       qm_cmd_code,
+       qm_cmd_faddr,
+       qm_cmd_fdata,
+       qm_cmd_nopair,
+       qm_cmd_nocache} <= dq_cmd_rd_data[CMD_PW-TAG_W-8:0];
+    end
+  end
+
+endmodule

@@ -1,0 +1,277 @@
+// bnf_regs_codec: codec registers and the code-table window of the register file (0x0600).
+//
+// Function: BF_CTRL, BF_THR_*, MS_CTRL, MS_SOFT_MAG, SOFT_LLR, RETRY_LADDER, RETRY_SET[0..7]
+//   (byte-strobed RW); CTAB_SEL (code, word address), CTAB_DATA (a write broadcasts ctab_wr_*
+//   with the code, the address and the data, then increments the address) and CTAB_STATUS
+//   (busy and loaded codes). A code is loaded once its header word 0 has been written with a
+//   nonzero n_b; any other word written to the code clears the flag, so a code being reloaded
+//   is unusable until its header. A CTAB_DATA write is refused (ct_refuse, evaluated in the
+//   setup phase) while the selected code is busy or out of range; unstrobed bytes of CTAB_DATA
+//   are written as zero.
+// Read port: rd_addr of the setup phase; rd_hit, rd_ro and rd_data combinational. Write port:
+//   wr with wr_addr of the access phase.
+// Latency: fields change, and ctab_wr_* pulses, the cycle after the write.
+`include "bnf_assert.vh"
+
+module bnf_regs_codec #(
+    parameter integer NUM_CODES = 4
+) (
+    // clock and reset
+    input  wire                 clk,
+    input  wire                 rst_n,
+    // register access
+    input  wire                 wr,
+    input  wire [         15:0] wr_addr,
+    input  wire [         31:0] pwdata,
+    input  wire [          3:0] pstrb,
+    input  wire [         15:0] rd_addr,
+    input  wire                 rd_write,
+    output reg                  rd_hit,
+    output reg                  rd_ro,
+    output reg  [         31:0] rd_data,
+    output wire                 ct_refuse,
+    // decoder fields
+    output reg  [          5:0] cfg_bf_max_iter,
+    output reg  [         47:0] cfg_bf_thr_w,
+    output reg  [         11:0] cfg_bf_thr_t,
+    output reg  [          5:0] cfg_ms_max_iter,
+    output reg  [          2:0] cfg_ms_offset,
+    output reg  [          6:0] cfg_ms_hard_mag,
+    output reg  [         27:0] cfg_ms_soft_mag,
+    output reg  [         23:0] cfg_soft_llr,
+    output reg  [          3:0] cfg_retry_steps,
+    output reg  [         11:0] cfg_soft_set,
+    output reg  [     8*32-1:0] cfg_retry_set,
+    // code-table broadcast
+    output reg                  ctab_wr_valid,
+    output reg  [          1:0] ctab_wr_code,
+    output reg  [         12:0] ctab_wr_addr,
+    output reg  [         31:0] ctab_wr_data,
+    input  wire [NUM_CODES-1:0] code_busy,
+    output wire [NUM_CODES-1:0] rg_code_loaded
+);
+
+  localparam integer NUM_RETRY_SETS = 8;
+  localparam integer CTAB_AW = 13;  // the boot-2ch image reaches word 4,735
+  // Byte offsets (doc/registers.rst)
+  localparam [15:0] A_BF_CTRL = 16'h0600;
+  localparam [15:0] A_BF_THR_W01 = 16'h0604;
+  localparam [15:0] A_BF_THR_W2 = 16'h0608;
+  localparam [15:0] A_BF_THR_T = 16'h060C;
+  localparam [15:0] A_MS_CTRL = 16'h0610;
+  localparam [15:0] A_MS_SOFT_MAG = 16'h0614;
+  localparam [15:0] A_SOFT_LLR = 16'h0618;
+  localparam [15:0] A_RETRY_LADDER = 16'h061C;
+  localparam [15:0] A_RETRY_SET = 16'h0620;  // set k at A_RETRY_SET + 4 * k
+  localparam [15:0] A_CTAB_SEL = 16'h0640;
+  localparam [15:0] A_CTAB_DATA = 16'h0644;
+  localparam [15:0] A_CTAB_STATUS = 16'h0648;
+  // Reset values: the decoder defaults (doc/codec.rst, "Default settings")
+  localparam [5:0] RST_BF_MAX_ITER = 6'd16;
+  localparam [47:0] RST_BF_THR_W = {16'd20, 16'd60, 16'd200};
+  localparam [11:0] RST_BF_THR_T = {3'd3, 3'd3, 3'd4, 3'd4};
+  localparam [5:0] RST_MS_MAX_ITER = 6'd20;
+  localparam [2:0] RST_MS_OFFSET = 3'd1;
+  localparam [6:0] RST_MS_HARD_MAG = 7'd12;
+  localparam [27:0] RST_MS_SOFT_MAG = {7'd20, 7'd12, 7'd6, 7'd2};
+  // Entry t = {b2, b1, b0} of three reads: from a strong 0 (t = 0) to a strong 1 (t = 7).
+  localparam [23:0] RST_SOFT_LLR = {3'd7, 3'd6, 3'd5, 3'd4, 3'd0, 3'd1, 3'd2, 3'd3};
+  localparam [3:0] RST_RETRY_STEPS = 4'd4;
+  localparam [11:0] RST_SOFT_SET = {4'd3, 4'd2, 4'd1};
+  // Code-table image: header word 0 carries n_b in [25:16].
+  localparam integer CTAB_NB_LSB = 16;
+  localparam integer CTAB_NB_W = 10;
+
+  `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
+
+  reg  [          1:0] ct_code_q;
+  reg  [  CTAB_AW-1:0] ct_addr_q;
+  reg  [NUM_CODES-1:0] ct_loaded_q;
+  wire [NUM_CODES+3:0] ct_busy_pad;
+  wire                 ct_data_wr;
+  wire [         31:0] ct_wdata;
+
+  // Byte-strobed write of a field of W bits at bit LSB of the written word.
+  function automatic [31:0] f_merge(input [31:0] cur, input [31:0] wdata, input [3:0] strb);
+    begin
+      f_merge = (cur & ~{{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}}) |
+          (wdata & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}});
+    end
+  endfunction
+
+  // Register images for the read port and the byte merge.
+  wire [31:0] im_bf_ctrl;
+  wire [31:0] im_bf_w01;
+  wire [31:0] im_bf_w2;
+  wire [31:0] im_bf_t;
+  wire [31:0] im_ms_ctrl;
+  wire [31:0] im_ms_soft;
+  wire [31:0] im_soft_llr;
+  wire [31:0] im_ladder;
+  wire [31:0] im_ctab_sel;
+  wire [31:0] im_ctab_status;
+
+  assign im_bf_ctrl = {26'd0, cfg_bf_max_iter};
+  assign im_bf_w01 = cfg_bf_thr_w[31:0];
+  assign im_bf_w2 = {16'd0, cfg_bf_thr_w[47:32]};
+  assign im_bf_t = {20'd0, cfg_bf_thr_t};
+  assign im_ms_ctrl = {9'd0, cfg_ms_hard_mag, 5'd0, cfg_ms_offset, 2'd0, cfg_ms_max_iter};
+  assign im_ms_soft = {4'd0, cfg_ms_soft_mag};
+  assign im_soft_llr = {8'd0, cfg_soft_llr};
+  assign im_ladder = {12'd0, cfg_soft_set, 4'd0, cfg_retry_steps};
+  assign im_ctab_sel = {3'd0, ct_addr_q, 14'd0, ct_code_q};
+  assign im_ctab_status = {
+    {(24 - NUM_CODES) {1'b0}}, ct_loaded_q, {(8 - NUM_CODES) {1'b0}}, code_busy
+  };
+
+  // Merged words are whole register images; only their field bits are stored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] wm_bf_ctrl;
+  wire [31:0] wm_bf_w2;
+  wire [31:0] wm_bf_t;
+  wire [31:0] wm_ms_ctrl;
+  wire [31:0] wm_ms_soft;
+  wire [31:0] wm_soft_llr;
+  wire [31:0] wm_ladder;
+  wire [31:0] wm_ctab_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wm_bf_ctrl  = f_merge(im_bf_ctrl, pwdata, pstrb);
+  assign wm_bf_w2    = f_merge(im_bf_w2, pwdata, pstrb);
+  assign wm_bf_t     = f_merge(im_bf_t, pwdata, pstrb);
+  assign wm_ms_ctrl  = f_merge(im_ms_ctrl, pwdata, pstrb);
+  assign wm_ms_soft  = f_merge(im_ms_soft, pwdata, pstrb);
+  assign wm_soft_llr = f_merge(im_soft_llr, pwdata, pstrb);
+  assign wm_ladder   = f_merge(im_ladder, pwdata, pstrb);
+  assign wm_ctab_sel = f_merge(im_ctab_sel, pwdata, pstrb);
+  assign ct_wdata    = pwdata & {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  // ---------------------------------------------------------------------------------------------
+  // Decoder registers
+  // ---------------------------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin : p_write
+    integer k;
+    if (!rst_n) begin
+      cfg_bf_max_iter <= RST_BF_MAX_ITER;
+      cfg_bf_thr_w    <= RST_BF_THR_W;
+      cfg_bf_thr_t    <= RST_BF_THR_T;
+      cfg_ms_max_iter <= RST_MS_MAX_ITER;
+      cfg_ms_offset   <= RST_MS_OFFSET;
+      cfg_ms_hard_mag <= RST_MS_HARD_MAG;
+      cfg_ms_soft_mag <= RST_MS_SOFT_MAG;
+      cfg_soft_llr    <= RST_SOFT_LLR;
+      cfg_retry_steps <= RST_RETRY_STEPS;
+      cfg_soft_set    <= RST_SOFT_SET;
+      cfg_retry_set   <= {(NUM_RETRY_SETS * 32) {1'b0}};
+    end else if (wr) begin
+      case (wr_addr)
+        A_BF_CTRL: cfg_bf_max_iter <= wm_bf_ctrl[5:0];
+        A_BF_THR_W01: cfg_bf_thr_w[31:0] <= f_merge(im_bf_w01, pwdata, pstrb);
+        A_BF_THR_W2: cfg_bf_thr_w[47:32] <= wm_bf_w2[15:0];
+        A_BF_THR_T: cfg_bf_thr_t <= wm_bf_t[11:0];
+        A_MS_CTRL: begin
+          cfg_ms_max_iter <= wm_ms_ctrl[5:0];
+          cfg_ms_offset   <= wm_ms_ctrl[10:8];
+          cfg_ms_hard_mag <= wm_ms_ctrl[22:16];
+        end
+        A_MS_SOFT_MAG: cfg_ms_soft_mag <= wm_ms_soft[27:0];
+        A_SOFT_LLR: cfg_soft_llr <= wm_soft_llr[23:0];
+        A_RETRY_LADDER: begin
+          cfg_retry_steps <= wm_ladder[3:0];
+          cfg_soft_set    <= wm_ladder[19:8];
+        end
+        default: begin
+        end
+      endcase
+      for (k = 0; k < NUM_RETRY_SETS; k = k + 1) begin
+        if (wr_addr == A_RETRY_SET + 16'd4 * k[15:0]) begin
+          cfg_retry_set[k*32+:32] <= f_merge(cfg_retry_set[k*32+:32], pwdata, pstrb);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Code-table window
+  // ---------------------------------------------------------------------------------------------
+  // Codes at and above NUM_CODES read as busy, so writes to them are refused.
+  assign ct_busy_pad = {4'hF, code_busy};
+  assign ct_refuse   = rd_write && (rd_addr == A_CTAB_DATA) && ct_busy_pad[{1'b0, ct_code_q}];
+  assign ct_data_wr  = wr && (wr_addr == A_CTAB_DATA);
+
+  always @(posedge clk or negedge rst_n) begin : p_ctab
+    integer c;
+    if (!rst_n) begin
+      ct_code_q   <= 2'd0;
+      ct_addr_q   <= {CTAB_AW{1'b0}};
+      ct_loaded_q <= {NUM_CODES{1'b0}};
+    end else begin
+      if (wr && wr_addr == A_CTAB_SEL) begin
+        ct_code_q <= wm_ctab_sel[1:0];
+        ct_addr_q <= wm_ctab_sel[16+:CTAB_AW];
+      end else if (ct_data_wr) begin
+        ct_addr_q <= ct_addr_q + {{(CTAB_AW - 1) {1'b0}}, 1'b1};
+      end
+      if (ct_data_wr) begin
+        for (c = 0; c < NUM_CODES; c = c + 1) begin
+          if (ct_code_q == c[1:0]) begin
+            ct_loaded_q[c] <= (ct_addr_q == {CTAB_AW{1'b0}}) &&
+                (ct_wdata[CTAB_NB_LSB+:CTAB_NB_W] != {CTAB_NB_W{1'b0}});
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctab_wr_valid <= 1'b0;
+    end else begin
+      ctab_wr_valid <= ct_data_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ct_data_wr) begin
+      ctab_wr_code <= ct_code_q;
+      ctab_wr_addr <= ct_addr_q;
+      ctab_wr_data <= ct_wdata;
+    end
+  end
+
+  assign rg_code_loaded = ct_loaded_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Read decode
+  // ---------------------------------------------------------------------------------------------
+  always @* begin : p_read
+    integer k;
+    rd_hit  = 1'b1;
+    rd_ro   = 1'b0;
+    rd_data = 32'd0;
+    case (rd_addr)
+      A_BF_CTRL: rd_data = im_bf_ctrl;
+      A_BF_THR_W01: rd_data = im_bf_w01;
+      A_BF_THR_W2: rd_data = im_bf_w2;
+      A_BF_THR_T: rd_data = im_bf_t;
+      A_MS_CTRL: rd_data = im_ms_ctrl;
+      A_MS_SOFT_MAG: rd_data = im_ms_soft;
+      A_SOFT_LLR: rd_data = im_soft_llr;
+      A_RETRY_LADDER: rd_data = im_ladder;
+      A_CTAB_SEL: rd_data = im_ctab_sel;
+      A_CTAB_DATA: rd_data = 32'd0;
+      A_CTAB_STATUS: begin
+        rd_ro   = 1'b1;
+        rd_data = im_ctab_status;
+      end
+      default: rd_hit = 1'b0;
+    endcase
+    for (k = 0; k < NUM_RETRY_SETS; k = k + 1) begin
+      if (rd_addr == A_RETRY_SET + 16'd4 * k[15:0]) begin
+        rd_hit  = 1'b1;
+        rd_data = cfg_retry_set[k*32+:32];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+bnf_regs_irq.v
+bnf_regs_cnt.v
+bnf_regs_chan.v
+bnf_regs_codec.v
+bnf_regs.v

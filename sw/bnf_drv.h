@@ -1,0 +1,109 @@
+/*
+ * bnf_drv.h: a small driver for the Basalt-NFC flash back-end controller.
+ *
+ * The caller provides the register window (32-bit accesses) and, for each ring, host memory
+ * that the block can reach by DMA at a known bus address. The driver sets up the rings,
+ * builds and submits descriptors, consumes completions by their phase bit, loads code-table
+ * images and reads the error log. It does no locking and assumes coherent DMA memory; the
+ * caller supplies a write barrier through BNF_WMB if its platform needs one other than the
+ * compiler's full barrier.
+ */
+#ifndef BNF_DRV_H
+#define BNF_DRV_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#include "bnf_regs.h"
+
+struct bnf_sq {
+  volatile uint32_t *va; /* BNF_DESC_BYTES per entry */
+  uint64_t pa;
+  uint16_t size;
+  uint16_t tail;
+};
+
+struct bnf_cq {
+  volatile uint32_t *va; /* BNF_CPL_BYTES per entry */
+  uint64_t pa;
+  uint16_t size;
+  uint16_t head;
+  uint32_t phase;
+};
+
+struct bnf_dev {
+  volatile uint32_t *regs;
+  struct bnf_sq sq[BNF_NUM_RINGS];
+  struct bnf_cq cq;
+  uint32_t config0;
+  uint32_t config1;
+};
+
+/* One descriptor: 16 little-endian words. */
+struct bnf_desc {
+  uint32_t w[16];
+};
+
+/* A consumed completion entry, decoded. */
+struct bnf_cpl {
+  uint16_t cid;
+  uint8_t status;
+  uint8_t ring;
+  uint32_t result;     /* word 1: data bytes or the read decode summary */
+  uint16_t slot;
+  uint8_t tag;
+  uint8_t failed_mask;
+  uint16_t sq_head;
+};
+
+/* An error-log record. */
+struct bnf_log_rec {
+  uint16_t cid;
+  uint8_t status;
+  uint8_t tag;
+  uint32_t row;
+  uint8_t die;
+  uint8_t ring;
+  uint8_t failed_mask;
+  uint8_t tier;
+  uint8_t retry_steps;
+  uint8_t iterations;
+  uint8_t crc_mismatch;
+  uint8_t lost;
+  uint32_t timestamp;
+};
+
+enum {
+  BNF_OK = 0,
+  BNF_E_NODEV = -1,   /* wrong ID register */
+  BNF_E_INVAL = -2,   /* bad argument */
+  BNF_E_FULL = -3,    /* submission ring full */
+  BNF_E_BUSY = -4,    /* code-table write refused: a job uses the code */
+  BNF_E_EMPTY = -5    /* nothing to consume */
+};
+
+int bnf_init(struct bnf_dev *d, volatile uint32_t *regs);
+int bnf_sq_setup(struct bnf_dev *d, unsigned ring, volatile uint32_t *va, uint64_t pa,
+                 uint16_t entries, uint8_t weight, uint8_t tag_resv);
+int bnf_cq_setup(struct bnf_dev *d, volatile uint32_t *va, uint64_t pa, uint16_t entries,
+                 uint8_t coal_count, uint16_t coal_timeout);
+void bnf_enable(struct bnf_dev *d, int on);
+
+void bnf_desc_read(struct bnf_desc *x, uint16_t cid, uint8_t die, uint32_t row,
+                   unsigned cw_start, unsigned cw_count, unsigned code, uint64_t data_pa,
+                   uint64_t meta_pa);
+void bnf_desc_program(struct bnf_desc *x, uint16_t cid, uint8_t die, uint32_t row,
+                      unsigned cw_per_page, unsigned code, uint64_t data_pa, uint64_t meta_pa);
+void bnf_desc_simple(struct bnf_desc *x, uint8_t opcode, uint16_t cid, uint8_t die,
+                     uint32_t row, uint8_t faddr, uint32_t fdata);
+
+int bnf_submit(struct bnf_dev *d, unsigned ring, const struct bnf_desc *x);
+int bnf_poll_cpl(struct bnf_dev *d, struct bnf_cpl *out);
+void bnf_irq_ack(struct bnf_dev *d);
+
+int bnf_load_code(struct bnf_dev *d, unsigned code, const uint32_t *image, size_t words);
+int bnf_abort(struct bnf_dev *d, uint16_t cid, int *found);
+int bnf_read_log(struct bnf_dev *d, struct bnf_log_rec *rec);
+uint32_t bnf_err_status(struct bnf_dev *d, int clear);
+
+#endif /* BNF_DRV_H */

@@ -1,0 +1,275 @@
+/*
+ * bnf_regs.h: register map of the Basalt-NFC flash back-end controller.
+ *
+ * Byte offsets in the APB window, field masks and shifts, status codes and the descriptor and
+ * completion layouts, as the specification's register map and interface pages define them.
+ * A field FOO of register BAR has BNF_BAR_FOO_SHIFT and BNF_BAR_FOO_MASK (mask in place).
+ */
+#ifndef BNF_REGS_H
+#define BNF_REGS_H
+
+#include <stdint.h>
+
+/* Identification and global control */
+#define BNF_ID                      0x0000u
+#define BNF_ID_VALUE                0x424E4643u /* "BNFC" */
+#define BNF_VERSION                 0x0004u
+#define BNF_VERSION_MINOR_MASK      0x0000FFFFu
+#define BNF_VERSION_MAJOR_SHIFT     16
+#define BNF_VERSION_MAJOR_MASK      0xFFFF0000u
+#define BNF_CONFIG0                 0x0008u
+#define BNF_CONFIG0_NUM_CH_MASK     0x0000000Fu
+#define BNF_CONFIG0_DIES_SHIFT      4
+#define BNF_CONFIG0_DIES_MASK       0x000000F0u
+#define BNF_CONFIG0_TAGS_SHIFT      8
+#define BNF_CONFIG0_TAGS_MASK       0x0000FF00u
+#define BNF_CONFIG0_AXI_BYTES_SHIFT 16
+#define BNF_CONFIG0_AXI_BYTES_MASK  0x00FF0000u
+#define BNF_CONFIG0_NUM_BF_SHIFT    24
+#define BNF_CONFIG0_NUM_BF_MASK     0x0F000000u
+#define BNF_CONFIG0_CPC_SHIFT       28
+#define BNF_CONFIG0_CPC_MASK        0xF0000000u
+#define BNF_CONFIG1                 0x000Cu
+#define BNF_CONFIG1_Z_MAX_MASK      0x000000FFu
+#define BNF_CONFIG1_CODES_SHIFT     8
+#define BNF_CONFIG1_CODES_MASK      0x00000F00u
+#define BNF_CONFIG1_BC_MAX_SHIFT    12
+#define BNF_CONFIG1_BC_MAX_MASK     0x00FFF000u
+#define BNF_CONFIG1_SLOTS4_SHIFT    24
+#define BNF_CONFIG1_SLOTS4_MASK     0xFF000000u
+#define BNF_CTRL                    0x0010u
+#define BNF_CTRL_ENABLE             0x00000001u
+#define BNF_CTRL_RAND_EN            0x00000002u
+#define BNF_RAND_SEED               0x0014u
+#define BNF_RAND_SEED_MASK          0x007FFFFFu
+#define BNF_PAGE_CFG                0x0018u
+#define BNF_PAGE_CFG_CW_MASK        0x0000000Fu
+#define BNF_POOL                    0x001Cu
+#define BNF_POOL_READ_MIN_MASK      0x000000FFu
+#define BNF_POOL_FREE_SHIFT         16
+#define BNF_POOL_FREE_MASK          0x00FF0000u
+
+/* Submission rings r = 0..3 and the completion ring */
+#define BNF_RING_HOST_RD            0u
+#define BNF_RING_HOST_WR            1u
+#define BNF_RING_BG                 2u
+#define BNF_RING_MAINT              3u
+#define BNF_NUM_RINGS               4u
+#define BNF_SQ(r)                   (0x0100u + 0x20u * (unsigned)(r))
+#define BNF_SQ_BASE_LO(r)           (BNF_SQ(r) + 0x00u)
+#define BNF_SQ_BASE_HI(r)           (BNF_SQ(r) + 0x04u)
+#define BNF_SQ_SIZE(r)              (BNF_SQ(r) + 0x08u)
+#define BNF_SQ_TAIL(r)              (BNF_SQ(r) + 0x0Cu)
+#define BNF_SQ_HEAD(r)              (BNF_SQ(r) + 0x10u)
+#define BNF_SQ_ARB(r)               (BNF_SQ(r) + 0x14u)
+#define BNF_SQ_ARB_WEIGHT_MASK      0x000000FFu
+#define BNF_SQ_ARB_RESV_SHIFT       16
+#define BNF_SQ_ARB_RESV_MASK        0x00FF0000u
+#define BNF_SQ_PTR_MASK             0x0000FFFFu
+#define BNF_CQ_BASE_LO              0x0180u
+#define BNF_CQ_BASE_HI              0x0184u
+#define BNF_CQ_SIZE                 0x0188u
+#define BNF_CQ_HEAD                 0x018Cu
+#define BNF_CQ_TAIL                 0x0190u
+#define BNF_CQ_TAIL_TAIL_MASK       0x0000FFFFu
+#define BNF_CQ_TAIL_PHASE           0x00010000u
+#define BNF_CQ_TAIL_LOST_SHIFT      17
+#define BNF_CQ_TAIL_LOST_MASK       0xFFFE0000u
+#define BNF_ABORT                   0x01A0u
+#define BNF_ABORT_STATUS            0x01A4u
+#define BNF_ABORT_STATUS_BUSY       0x00000001u
+#define BNF_ABORT_STATUS_FOUND      0x00000002u
+
+/* Interrupts and errors */
+#define BNF_IRQ_STATUS              0x0200u
+#define BNF_IRQ_STATUS_CMPL         0x00000001u
+#define BNF_CMPL_COAL               0x0204u
+#define BNF_CMPL_COAL_COUNT_MASK    0x000000FFu
+#define BNF_CMPL_COAL_TIMEOUT_SHIFT 16
+#define BNF_CMPL_COAL_TIMEOUT_MASK  0xFFFF0000u
+#define BNF_ERR_STATUS              0x0208u
+#define BNF_ERR_MASK                0x020Cu
+#define BNF_ERR_FETCH               0x00000001u
+#define BNF_ERR_HOST_RD             0x00000002u
+#define BNF_ERR_HOST_WR             0x00000004u
+#define BNF_ERR_CPL_WR              0x00000008u
+#define BNF_ERR_UNCORR              0x00000010u
+#define BNF_ERR_PE_FAIL             0x00000020u
+#define BNF_ERR_TIMEOUT             0x00000040u
+#define BNF_ERR_DIE_OFFLINE         0x00000080u
+#define BNF_ERR_WCRC                0x00000100u
+#define BNF_ERR_CTAB_REFUSED        0x00000200u
+#define BNF_ERR_LOG_OVERFLOW        0x00000400u
+#define BNF_ERR_INVALID             0x00000800u
+#define BNF_ERR_ALL                 0x00000FFFu
+
+/* Scheduler */
+#define BNF_SCHED_CTRL              0x0300u
+#define BNF_SCHED_CTRL_MP_EN        0x00000001u
+#define BNF_SCHED_CTRL_CACHE_EN     0x00000002u
+#define BNF_SCHED_CTRL_SUSP_EN      0x00000004u
+#define BNF_AGE_LIMIT               0x0304u
+#define BNF_SUSP_LIMIT              0x0308u
+#define BNF_SUSP_LIMIT_READS_MASK   0x000000FFu
+#define BNF_SUSP_LIMIT_TIME_SHIFT   16
+#define BNF_SUSP_LIMIT_TIME_MASK    0xFFFF0000u
+
+/* Flash, global and per channel c */
+#define BNF_TO_READ_PROG            0x0400u
+#define BNF_TO_ERASE_OTHER          0x0404u
+#define BNF_RETRY                   0x0408u
+#define BNF_RETRY_MAX_MASK          0x0000000Fu
+#define BNF_VENDOR_OPC              0x040Cu
+#define BNF_VENDOR_OPC_SUSP_MASK    0x000000FFu
+#define BNF_VENDOR_OPC_RESUME_SHIFT 8
+#define BNF_VENDOR_OPC_RESUME_MASK  0x0000FF00u
+#define BNF_VENDOR_OPC_ROFF_SHIFT   16
+#define BNF_VENDOR_OPC_ROFF_MASK    0x00FF0000u
+#define BNF_VENDOR_OPC_SBIT_SHIFT   24
+#define BNF_VENDOR_OPC_SBIT_MASK    0x07000000u
+#define BNF_CH(c)                   (0x1000u + 0x40u * (unsigned)(c))
+#define BNF_CH_TIMING0(c)           (BNF_CH(c) + 0x00u) /* t_wb, t_whr, t_adl, t_ccs */
+#define BNF_CH_TIMING1(c)           (BNF_CH(c) + 0x04u) /* t_rhw, t_rr, t_feat[31:16] */
+#define BNF_CH_TIMING2(c)           (BNF_CH(c) + 0x08u) /* t_rst, t_susp[31:16] */
+#define BNF_CH_CTRL(c)              (BNF_CH(c) + 0x0Cu)
+#define BNF_CH_CTRL_POLL_MODE       0x00000001u
+#define BNF_CH_CTRL_POLL_INT_SHIFT  16
+#define BNF_CH_CTRL_POLL_INT_MASK   0xFFFF0000u
+
+/* Codec */
+#define BNF_BF_CTRL                 0x0600u
+#define BNF_BF_CTRL_MAX_ITER_MASK   0x0000003Fu
+#define BNF_BF_THR_W01              0x0604u
+#define BNF_BF_THR_W2               0x0608u
+#define BNF_BF_THR_T                0x060Cu
+#define BNF_MS_CTRL                 0x0610u
+#define BNF_MS_CTRL_MAX_ITER_MASK   0x0000003Fu
+#define BNF_MS_CTRL_OFFSET_SHIFT    8
+#define BNF_MS_CTRL_OFFSET_MASK     0x00000700u
+#define BNF_MS_CTRL_HARD_MAG_SHIFT  16
+#define BNF_MS_CTRL_HARD_MAG_MASK   0x007F0000u
+#define BNF_MS_SOFT_MAG             0x0614u
+#define BNF_SOFT_LLR                0x0618u
+#define BNF_RETRY_LADDER            0x061Cu
+#define BNF_RETRY_LADDER_STEPS_MASK 0x0000000Fu
+#define BNF_RETRY_LADDER_SOFT_SHIFT 8
+#define BNF_RETRY_LADDER_SOFT_MASK  0x000FFF00u
+#define BNF_RETRY_SET(k)            (0x0620u + 4u * (unsigned)(k))
+#define BNF_NUM_RETRY_SETS          8u
+#define BNF_CTAB_SEL                0x0640u
+#define BNF_CTAB_SEL_CODE_MASK      0x00000003u
+#define BNF_CTAB_SEL_ADDR_SHIFT     16
+#define BNF_CTAB_SEL_ADDR_MASK      0x1FFF0000u
+#define BNF_CTAB_DATA               0x0644u
+#define BNF_CTAB_STATUS             0x0648u
+#define BNF_CTAB_STATUS_BUSY_MASK   0x0000000Fu
+#define BNF_CTAB_STATUS_LOADED_SHIFT 8
+#define BNF_CTAB_STATUS_LOADED_MASK 0x00000F00u
+
+/* Error log */
+#define BNF_LOG_COUNT               0x0800u
+#define BNF_LOG_COUNT_MASK          0x0000001Fu
+#define BNF_LOG_DATA(i)             (0x0804u + 4u * (unsigned)(i)) /* reading i = 3 pops */
+
+/* Performance and per-die counters */
+#define BNF_PERF_CTRL               0x0900u
+#define BNF_PERF_CTRL_CLEAR         0x00000001u
+#define BNF_CYCLES_LO               0x0904u /* read first: latches CYCLES_HI */
+#define BNF_CYCLES_HI               0x0908u
+#define BNF_PHY_WORDS(c)            (0x0910u + 4u * (unsigned)(c))
+#define BNF_MS_EDGES_USED           0x0940u
+#define BNF_MS_EDGES_OFFERED        0x0944u
+#define BNF_DEC_TIER(t)             (0x0948u + 4u * (unsigned)(t))
+#define BNF_DEC_UNCORR              0x0958u
+#define BNF_DIE_ERR(d)              (0x0A00u + 4u * (unsigned)(d))
+#define BNF_DIE_ERR_PROG_MASK       0x000000FFu
+#define BNF_DIE_ERR_ERASE_SHIFT     8
+#define BNF_DIE_ERR_UNCORR_SHIFT    16
+#define BNF_DIE_ERR_TIMEOUT_SHIFT   24
+
+/* Descriptor opcodes (word 0 [7:0]) and flags */
+#define BNF_OP_READ                 0x01u
+#define BNF_OP_PROGRAM              0x02u
+#define BNF_OP_ERASE                0x03u
+#define BNF_OP_RESET                0x04u
+#define BNF_OP_READ_ID              0x05u
+#define BNF_OP_READ_STATUS          0x06u
+#define BNF_OP_GET_FEAT             0x07u
+#define BNF_OP_SET_FEAT             0x08u
+#define BNF_DESC_NOPAIR             0x00000100u
+#define BNF_DESC_NOCACHE            0x00000200u
+#define BNF_DESC_CID_SHIFT          16
+#define BNF_DESC_ROW_MASK           0x000FFFFFu
+#define BNF_DESC_DIE_SHIFT          24
+#define BNF_DESC_CWS_MASK           0x00000007u
+#define BNF_DESC_CWC_SHIFT          4
+#define BNF_DESC_CWC_MASK           0x000000F0u
+#define BNF_DESC_CODE_SHIFT         8
+#define BNF_DESC_CODE_MASK          0x00000300u
+#define BNF_DESC_FADDR_SHIFT        16
+#define BNF_DESC_FADDR_MASK         0x00FF0000u
+#define BNF_DESC_BYTES              64u
+#define BNF_SECTOR_BYTES            2048u
+#define BNF_META_REC_BYTES          32u
+
+/* Completion entry (16 bytes) */
+#define BNF_CPL_BYTES               16u
+#define BNF_CPL_CID_MASK            0x0000FFFFu
+#define BNF_CPL_STATUS_SHIFT        16
+#define BNF_CPL_STATUS_MASK         0x00FF0000u
+#define BNF_CPL_PHASE               0x01000000u
+#define BNF_CPL_RING_SHIFT          25
+#define BNF_CPL_RING_MASK           0x06000000u
+#define BNF_CPL_SUM_ITER_MASK       0x0000003Fu /* word 1 of a read */
+#define BNF_CPL_SUM_TIER_SHIFT      6
+#define BNF_CPL_SUM_TIER_MASK       0x000001C0u
+#define BNF_CPL_SUM_RETRY_SHIFT     9
+#define BNF_CPL_SUM_RETRY_MASK      0x00001E00u
+#define BNF_CPL_SUM_CRC             0x00008000u
+#define BNF_CPL_SUM_FLIPS_SHIFT     16
+#define BNF_CPL_SLOT_MASK           0x0000FFFFu /* word 2 */
+#define BNF_CPL_TAG_SHIFT           16
+#define BNF_CPL_TAG_MASK            0x00FF0000u
+#define BNF_CPL_FAILED_SHIFT        24
+#define BNF_CPL_FAILED_MASK         0xFF000000u
+#define BNF_CPL_HEAD_MASK           0x0000FFFFu /* word 3 */
+#define BNF_CID_NONE                0xFFFFu
+
+/* Status codes */
+#define BNF_ST_OK                   0x00u
+#define BNF_ST_INVALID              0x01u
+#define BNF_ST_FETCH_ERR            0x02u
+#define BNF_ST_HOST_RD_ERR          0x03u
+#define BNF_ST_HOST_WR_ERR          0x04u
+#define BNF_ST_PROG_FAIL            0x05u
+#define BNF_ST_ERASE_FAIL           0x06u
+#define BNF_ST_TIMEOUT              0x07u
+#define BNF_ST_UNCORR               0x08u
+#define BNF_ST_INT_DATA_ERR         0x09u
+#define BNF_ST_ABORTED              0x0Au
+#define BNF_ST_DIE_OFFLINE          0x0Bu
+
+/* Error-log record (LOG_DATA0..3 as words 0..3) */
+#define BNF_LOG_W0_CID_MASK         0x0000FFFFu
+#define BNF_LOG_W0_STATUS_SHIFT     16
+#define BNF_LOG_W0_TAG_SHIFT        24
+#define BNF_LOG_W1_ROW_MASK         0x000FFFFFu
+#define BNF_LOG_W1_DIE_SHIFT        20
+#define BNF_LOG_W1_DIE_MASK         0x0FF00000u
+#define BNF_LOG_W1_RING_SHIFT       28
+#define BNF_LOG_W1_RING_MASK        0x30000000u
+#define BNF_LOG_W2_FAILED_MASK      0x000000FFu
+#define BNF_LOG_W2_TIER_SHIFT       8
+#define BNF_LOG_W2_TIER_MASK        0x00000700u
+#define BNF_LOG_W2_RETRY_SHIFT      11
+#define BNF_LOG_W2_RETRY_MASK       0x00007800u
+#define BNF_LOG_W2_ITER_SHIFT       15
+#define BNF_LOG_W2_ITER_MASK        0x001F8000u
+#define BNF_LOG_W2_CRC              0x00200000u
+#define BNF_LOG_W2_LOST             0x00400000u
+
+/* Code-table image */
+#define BNF_CTAB_HDR0_NB_SHIFT      16
+#define BNF_CTAB_HDR0_NB_MASK       0x03FF0000u
+
+#endif /* BNF_REGS_H */
