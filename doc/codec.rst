@@ -308,3 +308,244 @@ The encoder reads the ``K_b * Z / W`` information words of its slot and writes t
 ``M_b * Z / W`` parity words after them. The bit-flip decoder reads all ``N_b * Z / W`` words and,
 on success, writes the ``K_b * Z / W`` information words back before its result. The min-sum
 decoder writes its ``K_b * Z / W`` information words to ``wb_slot`` on success before its result.
+
+Default settings
+----------------
+
+Reset values of the codec registers, chosen with the reference model on the resident codes at
+the error counts of "Decoding performance" (search runs of the statistics program with its
+tuning options; the figures quoted are from 300 to 2,000 fixed-seed codewords each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - reset
+     - reason
+   * - ``BF_MAX_ITER``
+     - 12
+     - successful decodes need at most 11 passes at the bit-flip error counts; 16 or 63
+       rescue at most one miss in 2,000, and a failing codeword escalates after 12 passes
+   * - ``BF_THR_W0``
+     - 48
+     - at 48 unsatisfied checks or more (about 12 errors or more) only bits with every check
+       unsatisfied flip; 64 cost 0.4% more misses on enterprise-8ch code 1 at 15 errors
+   * - ``BF_THR_W1``
+     - 16
+     - with ``T1 = T2`` this bound has no effect at reset; kept between ``W2`` and ``W0``
+   * - ``BF_THR_W2``
+     - 10
+     - below 10 unsatisfied checks (two or three residual errors) bits with two unsatisfied
+       checks flip; 14 cost 3.2% misses on enterprise-8ch code 1 at 15 errors and 20 cost 9%
+       on code 3 at 6 (false flips in dense layers), 8 cost 0.6% more on code 2 at 10
+   * - ``BF_THR_T0``
+     - 4
+     - all four checks of a weight-4 column (``min(T, d)`` for lighter columns)
+   * - ``BF_THR_T1``
+     - 3
+     - three of four checks while the syndrome is moderate
+   * - ``BF_THR_T2``
+     - 3
+     - as ``T1``
+   * - ``BF_THR_T3``
+     - 2
+     - two checks, for the last few errors; ``T3 = 3`` corrected 97% instead of 99.4 to
+       99.8% at 20 errors (rate-0.903 codes, 500 codewords, bounds 64, 24, 8), ``T3 = 1``
+       flips whole checks (2.6% misses on enterprise-8ch code 0 at 20 errors)
+   * - ``MS_MAX_ITER``
+     - 20
+     - successful decodes need at most 15 iterations at the hard and soft error counts (the
+       rate-0.903 codes at most 15 even at 100 hard or 240 soft errors); a failing codeword
+       escalates after 20
+   * - ``MS_OFFSET``
+     - 1
+     - 0 corrected none of the hard codewords (0 of 20 at 60 errors, 0 of 300 at 120,
+       enterprise-8ch code 0: equal input magnitudes cancel to ``P = 0``); 2 with twice the
+       magnitudes gave the same results as 1
+   * - ``MS_HARD_MAG``
+     - 8
+     - best of 4 .. 24 at 120 hard errors on enterprise-8ch code 0 (99.7%); above the 31
+       message cap, 32 and up cost code 0 1.7% or more misses at 60 errors
+   * - ``MS_SOFT_MAG0``
+     - 1
+     - read triples that no monotone read produces (default ``SOFT_LLR`` 1, 2, 3, 6): least
+       reliable
+   * - ``MS_SOFT_MAG1``
+     - 2
+     - the reads disagree: the cell lies between two references (weak)
+   * - ``MS_SOFT_MAG2``
+     - 5
+     - not used by the default table; between weak and strong for other tables
+   * - ``MS_SOFT_MAG3``
+     - 10
+     - the three reads agree (strong); weak 2 with strong 9 or 10 was best of the pairs 1:3
+       to 4:24 at 240 centre-read errors with ``DELTA = 0.2`` (96%, 300 codewords); at the
+       channel's ``DELTA = 0.3`` the pairs 2:8, 2:10 and 3:12 lie within 2.5% of each other
+       at 300 errors
+   * - ``SOFT_LLR0``
+     - 3
+     - ``t = 0`` (all reads 0): strong 0, ``{0, 3}``
+   * - ``SOFT_LLR1``
+     - 4
+     - ``t = 1`` (only the centre read 1): inconsistent, centre read, ``{1, 0}``
+   * - ``SOFT_LLR2``
+     - 0
+     - ``t = 2`` (only the lower read 1): inconsistent, centre read, ``{0, 0}``
+   * - ``SOFT_LLR3``
+     - 4
+     - ``t = 3``: inconsistent, centre read, ``{1, 0}``
+   * - ``SOFT_LLR4``
+     - 1
+     - ``t = 4`` (only the higher read 1): the cell lies between the centre and the higher
+       reference, weak 0, ``{0, 1}``
+   * - ``SOFT_LLR5``
+     - 5
+     - ``t = 5`` (centre and higher read 1): between the lower reference and the centre, weak 1,
+       ``{1, 1}``
+   * - ``SOFT_LLR6``
+     - 0
+     - ``t = 6``: inconsistent, centre read, ``{0, 0}``
+   * - ``SOFT_LLR7``
+     - 7
+     - ``t = 7`` (all reads 1): strong 1, ``{1, 3}``
+
+The default ``SOFT_LLR`` table expects slot 0 to hold the read at the centre (default)
+reference, slot 1 the read at the lower reference and slot 2 the read at the higher reference;
+a read returns 1 for a cell below its reference (bit 1 is the low state). A soft step whose
+offset sets come in another order needs the table permuted to match.
+
+Decoding performance
+--------------------
+
+Measured by ``make test-codec_stats`` (``dv/model/codec_stats.cpp`` on the reference model,
+about 50 s at ``-O2`` on one core). For every resident code, 2,000 codewords from a fixed seed:
+random information bits, encoded and checked with ``H * c = 0``, then per decoder a fixed
+number of bit errors at distinct random positions, decoded at the default settings above. A
+codeword counts as corrected when the decoder reports success and its output equals the
+transmitted codeword (a miscorrection counts as a miss; none occurred). The test fails when a
+rate is below 99% or when soft decoding does not correct more than hard decoding on the soft
+channel.
+
+Error counts. The rate-0.903 codes are held to the specification's floor: 20 bit errors per
+18,432-bit codeword for bit-flip decoding and 60 for hard min-sum. The other codes scale with
+their parity bits: hard min-sum and the soft channel in proportion (``60 * P / 1,792``,
+``200 * P / 1,792``), bit-flip about with the square of the proportion (denser layers make
+false flips more likely). Enterprise-8ch code 3 (``M_b = 8``) is held lower: its layers carry
+the full 64 edges and 25 of its information columns have weight 3 (four circulants per column do
+not fit 64-edge layers), which weakens both hard decoders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - rate
+     - bit-flip errors
+     - hard min-sum errors
+     - soft channel errors
+   * - enterprise-8ch 0, boot-2ch 0
+     - 0.903
+     - 20
+     - 60
+     - 200
+   * - enterprise-8ch 1, boot-2ch 1
+     - 0.915
+     - 15
+     - 51
+     - 171
+   * - enterprise-8ch 2
+     - 0.929
+     - 10
+     - 43
+     - 143
+   * - enterprise-8ch 3
+     - 0.942
+     - 5
+     - 30
+     - 114
+
+Soft channel. Bit ``b`` has the threshold voltage ``V = (1 - 2b) + sigma * g``, ``g`` standard
+normal (bit 1 is the low state). A read at reference ``v`` returns 1 when ``V < v``. Read 0
+(slot 0, ``b0``) is at reference 0, read 1 (``b1``) at ``-DELTA``, read 2 (``b2``) at
+``+DELTA``, with ``DELTA = 0.3``. The channel has exactly ``E`` centre-read errors (the table's
+soft channel count): ``E`` distinct bits, chosen uniformly, draw ``V`` from the part of the law
+beyond 0 (the wrong side), every other bit from the rest, with ``sigma = 1 / Qinv(E / N)``
+(``E`` errors expected in ``N = N_b * Z`` bits, ``Qinv`` the inverse of the normal tail
+function). At ``E = 200`` (``sigma = 0.436``) 87% of the wrong bits and 4.4% of the correct
+bits lie within ``DELTA`` of the centre and read as weak. The three reads pass through the
+combiner with the default ``SOFT_LLR`` table into a soft min-sum job. The same centre reads
+decoded as a hard min-sum job (first 200 codewords of each code) show what soft decoding adds.
+
+Results (``make test-codec_stats``, default settings):
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - bit-flip
+     - hard min-sum
+     - soft min-sum
+     - hard min-sum on the soft channel
+   * - enterprise-8ch 0
+     - 1,987 / 2,000 (99.35%)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - 0 / 200
+   * - enterprise-8ch 1
+     - 1,991 / 2,000 (99.55%)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - 0 / 200
+   * - enterprise-8ch 2
+     - 1,986 / 2,000 (99.30%)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - 0 / 200
+   * - enterprise-8ch 3
+     - 1,997 / 2,000 (99.85%)
+     - 1,994 / 2,000 (99.70%)
+     - 2,000 / 2,000
+     - 0 / 200
+   * - boot-2ch 0
+     - 1,989 / 2,000 (99.45%)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - 0 / 200
+   * - boot-2ch 1
+     - 1,985 / 2,000 (99.25%)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - 0 / 200
+
+Iterations of the corrected codewords: bit-flip mean 1.1 to 2.0 passes, at most 11; hard
+min-sum mean 5.0 to 5.8, at most 15 (code 3); soft min-sum mean 4.9 to 5.1, at most 10.
+
+Misses (codeword index in the test's sequence, every miss at the table's error count):
+
+- enterprise-8ch 0, bit-flip (20 errors): 555, 952, 1055, 1099, 1175, 1218, 1503, 1545, 1585,
+  1798, 1813, 1890, 1984.
+- enterprise-8ch 1, bit-flip (15): 460, 921, 1002, 1088, 1585, 1731, 1756, 1779, 1812.
+- enterprise-8ch 2, bit-flip (10): 54, 347, 437, 457, 512, 749, 773, 1211, 1269, 1324, 1332,
+  1444, 1454, 1875.
+- enterprise-8ch 3, bit-flip (5): 448, 1048, 1120; hard min-sum (30): 271, 376, 712, 800, 1103,
+  1476.
+- boot-2ch 0, bit-flip (20): 2, 199, 360, 469, 538, 664, 682, 1220, 1247, 1283, 1609.
+- boot-2ch 1, bit-flip (15): 108, 586, 679, 710, 711, 924, 944, 1064, 1171, 1203, 1311, 1389,
+  1493, 1845, 1942.
+
+Soft min-sum corrects more than hard decoding does: on the soft channel above, at 200
+centre-read errors on the rate-0.903 codes (and the scaled counts on the others), soft min-sum
+corrected every codeword and hard min-sum of the same centre reads none.
+
+Where the misses come from. About half of the bit-flip misses end with two wrong bits at the
+same index of two adjacent parity columns ``p_t`` and ``p_(t+1)``: both columns have weight 2
+and shift 0, so the pair satisfies their shared check and each bit sees one unsatisfied check
+out of two, which no threshold flips (9 of 17 misses in 4,000 codewords of enterprise-8ch code
+0 at 20 errors). The rest are small sets of bits stuck after false flips. The min-sum misses of
+enterprise-8ch code 3 fail outright: a correct bit in one check with an error drops to
+``P = MS_OFFSET`` and then contributes zero messages, which its 64-edge layers spread widely.
+
+Headroom, measured with the statistics program's tuning options (``--n``, ``--bf``, ``--ms``,
+``--soft``) on enterprise-8ch code 0 and boot-2ch code 0 at the default settings: bit-flip
+corrected 30 errors in 98.0% and 98.2% of 500 codewords; hard min-sum 100 errors in 500 of 500
+and 130 errors in 90.5% of 200; soft min-sum 240 centre-read errors in 500 of 500 and 260 in
+98.5% and 99.5% of 200.

@@ -1,0 +1,440 @@
+// bnf_tlm_model: transaction-level reference model of the block.
+//
+// Predicts each command's completion in submission order from the descriptor, the settings
+// the firmware programmed, the injected faults (AXI error ranges, die fault counts) and the die
+// model's read-error pattern. It keeps its own image of every page it predicts programmed
+// (encoded with the codec model through bnf_model_pkg, CRC-32 inserted, randomized) and, for a
+// read, runs every codeword through the ladder of doc/rcv.rst: bit-flip, hard min-sum, the
+// retry ladder (RETRY_SET[0 .. RETRY_STEPS-1], bit-flip then hard min-sum each), soft min-sum
+// on three reads at SOFT_SET, else uncorrectable; a decode whose CRC-32 does not match is
+// uncorrectable with the CRC flag. Tests keep commands to one block in order by waiting for
+// completions, so submission order is the order of the array operations.
+class bnf_tlm_model;
+
+  localparam int WS_RAW = 0;  // read bits (de-randomized)
+  localparam int WS_DEC = 1;  // decoder output
+  localparam int WS_S0 = 2;  // soft reads
+  localparam int WS_S1 = 3;
+  localparam int WS_S2 = 4;
+  localparam int WS_INFO = 5;
+  localparam int WS_CW = 6;
+  localparam int LW_0 = 0;
+
+  bnf_firmware     fw;
+  bnf_axi_mem      mem;
+  bnf_nand_err     err;
+
+  // Codes as loaded into the codec model
+  bit              loaded        [4];
+  int              n_b           [4];
+  int              k_b           [4];
+  int              z_log2        [4];
+  int              cw_bytes      [4];
+
+  // Mirror of the NAND content and die state
+  byte unsigned    img           [longint]                   [];  // die << 20 | row
+  bit              unknown       [longint];
+  logic     [31:0] feat          [longint];  // die << 8 | feature address
+  bit              feat_unknown  [longint];
+  bit              last_fail     [int];
+  int              prog_fail_n   [int];
+  int              erase_fail_n  [int];
+
+  int unsigned     n_pred;
+
+  function new(bnf_firmware fw, bnf_axi_mem mem, bnf_nand_err err);
+    this.fw  = fw;
+    this.mem = mem;
+    this.err = err;
+    foreach (loaded[i]) loaded[i] = 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Set-up
+  // ------------------------------------------------------------------------------------------
+  function void load_code(int c, string path);
+    if (bnf_m_load_code(c, path) != 0) begin
+      bnf_report::error("model", $sformatf("cannot load code %0d from %s", c, path));
+      return;
+    end
+    loaded[c]   = 1'b1;
+    z_log2[c]   = bnf_m_code_field(c, 0);
+    n_b[c]      = bnf_m_code_field(c, 2);
+    k_b[c]      = bnf_m_code_field(c, 3);
+    cw_bytes[c] = n_b[c] << (z_log2[c] - 3);
+    if ((k_b[c] << z_log2[c]) != INFO_BITS)
+      bnf_report::error("model", $sformatf("code %0d: %0d information bits, expected %0d", c,
+                                           k_b[c] << z_log2[c], INFO_BITS));
+  endfunction
+
+  function void load_codes();
+    for (int c = 0; c < fw.ncodes; c++) load_code(c, fw.code_path(c));
+  endfunction
+
+  // The codec settings the firmware programs.
+  function void sync_cfg();
+    bnf_m_set_cfg(0, fw.bf_max_iter);
+    for (int i = 0; i < 3; i++) bnf_m_set_cfg(1 + i, fw.bf_thr_w[i]);
+    for (int i = 0; i < 4; i++) bnf_m_set_cfg(4 + i, fw.bf_thr_t[i]);
+    bnf_m_set_cfg(8, fw.ms_max_iter);
+    bnf_m_set_cfg(9, fw.ms_offset);
+    bnf_m_set_cfg(10, fw.ms_hard_mag);
+    for (int i = 0; i < 4; i++) bnf_m_set_cfg(11 + i, fw.ms_soft_mag[i]);
+    for (int i = 0; i < 8; i++) bnf_m_set_cfg(15 + i, fw.soft_llr[i]);
+  endfunction
+
+  // The block was reset: the dies were reset by the firmware's re-initialization, and pages
+  // whose program or erase was cut short are unknown (the test marks them).
+  function void forget_die_state();
+    feat.delete();
+    feat_unknown.delete();
+    last_fail.delete();
+  endfunction
+
+  function void mark_unknown(int die, int row);
+    unknown[(longint'(die) << 20) | row] = 1'b1;
+  endfunction
+
+  function void mark_block_unknown(int die, int row);
+    for (int p = 0; p < 256; p++) mark_unknown(die, (row & 32'hFFF00) | p);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Helpers
+  // ------------------------------------------------------------------------------------------
+  function longint key(int die, int row);
+    return (longint'(die) << 20) | longint'(row);
+  endfunction
+
+  function int rand_seed_of(int row, int cw);
+    logic [22:0] s;
+    s = fw.rand_seed ^ {row[19:0], cw[2:0]};
+    return int'(s);
+  endfunction
+
+  function int offset_of_set(int set);
+    if (set < 0 || set >= 8) return 0;
+    return int'($signed(fw.retry_set[set][7:0]));
+  endfunction
+
+  function void ws_from_bytes(int ws, const ref byte unsigned b[], input int lo, input int n);
+    bnf_m_ws_clear(ws);
+    for (int i = 0; i < n; i += 4) begin
+      logic [31:0] w;
+      w = 32'h0;
+      for (int k = 0; k < 4; k++) if (i + k < n) w[8*k+:8] = b[lo+i+k];
+      bnf_m_ws_set(ws, i / 4, w);
+    end
+  endfunction
+
+  function void bytes_from_ws(int ws, int n, ref byte unsigned b[]);
+    b = new[n];
+    for (int i = 0; i < n; i += 4) begin
+      logic [31:0] w;
+      w = bnf_m_ws_get(ws, i / 4);
+      for (int k = 0; k < 4; k++) if (i + k < n) b[i+k] = w[8*k+:8];
+    end
+  endfunction
+
+  function bit range_err(longint unsigned lo, longint unsigned n, bit is_write);
+    return mem.resp_for(lo, int'(n), is_write) != 2'b00;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Program: page image
+  // ------------------------------------------------------------------------------------------
+  function void encode_page(bnf_desc d, ref byte unsigned page[]);
+    int cwb;
+    int code;
+    code = d.code;
+    cwb  = cw_bytes[code];
+    page = new[PAGE_BYTES];
+    foreach (page[i]) page[i] = 8'hFF;
+    for (int i = 0; i < d.cw_count; i++) begin
+      byte unsigned info[];
+      byte unsigned cw[];
+      logic [31:0] crc;
+      info = new[SECTOR_INFO_BYTES];
+      for (int b = 0; b < SECTOR_DATA_BYTES; b++) info[b] = d.data[SECTOR_DATA_BYTES*i+b];
+      for (int b = 0; b < SECTOR_META_BYTES; b++)
+        info[SECTOR_DATA_BYTES+b] = d.meta[SECTOR_META_BYTES*i+b];
+      ws_from_bytes(WS_INFO, info, 0, SECTOR_CRC_BYTES);
+      crc = bnf_m_crc32(WS_INFO, SECTOR_CRC_BYTES);
+      for (int k = 0; k < 4; k++) info[SECTOR_CRC_BYTES+k] = crc[8*k+:8];
+      ws_from_bytes(WS_INFO, info, 0, SECTOR_INFO_BYTES);
+      bnf_m_encode(code, WS_INFO, WS_CW);
+      if (bnf_m_check(code, WS_CW) != 1)
+        bnf_report::error("model", "encoded codeword does not satisfy H*c = 0");
+      if (fw.rand_en) bnf_m_randomize(WS_CW, 8 * cwb, rand_seed_of(int'(d.row), i));
+      bytes_from_ws(WS_CW, cwb, cw);
+      for (int b = 0; b < cwb; b++) page[cwb*i+b] = cw[b];
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Read: what the die returns and what the decoders make of it
+  // ------------------------------------------------------------------------------------------
+  // The read bits of codeword cw at a read offset, de-randomized, into workspace ws.
+  function void read_bits(int die, int row, int cw, int code, int offset, int ws);
+    byte unsigned b[];
+    int cwb;
+    int pos[$];
+    longint k;
+    cwb = cw_bytes[code];
+    k   = key(die, row);
+    b   = new[cwb];
+    for (int i = 0; i < cwb; i++) b[i] = img.exists(k) ? img[k][cwb*cw+i] : 8'hFF;
+    err.flips(die, row, offset, cwb * cw, cwb, b, pos);
+    foreach (pos[i]) begin
+      int n;
+      n = pos[i] - 8 * cwb * cw;
+      b[n>>3] ^= byte'(1 << (n & 7));
+    end
+    ws_from_bytes(ws, b, 0, cwb);
+    if (fw.rand_en) bnf_m_randomize(ws, 8 * cwb, rand_seed_of(row, cw));
+  endfunction
+
+  // The decoded information bytes in WS_DEC: OK, or UNCORR with the CRC flag on a mismatch.
+  function void finish_cw(ref byte unsigned info[], output bit crc_bad);
+    logic [31:0] crc;
+    logic [31:0] stored;
+    bytes_from_ws(WS_DEC, SECTOR_INFO_BYTES, info);
+    crc = bnf_m_crc32(WS_DEC, SECTOR_CRC_BYTES);
+    for (int k = 0; k < 4; k++) stored[8*k+:8] = info[SECTOR_CRC_BYTES+k];
+    crc_bad = (crc != stored);
+  endfunction
+
+  function void predict_cw(int die, int row, int cw, int code, bnf_tlm_pred p, int i);
+    int iter;
+    int flips;
+    int it;
+    int fl;
+    int tier;
+    int retry;
+    bit ok;
+    bit crc_bad;
+    byte unsigned info[];
+    iter  = 0;
+    flips = 0;
+    retry = 0;
+    crc_bad = 1'b0;
+    // Tier 0: bit-flip on the first read, at the default offset
+    read_bits(die, row, cw, code, 0, WS_RAW);
+    tier = TIER_BF;
+    ok = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
+    iter = (it > iter) ? it : iter;
+    flips += fl;
+    // Tier 1: hard min-sum on the same read
+    if (!ok) begin
+      tier = TIER_MS_HARD;
+      bnf_m_hard_llr(code, WS_RAW, LW_0);
+      ok = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
+      iter = (it > iter) ? it : iter;
+    end
+    // Tier 2: the retry ladder
+    for (int s = 0; !ok && s < fw.retry_steps; s++) begin
+      tier  = TIER_RETRY;
+      retry = s + 1;
+      feat_unknown[longint'(die)] = 1'b1;
+      read_bits(die, row, cw, code, offset_of_set(s), WS_RAW);
+      ok = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
+      iter = (it > iter) ? it : iter;
+      flips += fl;
+      if (!ok) begin
+        bnf_m_hard_llr(code, WS_RAW, LW_0);
+        ok = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
+        iter = (it > iter) ? it : iter;
+      end
+    end
+    // Tier 3: soft min-sum on three reads
+    if (!ok) begin
+      tier = TIER_SOFT;
+      feat_unknown[longint'(die)] = 1'b1;
+      read_bits(die, row, cw, code, offset_of_set(fw.soft_set[0]), WS_S0);
+      read_bits(die, row, cw, code, offset_of_set(fw.soft_set[1]), WS_S1);
+      read_bits(die, row, cw, code, offset_of_set(fw.soft_set[2]), WS_S2);
+      bnf_m_combine(code, WS_S0, WS_S1, WS_S2, LW_0);
+      ok = bnf_m_ms_decode(code, 1, LW_0, WS_DEC, it) == 1;
+      iter = (it > iter) ? it : iter;
+    end
+    if (flips > 65535) flips = 65535;
+    p.cw_tier[i]  = tier;
+    p.cw_iter[i]  = iter;
+    p.cw_flips[i] = flips;
+    p.cw_retry[i] = retry;
+    if (!ok) begin
+      p.cw_status[i] = ST_UNCORR;
+      p.cw_crc[i] = 1'b0;
+    end else begin
+      finish_cw(info, crc_bad);
+      p.cw_crc[i] = crc_bad;
+      p.cw_status[i] = crc_bad ? ST_UNCORR : ST_OK;
+      for (int b = 0; b < SECTOR_DATA_BYTES; b++) p.exp_data[SECTOR_DATA_BYTES*i+b] = info[b];
+      for (int b = 0; b < META_REC_BYTES; b++)
+        p.exp_rec[META_REC_BYTES*i+b] = info[SECTOR_DATA_BYTES+b];
+      // A decoded sector is written to the host; an AXI error there fails it.
+      if (range_err(p.d.daddr + SECTOR_DATA_BYTES * i, SECTOR_DATA_BYTES, 1'b1) ||
+          range_err(p.d.maddr + META_REC_BYTES * i, META_REC_BYTES, 1'b1))
+        p.cw_status[i] = ST_HOST_WR_ERR;
+    end
+  endfunction
+
+  function void predict_read(bnf_tlm_pred p);
+    bnf_desc d;
+    int iter_max;
+    int tier_max;
+    int retry_max;
+    int flips_sum;
+    bit crc_any;
+    d = p.d;
+    p.n_cw = d.cw_count;
+    p.cw_status = new[d.cw_count];
+    p.cw_tier = new[d.cw_count];
+    p.cw_iter = new[d.cw_count];
+    p.cw_flips = new[d.cw_count];
+    p.cw_retry = new[d.cw_count];
+    p.cw_crc = new[d.cw_count];
+    p.exp_data = new[SECTOR_DATA_BYTES * d.cw_count];
+    p.exp_rec = new[META_REC_BYTES * d.cw_count];
+    if (unknown.exists(key(d.die, int'(d.row)))) p.predictable = 1'b0;
+    iter_max = 0;
+    tier_max = 0;
+    retry_max = 0;
+    flips_sum = 0;
+    crc_any = 1'b0;
+    for (int i = 0; i < d.cw_count; i++) begin
+      predict_cw(d.die, int'(d.row), d.cw_start + i, d.code, p, i);
+      if (p.cw_iter[i] > iter_max) iter_max = p.cw_iter[i];
+      if (p.cw_tier[i] > tier_max) tier_max = p.cw_tier[i];
+      if (p.cw_retry[i] > retry_max) retry_max = p.cw_retry[i];
+      flips_sum += p.cw_flips[i];
+      crc_any |= p.cw_crc[i];
+      if (p.cw_status[i] != ST_OK) p.fail_mask[i] = 1'b1;
+    end
+    if (flips_sum > 65535) flips_sum = 65535;
+    // Command status: the first failure by precedence (HOST_WR_ERR before UNCORR).
+    p.status = ST_OK;
+    for (int i = 0; i < d.cw_count; i++) if (p.cw_status[i] == ST_UNCORR) p.status = ST_UNCORR;
+    for (int i = 0; i < d.cw_count; i++)
+      if (p.cw_status[i] == ST_HOST_WR_ERR) p.status = ST_HOST_WR_ERR;
+    p.chk_info = p.predictable;
+    p.info = {flips_sum[15:0], crc_any, 2'b00, retry_max[3:0], tier_max[2:0], iter_max[5:0]};
+    p.info_mask = 32'hFFFF_9FFF;
+    last_fail[d.die] = 1'b0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Validity (doc/interfaces.rst, "Descriptor")
+  // ------------------------------------------------------------------------------------------
+  function bit invalid(bnf_desc d);
+    logic [31:0] w[16];
+    bit bad;
+    longint unsigned amask;
+    d.pack(w);
+    bad = 1'b0;
+    if (!(d.opc inside {[DOP_READ : DOP_SET_FEAT]})) bad = 1'b1;
+    if (d.die >= NUM_DIES) bad = 1'b1;
+    if (d.opc == DOP_READ && (d.cw_count == 0 || d.cw_start + d.cw_count > fw.cw_per_page))
+      bad = 1'b1;
+    if (d.opc == DOP_PROGRAM && (d.cw_start != 0 || d.cw_count != fw.cw_per_page)) bad = 1'b1;
+    if (d.code >= NUM_CODES || !fw.code_loaded[d.code]) bad = 1'b1;
+    amask = ~((64'h1 << AXI_AW) - 1);
+    if ((d.daddr % AXI_SB) != 0 || (d.maddr % 32) != 0) bad = 1'b1;
+    if ((d.daddr & amask) != 0 || (d.maddr & amask) != 0) bad = 1'b1;
+    // reserved fields
+    if (w[0][15:10] != 0 || w[1][23:20] != 0 || w[2][3] != 0 || w[2][15:10] != 0 ||
+        w[2][31:24] != 0)
+      bad = 1'b1;
+    for (int i = 8; i < 16; i++) if (w[i] != 0) bad = 1'b1;
+    return bad;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Prediction
+  // ------------------------------------------------------------------------------------------
+  function bnf_tlm_pred predict(bnf_desc d);
+    bnf_tlm_pred p;
+    longint k;
+    p = new(d);
+    n_pred++;
+    if (range_err(fw.sq_base[d.ring] + DESC_BYTES * d.slot, DESC_BYTES, 1'b0)) begin
+      p.status = ST_FETCH_ERR;
+      return p;
+    end
+    if (invalid(d)) begin
+      p.status = ST_INVALID;
+      return p;
+    end
+    k = key(d.die, int'(d.row));
+    case (d.opc)
+      DOP_READ: predict_read(p);
+      DOP_PROGRAM: begin
+        if (range_err(d.daddr, SECTOR_DATA_BYTES * d.cw_count, 1'b0) ||
+            range_err(d.maddr, META_REC_BYTES * d.cw_count, 1'b0)) begin
+          p.status = ST_HOST_RD_ERR;
+        end else if (prog_fail_n.exists(d.die) && prog_fail_n[d.die] > 0) begin
+          prog_fail_n[d.die]--;
+          p.status = ST_PROG_FAIL;
+          unknown[k] = 1'b1;
+          last_fail[d.die] = 1'b1;
+        end else begin
+          encode_page(d, p.page_img);
+          img[k] = p.page_img;
+          if (unknown.exists(k)) unknown.delete(k);
+          last_fail[d.die] = 1'b0;
+        end
+      end
+      DOP_ERASE: begin
+        if (erase_fail_n.exists(d.die) && erase_fail_n[d.die] > 0) begin
+          erase_fail_n[d.die]--;
+          p.status = ST_ERASE_FAIL;
+          last_fail[d.die] = 1'b1;
+        end else begin
+          longint ks[$];
+          foreach (img[kk]) if ((kk >> 8) == (k >> 8)) ks.push_back(kk);
+          foreach (ks[i]) img.delete(ks[i]);
+          ks.delete();
+          foreach (unknown[kk]) if ((kk >> 8) == (k >> 8)) ks.push_back(kk);
+          foreach (ks[i]) unknown.delete(ks[i]);
+          last_fail[d.die] = 1'b0;
+        end
+      end
+      DOP_RESET: begin
+        feat.delete((longint'(d.die) << 8) | 8'h89);
+        if (feat_unknown.exists(longint'(d.die))) feat_unknown.delete(longint'(d.die));
+        last_fail[d.die] = 1'b0;
+      end
+      DOP_READ_ID: begin
+        p.chk_info = 1'b1;
+        case (d.faddr)
+          8'h00: p.info = {8'(d.die), 8'h91, 8'hD3, 8'h5A};
+          8'h20: p.info = {8'h49, 8'h46, 8'h4E, 8'h4F};
+          default: p.info = 32'h0;
+        endcase
+      end
+      DOP_READ_STATUS: begin
+        p.chk_info  = 1'b1;
+        p.info_mask = 32'h0000_00FF;
+        p.info = {24'h0, 8'hE0 | (last_fail.exists(d.die) && last_fail[d.die] ? 8'h01 : 8'h00)};
+      end
+      DOP_GET_FEAT: begin
+        longint fk;
+        fk = (longint'(d.die) << 8) | d.faddr;
+        p.chk_info = !(d.faddr == fw_feat_read_offset() && feat_unknown.exists(longint'(d.die)));
+        p.info = feat.exists(fk) ? feat[fk] : 32'h0;
+      end
+      DOP_SET_FEAT: begin
+        feat[(longint'(d.die) << 8) | d.faddr] = d.fdata;
+        if (d.faddr == fw_feat_read_offset() && feat_unknown.exists(longint'(d.die)))
+          feat_unknown.delete(longint'(d.die));
+      end
+      default: ;
+    endcase
+    return p;
+  endfunction
+
+  function logic [7:0] fw_feat_read_offset();
+    return 8'h89;
+  endfunction
+
+endclass

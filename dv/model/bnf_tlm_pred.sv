@@ -1,0 +1,53 @@
+// bnf_tlm_pred: the reference model's prediction of one command's completion.
+//
+// status and, where chk_info is set, word 1 of the entry (under info_mask); for reads the
+// failed-codeword mask and, per codeword of the command, its outcome (status, tier, most
+// iterations, flips, retry steps, CRC flag) and the sector data and host record expected in
+// host memory; for programs the page image the die must hold afterwards.
+class bnf_tlm_pred;
+
+  bnf_desc         d;
+  logic     [ 7:0] status;
+  bit              chk_info;
+  logic     [31:0] info;
+  logic     [31:0] info_mask;
+  logic     [ 7:0] fail_mask;
+  bit              predictable;  // false: the die content is unknown (checked loosely)
+
+  // Reads, per codeword of the command
+  int              n_cw;
+  logic     [ 7:0] cw_status  [];
+  int              cw_tier    [];
+  int              cw_iter    [];
+  int              cw_flips   [];
+  int              cw_retry   [];
+  bit              cw_crc     [];
+  byte unsigned    exp_data   [];  // n_cw * 2048
+  byte unsigned    exp_rec    [];  // n_cw * 32
+
+  // Programs: the page image (PAGE_BYTES)
+  byte unsigned    page_img   [];
+
+  function new(bnf_desc d);
+    this.d      = d;
+    status      = ST_OK;
+    chk_info    = 1'b0;
+    info        = 32'h0;
+    info_mask   = 32'hFFFF_FFFF;
+    fail_mask   = 8'h00;
+    predictable = 1'b1;
+    n_cw        = 0;
+  endfunction
+
+  function string sprint();
+    string s;
+    s = $sformatf("status %02h", status);
+    if (chk_info) s = {s, $sformatf(" info %08h/%08h", info, info_mask)};
+    if (n_cw != 0) s = {s, $sformatf(" mask %02h", fail_mask)};
+    for (int i = 0; i < n_cw; i++)
+      s = {s, $sformatf(" [cw%0d %02h t%0d i%0d f%0d r%0d%s]", d.cw_start + i, cw_status[i],
+                        cw_tier[i], cw_iter[i], cw_flips[i], cw_retry[i], cw_crc[i] ? " crc" : "")};
+    return s;
+  endfunction
+
+endclass

@@ -1,0 +1,58 @@
+# Codec reference model tests (included by the top Makefile).
+#
+#   make test-codec_stats   decoding statistics of every resident code (doc/codec.rst,
+#                           "Decoding performance"); fails below 99% or when soft decoding does
+#                           not beat hard decoding on its channel
+#   make test-codes_check   the committed code-table images match gen_codes.py and pass the
+#                           girth, rank and H*c = 0 checks
+#   make test-crc_zlib      the model's CRC-32, randomizer and error injector against zlib and
+#                           an independent Python implementation
+#   make test-model_xcheck  the model's encoder and decoders against an independent NumPy
+#                           implementation of doc/codec.rst
+#
+# Each prints one line TEST PASSED: <name> or TEST FAILED: <name>: <why>, and fails the make
+# target on failure (a build error or a crash is reported as a failure too).
+
+MODEL_DIR      := dv/model
+MODEL_BUILD    := $(BUILD)/model
+MODEL_CXX      ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
+MODEL_SRCS     := $(MODEL_DIR)/bnf_codec_model.cpp $(MODEL_DIR)/bnf_model_dpi.cpp
+PYTHON         ?= python3
+
+# Runs a test command; adds a TEST FAILED line when it fails without printing one.
+# $(1): test name, $(2): command.
+model_run = out=$$($(2) 2>&1); rc=$$?; echo "$$out"; \
+  if [ $$rc -ne 0 ] && ! grep -q '^TEST FAILED' <<< "$$out"; then \
+    echo "TEST FAILED: $(1): exit code $$rc"; fi; \
+  if [ $$rc -eq 0 ] && ! grep -q '^TEST PASSED: $(1)$$' <<< "$$out"; then \
+    echo "TEST FAILED: $(1): no result line"; rc=1; fi; exit $$rc
+
+# Builds $(2) from $(3) for test $(1), reporting a build error as a test failure.
+model_build = mkdir -p $(dir $(2)) && \
+  $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(2) $(3) || \
+  { echo "TEST FAILED: $(1): build failed"; exit 1; }
+
+UNIT_TESTS += codec_stats codes_check crc_zlib model_xcheck
+
+.PHONY: test-codec_stats test-codes_check test-crc_zlib test-model_xcheck
+
+test-codec_stats:
+	@$(call model_build,codec_stats,$(MODEL_BUILD)/codec_stats,$(MODEL_DIR)/codec_stats.cpp \
+	  $(MODEL_SRCS))
+	@$(call model_run,codec_stats,$(MODEL_BUILD)/codec_stats --cases dv/tests/cases)
+
+test-codes_check:
+	@$(call model_run,codes_check,$(PYTHON) $(MODEL_DIR)/gen_codes.py --check)
+
+test-crc_zlib:
+	@$(call model_build,crc_zlib,$(MODEL_BUILD)/crc_zlib/libbnf_model.so,-shared -fPIC \
+	  $(MODEL_SRCS))
+	@$(call model_run,crc_zlib,$(PYTHON) $(MODEL_DIR)/crc_zlib_test.py \
+	  $(MODEL_BUILD)/crc_zlib/libbnf_model.so)
+
+test-model_xcheck:
+	@$(call model_build,model_xcheck,$(MODEL_BUILD)/model_xcheck/libbnf_model.so,-shared -fPIC \
+	  $(MODEL_SRCS))
+	@$(call model_run,model_xcheck,$(PYTHON) $(MODEL_DIR)/model_xcheck.py \
+	  $(MODEL_BUILD)/model_xcheck/libbnf_model.so)
