@@ -80,7 +80,8 @@ therefore ``rot(c_j, s)``, and the syndrome of block row ``i`` is the XOR of ``r
 its circulants.
 
 - Information columns ``0 .. K_b - 1``: at most 4 circulants each, in distinct block rows
-  (the resident codes use exactly 4: column weight 4).
+  (the resident codes use 4 wherever the 64-edge layer limit allows; enterprise-8ch code 3 has
+  25 information columns of weight 3, so that each of its 8 layers has exactly 64 edges).
 - Parity part, approximately lower-triangular in the dual-diagonal form with a gap of one block
   row. With ``R_MID = M_b / 2`` (integer division, ``M_b >= 4``):
 
