@@ -276,13 +276,15 @@ Codec (0x0600)
    * - 0x61C
      - RETRY_LADDER
      - RW
-     - ``[3:0]`` ``retry_steps`` (4), ``[11:8]``, ``[15:12]``, ``[19:16]`` ``soft_set[11:0]``
-       (1, 2, 3): the three offset sets of a soft read
+     - ``[3:0]`` ``retry_steps`` (4); ``[11:8]``, ``[15:12]``, ``[19:16]``: ``soft_set[11:0]``,
+       the offset sets of the three reads of a soft read, in the order the combiner expects:
+       the centre read (0xF, the die's default), the lower reference (0), the higher (1)
    * - 0x620 + 4k
      - RETRY_SET[k]
      - RW
      - ``retry_set[k][31:0]``: the four offset bytes written with the read-offset feature
-       (k = 0 .. 7)
+       (k = 0 .. 7); reset: a signed offset step in the first byte, -1, +1, -2, +2, -3, +3, -4,
+       +4 for k = 0 .. 7, the other bytes 0
    * - 0x640
      - CTAB_SEL
      - RW

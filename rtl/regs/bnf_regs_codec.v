@@ -67,17 +67,22 @@ module bnf_regs_codec #(
   localparam [15:0] A_CTAB_DATA = 16'h0644;
   localparam [15:0] A_CTAB_STATUS = 16'h0648;
   // Reset values: the decoder defaults (doc/codec.rst, "Default settings")
-  localparam [5:0] RST_BF_MAX_ITER = 6'd16;
-  localparam [47:0] RST_BF_THR_W = {16'd20, 16'd60, 16'd200};
-  localparam [11:0] RST_BF_THR_T = {3'd3, 3'd3, 3'd4, 3'd4};
+  localparam [5:0] RST_BF_MAX_ITER = 6'd12;
+  localparam [47:0] RST_BF_THR_W = {16'd10, 16'd16, 16'd48};
+  localparam [11:0] RST_BF_THR_T = {3'd2, 3'd3, 3'd3, 3'd4};
   localparam [5:0] RST_MS_MAX_ITER = 6'd20;
   localparam [2:0] RST_MS_OFFSET = 3'd1;
-  localparam [6:0] RST_MS_HARD_MAG = 7'd12;
-  localparam [27:0] RST_MS_SOFT_MAG = {7'd20, 7'd12, 7'd6, 7'd2};
-  // Entry t = {b2, b1, b0} of three reads: from a strong 0 (t = 0) to a strong 1 (t = 7).
-  localparam [23:0] RST_SOFT_LLR = {3'd7, 3'd6, 3'd5, 3'd4, 3'd0, 3'd1, 3'd2, 3'd3};
+  localparam [6:0] RST_MS_HARD_MAG = 7'd8;
+  localparam [27:0] RST_MS_SOFT_MAG = {7'd10, 7'd5, 7'd2, 7'd1};
+  // Entry t = {b2, b1, b0}: b0 the centre read, b1 the lower and b2 the higher reference.
+  localparam [23:0] RST_SOFT_LLR = {3'd7, 3'd0, 3'd5, 3'd1, 3'd4, 3'd0, 3'd4, 3'd3};
   localparam [3:0] RST_RETRY_STEPS = 4'd4;
-  localparam [11:0] RST_SOFT_SET = {4'd3, 4'd2, 4'd1};
+  // Soft read order: the die's default offset, then the lower, then the higher reference.
+  localparam [11:0] RST_SOFT_SET = {4'd1, 4'd0, 4'hF};
+  // Retry ladder: offset steps -1, +1, -2, +2, -3, +3, -4, +4 in the first feature byte.
+  localparam [8*32-1:0] RST_RETRY_SET = {
+    32'h04, 32'hFC, 32'h03, 32'hFD, 32'h02, 32'hFE, 32'h01, 32'hFF
+  };
   // Code-table image: header word 0 carries n_b in [25:16].
   localparam integer CTAB_NB_LSB = 16;
   localparam integer CTAB_NB_W = 10;
@@ -162,7 +167,7 @@ module bnf_regs_codec #(
       cfg_soft_llr    <= RST_SOFT_LLR;
       cfg_retry_steps <= RST_RETRY_STEPS;
       cfg_soft_set    <= RST_SOFT_SET;
-      cfg_retry_set   <= {(NUM_RETRY_SETS * 32) {1'b0}};
+      cfg_retry_set   <= RST_RETRY_SET;
     end else if (wr) begin
       case (wr_addr)
         A_BF_CTRL: cfg_bf_max_iter <= wm_bf_ctrl[5:0];

@@ -434,7 +434,7 @@ module bnf_host_smoke_tb;
       n_cycles++;
       if (n_cycles > WATCHDOG_CYCLES) begin
         $display("TEST FAILED: %s: watchdog after %0d cycles", TEST_NAME, WATCHDOG_CYCLES);
-        $finish(1);
+        $fatal(1, "test failed");
       end
     end
   end
@@ -478,7 +478,7 @@ module bnf_host_smoke_tb;
       $finish(0);
     end else begin
       $display("TEST FAILED: %s: %s", TEST_NAME, why);
-      $finish(1);
+      $fatal(1, "test failed");
     end
   end
 

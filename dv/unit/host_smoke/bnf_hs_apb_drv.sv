@@ -39,7 +39,7 @@ class bnf_hs_apb_drv;
     #0.2;
     if (vif.pready !== 1'b1) begin
       $display("TEST FAILED: %s: pready not 1 in the access phase", TEST_NAME);
-      $finish(1);
+      $fatal(1, "test failed");
     end
     rdata = vif.prdata;
     err   = vif.pslverr;

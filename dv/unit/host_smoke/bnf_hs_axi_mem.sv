@@ -68,7 +68,7 @@ class bnf_hs_axi_mem;
     last = longint'(a) + (int'(len) + 1) * SW - 1;
     if (len > 8'd15 || (last >> 12) != (longint'(a) >> 12) || a[$clog2(SW)-1:0] != 0) begin
       $display("TEST FAILED: %s: illegal %s burst at %h, len %0d", TEST_NAME, what, a, len);
-      $finish(1);
+      $fatal(1, "test failed");
     end
   endfunction
 
@@ -179,7 +179,7 @@ class bnf_hs_axi_mem;
         if (vif.wlast !== (beat == b.len - 1)) begin
           $display("TEST FAILED: %s: wlast %0b on beat %0d of %0d", TEST_NAME, vif.wlast, beat,
                    b.len);
-          $finish(1);
+          $fatal(1, "test failed");
         end
         w_beat++;
         if (w_beat == b.len) begin

@@ -360,8 +360,8 @@ class bnf_hs_test;
     expect_rd(R_CMPL_COAL, 32'h0000_0001);
     expect_rd(R_CH + 16'h0, {8'd60, 8'd60, 8'd24, 8'd20});
     expect_rd(R_CH + 16'h8, {16'd400, 16'd1000});
-    expect_rd(R_BF_CTRL, 32'd16);
-    expect_rd(R_MS_CTRL, {9'd0, 7'd12, 5'd0, 3'd1, 2'd0, 6'd20});
+    expect_rd(R_BF_CTRL, 32'd12);
+    expect_rd(R_MS_CTRL, {9'd0, 7'd8, 5'd0, 3'd1, 2'd0, 6'd20});
     // Access errors
     expect_err(1, R_ID, "write to a read-only register");
     expect_err(1, R_CQ_TAIL, "write to a read-only register");
