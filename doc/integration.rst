@@ -118,11 +118,13 @@ and of ``bnf_clk_gate``.
 Constraints
 -----------
 
-``syn/bnf_top.sdc``: ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns, the clock groups
-asynchronous to each other, input and output delays of a quarter period on every port relative to
-its own clock (the PHY interface of channel ``c`` to ``phy_clk[c]``, everything else to ``clk``).
-The skew of the Gray-coded FIFO pointers between domains is not yet constrained (a maximum delay
-of one destination period would be); the README lists it.
+``syn/bnf_top.sdc``: ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns, input and output delays
+of a quarter period on every port relative to its own clock (the PHY interface of channel ``c`` to
+``phy_clk[c]``, everything else to ``clk``). Every path between ``clk`` and a PHY clock (the
+Gray-coded FIFO pointers, the synchronizer inputs and the FIFO storage read by the other side) has
+a maximum delay of one core period, so the bits of a pointer arrive within one destination cycle
+of each other; hold is not checked between the unrelated clocks, and the PHY clocks are
+asynchronous to each other. These constraints have not yet been run through the layout flow.
 
 Software
 --------

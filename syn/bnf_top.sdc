@@ -4,9 +4,11 @@
 # and to each other. Every port has a delay relative to its own clock: the APB, AXI, interrupt,
 # reset and test-mode ports to clk, the PHY interface of channel c to phy_clk[c]. The only paths
 # between clock domains are the Gray-coded pointers of the asynchronous FIFOs and the ready/busy
-# levels into their synchronizers (bnf_fifo_async, bnf_sync_bit), so the clock groups are
-# asynchronous. The skew of a Gray pointer bus between domains is not constrained yet (a
-# max-delay of one destination period would be); README lists this.
+# levels into their synchronizers (bnf_fifo_async, bnf_sync_bit), and the FIFO storage that the
+# read side selects once the synchronized pointer says a word is there. Each such path is
+# bounded to one core period, so the bits of a Gray pointer arrive within one destination cycle
+# of each other and a pointer value never decodes to a word that is not yet written; hold is not
+# checked between unrelated clocks. The PHY clocks have no paths among themselves.
 
 set core_period 2000
 set phy_period  5000
@@ -21,11 +23,19 @@ for {set c 0} {$c < $num_ch} {incr c} {
   lappend phy_clocks phy_clk_$c
 }
 
-set groups [list -group clk]
 foreach pc $phy_clocks {
-  lappend groups -group $pc
+  set_max_delay $core_period -from [get_clocks clk] -to [get_clocks $pc]
+  set_max_delay $core_period -from [get_clocks $pc] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks $pc]
+  set_false_path -hold -from [get_clocks $pc] -to [get_clocks clk]
 }
-set_clock_groups -asynchronous {*}$groups
+if {[llength $phy_clocks] > 1} {
+  set groups [list]
+  foreach pc $phy_clocks {
+    lappend groups -group $pc
+  }
+  set_clock_groups -asynchronous {*}$groups
+}
 
 # Core-side ports.
 set core_in [list]

@@ -116,7 +116,7 @@ module bnf_top #(
   `BNF_ELAB_CHECK(g_chk_z_max, Z_MAX == 32 || Z_MAX == 64 || Z_MAX == 128)
   `BNF_ELAB_CHECK(g_chk_word_z, (AXI_DW % Z_MAX == 0) || (Z_MAX % AXI_DW == 0))
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
-  `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 8 && (BUF_SLOTS & (BUF_SLOTS - 1)) == 0)
+  `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 8 && BUF_SLOTS <= 128 && (BUF_SLOTS & (BUF_SLOTS - 1)) == 0)
   `BNF_ELAB_CHECK(g_chk_banks, BUF_BANKS == 1 || BUF_BANKS == 2 || BUF_BANKS == 4)
 
   // --------------------------------------------------------------------------------------------
@@ -233,6 +233,15 @@ module bnf_top #(
   // Status and events into the register file
   // --------------------------------------------------------------------------------------------
   wire [              SLOT_W:0] sts_pool_free;
+  // the register field is 8 bits wide (at most 128 slots, checked above)
+  wire [                   7:0] sts_pool_free_w8;
+  generate
+    if (SLOT_W < 7) begin : g_pool_pad
+      assign sts_pool_free_w8 = {{(7 - SLOT_W) {1'b0}}, sts_pool_free};
+    end else begin : g_pool_full
+      assign sts_pool_free_w8 = sts_pool_free;
+    end
+  endgenerate
   wire [              4*16-1:0] sts_sq_head;
   wire [                  15:0] sts_cq_tail;
   wire                          sts_cq_phase;
@@ -634,7 +643,7 @@ module bnf_top #(
       .cfg_rand_seed       (cfg_rand_seed),
       .cfg_cw_per_page     (cfg_cw_per_page),
       .cfg_pool_read_min   (cfg_pool_read_min),
-      .sts_pool_free       (sts_pool_free[7:0]),
+      .sts_pool_free       (sts_pool_free_w8),
       .cfg_sq_base         (cfg_sq_base),
       .cfg_sq_size         (cfg_sq_size),
       .cfg_sq_tail         (cfg_sq_tail),
