@@ -371,5 +371,7 @@ Performance and per-die counters (0x0900, 0x0A00)
      - die ``d``: ``[7:0]`` program fails, ``[15:8]`` erase fails, ``[23:16]`` uncorrectable
        codewords, ``[31:24]`` time-outs (each saturating)
 
-The 32-bit performance counters wrap; the DIE_ERR counts saturate at 255. PERF_CTRL clears the
+The 32-bit performance counters wrap, except MS_EDGES_USED and MS_EDGES_OFFERED, which stop
+together before MS_EDGES_OFFERED would wrap so that their ratio stays valid; the DIE_ERR counts
+saturate at 255. PERF_CTRL clears the
 DIE_ERR counts as well.

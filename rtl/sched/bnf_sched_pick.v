@@ -1,4 +1,5 @@
-// bnf_sched_pick: the die scheduler's arbitration pipeline (doc/sched.rst, rules 5 to 7).
+// bnf_sched_pick: the die scheduler's arbitration pipeline (the Die scheduler page, "Rules":
+// per-die candidates, the channel round robin, heads that leave without an operation).
 //
 // Function: stage 1 registers one candidate per die (a head that must leave without an
 //   operation, else an aged write or erase, else host read, background read, write, erase);
