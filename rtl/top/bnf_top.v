@@ -116,7 +116,8 @@ module bnf_top #(
   `BNF_ELAB_CHECK(g_chk_z_max, Z_MAX == 32 || Z_MAX == 64 || Z_MAX == 128)
   `BNF_ELAB_CHECK(g_chk_word_z, (AXI_DW % Z_MAX == 0) || (Z_MAX % AXI_DW == 0))
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
-  `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 8 && BUF_SLOTS <= 128 && (BUF_SLOTS & (BUF_SLOTS - 1)) == 0)
+  `BNF_ELAB_CHECK(g_chk_slots,
+                  BUF_SLOTS >= 8 && BUF_SLOTS <= 128 && (BUF_SLOTS & (BUF_SLOTS - 1)) == 0)
   `BNF_ELAB_CHECK(g_chk_banks, BUF_BANKS == 1 || BUF_BANKS == 2 || BUF_BANKS == 4)
 
   // --------------------------------------------------------------------------------------------
@@ -232,9 +233,9 @@ module bnf_top #(
   // --------------------------------------------------------------------------------------------
   // Status and events into the register file
   // --------------------------------------------------------------------------------------------
-  wire [              SLOT_W:0] sts_pool_free;
+  wire [SLOT_W:0] sts_pool_free;
   // the register field is 8 bits wide (at most 128 slots, checked above)
-  wire [                   7:0] sts_pool_free_w8;
+  wire [     7:0] sts_pool_free_w8;
   generate
     if (SLOT_W < 7) begin : g_pool_pad
       assign sts_pool_free_w8 = {{(7 - SLOT_W) {1'b0}}, sts_pool_free};
