@@ -39,12 +39,16 @@ Rules
    part in this. Re-reads take no part either (they re-read a page whose command is already on the
    same chain and past its predecessor).
 3. The predecessor-wait bit of an entry clears when its predecessor's array operation ends
-   (rule 9) or when the predecessor leaves without one (abort, staging error, offline). An entry
-   is eligible when its predecessor-wait bit is clear and, for a program, all ``cw_cnt``
-   codewords are staged (rule 4).
+   (rule 9) or when the predecessor leaves without one (abort, staging error, offline; rule 7).
+   An entry is eligible when its predecessor-wait bit is clear and, for a program, all
+   ``cw_cnt`` codewords are staged (rule 4).
 4. Staging. Each ``dh_stg_*`` report with ``err = 0`` records the slot of codeword ``cw`` and
    increments the staged count of the tag's entry. A report with ``err = 1`` removes the program
-   when it reaches its queue's head (rule 7) and answers ``sd_done`` with HOST_RD_ERR.
+   when it reaches its queue's head (rule 7) and answers ``sd_done`` with HOST_RD_ERR. A report
+   for a tag that holds no entry (its program has already left, aborted or on an offline die) is
+   dropped, so it never counts for the tag's next command. The queue manager offers a program
+   to the scheduler two cycles after its staging job goes to the DMA, and a report follows at
+   least a host read and an encode, so no report precedes its program's acceptance.
 5. Per-die candidate, evaluated for every die that is not busy and not offline: the head of
    ``C_WR`` or ``C_ER`` if it is eligible and older than ``cfg_age_limit`` (``C_WR`` first if
    both are), else the head of ``C_HRD`` if eligible, else ``C_BRD``, else ``C_WR``, else
@@ -57,11 +61,17 @@ Rules
    register; a candidate is re-qualified against the die's busy bit and its queue head in the
    channel stage, so a stale candidate is never issued.
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
-   any entry of an offline die leave their queue as soon as they are at its head, one per queue
-   per cycle, regardless of eligibility, and report ``sd_done`` with ABORTED, HOST_RD_ERR or
-   DIE_OFFLINE; a re-read entry instead reports ``sd_rd_drop_*`` with its context.
-8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry and of every re-read entry of
-   that tag. An operation already on the die is not affected.
+   any entry of an offline die leave their queue once they are at its head and their
+   predecessor-wait bit is clear, one per queue per cycle, regardless of the other conditions of
+   eligibility, and report ``sd_done`` with the first of ABORTED, DIE_OFFLINE, HOST_RD_ERR that
+   applies (the precedence of the Interfaces page); a re-read entry instead reports
+   ``sd_rd_drop_*`` with its context. Waiting for the predecessor keeps a same-block chain
+   unwinding in submission order: with A, B, C to one block and B aborted, C stays behind B,
+   and B behind A, until A's array operation ends.
+8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry (also of a command offered on
+   ``qm_cmd_*`` or in the insertion pipeline) and of every re-read entry of that tag, including a
+   re-read accepted in the abort cycle. An entry released in the abort cycle is not marked (its
+   done or leave already reports it). An operation already on the die is not affected.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
    successor (rule 2) is released; an entry that is still latest for its block clears that bit;
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its

@@ -290,6 +290,10 @@ module bnf_sched #(
   // ============================================================================================
   wire [    NE-1:0] f_elig;
   wire [    NE-1:0] f_drain;
+  // An entry may leave without an operation only once its predecessor-wait bit is clear, so that
+  // a same-block chain unwinds in submission order and no predecessor keeps a successor link to
+  // an entry that has left.
+  wire [    NE-1:0] f_free;
   wire [NUM_CH-1:0] op_free;
   wire              rep_room;
   wire              ex_valid;
@@ -307,9 +311,11 @@ module bnf_sched #(
         assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] &&
                            (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]);
         assign f_drain[g] = e_valid_q[g] && (e_abort_q[g] || t_stg_err_q[g]);
+        assign f_free[g] = e_valid_q[g] && !e_predw_q[g];
       end else begin : g_rr
         assign f_elig[g]  = e_valid_q[g] && !e_predw_q[g];
         assign f_drain[g] = e_valid_q[g] && e_abort_q[g];
+        assign f_free[g]  = e_valid_q[g] && !e_predw_q[g];
       end
     end
   endgenerate
@@ -328,6 +334,7 @@ module bnf_sched #(
       .q_head     (q_head_q),
       .f_elig     (f_elig),
       .f_drain    (f_drain),
+      .f_free     (f_free),
       .f_aged     (e_aged_q),
       .d_busy     (d_busy_q),
       .d_offline  (d_offline_q),
@@ -387,9 +394,10 @@ module bnf_sched #(
   // Reports: a done of a tag entry, a leaving tag entry (drain), a dropped re-read.
   reg [7:0] lv_status;
   always @(*) begin
+    // The completion precedence of the Interfaces page: ABORTED, DIE_OFFLINE, HOST_RD_ERR.
     if (!ex_is_rr && e_abort_q[ex_entry]) lv_status = ST_ABORTED;
-    else if (!ex_is_rr && t_stg_err_q[ex_entry[TAG_W-1:0]]) lv_status = ST_HOST_RD_ERR;
     else if (d_offline_q[ex_die]) lv_status = ST_DIE_OFFLINE;
+    else if (!ex_is_rr && t_stg_err_q[ex_entry[TAG_W-1:0]]) lv_status = ST_HOST_RD_ERR;
     else lv_status = ST_ABORTED;
   end
 
@@ -463,9 +471,20 @@ module bnf_sched #(
 
   // Abort: the tag's own entry (outstanding or about to be inserted) and its re-reads.
   wire [EW-1:0] abort_e = {{(EW - TAG_W) {1'b0}}, qm_abort_tag};
-  wire abort_tag_live = qm_abort_valid &&
+  // An entry released in the abort cycle has ended (its done or its leave already reports it):
+  // marking it would leave the bit set for the tag's next command.
+  wire abort_tag_live = qm_abort_valid && !rel[abort_e] &&
       (e_valid_q[abort_e] || ((ins_v_q || ins_upd_q) && !ins_rr_q && ins_e_q == abort_e) ||
        (qm_cmd_valid && qm_cmd_tag == qm_abort_tag));
+
+  // Staging reports count only for a program that is still held (valid or being inserted) and
+  // not released in this cycle: the late reports of a program that has left (aborted, offline)
+  // must not count for the next command on its tag. The queue manager offers the program to
+  // the scheduler two cycles after its staging job to the DMA, and a staging report follows at
+  // least a host read and an encode, so a report never precedes the program's acceptance.
+  wire [EW-1:0] stg_e = {{(EW - TAG_W) {1'b0}}, dh_stg_tag};
+  wire stg_live = dh_stg_valid && !rel[stg_e] &&
+      (e_valid_q[stg_e] || ((ins_v_q || ins_upd_q) && !ins_rr_q && ins_e_q == stg_e));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -509,19 +528,22 @@ module bnf_sched #(
         end
       end
       // Staging reports
-      if (dh_stg_valid) begin
+      if (stg_live) begin
         if (dh_stg_err) t_stg_err_q[dh_stg_tag] <= 1'b1;
         else t_stg_cnt_q[dh_stg_tag] <= t_stg_cnt_q[dh_stg_tag] + 4'd1;
       end
       // Abort marks
       if (abort_tag_live) e_abort_q[abort_e] <= 1'b1;
       for (i = 0; i < NRR; i = i + 1) begin
-        if (qm_abort_valid && r_tag_q[i] == qm_abort_tag &&
+        if (qm_abort_valid && r_tag_q[i] == qm_abort_tag && !rel[NUM_TAGS+i] &&
             (e_valid_q[NUM_TAGS+i] || ((ins_v_q || ins_upd_q) && ins_rr_q &&
                                         ins_e_q == NT_E + i[EW-1:0]))) begin
           e_abort_q[NUM_TAGS+i] <= 1'b1;
         end
       end
+      // A re-read accepted in the abort cycle of its tag (the recovery controller cannot withdraw
+      // a valid request) is marked too; its r_tag_q is written only at the cycle's end.
+      if (qm_abort_valid && acc_rr && rc_rd_tag == qm_abort_tag) e_abort_q[rr_pick_e] <= 1'b1;
     end
   end
 
@@ -550,7 +572,7 @@ module bnf_sched #(
       r_oset_q[rr_pick_i] <= rc_rd_oset;
       r_soft_q[rr_pick_i] <= rc_rd_soft;
     end
-    if (dh_stg_valid && !dh_stg_err) begin
+    if (stg_live && !dh_stg_err) begin
       t_slots_q[dh_stg_tag][dh_stg_cw*SLOT_W+:SLOT_W] <= dh_stg_slot;
     end
     for (i = 0; i < NE; i = i + 1) begin

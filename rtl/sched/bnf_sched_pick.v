@@ -27,6 +27,7 @@ module bnf_sched_pick #(
     // per-entry flags
     input  wire [                                           NE-1:0] f_elig,
     input  wire [                                           NE-1:0] f_drain,
+    input  wire [                                           NE-1:0] f_free,
     input  wire [                                           NE-1:0] f_aged,
     // die and channel state
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] d_busy,
@@ -105,7 +106,7 @@ module bnf_sched_pick #(
     for (d = 0; d < NDIE; d = d + 1) begin
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
         h[c]       = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
-        c_drain[c] = q_ne[d*NQ_PER_DIE+c] && (f_drain[h[c]] || d_offline[d]);
+        c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] && (f_drain[h[c]] || d_offline[d]);
         c_elig[c]  = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
         c_aged[c]  = c_elig[c] && f_aged[h[c]];
       end
@@ -168,8 +169,11 @@ module bnf_sched_pick #(
     pick_ce_d = {(NUM_CH * CEW) {1'b0}};
     for (c = 0; c < NUM_CH; c = c + 1) begin
       die_req = 8'd0;
+      // A die whose sequencer context is busy takes no part, so that it cannot hold the
+      // channel's pick while another die could go (stage 3 re-checks the context anyway).
       for (k = 0; k < DIES_PER_CH; k = k + 1) begin
-        die_req[k] = cand_v_q[c*DIES_PER_CH+k];
+        die_req[k] = cand_v_q[c*DIES_PER_CH+k] &&
+            (cand_drain_q[c*DIES_PER_CH+k] || !cs_ctx_busy[c*DIES_PER_CH+k]);
       end
       ptr3 = 3'd0;
       ptr3[CEW-1:0] = die_ptr_q[c*CEW+:CEW];
