@@ -46,9 +46,11 @@ Rules
    increments the staged count of the tag's entry. A report with ``err = 1`` removes the program
    when it reaches its queue's head (rule 7) and answers ``sd_done`` with HOST_RD_ERR. A report
    for a tag that holds no entry (its program has already left, aborted or on an offline die) is
-   dropped, so it never counts for the tag's next command. The queue manager offers a program
-   to the scheduler two cycles after its staging job goes to the DMA, and a report follows at
-   least a host read and an encode, so no report precedes its program's acceptance.
+   dropped, so it never counts for the tag's next command. This relies on an ordering of the
+   queue manager and the DMA: a program reaches the scheduler behind at most ``NUM_TAGS - 1``
+   commands, each accepted in two cycles, while its first staging report follows the host read
+   of a whole codeword and its encode (several hundred cycles), so no report precedes its
+   program's acceptance.
 5. Per-die candidate, evaluated for every die that is not busy and not offline: the head of
    ``C_WR`` or ``C_ER`` if it is eligible and older than ``cfg_age_limit`` (``C_WR`` first if
    both are), else the head of ``C_HRD`` if eligible, else ``C_BRD``, else ``C_WR``, else

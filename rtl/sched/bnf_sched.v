@@ -479,9 +479,9 @@ module bnf_sched #(
 
   // Staging reports count only for a program that is still held (valid or being inserted) and
   // not released in this cycle: the late reports of a program that has left (aborted, offline)
-  // must not count for the next command on its tag. The queue manager offers the program to
-  // the scheduler two cycles after its staging job to the DMA, and a staging report follows at
-  // least a host read and an encode, so a report never precedes the program's acceptance.
+  // must not count for the next command on its tag. A program reaches the scheduler behind at
+  // most NUM_TAGS - 1 commands (two cycles each), while its first staging report follows the
+  // host read of a whole codeword and its encode, so a report never precedes its acceptance.
   wire [EW-1:0] stg_e = {{(EW - TAG_W) {1'b0}}, dh_stg_tag};
   wire stg_live = dh_stg_valid && !rel[stg_e] &&
       (e_valid_q[stg_e] || ((ins_v_q || ins_upd_q) && !ins_rr_q && ins_e_q == stg_e));
