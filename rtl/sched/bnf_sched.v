@@ -576,7 +576,10 @@ module bnf_sched #(
       t_slots_q[dh_stg_tag][dh_stg_cw*SLOT_W+:SLOT_W] <= dh_stg_slot;
     end
     for (i = 0; i < NE; i = i + 1) begin
-      e_aged_q[i] <= ((ts_now_q - e_ts_q[i]) > cfg_age_limit);
+      // An entry written by the insertion in this cycle has no age yet (its e_ts_q is written at
+      // the same edge): without the first term it would inherit the previous occupant's age.
+      e_aged_q[i] <= !(ins_upd_q && ins_e_q == i[EW-1:0]) &&
+          ((ts_now_q - e_ts_q[i]) > cfg_age_limit);
     end
   end
 
