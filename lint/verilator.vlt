@@ -3,6 +3,7 @@
 // The behavioural integrated clock gate holds its enable in a latch while clk is high: the one
 // intended latch of the design.
 lint_off -rule LATCH -file "*rtl/common/bnf_clk_gate.v"
-// Every unit includes the shared encodings file whole and uses only the encodings of its own
-// interfaces; the localparams it does not use are not a defect of that unit.
-lint_off -rule UNUSEDPARAM -file "*rtl/include/bnf_defs.vh"
+// UNUSEDPARAM for the shared encodings (rtl/include/bnf_defs.vh): every unit includes that file
+// whole and uses only the encodings of its own interfaces. A -file pattern here does not reach
+// the declarations of an included file, so that waiver is written as a lint_off / lint_on pair
+// around the file's contents, with this reason repeated in its header.

@@ -2,7 +2,8 @@
 //
 // On the AXI port: address and data handshakes held stable until ready; every burst INCR,
 // full width, at most 16 beats and inside one 4 KiB page; constant cache and protection
-// attributes; W beats per burst equal to awlen + 1 in AW order, wlast on the last one; rlast
+// attributes; W beats per burst equal to awlen + 1 in AW order (W may run ahead of AW on the
+// port by up to two bursts), wlast on the last one; rlast
 // on the last beat of each read burst (per ID, in order); no response for an ID without an
 // outstanding burst. On the requester side: IDs from each requester's range, requester source
 // rules (valid held until ready), R and B routed to the owner of the ID, at most OUTST
@@ -81,11 +82,16 @@ module bnf_axi_mst_chk #(
 
   localparam int SIZE = $clog2(AXI_DW / 8);
 
-  int unsigned w_len_q[ $];
+  // Granted AWs wait in the two-entry AW slice, and W follows only granted AWs: at most two W
+  // bursts can complete ahead of their AW on the port.
+  localparam int W_AHEAD_MAX = 2;
+
+  int unsigned w_len_q  [ $];
+  int unsigned w_ahead_q[ $];
   int unsigned w_beat;
-  int unsigned r_len_q[16] [$];
-  int unsigned r_beat [16];
-  int unsigned b_pend [16];
+  int unsigned r_len_q  [16] [$];
+  int unsigned r_beat   [16];
+  int unsigned b_pend   [16];
   int          out_qf;
   int          out_dh;
   int          out_qc;
@@ -101,6 +107,7 @@ module bnf_axi_mst_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_len_q.delete();
+      w_ahead_q.delete();
       w_beat = 0;
       for (int i = 0; i < 16; i++) begin
         r_len_q[i].delete();
@@ -112,17 +119,41 @@ module bnf_axi_mst_chk #(
       out_qc = 0;
       out_ds = 0;
     end else begin
+      // AXI4 lets write data reach the port before its address (the AW and W slices are
+      // separate, and a stalled awready holds only AW): bursts of W that complete before their
+      // AW is accepted wait in w_ahead_q and are compared with the next AW lengths, in order.
       if (m_axi_awvalid && m_axi_awready) begin
-        w_len_q.push_back(int'(m_axi_awlen) + 1);
         b_pend[m_axi_awid]++;
+        if (w_ahead_q.size() != 0) begin
+          if (w_ahead_q[0] != int'(m_axi_awlen) + 1) begin
+            chk_fail($sformatf(
+                     "%m: W burst of %0d beats ahead of an AW of %0d",
+                     w_ahead_q[0],
+                     int'(m_axi_awlen) + 1
+                     ));
+          end
+          void'(w_ahead_q.pop_front());
+        end else begin
+          if (w_len_q.size() == 0 && w_beat >= int'(m_axi_awlen) + 1) begin
+            chk_fail(
+                $sformatf(
+                "%m: %0d W beats without wlast ahead of an AW of %0d", w_beat, int'(m_axi_awlen) + 1
+                ));
+          end
+          w_len_q.push_back(int'(m_axi_awlen) + 1);
+        end
       end
       if (m_axi_wvalid && m_axi_wready) begin
+        w_beat++;
         if (w_len_q.size() == 0) begin
-          // W may precede its AW on the port only if an AW is already granted; the master
-          // never does that, so a beat without an accepted AW is an ordering error.
-          chk_fail($sformatf("%m: W beat before its AW was accepted"));
+          if (m_axi_wlast) begin
+            w_ahead_q.push_back(w_beat);
+            w_beat = 0;
+            if (w_ahead_q.size() > W_AHEAD_MAX) begin
+              chk_fail($sformatf("%m: %0d W bursts ahead of their AW", w_ahead_q.size()));
+            end
+          end
         end else begin
-          w_beat++;
           if (m_axi_wlast !== (w_beat == w_len_q[0])) begin
             chk_fail($sformatf("%m: wlast %0b on beat %0d of %0d", m_axi_wlast, w_beat, w_len_q[0]
                      ));

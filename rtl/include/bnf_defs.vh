@@ -1,8 +1,13 @@
 // Shared encodings of Basalt-NFC: descriptor and completion fields, opcodes, status codes,
 // ring numbers, die operation kinds, micro-op types, AXI ID partition.
 //
-// A localparam include file: include it inside a module body. doc/interfaces.rst describes
-// every field; the two must agree.
+// A localparam include file: include it inside a module body. The Interfaces page of the
+// specification describes every field; the two must agree.
+//
+// Lint waiver (UNUSEDPARAM, Verilator): every unit includes this file whole and uses only the
+// encodings of its own interfaces. The waiver sits here because a -file pattern in
+// lint/verilator.vlt does not reach declarations of an included file.
+/* verilator lint_off UNUSEDPARAM */
 
 // Submission rings (also the scheduling class of their commands)
 localparam [1:0] RING_HOST_RD = 2'd0;  // host reads
@@ -142,3 +147,4 @@ localparam integer SECTOR_CRC_BYTES = 2076;  // bytes covered by the CRC-32
 localparam integer SECTOR_INFO_BYTES = 2080;  // data, metadata and CRC
 localparam integer META_REC_BYTES = 32;  // host metadata record per sector
 localparam integer CW_PER_PAGE_MAX = 8;
+/* verilator lint_on UNUSEDPARAM */

@@ -9,6 +9,7 @@ HOST_SMOKE_RUN := +verilator+error+limit+100 +verilator+seed+1
 UNIT_TESTS += host_smoke
 .PHONY: test-host_smoke
 test-host_smoke:
+	@mkdir -p $(BUILD)/unit/host_smoke
 	$(VERILATOR) $(VL_SIM) --top-module bnf_host_smoke_tb -Mdir $(BUILD)/unit/host_smoke \
 	  $(HOST_SMOKE_SRC)
 	$(BUILD)/unit/host_smoke/Vbnf_host_smoke_tb $(RUN_FLAGS) $(HOST_SMOKE_RUN)
@@ -16,6 +17,7 @@ test-host_smoke:
 UNIT_TESTS += host_smoke_boot
 .PHONY: test-host_smoke_boot
 test-host_smoke_boot:
+	@mkdir -p $(BUILD)/unit/host_smoke_boot
 	$(VERILATOR) $(VL_SIM) --top-module bnf_host_smoke_tb -Mdir $(BUILD)/unit/host_smoke_boot \
 	  -DBNF_CFG_BOOT $(HOST_SMOKE_SRC)
 	$(BUILD)/unit/host_smoke_boot/Vbnf_host_smoke_tb $(RUN_FLAGS) $(HOST_SMOKE_RUN)
