@@ -1,0 +1,150 @@
+DMA (bnf_dma)
+=============
+
+``bnf_dma`` moves sectors between host memory and codeword buffer slots. Host-to-slot
+(``bnf_dma_h2s``) stages program data, inserts the CRC-32 and starts the encoder; slot-to-host
+(``bnf_dma_s2h``) checks the CRC-32 of each corrected sector and writes it to the host. The two
+halves share nothing but the abort broadcast; ``bnf_dma`` only connects them. Formats: "LDPC
+codec: formats and algorithms", section "Sector and codeword"; ports: "Interfaces", section
+"Unit-to-unit interfaces".
+
+Host to slot (bnf_dma_h2s)
+--------------------------
+
+Ports: job ``qm_h2s_*``; buffer agent ``dh`` (``wr``, ``alloc``/``agnt``, ``free``); AXI read
+requester ``dh_ar_*``/``dh_r_*``; encoder ``enc_job_*``/``enc_done_*``; report ``dh_stg_*``;
+abort ``qm_abort_*``.
+
+::
+
+   qm_h2s --> job records (2) --> alloc (write pool, cw_cnt slots) --> slot list per job
+                    |
+                    +--> AR generator --(dh_ar, ID 5)--> AXI
+                    |        \--> burst descriptor FIFO (16) + outstanding credits (16)
+                    |
+   AXI dh_r --> R stage: descriptor -> slot/word, CRC-32 (bnf_crc32) --> write stage
+                                                         (CRC merged) --> dh_wr
+                    last word of a sector written --> encoder job FIFO (4) --> enc_job
+   enc_done --> outstanding-encode table (4, match by slot) --> dh_stg register --> dh_stg
+
+- Job records: two, filled in tag order from ``qm_h2s`` (``qm_h2s_ready`` while a record is
+  free). Each holds tag, addresses, ``cw_cnt``, code, the slot list, and counters: slots granted,
+  sectors whose reads are issued, bursts in flight, sectors at the encoder, sectors staged.
+- Allocation: the oldest record without slots requests ``cw_cnt`` slots from the write pool at once
+  (all or none, "Buffer manager", section "Slot credits") and stores the granted slots in order
+  (sector ``i`` in ``slot[i]``).
+- AR generator: the oldest record with all slots and unissued sectors. Data of sector ``i`` is
+  at ``daddr + 2048 i`` and records at ``maddr + 32 i``, so one running data address and one
+  running metadata address per job. Per sector: data bursts of ``min(16, beats left in the
+  sector, beats to the next 4 KiB boundary)`` beats, then one metadata burst of
+  ``32 / (W/8)`` beats (a 32-byte aligned record never crosses 4 KiB). The burst length is
+  computed from registered state, so the AR payload is stable while valid.
+- IDs: every read uses ID 5 (``AXID_DMA_RD0``). One ID keeps the R data of all bursts in AR
+  order, so one CRC engine and one descriptor FIFO suffice, while up to 16 bursts are in flight
+  (a credit counter; the AXI master may bound them lower). IDs 6-10 of the range stay unused.
+- R stage: the head of the burst descriptor FIFO gives (record, sector, first word); the beat
+  goes to word ``first + beat`` of ``slot[sector]``. The CRC engine absorbs every beat of a
+  sector from word 0 (``init`` there) up to byte 2,075: all bytes of a beat except in the last
+  information word (``INFO_WORDS - 1``), which contributes ``2076 mod (W/8)`` bytes (12 at 128
+  bits, 4 at 64 bits). The beat is registered into the write stage; the CRC output is final one
+  cycle after its last absorption, which is when the last word sits in the write stage, so the
+  CRC replaces bytes 2,076 .. 2,079 of that word there. ``dh_r_ready`` is high while the write
+  stage is empty or draining.
+- Encoder: when a sector's last information word is written (``dh_wr`` handshake), the sector
+  goes into a 4-entry encoder job FIFO (the write stage holds the last word until that FIFO has
+  room). ``enc_job`` carries slot, code and tag; the buffer's barrier makes the encoder's reads
+  see every word written. Up to 4 encoder jobs are outstanding; ``enc_done`` is matched by slot
+  in a 4-entry table (no ordering assumed of the encoder), which gives the record and sector.
+- Report: ``dh_stg`` (tag, cw = sector, slot, err = 0) from a register; ``enc_done_ready`` while
+  that register is empty or draining.
+
+Errors and abort (host to slot)
+  An R beat with SLVERR or DECERR marks its record failed; a ``qm_abort`` pulse for the tag of a
+  record that has not yet staged every sector marks it aborted. Either way the AR generator
+  issues no more bursts for it, R beats of its bursts in flight are drained and discarded (never
+  written), encoder jobs still in the FIFO are dropped, and encoder jobs already started are
+  waited for (their ``enc_done`` gives no report). When no burst and no encode of the record is
+  left, its granted slots are freed one per cycle on ``dh_free``, then one ``dh_stg`` with
+  ``err = 1`` reports the tag, and the record is released. A record aborted before its
+  allocation still allocates (a valid request is never withdrawn) and frees at once. An abort
+  after the last ``dh_stg`` is ignored: the scheduler owns the staged slots then.
+
+Throughput: one beat per cycle on R (write stage and CRC in one cycle each); the running
+addresses need one 48-bit add per burst. With 16 bursts (256 beats, 4 KiB) in flight the
+staging rate covers an AXI read latency of 640 cycles at the 3.2 GB/s that eight channels of
+programs need (6.4 B per cycle). Measured by the smoke test (AXI read latency 3 cycles, no
+backpressure): four sectors staged, encoded and reported in 751 cycles at enterprise-8ch
+(11.1 B per cycle, 5.5 GB/s at 500 MHz) and in 1,458 cycles at boot-2ch (5.7 B per cycle); the
+encoder in that test is a model that takes one job at a time, reads the information words and
+writes parity words through the buffer.
+
+Slot to host (bnf_dma_s2h)
+--------------------------
+
+Ports: sector release ``rc_s2h_*``; tag-table lookup ``ds_tt_tag`` / ``qm_tt_*``; buffer agent
+``ds`` (``rreq``/``rdat``, ``free``); AXI write requester ``ds_aw_*``/``ds_w_*``/``ds_b_*``;
+report ``ds_done_*``; abort ``qm_abort_*``.
+
+::
+
+   rc_s2h --> lookup register (ds_tt_tag; qm_tt_* one cycle later) --> sector context (5)
+                                                                          |
+        context order FIFO --> burst engine: AW (ID 11 + context) + ds_rreq per burst
+                                    |
+        ds_rdat --> W stream (wlast = rdat_last) --> ds_w;  CRC-32 over bytes 0..2075
+                                                         compared with bytes 2076..2079
+        ds_b (by ID) --> context burst counters --> finish: ds_free, then ds_done
+
+- Contexts: five, one per AXI ID 11-15, so each sector in flight has its own ID and its B
+  responses are counted per context. A context is taken by a lookup: ``rc_s2h`` is accepted into
+  the lookup register when a context is free; ``ds_tt_tag`` shows its tag in the next cycle and
+  the ``qm_tt_*`` fields are captured the cycle after (``daddr``, ``maddr``, ``cw_start``,
+  ``aborted``). A tag already aborted in the tag table takes no transfer.
+- Burst engine, one context at a time in lookup order: the sector's data address
+  ``daddr + ((cw - cw_start) << 11)`` and record address ``maddr + ((cw - cw_start) << 5)``
+  are formed in its first cycle; then data bursts (at most 16 beats, split at 4 KiB) cover slot
+  words ``0 .. 2048/(W/8) - 1`` and one burst of ``32/(W/8)`` beats writes the record, which is
+  slot bytes 2,048 .. 2,079 verbatim (28 metadata bytes and the stored CRC). For every burst
+  the AW (``awlen``, address, ID) and a buffer read request of the same words are issued
+  together. Bursts stop at a burst boundary when the context's tag is aborted.
+- W stream: the buffer returns the words in request order with ``last`` on the final word of
+  each request, which is the burst's ``wlast``. ``ds_rdat_ready = ds_w_ready``. The W beats of
+  an accepted AW depend only on the buffer, never on the AXI side. At most 4 bursts are issued
+  ahead of their W beats.
+- CRC check: the CRC engine absorbs the W beats of a sector (``init`` at word 0; 12 or 4 bytes
+  of the last word); the cycle after the last word its result is compared with the stored CRC,
+  captured from bytes 2,076 .. 2,079 of that word. A mismatch marks the context.
+- Finish: a context whose bursts are all issued, streamed and answered frees its slot
+  (``ds_free``), then reports ``ds_done`` (ctx, status); status by precedence ABORTED (abort
+  seen at lookup or during the transfer), HOST_WR_ERR (an SLVERR/DECERR B response), UNCORR
+  (CRC mismatch: the data may already be in host memory; the completion's failed-codeword mask
+  tells the host), else OK.
+
+Throughput: one W beat per cycle within a sector; the burst engine issues the next sector's
+first burst right after the last one of the current sector. Five contexts cover a B latency of
+about 5 x 130 beats. Latency of a clean sector: lookup 2 cycles, address 1 cycle, then the
+buffer read (4 cycles) and 130 W beats, then the last B response. Measured by the smoke test:
+the 130 W beats of a sector stream in 130 consecutive cycles (260 in 260 at boot-2ch), and a
+clean sector takes 157 cycles from its bit-flip result to its codeword report at enterprise-8ch
+(287 at boot-2ch), AXI write latency 3 cycles.
+
+Checks
+------
+
+``bnf_dma_h2s_chk``: handshake stability on every port it drives and on ``qm_h2s``, legal AR
+bursts (at most 16 beats, no 4 KiB crossing, ID 5), R data only for an issued burst, the
+write-pool allocation, ``dh_stg`` exactly once per sector or once with ``err`` per failed record
+(after at most ``cw_cnt - 1`` good ones). The burst descriptor FIFO and the encoder job FIFO are
+``bnf_fifo_sync`` instances whose own checker fails on an overflow or underflow.
+
+``bnf_dma_s2h_chk``: handshake stability, legal AW bursts with IDs 11-15, W beat count
+per burst equals ``awlen + 1``, one ``ds_free`` and one ``ds_done`` per accepted ``rc_s2h``.
+
+Not implemented
+---------------
+
+- An abort does not cut a burst already issued (only at burst boundaries, as specified).
+- An aborted program whose sectors were all staged is the scheduler's to free: the DMA no
+  longer owns its slots.
+- A ``qm_h2s`` job that is still waiting in the queue manager's output when its abort pulse
+  comes is not recognized as aborted (the pulse is matched against accepted records only).

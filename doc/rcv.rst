@@ -1,0 +1,221 @@
+Recovery controller (bnf_rcv)
+=============================
+
+``bnf_rcv`` owns every read codeword from the moment its data sits in a slot until its report to
+the queue manager: it dispatches the decoders, escalates through the tiers, asks the scheduler
+for re-reads, hands corrected sectors to the DMA and reports each codeword once. It keeps one
+context per codeword in flight; all codewords progress independently. Modules: ``bnf_rcv``
+(top: context table, queues, decoder selection), ``bnf_rcv_evt`` (event pipeline),
+``bnf_rcv_disp`` (queue dispatcher, four instances), ``bnf_rcv_rpt`` (report and slot
+release).
+
+Interfaces
+----------
+
+Per "Interfaces", section "Unit-to-unit interfaces": ``ph_cw_*`` from ``NUM_CH`` PHY adapters
+(flattened); ``bf_job_*`` / ``bf_res_*`` for ``NUM_BF`` bit-flip decoders (flattened); ``sc_job_*``;
+``ms_job_*`` / ``ms_res_*``; ``rc_rd_*`` to the scheduler; ``sd_rd_drop_*`` from the scheduler (a
+re-read it removed without executing, because of an abort); ``rc_s2h_*`` / ``ds_done_*`` with the
+DMA; ``rc_cw_*`` to the queue manager; ``rc_free_*`` to the buffer; ``qm_abort_*``;
+``cfg_retry_steps[3:0]``; event pulses ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``.
+
+Contexts
+--------
+
+A context is identified by a slot the codeword owns (``CTX_W = SLOT_W``), so there is one
+possible context per slot and no allocation: a first read in slot ``s`` opens context ``s``. When
+a re-read arrives in a new slot ``n``, the context moves to ``n`` (its record is copied, context
+``s`` closes and slot ``s`` is freed): the identifier then stays unique because it is always a
+slot that the codeword owns. Until the re-read arrives the codeword keeps slot ``s``, so no other
+codeword can open context ``s`` while its re-read is outstanding (the re-read carries
+``ctx = s`` and comes back as ``rctx``). For a soft read the three arrivals are collected in
+context ``s``; after the third the context moves to the first of the three slots, which is the
+min-sum write-back slot.
+
+Per context (the context table in ``bnf_rcv``): a ``live`` bit and an ``aborted`` bit (reset), and,
+written when the context opens or moves: tag, codeword index, code, die, row, current slot and two
+extra slots with ownership bits, phase (active, waiting for a re-read, reporting), retry steps done,
+re-read kind (hard/soft) and offset set, soft arrivals, tier reached, most iterations, flips (sum of
+the bit-flip flips, saturating), CRC flag and final status. The table is in flops (``BUF_SLOTS``
+entries) because an abort marks all contexts of a tag at once.
+
+A first read for slot ``s`` is accepted only when context ``s`` is not live: a context whose slot
+the DMA has already freed may still be waiting for its report, and the new codeword waits for
+it instead of overwriting it.
+
+Block diagram
+-------------
+
+::
+
+   ph_cw[ch] (rr) --+
+   bf_res[i]  (rr) --+
+   ms_res  ---------+--> stage A: select one event --> stage B: read context --> stage C:
+   ds_done ---------+                                                     decide, write context,
+   sd_rd_drop ------+                                                     push queues, free slots
+   dispatcher drops -+
+                         Q_BF   Q_MS   Q_RD   Q_DMA   Q_RPT  (FIFOs of context ids)  FA  FB (slots)
+                          |      |      |      |       |                              |   |
+                     disp_bf disp_ms disp_rd disp_dma  rpt --> rc_cw, rc_ev_*          |   |
+                          |      |      |      |       +-------- rc_free <------------+---+
+                     bf_job  sc_job  rc_rd  rc_s2h
+                      (any   +ms_job
+                      free bf)
+
+Event pipeline (bnf_rcv_evt)
+----------------------------
+
+- Stage A selects one event per cycle, fixed priority: dispatcher drops, ``ds_done``,
+  ``ms_res``, ``bf_res`` (round robin over decoders), ``sd_rd_drop``, ``ph_cw`` (round robin over
+  channels). The source's ``ready`` is the selection. An event is not selected while the event
+  in stage B touches the same context (its context or, for an arrival, its slot): stage C writes
+  a context the cycle after stage B read it, so the next event of that context waits one cycle.
+  A ``ph_cw`` is also held until the cycle after its payload appeared, for the registered
+  check that its slot's context is not live.
+- Stage B registers the event and the context record read by its context id.
+- Stage C decides from the event and the record, writes the record (to the context or, when the
+  context moves, to the new one and closes the old one), pushes at most one context id into one
+  queue and at most two slots into the free FIFOs FA and FB. The ``aborted`` bit used here is read
+  again in stage C and ORed with an abort pulse of the same cycle, so an abort between B and C
+  is not lost.
+
+The queues are ``bnf_fifo_sync`` of ``BUF_SLOTS`` entries: a context is in at most one queue and
+a slot in at most one free FIFO, so they never overflow and stage C never stalls. This is what
+keeps the loop decoders -> scheduler -> PHY -> decoders free of deadlock.
+
+Escalation (stage C)
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - condition
+     - action
+   * - first read (``rctx_vld = 0``)
+     -
+     - open context ``slot``, tier 0, push Q_BF
+   * - hard re-read arrival
+     - not aborted
+     - move context to ``slot``, free the old slot (FA), tier 2, push Q_BF
+   * - soft re-read arrival 1, 2
+     - not aborted
+     - store the slot as extra slot a, b
+   * - soft re-read arrival 3
+     - not aborted
+     - move context to extra slot a (slots a, b, new), free the old slot, tier 3, push Q_MS
+   * - re-read arrival
+     - aborted
+     - free the arriving slot (FA); after the last arrival report ABORTED
+   * - ``bf_res``
+     - ok
+     - push Q_DMA
+   * - ``bf_res``
+     - not ok
+     - push Q_MS (hard); tier 1 if it was 0
+   * - ``ms_res``
+     - soft job
+     - free the two extra slots (FA, FB) first, then as below
+   * - ``ms_res``
+     - ok
+     - push Q_DMA
+   * - ``ms_res``
+     - not ok, tier < 3, steps < ``cfg_retry_steps``
+     - re-read with ``oset = steps``, steps + 1, push Q_RD
+   * - ``ms_res``
+     - not ok, tier < 3, steps = ``cfg_retry_steps``
+     - soft re-read, push Q_RD
+   * - ``ms_res``
+     - not ok, tier 3
+     - report UNCORR
+   * - decoder result
+     - aborted
+     - report ABORTED (the job ran to its end; its result is discarded)
+   * - ``ds_done``
+     -
+     - report the DMA's status (UNCORR from the DMA sets the CRC flag)
+   * - ``sd_rd_drop``
+     -
+     - report ABORTED
+   * - dispatcher drop
+     -
+     - report ABORTED (an aborted context was popped from a queue)
+
+Every decode updates the history: most iterations (maximum), flips (sum of the bit-flip
+decodes). Tier 2 covers both decoders on re-read data, tier 3 the soft min-sum.
+
+Dispatchers (bnf_rcv_disp)
+--------------------------
+
+A dispatcher pops a context id from its queue, reads the context's fields the next cycle and
+holds the job until its handshake completes. If the context is marked aborted it raises a drop
+event instead, so an aborted codeword leaves at the next queue boundary.
+
+- Q_BF -> ``bf_job`` (slot, code, ctx). The decoder is chosen when the job is formed, from a
+  credit counter per decoder (2 jobs each: the decoder ingests the next codeword while the
+  current one decodes): an idle decoder first, round robin, else one with a free credit. The
+  valid never depends on a decoder's ready.
+- Q_MS -> ``sc_job`` (soft, slot0 = current, slot1/slot2 = extra slots, code) and ``ms_job``
+  (soft, ``wb_slot`` = current slot, code, ctx) together; each handshake completes on its own and
+  the dispatcher moves on when both have. Both units therefore see the jobs in the same order.
+- Q_RD -> ``rc_rd`` (tag, ctx, die, row, cw, code, oset, soft).
+- Q_DMA -> ``rc_s2h`` (tag, ctx, slot, cw).
+
+Report and release (bnf_rcv_rpt)
+--------------------------------
+
+Pops Q_RPT, reads the context and closes it in the same cycle (the fields are held in the
+report register), then frees the slots the context still owns (current and extra slots; one per
+cycle on ``rc_free``), then sends ``rc_cw`` and pulses ``rc_ev_tier[tier]`` (status OK or
+HOST_WR_ERR: the codeword was decoded) or ``rc_ev_uncorr`` (status UNCORR). Closing before
+freeing means that the slot, once free, can open a new context at once. The free FIFOs FA and FB
+share ``rc_free`` with the report unit (report first, then FA, then FB).
+
+Abort
+-----
+
+``qm_abort_valid`` marks, in one cycle, every live context whose tag matches (a parallel compare
+over the tag fields in flops). The marked contexts leave at their next boundary: a queue pop
+(dispatcher drop), a decoder result (discarded), a re-read arrival (its slot freed), a re-read
+drop from the scheduler, or the DMA's ``ds_done`` (the DMA stops at a burst boundary and
+reports ABORTED itself). Each reports ABORTED once and frees its slots. A re-read that the
+scheduler removes from its queue is answered with ``sd_rd_drop`` so that a context waiting for
+it ends; without that answer the context would wait for data that never comes. A first read
+that arrives after the abort pulse is not marked; it is decoded and the DMA, which checks the
+tag table's aborted bit at its lookup, reports it ABORTED without a transfer.
+
+Timing
+------
+
+All outputs come from registers. The longest paths: the context read in stage B (a
+``BUF_SLOTS``:1 multiplexer), stage C's saturating 16-bit flips sum and the record write decode,
+the abort compare (one 6-bit compare per context and an OR into the mark bit), the FIFO heads of
+the queues (``BUF_SLOTS``:1 multiplexers, registered in the dispatchers before the context read).
+
+Throughput and latency
+----------------------
+
+One event per cycle; a clean codeword takes four events (arrival, bit-flip result, DMA done,
+report), far below the arrival rate of one codeword per 45 cycles over eight channels. Latency
+from the ``ph_cw`` handshake to the ``bf_job`` handshake of an idle decoder: 5 cycles (pipeline,
+queue, dispatcher), measured by the smoke test.
+
+Checks
+------
+
+``bnf_rcv_chk`` (and one per submodule): handshake stability on every port; a result names a
+context that has a job outstanding; an arrival with ``rctx_vld`` names a context waiting for a
+re-read; a first read never lands in a live context; never more ``rc_cw`` reports than opened
+contexts (the smoke test checks that every codeword is reported exactly once); the decoder
+selection of a bit-flip job is one-hot; a dispatcher never offers a job and a drop together;
+queue FIFOs never overflow; events for a context are never in stages B and C at once; at most one
+queue push and one tier event per cycle.
+
+Not implemented
+---------------
+
+- The retry ladder, soft decode, abort and the decode history are in RTL. A re-read that the
+  scheduler removes must be answered with ``sd_rd_drop``; a context whose removed re-read is not
+  answered stays open.
+- Three soft-read arrivals are taken in arrival order as ``b0``, ``b1``, ``b2`` (the sequencer
+  performs the three reads of a soft read in the order of ``SOFT_SET``).

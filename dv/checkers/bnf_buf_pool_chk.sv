@@ -1,0 +1,179 @@
+// bnf_buf_pool_chk: bound checker of bnf_buf_pool.
+//
+// Keeps a shadow bit per slot (granted or free) and fails on granting a granted slot, on
+// freeing a free slot and on a free list pushed while full. Checks that an allocation is
+// accepted only when it fits its pool (all or none), that exactly n slots follow on the
+// allocator's agnt starting the cycle after acceptance, the allocate and free handshakes (valid
+// and payload held until ready, n from 1 to 8), one-hot grants and the status bound.
+module bnf_buf_pool_chk #(
+    parameter int NA        = 9,
+    parameter int NF        = 11,
+    parameter int BUF_SLOTS = 128,
+    parameter int NWR       = 13,
+    parameter int PW        = 3
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [                  NA-1:0] alloc_valid,
+    input logic [                  NA-1:0] alloc_ready,
+    input logic [                  NA-1:0] alloc_pool,
+    input logic [                NA*4-1:0] alloc_n,
+    input logic [                  NA-1:0] agnt_valid,
+    input logic [   $clog2(BUF_SLOTS)-1:0] agnt_slot,
+    input logic [                  NF-1:0] free_valid,
+    input logic [                  NF-1:0] free_ready,
+    input logic [NF*$clog2(BUF_SLOTS)-1:0] free_slot,
+    input logic [                     7:0] cfg_pool_read_min,
+    input logic [     $clog2(BUF_SLOTS):0] sts_pool_free,
+    input logic [     $clog2(BUF_SLOTS):0] pl_fl_count,
+    input logic                            pl_fl_wr_valid,
+    input logic                            pl_fl_wr_ready,
+    input logic                            pl_init_done
+);
+
+  import bnf_chk_pkg::chk_fail;
+
+  localparam int SW = $clog2(BUF_SLOTS);
+
+  logic seen_reset;
+
+  initial seen_reset = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_reset <= 1'b1;
+    end
+  end
+
+  logic chk_off;
+  assign chk_off = !rst_n || !seen_reset;
+
+  bit granted[BUF_SLOTS];
+  int owner;
+  int left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (granted[s]) granted[s] <= 1'b0;
+      owner <= -1;
+      left  <= 0;
+    end else if (seen_reset) begin
+      // grants of the running sequence: one per cycle while slots are due, none otherwise
+      if (left != 0) begin
+        if (agnt_valid != (NA'(1) << owner)) begin
+          chk_fail($sformatf(
+                   "%m: agnt %b, expected allocator %0d (%0d more)", agnt_valid, owner, left));
+        end
+        if (granted[agnt_slot]) chk_fail($sformatf("%m: slot %0d granted twice", agnt_slot));
+        granted[agnt_slot] <= 1'b1;
+      end else if (agnt_valid != '0) begin
+        chk_fail($sformatf("%m: agnt %b without an accepted allocation", agnt_valid));
+      end
+      left <= (left != 0) ? left - 1 : 0;
+      // acceptance
+      for (int a = 0; a < NA; a++) begin
+        if (alloc_valid[a] && alloc_ready[a]) begin
+          int n;
+          int need;
+          n = int'(alloc_n[a*4+:4]);
+          need = n + (alloc_pool[a] ? int'(cfg_pool_read_min) : 0);
+          if (int'(pl_fl_count) < need)
+            chk_fail($sformatf(
+                     "%m: allocation of %0d (pool %0d) accepted with %0d free",
+                     n,
+                     alloc_pool[a],
+                     pl_fl_count
+                     ));
+          if (left > 1) chk_fail($sformatf("%m: allocation accepted during a grant sequence"));
+          owner <= a;
+          left  <= n;
+        end
+      end
+      // frees
+      for (int f = 0; f < NF; f++) begin
+        if (free_valid[f] && free_ready[f]) begin
+          if (!granted[free_slot[f*SW+:SW]])
+            chk_fail($sformatf("%m: free of slot %0d, which is not granted", free_slot[f*SW+:SW]));
+          granted[free_slot[f*SW+:SW]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NA; a++) begin : g_alloc
+    a_alloc_hold :
+    assert property (@(posedge clk) disable iff (chk_off)
+        alloc_valid[a] && !alloc_ready[a] |=> alloc_valid[a]
+        && $stable(
+        {alloc_pool[a], alloc_n[a*4+:4]}
+    ))
+    else chk_fail($sformatf("%m: allocation request %0d dropped or changed before ready", a));
+
+    a_alloc_n :
+    assert property (@(posedge clk) disable iff (chk_off)
+        alloc_valid[a] |-> alloc_n[a*4+:4] >= 1 && alloc_n[a*4+:4] <= 8)
+    else chk_fail($sformatf("%m: allocation of %0d slots", alloc_n[a*4+:4]));
+  end
+
+  for (genvar f = 0; f < NF; f++) begin : g_free
+    a_free_hold :
+    assert property (@(posedge clk) disable iff (chk_off)
+        free_valid[f] && !free_ready[f] |=> free_valid[f] && $stable(
+        free_slot[f*SW+:SW]
+    ))
+    else chk_fail($sformatf("%m: free %0d dropped or changed before ready", f));
+  end
+
+  a_alloc_onehot :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(alloc_ready))
+  else chk_fail($sformatf("%m: several allocations accepted at once"));
+
+  a_free_onehot :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(free_ready))
+  else chk_fail($sformatf("%m: several frees accepted at once"));
+
+  a_ready_to_valid :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ((alloc_ready & ~alloc_valid) == '0) && ((free_ready & ~free_valid) == '0))
+  else chk_fail($sformatf("%m: ready without valid"));
+
+  a_list_room :
+  assert property (@(posedge clk) disable iff (chk_off) pl_fl_wr_valid |-> pl_fl_wr_ready)
+  else chk_fail($sformatf("%m: free list pushed while full"));
+
+  a_status :
+  assert property (@(posedge clk) disable iff (chk_off) int'(sts_pool_free) <= BUF_SLOTS)
+  else chk_fail($sformatf("%m: %0d free slots reported", sts_pool_free));
+
+  a_init :
+  assert property (@(posedge clk) disable iff (chk_off) !pl_init_done |-> alloc_ready == '0
+      && free_ready == '0)
+  else chk_fail($sformatf("%m: handshake accepted before the free list was filled"));
+
+endmodule
+
+bind bnf_buf_pool bnf_buf_pool_chk #(
+    .NA       (NA),
+    .NF       (NF),
+    .BUF_SLOTS(BUF_SLOTS),
+    .NWR      (NWR),
+    .PW       (PW)
+) u_bnf_buf_pool_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .alloc_valid      (alloc_valid),
+    .alloc_ready      (alloc_ready),
+    .alloc_pool       (alloc_pool),
+    .alloc_n          (alloc_n),
+    .agnt_valid       (agnt_valid),
+    .agnt_slot        (agnt_slot),
+    .free_valid       (free_valid),
+    .free_ready       (free_ready),
+    .free_slot        (free_slot),
+    .cfg_pool_read_min(cfg_pool_read_min),
+    .sts_pool_free    (sts_pool_free),
+    .pl_fl_count      (pl_fl_count),
+    .pl_fl_wr_valid   (pl_fl_wr_valid),
+    .pl_fl_wr_ready   (pl_fl_wr_ready),
+    .pl_init_done     (pl_init_done)
+);

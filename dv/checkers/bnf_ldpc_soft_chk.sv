@@ -1,0 +1,221 @@
+// bnf_ldpc_soft_chk: bound checker of bnf_ldpc_soft.
+//
+// Checks the job handshake as a source rule on the recovery controller, the read requests and
+// the LLR stream as driven here (valid and payload held until ready), the lockstep of a soft
+// job's three ports (their words end together), that each job streams exactly n_b beats with
+// sc_llr_last on the last one (n_b from the checker's own copy of the code headers, taken from
+// the code-table broadcast), no beat without a job, zero LLR lanes at and above Z, and that a
+// streaming job's code is marked busy.
+module bnf_ldpc_soft_chk #(
+    parameter int Z_MAX     = 128,
+    parameter int BC_MAX    = 144,
+    parameter int NUM_CODES = 4,
+    parameter int AXI_DW    = 128,
+    parameter int BUF_SLOTS = 128
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         ctab_wr_valid,
+    input logic [                  1:0] ctab_wr_code,
+    input logic [                 12:0] ctab_wr_addr,
+    input logic [                 31:0] ctab_wr_data,
+    input logic [        NUM_CODES-1:0] sc_code_busy,
+    input logic                         sc_job_valid,
+    input logic                         sc_job_ready,
+    input logic                         sc_job_soft,
+    input logic [$clog2(BUF_SLOTS)-1:0] sc_job_slot0,
+    input logic [$clog2(BUF_SLOTS)-1:0] sc_job_slot1,
+    input logic [$clog2(BUF_SLOTS)-1:0] sc_job_slot2,
+    input logic [                  1:0] sc_job_code,
+    input logic                         sc0_rreq_valid,
+    input logic                         sc0_rreq_ready,
+    input logic [$clog2(BUF_SLOTS)-1:0] sc0_rreq_slot,
+    input logic                         sc1_rreq_valid,
+    input logic                         sc1_rreq_ready,
+    input logic [$clog2(BUF_SLOTS)-1:0] sc1_rreq_slot,
+    input logic                         sc2_rreq_valid,
+    input logic                         sc2_rreq_ready,
+    input logic [$clog2(BUF_SLOTS)-1:0] sc2_rreq_slot,
+    input logic                         sc0_rdat_ready,
+    input logic                         sc0_rdat_last,
+    input logic                         sc1_rdat_last,
+    input logic                         sc2_rdat_last,
+    input logic                         sc_llr_valid,
+    input logic                         sc_llr_ready,
+    input logic [          Z_MAX*3-1:0] sc_llr_data,
+    input logic                         sc_llr_last,
+    input logic                         st_valid_q,
+    input logic                         st_soft_q,
+    input logic [                  1:0] st_code_q,
+    input logic                         st_beat,
+    input logic [            Z_MAX-1:0] st_mask_q,
+    input logic [          Z_MAX*3-1:0] st_llr
+);
+
+  import bnf_chk_pkg::chk_fail;
+
+  logic seen_reset;
+
+  initial seen_reset = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_reset <= 1'b1;
+    end
+  end
+
+  logic chk_off;
+  assign chk_off = !rst_n || !seen_reset;
+
+  logic [Z_MAX*3-1:0] lane_mask3;
+
+  always_comb begin
+    for (int k = 0; k < Z_MAX; k++) lane_mask3[3*k+:3] = {3{st_mask_q[k]}};
+  end
+
+  int jobs;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs <= 0;
+    end else if (seen_reset) begin
+      jobs <= jobs + ((sc_job_valid && sc_job_ready) ? 1 : 0)
+          - ((sc_llr_valid && sc_llr_ready && sc_llr_last) ? 1 : 0);
+    end
+  end
+
+  // Beats per job: n_b of each accepted job, in job order, against the beats taken.
+  int hdr_nb[4];
+  int job_nb[$];
+  int beats;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_nb.delete();
+      beats = 0;
+    end else if (seen_reset) begin
+      if (sc_llr_valid && sc_llr_ready) begin
+        if (job_nb.size() == 0) begin
+          chk_fail($sformatf("%m: LLR beat without an accepted job"));
+        end else begin
+          beats++;
+          if (sc_llr_last != (beats == job_nb[0]))
+            chk_fail($sformatf(
+                     "%m: beat %0d of a %0d-column job has sc_llr_last %0b",
+                     beats,
+                     job_nb[0],
+                     sc_llr_last
+                     ));
+          if (sc_llr_last || beats >= job_nb[0]) begin
+            void'(job_nb.pop_front());
+            beats = 0;
+          end
+        end
+      end
+      if (sc_job_valid && sc_job_ready) job_nb.push_back(hdr_nb[sc_job_code]);
+    end
+    if (ctab_wr_valid && ctab_wr_addr == 13'd0) hdr_nb[ctab_wr_code] = int'(ctab_wr_data[25:16]);
+  end
+
+  a_job_source :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc_job_valid && !sc_job_ready |=> sc_job_valid
+      && $stable(
+      {sc_job_soft, sc_job_slot0, sc_job_slot1, sc_job_slot2, sc_job_code}
+  ))
+  else chk_fail($sformatf("%m: combiner job dropped or changed before ready"));
+
+  a_rreq0_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc0_rreq_valid && !sc0_rreq_ready |=> sc0_rreq_valid && $stable(
+      sc0_rreq_slot
+  ))
+  else chk_fail($sformatf("%m: read request 0 dropped or changed before ready"));
+
+  a_rreq1_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc1_rreq_valid && !sc1_rreq_ready |=> sc1_rreq_valid && $stable(
+      sc1_rreq_slot
+  ))
+  else chk_fail($sformatf("%m: read request 1 dropped or changed before ready"));
+
+  a_rreq2_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc2_rreq_valid && !sc2_rreq_ready |=> sc2_rreq_valid && $stable(
+      sc2_rreq_slot
+  ))
+  else chk_fail($sformatf("%m: read request 2 dropped or changed before ready"));
+
+  a_llr_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc_llr_valid && !sc_llr_ready |=> sc_llr_valid && $stable(
+      {sc_llr_data, sc_llr_last}
+  ))
+  else chk_fail($sformatf("%m: LLR beat dropped or changed before ready"));
+
+  a_lockstep :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc0_rdat_ready && st_soft_q |-> sc0_rdat_last == sc1_rdat_last
+      && sc0_rdat_last == sc2_rdat_last)
+  else chk_fail($sformatf("%m: the three reads of a soft job are out of step"));
+
+  a_llr_job :
+  assert property (@(posedge clk) disable iff (chk_off) sc_llr_valid |-> jobs > 0)
+  else chk_fail($sformatf("%m: LLR beat without a job"));
+
+  a_lanes_zero :
+  assert property (@(posedge clk) disable iff (chk_off) st_beat |-> (st_llr & ~lane_mask3) == '0)
+  else chk_fail($sformatf("%m: nonzero LLR lane at or above Z"));
+
+  a_busy :
+  assert property (@(posedge clk) disable iff (chk_off)
+      st_valid_q |-> ((sc_code_busy >> st_code_q) & 1) != 0)
+  else chk_fail($sformatf("%m: code %0d streams but is not marked busy", st_code_q));
+
+endmodule
+
+bind bnf_ldpc_soft bnf_ldpc_soft_chk #(
+    .Z_MAX    (Z_MAX),
+    .BC_MAX   (BC_MAX),
+    .NUM_CODES(NUM_CODES),
+    .AXI_DW   (AXI_DW),
+    .BUF_SLOTS(BUF_SLOTS)
+) u_bnf_ldpc_soft_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ctab_wr_valid (ctab_wr_valid),
+    .ctab_wr_code  (ctab_wr_code),
+    .ctab_wr_addr  (ctab_wr_addr),
+    .ctab_wr_data  (ctab_wr_data),
+    .sc_code_busy  (sc_code_busy),
+    .sc_job_valid  (sc_job_valid),
+    .sc_job_ready  (sc_job_ready),
+    .sc_job_soft   (sc_job_soft),
+    .sc_job_slot0  (sc_job_slot0),
+    .sc_job_slot1  (sc_job_slot1),
+    .sc_job_slot2  (sc_job_slot2),
+    .sc_job_code   (sc_job_code),
+    .sc0_rreq_valid(sc0_rreq_valid),
+    .sc0_rreq_ready(sc0_rreq_ready),
+    .sc0_rreq_slot (sc0_rreq_slot),
+    .sc1_rreq_valid(sc1_rreq_valid),
+    .sc1_rreq_ready(sc1_rreq_ready),
+    .sc1_rreq_slot (sc1_rreq_slot),
+    .sc2_rreq_valid(sc2_rreq_valid),
+    .sc2_rreq_ready(sc2_rreq_ready),
+    .sc2_rreq_slot (sc2_rreq_slot),
+    .sc0_rdat_ready(sc0_rdat_ready),
+    .sc0_rdat_last (sc0_rdat_last),
+    .sc1_rdat_last (sc1_rdat_last),
+    .sc2_rdat_last (sc2_rdat_last),
+    .sc_llr_valid  (sc_llr_valid),
+    .sc_llr_ready  (sc_llr_ready),
+    .sc_llr_data   (sc_llr_data),
+    .sc_llr_last   (sc_llr_last),
+    .st_valid_q    (st_valid_q),
+    .st_soft_q     (st_soft_q),
+    .st_code_q     (st_code_q),
+    .st_beat       (st_beat),
+    .st_mask_q     (st_mask_q),
+    .st_llr        (st_llr)
+);

@@ -1,0 +1,13 @@
+bnf_buf_barrier_chk.sv
+bnf_buf_wr_port_chk.sv
+bnf_buf_rd_port_chk.sv
+bnf_buf_bank_chk.sv
+bnf_buf_pool_chk.sv
+bnf_buf_chk.sv
+bnf_dma_h2s_chk.sv
+bnf_dma_s2h_chk.sv
+bnf_ldpc_soft_chk.sv
+bnf_rcv_evt_chk.sv
+bnf_rcv_disp_chk.sv
+bnf_rcv_rpt_chk.sv
+bnf_rcv_chk.sv

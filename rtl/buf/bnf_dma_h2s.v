@@ -1,0 +1,749 @@
+// bnf_dma_h2s: DMA host to slot (program staging) with CRC-32 insertion.
+//
+// Function: per job (qm_h2s) allocate cw_cnt slots from the write pool at once, fetch each
+//   sector's 2,048 data bytes from daddr + 2048 i and its 32-byte record from maddr + 32 i over
+//   AXI (ID 5, INCR bursts of at most 16 beats, never crossing 4 KiB), write the information part
+//   (data, 28 metadata bytes, CRC-32 over bytes 0..2075) into the sector's slot, start the
+//   encoder and report dh_stg once the encoder is done. Two job records overlap.
+// Ordering: one AXI ID returns R data in AR order, so a FIFO of burst descriptors names the slot
+//   and word of every beat and one CRC engine suffices.
+// Errors and abort: an SLVERR/DECERR beat or an abort marks the job failed: no more bursts, R
+//   beats in flight are drained and discarded, started encodes are waited for, then the slots are
+//   freed and one dh_stg with err = 1 is sent.
+// Handshakes: valid/ready; dh_ar_* comes from a register (stable until accepted).
+// Latency: an R beat is written to the slot one cycle after it is accepted.
+`include "bnf_assert.vh"
+module bnf_dma_h2s #(
+    parameter integer NUM_TAGS  = 64,
+    parameter integer AXI_DW    = 128,
+    parameter integer AXI_AW    = 48,
+    parameter integer Z_MAX     = 128,
+    parameter integer BC_MAX    = 144,
+    parameter integer BUF_SLOTS = 128
+) (
+    // clock and reset
+    input  wire                                   clk,
+    input  wire                                   rst_n,
+    // staging job from the queue manager
+    input  wire                                   qm_h2s_valid,
+    output wire                                   qm_h2s_ready,
+    input  wire [           $clog2(NUM_TAGS)-1:0] qm_h2s_tag,
+    input  wire [                     AXI_AW-1:0] qm_h2s_daddr,
+    input  wire [                     AXI_AW-1:0] qm_h2s_maddr,
+    input  wire [                            3:0] qm_h2s_cw_cnt,
+    input  wire [                            1:0] qm_h2s_code,
+    // buffer agent dh: allocate, write, free
+    output wire                                   dh_alloc_valid,
+    input  wire                                   dh_alloc_ready,
+    output wire                                   dh_alloc_pool,
+    output wire [                            3:0] dh_alloc_n,
+    input  wire                                   dh_agnt_valid,
+    input  wire [          $clog2(BUF_SLOTS)-1:0] dh_agnt_slot,
+    output wire                                   dh_wr_valid,
+    input  wire                                   dh_wr_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] dh_wr_slot,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] dh_wr_word,
+    output wire [                     AXI_DW-1:0] dh_wr_data,
+    output wire                                   dh_free_valid,
+    input  wire                                   dh_free_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] dh_free_slot,
+    // AXI read requester
+    output wire                                   dh_ar_valid,
+    input  wire                                   dh_ar_ready,
+    output wire [                            3:0] dh_ar_id,
+    output wire [                     AXI_AW-1:0] dh_ar_addr,
+    output wire [                            7:0] dh_ar_len,
+    input  wire                                   dh_r_valid,
+    output wire                                   dh_r_ready,
+    input  wire [                            3:0] dh_r_id,
+    input  wire [                     AXI_DW-1:0] dh_r_data,
+    input  wire [                            1:0] dh_r_resp,
+    input  wire                                   dh_r_last,
+    // encoder job and done
+    output wire                                   enc_job_valid,
+    input  wire                                   enc_job_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] enc_job_slot,
+    output wire [                            1:0] enc_job_code,
+    output wire [           $clog2(NUM_TAGS)-1:0] enc_job_tag,
+    input  wire                                   enc_done_valid,
+    output wire                                   enc_done_ready,
+    input  wire [          $clog2(BUF_SLOTS)-1:0] enc_done_slot,
+    input  wire [           $clog2(NUM_TAGS)-1:0] enc_done_tag,
+    // staged codeword report to the scheduler
+    output wire                                   dh_stg_valid,
+    input  wire                                   dh_stg_ready,
+    output wire [           $clog2(NUM_TAGS)-1:0] dh_stg_tag,
+    output wire [                            2:0] dh_stg_cw,
+    output wire [          $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
+    output wire                                   dh_stg_err,
+    // abort broadcast
+    input  wire                                   qm_abort_valid,
+    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag
+);
+  // The shared encodings are included whole; this module uses a few of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bnf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  localparam integer W = AXI_DW;
+  localparam integer NBY = W / 8;
+  localparam integer LNB = $clog2(NBY);
+  localparam integer SLOT_W = $clog2(BUF_SLOTS);
+  localparam integer WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW);
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+  localparam integer DATA_WORDS = SECTOR_DATA_BYTES / NBY;
+  localparam integer META_BEATS = META_REC_BYTES / NBY;
+  localparam integer INFO_WORDS = DATA_WORDS + META_BEATS;
+  localparam integer CRC_OFF = SECTOR_CRC_BYTES % NBY;
+  localparam integer MAX_OUT = 16;
+  localparam integer ENC_OUT = 4;
+  localparam integer DW_ = 1 + 3 + WORD_W;
+  localparam integer LW = 10;
+  localparam [LW-1:0] LEFT_INIT = DATA_WORDS[LW-1:0];
+  localparam [LW-1:0] BURST_MAX = 16;
+  localparam [7:0] META_LEN = META_BEATS[7:0] - 8'd1;
+  localparam [AXI_AW-1:0] META_STEP = {{(AXI_AW - 32) {1'b0}}, META_REC_BYTES};
+  localparam [WORD_W-1:0] WORD_META = DATA_WORDS[WORD_W-1:0];
+  localparam [WORD_W-1:0] WORD_LAST = INFO_WORDS[WORD_W-1:0] - {{(WORD_W - 1) {1'b0}}, 1'b1};
+  localparam [$clog2(NBY):0] NB_FULL = NBY[$clog2(NBY):0];
+  localparam [$clog2(NBY):0] NB_LAST = CRC_OFF[$clog2(NBY):0];
+  // Job record states
+  localparam [2:0] JR_EMPTY = 3'd0;  // free
+  localparam [2:0] JR_ALLOC = 3'd1;  // allocation request pending
+  localparam [2:0] JR_GRANT = 3'd2;  // receiving the granted slots
+  localparam [2:0] JR_RUN = 3'd3;  // fetching, writing, encoding
+  localparam [2:0] JR_CLEAN = 3'd4;  // failed: freeing its slots
+  localparam [2:0] JR_REPORT = 3'd5;  // failed: sending dh_stg with err
+  `BNF_ELAB_CHECK(g_chk_dw, AXI_DW == 64 || AXI_DW == 128)
+  `BNF_ELAB_CHECK(g_chk_crc_off, CRC_OFF + 4 == NBY)
+  `BNF_ELAB_CHECK(g_chk_words, INFO_WORDS <= BC_MAX * Z_MAX / AXI_DW)
+
+  // ---------------------------------------------------------------- declarations
+  // Job records (two)
+  reg  [                  2:0] jr_st_q         [        0:1];
+  reg  [                  2:0] jr_st_nxt       [        0:1];
+  reg  [                  1:0] jr_fail_q;
+  reg  [                  1:0] jr_fail_nxt;
+  reg  [            TAG_W-1:0] jr_tag_q        [        0:1];
+  reg  [                  3:0] jr_cnt_q        [        0:1];
+  reg  [                  1:0] jr_code_q       [        0:1];
+  reg  [           AXI_AW-1:0] jr_dnext_q      [        0:1];
+  reg  [           AXI_AW-1:0] jr_mnext_q      [        0:1];
+  reg  [           SLOT_W-1:0] jr_slot_q       [        0:1] [0:7];
+  reg  [                  3:0] jr_got_q        [        0:1];
+  reg  [                  3:0] jr_sec_q        [        0:1];
+  reg  [                  1:0] jr_meta_q;
+  reg  [               LW-1:0] jr_left_q       [        0:1];
+  reg  [           WORD_W-1:0] jr_word_q       [        0:1];
+  reg  [                  4:0] jr_bur_q        [        0:1];
+  reg  [                  3:0] jr_enc_q        [        0:1];
+  reg  [                  3:0] jr_stg_q        [        0:1];
+  reg  [                  3:0] jr_freed_q      [        0:1];
+  reg                          jr_fill_q;
+  wire                         jr_fill;
+  reg  [                  1:0] jr_abort_hit;
+  // Allocation
+  reg                          al_rec_q;
+  wire                         al_fire;
+  // AR generator
+  reg                          ar_rec_q;
+  reg                          ar_sel;
+  reg  [                  1:0] ar_work;
+  wire                         ar_load;
+  wire                         ar_fire;
+  reg                          ar_valid_q;
+  reg  [           AXI_AW-1:0] ar_addr_q;
+  reg  [                  7:0] ar_len_q;
+  wire [           AXI_AW-1:0] ar_gen_addr;
+  wire [                 13:0] ar_to4k_bytes;
+  wire [               LW-1:0] ar_to4k_beats;
+  reg  [               LW-1:0] ar_beats;
+  wire [                  7:0] ar_gen_len;
+  wire [           WORD_W-1:0] ar_gen_word;
+  wire                         ar_credit;
+  wire [$clog2(MAX_OUT+1)-1:0] ar_credit_count;
+  wire                         ar_desc_ready;
+  // R stage
+  wire [              DW_-1:0] rs_desc_in;
+  wire [              DW_-1:0] rs_desc;
+  wire                         rs_desc_valid;
+  wire [    $clog2(MAX_OUT):0] rs_desc_count;
+  wire                         rs_rec;
+  wire [                  2:0] rs_sec;
+  wire [           WORD_W-1:0] rs_word0;
+  reg  [           WORD_W-1:0] rs_beat_q;
+  wire [           WORD_W-1:0] rs_word;
+  wire                         rs_fire;
+  wire                         rs_err;
+  wire                         rs_keep;
+  wire                         rs_end;
+  // Write stage
+  reg                          ws_valid_q;
+  reg  [           SLOT_W-1:0] ws_slot_q;
+  reg  [           WORD_W-1:0] ws_word_q;
+  reg  [                W-1:0] ws_data_q;
+  reg                          ws_last_q;
+  reg                          ws_rec_q;
+  reg  [                  2:0] ws_sec_q;
+  wire                         ws_fire;
+  wire [                 31:0] ws_crc;
+  reg  [                W-1:0] ws_data_out;
+  // Encoder job FIFO, job register, outstanding table
+  wire [           SLOT_W+3:0] ef_in;
+  wire [           SLOT_W+3:0] ef_head;
+  wire                         ef_wr_ready;
+  wire                         ef_valid;
+  wire                         ef_pop;
+  wire [                  2:0] ef_count;
+  wire                         ef_rec;
+  wire                         ef_drop;
+  wire                         ef_load;
+  reg                          ej_valid_q;
+  reg  [           SLOT_W-1:0] ej_slot_q;
+  reg  [                  1:0] ej_code_q;
+  reg  [            TAG_W-1:0] ej_tag_q;
+  wire                         ej_fire;
+  reg  [          ENC_OUT-1:0] eo_valid_q;
+  reg  [          ENC_OUT-1:0] eo_valid_d;
+  reg  [           SLOT_W-1:0] eo_slot_q       [0:ENC_OUT-1];
+  reg                          eo_rec_q        [0:ENC_OUT-1];
+  reg  [                  2:0] eo_sec_q        [0:ENC_OUT-1];
+  reg  [          ENC_OUT-1:0] eo_free_one;
+  reg  [          ENC_OUT-1:0] eo_hit;
+  reg                          eo_hit_rec;
+  reg  [                  2:0] eo_hit_sec;
+  wire                         eo_any_free;
+  wire                         ed_fire;
+  // Staged report register
+  reg                          sg_valid_q;
+  reg  [            TAG_W-1:0] sg_tag_q;
+  reg  [                  2:0] sg_cw_q;
+  reg  [           SLOT_W-1:0] sg_slot_q;
+  reg                          sg_err_q;
+  wire                         sg_free;
+  wire                         sg_load_ok;
+  wire                         sg_load_err;
+  reg                          sg_err_rec;
+  reg  [                  1:0] sg_report_req;
+  // Slot release of failed jobs
+  reg                          fr_rec;
+  reg                          fr_rec_q;
+  reg  [                  1:0] fr_req;
+  wire                         fr_fire;
+  wire                         fr_any;
+  reg  [                  1:0] cl_drained;
+
+  // ---------------------------------------------------------------- job records: fill
+  assign qm_h2s_ready = (jr_st_q[jr_fill_q] == JR_EMPTY);
+  assign jr_fill      = qm_h2s_valid && qm_h2s_ready;
+
+  // An abort hits a record that has not yet staged its last sector; the cycle that stages the
+  // last sector wins over an abort in the same cycle (the scheduler then owns the slots).
+  integer a;
+  always @* begin
+    for (a = 0; a < 2; a = a + 1) begin
+      jr_abort_hit[a] = qm_abort_valid && (jr_tag_q[a] == qm_abort_tag)
+          && (jr_st_q[a] == JR_ALLOC || jr_st_q[a] == JR_GRANT || jr_st_q[a] == JR_RUN)
+          && !(sg_load_ok && (eo_hit_rec == a[0]) && (jr_stg_q[a] + 4'd1 == jr_cnt_q[a]));
+    end
+  end
+
+  // A failed record is drained when none of its bursts, encodes or writes is left.
+  integer c;
+  always @* begin
+    for (c = 0; c < 2; c = c + 1) begin
+      cl_drained[c] = (jr_bur_q[c] == 5'd0) && (jr_enc_q[c] == 4'd0)
+          && !(ws_valid_q && (ws_rec_q == c[0]));
+    end
+  end
+
+  // Record state per record.
+  integer s;
+  always @* begin
+    for (s = 0; s < 2; s = s + 1) begin
+      jr_st_nxt[s] = jr_st_q[s];
+      case (jr_st_q[s])
+        JR_EMPTY: begin
+          if (jr_fill && (jr_fill_q == s[0])) begin
+            jr_st_nxt[s] = JR_ALLOC;
+          end
+        end
+        JR_ALLOC: begin
+          if (al_fire && (al_rec_q == s[0])) begin
+            jr_st_nxt[s] = JR_GRANT;
+          end
+        end
+        JR_GRANT: begin
+          if (jr_got_q[s] == jr_cnt_q[s]) begin
+            jr_st_nxt[s] = jr_fail_q[s] ? JR_CLEAN : JR_RUN;
+          end
+        end
+        JR_RUN: begin
+          if (sg_load_ok && (eo_hit_rec == s[0]) && (jr_stg_q[s] + 4'd1 == jr_cnt_q[s])) begin
+            jr_st_nxt[s] = JR_EMPTY;
+          end else if (jr_fail_q[s] && cl_drained[s]) begin
+            jr_st_nxt[s] = JR_CLEAN;
+          end
+        end
+        JR_CLEAN: begin
+          if (jr_freed_q[s] == jr_got_q[s]) begin
+            jr_st_nxt[s] = JR_REPORT;
+          end
+        end
+        JR_REPORT: begin
+          if (sg_load_err && (sg_err_rec == s[0])) begin
+            jr_st_nxt[s] = JR_EMPTY;
+          end
+        end
+        default: jr_st_nxt[s] = JR_EMPTY;
+      endcase
+    end
+  end
+
+  // Failure mark: an error beat or an abort; cleared when the record is filled again.
+  integer f;
+  always @* begin
+    for (f = 0; f < 2; f = f + 1) begin
+      if (jr_fill && (jr_fill_q == f[0])) begin
+        jr_fail_nxt[f] = 1'b0;
+      end else begin
+        jr_fail_nxt[f] = jr_fail_q[f] || jr_abort_hit[f] || (rs_fire && rs_err && (rs_rec == f[0]));
+      end
+    end
+  end
+
+  integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        jr_st_q[i] <= JR_EMPTY;
+      end
+      jr_fail_q <= 2'b00;
+      jr_fill_q <= 1'b0;
+      al_rec_q  <= 1'b0;
+      ar_rec_q  <= 1'b0;
+    end else begin
+      for (i = 0; i < 2; i = i + 1) begin
+        jr_st_q[i] <= jr_st_nxt[i];
+      end
+      jr_fail_q <= jr_fail_nxt;
+      if (jr_fill) begin
+        jr_fill_q <= !jr_fill_q;
+      end
+      if ((jr_st_q[al_rec_q] == JR_GRANT) && (jr_got_q[al_rec_q] == jr_cnt_q[al_rec_q])) begin
+        al_rec_q <= !al_rec_q;
+      end
+      ar_rec_q <= ar_sel;
+    end
+  end
+
+  // Record payload, written at fill.
+  always @(posedge clk) begin
+    if (jr_fill) begin
+      jr_tag_q[jr_fill_q]  <= qm_h2s_tag;
+      jr_cnt_q[jr_fill_q]  <= qm_h2s_cw_cnt;
+      jr_code_q[jr_fill_q] <= qm_h2s_code;
+    end
+  end
+
+  // Granted slots, in grant order (sector i in slot[i]).
+  always @(posedge clk) begin
+    if (dh_agnt_valid) begin
+      jr_slot_q[al_rec_q][jr_got_q[al_rec_q][2:0]] <= dh_agnt_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------- allocation
+  assign dh_alloc_valid = (jr_st_q[al_rec_q] == JR_ALLOC);
+  assign dh_alloc_pool  = 1'b1;
+  assign dh_alloc_n     = jr_cnt_q[al_rec_q];
+  assign al_fire        = dh_alloc_valid && dh_alloc_ready;
+
+  // ---------------------------------------------------------------- AR generator
+  // Stay on the current record while it has bursts to issue, else take the other one.
+  integer w;
+  always @* begin
+    for (w = 0; w < 2; w = w + 1) begin
+      ar_work[w] = (jr_st_q[w] == JR_RUN) && !jr_fail_q[w] && (jr_sec_q[w] < jr_cnt_q[w]);
+    end
+    ar_sel = ar_work[ar_rec_q] ? ar_rec_q : (ar_work[!ar_rec_q] ? !ar_rec_q : ar_rec_q);
+  end
+
+  // Next burst of the selected record: data bursts up to 16 beats and the 4 KiB boundary, then
+  // the metadata record.
+  assign ar_gen_addr   = jr_meta_q[ar_sel] ? jr_mnext_q[ar_sel] : jr_dnext_q[ar_sel];
+  assign ar_to4k_bytes = 14'h1000 - {2'b00, ar_gen_addr[11:0]};
+  assign ar_to4k_beats = ar_to4k_bytes[LNB+:LW];
+
+  always @* begin
+    ar_beats = BURST_MAX;
+    if (jr_left_q[ar_sel] < ar_beats) begin
+      ar_beats = jr_left_q[ar_sel];
+    end
+    if (ar_to4k_beats < ar_beats) begin
+      ar_beats = ar_to4k_beats;
+    end
+  end
+
+  assign ar_gen_len  = jr_meta_q[ar_sel] ? META_LEN : (ar_beats[7:0] - 8'd1);
+  assign ar_gen_word = jr_meta_q[ar_sel] ? WORD_META : jr_word_q[ar_sel];
+  assign ar_load     = (!ar_valid_q || ar_fire) && ar_work[ar_sel] && ar_credit && ar_desc_ready;
+  assign ar_fire     = ar_valid_q && dh_ar_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_fire) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_addr_q <= ar_gen_addr;
+      ar_len_q  <= ar_gen_len;
+    end
+  end
+
+  assign dh_ar_valid = ar_valid_q;
+  assign dh_ar_id    = AXID_DMA_RD0;
+  assign dh_ar_addr  = ar_addr_q;
+  assign dh_ar_len   = ar_len_q;
+
+  // Per-record fetch position: running data and metadata addresses, sector, beats left.
+  integer p;
+  always @(posedge clk) begin
+    for (p = 0; p < 2; p = p + 1) begin
+      if (jr_fill && (jr_fill_q == p[0])) begin
+        jr_dnext_q[p] <= qm_h2s_daddr;
+        jr_mnext_q[p] <= qm_h2s_maddr;
+        jr_sec_q[p]   <= 4'd0;
+        jr_meta_q[p]  <= 1'b0;
+        jr_left_q[p]  <= LEFT_INIT;
+        jr_word_q[p]  <= {WORD_W{1'b0}};
+      end else if (ar_load && (ar_sel == p[0])) begin
+        if (jr_meta_q[p]) begin
+          jr_mnext_q[p] <= jr_mnext_q[p] + META_STEP;
+          jr_sec_q[p]   <= jr_sec_q[p] + 4'd1;
+          jr_meta_q[p]  <= 1'b0;
+          jr_left_q[p]  <= LEFT_INIT;
+          jr_word_q[p]  <= {WORD_W{1'b0}};
+        end else begin
+          jr_dnext_q[p] <= jr_dnext_q[p] + {{(AXI_AW - LW - LNB) {1'b0}}, ar_beats, {LNB{1'b0}}};
+          jr_left_q[p]  <= jr_left_q[p] - ar_beats;
+          jr_word_q[p]  <= jr_word_q[p] + ar_beats[WORD_W-1:0];
+          jr_meta_q[p]  <= (jr_left_q[p] == ar_beats);
+        end
+      end
+    end
+  end
+
+  bnf_credit_cnt #(
+      .MAX (MAX_OUT),
+      .INIT(MAX_OUT)
+  ) u_ar_credit (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .take (ar_load),
+      .give (rs_end),
+      .count(ar_credit_count),
+      .avail(ar_credit)
+  );
+
+  // ---------------------------------------------------------------- burst descriptors, R stage
+  assign rs_desc_in = {ar_sel, jr_sec_q[ar_sel][2:0], ar_gen_word};
+
+  bnf_fifo_sync #(
+      .WIDTH(DW_),
+      .DEPTH(MAX_OUT)
+  ) u_desc_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ar_load),
+      .wr_ready(ar_desc_ready),
+      .wr_data (rs_desc_in),
+      .rd_valid(rs_desc_valid),
+      .rd_ready(rs_end),
+      .rd_data (rs_desc),
+      .count   (rs_desc_count)
+  );
+
+  assign rs_rec     = rs_desc[DW_-1];
+  assign rs_sec     = rs_desc[WORD_W+:3];
+  assign rs_word0   = rs_desc[WORD_W-1:0];
+  assign rs_word    = rs_word0 + rs_beat_q;
+  assign dh_r_ready = !ws_valid_q || ws_fire;
+  assign rs_fire    = dh_r_valid && dh_r_ready;
+  assign rs_err     = dh_r_resp[1];
+  assign rs_keep    = rs_fire && !rs_err && !jr_fail_q[rs_rec];
+  assign rs_end     = rs_fire && dh_r_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_beat_q <= {WORD_W{1'b0}};
+    end else if (rs_end) begin
+      rs_beat_q <= {WORD_W{1'b0}};
+    end else if (rs_fire) begin
+      rs_beat_q <= rs_beat_q + {{(WORD_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // CRC over bytes 0..2075 of the sector; word 0 restarts it.
+  bnf_crc32 #(
+      .DW(W)
+  ) u_crc (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init  (rs_keep && (rs_word == {WORD_W{1'b0}})),
+      .en    (rs_keep),
+      .nbytes((rs_word == WORD_LAST) ? NB_LAST : NB_FULL),
+      .data  (dh_r_data),
+      .crc   (ws_crc)
+  );
+
+  // ---------------------------------------------------------------- write stage
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ws_valid_q <= 1'b0;
+    end else if (rs_keep) begin
+      ws_valid_q <= 1'b1;
+    end else if (ws_fire) begin
+      ws_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rs_keep) begin
+      ws_slot_q <= jr_slot_q[rs_rec][rs_sec];
+      ws_word_q <= rs_word;
+      ws_data_q <= dh_r_data;
+      ws_last_q <= (rs_word == WORD_LAST);
+      ws_rec_q  <= rs_rec;
+      ws_sec_q  <= rs_sec;
+    end
+  end
+
+  // The last information word carries the CRC in bytes 2076..2079; the CRC register is final
+  // while that word sits here (it absorbed the word's bytes when the word was loaded).
+  always @* begin
+    ws_data_out = ws_data_q;
+    if (ws_last_q) begin
+      ws_data_out[CRC_OFF*8+:32] = ws_crc;
+    end
+  end
+
+  // The last word waits for room in the encoder job FIFO (that room only shrinks on this write).
+  assign dh_wr_valid = ws_valid_q && (!ws_last_q || ef_wr_ready);
+  assign dh_wr_slot  = ws_slot_q;
+  assign dh_wr_word  = ws_word_q;
+  assign dh_wr_data  = ws_data_out;
+  assign ws_fire     = dh_wr_valid && dh_wr_ready;
+
+  // ---------------------------------------------------------------- encoder jobs
+  assign ef_in       = {ws_slot_q, ws_rec_q, ws_sec_q};
+
+  bnf_fifo_sync #(
+      .WIDTH(SLOT_W + 4),
+      .DEPTH(4)
+  ) u_enc_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(ws_fire && ws_last_q),
+      .wr_ready(ef_wr_ready),
+      .wr_data (ef_in),
+      .rd_valid(ef_valid),
+      .rd_ready(ef_pop),
+      .rd_data (ef_head),
+      .count   (ef_count)
+  );
+
+  // A job of a failed record is dropped; otherwise it needs the job register and a table entry.
+  assign ef_rec      = ef_head[3];
+  assign ef_drop     = ef_valid && jr_fail_q[ef_rec];
+  assign ef_load     = ef_valid && !jr_fail_q[ef_rec] && (!ej_valid_q || ej_fire) && eo_any_free;
+  assign ef_pop      = ef_drop || ef_load;
+  assign ej_fire     = ej_valid_q && enc_job_ready;
+  assign eo_any_free = !(&eo_valid_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ej_valid_q <= 1'b0;
+    end else if (ef_load) begin
+      ej_valid_q <= 1'b1;
+    end else if (ej_fire) begin
+      ej_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ef_load) begin
+      ej_slot_q <= ef_head[SLOT_W+3:4];
+      ej_code_q <= jr_code_q[ef_rec];
+      ej_tag_q  <= jr_tag_q[ef_rec];
+    end
+  end
+
+  assign enc_job_valid = ej_valid_q;
+  assign enc_job_slot  = ej_slot_q;
+  assign enc_job_code  = ej_code_q;
+  assign enc_job_tag   = ej_tag_q;
+
+  // Outstanding encodes: the first free entry takes a loaded job; enc_done finds it by slot.
+  integer e;
+  always @* begin
+    eo_free_one = {ENC_OUT{1'b0}};
+    for (e = ENC_OUT - 1; e >= 0; e = e - 1) begin
+      if (!eo_valid_q[e]) begin
+        eo_free_one = {ENC_OUT{1'b0}};
+        eo_free_one[e] = 1'b1;
+      end
+    end
+  end
+
+  integer h;
+  always @* begin
+    eo_hit_rec = 1'b0;
+    eo_hit_sec = 3'd0;
+    for (h = 0; h < ENC_OUT; h = h + 1) begin
+      eo_hit[h] = eo_valid_q[h] && (eo_slot_q[h] == enc_done_slot);
+      if (eo_hit[h]) begin
+        eo_hit_rec = eo_hit_rec | eo_rec_q[h];
+        eo_hit_sec = eo_hit_sec | eo_sec_q[h];
+      end
+    end
+  end
+
+  assign enc_done_ready = sg_free;
+  assign ed_fire        = enc_done_valid && enc_done_ready;
+
+  integer o;
+  always @* begin
+    eo_valid_d = eo_valid_q;
+    for (o = 0; o < ENC_OUT; o = o + 1) begin
+      if (ef_load && eo_free_one[o]) begin
+        eo_valid_d[o] = 1'b1;
+      end else if (ed_fire && eo_hit[o]) begin
+        eo_valid_d[o] = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eo_valid_q <= {ENC_OUT{1'b0}};
+    end else begin
+      eo_valid_q <= eo_valid_d;
+    end
+  end
+
+  integer n;
+  always @(posedge clk) begin
+    for (n = 0; n < ENC_OUT; n = n + 1) begin
+      if (ef_load && eo_free_one[n]) begin
+        eo_slot_q[n] <= ef_head[SLOT_W+3:4];
+        eo_rec_q[n]  <= ef_rec;
+        eo_sec_q[n]  <= ef_head[2:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- record counters
+  integer k;
+  always @(posedge clk) begin
+    for (k = 0; k < 2; k = k + 1) begin
+      if (jr_fill && (jr_fill_q == k[0])) begin
+        jr_got_q[k]   <= 4'd0;
+        jr_bur_q[k]   <= 5'd0;
+        jr_enc_q[k]   <= 4'd0;
+        jr_stg_q[k]   <= 4'd0;
+        jr_freed_q[k] <= 4'd0;
+      end else begin
+        if (dh_agnt_valid && (al_rec_q == k[0])) begin
+          jr_got_q[k] <= jr_got_q[k] + 4'd1;
+        end
+        jr_bur_q[k] <= jr_bur_q[k] + ((ar_load && (ar_sel == k[0])) ? 5'd1 : 5'd0)
+            - ((rs_end && (rs_rec == k[0])) ? 5'd1 : 5'd0);
+        jr_enc_q[k] <= jr_enc_q[k] + ((ws_fire && ws_last_q && (ws_rec_q == k[0])) ? 4'd1 : 4'd0)
+            - ((ef_drop && (ef_rec == k[0])) ? 4'd1 : 4'd0)
+            - ((ed_fire && (eo_hit_rec == k[0])) ? 4'd1 : 4'd0);
+        if (sg_load_ok && (eo_hit_rec == k[0])) begin
+          jr_stg_q[k] <= jr_stg_q[k] + 4'd1;
+        end
+        if (fr_fire && (fr_rec == k[0])) begin
+          jr_freed_q[k] <= jr_freed_q[k] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- slot release of failures
+  // The record being freed is kept until it is done, so the free payload stays stable.
+  always @* begin
+    fr_req[0] = (jr_st_q[0] == JR_CLEAN) && (jr_freed_q[0] != jr_got_q[0]);
+    fr_req[1] = (jr_st_q[1] == JR_CLEAN) && (jr_freed_q[1] != jr_got_q[1]);
+    fr_rec    = fr_req[fr_rec_q] ? fr_rec_q : !fr_rec_q;
+  end
+
+  assign fr_any        = fr_req[fr_rec];
+  assign dh_free_valid = fr_any;
+  assign dh_free_slot  = jr_slot_q[fr_rec][jr_freed_q[fr_rec][2:0]];
+  assign fr_fire       = dh_free_valid && dh_free_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_rec_q <= 1'b0;
+    end else begin
+      fr_rec_q <= fr_rec;
+    end
+  end
+
+  // ---------------------------------------------------------------- staged report
+  always @* begin
+    sg_report_req[0] = (jr_st_q[0] == JR_REPORT);
+    sg_report_req[1] = (jr_st_q[1] == JR_REPORT);
+    sg_err_rec       = !sg_report_req[0];
+  end
+
+  assign sg_free     = !sg_valid_q || dh_stg_ready;
+  assign sg_load_ok  = ed_fire && !jr_fail_q[eo_hit_rec];
+  assign sg_load_err = sg_free && !enc_done_valid && (|sg_report_req);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_valid_q <= 1'b0;
+    end else if (sg_load_ok || sg_load_err) begin
+      sg_valid_q <= 1'b1;
+    end else if (dh_stg_ready) begin
+      sg_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sg_load_ok) begin
+      sg_tag_q  <= jr_tag_q[eo_hit_rec];
+      sg_cw_q   <= eo_hit_sec;
+      sg_slot_q <= enc_done_slot;
+      sg_err_q  <= 1'b0;
+    end else if (sg_load_err) begin
+      sg_tag_q  <= jr_tag_q[sg_err_rec];
+      sg_cw_q   <= 3'd0;
+      sg_slot_q <= {SLOT_W{1'b0}};
+      sg_err_q  <= 1'b1;
+    end
+  end
+
+  assign dh_stg_valid = sg_valid_q;
+  assign dh_stg_tag   = sg_tag_q;
+  assign dh_stg_cw    = sg_cw_q;
+  assign dh_stg_slot  = sg_slot_q;
+  assign dh_stg_err   = sg_err_q;
+
+  // Inputs and status outputs that only the checker uses.
+  wire dh_unused;
+  assign dh_unused = ^{
+    dh_r_id, dh_r_resp[0], ar_to4k_bytes, enc_done_tag, ar_credit_count, rs_desc_count,
+    rs_desc_valid, ef_count
+  };
+
+endmodule

@@ -1,0 +1,1 @@
+bnf_ldpc_soft.v

@@ -1,0 +1,713 @@
+// bnf_rcv_evt: event pipeline of the recovery controller.
+//
+// Function: stage A selects one event per cycle (fixed priority: dispatcher drops, ds_done,
+//   ms_res, bf_res round robin, sd_rd_drop, ph_cw round robin); stage B registers it and reads
+//   the context record; stage C decides the codeword's next step, writes the record (or opens a
+//   moved context and closes the old one), pushes the context into at most one queue and up to
+//   two slots into the free FIFOs. Stage C never stalls (the queues cannot overflow).
+// Hazards: stage C writes a record the cycle after stage B read it, so stage A holds an event
+//   that touches a context of the event in stage B (its context, or for an arrival its slot).
+//   The aborted bit is read again in stage C and ORed with an abort pulse of that cycle.
+// Arrivals: a ph_cw waits one cycle after its payload appears, for the registered check that the
+//   context of its slot is not live (a finished context may still be waiting for its report).
+// Handshakes: each source's ready is its selection in stage A.
+// Latency: event accepted in cycle t, record written and queue pushed at the end of t+2.
+`include "bnf_assert.vh"
+module bnf_rcv_evt #(
+    parameter integer NUM_CH      = 8,
+    parameter integer DIES_PER_CH = 4,
+    parameter integer NUM_TAGS    = 64,
+    parameter integer NUM_BF      = 2,
+    parameter integer BUF_SLOTS   = 128
+) (
+    // clock and reset
+    input  wire                                                            clk,
+    input  wire                                                            rst_n,
+    // codeword arrivals from the PHY adapters
+    input  wire [                                              NUM_CH-1:0] ph_cw_valid,
+    output wire [                                              NUM_CH-1:0] ph_cw_ready,
+    input  wire [                             NUM_CH*$clog2(NUM_TAGS)-1:0] ph_cw_tag,
+    input  wire [                            NUM_CH*$clog2(BUF_SLOTS)-1:0] ph_cw_slot,
+    input  wire [                                            NUM_CH*3-1:0] ph_cw_cw,
+    input  wire [                                            NUM_CH*2-1:0] ph_cw_code,
+    input  wire [                            NUM_CH*$clog2(BUF_SLOTS)-1:0] ph_cw_rctx,
+    input  wire [                                              NUM_CH-1:0] ph_cw_rctx_vld,
+    input  wire [                                           NUM_CH*20-1:0] ph_cw_row,
+    input  wire [NUM_CH*((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ph_cw_ce,
+    input  wire [                                              NUM_CH-1:0] ph_cw_slot_live,
+    // bit-flip results
+    input  wire [                                              NUM_BF-1:0] bf_res_valid,
+    output wire [                                              NUM_BF-1:0] bf_res_ready,
+    input  wire [                            NUM_BF*$clog2(BUF_SLOTS)-1:0] bf_res_ctx,
+    input  wire [                                              NUM_BF-1:0] bf_res_ok,
+    input  wire [                                            NUM_BF*6-1:0] bf_res_iter,
+    input  wire [                                           NUM_BF*16-1:0] bf_res_flips,
+    // min-sum result
+    input  wire                                                            ms_res_valid,
+    output wire                                                            ms_res_ready,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
+    input  wire                                                            ms_res_ok,
+    input  wire [                                                     5:0] ms_res_iter,
+    // DMA sector written
+    input  wire                                                            ds_done_valid,
+    output wire                                                            ds_done_ready,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] ds_done_ctx,
+    input  wire [                                                     7:0] ds_done_status,
+    // re-read removed by the scheduler
+    input  wire                                                            sd_rd_drop_valid,
+    output wire                                                            sd_rd_drop_ready,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] sd_rd_drop_ctx,
+    // aborted contexts popped by the dispatchers
+    input  wire [                                                     3:0] dd_valid,
+    output wire [                                                     3:0] dd_ready,
+    input  wire [                                 4*$clog2(BUF_SLOTS)-1:0] dd_ctx,
+    // abort broadcast and configuration
+    input  wire                                                            qm_abort_valid,
+    input  wire [                                    $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    input  wire [                                                     3:0] cfg_retry_steps,
+    // context record read by stage B
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cb_idx,
+    input  wire [                                    $clog2(NUM_TAGS)-1:0] cb_tag,
+    input  wire [                                                     2:0] cb_cw,
+    input  wire [                                                     1:0] cb_code,
+    input  wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] cb_die,
+    input  wire [                                                    19:0] cb_row,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] cb_cur,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] cb_sa,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] cb_sb,
+    input  wire [                                                     2:0] cb_own,
+    input  wire [                                                     3:0] cb_step,
+    input  wire                                                            cb_rsoft,
+    input  wire [                                                     3:0] cb_oset,
+    input  wire [                                                     1:0] cb_scnt,
+    input  wire [                                                     2:0] cb_tier,
+    input  wire [                                                     5:0] cb_iter,
+    input  wire [                                                    15:0] cb_flips,
+    input  wire                                                            cb_crc,
+    // aborted bit read by stage C
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cc_idx,
+    input  wire                                                            cc_aborted,
+    // context record write by stage C
+    output wire                                                            cx_wr_en,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cx_wr_idx,
+    output wire                                                            cx_wr_open,
+    output wire                                                            cx_wr_abort,
+    output wire [                                    $clog2(NUM_TAGS)-1:0] cx_wr_tag,
+    output wire [                                                     2:0] cx_wr_cw,
+    output wire [                                                     1:0] cx_wr_code,
+    output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] cx_wr_die,
+    output wire [                                                    19:0] cx_wr_row,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cx_wr_cur,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cx_wr_sa,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cx_wr_sb,
+    output wire [                                                     2:0] cx_wr_own,
+    output wire [                                                     1:0] cx_wr_phase,
+    output wire [                                                     3:0] cx_wr_step,
+    output wire                                                            cx_wr_rsoft,
+    output wire [                                                     3:0] cx_wr_oset,
+    output wire [                                                     1:0] cx_wr_scnt,
+    output wire [                                                     2:0] cx_wr_tier,
+    output wire [                                                     5:0] cx_wr_iter,
+    output wire [                                                    15:0] cx_wr_flips,
+    output wire                                                            cx_wr_crc,
+    output wire [                                                     7:0] cx_wr_status,
+    // close of the context a codeword moved away from
+    output wire                                                            cx_cl_en,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] cx_cl_idx,
+    // queue push: one-hot {RPT, DMA, RD, MS, BF}, and the slot free FIFOs
+    output wire [                                                     4:0] q_push,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] q_ctx,
+    output wire                                                            fa_push,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] fa_slot,
+    output wire                                                            fb_push,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] fb_slot
+);
+  // The shared encodings are included whole; this module uses the status codes and tiers.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bnf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+  localparam integer SLOT_W = $clog2(BUF_SLOTS);
+  localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
+  localparam integer CE_W = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
+  localparam integer NG = 6;
+  // Event types
+  localparam [2:0] EV_ARR = 3'd0;  // codeword arrival
+  localparam [2:0] EV_BF = 3'd1;  // bit-flip result
+  localparam [2:0] EV_MS = 3'd2;  // min-sum result
+  localparam [2:0] EV_DS = 3'd3;  // DMA sector written
+  localparam [2:0] EV_DROP = 3'd4;  // re-read removed by the scheduler
+  localparam [2:0] EV_ABQ = 3'd5;  // aborted context popped from a queue
+  // Context phases (record field; must match bnf_rcv's checker)
+  localparam [1:0] PH_ACTIVE = 2'd0;  // in a queue, a decoder or the DMA
+  localparam [1:0] PH_WAIT = 2'd1;  // waiting for re-read data
+  localparam [1:0] PH_REPORT = 2'd2;  // waiting for its report
+  // Queue bits of q_push
+  localparam integer QB_BF = 0;
+  localparam integer QB_MS = 1;
+  localparam integer QB_RD = 2;
+  localparam integer QB_DMA = 3;
+  localparam integer QB_RPT = 4;
+  localparam [2:0] OWN_CUR = 3'b001;
+  localparam [2:0] OWN_ALL = 3'b111;
+  localparam [1:0] SCNT_LAST = 2'd2;
+  `BNF_ELAB_CHECK(g_chk_ch, NUM_CH >= 2)
+  `BNF_ELAB_CHECK(g_chk_bf, NUM_BF >= 1)
+
+  // ---------------------------------------------------------------- declarations
+  // Stage A
+  reg  [        NUM_CH-1:0] a_ar_ok_q;
+  reg  [        NUM_CH-1:0] a_ar_req;
+  reg  [ SLOT_W*NUM_CH-1:0] a_ar_i0;
+  wire [        NUM_CH-1:0] a_ar_gnt;
+  wire [$clog2(NUM_CH)-1:0] a_ar_idx;
+  reg  [        NUM_BF-1:0] a_bf_req;
+  wire [        NUM_BF-1:0] a_bf_gnt;
+  reg  [               3:0] a_dd_req;
+  wire [               3:0] a_dd_gnt;
+  wire [               1:0] a_dd_idx;
+  wire                      a_ms_req;
+  wire                      a_ds_req;
+  wire                      a_drop_req;
+  wire [            NG-1:0] a_g_req;
+  wire [            NG-1:0] a_g_sel;
+  wire [    $clog2(NG)-1:0] a_g_idx;
+  wire                      a_fire;
+  reg  [               2:0] a_type;
+  reg  [        SLOT_W-1:0] a_i0;
+  reg  [        SLOT_W-1:0] a_i1;
+  reg  [         TAG_W-1:0] a_tag;
+  reg  [        SLOT_W-1:0] a_slot;
+  reg  [               2:0] a_cw;
+  reg  [               1:0] a_code;
+  reg  [         DIE_W-1:0] a_die;
+  reg  [              19:0] a_row;
+  reg                       a_rvld;
+  reg                       a_ok;
+  reg  [               5:0] a_iter;
+  reg  [              15:0] a_flips;
+  reg  [               7:0] a_status;
+  // Stage B
+  reg                       b_valid_q;
+  reg  [               2:0] b_type_q;
+  reg  [        SLOT_W-1:0] b_i0_q;
+  reg  [        SLOT_W-1:0] b_i1_q;
+  reg  [         TAG_W-1:0] b_tag_q;
+  reg  [        SLOT_W-1:0] b_slot_q;
+  reg  [               2:0] b_cw_q;
+  reg  [               1:0] b_code_q;
+  reg  [         DIE_W-1:0] b_die_q;
+  reg  [              19:0] b_row_q;
+  reg                       b_rvld_q;
+  reg                       b_ok_q;
+  reg  [               5:0] b_iter_q;
+  reg  [              15:0] b_flips_q;
+  reg  [               7:0] b_status_q;
+  // Stage C: event and context snapshot
+  reg                       c_valid_q;
+  reg  [               2:0] c_type_q;
+  reg  [        SLOT_W-1:0] c_i0_q;
+  reg  [         TAG_W-1:0] c_tag_q;
+  reg  [        SLOT_W-1:0] c_slot_q;
+  reg  [               2:0] c_cw_q;
+  reg  [               1:0] c_code_q;
+  reg  [         DIE_W-1:0] c_die_q;
+  reg  [              19:0] c_row_q;
+  reg                       c_rvld_q;
+  reg                       c_ok_q;
+  reg  [               5:0] c_iter_q;
+  reg  [              15:0] c_flips_q;
+  reg  [               7:0] c_status_q;
+  reg  [         TAG_W-1:0] s_tag_q;
+  reg  [               2:0] s_cw_q;
+  reg  [               1:0] s_code_q;
+  reg  [         DIE_W-1:0] s_die_q;
+  reg  [              19:0] s_row_q;
+  reg  [        SLOT_W-1:0] s_cur_q;
+  reg  [        SLOT_W-1:0] s_sa_q;
+  reg  [        SLOT_W-1:0] s_sb_q;
+  reg  [               2:0] s_own_q;
+  reg  [               3:0] s_step_q;
+  reg                       s_rsoft_q;
+  reg  [               3:0] s_oset_q;
+  reg  [               1:0] s_scnt_q;
+  reg  [               2:0] s_tier_q;
+  reg  [               5:0] s_iter_q;
+  reg  [              15:0] s_flips_q;
+  reg                       s_crc_q;
+  // Stage C decisions
+  wire                      d_ab;
+  wire                      d_ab_new;
+  wire                      d_new;
+  wire                      d_rr_hard;
+  wire                      d_rr_soft;
+  wire                      d_soft_end;
+  wire                      d_hard_ab;
+  wire                      d_hard_mv;
+  wire                      d_soft_ab_mid;
+  wire                      d_soft_ab_end;
+  wire                      d_soft_st1;
+  wire                      d_soft_st2;
+  wire                      d_soft_mv;
+  wire                      d_bf;
+  wire                      d_ms;
+  wire                      d_bf_ok;
+  wire                      d_bf_fail;
+  wire                      d_ms_soft;
+  wire                      d_ms_ok;
+  wire                      d_ms_fail;
+  wire                      d_ms_unc;
+  wire                      d_ms_retry;
+  wire                      d_ms_tosoft;
+  wire                      d_ds;
+  wire                      d_rpt_abort;
+  wire                      d_rpt;
+  wire                      d_move;
+  wire                      d_open;
+  wire [               6:0] d_iter_max;
+  wire [              16:0] d_flips_sum;
+  reg  [        SLOT_W-1:0] d_idx;
+  reg  [               2:0] d_own;
+  reg  [               1:0] d_phase;
+  reg  [               1:0] d_scnt;
+  reg  [               2:0] d_tier;
+  reg  [               7:0] d_status;
+  reg  [        SLOT_W-1:0] d_fa_slot;
+
+  // Hazard against the event in stage B: any shared context or slot index.
+  function automatic f_hazard(input [SLOT_W-1:0] x0, input [SLOT_W-1:0] x1);
+    begin
+      f_hazard = b_valid_q && ((x0 == b_i0_q) || (x0 == b_i1_q) || (x1 == b_i0_q)
+          || (x1 == b_i1_q));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- stage A: requests
+  integer ch;
+  always @* begin
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
+      a_ar_i0[ch*SLOT_W+:SLOT_W] = ph_cw_rctx_vld[ch] ? ph_cw_rctx[ch*SLOT_W+:SLOT_W]
+          : ph_cw_slot[ch*SLOT_W+:SLOT_W];
+      a_ar_req[ch] = ph_cw_valid[ch] && a_ar_ok_q[ch] &&
+          !f_hazard(a_ar_i0[ch*SLOT_W+:SLOT_W], ph_cw_slot[ch*SLOT_W+:SLOT_W]);
+    end
+  end
+
+  // The live check of an arrival's slot, registered; only valid for a payload that was already
+  // present (and not taken) in the previous cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_ar_ok_q <= {NUM_CH{1'b0}};
+    end else begin
+      a_ar_ok_q <= ph_cw_valid & ~ph_cw_ready & ~ph_cw_slot_live;
+    end
+  end
+
+  integer bi;
+  always @* begin
+    for (bi = 0; bi < NUM_BF; bi = bi + 1) begin
+      a_bf_req[bi] = bf_res_valid[bi] &&
+          !f_hazard(bf_res_ctx[bi*SLOT_W+:SLOT_W], bf_res_ctx[bi*SLOT_W+:SLOT_W]);
+    end
+  end
+
+  integer di;
+  always @* begin
+    for (di = 0; di < 4; di = di + 1) begin
+      a_dd_req[di] = dd_valid[di] &&
+          !f_hazard(dd_ctx[di*SLOT_W+:SLOT_W], dd_ctx[di*SLOT_W+:SLOT_W]);
+    end
+  end
+
+  assign a_ms_req = ms_res_valid && !f_hazard(ms_res_ctx, ms_res_ctx);
+  assign a_ds_req = ds_done_valid && !f_hazard(ds_done_ctx, ds_done_ctx);
+  assign a_drop_req = sd_rd_drop_valid && !f_hazard(sd_rd_drop_ctx, sd_rd_drop_ctx);
+
+  // ---------------------------------------------------------------- stage A: selection
+  assign a_g_req = {|a_ar_req, a_drop_req, |a_bf_req, a_ms_req, a_ds_req, |a_dd_req};
+
+  bnf_arb_prio #(
+      .N(NG)
+  ) u_arb_group (
+      .req    (a_g_req),
+      .gnt    (a_g_sel),
+      .gnt_idx(a_g_idx)
+  );
+
+  bnf_arb_prio #(
+      .N(4)
+  ) u_arb_dd (
+      .req    (a_dd_req),
+      .gnt    (a_dd_gnt),
+      .gnt_idx(a_dd_idx)
+  );
+
+  bnf_arb_rr #(
+      .N(NUM_CH)
+  ) u_arb_ar (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (a_ar_req),
+      .gnt    (a_ar_gnt),
+      .gnt_idx(a_ar_idx),
+      .adv    (a_g_sel[5])
+  );
+
+  generate
+    if (NUM_BF >= 2) begin : g_bf_rr
+      wire [$clog2(NUM_BF)-1:0] a_bf_idx;
+      bnf_arb_rr #(
+          .N(NUM_BF)
+      ) u_arb_bf (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .req    (a_bf_req),
+          .gnt    (a_bf_gnt),
+          .gnt_idx(a_bf_idx),
+          .adv    (a_g_sel[3])
+      );
+      wire a_bf_unused;
+      assign a_bf_unused = ^a_bf_idx;
+    end else begin : g_bf_one
+      assign a_bf_gnt = a_bf_req;
+    end
+  endgenerate
+
+  assign a_fire           = |a_g_req;
+  assign dd_ready         = a_dd_gnt & {4{a_g_sel[0]}};
+  assign ds_done_ready    = a_g_sel[1];
+  assign ms_res_ready     = a_g_sel[2];
+  assign bf_res_ready     = a_bf_gnt & {NUM_BF{a_g_sel[3]}};
+  assign sd_rd_drop_ready = a_g_sel[4];
+  assign ph_cw_ready      = a_ar_gnt & {NUM_CH{a_g_sel[5]}};
+
+  // Payload of the selected event: AND-OR multiplexers over the one-hot grants.
+  integer m;
+  always @* begin
+    a_type   = EV_ARR;
+    a_i0     = {SLOT_W{1'b0}};
+    a_i1     = {SLOT_W{1'b0}};
+    a_tag    = {TAG_W{1'b0}};
+    a_slot   = {SLOT_W{1'b0}};
+    a_cw     = 3'd0;
+    a_code   = 2'd0;
+    a_die    = {DIE_W{1'b0}};
+    a_row    = 20'd0;
+    a_rvld   = 1'b0;
+    a_ok     = 1'b0;
+    a_iter   = 6'd0;
+    a_flips  = 16'd0;
+    a_status = 8'd0;
+    for (m = 0; m < NUM_CH; m = m + 1) begin
+      if (a_ar_gnt[m]) begin
+        a_i0 = a_i0 | a_ar_i0[m*SLOT_W+:SLOT_W];
+        a_i1 = a_i1 | ph_cw_slot[m*SLOT_W+:SLOT_W];
+        a_tag = a_tag | ph_cw_tag[m*TAG_W+:TAG_W];
+        a_slot = a_slot | ph_cw_slot[m*SLOT_W+:SLOT_W];
+        a_cw = a_cw | ph_cw_cw[m*3+:3];
+        a_code = a_code | ph_cw_code[m*2+:2];
+        a_die  = a_die | (m[DIE_W-1:0] * DIES_PER_CH[DIE_W-1:0]
+            + {{(DIE_W - CE_W) {1'b0}}, ph_cw_ce[m*CE_W+:CE_W]});
+        a_row = a_row | ph_cw_row[m*20+:20];
+        a_rvld = a_rvld | ph_cw_rctx_vld[m];
+      end
+    end
+    if (!a_g_sel[5]) begin
+      a_i0   = {SLOT_W{1'b0}};
+      a_i1   = {SLOT_W{1'b0}};
+      a_tag  = {TAG_W{1'b0}};
+      a_slot = {SLOT_W{1'b0}};
+      a_cw   = 3'd0;
+      a_code = 2'd0;
+      a_die  = {DIE_W{1'b0}};
+      a_row  = 20'd0;
+      a_rvld = 1'b0;
+    end
+    if (a_g_sel[3]) begin
+      a_type = EV_BF;
+      for (m = 0; m < NUM_BF; m = m + 1) begin
+        if (a_bf_gnt[m]) begin
+          a_i0    = a_i0 | bf_res_ctx[m*SLOT_W+:SLOT_W];
+          a_ok    = a_ok | bf_res_ok[m];
+          a_iter  = a_iter | bf_res_iter[m*6+:6];
+          a_flips = a_flips | bf_res_flips[m*16+:16];
+        end
+      end
+    end
+    if (a_g_sel[2]) begin
+      a_type = EV_MS;
+      a_i0   = ms_res_ctx;
+      a_ok   = ms_res_ok;
+      a_iter = ms_res_iter;
+    end
+    if (a_g_sel[1]) begin
+      a_type   = EV_DS;
+      a_i0     = ds_done_ctx;
+      a_status = ds_done_status;
+    end
+    if (a_g_sel[4]) begin
+      a_type = EV_DROP;
+      a_i0   = sd_rd_drop_ctx;
+    end
+    if (a_g_sel[0]) begin
+      a_type = EV_ABQ;
+      for (m = 0; m < 4; m = m + 1) begin
+        if (a_dd_gnt[m]) begin
+          a_i0 = a_i0 | dd_ctx[m*SLOT_W+:SLOT_W];
+        end
+      end
+    end
+    if (!a_g_sel[5]) begin
+      a_i1 = a_i0;
+    end
+  end
+
+  // ---------------------------------------------------------------- stage B
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      c_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= a_fire;
+      c_valid_q <= b_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_fire) begin
+      b_type_q   <= a_type;
+      b_i0_q     <= a_i0;
+      b_i1_q     <= a_i1;
+      b_tag_q    <= a_tag;
+      b_slot_q   <= a_slot;
+      b_cw_q     <= a_cw;
+      b_code_q   <= a_code;
+      b_die_q    <= a_die;
+      b_row_q    <= a_row;
+      b_rvld_q   <= a_rvld;
+      b_ok_q     <= a_ok;
+      b_iter_q   <= a_iter;
+      b_flips_q  <= a_flips;
+      b_status_q <= a_status;
+    end
+  end
+
+  assign cb_idx = b_i0_q;
+
+  // Stage C registers: the event and the context record read in stage B.
+  always @(posedge clk) begin
+    if (b_valid_q) begin
+      c_type_q   <= b_type_q;
+      c_i0_q     <= b_i0_q;
+      c_tag_q    <= b_tag_q;
+      c_slot_q   <= b_slot_q;
+      c_cw_q     <= b_cw_q;
+      c_code_q   <= b_code_q;
+      c_die_q    <= b_die_q;
+      c_row_q    <= b_row_q;
+      c_rvld_q   <= b_rvld_q;
+      c_ok_q     <= b_ok_q;
+      c_iter_q   <= b_iter_q;
+      c_flips_q  <= b_flips_q;
+      c_status_q <= b_status_q;
+      s_tag_q    <= cb_tag;
+      s_cw_q     <= cb_cw;
+      s_code_q   <= cb_code;
+      s_die_q    <= cb_die;
+      s_row_q    <= cb_row;
+      s_cur_q    <= cb_cur;
+      s_sa_q     <= cb_sa;
+      s_sb_q     <= cb_sb;
+      s_own_q    <= cb_own;
+      s_step_q   <= cb_step;
+      s_rsoft_q  <= cb_rsoft;
+      s_oset_q   <= cb_oset;
+      s_scnt_q   <= cb_scnt;
+      s_tier_q   <= cb_tier;
+      s_iter_q   <= cb_iter;
+      s_flips_q  <= cb_flips;
+      s_crc_q    <= cb_crc;
+    end
+  end
+
+  // ---------------------------------------------------------------- stage C: decisions
+  assign cc_idx = c_i0_q;
+
+  // Aborted: the context's bit read now (marks up to the last cycle) or an abort pulse now.
+  assign d_ab = cc_aborted || (qm_abort_valid && (qm_abort_tag == s_tag_q));
+  assign d_ab_new = qm_abort_valid && (qm_abort_tag == c_tag_q);
+
+  // Arrivals
+  assign d_new = c_valid_q && (c_type_q == EV_ARR) && !c_rvld_q;
+  assign d_rr_hard = c_valid_q && (c_type_q == EV_ARR) && c_rvld_q && !s_rsoft_q;
+  assign d_rr_soft = c_valid_q && (c_type_q == EV_ARR) && c_rvld_q && s_rsoft_q;
+  assign d_soft_end = (s_scnt_q == SCNT_LAST);
+  assign d_hard_ab = d_rr_hard && d_ab;
+  assign d_hard_mv = d_rr_hard && !d_ab;
+  assign d_soft_ab_mid = d_rr_soft && d_ab && !d_soft_end;
+  assign d_soft_ab_end = d_rr_soft && d_ab && d_soft_end;
+  assign d_soft_st1 = d_rr_soft && !d_ab && (s_scnt_q == 2'd0);
+  assign d_soft_st2 = d_rr_soft && !d_ab && (s_scnt_q == 2'd1);
+  assign d_soft_mv = d_rr_soft && !d_ab && d_soft_end;
+
+  // Decoder results: a soft min-sum job is one whose context reached tier 3.
+  assign d_bf = c_valid_q && (c_type_q == EV_BF);
+  assign d_ms = c_valid_q && (c_type_q == EV_MS);
+  assign d_bf_ok = d_bf && !d_ab && c_ok_q;
+  assign d_bf_fail = d_bf && !d_ab && !c_ok_q;
+  assign d_ms_soft = d_ms && (s_tier_q == TIER_SOFT);
+  assign d_ms_ok = d_ms && !d_ab && c_ok_q;
+  assign d_ms_fail = d_ms && !d_ab && !c_ok_q;
+  assign d_ms_unc = d_ms_fail && d_ms_soft;
+  assign d_ms_retry = d_ms_fail && !d_ms_soft && (s_step_q < cfg_retry_steps);
+  assign d_ms_tosoft = d_ms_fail && !d_ms_soft && !(s_step_q < cfg_retry_steps);
+  assign d_ds = c_valid_q && (c_type_q == EV_DS);
+
+  // Reports
+  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || ((d_bf || d_ms) && d_ab)
+      || (c_valid_q && (c_type_q == EV_DROP || c_type_q == EV_ABQ));
+  assign d_rpt = d_rpt_abort || d_ms_unc || d_ds;
+  assign d_move = d_hard_mv || d_soft_mv;
+  assign d_open = d_new || d_move;
+
+  // History
+  assign d_iter_max = (c_iter_q > s_iter_q) ? {1'b0, c_iter_q} : {1'b0, s_iter_q};
+  assign d_flips_sum = {1'b0, s_flips_q} + {1'b0, c_flips_q};
+
+  // ---------------------------------------------------------------- stage C: record
+  // Written index: the arriving slot for a first read or a hard re-read, the first soft slot
+  // when a soft read completes, else the event's context.
+  always @* begin
+    if (d_new || d_hard_mv) begin
+      d_idx = c_slot_q;
+    end else if (d_soft_mv) begin
+      d_idx = s_sa_q;
+    end else begin
+      d_idx = c_i0_q;
+    end
+  end
+
+  // Slots the context owns: current (bit 0) and the two extra soft slots (bits 1, 2).
+  always @* begin
+    if (d_new || d_hard_mv) begin
+      d_own = OWN_CUR;
+    end else if (d_soft_mv) begin
+      d_own = OWN_ALL;
+    end else if (d_soft_st1) begin
+      d_own = s_own_q | 3'b010;
+    end else if (d_soft_st2) begin
+      d_own = s_own_q | 3'b100;
+    end else if (d_ms_soft) begin
+      d_own = s_own_q & OWN_CUR;
+    end else if (d_ds) begin
+      d_own = 3'b000;
+    end else begin
+      d_own = s_own_q;
+    end
+  end
+
+  always @* begin
+    if (d_rpt) begin
+      d_phase = PH_REPORT;
+    end else if (d_ms_retry || d_ms_tosoft || d_soft_ab_mid || d_soft_st1 || d_soft_st2) begin
+      d_phase = PH_WAIT;
+    end else begin
+      d_phase = PH_ACTIVE;
+    end
+  end
+
+  always @* begin
+    if (d_new || d_ms_tosoft) begin
+      d_scnt = 2'd0;
+    end else if (d_rr_soft) begin
+      d_scnt = s_scnt_q + 2'd1;
+    end else begin
+      d_scnt = s_scnt_q;
+    end
+  end
+
+  always @* begin
+    if (d_new) begin
+      d_tier = TIER_BF;
+    end else if (d_hard_mv) begin
+      d_tier = TIER_RETRY;
+    end else if (d_soft_mv) begin
+      d_tier = TIER_SOFT;
+    end else if (d_bf_fail && (s_tier_q == TIER_BF)) begin
+      d_tier = TIER_MS_HARD;
+    end else begin
+      d_tier = s_tier_q;
+    end
+  end
+
+  always @* begin
+    if (d_rpt_abort) begin
+      d_status = ST_ABORTED;
+    end else if (d_ms_unc) begin
+      d_status = ST_UNCORR;
+    end else if (d_ds) begin
+      d_status = c_status_q;
+    end else begin
+      d_status = ST_OK;
+    end
+  end
+
+  assign cx_wr_en = c_valid_q;
+  assign cx_wr_idx = d_idx;
+  assign cx_wr_open = d_open;
+  assign cx_wr_abort = d_new && d_ab_new;
+  assign cx_wr_tag = d_new ? c_tag_q : s_tag_q;
+  assign cx_wr_cw = d_new ? c_cw_q : s_cw_q;
+  assign cx_wr_code = d_new ? c_code_q : s_code_q;
+  assign cx_wr_die = d_new ? c_die_q : s_die_q;
+  assign cx_wr_row = d_new ? c_row_q : s_row_q;
+  assign cx_wr_cur = d_open ? d_idx : s_cur_q;
+  assign cx_wr_sa = d_soft_st1 ? c_slot_q : (d_soft_mv ? s_sb_q : s_sa_q);
+  assign cx_wr_sb = (d_soft_st2 || d_soft_mv) ? c_slot_q : s_sb_q;
+  assign cx_wr_own = d_own;
+  assign cx_wr_phase = d_phase;
+  assign cx_wr_step = d_new ? 4'd0 : (d_ms_retry ? s_step_q + 4'd1 : s_step_q);
+  assign cx_wr_rsoft = d_ms_tosoft || (!d_new && !d_ms_retry && s_rsoft_q);
+  assign cx_wr_oset = d_ms_retry ? s_step_q : (d_new ? OSET_DEFAULT : s_oset_q);
+  assign cx_wr_scnt = d_scnt;
+  assign cx_wr_tier = d_tier;
+  assign cx_wr_iter = d_new ? 6'd0 : ((d_bf || d_ms) ? d_iter_max[5:0] : s_iter_q);
+  assign cx_wr_flips  = d_new ? 16'd0
+      : (d_bf ? (d_flips_sum[16] ? 16'hFFFF : d_flips_sum[15:0]) : s_flips_q);
+  assign cx_wr_crc = d_new ? 1'b0 : (d_ds ? (c_status_q == ST_UNCORR) : s_crc_q);
+  assign cx_wr_status = d_status;
+
+  // The context a codeword moves away from closes; its slot is freed.
+  assign cx_cl_en = d_move;
+  assign cx_cl_idx = c_i0_q;
+
+  // ---------------------------------------------------------------- stage C: queues and frees
+  assign q_push[QB_BF] = d_new || d_hard_mv;
+  assign q_push[QB_MS] = d_bf_fail || d_soft_mv;
+  assign q_push[QB_RD] = d_ms_retry || d_ms_tosoft;
+  assign q_push[QB_DMA] = d_bf_ok || d_ms_ok;
+  assign q_push[QB_RPT] = d_rpt;
+  assign q_ctx = d_idx;
+
+  // FA: an arriving slot of an aborted context, the old slot of a move, or the first extra slot
+  // of a finished soft job; FB: the second extra slot of a finished soft job.
+  always @* begin
+    if (d_hard_ab || d_soft_ab_mid || d_soft_ab_end) begin
+      d_fa_slot = c_slot_q;
+    end else if (d_move) begin
+      d_fa_slot = s_cur_q;
+    end else begin
+      d_fa_slot = s_sa_q;
+    end
+  end
+
+  assign fa_push = d_hard_ab || d_soft_ab_mid || d_soft_ab_end || d_move || d_ms_soft;
+  assign fa_slot = d_fa_slot;
+  assign fb_push = d_ms_soft;
+  assign fb_slot = s_sb_q;
+
+  // Selection indices and the arrival's upper iteration bit are not needed.
+  wire ev_unused;
+  assign ev_unused = ^{a_ar_idx, a_dd_idx, a_g_idx, d_iter_max[6]};
+
+endmodule
