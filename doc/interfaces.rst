@@ -232,7 +232,10 @@ DMA to die scheduler: staged codeword (``dh_stg_*``)
   ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``slot``, ``err``. One per codeword once encoded in
   its slot; on an AXI error one report with ``err = 1`` for the tag (its slots already freed).
   The scheduler keeps the slot list of each program and makes it eligible once all its codewords
-  are staged.
+  are staged. A program that leaves the scheduler without an array operation waits until its
+  staging has settled (every codeword staged, or the error report); in the first case the
+  scheduler returns its slots to the buffer on ``sd_free_*`` (one per cycle), in the second the
+  DMA has already freed them.
 
 DMA lookup into the tag table (``ds_tt_*`` / ``qm_tt_*``)
   ``ds_tt_tag`` (request, every cycle) and one cycle later ``qm_tt_daddr``, ``qm_tt_maddr``,
@@ -400,8 +403,9 @@ only writes. Pools: ``POOL_READ_MIN`` (register) slots are kept for reads; a wri
 allocation is accepted only if ``free - n >= POOL_READ_MIN``. Slots are allocated by the channel
 sequencer through its PHY adapter's port (reads) and by the DMA (program staging); they are freed
 by the DMA (after the last write response of a read sector, or on a staging failure), by the PHY
-adapter (a program codeword once it has gone to the die) and by the recovery controller
-(a read codeword that is dropped or re-read).
+adapter (a program codeword once it has gone to the die), by the recovery controller (a read
+codeword that is dropped or re-read) and by the die scheduler (``sd_free_*``: the staged slots of
+a program that leaves without an array operation, aborted or on an offline die).
 
 Bank mapping: word ``w`` of slot ``s`` lives in bank ``(s + w) mod BUF_BANKS`` at bank address
 ``s * (WPS / BUF_BANKS) + w / BUF_BANKS``, ``WPS = BC_MAX * Z_MAX / W`` words per slot (powers of

@@ -67,7 +67,10 @@ Rules
    predecessor-wait bit is clear, one per queue per cycle, regardless of the other conditions of
    eligibility, and report ``sd_done`` with the first of ABORTED, DIE_OFFLINE, HOST_RD_ERR that
    applies (the precedence of the Interfaces page); a re-read entry instead reports
-   ``sd_rd_drop_*`` with its context. Waiting for the predecessor keeps a same-block chain
+   ``sd_rd_drop_*`` with its context. A program leaves only once its staging has settled (all
+   codewords staged, or the DMA's error report); when all were staged, its slots go back to the
+   buffer pool on ``sd_free_*``, one per cycle, and no other leave is decided until they have.
+   Waiting for the predecessor keeps a same-block chain
    unwinding in submission order: with A, B, C to one block and B aborted, C stays behind B,
    and B behind A, until A's array operation ends.
 8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry (also of a command offered on

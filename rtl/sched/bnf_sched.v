@@ -1,4 +1,4 @@
-// bnf_sched: die scheduler (doc/sched.rst).
+// bnf_sched: die scheduler (the Die scheduler page of the specification).
 //
 // Function: keeps every command and re-read in an entry on the queue of its die and class,
 //   chains same-block commands in submission order, waits for program staging, and hands die
@@ -7,7 +7,8 @@
 //   cycle at most; arbitration is bnf_sched_pick (three registered stages); its decision is
 //   acted on in the next cycle (queue pop, die busy, op register load or drain report).
 // Handshakes: qm_cmd, rc_rd, cs_done, sd_op (one register per channel), sd_done and sd_rd_drop
-//   (FIFO outputs); dh_stg and qm_abort are always accepted.
+//   (FIFO outputs), sd_free (from a register: the staged slots of a program that leaves without
+//   an operation, one per cycle); dh_stg and qm_abort are always accepted.
 // Not implemented yet: multi-plane pairing, cache-read chaining, suspend and resume (the
 //   sd_op fields exist and are driven inactive).
 `include "bnf_assert.vh"
@@ -58,6 +59,10 @@ module bnf_sched #(
     input  wire [                                                     2:0] dh_stg_cw,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
     input  wire                                                            dh_stg_err,
+    // slots of a program that leaves without an operation, to the buffer pool
+    output wire                                                            sd_free_valid,
+    input  wire                                                            sd_free_ready,
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] sd_free_slot,
     // re-reads from the recovery controller
     input  wire                                                            rc_rd_valid,
     output wire                                                            rc_rd_ready,
@@ -163,6 +168,7 @@ module bnf_sched #(
   reg [31:0] t_fdata_q[0:NUM_TAGS-1];
   reg [8*SLOT_W-1:0] t_slots_q[0:NUM_TAGS-1];
   reg [3:0] t_stg_cnt_q[0:NUM_TAGS-1];
+  reg [7:0] t_stg_mask_q[0:NUM_TAGS-1];  // codewords staged (by index within the page)
   reg [NUM_TAGS-1:0] t_stg_err_q;
   reg [NUM_TAGS-1:0] t_bg_q;  // command of the background ring (class of its re-reads)
   // Re-read entries only
@@ -296,6 +302,7 @@ module bnf_sched #(
   wire [    NE-1:0] f_free;
   wire [NUM_CH-1:0] op_free;
   wire              rep_room;
+  wire              fr_busy;
   wire              ex_valid;
   wire [   CHW-1:0] ex_ch;
   wire [   CEW-1:0] ex_ce;
@@ -311,7 +318,12 @@ module bnf_sched #(
         assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] &&
                            (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]);
         assign f_drain[g] = e_valid_q[g] && (e_abort_q[g] || t_stg_err_q[g]);
-        assign f_free[g] = e_valid_q[g] && !e_predw_q[g];
+        // A program leaves only once its staging has settled (all codewords staged, or the
+        // DMA's error report, after which the DMA has freed its slots), so that its slots are
+        // freed exactly once: by the scheduler in the first case, by the DMA in the second.
+        assign f_free[g] = e_valid_q[g] && !e_predw_q[g] &&
+                           (e_kind_q[g] != OPK_PROGRAM || t_stg_err_q[g] ||
+                            t_stg_cnt_q[g] == e_cwc_q[g]);
       end else begin : g_rr
         assign f_elig[g]  = e_valid_q[g] && !e_predw_q[g];
         assign f_drain[g] = e_valid_q[g] && e_abort_q[g];
@@ -389,7 +401,9 @@ module bnf_sched #(
   );
 
   assign cs_done_ready = dn_gnt & {NUM_CH{dn_room}};
-  assign rep_room = (done_fifo_count < 3'd3) && (drop_fifo_count < 3'd3);
+  // A leave is decided only while the slot-free register is empty and no leave is in the
+  // decision register (that one may still load it).
+  assign rep_room = (done_fifo_count < 3'd3) && (drop_fifo_count < 3'd3) && !fr_busy && !ex_leave;
 
   // Reports: a done of a tag entry, a leaving tag entry (drain), a dropped re-read.
   reg [7:0] lv_status;
@@ -496,7 +510,8 @@ module bnf_sched #(
       t_stg_err_q <= {NUM_TAGS{1'b0}};
       r_free_q    <= {NRR{1'b1}};
       for (i = 0; i < NUM_TAGS; i = i + 1) begin
-        t_stg_cnt_q[i] <= 4'd0;
+        t_stg_cnt_q[i]  <= 4'd0;
+        t_stg_mask_q[i] <= 8'd0;
       end
     end else begin
       // Releases free the entry, end its block chain link and clear its per-tag records.
@@ -507,8 +522,9 @@ module bnf_sched #(
           e_succ_v_q[i] <= 1'b0;
           e_abort_q[i]  <= 1'b0;
           if (i < NUM_TAGS) begin
-            t_stg_err_q[i] <= 1'b0;
-            t_stg_cnt_q[i] <= 4'd0;
+            t_stg_err_q[i]  <= 1'b0;
+            t_stg_cnt_q[i]  <= 4'd0;
+            t_stg_mask_q[i] <= 8'd0;
           end else begin
             r_free_q[i-NUM_TAGS] <= 1'b1;
           end
@@ -530,7 +546,10 @@ module bnf_sched #(
       // Staging reports
       if (stg_live) begin
         if (dh_stg_err) t_stg_err_q[dh_stg_tag] <= 1'b1;
-        else t_stg_cnt_q[dh_stg_tag] <= t_stg_cnt_q[dh_stg_tag] + 4'd1;
+        else begin
+          t_stg_cnt_q[dh_stg_tag] <= t_stg_cnt_q[dh_stg_tag] + 4'd1;
+          t_stg_mask_q[dh_stg_tag][dh_stg_cw] <= 1'b1;
+        end
       end
       // Abort marks
       if (abort_tag_live) e_abort_q[abort_e] <= 1'b1;
@@ -546,6 +565,42 @@ module bnf_sched #(
       if (qm_abort_valid && acc_rr && rc_rd_tag == qm_abort_tag) e_abort_q[rr_pick_e] <= 1'b1;
     end
   end
+
+  // ============================================================================================
+  // Slot free: a program that leaves without an operation after all its codewords were staged
+  // (aborted, or its die offline) returns its slots to the pool, one per cycle
+  // ============================================================================================
+  wire       fr_load = ex_leave && !ex_is_rr && (e_kind_q[ex_entry] == OPK_PROGRAM) &&
+                       !t_stg_err_q[ex_entry[TAG_W-1:0]];
+  reg [7:0] fr_mask_q;
+  reg [8*SLOT_W-1:0] fr_slots_q;
+  wire [7:0] fr_low = fr_mask_q & ~(fr_mask_q - 8'd1);
+  reg [2:0] fr_idx;
+  assign fr_busy = |fr_mask_q;
+
+  always @(*) begin
+    fr_idx = 3'd0;
+    for (i = 0; i < 8; i = i + 1) begin
+      if (fr_low[i]) fr_idx = i[2:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_mask_q <= 8'd0;
+    end else if (fr_load) begin
+      fr_mask_q <= t_stg_mask_q[ex_entry[TAG_W-1:0]];
+    end else if (sd_free_ready) begin
+      fr_mask_q <= fr_mask_q & ~fr_low;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fr_load) fr_slots_q <= t_slots_q[ex_entry[TAG_W-1:0]];
+  end
+
+  assign sd_free_valid = fr_busy;
+  assign sd_free_slot  = fr_slots_q[fr_idx*SLOT_W+:SLOT_W];
 
   // Entry payload (datapath, written at insertion)
   always @(posedge clk) begin

@@ -609,6 +609,9 @@ module bnf_top #(
   wire                          rc_free_valid;
   wire                          rc_free_ready;
   wire [            SLOT_W-1:0] rc_free_slot;
+  wire                          sd_free_valid;
+  wire                          sd_free_ready;
+  wire [            SLOT_W-1:0] sd_free_slot;
 
   // ============================================================================================
   // Register file
@@ -991,6 +994,9 @@ module bnf_top #(
       .dh_stg_cw        (dh_stg_cw),
       .dh_stg_slot      (dh_stg_slot),
       .dh_stg_err       (dh_stg_err),
+      .sd_free_valid    (sd_free_valid),
+      .sd_free_ready    (sd_free_ready),
+      .sd_free_slot     (sd_free_slot),
       .rc_rd_valid      (rc_rd_valid),
       .rc_rd_ready      (rc_rd_ready),
       .rc_rd_tag        (rc_rd_tag),
@@ -1380,6 +1386,9 @@ module bnf_top #(
       .rc_free_valid    (rc_free_valid),
       .rc_free_ready    (rc_free_ready),
       .rc_free_slot     (rc_free_slot),
+      .sd_free_valid    (sd_free_valid),
+      .sd_free_ready    (sd_free_ready),
+      .sd_free_slot     (sd_free_slot),
       .cfg_pool_read_min(cfg_pool_read_min),
       .sts_pool_free    (sts_pool_free)
   );
