@@ -5,13 +5,16 @@
 //   other rings' unused reserves (sq_tag_resv minus tags held, at least 0), so every ring finds
 //   its reserve; rings holding descriptors are served by weighted round robin (sq_weight,
 //   ring 0 first). The granted descriptor's 256 used bits are read from the prefetch RAM beat
-//   by beat and decoded per doc/interfaces.rst "Descriptor". Every descriptor takes a tag: the
+//   by beat and decoded per the Interfaces page, "Descriptor". Every descriptor takes a tag: the
 //   tag-table write (tw_*) records it, a valid command goes to the dispatch queues (dp_*), and
 //   an invalid or fetch-error descriptor is marked for immediate completion (status INVALID or
 //   FETCH_ERR, cid FFFFh for a fetch error).
 // Pipeline: one descriptor at a time, IDLE (grant, tag) -> READ (beats) -> LAST -> DECODE ->
 //   WRITE, about 5 + 256/AXI_DW cycles; the reserve check is registered in two stages and is
 //   fresh again when the next grant comes, since a grant is at least five cycles after the last.
+//   Its stage 2 compares a free count and unused reserves of the same cycle (the free count is
+//   registered alongside stage 1): a free of a reserving ring's tag raises both, and seeing only
+//   the raised free count would let another ring take that ring's reserve.
 // Handshakes: tw_valid is a pulse; dp_valid/dp_ready for the dispatch push; fr_valid frees a
 //   tag (a pulse, always accepted: the free list has room for every tag).
 `include "bnf_assert.vh"
@@ -173,6 +176,7 @@ module bnf_qm_intake #(
   reg [    NR*8-1:0] rs_unused_nxt;
   reg [      NR-1:0] rs_ok_q;
   reg [      NR-1:0] rs_ok_nxt;
+  reg [     TAG_W:0] rs_fl_count_q;  // fl_count, registered with rs_unused_q
   reg [         9:0] rs_total;
   reg [         9:0] rs_others;
   reg [         7:0] rs_resv;
@@ -208,19 +212,21 @@ module bnf_qm_intake #(
         {2'd0, rs_unused_q[31:24]};
     for (r = 0; r < NR; r = r + 1) begin
       rs_others    = rs_total - {2'd0, rs_unused_q[r*8+:8]};
-      rs_ok_nxt[r] = ({{(9 - TAG_W) {1'b0}}, fl_count} > rs_others);
+      rs_ok_nxt[r] = ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} > rs_others);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_used_q   <= {(NR * CNT_W) {1'b0}};
-      rs_unused_q <= {(NR * 8) {1'b0}};
-      rs_ok_q     <= {NR{1'b0}};
+      rs_used_q     <= {(NR * CNT_W) {1'b0}};
+      rs_unused_q   <= {(NR * 8) {1'b0}};
+      rs_ok_q       <= {NR{1'b0}};
+      rs_fl_count_q <= {(TAG_W + 1) {1'b0}};
     end else begin
-      rs_used_q   <= rs_used_nxt;
-      rs_unused_q <= rs_unused_nxt;
-      rs_ok_q     <= rs_ok_nxt;
+      rs_used_q     <= rs_used_nxt;
+      rs_unused_q   <= rs_unused_nxt;
+      rs_ok_q       <= rs_ok_nxt;
+      rs_fl_count_q <= fl_count;
     end
   end
 
