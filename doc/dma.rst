@@ -144,7 +144,9 @@ Not implemented
 ---------------
 
 - An abort does not cut a burst already issued (only at burst boundaries, as specified).
-- An aborted program whose sectors were all staged is the scheduler's to free: the DMA no
-  longer owns its slots.
 - A ``qm_h2s`` job that is still waiting in the queue manager's output when its abort pulse
-  comes is not recognized as aborted (the pulse is matched against accepted records only).
+  comes is not recognized as aborted (the pulse is matched against accepted records only): it is
+  staged in full and reported good. The program still completes as ABORTED (the scheduler's
+  entry carries the abort mark), and the scheduler, which owns the slots of a fully staged
+  program, frees them when the program leaves (the Die scheduler page, rule 7); the cost is the
+  host read and encode of a program that is not written.
