@@ -1,0 +1,195 @@
+// Unit testbench top of the layered min-sum decoder bnf_ldpc_ms, built once per configuration
+// (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: ms_hard, ms_soft,
+// ms_shared_column_early_term, ms_first_iter_and_limit, ms_back_to_back, ms_edge_rate, ms_reset,
+// ms_settings, ms_ctab_busy, ms_stress. Expected values come from the reference model (dv/model,
+// DPI-C).
+module bnf_ldpc_ms_tb;
+  import bnf_codec_tb_cfg_pkg::*;
+  import bnf_ms_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  bnf_tb_ctl_if ctl (.clk(clk));
+  bnf_tb_ctab_if ctab (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_buf_if bufp (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_hs_if job (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_hs_if res (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_llr_if llr (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+
+  logic [NUM_CODES-1:0] ms_code_busy;
+
+  // Register file: the code-table port as firmware uses it (CTAB_SEL, CTAB_DATA, CTAB_STATUS,
+  // ERR_STATUS), with the unit's code-busy outputs. The unit's broadcast input takes the
+  // register file's writes, or the loader's (a test never runs both at once).
+  bnf_tb_apb_if apb (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_ctab_if rg_ctab (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_regs u_regs (
+      .clk      (clk),
+      .rst_n    (ctl.rst_n),
+      .apb      (apb),
+      .rg_ctab  (rg_ctab),
+      .code_busy(ms_code_busy)
+  );
+  logic               ut_ctab_valid;
+  logic [ CODE_W-1:0] ut_ctab_code;
+  logic [CTAB_AW-1:0] ut_ctab_addr;
+  logic [       31:0] ut_ctab_data;
+  assign ut_ctab_valid = rg_ctab.wr_valid | ctab.wr_valid;
+  assign ut_ctab_code = rg_ctab.wr_valid ? rg_ctab.wr_code : ctab.wr_code;
+  assign ut_ctab_addr = rg_ctab.wr_valid ? rg_ctab.wr_addr : ctab.wr_addr;
+  assign ut_ctab_data = rg_ctab.wr_valid ? rg_ctab.wr_data : ctab.wr_data;
+  assign ctl.code_busy = 4'(ms_code_busy);
+  assign res.payload[63:MS_RES_END] = '0;
+  // the decoder has only the write handshake of the buffer agent port
+  assign bufp.rreq_valid = 1'b0;
+  assign bufp.rreq_slot = '0;
+  assign bufp.rreq_word = '0;
+  assign bufp.rreq_len = '0;
+  assign bufp.rdat_ready = 1'b0;
+
+  bnf_ldpc_ms #(
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .BR_MAX   (BR_MAX),
+      .NUM_CODES(NUM_CODES),
+      .AXI_DW   (AXI_DW),
+      .CPC      (CPC),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_dut (
+      // clock and reset
+      .clk             (clk),
+      .rst_n           (ctl.rst_n),
+      // code-table broadcast
+      .ctab_wr_valid   (ut_ctab_valid),
+      .ctab_wr_code    (ut_ctab_code),
+      .ctab_wr_addr    (ut_ctab_addr),
+      .ctab_wr_data    (ut_ctab_data),
+      .ms_code_busy    (ms_code_busy),
+      // configuration
+      .cfg_ms_max_iter (ctl.cfg[MS_CFG_MAX_ITER_LSB+:6]),
+      .cfg_ms_offset   (ctl.cfg[MS_CFG_OFFSET_LSB+:3]),
+      .cfg_ms_hard_mag (ctl.cfg[MS_CFG_HARD_MAG_LSB+:7]),
+      .cfg_ms_soft_mag (ctl.cfg[MS_CFG_SOFT_MAG_LSB+:28]),
+      // job
+      .ms_job_valid    (job.valid),
+      .ms_job_ready    (job.ready),
+      .ms_job_soft     (job.payload[MS_JOB_SOFT_LSB]),
+      .ms_job_wb_slot  (job.payload[MS_JOB_SLOT_LSB+:SLOT_W]),
+      .ms_job_code     (job.payload[MS_JOB_CODE_LSB+:CODE_W]),
+      .ms_job_ctx      (job.payload[MS_JOB_CTX_LSB+:CTX_W]),
+      // LLR stream
+      .sc_llr_valid    (llr.valid),
+      .sc_llr_ready    (llr.ready),
+      .sc_llr_data     (llr.data),
+      .sc_llr_last     (llr.last),
+      // result
+      .ms_res_valid    (res.valid),
+      .ms_res_ready    (res.ready),
+      .ms_res_ctx      (res.payload[MS_RES_CTX_LSB+:CTX_W]),
+      .ms_res_ok       (res.payload[MS_RES_OK_LSB]),
+      .ms_res_iter     (res.payload[MS_RES_ITER_LSB+:6]),
+      // buffer write
+      .ms_wr_valid     (bufp.wr_valid),
+      .ms_wr_ready     (bufp.wr_ready),
+      .ms_wr_slot      (bufp.wr_slot),
+      .ms_wr_word      (bufp.wr_word),
+      .ms_wr_data      (bufp.wr_data),
+      // performance counters
+      .perf_clear      (ctl.perf_clear),
+      .ms_edges_used   (ctl.perf_used),
+      .ms_edges_offered(ctl.perf_offered)
+  );
+
+  initial begin : main
+    string test_name;
+    bnf_ms_test_base t;
+    bnf_ms_test_hard t_hard;
+    bnf_ms_test_soft t_soft;
+    bnf_ms_test_shared_column_early_term t_shared;
+    bnf_ms_test_first_iter_and_limit t_first;
+    bnf_ms_test_back_to_back t_b2b;
+    bnf_ms_test_edge_rate t_rate;
+    bnf_ms_test_reset t_reset;
+    bnf_ms_test_settings t_settings;
+    bnf_ms_test_ctab_busy t_ctab_busy;
+    bnf_ms_test_stress t_stress;
+    // power-up: the reset is asserted with an edge before the first clock edge, so that every
+    // asynchronously reset flop (the checkers' included) leaves its random initial state
+    ctl.rst_n = 1'b1;
+    #(1);
+    ctl.rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ms_hard";
+    case (test_name)
+      "ms_hard": begin
+        t_hard = new(ctl, ctab, bufp, job, res, llr);
+        t = t_hard;
+      end
+      "ms_soft": begin
+        t_soft = new(ctl, ctab, bufp, job, res, llr);
+        t = t_soft;
+      end
+      "ms_shared_column_early_term": begin
+        t_shared = new(ctl, ctab, bufp, job, res, llr);
+        t = t_shared;
+      end
+      "ms_first_iter_and_limit": begin
+        t_first = new(ctl, ctab, bufp, job, res, llr);
+        t = t_first;
+      end
+      "ms_back_to_back": begin
+        t_b2b = new(ctl, ctab, bufp, job, res, llr);
+        t = t_b2b;
+      end
+      "ms_edge_rate": begin
+        t_rate = new(ctl, ctab, bufp, job, res, llr);
+        t = t_rate;
+      end
+      "ms_reset": begin
+        t_reset = new(ctl, ctab, bufp, job, res, llr);
+        t = t_reset;
+      end
+      "ms_settings": begin
+        t_settings = new(ctl, ctab, bufp, job, res, llr);
+        t = t_settings;
+      end
+      "ms_ctab_busy": begin
+        t_ctab_busy = new(ctl, ctab, bufp, job, res, llr);
+        t = t_ctab_busy;
+      end
+      "ms_stress": begin
+        t_stress = new(ctl, ctab, bufp, job, res, llr);
+        t = t_stress;
+      end
+      default: begin
+        $display("TEST FAILED: %s: no such test", test_name);
+        $fatal(1, "unknown test");
+      end
+    endcase
+    // the loader writes only the image words that the unit's address port reaches
+    t.loader.aw = $bits(u_dut.ctab_wr_addr);
+    t.apb = new(apb, rg_ctab);
+    t.run();
+  end
+endmodule
