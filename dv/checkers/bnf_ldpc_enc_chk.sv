@@ -141,7 +141,8 @@ module bnf_ldpc_enc_chk #(
   else chk_fail($sformatf("%m: done after %0d of %0d parity writes", n_wr, par_words));
 
   a_done_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_done_valid |-> int'(enc_done_slot) == job_slot)
+  assert property (@(posedge clk) disable iff (!rst_n) enc_done_valid |->
+      int'(enc_done_slot) == job_slot)
   else chk_fail($sformatf("%m: done for slot %0d, job slot %0d", enc_done_slot, job_slot));
 
   // One job at a time.
