@@ -2,10 +2,10 @@ AXI master (bnf_axi_mst)
 ========================
 
 ``bnf_axi_mst`` is the block's only AXI4 master. It merges two read requesters and two write
-requesters ("Requesters of the AXI master" in ``doc/interfaces.rst``) onto one 128-bit
-(enterprise-8ch) or 64-bit (boot-2ch) port with 16 IDs. The RTL is ``rtl/axi/bnf_axi_mst.v``
-and the register slice ``rtl/axi/bnf_axi_slice.v``; the bound checkers are
-``dv/checkers/bnf_axi_mst_chk.sv`` and ``dv/checkers/bnf_axi_slice_chk.sv``.
+requesters (the Interfaces page, section Unit-to-unit interfaces, "Requesters of the AXI
+master") onto one 128-bit (enterprise-8ch) or 64-bit (boot-2ch) port with 16 IDs. The RTL is
+``rtl/axi/bnf_axi_mst.v`` and the register slice ``rtl/axi/bnf_axi_slice.v``; the bound
+checkers are ``dv/checkers/bnf_axi_mst_chk.sv`` and ``dv/checkers/bnf_axi_slice_chk.sv``.
 
 Parameters: ``AXI_DW`` (64 or 128), ``AXI_IDW`` (4), ``AXI_AW`` (32 to 64), ``OUTST``
 (outstanding bursts per requester, default 8).

@@ -154,7 +154,10 @@ Completion entry (16 bytes)
      - ``[15:0]`` the ring's head after this descriptor, ``[31:16]`` reserved
 
 The phase bit starts at 1 and inverts at every wrap of the completion ring, so firmware tells new
-entries from old ones without reading a register.
+entries from old ones without reading a register. The block makes word 0, with the phase bit,
+visible last: at a 128-bit AXI the entry is one beat; at 64 bits words 2-3 are written first and
+words 0-1 only after that write's OKAY response (the Queue manager page, section Completion
+writer).
 
 Status codes
 ------------
@@ -302,7 +305,11 @@ DMA to recovery controller: sector written (``ds_done_*``)
 
 Recovery controller to queue manager: codeword report (``rc_cw_*``)
   ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``status[7:0]``, ``tier[2:0]``, ``iter[5:0]``,
-  ``flips[15:0]``, ``retry[3:0]``, ``crc_err``. Exactly one per codeword of a read command.
+  ``flips[15:0]``, ``retry[3:0]``, ``crc_err``. Exactly one per codeword of a read command
+  whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK (time-out, offline
+  die, or a leave from the scheduler without an operation) handed no codeword to the recovery
+  controller and gets no report: the queue manager completes it on ``sd_done`` with every
+  codeword failed.
 
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /

@@ -6,8 +6,8 @@ validates it, hands valid commands to the die scheduler (``qm_cmd_*``) and progr
 the DMA (``qm_h2s_*``), collects the pieces of every command, and writes completions out of
 order into the completion ring. It also aborts commands by id and feeds the error log, the
 per-die counters and the error and completion events of the register file. Interfaces and
-formats: ``doc/interfaces.rst`` ("Descriptor", "Completion entry", "Status codes" and the
-unit-to-unit handshakes); registers: ``doc/registers.rst``.
+formats: the Interfaces page (sections Descriptor, Completion entry, Status codes and
+Unit-to-unit interfaces); registers: the Registers page.
 
 The RTL is in ``rtl/qm/``, one submodule per function, each with a bound checker
 ``dv/checkers/bnf_qm*_chk.sv``:
@@ -95,10 +95,14 @@ Tag allocation and decode
 The free list (``bnf_fifo_sync`` of ``NUM_TAGS`` tags) is filled with every tag after reset.
 Per ring the intake counts the tags held; the unused reserve of a ring is
 ``max(sq_tag_resv - held, 0)``. Ring ``r`` may take a tag only while the free tags outnumber
-the sum of the other rings' unused reserves; both stages are registered, and the intake's
-next grant comes at least five cycles after the last one, when they are fresh again (frees
-only make the registered values conservative). Among the rings that hold a descriptor and pass
-the rule, ``bnf_qm_wrr`` with the ring weights picks one.
+the sum of the other rings' unused reserves. Stage 1 registers the unused reserves (from the
+held counts) and, alongside them, the free count; stage 2 compares the two and registers the
+per-ring permission. Both operands of the compare therefore describe the same cycle: a free of
+a tag of a reserving ring raises the free count and that ring's unused reserve together, and
+seeing only the raised free count would let another ring take that reserve. An older but
+consistent snapshot is safe, and the intake's next grant comes at least five cycles after the
+last one, when the stages hold the effect of that grant. Among the rings that hold a
+descriptor and pass the rule, ``bnf_qm_wrr`` with the ring weights picks one.
 
 Every descriptor takes a tag, invalid ones included, so that every completion goes the same
 way. The intake reads the granted descriptor beat by beat (``pf_rd_*``, one cycle latency),
@@ -107,7 +111,7 @@ table (``tw_valid``, one pulse) in the first cycle of WRITE, together with the d
 for a valid command. States: ``IN_INIT`` (fill the free list), ``IN_IDLE``, ``IN_READ``,
 ``IN_LAST``, ``IN_DEC``, ``IN_WRITE``; a descriptor takes ``5 + 256 / AXI_DW`` cycles.
 
-Validation follows ``doc/interfaces.rst`` "Descriptor": unknown opcode; die not below
+Validation follows the Interfaces page, section Descriptor: unknown opcode; die not below
 ``NUM_CH * DIES_PER_CH``; a read with ``cw_count = 0`` or ``cw_start + cw_count >
 cw_per_page``; a program with ``cw_start != 0`` or ``cw_count != cw_per_page``; for reads and
 programs a code not below ``NUM_CODES`` or not loaded (``rg_code_loaded``), a data address not
@@ -147,9 +151,23 @@ expected (``cw_cnt`` for a valid read, 0 otherwise), status, word 1 (read summar
 ``rc_cw_*`` reports are in, or at once for an invalid or fetch-error descriptor, or on a forced
 completion.
 
-- The status keeps the report whose code ranks highest in ``doc/interfaces.rst`` precedence
-  (ABORTED, FETCH_ERR, INVALID, DIE_OFFLINE, TIMEOUT, INT_DATA_ERR, PROG_FAIL, ERASE_FAIL,
-  HOST_RD_ERR, HOST_WR_ERR, UNCORR, then OK; an unknown code ranks with UNCORR).
+A read whose ``sd_done`` status is not OK (TIMEOUT or DIE_OFFLINE from the sequencer, or the
+ABORTED or DIE_OFFLINE of an entry that left the scheduler without an operation) completes on
+that ``sd_done`` alone: every codeword counts as failed (mask bits ``0 .. cw_cnt - 1`` set), and
+word 1 holds no decode summary (zero). No ``rc_cw_*`` report can follow for such a read, because
+none of its codewords reached the recovery controller: a read's data-out follows its last busy
+wait, a time-out ends the operation before any data-out (the die reset and the retries start
+again from the read command), an offline die or a scheduler leave issues no operation at all,
+and an abort does not touch an operation already on the die (its ``sd_done`` then carries the
+die's status, OK, and the recovery controller reports every codeword with ABORTED). The
+checker asserts that a failing ``sd_done`` never follows a codeword report of the same command.
+A multi-plane read (not yet in RTL) must keep this per plane: each tag's ``sd_done`` status is
+that of its own plane.
+
+- The status keeps the report whose code ranks highest in the precedence of the Interfaces
+  page, section Status codes (ABORTED, FETCH_ERR, INVALID, DIE_OFFLINE, TIMEOUT, INT_DATA_ERR,
+  PROG_FAIL, ERASE_FAIL, HOST_RD_ERR, HOST_WR_ERR, UNCORR, then OK; an unknown code ranks with
+  UNCORR).
 - The read summary: most iterations, highest tier (TIER_NONE, a codeword not decoded, does not
   count), most retry steps, OR of the CRC-mismatch flags, flips summed and saturated at 65,535.
   Bit ``i`` of the mask is set for a codeword report whose status is not OK, with
@@ -188,19 +206,39 @@ Completion writer
 ``bnf_qm_cpl`` takes tags from the completion queue in completion order: IDLE (pop, read the
 tag table and the record), READ (build the 16-byte entry and the 96-bit log record), ISSUE
 (wait for ring space, an outstanding slot and, for a failed command, log room), SEND (AW and
-the ``128 / AXI_DW`` W beats). The entry goes to ``cq_base + 16 * tail`` (the base's low four
-bits and bits above ``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the
-tail wraps to 0. The ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring
-size below 2 holds every entry; a size of 0 resets tail and phase.
+W). The entry goes to ``cq_base + 16 * tail`` (the base's low four bits and bits above
+``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the tail wraps to 0. The
+ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring size below 2 holds
+every entry; a size of 0 resets tail and phase.
+
+The phase bit is made visible last, so a host that sees a new phase in word 0 finds the whole
+entry written, whatever the interconnect does with the beats of a burst:
+
+- 128-bit port: the entry is one single-beat write (``awlen = 0``), which a 16-byte aligned
+  beat of the bus width writes as a whole.
+- 64-bit port: two single-beat writes. SEND writes words 2-3 at ``entry + 8``; WAIT holds the
+  writer until that write's response (the youngest write in flight, so every earlier entry has
+  its response by then); on OKAY the writer sends words 0-1, with the phase bit, at the entry
+  address (SEND again), in the same cycle as the response. An error response on words 2-3
+  drops the second write: the entry is lost (counted, logged and signalled as below) and its
+  phase bit is never written. Only the response of the phase-carrying write raises
+  ``ev_cmpl``. The cost is one AXI write latency per entry at boot-2ch, where the command rate
+  is far lower.
 
 When the entry issues, its tag is freed (back to the intake's free list and reserve count) and
-its log record enters the outstanding queue (8 entries, one per write in flight). A failed
-command (status not OK) writes its record to the log queue (4 entries, ``qm_log_*``). The write
-response pops the outstanding queue: OKAY raises ``ev_cmpl`` (the completion-written event of
-the coalescing); SLVERR/DECERR counts the entry as lost (``sts_cq_lost``, saturating), raises
-``ev_cpl_wr_err`` and logs the record again with bit 86 (lost) set. ``qc_b_ready`` is the log
-queue's room, so a lost entry's record is never dropped. Gathering contiguous entries into one
-burst is not done.
+its log record enters the outstanding queue (8 entries, one per write in flight, each with a
+flag telling whether it carries the phase bit). A failed command (status not OK) writes its
+record to the log queue (4 entries, ``qm_log_*``). The write response pops the outstanding
+queue: OKAY of a phase-carrying write raises ``ev_cmpl`` (the completion-written event of the
+coalescing); SLVERR/DECERR on either write of an entry counts the entry as lost
+(``sts_cq_lost``, saturating), raises ``ev_cpl_wr_err`` and logs the record again with bit 86
+(lost) set. ``qc_b_ready`` is the log queue's room, so a lost entry's record is never dropped.
+
+Entries are not gathered into multi-entry bursts: completions leave one per write, in
+completion order, which keeps each entry's phase ordering independent of its neighbours'. At
+128 bits the writer issues an entry every 4 to 5 cycles with up to 8 in flight, far above the
+command rate (one per several hundred cycles at queue depth 64), so gathering would only save
+AXI transactions, not completion latency.
 
 Log record (``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, ``[31:24]`` tag,
 ``[51:32]`` row, ``[59:52]`` die, ``[61:60]`` ring, ``[71:64]`` failed codeword mask,
@@ -217,10 +255,11 @@ Latency and throughput
   grant, read, decode, write, command queue, output register).
 - Last piece report to the completion's AW on the AXI port: 7 cycles (P1, P2, queue, IDLE,
   READ, ISSUE, the AXI master's slice), measured by the smoke test from the ``sd_done``
-  handshake to the AW handshake with ``awready`` high; to ``ev_cmpl`` add the AXI write
-  latency.
+  handshake to the entry's first AW handshake with ``awready`` high; to ``ev_cmpl`` add the AXI
+  write latency (at 64 bits twice, plus about 3 cycles).
 - Intake: one descriptor per ``5 + 256 / AXI_DW`` cycles; completion writer: one entry per 4 to
-  5 cycles with up to 8 writes in flight; piece tracker: one report per cycle. At queue depth
+  5 cycles with up to 8 writes in flight at 128 bits, one entry per AXI write latency plus about
+  6 cycles at 64 bits; piece tracker: one report per cycle. At queue depth
   64 over 32 dies the command rate is one per several hundred cycles.
 
 Timing
@@ -237,9 +276,5 @@ Not implemented, weaknesses
 
 - A command offered to the scheduler before an abort broadcast but accepted after it still
   executes (it completes with ABORTED).
-- At a 64-bit AXI a completion entry is one two-beat burst with the phase bit in the first
-  beat; the host must not observe the first beat before the second (the interconnect must make
-  a burst visible as a whole). Writing the second half first and waiting for its response would
-  remove the assumption at a cost of one write latency per entry.
 - A ring reconfigured while it holds prefetched descriptors keeps them with their old slots.
 - An abort marks only the lowest open tag with the id; duplicate ids are the firmware's.

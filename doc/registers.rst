@@ -12,7 +12,7 @@ reads back, and a pulse goes to the unit). A write-only register writes unstrobe
 
 Each RW field drives a level ``cfg_<field>`` (lower case, as listed) to its unit; each RO field is
 an input ``sts_<field>``. Reset values below are the specification's defaults; the decoder
-defaults are chosen in ``doc/codec.rst`` ("Default settings") and repeated here.
+defaults are chosen in the LDPC codec page, section Default settings, and repeated here.
 
 Identification and global control (0x0000)
 ------------------------------------------
@@ -252,27 +252,29 @@ Codec (0x0600)
    * - 0x600
      - BF_CTRL
      - RW
-     - ``[5:0]`` ``bf_max_iter``
+     - ``[5:0]`` ``bf_max_iter`` (12)
    * - 0x604, 0x608
      - BF_THR_W01, BF_THR_W2
      - RW
-     - ``bf_thr_w[47:0]``: W0 ``[15:0]``, W1 ``[31:16]`` of 0x604; W2 ``[15:0]`` of 0x608
+     - ``bf_thr_w[47:0]``: W0 ``[15:0]`` (48), W1 ``[31:16]`` (16) of 0x604; W2 ``[15:0]`` (10)
+       of 0x608
    * - 0x60C
      - BF_THR_T
      - RW
-     - ``bf_thr_t[11:0]``: T0 ``[2:0]`` .. T3 ``[11:9]``
+     - ``bf_thr_t[11:0]``: T0 ``[2:0]`` .. T3 ``[11:9]`` (4, 3, 3, 2)
    * - 0x610
      - MS_CTRL
      - RW
-     - ``[5:0]`` ``ms_max_iter``, ``[10:8]`` ``ms_offset``, ``[22:16]`` ``ms_hard_mag``
+     - ``[5:0]`` ``ms_max_iter`` (20), ``[10:8]`` ``ms_offset`` (1), ``[22:16]``
+       ``ms_hard_mag`` (8)
    * - 0x614
      - MS_SOFT_MAG
      - RW
-     - ``ms_soft_mag[27:0]``: mag0 ``[6:0]`` .. mag3 ``[27:21]``
+     - ``ms_soft_mag[27:0]``: mag0 ``[6:0]`` .. mag3 ``[27:21]`` (1, 2, 5, 10)
    * - 0x618
      - SOFT_LLR
      - RW
-     - ``soft_llr[23:0]``: entry t in ``[3t+2:3t]``
+     - ``soft_llr[23:0]``: entry t in ``[3t+2:3t]`` (t = 0 .. 7: 3, 4, 0, 4, 1, 5, 0, 7)
    * - 0x61C
      - RETRY_LADDER
      - RW
@@ -356,7 +358,7 @@ Performance and per-die counters (0x0900, 0x0A00)
    * - 0x940, 0x944
      - MS_EDGES_USED, MS_EDGES_OFFERED
      - RO
-     - min-sum edge-update counters (``doc/codec.rst``)
+     - min-sum edge-update counters (the LDPC codec page)
    * - 0x948 + 4t
      - DEC_TIER[t]
      - RO

@@ -1,7 +1,7 @@
 Register file (bnf_regs)
 ========================
 
-``bnf_regs`` is the APB4 slave that holds the register map of ``doc/registers.rst``: every
+``bnf_regs`` is the APB4 slave that holds the register map of the Registers page: every
 configuration field as a ``cfg_*`` level, the doorbell and abort pulses, the code-table window
 and its broadcast, the 16-entry error log, interrupt coalescing and error status, and the
 performance and per-die counters. The RTL is in ``rtl/regs/``: ``bnf_regs.v`` (APB, global,
@@ -109,11 +109,12 @@ to the min-sum decoder).
 Reset values
 ------------
 
-As listed in ``doc/registers.rst``. The decoder fields use BF_MAX_ITER 16, W = {200, 60, 20},
-T = {4, 4, 3, 3}, MS_MAX_ITER 20, MS_OFFSET 1, MS_HARD_MAG 12, MS_SOFT_MAG {2, 6, 12, 20} and a
-SOFT_LLR table that runs from a strong 0 (``t = 0``: sign 0, magnitude 3) to a strong 1
-(``t = 7``: sign 1, magnitude 3), the interim values until ``doc/codec.rst`` "Default settings"
-fixes them. RETRY_SET[k] resets to zero; firmware programs the ladder.
+As listed in the Registers page. The decoder fields take the defaults of the LDPC codec page,
+section Default settings (BF_MAX_ITER 12, W = {48, 16, 10}, T = {4, 3, 3, 2}, MS_MAX_ITER 20,
+MS_OFFSET 1, MS_HARD_MAG 8, MS_SOFT_MAG {1, 2, 5, 10}, SOFT_LLR {3, 4, 0, 4, 1, 5, 0, 7} for
+``t = 0 .. 7``); RETRY_LADDER resets to four retry steps with the soft-read offset sets
+{0xF, 0, 1}, and RETRY_SET[k] to the signed offset steps -1, +1, -2, +2, -3, +3, -4, +4 in its
+first byte.
 
 Verification
 ------------

@@ -136,9 +136,11 @@ int bnf_submit(struct bnf_dev *d, unsigned ring, const struct bnf_desc *x) {
   return BNF_OK;
 }
 
-/* Consumes the entry at the head if its phase bit is the current pass's. An entry lost to a
- * completion-write error (ERR_STATUS completion write error, CQ_TAIL lost count) never shows
- * its phase: recovering from it (reading the error log, resetting the ring) is the caller's. */
+/* Consumes the entry at the head if its phase bit is the current pass's. The block makes word 0
+ * (with the phase bit) visible last, so once the phase matches, the words read after the read
+ * barrier are the entry's. An entry lost to a completion-write error (ERR_STATUS completion
+ * write error, CQ_TAIL lost count) never shows its phase: recovering from it (reading the error
+ * log, resetting the ring) is the caller's. */
 int bnf_poll_cpl(struct bnf_dev *d, struct bnf_cpl *out) {
   volatile uint32_t *e;
   uint32_t w0;

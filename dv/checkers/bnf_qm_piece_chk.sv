@@ -3,7 +3,8 @@
 // The event arbiter's grant is one-hot and always takes an allocation; the reporting units
 // hold their reports until ready and report only open tags; an allocation never hits an open
 // tag; the completion queue is never written while full; a tag completes at most once per
-// allocation.
+// allocation; an array result that is not OK (on which a read completes at once) never follows
+// a codeword report of the same command.
 module bnf_qm_piece_chk #(
     parameter int NUM_TAGS = 64
 ) (
@@ -28,18 +29,33 @@ module bnf_qm_piece_chk #(
 
   import bnf_chk_pkg::chk_fail;
 
-  bit allocated[NUM_TAGS];
+  bit          allocated[NUM_TAGS];
+  int unsigned cw_seen  [NUM_TAGS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (allocated[i]) allocated[i] = 1'b0;
+      foreach (cw_seen[i]) cw_seen[i] = 0;
     end else begin
       if (pc_done_valid) begin
         if (!allocated[pc_done_tag])
           chk_fail($sformatf("%m: tag %0d completed twice", pc_done_tag));
         allocated[pc_done_tag] = 1'b0;
       end
-      if (tw_valid) allocated[tw_tag] = 1'b1;
+      if (sd_done_valid && sd_done_ready && sd_done_status != 8'h00 &&
+          cw_seen[sd_done_tag] != 0) begin
+        chk_fail($sformatf(
+                 "%m: array result %h for tag %0d after %0d codeword reports",
+                 sd_done_status,
+                 sd_done_tag,
+                 cw_seen[sd_done_tag]
+                 ));
+      end
+      if (rc_cw_valid && rc_cw_ready) cw_seen[rc_cw_tag]++;
+      if (tw_valid) begin
+        allocated[tw_tag] = 1'b1;
+        cw_seen[tw_tag]   = 0;
+      end
     end
   end
 

@@ -5,8 +5,8 @@
 //   (bnf_qm_intake), records it in the tag table (bnf_qm_ttab), sends valid commands to the die
 //   scheduler and program staging jobs to the DMA (bnf_qm_disp), tracks the pieces of every
 //   command (bnf_qm_piece), aborts by command id (bnf_qm_abort) and writes completions out of
-//   order into the completion ring (bnf_qm_cpl). Ports and formats: doc/interfaces.rst; the
-//   microarchitecture: doc/qm.rst.
+//   order into the completion ring (bnf_qm_cpl). Ports and formats: the Interfaces page; the
+//   microarchitecture: the Queue manager page.
 // Latency: a descriptor arrives in the prefetch buffer about 20 cycles after its doorbell plus
 //   the AXI read latency; it reaches qm_cmd_* 8 + 256/AXI_DW cycles later. A command's last
 //   piece report reaches the completion write (qc AW) about 6 cycles later.

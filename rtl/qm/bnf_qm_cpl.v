@@ -1,17 +1,20 @@
 // bnf_qm_cpl: completion writer of the queue manager.
 //
 // Function: takes completed tags from the completion queue in completion order, reads their
-//   tag-table fields and piece records, and writes each 16-byte entry (doc/interfaces.rst
-//   "Completion entry") at cq_base + 16 * tail through the qc write requester (ID 4, one burst
-//   of 128/AXI_DW beats). The phase bit starts at 1 and inverts when the tail wraps. A full ring
-//   (tail + 1 = head) holds the entry until the head doorbell moves. Once an entry is issued its
-//   tag is freed (fr_*). A failed command (status not OK) writes one error-log record; a write
-//   response with SLVERR/DECERR counts the entry as lost (sts_cq_lost, saturating), raises
-//   ev_cpl_wr_err and logs the entry's record again with the lost flag (bit 86); an OKAY
-//   response raises ev_cmpl, the completion-written event of the interrupt coalescing.
-// Pipeline: IDLE (pop a tag, read) -> READ (fields arrive, entry built) -> ISSUE (wait for ring
-//   space, an outstanding slot and the log) -> SEND (AW and W) -> IDLE; up to CPL_OUTST entries
-//   await their write responses, each with its log record in the outstanding queue.
+//   tag-table fields and piece records, and writes each 16-byte entry (the Interfaces page,
+//   section Completion entry) at cq_base + 16 * tail through the qc write requester (ID 4). The
+//   phase bit starts at 1 and inverts when the tail wraps. A full ring (tail + 1 = head) holds
+//   the entry until the head doorbell moves. Once an entry issues its tag is freed (fr_*). A
+//   failed command (status not OK) writes one error-log record; a write response with
+//   SLVERR/DECERR counts the entry as lost (sts_cq_lost, saturating), raises ev_cpl_wr_err and
+//   logs the entry's record again with the lost flag (bit 86); the OKAY response of the write
+//   that carries the phase bit raises ev_cmpl, the completion-written event of the coalescing.
+// Ordering: the phase bit becomes visible last. At a 128-bit port the entry is one beat. At a
+//   64-bit port words 2-3 go first (one beat at +8) and words 0-1 with the phase bit only after
+//   that write's OKAY response; an error on the first write drops the second (entry lost).
+// Pipeline: IDLE (pop a tag, read) -> READ (entry built) -> ISSUE (wait for ring space, an
+//   outstanding slot and the log) -> SEND (AW and W) -> IDLE, or at 64 bits -> WAIT (response of
+//   words 2-3) -> SEND (words 0-1) -> IDLE; up to CPL_OUTST writes await their responses.
 // Handshakes: qc AW and W from registers; qc_b_ready is the log queue's room (a lost entry
 //   always finds room for its record); qm_log_* from the log queue head.
 `include "bnf_assert.vh"
@@ -86,28 +89,27 @@ module bnf_qm_cpl #(
   `include "bnf_defs.vh"
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
-  localparam integer BEATS = 128 / AXI_DW;
-  localparam integer BT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  // A 64-bit port writes the entry in two single-beat writes, phase half last.
+  localparam integer SPLIT = (AXI_DW == 64) ? 1 : 0;
   localparam integer REC_W = 96;
+  localparam integer OB_W = REC_W + 1;
   localparam integer CPL_OUTST = 8;
   localparam integer LOG_DEPTH = 4;
   localparam integer REC_LOST = 86;
-  localparam integer BEATS_M1 = BEATS - 1;
-  localparam [7:0] CPL_LEN = BEATS_M1[7:0];
-  localparam [BT_W-1:0] BT_LAST = BEATS_M1[BT_W-1:0];
   localparam [14:0] LOST_SAT = 15'h7FFF;
   // States
-  localparam [1:0] CW_IDLE = 2'd0;
-  localparam [1:0] CW_READ = 2'd1;
-  localparam [1:0] CW_ISSUE = 2'd2;
-  localparam [1:0] CW_SEND = 2'd3;
+  localparam [2:0] CW_IDLE = 3'd0;
+  localparam [2:0] CW_READ = 3'd1;
+  localparam [2:0] CW_ISSUE = 3'd2;
+  localparam [2:0] CW_SEND = 3'd3;
+  localparam [2:0] CW_WAIT = 3'd4;
 
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && NUM_TAGS <= 256 && (1 << TAG_W) == NUM_TAGS)
   `BNF_ELAB_CHECK(g_chk_dw, AXI_DW == 64 || AXI_DW == 128)
   `BNF_ELAB_CHECK(g_chk_aw, AXI_AW >= 32 && AXI_AW <= 64)
 
-  reg  [       1:0] cw_state_q;
-  reg  [       1:0] cw_state_nxt;
+  reg  [       2:0] cw_state_q;
+  reg  [       2:0] cw_state_nxt;
   reg  [ TAG_W-1:0] cw_tag_q;
   reg  [     127:0] cw_entry_q;
   reg  [ REC_W-1:0] cw_rec_q;
@@ -117,10 +119,13 @@ module bnf_qm_cpl #(
   reg               cw_phase_q;
   reg  [      15:0] cw_tail_inc_q;
   reg               cw_full_q;
-  reg  [AXI_AW-1:0] cw_addr_q;
+  reg  [AXI_AW-5:0] cw_addr_q;
   reg  [      14:0] cw_lost_q;
-  reg  [  BT_W-1:0] cw_beat_q;
+  // The write in SEND carries the phase bit (always at 128 bits; the second write at 64).
+  reg               cw_final_q;
   wire              cw_issue;
+  wire              cw_second;
+  wire              cw_b_first;
   wire              cw_send_done;
   wire              cw_ring_on;
 
@@ -132,7 +137,7 @@ module bnf_qm_cpl #(
 
   always @(posedge clk) begin
     cw_tail_inc_q <= (cw_tail_q + 16'd1 == cfg_cq_size) ? 16'd0 : cw_tail_q + 16'd1;
-    cw_addr_q     <= {cfg_cq_base[AXI_AW-1:4], 4'd0} + {{(AXI_AW - 20) {1'b0}}, cw_tail_q, 4'd0};
+    cw_addr_q     <= cfg_cq_base[AXI_AW-1:4] + {{(AXI_AW - 20) {1'b0}}, cw_tail_q};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -146,12 +151,15 @@ module bnf_qm_cpl #(
   // ---------------------------------------------------------------------------------------------
   // Outstanding entries and the log queue
   // ---------------------------------------------------------------------------------------------
+  wire                       ob_wr_valid;
   wire                       ob_wr_ready;
+  wire [           OB_W-1:0] ob_wr_data;
   // A write response always has its outstanding entry (checker).
   /* verilator lint_off UNUSEDSIGNAL */
   wire                       ob_rd_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [          REC_W-1:0] ob_rd_data;
+  wire [           OB_W-1:0] ob_rd_data;
+  wire                       ob_rd_final;
   wire                       lq_wr_valid;
   wire                       lq_wr_ready;
   wire [          REC_W-1:0] lq_wr_data;
@@ -167,24 +175,29 @@ module bnf_qm_cpl #(
   wire [$clog2(LOG_DEPTH):0] lq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign qc_b_ready  = lq_wr_ready;
-  assign b_fire      = qc_b_valid && qc_b_ready;
-  assign b_err       = qc_b_resp[1];
-  assign b_log       = b_fire && b_err;
+  assign qc_b_ready = lq_wr_ready;
+  assign b_fire = qc_b_valid && qc_b_ready;
+  assign b_err = qc_b_resp[1];
+  assign b_log = b_fire && b_err;
   // A failed entry logs when it issues; a lost-entry record in the same cycle goes first.
-  assign cw_log      = cw_issue && cw_fail_q;
+  assign cw_log = cw_issue && cw_fail_q;
   assign lq_wr_valid = b_log || cw_log;
-  assign lq_wr_data  = b_log ? (ob_rd_data | ({{(REC_W - 1) {1'b0}}, 1'b1} << REC_LOST)) : cw_rec_q;
+  assign lq_wr_data = b_log ? (ob_rd_data[REC_W-1:0] | ({{(REC_W - 1) {1'b0}}, 1'b1} << REC_LOST)) :
+      cw_rec_q;
+  // Each write in flight: {carries the phase bit, log record}.
+  assign ob_wr_valid = cw_issue || cw_second;
+  assign ob_wr_data = {(SPLIT == 0) || cw_second, cw_rec_q};
+  assign ob_rd_final = ob_rd_data[REC_W];
 
   bnf_fifo_sync #(
-      .WIDTH(REC_W),
+      .WIDTH(OB_W),
       .DEPTH(CPL_OUTST)
   ) u_outst (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(cw_issue),
+      .wr_valid(ob_wr_valid),
       .wr_ready(ob_wr_ready),
-      .wr_data (cw_rec_q),
+      .wr_data (ob_wr_data),
       .rd_valid(ob_rd_valid),
       .rd_ready(b_fire),
       .rd_data (ob_rd_data),
@@ -217,7 +230,12 @@ module bnf_qm_cpl #(
   assign cw_issue     = (cw_state_q == CW_ISSUE) && !cw_full_q && ob_wr_ready &&
       (!cw_fail_q || (lq_wr_ready && !b_log));
   assign cw_send_done = (cw_state_q == CW_SEND) && (!qc_aw_valid || qc_aw_ready) &&
-      (!qc_w_valid || (qc_w_ready && cw_beat_q == BT_LAST));
+      (!qc_w_valid || qc_w_ready);
+  // In WAIT the write of words 2-3 is the only outstanding one without the phase bit, and the
+  // youngest: its response comes after those of the earlier entries. OKAY starts the write of
+  // words 0-1 in the same cycle (the outstanding queue then holds no other entry).
+  assign cw_b_first = (cw_state_q == CW_WAIT) && b_fire && !ob_rd_final;
+  assign cw_second = cw_b_first && !b_err;
   assign cq_ready = (cw_state_q == CW_IDLE);
   assign cr_en = (cw_state_q == CW_IDLE) && cq_valid;
   assign cr_tag = cq_tag;
@@ -236,8 +254,15 @@ module bnf_qm_cpl #(
           cw_state_nxt = CW_SEND;
         end
       end
-      default: begin
+      CW_SEND: begin
         if (cw_send_done) begin
+          cw_state_nxt = cw_final_q ? CW_IDLE : CW_WAIT;
+        end
+      end
+      default: begin
+        if (cw_second) begin
+          cw_state_nxt = CW_SEND;
+        end else if (cw_b_first) begin
           cw_state_nxt = CW_IDLE;
         end
       end
@@ -283,8 +308,8 @@ module bnf_qm_cpl #(
       cw_ring_q <= cr_ring;
       cw_fail_q <= (cw_status != ST_OK);
       // Record [95:0]: cid, status, tag, row, die, ring, failed mask, highest tier, retry
-      // steps, most iterations, CRC flag (doc/registers.rst "Error log"); bit 86 is the lost
-      // flag, set on a write error.
+      // steps, most iterations, CRC flag (the Registers page, section Error log); bit 86 is
+      // the lost flag, set on a write error.
       cw_rec_q <= {
         9'd0,
         1'b0,
@@ -326,41 +351,42 @@ module bnf_qm_cpl #(
     if (!rst_n) begin
       qc_aw_valid <= 1'b0;
       qc_w_valid  <= 1'b0;
-      cw_beat_q   <= {BT_W{1'b0}};
+      cw_final_q  <= 1'b0;
       fr_valid    <= 1'b0;
     end else begin
-      if (cw_issue) begin
+      if (cw_issue || cw_second) begin
         qc_aw_valid <= 1'b1;
-      end else if (qc_aw_ready) begin
-        qc_aw_valid <= 1'b0;
-      end
-      if (cw_issue) begin
-        qc_w_valid <= 1'b1;
-        cw_beat_q  <= {BT_W{1'b0}};
-      end else if (qc_w_valid && qc_w_ready) begin
-        if (cw_beat_q == BT_LAST) begin
+        qc_w_valid  <= 1'b1;
+        cw_final_q  <= (SPLIT == 0) || cw_second;
+      end else begin
+        if (qc_aw_ready) begin
+          qc_aw_valid <= 1'b0;
+        end
+        if (qc_w_ready) begin
           qc_w_valid <= 1'b0;
-        end else begin
-          cw_beat_q <= cw_beat_q + {{(BT_W - 1) {1'b0}}, 1'b1};
         end
       end
       fr_valid <= cw_issue;
     end
   end
 
+  // The first write of a split entry goes to +8 (words 2-3), the second to the entry itself.
   always @(posedge clk) begin
     if (cw_issue) begin
-      qc_aw_addr <= cw_addr_q;
+      qc_aw_addr <= {cw_addr_q, (SPLIT != 0), 3'd0};
       fr_tag     <= cw_tag_q;
       fr_ring    <= cw_ring_q;
+    end else if (cw_second) begin
+      qc_aw_addr <= {qc_aw_addr[AXI_AW-1:4], 4'd0};
     end
   end
 
-  assign qc_aw_id  = AXID_CPL[AXI_IDW-1:0];
-  assign qc_aw_len = CPL_LEN;
-  assign qc_w_data = cw_entry_q[cw_beat_q*AXI_DW+:AXI_DW];
+  // Every write is one beat: the whole entry at 128 bits, one half at 64.
+  assign qc_aw_id = AXID_CPL[AXI_IDW-1:0];
+  assign qc_aw_len = 8'd0;
+  assign qc_w_data = (SPLIT != 0 && !cw_final_q) ? cw_entry_q[127-:AXI_DW] : cw_entry_q[AXI_DW-1:0];
   assign qc_w_strb = {(AXI_DW / 8) {1'b1}};
-  assign qc_w_last = (cw_beat_q == BT_LAST);
+  assign qc_w_last = 1'b1;
 
   // ---------------------------------------------------------------------------------------------
   // Write responses
@@ -371,7 +397,7 @@ module bnf_qm_cpl #(
       ev_cpl_wr_err <= 1'b0;
       cw_lost_q     <= 15'd0;
     end else begin
-      ev_cmpl       <= b_fire && !b_err;
+      ev_cmpl       <= b_fire && !b_err && ob_rd_final;
       ev_cpl_wr_err <= b_log;
       if (b_log && cw_lost_q != LOST_SAT) begin
         cw_lost_q <= cw_lost_q + 15'd1;

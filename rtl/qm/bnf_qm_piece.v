@@ -3,8 +3,10 @@
 // Function: every tag allocation starts a record (tw_*: expected codeword reports, initial
 //   status; invalid and fetch-error descriptors complete at once). A command completes once its
 //   array operation (sd_done_*) and, for a read, each of its codewords (rc_cw_*) have reported,
-//   or when the dispatch drops it as aborted (fc_*). The status keeps the first failure in the
-//   order of doc/interfaces.rst "Status codes"; a read accumulates its summary (most iterations,
+//   or when the dispatch drops it as aborted (fc_*). A read whose sd_done status is not OK
+//   completes on sd_done alone with every codeword failed: no codeword of it reached the
+//   recovery controller. The status keeps the first failure in the order of the Interfaces page,
+//   section Status codes; a read accumulates its summary (most iterations,
 //   highest tier, most retry steps, CRC-mismatch flag, saturating flip count) and failed
 //   codeword mask; other commands keep the sd_done data word. A completing tag goes to the
 //   completion queue (cq_*). Error events (ev_*) and per-die counter events (qm_cnt_*) follow
@@ -109,7 +111,7 @@ module bnf_qm_piece #(
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && (1 << TAG_W) == NUM_TAGS)
   `BNF_ELAB_CHECK(g_chk_dies, NUM_CH * DIES_PER_CH >= 2)
 
-  // Precedence rank of a status: the higher rank is kept (doc/interfaces.rst "Status codes").
+  // Precedence rank of a status: the higher rank is kept (the Interfaces page, Status codes).
   function automatic [3:0] f_rank(input [7:0] st);
     begin
       case (st)
@@ -324,6 +326,8 @@ module bnf_qm_piece #(
   wire [31:0] p2_summary;
   wire [ 2:0] p2_cur_tier;
   wire        p2_is_read;
+  wire        p2_rd_nodata;
+  wire [ 7:0] p2_all_mask;
 
   assign p2_apply = p2_vld_q && (p2_type_q == EV_INIT || p2_cur_open_q);
   assign p2_cwcnt_inc = p2_cur_cwcnt_q + 4'd1;
@@ -333,6 +337,9 @@ module bnf_qm_piece #(
   assign p2_flips_sum = {1'b0, p2_cur_word1_q[SM_FLIPS_LSB+:16]} + {1'b0, p2_flips_q};
   assign p2_cur_tier = p2_cur_word1_q[SM_TIER_LSB+:3];
   assign p2_is_read = (p2_cur_cwexp_q != 4'd0);
+  assign p2_rd_nodata = p2_is_read && (p2_status_q != ST_OK);
+  // Bits 0 .. cw_cnt - 1 (cw_cnt is 1 to 8).
+  assign p2_all_mask = ~(8'hFF << p2_cur_cwexp_q);
   // Read summary: maxima of iterations, tier (a codeword not decoded does not count) and retry
   // steps; OR of the CRC flag; saturating sum of the flips.
   assign p2_summary = {
@@ -371,10 +378,18 @@ module bnf_qm_piece #(
         n_complete = 1'b1;
       end
       EV_OPDONE: begin
-        n_opdone   = 1'b1;
-        n_status   = f_merge(p2_cur_status_q, p2_status_q);
-        n_word1    = p2_is_read ? p2_cur_word1_q : p2_data_q;
-        n_complete = (p2_cur_cwcnt_q == p2_cur_cwexp_q);
+        n_opdone = 1'b1;
+        n_status = f_merge(p2_cur_status_q, p2_status_q);
+        n_word1  = p2_is_read ? p2_cur_word1_q : p2_data_q;
+        if (p2_rd_nodata) begin
+          // A read that failed at the die or left the scheduler without an operation: none of
+          // its codewords reached the recovery controller, so none will report; all failed.
+          n_cwcnt    = p2_cur_cwexp_q;
+          n_mask     = p2_cur_mask_q | p2_all_mask;
+          n_complete = 1'b1;
+        end else begin
+          n_complete = (p2_cur_cwcnt_q == p2_cur_cwexp_q);
+        end
       end
       default: begin
         n_cwcnt    = p2_cwcnt_inc;

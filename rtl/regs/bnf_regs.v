@@ -1,4 +1,4 @@
-// bnf_regs: APB4 register file of Basalt-NFC (map in doc/registers.rst).
+// bnf_regs: APB4 register file of Basalt-NFC (map in the Registers page).
 //
 // Function: every configuration field as a cfg_* level, doorbell and abort pulses, the code-table
 //   window with its broadcast (ctab_wr_*), the 16-entry error log fed by qm_log_*, interrupt
@@ -59,7 +59,7 @@ module bnf_regs #(
     output wire [                      4*64-1:0] cfg_sq_base,
     output wire [                      4*16-1:0] cfg_sq_size,
     output wire [                      4*16-1:0] cfg_sq_tail,
-    output reg  [                           3:0] rg_sq_db,
+    output wire [                           3:0] rg_sq_db,
     output wire [                       4*8-1:0] cfg_sq_weight,
     output wire [                       4*8-1:0] cfg_sq_tag_resv,
     input  wire [                      4*16-1:0] sts_sq_head,
@@ -154,7 +154,7 @@ module bnf_regs #(
     input  wire [                           1:0] qm_cnt_kind
 );
 
-  // Register byte offsets (doc/registers.rst)
+  // Register byte offsets (the Registers page)
   localparam [15:0] A_ID = 16'h0000;
   localparam [15:0] A_VERSION = 16'h0004;
   localparam [15:0] A_CONFIG0 = 16'h0008;
@@ -205,7 +205,7 @@ module bnf_regs #(
     CPC[3:0], NUM_BF[3:0], AXI_DW[10:3], NUM_TAGS[7:0], DIES_PER_CH[3:0], NUM_CH[3:0]
   };
   localparam [31:0] CONFIG1_VALUE = {BUF_SLOTS[9:2], BC_MAX[11:0], NUM_CODES[3:0], Z_MAX[7:0]};
-  // Reset values (doc/registers.rst; decoder defaults as in doc/codec.rst)
+  // Reset values (the Registers page; decoder defaults as in the LDPC codec page)
   localparam [7:0] RST_POOL_MIN = BUF_SLOTS[9:2];
   localparam [7:0] RST_TAG_RESV0 = NUM_TAGS[10:3];
 
@@ -255,11 +255,11 @@ module bnf_regs #(
   reg  [               22:0] rg_rand_seed_q;
   reg  [                3:0] rg_cw_per_page_q;
   reg  [                7:0] rg_pool_min_q;
-  reg  [   NUM_RINGS*64-1:0] rg_sq_base_q;
-  reg  [   NUM_RINGS*16-1:0] rg_sq_size_q;
-  reg  [   NUM_RINGS*16-1:0] rg_sq_tail_q;
-  reg  [    NUM_RINGS*8-1:0] rg_sq_weight_q;
-  reg  [    NUM_RINGS*8-1:0] rg_sq_resv_q;
+  wire [   NUM_RINGS*64-1:0] rg_sq_base_q;
+  wire [   NUM_RINGS*16-1:0] rg_sq_size_q;
+  wire [   NUM_RINGS*16-1:0] rg_sq_tail_q;
+  wire [    NUM_RINGS*8-1:0] rg_sq_weight_q;
+  wire [    NUM_RINGS*8-1:0] rg_sq_resv_q;
   reg  [               63:0] rg_cq_base_q;
   reg  [               15:0] rg_cq_size_q;
   reg  [               15:0] rg_cq_head_q;
@@ -500,19 +500,13 @@ module bnf_regs #(
   assign wm_w1c = pwdata & ap_wmask;
 
   // Global, ring and completion-ring registers.
-  always @(posedge clk or negedge rst_n) begin : p_loop2
-    integer i;
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_enable_q      <= 1'b0;
       rg_rand_en_q     <= 1'b1;
       rg_rand_seed_q   <= 23'h5A5A5A;
       rg_cw_per_page_q <= 4'd8;
       rg_pool_min_q    <= RST_POOL_MIN;
-      rg_sq_base_q     <= {(NUM_RINGS * 64) {1'b0}};
-      rg_sq_size_q     <= {(NUM_RINGS * 16) {1'b0}};
-      rg_sq_tail_q     <= {(NUM_RINGS * 16) {1'b0}};
-      rg_sq_weight_q   <= {8'd2, 8'd2, 8'd2, 8'd8};
-      rg_sq_resv_q     <= {8'd0, 8'd0, 8'd0, RST_TAG_RESV0};
       rg_cq_base_q     <= 64'd0;
       rg_cq_size_q     <= 16'd0;
       rg_cq_head_q     <= 16'd0;
@@ -534,28 +528,73 @@ module bnf_regs #(
         default: begin
         end
       endcase
-      for (i = 0; i < NUM_RINGS; i = i + 1) begin
-        if (ap_addr_q == A_SQ_BASE + A_SQ_STRIDE * i[15:0] + A_SQ_BASE_LO) begin
-          rg_sq_base_q[i*64+:32] <= f_merge(rg_sq_base_q[i*64+:32], pwdata, ap_wmask);
-        end
-        if (ap_addr_q == A_SQ_BASE + A_SQ_STRIDE * i[15:0] + A_SQ_BASE_HI) begin
-          rg_sq_base_q[i*64+32+:32] <= f_merge(rg_sq_base_q[i*64+32+:32], pwdata, ap_wmask);
-        end
-        if (ap_addr_q == A_SQ_BASE + A_SQ_STRIDE * i[15:0] + A_SQ_SIZE) begin
-          if (pstrb[0]) rg_sq_size_q[i*16+:8] <= pwdata[7:0];
-          if (pstrb[1]) rg_sq_size_q[i*16+8+:8] <= pwdata[15:8];
-        end
-        if (ap_addr_q == A_SQ_BASE + A_SQ_STRIDE * i[15:0] + A_SQ_TAIL) begin
-          if (pstrb[0]) rg_sq_tail_q[i*16+:8] <= pwdata[7:0];
-          if (pstrb[1]) rg_sq_tail_q[i*16+8+:8] <= pwdata[15:8];
-        end
-        if (ap_addr_q == A_SQ_BASE + A_SQ_STRIDE * i[15:0] + A_SQ_ARB) begin
-          if (pstrb[0]) rg_sq_weight_q[i*8+:8] <= pwdata[7:0];
-          if (pstrb[2]) rg_sq_resv_q[i*8+:8] <= pwdata[23:16];
-        end
-      end
     end
   end
+
+  // Submission ring registers, one set per ring.
+  genvar gr;
+  generate
+    for (gr = 0; gr < NUM_RINGS; gr = gr + 1) begin : g_ring
+      localparam [15:0] RING_A = A_SQ_BASE + A_SQ_STRIDE * gr;
+      localparam [7:0] RST_WEIGHT = (gr == 0) ? 8'd8 : 8'd2;
+      localparam [7:0] RST_RESV = (gr == 0) ? RST_TAG_RESV0 : 8'd0;
+      reg  [63:0] base_q;
+      reg  [15:0] size_q;
+      reg  [15:0] tail_q;
+      reg  [ 7:0] weight_q;
+      reg  [ 7:0] resv_q;
+      reg         db_q;
+      // Merged register images; only their field bits are stored.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] size_m;
+      wire [31:0] tail_m;
+      wire [31:0] arb_m;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign size_m = f_merge({16'd0, size_q}, pwdata, ap_wmask);
+      assign tail_m = f_merge({16'd0, tail_q}, pwdata, ap_wmask);
+      assign arb_m  = f_merge({8'd0, resv_q, 8'd0, weight_q}, pwdata, ap_wmask);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          base_q   <= 64'd0;
+          size_q   <= 16'd0;
+          tail_q   <= 16'd0;
+          weight_q <= RST_WEIGHT;
+          resv_q   <= RST_RESV;
+        end else if (ap_wr) begin
+          case (ap_addr_q)
+            RING_A + A_SQ_BASE_LO: base_q[31:0] <= f_merge(base_q[31:0], pwdata, ap_wmask);
+            RING_A + A_SQ_BASE_HI: base_q[63:32] <= f_merge(base_q[63:32], pwdata, ap_wmask);
+            RING_A + A_SQ_SIZE: size_q <= size_m[15:0];
+            RING_A + A_SQ_TAIL: tail_q <= tail_m[15:0];
+            RING_A + A_SQ_ARB: begin
+              weight_q <= arb_m[7:0];
+              resv_q   <= arb_m[23:16];
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+
+      // Doorbell pulse the cycle after the tail write.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          db_q <= 1'b0;
+        end else begin
+          db_q <= ap_wr && (ap_addr_q == RING_A + A_SQ_TAIL);
+        end
+      end
+
+      assign rg_sq_base_q[gr*64+:64] = base_q;
+      assign rg_sq_size_q[gr*16+:16] = size_q;
+      assign rg_sq_tail_q[gr*16+:16] = tail_q;
+      assign rg_sq_weight_q[gr*8+:8] = weight_q;
+      assign rg_sq_resv_q[gr*8+:8]   = resv_q;
+      assign rg_sq_db[gr]            = db_q;
+    end
+  endgenerate
 
   // Interrupt, scheduler and flash global registers.
   always @(posedge clk or negedge rst_n) begin
@@ -616,18 +655,13 @@ module bnf_regs #(
     end
   end
 
-  // Registered pulses: doorbells, abort, perf_clear, code-table broadcast.
-  always @(posedge clk or negedge rst_n) begin : p_loop6
-    integer i;
+  // Registered pulses: completion doorbell, abort, perf_clear (ring doorbells in g_ring).
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_sq_db       <= 4'd0;
       rg_cq_db       <= 1'b0;
       rg_abort_valid <= 1'b0;
       rg_perf_clear  <= 1'b0;
     end else begin
-      for (i = 0; i < NUM_RINGS; i = i + 1) begin
-        rg_sq_db[i] <= ap_wr && (ap_addr_q == A_SQ_BASE + A_SQ_STRIDE * i[15:0] + A_SQ_TAIL);
-      end
       rg_cq_db       <= ap_wr && (ap_addr_q == A_CQ_HEAD);
       rg_abort_valid <= ap_wr && (ap_addr_q == A_ABORT);
       rg_perf_clear  <= ap_wr && (ap_addr_q == A_PERF_CTRL) && pstrb[0] && pwdata[0];

@@ -23,20 +23,20 @@ module bnf_regs_chan #(
     output reg                  rd_hit,
     output reg  [         31:0] rd_data,
     // fields (channel c in [c*W +: W])
-    output reg  [ NUM_CH*8-1:0] cfg_t_wb,
-    output reg  [ NUM_CH*8-1:0] cfg_t_whr,
-    output reg  [ NUM_CH*8-1:0] cfg_t_adl,
-    output reg  [ NUM_CH*8-1:0] cfg_t_ccs,
-    output reg  [ NUM_CH*8-1:0] cfg_t_rhw,
-    output reg  [ NUM_CH*8-1:0] cfg_t_rr,
-    output reg  [NUM_CH*16-1:0] cfg_t_feat,
-    output reg  [NUM_CH*16-1:0] cfg_t_rst,
-    output reg  [NUM_CH*16-1:0] cfg_t_susp,
-    output reg  [   NUM_CH-1:0] cfg_poll_mode,
-    output reg  [NUM_CH*16-1:0] cfg_poll_interval
+    output wire [ NUM_CH*8-1:0] cfg_t_wb,
+    output wire [ NUM_CH*8-1:0] cfg_t_whr,
+    output wire [ NUM_CH*8-1:0] cfg_t_adl,
+    output wire [ NUM_CH*8-1:0] cfg_t_ccs,
+    output wire [ NUM_CH*8-1:0] cfg_t_rhw,
+    output wire [ NUM_CH*8-1:0] cfg_t_rr,
+    output wire [NUM_CH*16-1:0] cfg_t_feat,
+    output wire [NUM_CH*16-1:0] cfg_t_rst,
+    output wire [NUM_CH*16-1:0] cfg_t_susp,
+    output wire [   NUM_CH-1:0] cfg_poll_mode,
+    output wire [NUM_CH*16-1:0] cfg_poll_interval
 );
 
-  // Byte offsets (doc/registers.rst): channel c at A_CH_BASE + A_CH_STRIDE * c.
+  // Byte offsets (the Registers page): channel c at A_CH_BASE + A_CH_STRIDE * c.
   localparam [15:0] A_CH_BASE = 16'h1000;
   localparam [15:0] A_CH_STRIDE = 16'h0040;
   localparam [15:0] A_CH_TIMING0 = 16'h0000;
@@ -53,48 +53,81 @@ module bnf_regs_chan #(
     end
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin : p_write
-    integer c;
-    if (!rst_n) begin
-      cfg_t_wb          <= {NUM_CH{8'd20}};
-      cfg_t_whr         <= {NUM_CH{8'd24}};
-      cfg_t_adl         <= {NUM_CH{8'd60}};
-      cfg_t_ccs         <= {NUM_CH{8'd60}};
-      cfg_t_rhw         <= {NUM_CH{8'd40}};
-      cfg_t_rr          <= {NUM_CH{8'd8}};
-      cfg_t_feat        <= {NUM_CH{16'd200}};
-      cfg_t_rst         <= {NUM_CH{16'd1000}};
-      cfg_t_susp        <= {NUM_CH{16'd400}};
-      cfg_poll_mode     <= {NUM_CH{1'b0}};
-      cfg_poll_interval <= {NUM_CH{16'd64}};
-    end else if (wr) begin
-      for (c = 0; c < NUM_CH; c = c + 1) begin
-        if (wr_addr == f_addr(c[15:0], A_CH_TIMING0)) begin
-          if (pstrb[0]) cfg_t_wb[c*8+:8] <= pwdata[7:0];
-          if (pstrb[1]) cfg_t_whr[c*8+:8] <= pwdata[15:8];
-          if (pstrb[2]) cfg_t_adl[c*8+:8] <= pwdata[23:16];
-          if (pstrb[3]) cfg_t_ccs[c*8+:8] <= pwdata[31:24];
-        end
-        if (wr_addr == f_addr(c[15:0], A_CH_TIMING1)) begin
-          if (pstrb[0]) cfg_t_rhw[c*8+:8] <= pwdata[7:0];
-          if (pstrb[1]) cfg_t_rr[c*8+:8] <= pwdata[15:8];
-          if (pstrb[2]) cfg_t_feat[c*16+:8] <= pwdata[23:16];
-          if (pstrb[3]) cfg_t_feat[c*16+8+:8] <= pwdata[31:24];
-        end
-        if (wr_addr == f_addr(c[15:0], A_CH_TIMING2)) begin
-          if (pstrb[0]) cfg_t_rst[c*16+:8] <= pwdata[7:0];
-          if (pstrb[1]) cfg_t_rst[c*16+8+:8] <= pwdata[15:8];
-          if (pstrb[2]) cfg_t_susp[c*16+:8] <= pwdata[23:16];
-          if (pstrb[3]) cfg_t_susp[c*16+8+:8] <= pwdata[31:24];
-        end
-        if (wr_addr == f_addr(c[15:0], A_CH_CTRL)) begin
-          if (pstrb[0]) cfg_poll_mode[c] <= pwdata[0];
-          if (pstrb[2]) cfg_poll_interval[c*16+:8] <= pwdata[23:16];
-          if (pstrb[3]) cfg_poll_interval[c*16+8+:8] <= pwdata[31:24];
+  // Reset values (the Registers page, section Flash).
+  localparam [31:0] RST_TIMING0 = {8'd60, 8'd60, 8'd24, 8'd20};
+  localparam [31:0] RST_TIMING1 = {16'd200, 8'd8, 8'd40};
+  localparam [31:0] RST_TIMING2 = {16'd400, 16'd1000};
+  localparam [15:0] RST_POLL_INTERVAL = 16'd64;
+
+  // Bytes of cur whose strobe is set take the written data.
+  function automatic [31:0] f_merge(input [31:0] cur, input [31:0] wdata, input [3:0] strb);
+    begin
+      f_merge = (cur & ~{{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}}) |
+          (wdata & {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}});
+    end
+  endfunction
+
+  // One set of registers per channel, each written when the access phase addresses it.
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_ch
+      reg  [31:0] timing0_q;
+      reg  [31:0] timing1_q;
+      reg  [31:0] timing2_q;
+      reg         poll_mode_q;
+      reg  [15:0] poll_interval_q;
+      // Merged CH_CTRL image; its reserved bits are not stored.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] ctrl_merged;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire        wr_timing0;
+      wire        wr_timing1;
+      wire        wr_timing2;
+      wire        wr_ctrl;
+
+      assign wr_timing0  = wr && (wr_addr == f_addr(gc[15:0], A_CH_TIMING0));
+      assign wr_timing1  = wr && (wr_addr == f_addr(gc[15:0], A_CH_TIMING1));
+      assign wr_timing2  = wr && (wr_addr == f_addr(gc[15:0], A_CH_TIMING2));
+      assign wr_ctrl     = wr && (wr_addr == f_addr(gc[15:0], A_CH_CTRL));
+      assign ctrl_merged = f_merge({poll_interval_q, 15'd0, poll_mode_q}, pwdata, pstrb);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          timing0_q       <= RST_TIMING0;
+          timing1_q       <= RST_TIMING1;
+          timing2_q       <= RST_TIMING2;
+          poll_mode_q     <= 1'b0;
+          poll_interval_q <= RST_POLL_INTERVAL;
+        end else begin
+          if (wr_timing0) begin
+            timing0_q <= f_merge(timing0_q, pwdata, pstrb);
+          end
+          if (wr_timing1) begin
+            timing1_q <= f_merge(timing1_q, pwdata, pstrb);
+          end
+          if (wr_timing2) begin
+            timing2_q <= f_merge(timing2_q, pwdata, pstrb);
+          end
+          if (wr_ctrl) begin
+            poll_mode_q     <= ctrl_merged[0];
+            poll_interval_q <= ctrl_merged[31:16];
+          end
         end
       end
+
+      assign cfg_t_wb[gc*8+:8]            = timing0_q[7:0];
+      assign cfg_t_whr[gc*8+:8]           = timing0_q[15:8];
+      assign cfg_t_adl[gc*8+:8]           = timing0_q[23:16];
+      assign cfg_t_ccs[gc*8+:8]           = timing0_q[31:24];
+      assign cfg_t_rhw[gc*8+:8]           = timing1_q[7:0];
+      assign cfg_t_rr[gc*8+:8]            = timing1_q[15:8];
+      assign cfg_t_feat[gc*16+:16]        = timing1_q[31:16];
+      assign cfg_t_rst[gc*16+:16]         = timing2_q[15:0];
+      assign cfg_t_susp[gc*16+:16]        = timing2_q[31:16];
+      assign cfg_poll_mode[gc]            = poll_mode_q;
+      assign cfg_poll_interval[gc*16+:16] = poll_interval_q;
     end
-  end
+  endgenerate
 
   always @* begin : p_read
     integer c;

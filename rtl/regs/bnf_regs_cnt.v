@@ -42,7 +42,7 @@ module bnf_regs_cnt #(
   localparam integer NUM_DIES = NUM_CH * DIES_PER_CH;
   localparam integer DIE_W = $clog2(NUM_DIES);
   localparam integer NUM_TIERS = 4;
-  // Byte offsets of the counter registers (doc/registers.rst)
+  // Byte offsets of the counter registers (the Registers page)
   localparam [15:0] A_CYCLES_LO = 16'h0904;
   localparam [15:0] A_CYCLES_HI = 16'h0908;
   localparam [15:0] A_PHY_WORDS = 16'h0910;
@@ -57,17 +57,17 @@ module bnf_regs_cnt #(
   `BNF_ELAB_CHECK(g_chk_ch, NUM_CH >= 1 && NUM_CH <= 8)
   `BNF_ELAB_CHECK(g_chk_dies, NUM_DIES >= 2 && NUM_DIES <= 64)
 
-  reg [            31:0] pc_cyc_lo_q;
-  reg [            31:0] pc_cyc_hi_q;
-  reg [            31:0] pc_cyc_hi_snap_q;
-  reg                    pc_cyc_carry_q;
-  reg [   NUM_CH*32-1:0] pc_phy_words_q;
-  reg [NUM_TIERS*32-1:0] pc_tier_q;
-  reg [            31:0] pc_uncorr_q;
-  reg [ NUM_DIES*32-1:0] pc_die_err_q;
-  reg                    pc_cnt_vld_q;
-  reg [       DIE_W-1:0] pc_cnt_die_q;
-  reg [             1:0] pc_cnt_kind_q;
+  reg  [            31:0] pc_cyc_lo_q;
+  reg  [            31:0] pc_cyc_hi_q;
+  reg  [            31:0] pc_cyc_hi_snap_q;
+  reg                     pc_cyc_carry_q;
+  wire [   NUM_CH*32-1:0] pc_phy_words_q;
+  wire [NUM_TIERS*32-1:0] pc_tier_q;
+  reg  [            31:0] pc_uncorr_q;
+  wire [ NUM_DIES*32-1:0] pc_die_err_q;
+  reg                     pc_cnt_vld_q;
+  reg  [       DIE_W-1:0] pc_cnt_die_q;
+  reg  [             1:0] pc_cnt_kind_q;
 
 
   // CYCLES: the carry into the high half is registered from the low half's all-ones state, so
@@ -99,31 +99,45 @@ module bnf_regs_cnt #(
     end
   end
 
-  // Event counters (wrap).
-  always @(posedge clk or negedge rst_n) begin : p_loop1
-    integer i;
+  // Event counters (wrap), one register per channel and per tier.
+  genvar gc;
+  genvar gt;
+  generate
+    for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_phy
+      reg [31:0] cnt_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_q <= 32'd0;
+        end else if (perf_clear) begin
+          cnt_q <= 32'd0;
+        end else if (ph_perf_word[gc]) begin
+          cnt_q <= cnt_q + ONE32;
+        end
+      end
+      assign pc_phy_words_q[gc*32+:32] = cnt_q;
+    end
+    for (gt = 0; gt < NUM_TIERS; gt = gt + 1) begin : g_tier
+      reg [31:0] cnt_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_q <= 32'd0;
+        end else if (perf_clear) begin
+          cnt_q <= 32'd0;
+        end else if (rc_ev_tier[gt]) begin
+          cnt_q <= cnt_q + ONE32;
+        end
+      end
+      assign pc_tier_q[gt*32+:32] = cnt_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pc_phy_words_q <= {(NUM_CH * 32) {1'b0}};
-      pc_tier_q      <= {(NUM_TIERS * 32) {1'b0}};
-      pc_uncorr_q    <= 32'd0;
+      pc_uncorr_q <= 32'd0;
     end else if (perf_clear) begin
-      pc_phy_words_q <= {(NUM_CH * 32) {1'b0}};
-      pc_tier_q      <= {(NUM_TIERS * 32) {1'b0}};
-      pc_uncorr_q    <= 32'd0;
-    end else begin
-      for (i = 0; i < NUM_CH; i = i + 1) begin
-        if (ph_perf_word[i]) begin
-          pc_phy_words_q[i*32+:32] <= pc_phy_words_q[i*32+:32] + ONE32;
-        end
-      end
-      for (i = 0; i < NUM_TIERS; i = i + 1) begin
-        if (rc_ev_tier[i]) begin
-          pc_tier_q[i*32+:32] <= pc_tier_q[i*32+:32] + ONE32;
-        end
-      end
-      if (rc_ev_uncorr) begin
-        pc_uncorr_q <= pc_uncorr_q + ONE32;
-      end
+      pc_uncorr_q <= 32'd0;
+    end else if (rc_ev_uncorr) begin
+      pc_uncorr_q <= pc_uncorr_q + ONE32;
     end
   end
 
@@ -143,22 +157,27 @@ module bnf_regs_cnt #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : p_loop2
-    integer i;
-    if (!rst_n) begin
-      pc_die_err_q <= {(NUM_DIES * 32) {1'b0}};
-    end else if (perf_clear) begin
-      pc_die_err_q <= {(NUM_DIES * 32) {1'b0}};
-    end else if (pc_cnt_vld_q) begin
-      for (i = 0; i < NUM_DIES; i = i + 1) begin
-        if (pc_cnt_die_q == i[DIE_W-1:0]) begin
-          if (pc_die_err_q[i*32+pc_cnt_kind_q*8+:8] != SAT8) begin
-            pc_die_err_q[i*32+pc_cnt_kind_q*8+:8] <= pc_die_err_q[i*32+pc_cnt_kind_q*8+:8] + 8'd1;
-          end
+  // One register of four saturating byte counts per die.
+  genvar gd;
+  generate
+    for (gd = 0; gd < NUM_DIES; gd = gd + 1) begin : g_die
+      reg  [31:0] cnt_q;
+      wire [ 7:0] cnt_sel;
+      wire        cnt_hit;
+      assign cnt_sel = cnt_q[pc_cnt_kind_q*8+:8];
+      assign cnt_hit = pc_cnt_vld_q && (pc_cnt_die_q == gd[DIE_W-1:0]) && (cnt_sel != SAT8);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_q <= 32'd0;
+        end else if (perf_clear) begin
+          cnt_q <= 32'd0;
+        end else if (cnt_hit) begin
+          cnt_q[pc_cnt_kind_q*8+:8] <= cnt_sel + 8'd1;
         end
       end
+      assign pc_die_err_q[gd*32+:32] = cnt_q;
     end
-  end
+  endgenerate
 
   // Read decode over 0x0904 .. 0x0AFF.
   always @* begin : p_loop3

@@ -41,7 +41,7 @@ module bnf_regs_codec #(
     output reg  [         23:0] cfg_soft_llr,
     output reg  [          3:0] cfg_retry_steps,
     output reg  [         11:0] cfg_soft_set,
-    output reg  [     8*32-1:0] cfg_retry_set,
+    output wire [     8*32-1:0] cfg_retry_set,
     // code-table broadcast
     output reg                  ctab_wr_valid,
     output reg  [          1:0] ctab_wr_code,
@@ -53,7 +53,7 @@ module bnf_regs_codec #(
 
   localparam integer NUM_RETRY_SETS = 8;
   localparam integer CTAB_AW = 13;  // the boot-2ch image reaches word 4,735
-  // Byte offsets (doc/registers.rst)
+  // Byte offsets (the Registers page)
   localparam [15:0] A_BF_CTRL = 16'h0600;
   localparam [15:0] A_BF_THR_W01 = 16'h0604;
   localparam [15:0] A_BF_THR_W2 = 16'h0608;
@@ -66,7 +66,7 @@ module bnf_regs_codec #(
   localparam [15:0] A_CTAB_SEL = 16'h0640;
   localparam [15:0] A_CTAB_DATA = 16'h0644;
   localparam [15:0] A_CTAB_STATUS = 16'h0648;
-  // Reset values: the decoder defaults (doc/codec.rst, "Default settings")
+  // Reset values: the decoder defaults (the LDPC codec page, section Default settings)
   localparam [5:0] RST_BF_MAX_ITER = 6'd12;
   localparam [47:0] RST_BF_THR_W = {16'd10, 16'd16, 16'd48};
   localparam [11:0] RST_BF_THR_T = {3'd2, 3'd3, 3'd3, 3'd4};
@@ -91,7 +91,7 @@ module bnf_regs_codec #(
 
   reg  [          1:0] ct_code_q;
   reg  [  CTAB_AW-1:0] ct_addr_q;
-  reg  [NUM_CODES-1:0] ct_loaded_q;
+  wire [NUM_CODES-1:0] ct_loaded_q;
   wire [NUM_CODES+3:0] ct_busy_pad;
   wire                 ct_data_wr;
   wire [         31:0] ct_wdata;
@@ -154,8 +154,7 @@ module bnf_regs_codec #(
   // ---------------------------------------------------------------------------------------------
   // Decoder registers
   // ---------------------------------------------------------------------------------------------
-  always @(posedge clk or negedge rst_n) begin : p_write
-    integer k;
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_bf_max_iter <= RST_BF_MAX_ITER;
       cfg_bf_thr_w    <= RST_BF_THR_W;
@@ -167,7 +166,6 @@ module bnf_regs_codec #(
       cfg_soft_llr    <= RST_SOFT_LLR;
       cfg_retry_steps <= RST_RETRY_STEPS;
       cfg_soft_set    <= RST_SOFT_SET;
-      cfg_retry_set   <= RST_RETRY_SET;
     end else if (wr) begin
       case (wr_addr)
         A_BF_CTRL: cfg_bf_max_iter <= wm_bf_ctrl[5:0];
@@ -188,13 +186,26 @@ module bnf_regs_codec #(
         default: begin
         end
       endcase
-      for (k = 0; k < NUM_RETRY_SETS; k = k + 1) begin
-        if (wr_addr == A_RETRY_SET + 16'd4 * k[15:0]) begin
-          cfg_retry_set[k*32+:32] <= f_merge(cfg_retry_set[k*32+:32], pwdata, pstrb);
-        end
-      end
     end
   end
+
+  // Retry ladder offset sets, one register each.
+  genvar gk;
+  generate
+    for (gk = 0; gk < NUM_RETRY_SETS; gk = gk + 1) begin : g_retry_set
+      reg  [31:0] set_q;
+      wire        set_wr;
+      assign set_wr = wr && (wr_addr == A_RETRY_SET + 16'd4 * gk[15:0]);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          set_q <= RST_RETRY_SET[gk*32+:32];
+        end else if (set_wr) begin
+          set_q <= f_merge(set_q, pwdata, pstrb);
+        end
+      end
+      assign cfg_retry_set[gk*32+:32] = set_q;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------------
   // Code-table window
@@ -204,12 +215,10 @@ module bnf_regs_codec #(
   assign ct_refuse   = rd_write && (rd_addr == A_CTAB_DATA) && ct_busy_pad[{1'b0, ct_code_q}];
   assign ct_data_wr  = wr && (wr_addr == A_CTAB_DATA);
 
-  always @(posedge clk or negedge rst_n) begin : p_ctab
-    integer c;
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ct_code_q   <= 2'd0;
-      ct_addr_q   <= {CTAB_AW{1'b0}};
-      ct_loaded_q <= {NUM_CODES{1'b0}};
+      ct_code_q <= 2'd0;
+      ct_addr_q <= {CTAB_AW{1'b0}};
     end else begin
       if (wr && wr_addr == A_CTAB_SEL) begin
         ct_code_q <= wm_ctab_sel[1:0];
@@ -217,16 +226,28 @@ module bnf_regs_codec #(
       end else if (ct_data_wr) begin
         ct_addr_q <= ct_addr_q + {{(CTAB_AW - 1) {1'b0}}, 1'b1};
       end
-      if (ct_data_wr) begin
-        for (c = 0; c < NUM_CODES; c = c + 1) begin
-          if (ct_code_q == c[1:0]) begin
-            ct_loaded_q[c] <= (ct_addr_q == {CTAB_AW{1'b0}}) &&
-                (ct_wdata[CTAB_NB_LSB+:CTAB_NB_W] != {CTAB_NB_W{1'b0}});
-          end
-        end
-      end
     end
   end
+
+  // Loaded flag per code: set by a header word 0 with a nonzero n_b, cleared by any other word.
+  wire ct_header_ok;
+  assign ct_header_ok = (ct_addr_q == {CTAB_AW{1'b0}}) &&
+      (ct_wdata[CTAB_NB_LSB+:CTAB_NB_W] != {CTAB_NB_W{1'b0}});
+
+  genvar gn;
+  generate
+    for (gn = 0; gn < NUM_CODES; gn = gn + 1) begin : g_loaded
+      reg loaded_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          loaded_q <= 1'b0;
+        end else if (ct_data_wr && ct_code_q == gn[1:0]) begin
+          loaded_q <= ct_header_ok;
+        end
+      end
+      assign ct_loaded_q[gn] = loaded_q;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -468,8 +468,12 @@ module bnf_host_smoke_tb;
              n_cycles, stub.n_cmds, test.exp_q.size());
     $display("%s: %0d AXI read and %0d write bursts, %0d DMA read beats checked", TEST_NAME,
              mem.n_rd_bursts, mem.n_wr_bursts, dma.n_r_beats);
+    if (SW == 8) begin
+      $display("%s: %0d completion entries written phase half last", TEST_NAME, mem.n_cpl_split);
+    end
     why = "";
     if (bnf_chk_pkg::chk_errors != 0) why = {"checker: ", bnf_chk_pkg::chk_first_msg};
+    else if (SW == 8 && mem.n_cpl_split == 0) why = "no completion entry written in two halves";
     else if (test.errors != 0) why = test.first_error;
     else if (stub.errors != 0) why = stub.first_error;
     else if (dma.errors != 0) why = dma.first_error;

@@ -3,7 +3,9 @@
 // A sparse byte memory answers the master's bursts with random ready, random latency and
 // in-order responses; a write burst becomes visible when its last beat arrives. Address
 // ranges can be marked to answer SLVERR: a read beat in a marked range, or a write burst
-// touching one. Bursts longer than 16 beats or crossing 4 KiB fail the test.
+// touching one. Bursts longer than 16 beats or crossing 4 KiB fail the test. At a 64-bit port
+// a completion entry is two writes, and the one with the phase bit (words 0-1) must come only
+// after the OKAY response of the entry's words 2-3: otherwise the test fails.
 class bnf_hs_axi_mem;
 
 
@@ -20,19 +22,22 @@ class bnf_hs_axi_mem;
 
   virtual bnf_hs_axi_if       vif;
   byte unsigned               mem[longint];
-  burst_t                     ar_q            [$];
-  burst_t                     aw_q            [$];
-  burst_t                     b_q             [$];
-  logic                 [1:0] b_resp_q        [$];
-  int unsigned                b_delay_q       [$];
-  range_t                     rd_err          [$];
-  range_t                     wr_err          [$];
+  burst_t                     ar_q               [$];
+  burst_t                     aw_q               [$];
+  burst_t                     b_q                [$];
+  logic                 [1:0] b_resp_q           [$];
+  int unsigned                b_delay_q          [$];
+  range_t                     rd_err             [$];
+  range_t                     wr_err             [$];
   int unsigned                n_wr_bursts;
   int unsigned                n_rd_bursts;
   int unsigned                ready_pct;
   int unsigned                max_lat;
   int                         w_beat;
   realtime                    last_aw4_time;
+  // Completion entries (by address of words 2-3) whose first write has had its OKAY response.
+  bit                         cpl_hi_ok[longint];
+  int unsigned                n_cpl_split;
   byte unsigned               w_pend[longint];
 
   function new(virtual bnf_hs_axi_if vif);
@@ -155,7 +160,17 @@ class bnf_hs_axi_mem;
       if (vif.awvalid && vif.awready) begin
         check_burst(vif.awaddr, vif.awlen, "write");
         aw_q.push_back('{vif.awid, vif.awaddr, int'(vif.awlen) + 1});
-        if (vif.awid == 4'd4) last_aw4_time = $realtime;
+        // The first write of a completion entry: the whole entry at 128 bits, words 2-3 at 64.
+        if (vif.awid == 4'd4 && vif.awaddr[3] == (SW == 8)) last_aw4_time = $realtime;
+        if (vif.awid == 4'd4 && SW == 8 && vif.awaddr[3] == 1'b0) begin
+          if (!cpl_hi_ok.exists(longint'(vif.awaddr) + 8)) begin
+            $display("TEST FAILED: %s: completion phase half at %h before its words 2-3",
+                     TEST_NAME, vif.awaddr);
+            $fatal(1, "test failed");
+          end
+          cpl_hi_ok.delete(longint'(vif.awaddr) + 8);
+          n_cpl_split++;
+        end
         n_wr_bursts++;
       end
     end
@@ -183,7 +198,7 @@ class bnf_hs_axi_mem;
         end
         w_beat++;
         if (w_beat == b.len) begin
-          // A burst becomes visible as a whole (a completion entry is one burst).
+          // A burst becomes visible as a whole.
           foreach (w_pend[a]) mem[a] = w_pend[a];
           w_pend.delete();
           w_beat = 0;
@@ -215,6 +230,9 @@ class bnf_hs_axi_mem;
       while (!vif.bready) begin
         @(negedge vif.clk);
         #0.2;
+      end
+      if (b.id == 4'd4 && SW == 8 && b.addr[3] == 1'b1 && resp == 2'b00) begin
+        cpl_hi_ok[longint'(b.addr)] = 1'b1;
       end
       @(negedge vif.clk);
       vif.bvalid <= 1'b0;

@@ -1,7 +1,7 @@
 // bnf_hs_test: directed smoke test of the host side (register file, AXI master, queue manager).
 //
-// Expected values are computed here from the specification (doc/registers.rst,
-// doc/interfaces.rst): register reset values and access errors, the code-table window, ring
+// Expected values are computed here from the specification (the Registers page, the
+// Interfaces page): register reset values and access errors, the code-table window, ring
 // fetch across a 4 KiB boundary, validation, piece tracking with status precedence and read
 // summaries, out-of-order completions with phase and ring wrap, a fetch error, abort, a lost
 // completion, the error log, per-die counters, interrupt coalescing, and DMA traffic through
@@ -9,7 +9,7 @@
 class bnf_hs_test;
 
 
-  // Register offsets (doc/registers.rst)
+  // Register offsets (the Registers page)
   localparam logic [15:0] R_ID = 16'h0000;
   localparam logic [15:0] R_VERSION = 16'h0004;
   localparam logic [15:0] R_CONFIG0 = 16'h0008;
@@ -42,7 +42,7 @@ class bnf_hs_test;
   localparam logic [15:0] R_DEC_TIER = 16'h0948;
   localparam logic [15:0] R_DIE_ERR = 16'h0A00;
   localparam logic [15:0] R_CH = 16'h1000;
-  // Status codes (doc/interfaces.rst)
+  // Status codes (the Interfaces page)
   localparam logic [7:0] ST_OK = 8'h00;
   localparam logic [7:0] ST_INVALID = 8'h01;
   localparam logic [7:0] ST_FETCH_ERR = 8'h02;
@@ -51,6 +51,7 @@ class bnf_hs_test;
   localparam logic [7:0] ST_TIMEOUT = 8'h07;
   localparam logic [7:0] ST_UNCORR = 8'h08;
   localparam logic [7:0] ST_ABORTED = 8'h0A;
+  localparam logic [7:0] ST_DIE_OFFLINE = 8'h0B;
   // Memory layout
   localparam longint CQ_BASE = 64'h0008_0000;
   localparam int CQ_SIZE = 8;
@@ -213,7 +214,7 @@ class bnf_hs_test;
     return p;
   endfunction
 
-  // Expected status after a piece report (doc/interfaces.rst precedence).
+  // Expected status after a piece report (the Interfaces page, Status codes precedence).
   function automatic int rank(logic [7:0] s);
     case (s)
       8'h0A:   return 11;
@@ -243,7 +244,12 @@ class bnf_hs_test;
     logic [7:0] mask;
     k  = exp_q.size() - 1;
     st = p.op_status;
-    if (p.kind == 4'd0) begin
+    if (p.kind == 4'd0 && p.op_status != ST_OK) begin
+      // No codeword reached the recovery controller: the read completes on its array result,
+      // every codeword failed, no decode summary.
+      exp_q[k].word1 = 32'h0;
+      exp_q[k].mask  = 8'((9'h1 << p.cw_cnt) - 1);
+    end else if (p.kind == 4'd0) begin
       iter  = 0;
       tier  = 0;
       retry = 0;
@@ -428,7 +434,7 @@ class bnf_hs_test;
     sq_base[1] = 64'h0003_0000;
     sq_base[2] = 64'h0003_8000;
     sq_base[3] = 64'h0004_0000;
-    sq_size[0] = 8;
+    sq_size[0] = 12;
     sq_size[1] = 4;
     sq_size[2] = 4;
     sq_size[3] = 6;
@@ -474,7 +480,7 @@ class bnf_hs_test;
 
   task automatic submit_main();
     bnf_hs_plan p;
-    // Ring 0: reads, three of them invalid, one held for the abort.
+    // Ring 0: reads, three of them invalid, one held for the abort, two without data.
     p = add_cmd(0, 8'h01, 16'h0100, 3, 0, 2, 0, 1, 0);
     p.cw_tier[0] = 0;
     p.cw_iter[0] = 3;
@@ -509,6 +515,13 @@ class bnf_hs_test;
     exp_q[exp_q.size()-1].word1 = 32'h0;
     p = add_cmd(0, 8'h01, 16'h0106, 2, 7, 1, 0, 1, 6);
     p.cw_iter[0] = 1;
+    finish_expect(p);
+    // Reads that deliver no codeword: a time-out at the die, and an offline die.
+    p = add_cmd(0, 8'h01, 16'h0107, 3, 1, 2, 0, 1, 14);
+    p.op_status = ST_TIMEOUT;
+    finish_expect(p);
+    p = add_cmd(0, 8'h01, 16'h0108, 2, 0, 3, 0, 1, 15);
+    p.op_status = ST_DIE_OFFLINE;
     finish_expect(p);
     // Ring 1: programs (one fails).
     p = add_cmd(1, 8'h02, 16'h0200, 3, 0, 8, 0, 1, 7);
@@ -576,8 +589,9 @@ class bnf_hs_test;
     logic [31:0] rec      [4];
     int          n;
     logic [15:0] seen_cids[$];
-    // ERR_STATUS: fetch error, uncorrectable, program/erase fail, time-out, invalid.
-    expect_rd(R_ERR_STATUS, 32'h871, 32'hFFF);
+    // ERR_STATUS: fetch error, uncorrectable, program/erase fail, time-out, die offline,
+    // invalid.
+    expect_rd(R_ERR_STATUS, 32'h8F1, 32'hFFF);
     if (!stub.vif.irq_err) fail("irq_err low with unmasked error bits");
     wr(R_ERR_MASK, 32'hFFF);
     repeat (3) @(negedge stub.vif.clk);
@@ -615,12 +629,12 @@ class bnf_hs_test;
       end
     end
     expect_rd(R_LOG_COUNT, 32'h0);
-    // Per-die counters: die 0 uncorrectable, die 1 erase fail, die 2 program fail, die 3
-    // time-out.
+    // Per-die counters: die 0 uncorrectable, die 1 erase fail, die 2 program fail, die 3 two
+    // time-outs (get features and a read).
     expect_rd(R_DIE_ERR + 16'd0, 32'h0001_0000);
     expect_rd(R_DIE_ERR + 16'd4, 32'h0000_0100);
     expect_rd(R_DIE_ERR + 16'd8, 32'h0000_0001);
-    expect_rd(R_DIE_ERR + 16'd12, 32'h0100_0000);
+    expect_rd(R_DIE_ERR + 16'd12, 32'h0200_0000);
     // SQ heads equal the tails.
     for (int r = 0; r < 4; r++) expect_rd(R_SQ + 16'(r * 32) + 16'h10, 32'(sq_tail[r]));
   endtask

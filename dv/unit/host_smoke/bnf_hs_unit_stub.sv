@@ -3,8 +3,10 @@
 //
 // It accepts commands and staging jobs with random ready, checks each command's fields and the
 // DMA tag-table lookup against the command's plan, and after the plan's delay answers with the
-// planned array result (sd_done_*) and, for a read, one codeword report per codeword
-// (rc_cw_*). A held plan is answered only after the tag's abort broadcast, with ABORTED.
+// planned array result (sd_done_*) and, for a read whose array result is OK, one codeword
+// report per codeword (rc_cw_*); a read that fails at the die delivers no codeword, so it has
+// no reports. A held read is answered only after the tag's abort broadcast, as a read that was
+// on the die: its array result as planned, its codeword reports with ABORTED.
 class bnf_hs_unit_stub;
 
 
@@ -75,7 +77,7 @@ class bnf_hs_unit_stub;
     a.is_cw = 1'b0;
     a.cw = 0;
     sd_q.push_back(a);
-    if (p.kind == 4'd0) begin
+    if (p.kind == 4'd0 && p.op_status == 8'h00) begin
       for (int i = 0; i < p.cw_cnt; i++) begin
         a.is_cw = 1'b1;
         a.cw    = p.cw_start + i;
@@ -156,8 +158,8 @@ class bnf_hs_unit_stub;
           p = by_tag[vif.qm_abort_tag];
           p.aborted = 1'b1;
           if (p.hold) begin
-            // The units drop the work and each still reports, with ABORTED.
-            p.op_status = 8'h0A;
+            // The operation on the die is not affected; the recovery controller drops the
+            // codewords and still reports each, with ABORTED.
             for (int i = 0; i < 8; i++) p.cw_status[i] = 8'h0A;
             p.delay = 5;
             schedule(p, vif.qm_abort_tag);
