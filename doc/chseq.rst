@@ -1,0 +1,380 @@
+Channel sequencer (bnf_chseq)
+=============================
+
+One ``bnf_chseq`` per channel turns the die operations of the scheduler into micro-ops for the
+channel's PHY adapter (page "PHY adapter"). It keeps two operation contexts ("engines") per
+die, interleaves the dies on the bus segment by segment, meets the register-held timing
+parameters with wait micro-ops, watches ready/busy or polls status, supervises busy times,
+resets and retries a die whose ready/busy is stuck, reserves buffer slots before every
+data-out, and reports one done per operation. Ports follow the page "Interfaces", section
+"Unit-to-unit interfaces"; operation kinds, micro-op types and status codes are the shared
+encodings named there.
+
+Modules: ``bnf_chseq`` (operation intake, die state, arbitration, return routing, done and
+allocation ports), ``bnf_chseq_ctx`` (one engine), ``bnf_chseq_gen`` (micro-op generator and
+micro-program table); each has a bound checker ``bnf_<module>_chk``.
+
+Parameters
+----------
+
+``DIES_PER_CH``, ``NUM_TAGS``, ``BUF_SLOTS``, ``NUM_CODES`` (as ``bnf_top``). Derived:
+``CE_W = max(1, $clog2(DIES_PER_CH))``, ``TAG_W``, ``SLOT_W = CTX_W = $clog2(BUF_SLOTS)``,
+``NENG = 2 * DIES_PER_CH`` engines, ``EW = $clog2(NENG)``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+   * - clock, reset
+     - ``clk``, ``rst_n``
+   * - die operation in
+     - ``sd_op_*`` as in "Interfaces"; ``cs_ctx_busy[DIES_PER_CH-1:0]`` out
+   * - done out
+     - ``cs_done_*`` as in "Interfaces"
+   * - micro-ops out
+     - ``cs_uop_*`` as in "Interfaces"
+   * - slot release out
+     - ``cs_free_valid``, ``cs_free_ready``, ``cs_free_slot``: slots reserved for a soft read
+       that will not be filled (the die went offline part-way); the PHY adapter merges them into
+       its buffer ``free`` port
+   * - PHY adapter events in
+     - ``ph_st_valid``, ``ph_st_data[15:0]``, ``ph_sync_valid``, ``ph_sync_ce``,
+       ``ph_crc_valid``, ``ph_crc_ok``, ``ph_rb_n[DIES_PER_CH-1:0]``
+   * - buffer allocation
+     - ``cs_alloc_valid``, ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``;
+       ``cs_agnt_valid``, ``cs_agnt_slot``
+   * - code table
+     - ``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]``, ``ctab_wr_data[31:0]``;
+       ``cs_code_busy[NUM_CODES-1:0]`` out (an engine holds a read or program of that code)
+   * - configuration
+     - ``cfg_t_wb``, ``cfg_t_whr``, ``cfg_t_adl``, ``cfg_t_ccs``, ``cfg_t_rhw``, ``cfg_t_rr``
+       (8 bits), ``cfg_t_feat``, ``cfg_t_rst``, ``cfg_t_susp`` (16 bits), ``cfg_poll_mode``,
+       ``cfg_poll_interval[15:0]`` (this channel's fields); ``cfg_to_read``, ``cfg_to_prog``,
+       ``cfg_to_erase``, ``cfg_to_other`` (16 bits), ``cfg_retry_max[3:0]``,
+       ``cfg_opc_suspend[7:0]``, ``cfg_opc_resume[7:0]``, ``cfg_feat_read_offset[7:0]``,
+       ``cfg_stat_susp_bit[2:0]``, ``cfg_retry_set[255:0]`` (set ``k`` in ``[32k +: 32]``),
+       ``cfg_soft_set[11:0]``
+
+Block diagram
+-------------
+
+::
+
+   sd_op --> [op register] --dispatch--> engine 2d / 2d+1 of die d (bnf_chseq_ctx x NENG)
+                                            |  seg request (high / low class)
+                                            v
+                           [bus arbiter: bnf_arb_prio over classes, bnf_arb_rr per class]
+                                            |  grant (registered), owner fields copied
+                                            v
+                           [bnf_chseq_gen: micro-program table, step counter] --> [uop FIFO 4]
+                                 |  route entries                                  --> cs_uop
+                                 v
+          [read-return route FIFO 8] <-- ph_st, ph_sync      [CRC route FIFO 8] <-- ph_crc
+                                 |  per-engine events                 |
+                                 +---------------> engines <----------+
+   engines --> [done arbiter rr] --> cs_done register
+   engines --> [alloc arbiter rr] --> cs_alloc
+   ctab_wr (addr 0) --> [per-code CW_BYTES registers]      1024-cycle prescaler --> busy timers
+
+Engines and die state
+---------------------
+
+Each die ``d`` has two engines, ``2d`` and ``2d + 1``, and an active-engine bit. The active engine
+takes the die's new operations; the other one is free, or holds a suspended program or erase.
+``OPK_SUSPEND`` flips the active bit, so the reads served while suspended run in the free engine
+while the suspended one keeps its state; ``OPK_RESUME`` flips it back once the reads have
+finished. Die state held here: the current read offset set (or unknown) and the offline flag.
+
+``cs_ctx_busy[d]`` is high while the die's active engine holds an operation, while a resume is
+pending or running, or while the op register holds an operation for the die other than a
+suspend or resume. It is a register: it is high from the second cycle after the operation was
+accepted, the first cycle in which ``sd_op_ready`` can be high again, so the scheduler never
+sees a context free that it has just taken.
+
+Operation intake: ``sd_op_ready`` is the op register being empty; an accepted operation is
+dispatched in a later cycle to the die's active engine when that engine is idle (the scheduler
+only sends to a free context, except suspend, resume and reads while suspended, which are held in
+the op register until the engine is free). ``OPK_SUSPEND`` goes to the engine that holds the
+program or erase (if there is none, it completes at once with ``susp_done = 1``);
+``OPK_RESUME`` sets the die's resume-pending bit.
+
+Engine states
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - ``CX_IDLE``
+     - no operation
+   * - ``CX_SETUP0``, ``CX_SETUP1``
+     - column address ``cw_start * CW_BYTES`` by two shift-and-add steps
+   * - ``CX_REQ``
+     - requesting the bus for the segment in ``cx_seg``
+   * - ``CX_RUN``
+     - the generator is emitting the engine's segment
+   * - ``CX_SYNC``
+     - waiting for the segment's ``UOP_SYNC`` to come back
+   * - ``CX_BUSY``
+     - the die is busy: watch ``ph_rb_n`` (after a 4-cycle guard) or count down the poll
+       interval; the busy timer runs
+   * - ``CX_ST``
+     - waiting for the segment's status, ID or feature bytes
+   * - ``CX_ALLOC``, ``CX_GNT``
+     - slot reservation requested; receiving the granted slots
+   * - ``CX_FREE``
+     - returning reserved slots that will not be filled
+   * - ``CX_DONE_SUSP``, ``CX_DONE``
+     - a done is waiting for the output register (the suspend op's, then the operation's)
+   * - ``CX_SUSP``
+     - holding a suspended program or erase
+
+Segments and the micro-program table
+------------------------------------
+
+A segment is a run of micro-ops that goes to the PHY adapter without interruption; between
+segments the bus goes to another engine. The generator holds a case table indexed by segment
+and step. Each step is one micro-op (or a repeated data micro-op, one per codeword); steps marked
+"ofs" are emitted only when the read offset must change, "poll" only in poll mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - segment
+     - micro-ops
+     - class
+   * - ``SEG_RDCMD``
+     - [ofs: EFh, ``cfg_feat_read_offset``, WAIT tADL, DIN P1..P4 (the offset set), WAIT tFEAT]
+       00h, column (2 cycles, low byte first), row (3 cycles, low byte first), 30h, WAIT tWB,
+       SYNC
+     - high
+   * - ``SEG_RDDATA``
+     - [poll: 00h], WAIT tRR, DOUT of each codeword (one micro-op per codeword, with its slot),
+       WAIT tRHW, SYNC
+     - low
+   * - ``SEG_PROG``
+     - 80h, column 0 (2 cycles), row (3), WAIT tADL, DIN of each codeword from its slot, then,
+       once every CRC verdict of the page is in: 10h, WAIT tWB (all good) or FFh, WAIT tRST (a
+       mismatch); SYNC
+     - low
+   * - ``SEG_ERASE``
+     - 60h, row (3), D0h, WAIT tWB, SYNC
+     - low
+   * - ``SEG_RESET``
+     - FFh, WAIT tRST, SYNC
+     - low
+   * - ``SEG_READID``
+     - 90h, ID address, WAIT tWHR, DOUT 4 (sequencer), WAIT tRHW
+     - low
+   * - ``SEG_STATUS``
+     - 70h, WAIT tWHR, DOUT 1 (sequencer), WAIT tRHW
+     - low
+   * - ``SEG_POLL``
+     - 78h, row (3), WAIT tWHR, DOUT 1 (sequencer), WAIT tRHW
+     - low
+   * - ``SEG_GETFEAT``
+     - EEh, feature address, WAIT tWB, SYNC
+     - low
+   * - ``SEG_FEATDATA``
+     - [poll: 00h], WAIT tRR, DOUT 4 (sequencer), WAIT tRHW
+     - low
+   * - ``SEG_SETFEAT``
+     - EFh, feature address, WAIT tADL, DIN P1..P4 (``fdata``, one byte per data-in cycle),
+       WAIT tWB, SYNC
+     - low
+   * - ``SEG_SUSPEND``
+     - ``cfg_opc_suspend``, WAIT tSUSP, 70h, WAIT tWHR, DOUT 1 (sequencer), WAIT tRHW
+     - high
+   * - ``SEG_RESUME``
+     - ``cfg_opc_resume``, WAIT tWB, SYNC
+     - high
+
+The program confirm waits inside its segment: the generator stalls at the confirm step until the
+engine has every verdict. The PHY adapter gives a verdict before the codeword's last word enters
+the write FIFO, and the bus engine is still sending that codeword, so the stall costs no bus time
+and nothing else can enter between the data and the confirm.
+
+In poll mode the data-out of a read and of get features starts with 00h, which returns the die
+from status output to data output (ONFI); data then starts at the column of the read command.
+Column addresses are byte addresses; row cycles carry ``row[7:0]``, ``row[15:8]``,
+``{4'h0, row[19:16]}``.
+
+Operation sequences
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - sequence
+   * - ``OPK_READ``
+     - per sub-read ``k`` (``nreads`` = 1, or 3 for a soft read at ``cfg_soft_set[4k +: 4]``,
+       each of one codeword): ``SEG_RDCMD`` (with the offset part when the die's offset set is
+       unknown or differs), busy wait, slot reservation before the first data-out (pool 0,
+       ``n = cw_cnt``, or 3 for a soft read, all at once), ``SEG_RDDATA``. The final SYNC of the
+       data segment comes back only after the adapter has handed every codeword to the recovery
+       controller, so done means the codewords are delivered.
+   * - ``OPK_PROGRAM``
+     - ``SEG_PROG``, busy wait, status (``SEG_STATUS`` with ready/busy; the poll's status byte in
+       poll mode), fail bit: ``PROG_FAIL``. A CRC mismatch: the FFh path, busy wait,
+       ``INT_DATA_ERR``.
+   * - ``OPK_ERASE``
+     - ``SEG_ERASE``, busy wait, status, fail bit: ``ERASE_FAIL``
+   * - ``OPK_RESET``
+     - ``SEG_RESET``, busy wait; clears the offline flag
+   * - ``OPK_READ_ID``
+     - ``SEG_READID``; the four bytes in ``cs_done_data`` (byte ``i`` in ``[8i +: 8]``)
+   * - ``OPK_READ_STATUS``
+     - ``SEG_STATUS``; the status byte in ``cs_done_data[7:0]``
+   * - ``OPK_GET_FEAT``
+     - ``SEG_GETFEAT``, busy wait, ``SEG_FEATDATA``; P1..P4 in ``cs_done_data``
+   * - ``OPK_SET_FEAT``
+     - ``SEG_SETFEAT``, busy wait
+   * - ``OPK_SUSPEND``
+     - see "Suspend and resume"
+   * - ``OPK_RESUME``
+     - see "Suspend and resume"
+
+A multi-plane operation (``mp = 1``) runs as two single-plane operations in the same engine, plane
+one (``tag``, ``row``, ``cw_start``, ``cw_cnt``, ``slots``) then plane two (``tag2``,
+``row2``, ...), with one done carrying ``mp``, ``tag`` and ``tag2`` and the first failure.
+The ``cache`` field is accepted and the read runs as a plain page read (00h-30h).
+
+Busy wait, polling and time-outs
+--------------------------------
+
+After a busy-making segment's SYNC comes back, the engine enters ``CX_BUSY``:
+
+- ``cfg_poll_mode = 0``: after a guard of 4 core cycles (the synchronized ready/busy lags the
+  pin by two core cycles, the SYNC marker by more), ready is ``ph_rb_n[ce] = 1``. Program and
+  erase then read status with ``SEG_STATUS``.
+- ``cfg_poll_mode = 1``: every ``cfg_poll_interval`` core cycles a ``SEG_POLL`` (78h with the
+  row address, so only this die answers); ready is status bit 6, and that status byte is the
+  result.
+
+The busy timer counts ticks of a shared 1,024-cycle prescaler from the entry into the busy wait
+until ready; it times out when it reaches the class limit: ``cfg_to_read`` (reads),
+``cfg_to_prog``, ``cfg_to_erase``, ``cfg_to_other`` (everything else and every die reset). The
+time-out fires between ``limit * 1024`` and ``(limit + 1) * 1024`` core cycles after the busy
+wait started.
+
+On a time-out the engine resets the die (``SEG_RESET``, busy wait under ``cfg_to_other``), then:
+a program completes with ``TIMEOUT`` (never programmed again); other operations retry from their
+start (a soft read from its current sub-read) while fewer than ``cfg_retry_max`` retries have been
+made; otherwise the operation completes with ``TIMEOUT`` and ``offline = 1``, and the die is
+offline. A die reset that itself times out makes the die offline at once. An operation other
+than ``OPK_RESET`` for an offline die completes at once with ``DIE_OFFLINE`` and
+``offline = 1``; ``OPK_RESET`` runs and, when the die becomes ready, clears the offline flag.
+
+A die reset (an ``OPK_RESET`` or a time-out reset) makes the die's read offset set unknown, so
+the next read writes the offset feature again.
+
+Read offset
+-----------
+
+The wanted set of a read is ``sd_op_oset`` (or ``cfg_soft_set[4k +: 4]`` for sub-read ``k`` of a
+soft read); any value of 8 or more means the default (``OSET_DEFAULT``). ``SEG_RDCMD`` carries the
+offset part when the die's set is unknown or differs; the data bytes P1..P4 are
+``cfg_retry_set[32 * set +: 32]`` (P1 = bits 7:0) or zero for the default. The die's set is updated
+when the segment is granted. After reset the die's set is the default.
+
+Write-path CRC
+--------------
+
+Every data-in codeword of a program pushes an entry into the CRC route FIFO; each
+``ph_crc_valid`` pops one and updates that engine's verdict count and mismatch flag. The confirm
+step of ``SEG_PROG`` waits until the engine has ``cw_cnt`` verdicts.
+
+Suspend and resume
+------------------
+
+``OPK_SUSPEND`` for a die whose active engine holds a program or erase marks that engine and makes
+the other engine of the die active; the new active engine's segments are held back until the
+suspend is resolved. The marked engine acts when it is in its main busy wait (not in a time-out
+reset): ``SEG_SUSPEND`` (high class), then:
+
+- status bit ``cfg_stat_susp_bit`` set: done for the suspend op (``susp_done = 0``), the engine
+  holds the operation in ``CX_SUSP``, its busy timer stopped;
+- ready and the suspend bit clear: the operation had finished; the status byte is its result:
+  done for the suspend op with ``susp_done = 1``, then the operation's own done;
+- not ready: ``SEG_STATUS`` again until ready.
+
+If the operation finishes before the engine reaches its busy wait, the suspend op completes with
+``susp_done = 1`` after the operation's own processing. ``OPK_RESUME`` sets resume-pending; once
+the die's active engine is idle, the suspended engine issues ``SEG_RESUME`` (done for the resume
+op), becomes the active engine again and returns to its busy wait with the timer continuing. If
+the die was reset while the operation was suspended (a time-out of a read served meanwhile), the
+suspended operation is lost: at resume it completes with ``TIMEOUT`` without a resume command.
+
+Arbitration and interleaving
+----------------------------
+
+An engine requests the bus only for a segment it can run now; engines in a busy wait, waiting for
+slots, SYNCs or status bytes do not hold the bus. The arbiter grants when the generator is free:
+high class first (read command phases, suspend, resume), round robin within each class
+(``bnf_arb_prio`` over the two ``bnf_arb_rr`` results). At most one data segment
+(``SEG_RDDATA`` or ``SEG_PROG``) is outstanding: the next one is granted only after the previous
+one's closing SYNC has come back. Command, status and poll segments are still granted
+meanwhile, so a read command phase that becomes ready waits behind at most the one data
+transfer already on the bus instead of every transfer the micro-op FIFOs could hold. The grant
+is registered; the next cycle copies the owner's fields into the generator, so a segment starts
+three cycles after its request when the bus is free.
+
+Slot reservation: engines that need slots are served round robin on the one ``cs_alloc`` port;
+a request is held until accepted (all or none), its slots arrive on ``cs_agnt`` one per cycle,
+and the next request is presented only after they have arrived. Meanwhile other engines'
+segments use the bus.
+
+Done reporting: engines with a done request are served round robin into the ``cs_done``
+register; an engine becomes idle when its done is loaded.
+
+Return routing
+--------------
+
+The generator pushes a route entry for every micro-op that returns something: a SYNC
+(``{sync, engine}``) or a DOUT to the sequencer (``{count - 1, engine}``) into the read-return
+route FIFO, and every data-in codeword (``{engine}``) into the CRC route FIFO. The returns come
+back in micro-op order, so each pops or counts down the head entry. The generator stalls a
+micro-op whose route FIFO is full. The checker compares ``ph_sync_ce`` with the routed engine's
+die.
+
+Latency and throughput
+----------------------
+
+One micro-op per core cycle; a segment of ``n`` micro-ops occupies the generator ``n + 1``
+cycles (plus stalls on a full micro-op FIFO, a full route FIFO, or the confirm step). Operation
+intake: one operation per two cycles. Done: one per cycle.
+
+Timing: the bus arbiter's grant is registered before the field copy; the column address is two
+shift-and-add stages; the generator's table is a case on two small registered fields; every
+output is a flop or a FIFO head.
+
+Errors
+------
+
+- ready/busy time-out: reset, retry or ``TIMEOUT``, offline as above;
+- program and erase fail bits: ``PROG_FAIL``, ``ERASE_FAIL`` (status byte in ``data[7:0]``);
+- write-path CRC mismatch: no confirm, FFh, busy wait, ``INT_DATA_ERR``;
+- offline die: ``DIE_OFFLINE``.
+
+Not yet in RTL
+--------------
+
+These belong to a later step of the first release:
+
+- True multi-plane commands (80h-11h / 80h-10h, 00h-32h / 00h-30h with 06h-E0h column changes):
+  a multi-plane operation runs as two single-plane operations in its engine (correct, but the
+  planes do not overlap their array times). The engine's plane bit and the table leave room for
+  the 11h/32h segments.
+- Cache reads (31h/3Fh): a read with ``cache != CACHE_NONE`` runs as a plain page read.
+- ``cfg_t_ccs`` is an input but unused until the column-change segments exist.
+
+Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers) and the
+read-offset set-features before a read are in this unit's RTL and run in the unit's designer
+smoke test; the scheduler side that issues suspend and resume is not yet in RTL (page "Die
+scheduler", section "Extensions"), so they do not yet run at the top level.

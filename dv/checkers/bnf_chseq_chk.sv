@@ -1,0 +1,315 @@
+// bnf_chseq_chk: bound checker of bnf_chseq.
+//
+// Checks the handshakes of the sequencer's ports (sources hold valid and payload until ready:
+// sd_op as received, cs_done, cs_uop, cs_alloc, cs_free as driven), that slot grants arrive only
+// for an accepted allocation, that every PHY adapter return finds its route entry (a SYNC the
+// head sync entry of its die, a status byte a byte entry, a CRC verdict a CRC entry) and that
+// returns never collide, that operations are loaded only into idle engines, that one-hot
+// selects (bus grant, done, allocation, free, load) are one-hot or zero, that every accepted
+// allocation gets exactly its count of slot grants before the next one, that the generator is
+// free when a segment is granted, and that the two engines of a die never both run operations
+// outside a suspend.
+module bnf_chseq_chk #(
+    parameter int DIES_PER_CH = 4,
+    parameter int NUM_TAGS    = 64,
+    parameter int BUF_SLOTS   = 128,
+    parameter int NENG        = 8,
+    parameter int CE_W        = 2,
+    parameter int EW          = 3
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    // scheduler side
+    input logic                         sd_op_valid,
+    input logic                         sd_op_ready,
+    input logic [                  3:0] sd_op_kind,
+    input logic [             CE_W-1:0] sd_op_ce,
+    input logic [ $clog2(NUM_TAGS)-1:0] sd_op_tag,
+    input logic [                 19:0] sd_op_row,
+    input logic                         cs_done_valid,
+    input logic                         cs_done_ready,
+    input logic [             CE_W-1:0] cs_done_ce,
+    input logic [                  3:0] cs_done_kind,
+    input logic [ $clog2(NUM_TAGS)-1:0] cs_done_tag,
+    input logic [ $clog2(NUM_TAGS)-1:0] cs_done_tag2,
+    input logic                         cs_done_mp,
+    input logic [                  7:0] cs_done_status,
+    input logic [                 31:0] cs_done_data,
+    input logic                         cs_done_offline,
+    input logic                         cs_done_susp_done,
+    // micro-ops
+    input logic                         cs_uop_valid,
+    input logic                         cs_uop_ready,
+    input logic [                  2:0] cs_uop_type,
+    input logic [             CE_W-1:0] cs_uop_ce,
+    input logic [                 15:0] cs_uop_arg,
+    input logic                         cs_uop_sink,
+    input logic [$clog2(BUF_SLOTS)-1:0] cs_uop_slot,
+    input logic [ $clog2(NUM_TAGS)-1:0] cs_uop_tag,
+    input logic [                  2:0] cs_uop_cw,
+    input logic [                 19:0] cs_uop_row,
+    input logic [                  1:0] cs_uop_code,
+    input logic [$clog2(BUF_SLOTS)-1:0] cs_uop_rctx,
+    input logic                         cs_uop_rctx_vld,
+    // slot release, allocation
+    input logic                         cs_free_valid,
+    input logic                         cs_free_ready,
+    input logic [$clog2(BUF_SLOTS)-1:0] cs_free_slot,
+    input logic                         cs_alloc_valid,
+    input logic                         cs_alloc_ready,
+    input logic                         cs_alloc_pool,
+    input logic [                  3:0] cs_alloc_n,
+    input logic                         cs_agnt_valid,
+    input logic [                  3:0] al_left_q,
+    // PHY adapter returns and their routing
+    input logic                         ph_st_valid,
+    input logic                         ph_sync_valid,
+    input logic [             CE_W-1:0] ph_sync_ce,
+    input logic                         ph_crc_valid,
+    input logic                         rt_rd_valid,
+    input logic                         rt_head_sync,
+    input logic [               EW-1:0] rt_head_eng,
+    input logic                         rc_rd_valid,
+    // engines
+    input logic [             NENG-1:0] e_op_ld,
+    input logic [             NENG-1:0] e_busy,
+    input logic [             NENG-1:0] e_suspended,
+    input logic [             NENG-1:0] e_resolving,
+    input logic [             NENG-1:0] e_dn_req,
+    input logic [             NENG-1:0] e_gnt,
+    input logic [             NENG-1:0] e_dn_ack,
+    input logic [             NENG-1:0] e_al_acc,
+    input logic [             NENG-1:0] e_fr_ack,
+    input logic [             NENG-1:0] e_susp_ld,
+    input logic [             NENG-1:0] e_resume_go,
+    input logic                         ba_gnt_vld_q,
+    input logic                         sg_busy
+);
+
+  import bnf_chk_pkg::chk_fail;
+
+  logic seen_reset;
+  initial seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_reset <= 1'b1;
+  end
+  logic chk_off;
+  assign chk_off = !rst_n || !seen_reset;
+
+  // ---------------------------------------------------------------- port handshakes
+  a_sd_op_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sd_op_valid && !sd_op_ready |=> sd_op_valid && $stable(
+      {sd_op_kind, sd_op_ce, sd_op_tag, sd_op_row}
+  ))
+  else chk_fail($sformatf("%m: sd_op changed before sd_op_ready"));
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_done_valid && !cs_done_ready |=> cs_done_valid && $stable(
+      {cs_done_ce, cs_done_kind, cs_done_tag, cs_done_tag2, cs_done_mp, cs_done_status,
+       cs_done_data, cs_done_offline, cs_done_susp_done}
+  ))
+  else chk_fail($sformatf("%m: cs_done changed before cs_done_ready"));
+
+  a_uop_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_uop_valid && !cs_uop_ready |=> cs_uop_valid && $stable(
+      {cs_uop_type, cs_uop_ce, cs_uop_arg, cs_uop_sink, cs_uop_slot, cs_uop_tag, cs_uop_cw,
+       cs_uop_row, cs_uop_code, cs_uop_rctx, cs_uop_rctx_vld}
+  ))
+  else chk_fail($sformatf("%m: cs_uop changed before cs_uop_ready"));
+
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_alloc_valid && !cs_alloc_ready |=> cs_alloc_valid && $stable(
+      {cs_alloc_pool, cs_alloc_n}
+  ))
+  else chk_fail($sformatf("%m: cs_alloc changed before cs_alloc_ready"));
+
+  a_alloc_legal :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_alloc_valid |-> !cs_alloc_pool && cs_alloc_n >= 4'd1 && cs_alloc_n <= 4'd8)
+  else chk_fail($sformatf("%m: allocation pool %0b n %0d", cs_alloc_pool, cs_alloc_n));
+
+  a_agnt_expected :
+  assert property (@(posedge clk) disable iff (chk_off) cs_agnt_valid |-> al_left_q != 4'd0)
+  else chk_fail($sformatf("%m: slot grant without an accepted allocation"));
+
+  // Slot credits: every accepted allocation of n slots is answered by exactly n grants before
+  // the next allocation is accepted (counted here, independently of the sequencer's counter).
+  logic [3:0] agnt_owed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agnt_owed <= 4'd0;
+    end else if (cs_alloc_valid && cs_alloc_ready) begin
+      agnt_owed <= cs_alloc_n;
+    end else if (cs_agnt_valid && (agnt_owed != 4'd0)) begin
+      agnt_owed <= agnt_owed - 4'd1;
+    end
+  end
+
+  a_agnt_owed :
+  assert property (@(posedge clk) disable iff (chk_off) cs_agnt_valid |-> agnt_owed != 4'd0)
+  else chk_fail($sformatf("%m: more slot grants than the allocation asked for"));
+
+  a_alloc_after_grants :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_alloc_valid && cs_alloc_ready |-> agnt_owed == 4'd0)
+  else chk_fail($sformatf("%m: allocation accepted while %0d grants are owed", agnt_owed));
+
+  a_free_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_free_valid && !cs_free_ready |=> cs_free_valid && $stable(
+      cs_free_slot
+  ))
+  else chk_fail($sformatf("%m: cs_free changed before cs_free_ready"));
+
+  // ---------------------------------------------------------------- return routing
+  a_sync_routed :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ph_sync_valid |-> rt_rd_valid && rt_head_sync && (rt_head_eng[EW-1:1] == ph_sync_ce))
+  else chk_fail($sformatf("%m: SYNC of die %0d without its route entry", ph_sync_ce));
+
+  a_st_routed :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ph_st_valid |-> rt_rd_valid && !rt_head_sync)
+  else chk_fail($sformatf("%m: status byte without its route entry"));
+
+  a_crc_routed :
+  assert property (@(posedge clk) disable iff (chk_off) ph_crc_valid |-> rc_rd_valid)
+  else chk_fail($sformatf("%m: CRC verdict without its route entry"));
+
+  a_returns_apart :
+  assert property (@(posedge clk) disable iff (chk_off) !(ph_sync_valid && ph_st_valid))
+  else chk_fail($sformatf("%m: SYNC and status byte in one cycle"));
+
+  // ---------------------------------------------------------------- engines and selects
+  a_load_idle :
+  assert property (@(posedge clk) disable iff (chk_off) (e_op_ld & e_busy) == '0)
+  else chk_fail($sformatf("%m: operation loaded into a busy engine (%b)", e_op_ld & e_busy));
+
+  a_onehot_load :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(e_op_ld | e_susp_ld))
+  else chk_fail($sformatf("%m: more than one engine loaded"));
+
+  a_onehot_gnt :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(e_gnt))
+  else chk_fail($sformatf("%m: bus grant not one-hot (%b)", e_gnt));
+
+  a_onehot_dn_ack :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(e_dn_ack))
+  else chk_fail($sformatf("%m: done acknowledge not one-hot (%b)", e_dn_ack));
+
+  a_onehot_al_acc :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(e_al_acc))
+  else chk_fail($sformatf("%m: allocation acknowledge not one-hot"));
+
+  a_onehot_fr_ack :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(e_fr_ack))
+  else chk_fail($sformatf("%m: free acknowledge not one-hot"));
+
+  a_gen_free_at_grant :
+  assert property (@(posedge clk) disable iff (chk_off) ba_gnt_vld_q |-> !sg_busy)
+  else chk_fail($sformatf("%m: segment granted while the generator is busy"));
+
+  a_resume_suspended :
+  assert property (@(posedge clk) disable iff (chk_off) (e_resume_go & ~e_suspended) == '0)
+  else chk_fail($sformatf("%m: resume of an engine that is not suspended"));
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < DIES_PER_CH; gd++) begin : g_die
+      logic run0;
+      logic run1;
+      assign run0 = e_busy[2*gd] && !e_suspended[2*gd] && !e_resolving[2*gd] && !e_dn_req[2*gd];
+      assign run1 = e_busy[2*gd+1] && !e_suspended[2*gd+1] && !e_resolving[2*gd+1] &&
+                    !e_dn_req[2*gd+1];
+      a_one_running :
+      assert property (@(posedge clk) disable iff (chk_off) !(run0 && run1))
+      else chk_fail($sformatf("%m: both engines of die %0d run an operation", gd));
+    end
+  endgenerate
+
+  logic ctl_known;
+  assign ctl_known = !$isunknown(
+      {sd_op_ready, cs_done_valid, cs_uop_valid, cs_alloc_valid, cs_free_valid}
+  );
+
+  a_no_x :
+  assert property (@(posedge clk) disable iff (chk_off) ctl_known)
+  else chk_fail($sformatf("%m: unknown value on a valid or ready output"));
+
+endmodule
+
+bind bnf_chseq bnf_chseq_chk #(
+    .DIES_PER_CH(DIES_PER_CH),
+    .NUM_TAGS   (NUM_TAGS),
+    .BUF_SLOTS  (BUF_SLOTS),
+    .NENG       (NENG),
+    .CE_W       (CE_W),
+    .EW         (EW)
+) u_bnf_chseq_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sd_op_valid      (sd_op_valid),
+    .sd_op_ready      (sd_op_ready),
+    .sd_op_kind       (sd_op_kind),
+    .sd_op_ce         (sd_op_ce),
+    .sd_op_tag        (sd_op_tag),
+    .sd_op_row        (sd_op_row),
+    .cs_done_valid    (cs_done_valid),
+    .cs_done_ready    (cs_done_ready),
+    .cs_done_ce       (cs_done_ce),
+    .cs_done_kind     (cs_done_kind),
+    .cs_done_tag      (cs_done_tag),
+    .cs_done_tag2     (cs_done_tag2),
+    .cs_done_mp       (cs_done_mp),
+    .cs_done_status   (cs_done_status),
+    .cs_done_data     (cs_done_data),
+    .cs_done_offline  (cs_done_offline),
+    .cs_done_susp_done(cs_done_susp_done),
+    .cs_uop_valid     (cs_uop_valid),
+    .cs_uop_ready     (cs_uop_ready),
+    .cs_uop_type      (cs_uop_type),
+    .cs_uop_ce        (cs_uop_ce),
+    .cs_uop_arg       (cs_uop_arg),
+    .cs_uop_sink      (cs_uop_sink),
+    .cs_uop_slot      (cs_uop_slot),
+    .cs_uop_tag       (cs_uop_tag),
+    .cs_uop_cw        (cs_uop_cw),
+    .cs_uop_row       (cs_uop_row),
+    .cs_uop_code      (cs_uop_code),
+    .cs_uop_rctx      (cs_uop_rctx),
+    .cs_uop_rctx_vld  (cs_uop_rctx_vld),
+    .cs_free_valid    (cs_free_valid),
+    .cs_free_ready    (cs_free_ready),
+    .cs_free_slot     (cs_free_slot),
+    .cs_alloc_valid   (cs_alloc_valid),
+    .cs_alloc_ready   (cs_alloc_ready),
+    .cs_alloc_pool    (cs_alloc_pool),
+    .cs_alloc_n       (cs_alloc_n),
+    .cs_agnt_valid    (cs_agnt_valid),
+    .al_left_q        (al_left_q),
+    .ph_st_valid      (ph_st_valid),
+    .ph_sync_valid    (ph_sync_valid),
+    .ph_sync_ce       (ph_sync_ce),
+    .ph_crc_valid     (ph_crc_valid),
+    .rt_rd_valid      (rt_rd_valid),
+    .rt_head_sync     (rt_head_sync),
+    .rt_head_eng      (rt_head_eng),
+    .rc_rd_valid      (rc_rd_valid),
+    .e_op_ld          (e_op_ld),
+    .e_busy           (e_busy),
+    .e_suspended      (e_suspended),
+    .e_resolving      (e_resolving),
+    .e_dn_req         (e_dn_req),
+    .e_gnt            (e_gnt),
+    .e_dn_ack         (e_dn_ack),
+    .e_al_acc         (e_al_acc),
+    .e_fr_ack         (e_fr_ack),
+    .e_susp_ld        (e_susp_ld),
+    .e_resume_go      (e_resume_go),
+    .ba_gnt_vld_q     (ba_gnt_vld_q),
+    .sg_busy          (sg_busy)
+);

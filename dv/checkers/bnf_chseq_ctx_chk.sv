@@ -1,0 +1,194 @@
+// bnf_chseq_ctx_chk: bound checker of bnf_chseq_ctx (one sequencer engine).
+//
+// Checks the engine's requests (bus request, slot reservation, slot release, done) are held
+// with stable payload until answered, that every event arrives only in the state that expects
+// it (grant in CX_REQ, segment end in CX_RUN, SYNC in CX_SYNC, status bytes in CX_ST, slot
+// grants in CX_GNT, a load only when idle, a suspend only for a held program or erase, a resume
+// only when suspended), that a read's data-out segment is granted only with its slots reserved,
+// that CRC verdicts do not outnumber the plane's codewords, that the state encoding is legal
+// and that the busy timer only counts in a busy wait.
+module bnf_chseq_ctx_chk #(
+    parameter int NUM_TAGS  = 64,
+    parameter int BUF_SLOTS = 128
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [                  3:0] cx_state_q,
+    input logic                         op_ld,
+    input logic                         susp_ld,
+    input logic                         resume_go,
+    input logic                         cx_holds_pe,
+    input logic                         cx_req,
+    input logic                         cx_gnt,
+    input logic                         cx_seg_end,
+    input logic [                  3:0] cx_seg,
+    input logic                         cx_slots_got_q,
+    input logic                         ev_sync,
+    input logic                         ev_st,
+    input logic                         ev_crc,
+    input logic [                  3:0] cx_crc_cnt_q,
+    input logic [                  3:0] w_cnt,
+    input logic                         al_req,
+    input logic [                  3:0] al_n,
+    input logic                         al_acc,
+    input logic                         agnt_vld,
+    input logic                         fr_req,
+    input logic [$clog2(BUF_SLOTS)-1:0] fr_slot,
+    input logic                         fr_ack,
+    input logic                         dn_req,
+    input logic [                  3:0] dn_kind,
+    input logic [ $clog2(NUM_TAGS)-1:0] dn_tag,
+    input logic [                  7:0] dn_status,
+    input logic [                 31:0] dn_data,
+    input logic                         dn_ack,
+    input logic                         cx_inbusy_q
+);
+
+  import bnf_chk_pkg::chk_fail;
+
+  // Engine states ("Channel sequencer", "Engine states")
+  localparam logic [3:0] CX_IDLE = 4'd0;
+  localparam logic [3:0] CX_REQ = 4'd3;
+  localparam logic [3:0] CX_RUN = 4'd4;
+  localparam logic [3:0] CX_SYNC = 4'd5;
+  localparam logic [3:0] CX_ST = 4'd7;
+  localparam logic [3:0] CX_ALLOC = 4'd8;
+  localparam logic [3:0] CX_GNT = 4'd9;
+  localparam logic [3:0] CX_FREE = 4'd10;
+  localparam logic [3:0] CX_SUSP = 4'd13;
+  localparam logic [3:0] SEG_RDDATA = 4'd1;
+
+  logic seen_reset;
+  initial seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_reset <= 1'b1;
+  end
+  logic chk_off;
+  assign chk_off = !rst_n || !seen_reset;
+
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (chk_off) cx_state_q <= CX_SUSP)
+  else chk_fail($sformatf("%m: illegal engine state %0d", cx_state_q));
+
+  // ---------------------------------------------------------------- requests held until served
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (chk_off) cx_req && !cx_gnt |=> cx_req && $stable(
+      cx_seg
+  ))
+  else chk_fail($sformatf("%m: bus request dropped or changed before its grant"));
+
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (chk_off) al_req && !al_acc |=> al_req && $stable(
+      al_n
+  ))
+  else chk_fail($sformatf("%m: slot reservation dropped or changed before acceptance"));
+
+  a_free_hold :
+  assert property (@(posedge clk) disable iff (chk_off) fr_req && !fr_ack |=> fr_req && $stable(
+      fr_slot
+  ))
+  else chk_fail($sformatf("%m: slot release dropped or changed before acceptance"));
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (chk_off) dn_req && !dn_ack |=> dn_req && $stable(
+      {dn_kind, dn_tag, dn_status, dn_data}
+  ))
+  else chk_fail($sformatf("%m: done dropped or changed before acceptance"));
+
+  // A read's data-out segment goes on the bus only after all its slots are reserved.
+  a_rddata_reserved :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cx_gnt && (cx_seg == SEG_RDDATA) |-> cx_slots_got_q)
+  else chk_fail($sformatf("%m: data-out segment granted before its slots were reserved"));
+
+  // ---------------------------------------------------------------- events in their states
+  a_gnt_state :
+  assert property (@(posedge clk) disable iff (chk_off) cx_gnt |-> cx_state_q == CX_REQ)
+  else chk_fail($sformatf("%m: bus grant in state %0d", cx_state_q));
+
+  a_seg_end_state :
+  assert property (@(posedge clk) disable iff (chk_off) cx_seg_end |-> cx_state_q == CX_RUN)
+  else chk_fail($sformatf("%m: segment end in state %0d", cx_state_q));
+
+  a_sync_state :
+  assert property (@(posedge clk) disable iff (chk_off) ev_sync |-> cx_state_q == CX_SYNC)
+  else chk_fail($sformatf("%m: SYNC in state %0d", cx_state_q));
+
+  a_st_state :
+  assert property (@(posedge clk) disable iff (chk_off) ev_st |-> cx_state_q == CX_ST)
+  else chk_fail($sformatf("%m: status byte in state %0d", cx_state_q));
+
+  a_agnt_state :
+  assert property (@(posedge clk) disable iff (chk_off) agnt_vld |-> cx_state_q == CX_GNT)
+  else chk_fail($sformatf("%m: slot grant in state %0d", cx_state_q));
+
+  a_acc_state :
+  assert property (@(posedge clk) disable iff (chk_off) al_acc |-> cx_state_q == CX_ALLOC)
+  else chk_fail($sformatf("%m: reservation accepted in state %0d", cx_state_q));
+
+  a_fr_state :
+  assert property (@(posedge clk) disable iff (chk_off) fr_ack |-> cx_state_q == CX_FREE)
+  else chk_fail($sformatf("%m: release accepted in state %0d", cx_state_q));
+
+  a_dn_ack_req :
+  assert property (@(posedge clk) disable iff (chk_off) dn_ack |-> dn_req)
+  else chk_fail($sformatf("%m: done acknowledged without a request"));
+
+  a_load_idle :
+  assert property (@(posedge clk) disable iff (chk_off) op_ld |-> cx_state_q == CX_IDLE)
+  else chk_fail($sformatf("%m: operation loaded in state %0d", cx_state_q));
+
+  a_susp_held :
+  assert property (@(posedge clk) disable iff (chk_off) susp_ld |-> cx_holds_pe)
+  else chk_fail($sformatf("%m: suspend for an engine without a program or erase"));
+
+  a_resume_susp :
+  assert property (@(posedge clk) disable iff (chk_off) resume_go |-> cx_state_q == CX_SUSP)
+  else chk_fail($sformatf("%m: resume in state %0d", cx_state_q));
+
+  a_crc_count :
+  assert property (@(posedge clk) disable iff (chk_off) ev_crc |-> cx_crc_cnt_q < w_cnt)
+  else chk_fail($sformatf("%m: more CRC verdicts than codewords (%0d)", w_cnt));
+
+  a_timer_busy :
+  assert property (@(posedge clk) disable iff (chk_off) cx_inbusy_q |-> cx_state_q != CX_IDLE)
+  else chk_fail($sformatf("%m: busy timer running while idle"));
+
+endmodule
+
+bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
+    .NUM_TAGS (NUM_TAGS),
+    .BUF_SLOTS(BUF_SLOTS)
+) u_bnf_chseq_ctx_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cx_state_q    (cx_state_q),
+    .op_ld         (op_ld),
+    .susp_ld       (susp_ld),
+    .resume_go     (resume_go),
+    .cx_holds_pe   (cx_holds_pe),
+    .cx_req        (cx_req),
+    .cx_gnt        (cx_gnt),
+    .cx_seg_end    (cx_seg_end),
+    .cx_seg        (cx_seg),
+    .cx_slots_got_q(cx_slots_got_q),
+    .ev_sync       (ev_sync),
+    .ev_st         (ev_st),
+    .ev_crc        (ev_crc),
+    .cx_crc_cnt_q  (cx_crc_cnt_q),
+    .w_cnt         (w_cnt),
+    .al_req        (al_req),
+    .al_n          (al_n),
+    .al_acc        (al_acc),
+    .agnt_vld      (agnt_vld),
+    .fr_req        (fr_req),
+    .fr_slot       (fr_slot),
+    .fr_ack        (fr_ack),
+    .dn_req        (dn_req),
+    .dn_kind       (dn_kind),
+    .dn_tag        (dn_tag),
+    .dn_status     (dn_status),
+    .dn_data       (dn_data),
+    .dn_ack        (dn_ack),
+    .cx_inbusy_q   (cx_inbusy_q)
+);

@@ -1,0 +1,420 @@
+// bnf_fs_nand: behavioural NAND dies and PHY data return of one channel, for the flash smoke
+// test. It decodes the PHY interface every PHY clock (command, address, data-in, data-out
+// request per "Interfaces", "PHY interface"), keeps a page register per die and sparse page
+// storage, answers reset, read ID, read status (70h, 78h), get and set features, page read,
+// page program, block erase, suspend and resume, drives ready/busy, and returns data-out words
+// after a fixed latency. It checks the bus rules (one strobe per cycle, one CE low, commands
+// only to a ready die except status, reset and suspend) and the timing minimums tADL, tWHR and
+// tRHW.
+// Faults: stuck busy for the next n array commands (until a reset), program fail, erase fail.
+class bnf_fs_nand #(
+    int D = 4
+);
+
+  localparam int PAGE = 18432;
+  localparam int K_NONE = 0, K_READ = 1, K_PROG = 2, K_ERASE = 3, K_RESET = 4;
+  localparam int K_FGET = 5, K_FSET = 6, K_SUSP = 7;
+  localparam int M_STATUS = 0, M_DATA = 1, M_ID = 2, M_FEAT = 3;
+  localparam int I_NONE = 0, I_PROG = 1, I_FEAT = 2;
+
+  virtual bnf_fs_phy_if #(.D(D)) vif;
+
+  // array times and the PHY latency, PHY cycles
+  int t_r = 200;
+  int t_prog = 300;
+  int t_bers = 300;
+  int t_rst = 20;
+  int t_feat = 10;
+  int t_susp = 5;
+  int latency = 4;
+  // timing minimums checked, PHY cycles
+  int t_adl = 0;
+  int t_whr = 0;
+  int t_rhw = 0;
+
+  // storage: page contents by {die, row}
+  bit [7:0] pages[longint][];
+  bit [31:0] feat[int];
+  // per die
+  bit [7:0] preg[D][PAGE];
+  bit [7:0] susp_preg[D][PAGE];  // program data kept while suspended
+  int busy[D];  // remaining busy cycles, -1 stuck until reset
+  int kind[D];
+  bit fail[D];
+  bit susp[D];
+  int susp_left[D];
+  int susp_kind[D];
+  int susp_row[D];
+  int out_mode[D];
+  int out_idx[D];
+  int col[D];
+  int row[D];
+  int in_mode[D];
+  bit [7:0] cmd[D];
+  bit [7:0] addr[D][$];
+  bit [7:0] fparam[D][$];
+  bit [7:0] faddr[D];
+  longint last_addr[D];
+  longint last_ren[D];
+  longint last_stcmd[D];
+  bit adl_pend[D];
+  bit whr_pend[D];
+  // fault injection
+  int stuck_ops[D];
+  bit fail_prog[D];
+  bit fail_erase[D];
+  // logs for the test
+  int n_cmd[D][256];
+  bit [31:0] feat_log[$];  // {die, faddr, ...} of each set features: see feat_log_*
+  int feat_log_die[$];
+  int feat_log_addr[$];
+  string errors[$];
+  // data-out return queue
+  bit [15:0] dq[$];
+  longint dq_t[$];
+  longint cyc;
+  bit trace;
+  bit active;  // set by the test after reset
+
+  function new(virtual bnf_fs_phy_if #(.D(D)) vif);
+    this.vif = vif;
+    cyc = 0;
+    trace = $test$plusargs("nand_trace");
+    active = 0;
+    for (int d = 0; d < D; d++) begin
+      busy[d]       = 0;
+      kind[d]       = K_NONE;
+      fail[d]       = 0;
+      susp[d]       = 0;
+      out_mode[d]   = M_STATUS;
+      in_mode[d]    = I_NONE;
+      cmd[d]        = 8'h00;
+      last_ren[d]   = -1000;
+      last_addr[d]  = 0;
+      adl_pend[d]   = 0;
+      whr_pend[d]   = 0;
+      stuck_ops[d]  = 0;
+      fail_prog[d]  = 0;
+      fail_erase[d] = 0;
+      for (int c = 0; c < 256; c++) n_cmd[d][c] = 0;
+    end
+  endfunction
+
+  function void err(string msg);
+    errors.push_back($sformatf("nand cycle %0d: %s", cyc, msg));
+  endfunction
+
+  function longint pkey(int d, int r);
+    return (longint'(d) << 24) | longint'(r);
+  endfunction
+
+  function bit [7:0] status(int d);
+    bit [7:0] s;
+    s = 8'h80;
+    if (busy[d] == 0) s |= 8'h60;
+    if (susp[d] && busy[d] == 0) s |= 8'h04;
+    if (fail[d]) s |= 8'h01;
+    return s;
+  endfunction
+
+  function bit [7:0] id_byte(int d, int i);
+    bit [7:0] id[4];
+    id = '{8'h2C, 8'h84, 8'h64 + 8'(d), 8'h3C};
+    return id[i%4];
+  endfunction
+
+  // Array commands (read, program, erase) honour a pending stuck-busy fault.
+  function void start_busy(int d, int t, int k);
+    kind[d] = k;
+    if (stuck_ops[d] > 0 && (k == K_READ || k == K_PROG || k == K_ERASE)) begin
+      stuck_ops[d]--;
+      busy[d] = -1;
+    end else begin
+      busy[d] = t;
+    end
+  endfunction
+
+  function void complete(int d);
+    longint k;
+    case (kind[d])
+      K_READ: begin
+        k = pkey(d, row[d]);
+        for (int i = 0; i < PAGE; i++) preg[d][i] = pages.exists(k) ? pages[k][i] : 8'hFF;
+        out_mode[d] = M_DATA;
+      end
+      K_PROG: begin
+        fail[d] = fail_prog[d];
+        fail_prog[d] = 0;
+        if (!fail[d]) begin
+          k = pkey(d, row[d]);
+          pages[k] = new[PAGE];
+          for (int i = 0; i < PAGE; i++) pages[k][i] = preg[d][i];
+        end
+      end
+      K_ERASE: begin
+        fail[d] = fail_erase[d];
+        fail_erase[d] = 0;
+        if (!fail[d]) begin
+          for (int p = 0; p < 256; p++) begin
+            k = pkey(d, (row[d] & 20'hFFF00) | p);
+            if (pages.exists(k)) pages.delete(k);
+          end
+        end
+      end
+      K_FGET: begin
+        out_mode[d] = M_FEAT;
+        out_idx[d]  = 0;
+      end
+      default: ;
+    endcase
+    kind[d] = K_NONE;
+  endfunction
+
+  function void command(int d, bit [7:0] b);
+    n_cmd[d][b]++;
+    if (trace) $display("nand %0d: die %0d cmd %02h busy %0d", cyc, d, b, busy[d]);
+    if (busy[d] != 0 && !(b inside {8'h70, 8'h78, 8'hFF, 8'h84})) begin
+      err($sformatf("die %0d: command %02h while busy", d, b));
+    end
+    if (cyc - last_ren[d] < t_rhw) begin
+      err($sformatf(
+          "die %0d: command %02h %0d cycles after data-out (tRHW %0d)",
+          d,
+          b,
+          cyc - last_ren[d],
+          t_rhw
+          ));
+    end
+    case (b)
+      8'hFF: begin
+        susp[d]    = 0;
+        in_mode[d] = I_NONE;
+        out_mode[d] = M_STATUS;
+        start_busy(d, t_rst, K_RESET);
+      end
+      8'h90, 8'h78, 8'hEE, 8'h60: begin
+        cmd[d] = b;
+        addr[d].delete();
+      end
+      8'h70: begin
+        out_mode[d]   = M_STATUS;
+        last_stcmd[d] = cyc;
+        whr_pend[d]   = 1;
+      end
+      8'hEF: begin
+        cmd[d] = b;
+        addr[d].delete();
+        fparam[d].delete();
+      end
+      8'h00: begin
+        cmd[d] = b;
+        addr[d].delete();
+        out_mode[d] = M_DATA;
+      end
+      8'h30: begin
+        if (cmd[d] != 8'h00 || addr[d].size() != 5) err($sformatf("die %0d: bad 30h", d));
+        else begin
+          col[d] = {addr[d][1], addr[d][0]};
+          row[d] = {addr[d][4][3:0], addr[d][3], addr[d][2]};
+          start_busy(d, t_r, K_READ);
+        end
+      end
+      8'h80: begin
+        cmd[d] = b;
+        addr[d].delete();
+        in_mode[d] = I_NONE;
+        for (int i = 0; i < PAGE; i++) preg[d][i] = 8'hFF;
+      end
+      8'h10: begin
+        if (cmd[d] != 8'h80 || in_mode[d] != I_PROG) err($sformatf("die %0d: bad 10h", d));
+        else start_busy(d, t_prog, K_PROG);
+        in_mode[d] = I_NONE;
+        cmd[d] = b;
+      end
+      8'hD0: begin
+        if (cmd[d] != 8'h60 || addr[d].size() != 3) err($sformatf("die %0d: bad D0h", d));
+        else begin
+          row[d] = {addr[d][2][3:0], addr[d][1], addr[d][0]};
+          start_busy(d, t_bers, K_ERASE);
+        end
+      end
+      8'h84: begin
+        if (busy[d] > 0 && (kind[d] == K_PROG || kind[d] == K_ERASE) && !susp[d]) begin
+          susp[d]      = 1;
+          susp_left[d] = busy[d];
+          susp_kind[d] = kind[d];
+          susp_row[d]  = row[d];
+          for (int i = 0; i < PAGE; i++) susp_preg[d][i] = preg[d][i];
+          busy[d] = t_susp;
+          kind[d] = K_SUSP;
+        end
+      end
+      8'hD2: begin
+        if (susp[d]) begin
+          susp[d] = 0;
+          busy[d] = susp_left[d];
+          kind[d] = susp_kind[d];
+          row[d]  = susp_row[d];
+          for (int i = 0; i < PAGE; i++) preg[d][i] = susp_preg[d][i];
+        end
+      end
+      default: err($sformatf("die %0d: unknown command %02h", d, b));
+    endcase
+  endfunction
+
+  function void address(int d, bit [7:0] b);
+    addr[d].push_back(b);
+    last_addr[d] = cyc;
+    if (cmd[d] == 8'h90 && addr[d].size() == 1) begin
+      out_mode[d]   = M_ID;
+      out_idx[d]    = 0;
+      last_stcmd[d] = cyc;
+      whr_pend[d]   = 1;
+    end else if (cmd[d] == 8'h78 && addr[d].size() == 3) begin
+      out_mode[d]   = M_STATUS;
+      last_stcmd[d] = cyc;
+      whr_pend[d]   = 1;
+    end else if (cmd[d] == 8'hEE && addr[d].size() == 1) begin
+      faddr[d] = b;
+      start_busy(d, t_feat, K_FGET);
+    end else if (cmd[d] == 8'hEF && addr[d].size() == 1) begin
+      faddr[d]    = b;
+      in_mode[d]  = I_FEAT;
+      adl_pend[d] = 1;
+    end else if (cmd[d] == 8'h80 && addr[d].size() == 5) begin
+      col[d]      = {addr[d][1], addr[d][0]};
+      row[d]      = {addr[d][4][3:0], addr[d][3], addr[d][2]};
+      in_mode[d]  = I_PROG;
+      adl_pend[d] = 1;
+    end
+  endfunction
+
+  function void data_in(int d, bit [15:0] w);
+    if (adl_pend[d]) begin
+      if (cyc - last_addr[d] <= t_adl) begin
+        err($sformatf(
+            "die %0d: data-in %0d cycles after the address (tADL %0d)", d, cyc - last_addr[d], t_adl
+            ));
+      end
+      adl_pend[d] = 0;
+    end
+    case (in_mode[d])
+      I_PROG: begin
+        if (col[d] + 1 < PAGE) begin
+          preg[d][col[d]]   = w[7:0];
+          preg[d][col[d]+1] = w[15:8];
+        end
+        col[d] += 2;
+      end
+      I_FEAT: begin
+        fparam[d].push_back(w[7:0]);
+        if (fparam[d].size() == 4) begin
+          feat[d*256+faddr[d]] = {fparam[d][3], fparam[d][2], fparam[d][1], fparam[d][0]};
+          feat_log.push_back(feat[d*256+faddr[d]]);
+          feat_log_die.push_back(d);
+          feat_log_addr.push_back(faddr[d]);
+          in_mode[d] = I_NONE;
+          start_busy(d, t_feat, K_FSET);
+        end
+      end
+      default: err($sformatf("die %0d: unexpected data-in", d));
+    endcase
+  endfunction
+
+  function void data_out(int d);
+    bit [15:0] w;
+    if (busy[d] != 0 && out_mode[d] != M_STATUS) begin
+      err($sformatf("die %0d: data-out while busy", d));
+    end
+    if (whr_pend[d]) begin
+      if (cyc - last_stcmd[d] <= t_whr) begin
+        err($sformatf(
+            "die %0d: data-out %0d cycles after the command (tWHR %0d)",
+            d,
+            cyc - last_stcmd[d],
+            t_whr
+            ));
+      end
+      whr_pend[d] = 0;
+    end
+    case (out_mode[d])
+      M_STATUS: w = {8'h00, status(d)};
+      M_ID: begin
+        w = {8'h00, id_byte(d, out_idx[d])};
+        out_idx[d]++;
+      end
+      M_FEAT: begin
+        w = {
+          8'h00, 8'(feat.exists(d * 256 + faddr[d]) ? feat[d*256+faddr[d]] >> (8 * out_idx[d]) : 0)
+        };
+        out_idx[d]++;
+      end
+      default: begin
+        w = (col[d] + 1 < PAGE) ? {preg[d][col[d]+1], preg[d][col[d]]} : 16'hFFFF;
+        col[d] += 2;
+      end
+    endcase
+    dq.push_back(w);
+    dq_t.push_back(cyc + latency);
+    last_ren[d] = cyc;
+  endfunction
+
+  function void step();
+    int sel;
+    int nlow;
+    int nstrobe;
+    bit [D-1:0] rb;
+    // data return after the PHY latency
+    if (dq.size() != 0 && dq_t[0] <= cyc) begin
+      vif.din       <= dq.pop_front();
+      vif.din_valid <= 1'b1;
+      void'(dq_t.pop_front());
+    end else begin
+      vif.din_valid <= 1'b0;
+    end
+    // array operations
+    for (int d = 0; d < D; d++) begin
+      if (busy[d] > 0) begin
+        busy[d]--;
+        if (busy[d] == 0) complete(d);
+      end
+    end
+    // bus cycle (decoded once the test has released the PHY reset)
+    if (!active) begin
+      vif.rb_n <= '1;
+      return;
+    end
+    sel  = -1;
+    nlow = 0;
+    for (int d = 0; d < D; d++) begin
+      if (vif.ce_n[d] === 1'b0) begin
+        sel = d;
+        nlow++;
+      end
+    end
+    nstrobe = int'(vif.cle) + int'(vif.ale) + int'(vif.wen) + int'(vif.ren);
+    if (nlow > 1) err("more than one CE low");
+    if (nstrobe > 1) err("more than one strobe in a cycle");
+    if (nstrobe != 0 && sel < 0) err("strobe without a CE low");
+    if (sel >= 0 && nstrobe == 1) begin
+      if (vif.cle) command(sel, vif.dout[7:0]);
+      else if (vif.ale) address(sel, vif.dout[7:0]);
+      else if (vif.wen) data_in(sel, vif.dout);
+      else data_out(sel);
+    end
+    for (int d = 0; d < D; d++) rb[d] = (busy[d] == 0);
+    vif.rb_n <= rb;
+    cyc++;
+  endfunction
+
+  task run();
+    vif.din_valid <= 1'b0;
+    vif.din       <= 16'h0000;
+    vif.rb_n      <= '1;
+    forever begin
+      @(posedge vif.clk);
+      step();
+    end
+  endtask
+
+endclass

@@ -1,0 +1,905 @@
+// bnf_chseq_ctx: one operation engine of the channel sequencer (two per die).
+//
+// Function: holds one die operation and walks its sequence of segments (specification:
+//   "Channel sequencer"): requests the bus for a segment (cx_req, class cx_req_hi), waits for
+//   the segment's SYNC or status bytes, watches ready/busy or polls status, supervises the busy
+//   time, resets the die and retries after a time-out, reserves slots before a data-out, and
+//   reports its done. It also resolves a suspend (holding the operation in CX_SUSP) and runs
+//   the resume.
+// Handshakes: op_ld only while idle; al_req/al_n held until al_acc; fr_req/fr_slot held until
+//   fr_ack; dn_req and the dn_* fields held until dn_ack; cx_req held until cx_gnt.
+// Latency: op_ld to the first bus request: 3 cycles (two column shift-and-add steps).
+// Timing: every output is a register or a small mux of registers; the busy time-out compare is
+//   16 bits against a 4:1 selected limit.
+`include "bnf_assert.vh"
+
+module bnf_chseq_ctx #(
+    parameter integer NUM_TAGS  = 64,
+    parameter integer BUF_SLOTS = 128,
+    parameter integer NUM_CODES = 4
+) (
+    // clock and reset
+    input  wire                           clk,
+    input  wire                           rst_n,
+    // operation load (only while idle)
+    input  wire                           op_ld,
+    input  wire [                    3:0] op_kind,
+    input  wire [   $clog2(NUM_TAGS)-1:0] op_tag,
+    input  wire [                   19:0] op_row,
+    input  wire [                    2:0] op_cw_start,
+    input  wire [                    3:0] op_cw_cnt,
+    input  wire [                    1:0] op_code,
+    input  wire [                    3:0] op_oset,
+    input  wire [                    1:0] op_nreads,
+    input  wire [  $clog2(BUF_SLOTS)-1:0] op_rctx,
+    input  wire                           op_rctx_vld,
+    input  wire [                    7:0] op_faddr,
+    input  wire [                   31:0] op_fdata,
+    input  wire [8*$clog2(BUF_SLOTS)-1:0] op_slots,
+    input  wire                           op_mp,
+    input  wire [   $clog2(NUM_TAGS)-1:0] op_tag2,
+    input  wire [                   19:0] op_row2,
+    input  wire [                    2:0] op_cw_start2,
+    input  wire [                    3:0] op_cw_cnt2,
+    input  wire [8*$clog2(BUF_SLOTS)-1:0] op_slots2,
+    // suspend and resume of the held program or erase (aux_tag: the suspend or resume op)
+    input  wire                           susp_ld,
+    input  wire                           resume_go,
+    input  wire [   $clog2(NUM_TAGS)-1:0] aux_tag,
+    input  wire                           gate,
+    // die state
+    input  wire                           die_ofs_known,
+    input  wire [                    3:0] die_ofs,
+    input  wire                           die_offline,
+    input  wire                           die_reset_other,
+    output wire                           upd_ofs,
+    output wire [                    3:0] upd_ofs_val,
+    output wire                           upd_unknown,
+    output wire                           upd_reset,
+    output wire                           upd_offline_set,
+    output wire                           upd_offline_clr,
+    // code table: CW_BYTES per code
+    input  wire [       NUM_CODES*16-1:0] code_cwb,
+    // configuration
+    input  wire                           cfg_poll_mode,
+    input  wire [                   15:0] cfg_poll_interval,
+    input  wire [                   15:0] cfg_to_read,
+    input  wire [                   15:0] cfg_to_prog,
+    input  wire [                   15:0] cfg_to_erase,
+    input  wire [                   15:0] cfg_to_other,
+    input  wire [                    3:0] cfg_retry_max,
+    input  wire [                    2:0] cfg_stat_susp_bit,
+    input  wire [                   11:0] cfg_soft_set,
+    input  wire [                    7:0] cfg_feat_read_offset,
+    // time base and ready/busy of this die
+    input  wire                           tick,
+    input  wire                           rb_n,
+    // bus request and the segment's fields
+    output wire                           cx_req,
+    output wire                           cx_req_hi,
+    input  wire                           cx_gnt,
+    input  wire                           cx_seg_end,
+    output wire [                    3:0] cx_seg,
+    output wire                           cx_ofs,
+    output wire [                    3:0] cx_ofs_idx,
+    output wire [                   19:0] cx_row,
+    output wire [                   15:0] cx_col,
+    output wire [                    2:0] cx_cw_first,
+    output wire [                    3:0] cx_cw_n,
+    output wire [                    2:0] cx_slot_base,
+    output wire [8*$clog2(BUF_SLOTS)-1:0] cx_slots,
+    output wire [   $clog2(NUM_TAGS)-1:0] cx_tag,
+    output wire [                    1:0] cx_code,
+    output wire [  $clog2(BUF_SLOTS)-1:0] cx_rctx,
+    output wire                           cx_rctx_vld,
+    output wire [                   15:0] cx_nwords,
+    output wire [                    7:0] cx_faddr,
+    output wire [                   31:0] cx_fdata,
+    // routed returns
+    input  wire                           ev_sync,
+    input  wire                           ev_st,
+    input  wire [                    7:0] ev_st_data,
+    input  wire                           ev_st_last,
+    input  wire                           ev_crc,
+    input  wire                           ev_crc_ok,
+    output wire [                    3:0] cx_crc_cnt,
+    output wire                           cx_crc_bad,
+    // slot reservation
+    output wire                           al_req,
+    output wire [                    3:0] al_n,
+    input  wire                           al_acc,
+    input  wire                           agnt_vld,
+    input  wire [  $clog2(BUF_SLOTS)-1:0] agnt_slot,
+    // return of reserved slots that will not be filled
+    output wire                           fr_req,
+    output wire [  $clog2(BUF_SLOTS)-1:0] fr_slot,
+    input  wire                           fr_ack,
+    // done
+    output wire                           dn_req,
+    output wire [                    3:0] dn_kind,
+    output wire [   $clog2(NUM_TAGS)-1:0] dn_tag,
+    output wire [   $clog2(NUM_TAGS)-1:0] dn_tag2,
+    output wire                           dn_mp,
+    output wire [                    7:0] dn_status,
+    output wire [                   31:0] dn_data,
+    output wire                           dn_offline,
+    output wire                           dn_susp_done,
+    input  wire                           dn_ack,
+    // engine status
+    output wire                           cx_busy,
+    output wire                           cx_holds_pe,
+    output wire                           cx_suspended,
+    output wire                           cx_resolving,
+    output wire [          NUM_CODES-1:0] cx_code_busy
+);
+
+  // Shared encodings: each module uses a subset of them.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bnf_defs.vh"
+  `include "bnf_chseq_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+  localparam integer SLOT_W = $clog2(BUF_SLOTS);
+  localparam [15:0] TIMER_MAX = 16'hFFFF;
+
+  `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
+  `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 4)
+
+  // Precedence of the failure codes of one done (lower wins); "Interfaces", "Status codes".
+  function [2:0] f_rank(input [7:0] st);
+    begin
+      case (st)
+        ST_DIE_OFFLINE:  f_rank = 3'd1;
+        ST_TIMEOUT:      f_rank = 3'd2;
+        ST_INT_DATA_ERR: f_rank = 3'd3;
+        ST_PROG_FAIL:    f_rank = 3'd4;
+        ST_ERASE_FAIL:   f_rank = 3'd5;
+        default:         f_rank = 3'd7;
+      endcase
+    end
+  endfunction
+
+  // First segment of an operation kind.
+  function [3:0] f_first_seg(input [3:0] kind);
+    begin
+      case (kind)
+        OPK_READ:        f_first_seg = SEG_RDCMD;
+        OPK_PROGRAM:     f_first_seg = SEG_PROG;
+        OPK_ERASE:       f_first_seg = SEG_ERASE;
+        OPK_RESET:       f_first_seg = SEG_RESET;
+        OPK_READ_ID:     f_first_seg = SEG_READID;
+        OPK_READ_STATUS: f_first_seg = SEG_STATUS;
+        OPK_GET_FEAT:    f_first_seg = SEG_GETFEAT;
+        default:         f_first_seg = SEG_SETFEAT;
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- control registers
+  reg  [         3:0] cx_state_q;
+  reg  [         3:0] cx_seg_q;
+  reg  [         3:0] cx_bseg_q;  // busy-making segment being waited for
+  reg  [         3:0] cx_kind_q;
+  reg                 cx_mp_q;
+  reg                 cx_soft_q;
+  reg                 cx_plane_q;
+  reg  [         1:0] cx_sub_q;  // sub-read of a soft read
+  reg                 cx_recov_q;  // busy wait of a time-out reset
+  reg  [         3:0] cx_retry_q;
+  reg  [        15:0] cx_timer_q;
+  reg                 cx_inbusy_q;  // busy timer running
+  reg  [         1:0] cx_guard_q;
+  reg  [        15:0] cx_poll_q;
+  reg  [         1:0] cx_st_idx_q;
+  reg  [         3:0] cx_crc_cnt_q;
+  reg                 cx_crc_bad_q;
+  reg  [         7:0] cx_result_q;
+  reg                 cx_offline_q;
+  reg                 cx_susp_pend_q;  // a suspend op waits to be resolved
+  reg                 cx_susp_run_q;  // the suspend command has been issued
+  reg                 cx_susp_fin_q;  // the operation finished before it was suspended
+  reg                 cx_susp_lost_q;  // the die was reset while suspended
+  reg                 cx_aux_res_q;  // the pending aux done is a resume (else a suspend)
+  reg  [         3:0] cx_aux_ret_q;  // state after the aux done
+  reg  [         3:0] cx_gnt_cnt_q;
+  reg                 cx_slots_got_q;
+  reg  [         3:0] cx_fr_idx_q;
+  reg  [         3:0] cx_fr_end_q;
+  reg                 cx_fr_src2_q;  // free from the second plane's slot list
+
+  // ---------------------------------------------------------------- datapath registers
+  reg  [   TAG_W-1:0] cx_tag_q;
+  reg  [   TAG_W-1:0] cx_tag2_q;
+  reg  [        19:0] cx_row_q;
+  reg  [        19:0] cx_row2_q;
+  reg  [         2:0] cx_cws_q;
+  reg  [         2:0] cx_cws2_q;
+  reg  [         3:0] cx_cnt_q;
+  reg  [         3:0] cx_cnt2_q;
+  reg  [         1:0] cx_code_q;
+  reg  [         3:0] cx_oset_q;
+  reg  [  SLOT_W-1:0] cx_rctx_q;
+  reg                 cx_rctx_vld_q;
+  reg  [         7:0] cx_faddr_q;
+  reg  [        31:0] cx_fdata_q;
+  reg  [8*SLOT_W-1:0] cx_slots_q;
+  reg  [8*SLOT_W-1:0] cx_slots2_q;
+  reg  [        15:0] cx_col_q;
+  reg  [        15:0] cx_col_part_q;
+  reg  [        31:0] cx_data_q;
+  reg  [   TAG_W-1:0] cx_aux_tag_q;
+
+  // ---------------------------------------------------------------- derived values
+  wire [        19:0] w_row;
+  wire [   TAG_W-1:0] w_tag;
+  wire [         2:0] w_cws;
+  wire [         3:0] w_cnt;
+  wire [        15:0] w_cwb;
+  wire [         3:0] w_want_raw;
+  wire [         3:0] w_want;
+  wire                w_need_ofs;
+  wire [        15:0] w_limit;
+  wire                w_timeout;
+  wire                w_rb_ready;
+  wire                w_pe;
+  wire                w_seg_hi;
+  wire                w_seg_busy;
+  wire                w_seg_st;
+  wire                w_st_done;
+  wire [         7:0] w_st_byte;
+  wire                w_leftover;
+  wire [         3:0] w_al_n;
+  wire [  SLOT_W-1:0] w_fr_slot;
+
+  // ---------------------------------------------------------------- flow decisions
+  reg  [         3:0] f_state_nxt;
+  reg  [         3:0] f_seg_nxt;
+  reg                 f_ready;  // the busy wait ended with the die ready
+  reg                 f_status_chk;  // check the fail bit of w_st_byte
+  reg                 f_plane_end;  // the current plane (or the single plane) ended
+  reg                 f_finish;  // the operation ended: free leftovers, dones
+  reg                 f_retry;  // restart after a successful time-out reset
+  reg                 f_recov_set;
+  reg                 f_recov_clr;
+  reg                 f_fail;  // record f_fail_code
+  reg  [         7:0] f_fail_code;
+  reg                 f_offline;  // the die goes offline
+  reg                 f_enter_busy;
+  reg                 f_sub_adv;
+  reg                 f_plane_adv;
+  reg                 f_susp_run_set;
+  reg                 f_susp_resolved;  // suspend op resolved as suspended
+  reg                 f_susp_finished;  // suspend op resolved as already finished
+  reg                 f_aux;  // go to CX_DONE_AUX
+  reg                 f_aux_res;
+  reg  [         3:0] f_aux_ret;
+  reg                 f_free_start;
+
+  // ---------------------------------------------------------------- field selection
+  assign w_row = cx_plane_q ? cx_row2_q : cx_row_q;
+  assign w_tag = cx_plane_q ? cx_tag2_q : cx_tag_q;
+  assign w_cws = cx_plane_q ? cx_cws2_q : cx_cws_q;
+  assign w_cnt = cx_plane_q ? cx_cnt2_q : cx_cnt_q;
+  assign w_cwb = code_cwb[cx_code_q*16+:16];
+
+  // Wanted read offset set; any index of 8 or more is the power-on default.
+  assign w_want_raw = cx_soft_q ? cfg_soft_set[cx_sub_q*4+:4] : cx_oset_q;
+  assign w_want = w_want_raw[3] ? OSET_DEFAULT : w_want_raw;
+  assign w_need_ofs = !die_ofs_known || (die_ofs != w_want);
+
+  assign w_pe = (cx_kind_q == OPK_PROGRAM) || (cx_kind_q == OPK_ERASE);
+
+  assign w_limit = cx_recov_q ? cfg_to_other :
+                   (cx_kind_q == OPK_READ) ? cfg_to_read :
+                   (cx_kind_q == OPK_PROGRAM) ? cfg_to_prog :
+                   (cx_kind_q == OPK_ERASE) ? cfg_to_erase : cfg_to_other;
+  assign w_timeout = (cx_timer_q >= w_limit);
+
+  assign w_rb_ready = !cfg_poll_mode && (cx_guard_q == 2'd0) && rb_n;
+
+  assign w_seg_hi   = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_SUSPEND) ||
+                      (cx_seg_q == SEG_RESUME);
+  assign w_seg_st   = (cx_seg_q == SEG_READID) || (cx_seg_q == SEG_STATUS) ||
+                      (cx_seg_q == SEG_POLL) || (cx_seg_q == SEG_FEATDATA) ||
+                      (cx_seg_q == SEG_SUSPEND);
+  assign w_seg_busy = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_PROG) ||
+                      (cx_seg_q == SEG_ERASE) || (cx_seg_q == SEG_RESET) ||
+                      (cx_seg_q == SEG_GETFEAT) || (cx_seg_q == SEG_SETFEAT);
+
+  assign w_st_done = (cx_state_q == CX_ST) && ev_st && ev_st_last;
+  assign w_st_byte = ev_st_data;
+
+  // Reserved slots that will not be filled: the rest of a soft read, or the second plane of a
+  // multi-plane program whose first plane took the die offline.
+  assign w_leftover = (cx_soft_q && cx_slots_got_q) ||
+                      ((cx_kind_q == OPK_PROGRAM) && cx_mp_q && !cx_plane_q &&
+                       (cx_cnt2_q != 4'd0));
+
+  assign w_al_n = cx_soft_q ? 4'd3 : w_cnt;
+  assign w_fr_slot = cx_fr_src2_q ? cx_slots2_q[cx_fr_idx_q[2:0]*SLOT_W+:SLOT_W] :
+                                    cx_slots_q[cx_fr_idx_q[2:0]*SLOT_W+:SLOT_W];
+
+  // ---------------------------------------------------------------- flow: state decisions
+  // Events are taken only in the state that expects them (the route FIFOs guarantee that).
+  always @* begin
+    f_state_nxt     = cx_state_q;
+    f_seg_nxt       = cx_seg_q;
+    f_ready         = 1'b0;
+    f_status_chk    = 1'b0;
+    f_retry         = 1'b0;
+    f_recov_set     = 1'b0;
+    f_fail          = 1'b0;
+    f_fail_code     = ST_OK;
+    f_offline       = 1'b0;
+    f_enter_busy    = 1'b0;
+    f_sub_adv       = 1'b0;
+    f_susp_run_set  = 1'b0;
+    f_susp_resolved = 1'b0;
+    f_susp_finished = 1'b0;
+    f_aux           = 1'b0;
+    f_aux_res       = 1'b0;
+    f_aux_ret       = CX_DONE;
+    case (cx_state_q)
+      CX_IDLE: begin
+        if (op_ld) begin
+          if (die_offline && (op_kind != OPK_RESET)) begin
+            f_state_nxt = CX_DONE;
+          end else begin
+            f_state_nxt = CX_SETUP0;
+          end
+        end
+      end
+      CX_SETUP0: f_state_nxt = CX_SETUP1;
+      CX_SETUP1: begin
+        f_state_nxt = CX_REQ;
+        f_seg_nxt   = f_first_seg(cx_kind_q);
+      end
+      CX_REQ: begin
+        if (cx_gnt) begin
+          f_state_nxt = CX_RUN;
+        end
+      end
+      CX_RUN: begin
+        if (cx_seg_end) begin
+          f_state_nxt = w_seg_st ? CX_ST : CX_SYNC;
+        end
+      end
+      CX_SYNC: begin
+        if (ev_sync) begin
+          if (cx_seg_q == SEG_RDDATA) begin
+            if (cx_soft_q && (cx_sub_q != 2'd2)) begin
+              f_sub_adv   = 1'b1;
+              f_state_nxt = CX_REQ;
+              f_seg_nxt   = SEG_RDCMD;
+            end
+          end else if (cx_seg_q == SEG_RESUME) begin
+            f_aux     = 1'b1;
+            f_aux_res = 1'b1;
+            f_aux_ret = CX_BUSY;
+          end else begin
+            f_enter_busy = 1'b1;
+            f_state_nxt  = CX_BUSY;
+          end
+        end
+      end
+      CX_BUSY: begin
+        if (w_timeout && cx_recov_q) begin
+          f_fail      = 1'b1;
+          f_fail_code = ST_TIMEOUT;
+          f_offline   = 1'b1;
+        end else if (w_timeout) begin
+          f_recov_set = 1'b1;
+          f_state_nxt = CX_REQ;
+          f_seg_nxt   = SEG_RESET;
+        end else if (cx_susp_pend_q && !cx_susp_run_q && !cx_recov_q && w_pe) begin
+          f_susp_run_set = 1'b1;
+          f_state_nxt    = CX_REQ;
+          f_seg_nxt      = SEG_SUSPEND;
+        end else if (w_rb_ready) begin
+          f_ready = 1'b1;
+        end else if (cfg_poll_mode && (cx_poll_q == 16'd0)) begin
+          f_state_nxt = CX_REQ;
+          f_seg_nxt   = SEG_POLL;
+        end
+      end
+      CX_ST: begin
+        if (w_st_done) begin
+          case (cx_seg_q)
+            SEG_POLL: begin
+              if (w_st_byte[NSTAT_RDY]) begin
+                f_ready = 1'b1;
+              end else begin
+                f_enter_busy = 1'b1;
+                f_state_nxt  = CX_BUSY;
+              end
+            end
+            SEG_STATUS, SEG_SUSPEND: begin
+              if (cx_kind_q == OPK_READ_STATUS) begin
+                f_state_nxt = CX_DONE;
+              end else if (cx_susp_run_q) begin
+                if (w_st_byte[cfg_stat_susp_bit]) begin
+                  f_susp_resolved = 1'b1;
+                  f_aux           = 1'b1;
+                  f_aux_ret       = CX_SUSP;
+                end else if (w_st_byte[NSTAT_RDY]) begin
+                  f_susp_finished = 1'b1;
+                  f_status_chk    = 1'b1;
+                end else begin
+                  f_state_nxt = CX_REQ;
+                  f_seg_nxt   = SEG_STATUS;
+                end
+              end else begin
+                f_status_chk = 1'b1;
+              end
+            end
+            default: begin
+              f_state_nxt = CX_DONE;
+            end
+          endcase
+        end
+      end
+      CX_ALLOC: begin
+        if (al_acc) begin
+          f_state_nxt = CX_GNT;
+        end
+      end
+      CX_GNT: begin
+        if (agnt_vld && (cx_gnt_cnt_q + 4'd1 == w_al_n)) begin
+          f_state_nxt = CX_REQ;
+          f_seg_nxt   = SEG_RDDATA;
+        end
+      end
+      CX_FREE: begin
+        if (fr_ack && (cx_fr_idx_q + 4'd1 == cx_fr_end_q)) begin
+          f_state_nxt = cx_susp_pend_q ? CX_DONE_AUX : CX_DONE;
+        end
+      end
+      CX_DONE_AUX: begin
+        if (dn_ack) begin
+          f_state_nxt  = cx_aux_ret_q;
+          f_enter_busy = (cx_aux_ret_q == CX_BUSY);
+        end
+      end
+      CX_DONE: begin
+        if (dn_ack) begin
+          f_state_nxt = CX_IDLE;
+        end
+      end
+      CX_SUSP: begin
+        if (resume_go) begin
+          if (cx_susp_lost_q) begin
+            f_fail      = 1'b1;
+            f_fail_code = ST_TIMEOUT;
+            f_aux       = 1'b1;
+            f_aux_res   = 1'b1;
+            f_aux_ret   = CX_DONE;
+          end else begin
+            f_state_nxt = CX_REQ;
+            f_seg_nxt   = SEG_RESUME;
+          end
+        end
+      end
+      default:   f_state_nxt = CX_IDLE;
+    endcase
+    // Ready after a time-out reset: a program ends with TIMEOUT, others retry or go offline.
+    if (f_ready && cx_recov_q) begin
+      if (cx_kind_q == OPK_PROGRAM) begin
+        f_fail      = 1'b1;
+        f_fail_code = ST_TIMEOUT;
+      end else if (cx_retry_q < cfg_retry_max) begin
+        f_retry     = 1'b1;
+        f_state_nxt = CX_REQ;
+        f_seg_nxt   = f_first_seg(cx_kind_q);
+      end else begin
+        f_fail      = 1'b1;
+        f_fail_code = ST_TIMEOUT;
+        f_offline   = 1'b1;
+      end
+    end else if (f_ready) begin
+      case (cx_bseg_q)
+        SEG_RDCMD: begin
+          f_state_nxt = (cx_soft_q && cx_slots_got_q) ? CX_REQ : CX_ALLOC;
+          f_seg_nxt   = SEG_RDDATA;
+        end
+        SEG_PROG, SEG_ERASE: begin
+          if ((cx_bseg_q == SEG_PROG) && cx_crc_bad_q) begin
+            f_fail      = 1'b1;
+            f_fail_code = ST_INT_DATA_ERR;
+          end else if (cfg_poll_mode) begin
+            f_status_chk = 1'b1;
+          end else begin
+            f_state_nxt = CX_REQ;
+            f_seg_nxt   = SEG_STATUS;
+          end
+        end
+        SEG_GETFEAT: begin
+          f_state_nxt = CX_REQ;
+          f_seg_nxt   = SEG_FEATDATA;
+        end
+        default: begin
+          f_state_nxt = CX_DONE;
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------- flow: plane and finish
+  // A status check, an INT_DATA_ERR, a program time-out or a finished read plane end the
+  // plane; the second plane of a multi-plane operation follows unless the die went offline.
+  always @* begin
+    f_plane_end  = 1'b0;
+    f_plane_adv  = 1'b0;
+    f_finish     = 1'b0;
+    f_free_start = 1'b0;
+    f_recov_clr  = f_ready && cx_recov_q;
+    if (f_status_chk || (f_fail && !f_offline && !f_aux) ||
+        ((cx_state_q == CX_SYNC) && ev_sync && (cx_seg_q == SEG_RDDATA) &&
+         !(cx_soft_q && (cx_sub_q != 2'd2)))) begin
+      f_plane_end = 1'b1;
+    end
+    if (f_plane_end && cx_mp_q && !cx_plane_q) begin
+      f_plane_adv = 1'b1;
+    end else if (f_plane_end || f_offline) begin
+      f_finish = 1'b1;
+    end
+    f_free_start = f_finish && f_offline && w_leftover;
+  end
+
+  // ---------------------------------------------------------------- state register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_state_q <= CX_IDLE;
+      cx_seg_q   <= SEG_RESET;
+    end else begin
+      cx_seg_q <= f_seg_nxt;
+      if (f_plane_adv) begin
+        cx_state_q <= CX_SETUP0;
+      end else if (f_free_start) begin
+        cx_state_q <= CX_FREE;
+      end else if (f_finish) begin
+        cx_state_q <= cx_susp_pend_q ? CX_DONE_AUX : CX_DONE;
+      end else if (f_aux) begin
+        cx_state_q <= CX_DONE_AUX;
+      end else begin
+        cx_state_q <= f_state_nxt;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- operation registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_kind_q <= OPK_RESET;
+      cx_mp_q   <= 1'b0;
+      cx_soft_q <= 1'b0;
+    end else if (op_ld && (cx_state_q == CX_IDLE)) begin
+      cx_kind_q <= op_kind;
+      cx_mp_q   <= op_mp;
+      cx_soft_q <= (op_kind == OPK_READ) && (op_nreads == 2'd3);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_ld && (cx_state_q == CX_IDLE)) begin
+      cx_tag_q      <= op_tag;
+      cx_tag2_q     <= op_tag2;
+      cx_row_q      <= op_row;
+      cx_row2_q     <= op_row2;
+      cx_cws_q      <= op_cw_start;
+      cx_cws2_q     <= op_cw_start2;
+      cx_cnt_q      <= op_cw_cnt;
+      cx_cnt2_q     <= op_cw_cnt2;
+      cx_code_q     <= op_code;
+      cx_oset_q     <= op_oset;
+      cx_rctx_q     <= op_rctx;
+      cx_rctx_vld_q <= op_rctx_vld;
+      cx_faddr_q    <= op_faddr;
+      cx_fdata_q    <= op_fdata;
+      cx_slots2_q   <= op_slots2;
+    end
+  end
+
+  // Slot list: a program's slots come with the operation, a read's from the reservation.
+  always @(posedge clk) begin
+    if (op_ld && (cx_state_q == CX_IDLE)) begin
+      cx_slots_q <= op_slots;
+    end else if ((cx_state_q == CX_GNT) && agnt_vld) begin
+      cx_slots_q[cx_gnt_cnt_q[2:0]*SLOT_W+:SLOT_W] <= agnt_slot;
+    end
+  end
+
+  // Column address of the plane's first codeword: cw_start * CW_BYTES by shift-and-add.
+  always @(posedge clk) begin
+    if (cx_state_q == CX_SETUP0) begin
+      cx_col_part_q <= (w_cws[0] ? w_cwb : 16'h0) + (w_cws[1] ? {w_cwb[14:0], 1'b0} : 16'h0);
+    end
+    if (cx_state_q == CX_SETUP1) begin
+      cx_col_q <= cx_col_part_q + (w_cws[2] ? {w_cwb[13:0], 2'b00} : 16'h0);
+    end
+  end
+
+  // Status, ID and feature bytes: byte i of the segment's data-out into [8i +: 8].
+  always @(posedge clk) begin
+    if (op_ld && (cx_state_q == CX_IDLE)) begin
+      cx_data_q <= 32'h0;
+    end else if ((cx_state_q == CX_ST) && ev_st) begin
+      cx_data_q[cx_st_idx_q*8+:8] <= ev_st_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (susp_ld || (resume_go && (cx_state_q == CX_SUSP))) begin
+      cx_aux_tag_q <= aux_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------- plane, sub-read, retries
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_plane_q <= 1'b0;
+      cx_sub_q   <= 2'd0;
+      cx_retry_q <= 4'd0;
+      cx_recov_q <= 1'b0;
+    end else if (op_ld && (cx_state_q == CX_IDLE)) begin
+      cx_plane_q <= 1'b0;
+      cx_sub_q   <= 2'd0;
+      cx_retry_q <= 4'd0;
+      cx_recov_q <= 1'b0;
+    end else begin
+      if (f_plane_adv) begin
+        cx_plane_q <= 1'b1;
+      end
+      if (f_sub_adv) begin
+        cx_sub_q <= cx_sub_q + 2'd1;
+      end
+      if (f_retry) begin
+        cx_retry_q <= cx_retry_q + 4'd1;
+      end
+      if (f_recov_set) begin
+        cx_recov_q <= 1'b1;
+      end else if (f_recov_clr) begin
+        cx_recov_q <= 1'b0;
+      end
+    end
+  end
+
+  // Busy-making segment being waited for (a resume keeps the program's or erase's).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_bseg_q <= SEG_RESET;
+    end else if ((cx_state_q == CX_RUN) && cx_seg_end && w_seg_busy) begin
+      cx_bseg_q <= cx_seg_q;
+    end
+  end
+
+  // ---------------------------------------------------------------- busy timer and counters
+  wire w_timer_run;
+  assign w_timer_run = tick && cx_inbusy_q && (cx_state_q != CX_SUSP) && (cx_timer_q != TIMER_MAX);
+
+  // The timer restarts with each busy-making segment and counts 1,024-cycle ticks while the
+  // busy wait lasts (polls included), not while suspended.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_timer_q  <= 16'h0;
+      cx_inbusy_q <= 1'b0;
+    end else begin
+      if ((cx_state_q == CX_RUN) && cx_seg_end && w_seg_busy) begin
+        cx_timer_q  <= 16'h0;
+        cx_inbusy_q <= 1'b0;
+      end else if (w_timer_run) begin
+        cx_timer_q <= cx_timer_q + 16'd1;
+      end
+      if (f_enter_busy && (cx_state_q == CX_SYNC)) begin
+        cx_inbusy_q <= 1'b1;
+      end else if (f_ready || f_recov_set || f_offline) begin
+        cx_inbusy_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_guard_q <= 2'd0;
+      cx_poll_q  <= 16'h0;
+    end else if (f_enter_busy) begin
+      cx_guard_q <= RB_GUARD;
+      cx_poll_q  <= cfg_poll_interval;
+    end else if (cx_state_q == CX_BUSY) begin
+      if (cx_guard_q != 2'd0) begin
+        cx_guard_q <= cx_guard_q - 2'd1;
+      end
+      if (cx_poll_q != 16'h0) begin
+        cx_poll_q <= cx_poll_q - 16'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_st_idx_q <= 2'd0;
+    end else if ((cx_state_q == CX_RUN) && cx_seg_end) begin
+      cx_st_idx_q <= 2'd0;
+    end else if ((cx_state_q == CX_ST) && ev_st) begin
+      cx_st_idx_q <= cx_st_idx_q + 2'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_crc_cnt_q <= 4'd0;
+      cx_crc_bad_q <= 1'b0;
+    end else if ((op_ld && (cx_state_q == CX_IDLE)) || f_plane_adv) begin
+      cx_crc_cnt_q <= 4'd0;
+      cx_crc_bad_q <= 1'b0;
+    end else if (ev_crc) begin
+      cx_crc_cnt_q <= cx_crc_cnt_q + 4'd1;
+      cx_crc_bad_q <= cx_crc_bad_q || !ev_crc_ok;
+    end
+  end
+
+  // ---------------------------------------------------------------- slot reservation, free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_gnt_cnt_q   <= 4'd0;
+      cx_slots_got_q <= 1'b0;
+    end else if ((op_ld && (cx_state_q == CX_IDLE)) || f_plane_adv) begin
+      cx_gnt_cnt_q   <= 4'd0;
+      cx_slots_got_q <= 1'b0;
+    end else if ((cx_state_q == CX_ALLOC) && al_acc) begin
+      cx_gnt_cnt_q <= 4'd0;
+    end else if ((cx_state_q == CX_GNT) && agnt_vld) begin
+      cx_gnt_cnt_q <= cx_gnt_cnt_q + 4'd1;
+      if (cx_gnt_cnt_q + 4'd1 == w_al_n) begin
+        cx_slots_got_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_fr_idx_q  <= 4'd0;
+      cx_fr_end_q  <= 4'd0;
+      cx_fr_src2_q <= 1'b0;
+    end else if (f_free_start) begin
+      cx_fr_src2_q <= !cx_soft_q;
+      cx_fr_idx_q  <= cx_soft_q ? {2'b00, cx_sub_q} : 4'd0;
+      cx_fr_end_q  <= cx_soft_q ? 4'd3 : cx_cnt2_q;
+    end else if ((cx_state_q == CX_FREE) && fr_ack) begin
+      cx_fr_idx_q <= cx_fr_idx_q + 4'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------- result
+  wire [2:0] w_rank_new;
+  wire [2:0] w_rank_old;
+  wire       w_fail_wins;
+  assign w_rank_new  = f_rank(f_fail_code);
+  assign w_rank_old  = f_rank(cx_result_q);
+  assign w_fail_wins = (w_rank_new < w_rank_old);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_result_q  <= ST_OK;
+      cx_offline_q <= 1'b0;
+    end else if (op_ld && (cx_state_q == CX_IDLE)) begin
+      cx_result_q  <= (die_offline && (op_kind != OPK_RESET)) ? ST_DIE_OFFLINE : ST_OK;
+      cx_offline_q <= die_offline && (op_kind != OPK_RESET);
+    end else begin
+      if (f_fail && w_fail_wins) begin
+        cx_result_q <= f_fail_code;
+      end else if (f_status_chk && w_st_byte[NSTAT_FAIL] && (cx_result_q == ST_OK)) begin
+        cx_result_q <= (cx_kind_q == OPK_PROGRAM) ? ST_PROG_FAIL : ST_ERASE_FAIL;
+      end
+      if (f_offline) begin
+        cx_offline_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- suspend bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_susp_pend_q <= 1'b0;
+      cx_susp_run_q  <= 1'b0;
+      cx_susp_fin_q  <= 1'b0;
+      cx_susp_lost_q <= 1'b0;
+      cx_aux_res_q   <= 1'b0;
+      cx_aux_ret_q   <= CX_DONE;
+    end else begin
+      if (susp_ld) begin
+        cx_susp_pend_q <= 1'b1;
+        cx_susp_fin_q  <= 1'b0;
+        cx_susp_lost_q <= 1'b0;
+      end else if ((cx_state_q == CX_DONE_AUX) && dn_ack && !cx_aux_res_q) begin
+        cx_susp_pend_q <= 1'b0;
+      end
+      if (f_susp_run_set) begin
+        cx_susp_run_q <= 1'b1;
+      end else if (f_susp_resolved || f_susp_finished) begin
+        cx_susp_run_q <= 1'b0;
+      end
+      if (f_finish && cx_susp_pend_q) begin
+        cx_susp_fin_q <= 1'b1;
+      end
+      if ((cx_state_q == CX_SUSP) && die_reset_other) begin
+        cx_susp_lost_q <= 1'b1;
+      end
+      if (f_aux) begin
+        cx_aux_res_q <= f_aux_res;
+        cx_aux_ret_q <= f_aux_ret;
+      end else if (f_finish && cx_susp_pend_q) begin
+        cx_aux_res_q <= 1'b0;
+        cx_aux_ret_q <= CX_DONE;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs
+  assign cx_req = (cx_state_q == CX_REQ) && (!gate || (cx_seg_q == SEG_RESUME));
+  assign cx_req_hi = w_seg_hi;
+  assign cx_seg = cx_seg_q;
+  assign cx_ofs = w_need_ofs;
+  assign cx_ofs_idx = w_want;
+  assign cx_row = w_row;
+  assign cx_col = cx_col_q;
+  assign cx_cw_first = w_cws;
+  assign cx_cw_n = cx_soft_q ? 4'd1 : w_cnt;
+  assign cx_slot_base = cx_soft_q ? {1'b0, cx_sub_q} : 3'd0;
+  assign cx_slots = ((cx_kind_q == OPK_PROGRAM) && cx_plane_q) ? cx_slots2_q : cx_slots_q;
+  assign cx_tag = w_tag;
+  assign cx_code = cx_code_q;
+  assign cx_rctx = cx_rctx_q;
+  assign cx_rctx_vld = cx_rctx_vld_q;
+  assign cx_nwords = {1'b0, w_cwb[15:1]};
+  assign cx_faddr = cx_faddr_q;
+  assign cx_fdata = cx_fdata_q;
+
+  assign cx_crc_cnt = cx_crc_cnt_q;
+  assign cx_crc_bad = cx_crc_bad_q;
+
+  assign upd_ofs = (cx_state_q == CX_REQ) && cx_gnt && (cx_seg_q == SEG_RDCMD) && w_need_ofs;
+  assign upd_ofs_val = w_want;
+  // A die reset (FFh of a reset segment or of a program with a CRC mismatch) or a write of the
+  // read offset feature makes the die's offset set unknown.
+  assign upd_reset       = (cx_state_q == CX_RUN) && cx_seg_end &&
+                           ((cx_seg_q == SEG_RESET) || ((cx_seg_q == SEG_PROG) && cx_crc_bad_q));
+  assign upd_unknown     = upd_reset || ((cx_state_q == CX_RUN) && cx_seg_end &&
+                           (cx_seg_q == SEG_SETFEAT) && (cx_faddr_q == cfg_feat_read_offset));
+  assign upd_offline_set = f_offline;
+  assign upd_offline_clr = f_ready && !cx_recov_q && (cx_bseg_q == SEG_RESET) &&
+                           (cx_kind_q == OPK_RESET);
+
+  assign al_req = (cx_state_q == CX_ALLOC);
+  assign al_n = w_al_n;
+
+  assign fr_req = (cx_state_q == CX_FREE);
+  assign fr_slot = w_fr_slot;
+
+  assign dn_req = (cx_state_q == CX_DONE) || (cx_state_q == CX_DONE_AUX);
+  assign dn_kind      = (cx_state_q == CX_DONE_AUX) ? (cx_aux_res_q ? OPK_RESUME : OPK_SUSPEND) :
+                                                      cx_kind_q;
+  assign dn_tag = (cx_state_q == CX_DONE_AUX) ? cx_aux_tag_q : cx_tag_q;
+  assign dn_tag2 = cx_tag2_q;
+  assign dn_mp = (cx_state_q == CX_DONE) && cx_mp_q;
+  assign dn_status = (cx_state_q == CX_DONE_AUX) ? ST_OK : cx_result_q;
+  assign dn_data = cx_data_q;
+  assign dn_offline = (cx_state_q == CX_DONE) && cx_offline_q;
+  assign dn_susp_done = (cx_state_q == CX_DONE_AUX) && !cx_aux_res_q && cx_susp_fin_q;
+
+  assign cx_busy = (cx_state_q != CX_IDLE);
+  assign cx_holds_pe  = (cx_state_q != CX_IDLE) && (cx_state_q != CX_DONE) &&
+                        (cx_state_q != CX_DONE_AUX) && (cx_state_q != CX_SUSP) && w_pe &&
+                        !cx_susp_pend_q;
+  assign cx_suspended = (cx_state_q == CX_SUSP);
+  assign cx_resolving = cx_susp_pend_q;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CODES; gc = gc + 1) begin : g_code_busy
+      assign cx_code_busy[gc] = (cx_state_q != CX_IDLE) && (cx_code_q == gc) &&
+                                ((cx_kind_q == OPK_READ) || (cx_kind_q == OPK_PROGRAM));
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,4 @@
++incdir+.
+bnf_chseq_gen.v
+bnf_chseq_ctx.v
+bnf_chseq.v
