@@ -7,8 +7,8 @@ rings in system memory, runs them on up to 32 dies, corrects page data with a ti
 quasi-cyclic LDPC codec and reports each command in a completion ring. Its purpose is to keep
 host reads short and bounded while programs, erases and error recovery share the same dies.
 
-This page gives the structure; ``doc/interfaces.rst`` fixes every interface, ``doc/codec.rst``
-the codec formats, ``doc/registers.rst`` the registers, and one page per unit its
+This page gives the structure; the Interfaces page fixes every interface, the LDPC codec page
+the codec formats, the Registers page the registers, and one page per unit its
 microarchitecture.
 
 Block diagram
@@ -182,7 +182,7 @@ Flow control
 Errors
 ------
 
-``doc/interfaces.rst`` lists the status codes. Outcomes:
+the Interfaces page lists the status codes. Outcomes:
 
 .. list-table::
    :header-rows: 1

@@ -4,8 +4,9 @@ LDPC codec: formats and algorithms
 This page fixes everything that the codec RTL, the code-table generator and the reference model
 must agree on bit for bit: bit order, sector and codeword layout, code structure, code-table
 image, the randomizer, the encoder, the bit-flip rule, the offset min-sum rule, the soft-read
-mapping and the ports of the codec units. The unit pages (``ldpc_ctab.rst``, ``ldpc_enc.rst``,
-``ldpc_bf.rst``, ``ldpc_ms.rst``, ``ldpc_soft.rst``) describe how the RTL implements it.
+mapping and the ports of the codec units. The unit pages (Code-table copy, LDPC encoder,
+Bit-flip decoder, Layered min-sum decoder, Soft-read combiner) describe how the RTL implements
+it.
 
 The codes follow the references: quasi-cyclic codes built from circulant permutation matrices
 ("Design of an Area-Efficient High-Throughput Shift-Based LDPC Decoder", section 3), encoding
@@ -177,7 +178,7 @@ position among the valid entries of its layer (0, 1, 2, ... in list order); a la
 ``ROW_W_MAX = 64`` edges.
 
 Writing a code whose index a job is using is refused: the register file answers with PSLVERR
-and sets the code-table error bit (``doc/registers.rst``). A code is usable once its header
+and sets the code-table error bit (the Registers page). A code is usable once its header
 word 0 has been written with a nonzero ``n_b`` after its entries (write the header last).
 
 Randomizer
@@ -266,7 +267,7 @@ Read-retry ladder
 ``RETRY_SET[k]`` (k = 0 .. 7) holds an offset set: four bytes written to the vendor read-offset
 feature address by set-features before the read. ``RETRY_STEPS`` (0 to 8) is the ladder length.
 Soft decoding reads at ``RETRY_SET[SOFT_SET[0..2]]``. The default set (index value 0xF) is the
-die's power-on setting, restored through the next read op (``doc/rcv.rst``).
+die's power-on setting, restored through the next read op (the Recovery controller page).
 
 Codec unit ports
 ----------------
@@ -274,12 +275,13 @@ Codec unit ports
 All codec units sit on ``clk``/``rst_n``. Slot and word indices use ``SLOT_W = $clog2(BUF_SLOTS)``
 and ``WORD_W = $clog2(BC_MAX * Z_MAX / W)`` bits.
 
-Buffer ports (``doc/interfaces.rst``, "Buffer agent port") connect each unit to the buffer
+Buffer ports (the Interfaces page, "Buffer agent port") connect each unit to the buffer
 manager: a read request (slot, first word, word count) answered by an in-order data stream, and a
 word-addressed write stream.
 
 Code-table broadcast (from the register file to each consumer copy):
-``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]`` (image word address; 13 bits because the boot-2ch image reaches word 4,735),
+``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]`` (image word address; 13 bits
+because the boot-2ch image reaches word 4,735),
 ``ctab_wr_data[31:0]``; each consumer drives ``<unit>_code_busy[NUM_CODES-1:0]`` (a job is using
 the code), which the register file ORs to refuse writes.
 

@@ -5,7 +5,7 @@ The common cells are the small building blocks every unit shares: FIFOs, synchro
 synchronizer, the RAM and clock-gate technology wrappers, arbiters, the circulant rotator, CRC-32,
 the randomizer PRBS, the credit counter and two reduction trees. The interface of each cell (module
 name, parameter names, port names, behaviour) is fixed by the "Common cells" table in
-``doc/interfaces.rst``; this page describes how the cells are built, their timing, the ASAP7
+the Interfaces page; this page describes how the cells are built, their timing, the ASAP7
 mapping, the clock-domain crossing rules and what their checkers and proofs check.
 
 All cells are Verilog-2005, one module per file, and check their parameters at elaboration with
@@ -95,7 +95,7 @@ Cells
      - XOR, byte mask, ``log2(DW/8)+1``-level byte shifter, ``log2(DW)``-level XOR tree,
        multiplexer
    * - ``bnf_prbs``
-     - ``W`` unrolled steps of the LFSR of ``doc/codec.rst`` over the state register; ``out`` is
+     - ``W`` unrolled steps of the LFSR of the LDPC codec page over the state register; ``out`` is
        combinational from the state, ``load`` (zero seed replaced by 1) has priority over ``en``;
        the state resets to 1
      - ``out`` shows the next ``W`` bits; a load or advance shows the next cycle

@@ -8,7 +8,7 @@ Top module
 ----------
 
 ``bnf_top`` (``rtl/top/bnf_top.v``); the file list is ``rtl/bnf.f`` (use ``-F``, include path
-``rtl/include``). Every port is listed in ``doc/interfaces.rst`` ("Top-level ports"). All
+``rtl/include``). Every port is listed in the Interfaces page ("Top-level ports"). All
 outputs are registered.
 
 Parameters and configurations
@@ -112,7 +112,7 @@ Memories
 All RAMs are behind ``bnf_ram_1p`` (one port) and ``bnf_ram_2p`` (one read, one write port).
 The behavioural models are the default; with ``BNF_ASAP7`` defined, arrays of more than 4,096
 bits tile the ASAP7 fakeram (one-port) and fakeregfile (two-port) macros
-(``doc/common.rst``). To map to another technology, replace the bodies of these two wrappers
+(the Common cells page). To map to another technology, replace the bodies of these two wrappers
 and of ``bnf_clk_gate``.
 
 Constraints

@@ -3,7 +3,7 @@ Die scheduler (bnf_sched)
 
 The die scheduler keeps every accepted command on a queue of its die and class, enforces the
 ordering rules, and hands die operations to the channel sequencers. Interfaces are those of
-``doc/interfaces.rst`` (``qm_cmd_*``, ``sd_done_*``, ``dh_stg_*``, ``rc_rd_*``, ``qm_abort_*``,
+the Interfaces page (``qm_cmd_*``, ``sd_done_*``, ``dh_stg_*``, ``rc_rd_*``, ``qm_abort_*``,
 ``sd_op_*``, ``cs_done_*``, ``cs_ctx_busy``).
 
 Entries
@@ -81,7 +81,8 @@ Rules
    successor (rule 2) is released; an entry that is still latest for its block clears that bit;
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
    status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise; the
-   entry is freed (a re-read entry returns to its free list). ``offline = 1`` marks the die offline (rule 7).
+   entry is freed (a re-read entry returns to its free list). ``offline = 1`` marks the die
+   offline (rule 7).
    The done inputs of the channels are accepted one per cycle, round robin.
 10. ``sd_done_*`` is a FIFO output; when it is full the done inputs and the head removals of
     rule 7 wait.

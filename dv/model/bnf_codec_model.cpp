@@ -1,4 +1,4 @@
-// Basalt-NFC LDPC codec reference model (see bnf_codec_model.h and doc/codec.rst).
+// Basalt-NFC LDPC codec reference model (see bnf_codec_model.h and the LDPC codec page).
 #include "bnf_codec_model.h"
 
 #include <algorithm>

@@ -1,6 +1,6 @@
 // Basalt-NFC LDPC codec reference model.
 //
-// Written from the codec specification (doc/codec.rst): code-table image loader, encoder,
+// Written from the codec specification (the LDPC codec page): code-table image loader, encoder,
 // H*c check, bit-flip decoder (BF_LAG = 4), layered offset min-sum decoder, soft-read combiner,
 // CRC-32, randomizer and a seeded error injector. Bits are held one per byte (0 or 1), codeword
 // bit n = bit n mod Z of block column n / Z. LLR inputs of the min-sum decoder are the 3-bit

@@ -4,7 +4,7 @@
 // ws: bit workspace 0..15, up to 32,768 bits as 32-bit words, bit n in word n / 32 bit n % 32.
 // lw: LLR workspace 0..7, up to 32,768 3-bit values {sign, mag[1:0]}.
 // code: model code index 0..3, loaded from a code-table image file (dv/tests/cases/*.hex).
-// The codec registers start at the specification's default settings (doc/codec.rst).
+// The codec registers start at the specification's default settings (the LDPC codec page).
 package bnf_model_pkg;
 
   // 0 = ok.
@@ -89,7 +89,7 @@ package bnf_model_pkg;
     input int ws,
     input int nbytes
   );
-  // XOR the first nbits with the randomizer sequence from seed (seed rule in codec.rst).
+  // XOR the first nbits with the randomizer sequence from seed (seed rule in the LDPC codec page).
   import "DPI-C" function void bnf_m_randomize(
     input int ws,
     input int nbits,

@@ -1,4 +1,4 @@
-// Decoding statistics of the resident codes (doc/codec.rst, "Decoding performance").
+// Decoding statistics of the resident codes (the LDPC codec page, "Decoding performance").
 //
 // For every resident code of both configurations: 2,000 codewords from a fixed seed (random
 // information bits, encoded and checked with H*c = 0), each decoded by the reference model at
@@ -67,7 +67,7 @@ constexpr int kWsRd1 = 5;
 constexpr int kWsRd2 = 6;
 constexpr int kLw = 0;
 
-// Error counts per code (doc/codec.rst, "Decoding performance"): bit-flip, hard min-sum, and
+// Error counts per code (the LDPC codec page, "Decoding performance"): bit-flip, hard min-sum, and
 // centre-read errors of the soft channel.
 struct CodeJob {
   const char* cfg;

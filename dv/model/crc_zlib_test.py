@@ -4,8 +4,8 @@
 The model (bnf_codec_model.cpp and bnf_model_dpi.cpp, built as a shared library) is called
 through ctypes, exactly as a testbench calls it:
 - bnf_m_crc32 against zlib.crc32 on fixed-seed random data of many lengths, including the
-  2,076-byte sector-plus-metadata span of doc/codec.rst, and the standard check value;
-- bnf_m_randomize against an independent Python PRBS written from doc/codec.rst ("Randomizer":
+  2,076-byte sector-plus-metadata span of the LDPC codec page, and the standard check value;
+- bnf_m_randomize against an independent Python PRBS written from the LDPC codec page ("Randomizer":
   x^23 + x^18 + 1, output s[22], shift left with s[22] ^ s[17]), for several seeds including
   zero (replaced by 1) and seeds with bits above bit 22, on zero and random data, with bit
   counts that end inside a word (the bits after nbits must stay untouched);

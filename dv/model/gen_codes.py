@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Resident LDPC codes of Basalt-NFC: build, verify and write the code-table images.
 
-Builds the resident codes of every configuration as doc/codec.rst ("Code structure",
+Builds the resident codes of every configuration as the LDPC codec page ("Code structure",
 "Resident codes", "Code-table image") defines them, from a fixed seed, and writes one image per
 code to dv/tests/cases/codes_<cfg>_<n>.hex. Each image is checked before it is written, and
 --check checks the committed images again:
@@ -11,7 +11,8 @@ code to dv/tests/cases/codes_<cfg>_<n>.hex. Each image is checked before it is w
 - girth of at least six: no two block columns share two block rows a, b with
   s(a, j1) - s(a, j2) + s(b, j2) - s(b, j1) = 0 mod Z (information and parity part);
 - full rank of the parity part of H over GF(2) (galois);
-- H * c = 0 over GF(2) (galois) for random codewords encoded by the recurrence of codec.rst.
+- H * c = 0 over GF(2) (galois) for random codewords encoded by the recurrence of the LDPC
+  codec page.
 
 Usage: python3 dv/model/gen_codes.py           write the images
        python3 dv/model/gen_codes.py --check   regenerate into a temporary folder, compare with
@@ -44,7 +45,7 @@ COL_BASE = 16              # first column-major entry of the image
 SEED = 0x42534C54          # generator seed; each code derives its own stream from it
 N_HC_WORDS = 8             # random codewords per code for the H * c check
 
-# M_b of each resident code, code index order (codec.rst, "Resident codes").
+# M_b of each resident code, code index order (the LDPC codec page, "Resident codes").
 CFG_NAMES = {'enterprise': 'enterprise-8ch', 'boot': 'boot-2ch'}
 RESIDENT = {
     'enterprise': [14, 12, 10, 8],
@@ -96,7 +97,7 @@ def image_layout(params):
 
 
 def parity_circulants(k_b, m_b):
-    """Parity part of codec.rst: {column: [(row, shift), ...]}."""
+    """Parity part of the LDPC codec page: {column: [(row, shift), ...]}."""
     r_mid = m_b // 2
     par = {k_b: [(0, 1), (r_mid, 0), (m_b - 1, 1)]}
     for t in range(1, m_b):
@@ -248,7 +249,7 @@ def order_layers(code, cpc):
 
 
 def code_image(code, params):
-    """The image words of codec.rst "Code-table image"."""
+    """The image words of the LDPC codec page "Code-table image"."""
     row_base, col_max, row_max, length = image_layout(params)
     words = [0] * length
     col_entries = []
@@ -286,7 +287,8 @@ def hex_text(cfg, idx, code, words, params):
         % (CFG_NAMES[cfg], idx, code.z, code.m_b, code.n_b, code.k_b, rate),
         '// %d circulants (n_col), %d row-major entries (n_row), bubbles: %d;'
         % (n_edges, n_row, n_row - n_edges),
-        '// one 32-bit word per line, word address 0 first (doc/codec.rst, "Code-table image").',
+        '// one 32-bit word per line, word address 0 first (the LDPC codec page, '
+        '"Code-table image").',
     ]
     lines += ['%08x' % w for w in words]
     return '\n'.join(lines) + '\n'
@@ -428,7 +430,7 @@ def dense_h(code):
 
 
 def encode(code, info):
-    """codec.rst "Encoding": the recurrence over the dual-diagonal parity part."""
+    """the LDPC codec page "Encoding": the recurrence over the dual-diagonal parity part."""
     z = code.z
     u = info.reshape(code.k_b, z)
     lam = np.zeros((code.m_b, z), dtype=np.uint8)

@@ -1,6 +1,6 @@
 # Codec reference model tests (included by the top Makefile).
 #
-#   make test-codec_stats   decoding statistics of every resident code (doc/codec.rst,
+#   make test-codec_stats   decoding statistics of every resident code (the LDPC codec page,
 #                           "Decoding performance"); fails below 99% or when soft decoding does
 #                           not beat hard decoding on its channel
 #   make test-codes_check   the committed code-table images match gen_codes.py and pass the
@@ -8,7 +8,7 @@
 #   make test-crc_zlib      the model's CRC-32, randomizer and error injector against zlib and
 #                           an independent Python implementation
 #   make test-model_xcheck  the model's encoder and decoders against an independent NumPy
-#                           implementation of doc/codec.rst
+#                           implementation of the LDPC codec page
 #
 # Each prints one line TEST PASSED: <name> or TEST FAILED: <name>: <why>, and fails the make
 # target on failure (a build error or a crash is reported as a failure too).

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Cross-checks the C++ codec model against an independent NumPy implementation.
 
-The NumPy functions below are written from doc/codec.rst ("Encoding", "Bit-flip decoding",
+The NumPy functions below are written from the LDPC codec page ("Encoding", "Bit-flip decoding",
 "Offset min-sum decoding", "Soft-read combiner") without reference to the C++ model. The
 model is called through its DPI-C functions (ctypes on a shared library of
 bnf_codec_model.cpp and bnf_model_dpi.cpp). For every resident code image the test compares,
@@ -9,8 +9,8 @@ bit for bit: encoded codewords, H*c checks of clean and corrupted words, bit-fli
 iterations, flips, output bits) and hard and soft min-sum results (ok, iterations, output
 bits), at the default settings and at fixed-seed random register settings over their whole
 ranges (small iteration limits keep the run short), plus the soft combiner table. The first
-cases run at the model's reset values, compared with a NumPy run at the values of doc/codec.rst
-"Default settings". Random tiny codes (Z = 4 or 8) then reach the corner cases of the rules.
+cases run at the model's reset values, compared with a NumPy run at the values of the LDPC
+codec page, "Default settings". Random tiny codes (Z = 4 or 8) then reach the corner cases of the rules.
 
 Usage: model_xcheck.py LIBRARY     prints TEST PASSED: model_xcheck or TEST FAILED: ...
 """
@@ -36,7 +36,7 @@ P_MAX = 127
 MAG_MAX = 31
 
 def read_defaults():
-    """The reset values of doc/codec.rst, section "Default settings" (its list-table)."""
+    """The reset values of the LDPC codec page, section "Default settings" (its list-table)."""
     path = os.path.join(gen_codes.REPO, 'doc', 'codec.rst')
     with open(path) as f:
         text = f.read()

@@ -6,7 +6,7 @@
 // Clocks: clk (core) for everything but the PHY side of each PHY adapter, which runs on
 // phy_clk[c]. Resets: rst_n and phy_rst_n[c], active low, asynchronous assert, synchronized
 // deassert inside. Handshakes: AXI4 and APB4 as specified; PHY interface per
-// doc/interfaces.rst. Latency and throughput: doc/architecture.rst.
+// the Interfaces page. Latency and throughput: the Architecture page.
 `include "bnf_assert.vh"
 
 module bnf_top #(
@@ -130,7 +130,7 @@ module bnf_top #(
   localparam integer DIE_W = (NDIE > 1) ? $clog2(NDIE) : 1;
   localparam integer CE_W = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
   localparam integer WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW);
-  localparam integer CTAB_AW = 13;  // code-table image word address (doc/codec.rst)
+  localparam integer CTAB_AW = 13;  // code-table image word address (the LDPC codec page)
   localparam integer STRB_W = AXI_DW / 8;
 
   // --------------------------------------------------------------------------------------------
