@@ -63,8 +63,8 @@ Rules
    register; a candidate is re-qualified against the die's busy bit and its queue head in the
    channel stage, so a stale candidate is never issued.
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
-   any entry of an offline die leave their queue once they are at its head and their
-   predecessor-wait bit is clear, one per queue per cycle, regardless of the other conditions of
+   any entry of an offline die other than a die reset leave their queue once they are at its
+   head and their predecessor-wait bit is clear, one per queue per cycle, regardless of the other conditions of
    eligibility, and report ``sd_done`` with the first of ABORTED, DIE_OFFLINE, HOST_RD_ERR that
    applies (the precedence of the Interfaces page); a re-read entry instead reports
    ``sd_rd_drop_*`` with its context. A program leaves only once its staging has settled (all
@@ -82,7 +82,9 @@ Rules
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
    status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise; the
    entry is freed (a re-read entry returns to its free list). ``offline = 1`` marks the die
-   offline (rule 7).
+   offline (rule 7). An offline die takes no candidate but a die reset at the head of its
+   ``C_ER`` queue; that reset's done with status OK brings the die back online (the Channel
+   sequencer page: the reset clears the die's offline state when it becomes ready).
    The done inputs of the channels are accepted one per cycle, round robin.
 10. ``sd_done_*`` is a FIFO output; when it is full the done inputs and the head removals of
     rule 7 wait.

@@ -300,6 +300,7 @@ module bnf_sched #(
   // a same-block chain unwinds in submission order and no predecessor keeps a successor link to
   // an entry that has left.
   wire [    NE-1:0] f_free;
+  wire [    NE-1:0] f_reset;  // a die reset: issued on an offline die, where the rest leave
   wire [NUM_CH-1:0] op_free;
   wire              rep_room;
   wire              fr_busy;
@@ -324,10 +325,12 @@ module bnf_sched #(
         assign f_free[g] = e_valid_q[g] && !e_predw_q[g] &&
                            (e_kind_q[g] != OPK_PROGRAM || t_stg_err_q[g] ||
                             t_stg_cnt_q[g] == e_cwc_q[g]);
+        assign f_reset[g] = (e_kind_q[g] == OPK_RESET);
       end else begin : g_rr
         assign f_elig[g]  = e_valid_q[g] && !e_predw_q[g];
         assign f_drain[g] = e_valid_q[g] && e_abort_q[g];
         assign f_free[g]  = e_valid_q[g] && !e_predw_q[g];
+        assign f_reset[g] = 1'b0;
       end
     end
   endgenerate
@@ -347,6 +350,7 @@ module bnf_sched #(
       .f_elig     (f_elig),
       .f_drain    (f_drain),
       .f_free     (f_free),
+      .f_reset    (f_reset),
       .f_aged     (e_aged_q),
       .d_busy     (d_busy_q),
       .d_offline  (d_offline_q),
@@ -531,7 +535,8 @@ module bnf_sched #(
         end
         if (succ_release[i]) e_predw_q[i] <= 1'b0;
       end
-      if (acc_rr) r_free_q <= r_free_q & ~rr_pick_oh;
+      // The picked entry is free, so it is never the one a release frees in the same cycle.
+      if (acc_rr) r_free_q[rr_pick_i] <= 1'b0;
       // Insertion update
       if (ins_upd_q) begin
         e_valid_q[ins_e_q]  <= 1'b1;
@@ -688,6 +693,8 @@ module bnf_sched #(
       if (dn_acc) begin
         d_busy_q[dn_die] <= 1'b0;
         if (cs_done_offline[dn_ch]) d_offline_q[dn_die] <= 1'b1;
+        else if (!dn_is_rr && e_kind_q[dn_entry] == OPK_RESET && dn_status == ST_OK)
+          d_offline_q[dn_die] <= 1'b0;
       end
       if (ex_issue) d_busy_q[ex_die] <= 1'b1;
       ts_pre_q <= ts_pre_q + 6'd1;

@@ -28,6 +28,7 @@ module bnf_sched_pick #(
     input  wire [                                           NE-1:0] f_elig,
     input  wire [                                           NE-1:0] f_drain,
     input  wire [                                           NE-1:0] f_free,
+    input  wire [                                           NE-1:0] f_reset,
     input  wire [                                           NE-1:0] f_aged,
     // die and channel state
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] d_busy,
@@ -105,10 +106,11 @@ module bnf_sched_pick #(
     cand_entry_d = {(NDIE * EW) {1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
-        h[c]       = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
-        c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] && (f_drain[h[c]] || d_offline[d]);
-        c_elig[c]  = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
-        c_aged[c]  = c_elig[c] && f_aged[h[c]];
+        h[c] = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
+        c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] &&
+            (f_drain[h[c]] || (d_offline[d] && !f_reset[h[c]]));
+        c_elig[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
+        c_aged[c] = c_elig[c] && f_aged[h[c]];
       end
       sel_v     = 1'b0;
       sel_drain = 1'b0;
@@ -126,6 +128,11 @@ module bnf_sched_pick #(
         else if (c_elig[CLS_BRD]) sel_cls = CLS_BRD;
         else if (c_elig[CLS_WR]) sel_cls = CLS_WR;
         else sel_cls = CLS_ER;
+      end else if (!d_busy[d]) begin
+        // An offline die takes only a die reset (from the head of its erase and maintenance
+        // queue); its other heads leave above.
+        sel_v   = c_elig[CLS_ER] && f_reset[h[CLS_ER]];
+        sel_cls = CLS_ER;
       end
       cand_v_d[d]            = sel_v;
       cand_drain_d[d]        = sel_drain;
