@@ -413,10 +413,12 @@ module bnf_sched #(
   reg [7:0] lv_status;
   always @(*) begin
     // The completion precedence of the Interfaces page: ABORTED, DIE_OFFLINE, HOST_RD_ERR.
+    // An entry that leaves neither aborted nor with a staging error left because its die was
+    // offline at the decision, even if a die reset has brought the die back since.
     if (!ex_is_rr && e_abort_q[ex_entry]) lv_status = ST_ABORTED;
     else if (d_offline_q[ex_die]) lv_status = ST_DIE_OFFLINE;
     else if (!ex_is_rr && t_stg_err_q[ex_entry[TAG_W-1:0]]) lv_status = ST_HOST_RD_ERR;
-    else lv_status = ST_ABORTED;
+    else lv_status = ST_DIE_OFFLINE;
   end
 
   wire done_wr_dn = dn_acc && !dn_is_rr;
