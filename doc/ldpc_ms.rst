@@ -278,7 +278,7 @@ with fewer queued plus in-flight entries.
 Edge-update counters: each cycle in which a context is in ``DEC`` offers ``CPC * Z_MAX`` edge
 updates; each valid lane written at W3 (not squashed) uses ``Z``. The requirement is 230 of 256
 per cycle averaged over an iteration with two codewords in flight on the enterprise rate-0.903
-code; the smoke test measures it (see "Measured").
+code; the sign-off testbench and the smoke test measure it (see "Measured").
 
 Read-after-write hazard and forwarding
 --------------------------------------
@@ -383,40 +383,64 @@ stalls. The sign-off bit-exact testbench is ``make test-ms``.
 Measured
 --------
 
-From the decoder's own counters, ``make test-ms_smoke`` (Verilator 5.052, seed 1), over one
-iteration span (``2 n_row / CPC`` cycles) while both contexts decode, heavy codewords running to
-the iteration limit:
+How the figure is counted. The requirement is edge updates per cycle out of 256, averaged over an
+iteration with two codewords in flight. An edge update is the new check message and posterior of
+one edge (one check row of one circulant), so the decoder can do at most ``CPC * Z_MAX`` = 2 x 128
+= 256 per cycle. The counters (see "Ports") add ``CPC * Z_MAX`` to ``ms_edges_offered`` in every
+cycle in which a context decodes and ``Z`` to ``ms_edges_used`` for every circulant whose
+posteriors are written at W3 in that cycle (squashed writes after a decision do not count); the
+figure is ``256 * used / offered``. One iteration of both codewords is ``2 n_row / CPC`` cycles of
+stage I1 (``n_row`` row-major entries per iteration, bubbles included), and the window is that
+long, with both contexts in ``DEC`` throughout and no result in it. Writes trail issues by the
+pipeline latency; in a window past the pipeline fill the two counts agree, which the smoke test
+shows by also counting the cycles in which I1 holds a stalled pair or none.
+
+Enterprise-8ch code 0 (rate 0.903) has 549 circulants in 550 row-major entries (one bubble), so
+the ceiling is 549 / 550 x 256 = 255.5. Results (Verilator 5.052, seed 1, heavy codewords running
+to the iteration limit so that no decision falls in the window):
 
 .. list-table::
    :header-rows: 1
 
-   * - configuration, code
-     - two codewords in flight
-     - one codeword
-   * - enterprise-8ch, code 0 (rate 0.903)
-     - 254.6 of 256 edge updates per cycle (target 230)
-     - 200.6 of 256
-   * - boot-2ch, code 0
-     - 32.0 of 32
-     - 31.2 of 32
+   * - run
+     - window
+     - result
+   * - ``make test-ms-enterprise``, test ``ms_edge_rate`` (sign-off testbench)
+     - 550 cycles, from 20 cycles after the second codeword's last LLR beat
+     - 254.6 of 256 (target 230)
+   * - ``make test-ms_smoke``, enterprise-8ch, two codewords
+     - 550 cycles, from 275 cycles after both contexts decode
+     - 255.5 of 256: 1,098 circulants written of 1,100 lane slots (the two bubbles); no I1
+       stall, no empty I1 cycle
+   * - ``make test-ms_smoke``, enterprise-8ch, one codeword
+     - 275 cycles, from 275 cycles after it decodes
+     - 228.5 of 256: I1 stalled 31 cycles
+   * - ``make test-ms_smoke``, boot-2ch, two codewords
+     - 4,386 cycles, from 2,193 cycles after both decode
+     - 32.0 of 32: no stall, no empty cycle
+   * - ``make test-ms_smoke``, boot-2ch, one codeword
+     - 2,193 cycles, from 2,193 cycles after it decodes
+     - 31.9 of 32: I1 stalled 7 cycles
 
-The sign-off testbench (``make test-ms``, test ``ms_edge_rate``, seed 1) measures the same
-window on its own jobs and prints 254.6 of 256 at enterprise-8ch.
-
-With two codewords no hazard stall occurs; the loss is the code's one bubble in 550 entries and
-the layer-switch cycle. With one codeword the next layer of the same codeword follows at once and
-waits for the shared columns' writes (the forward window is W2); the generator's ordering keeps
-that to about a fifth of the cycles at enterprise-8ch.
+The sign-off window starts while the second codeword's first layers are still filling the
+pipeline, which costs it about two cycles in 550 against the later window. With two codewords the
+other codeword's layer sits between two layers of one codeword, so a shared column's write has
+passed W2 before it is read again: no pair stalls in the later window and the only loss is the
+code's bubble. With one
+codeword the next layer of the same codeword follows at once and waits for the shared columns'
+writes (the forward window is W2); the generator's ordering keeps that to about a ninth of the
+cycles at enterprise-8ch.
 
 Timing estimate, not sign-off: Yosys (``synth -flatten``, ``dfflibmap``, ``abc -D 2000``) to the
 ASAP7 RVT slow-corner libraries with ``BNF_ASAP7`` (RAMs as fakeram/fakeregfile macros), then
 OpenSTA in OpenROAD after ``repair_design -pre_placement -buffer_gain 4`` (maximum fanout 16), at
 a 2 ns clock with ideal clock, zero input/output delays and no placement or wire parasitics. The
-worst register-to-register path is 1.37 ns at enterprise-8ch (208,000 cells before mapping; 38
-``fakeram7_64x21``, 121 ``fakeregfile_128x64``, 48 ``fakeregfile_32x46``) and 1.06 ns at
-boot-2ch (60,000 cells; 19 ``fakeram7_256x32``, 92 ``fakeregfile_128x64``): both are control
-paths (a counter compare into a reset flop), with about 0.6 ns and 0.9 ns left for wires. The
-project flow (``make synth``, ``make pnr``) has not been run on the decoder.
+worst register-to-register path is 1.35 ns at enterprise-8ch (205,000 cells before mapping; 38
+``fakeram7_64x21``, 121 ``fakeregfile_128x64``, 48 ``fakeregfile_32x46``) and 1.25 ns at
+boot-2ch (59,000 cells; 19 ``fakeram7_256x32``, 92 ``fakeregfile_128x64``): both are control
+paths into reset flops through a carry chain (at boot-2ch the ``ms_edges_used`` add after the
+W3 context's circulant-size select), with about 0.6 ns and 0.7 ns left for wires. The project
+flow (``make synth``, ``make pnr``) has not been run on the decoder.
 
 Not implemented
 ---------------

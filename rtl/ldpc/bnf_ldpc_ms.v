@@ -10,6 +10,7 @@
 //   before the result; ms_res_* carries ctx, ok, iter in completion order (match by ctx).
 // Code table: captured from the ctab_wr_* broadcast (row-major view); ms_code_busy[k] from a
 //   job's acceptance through its result.
+// Settings: cfg_ms_* are sampled when a job is accepted; later register writes reach later jobs.
 // Counters: while a context decodes, ms_edges_offered += CPC * Z_MAX and ms_edges_used += Z per
 //   posterior write each cycle; they stop before offered wraps; perf_clear zeroes them.
 // Latency: a layer of n pairs takes n cycles to read; its posteriors are written from 8 cycles

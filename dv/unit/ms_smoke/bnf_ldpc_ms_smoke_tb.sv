@@ -64,6 +64,8 @@ module bnf_ldpc_ms_smoke_tb;
 
   // Decoding flags of the two contexts, for the measurement window only.
   assign vif.dbg_decoding = dut.u_ctx.cx_run;
+  assign vif.dbg_i1_v = dut.u_issue.i1_v;
+  assign vif.dbg_i1_go = dut.u_issue.i1_go;
 
   initial begin
     if (!$value$plusargs("name=%s", name)) name = {"ms_smoke_", CFG_NAME};

@@ -39,4 +39,7 @@ interface bnf_ms_smoke_if (
   logic [         31:0] ms_edges_used;
   logic [         31:0] ms_edges_offered;
   logic [          1:0] dbg_decoding;
+  // stage I1 of the decoder: a pair waiting, and a pair issued (for the rate breakdown only)
+  logic                 dbg_i1_v;
+  logic                 dbg_i1_go;
 endinterface

@@ -145,22 +145,33 @@ class ms_smoke_test;
     if (pending.size() != 0) fail($sformatf("%0d jobs without a result", pending.size()));
   endtask
 
-  // Edge-update rate over span cycles in which the decoding flags stay at want.
-  task measure(bit [1:0] want, int span, output real rate);
+  // Edge-update rate over span cycles in which the decoding flags stay at want, starting settle
+  // cycles after they reach it (past the pipeline fill, so that the writes counted follow from
+  // issues in the same regime); the cycles in which stage I1 held a stalled pair or no pair are
+  // printed as the breakdown of the loss.
+  task measure(string tag, bit [1:0] want, int settle, int span, output real rate);
     longint used;
     longint offered;
     int n;
+    int n_stall;
+    int n_empty;
     rate = -1.0;
     n = 0;
+    n_stall = 0;
+    n_empty = 0;
     while (vif.dbg_decoding != want && n < 200000) begin
       @(negedge vif.clk);
       n++;
     end
     if (vif.dbg_decoding != want) return;
+    repeat (settle) @(negedge vif.clk);
+    if (vif.dbg_decoding != want) return;
     vif.perf_clear = 1'b1;
     @(negedge vif.clk);
     vif.perf_clear = 1'b0;
     for (int i = 0; i < span; i++) begin
+      if (vif.dbg_i1_v && !vif.dbg_i1_go) n_stall++;
+      if (!vif.dbg_i1_v) n_empty++;
       @(negedge vif.clk);
       if (vif.dbg_decoding != want) return;
     end
@@ -171,6 +182,8 @@ class ms_smoke_test;
            ));
     end
     rate = real'(used) * CPC * Z_MAX / real'(offered);
+    $display("MEASURE ms_window_%s %0d cycles: %0d circulants written, I1 stall %0d, empty %0d",
+             tag, span, used / longint'(Z_MAX), n_stall, n_empty);
   endtask
 
   task run();
@@ -237,13 +250,13 @@ class ms_smoke_test;
         issue(a);
         issue(b);
       end
-      measure(2'b11, span, rate2);
+      measure("two_cw", 2'b11, span / 2, span, rate2);
     join
     wait_idle(400000);
     a = make_job(0, 0, 900);
     fork
       issue(a);
-      measure(2'b01, span / 2, rate1);
+      measure("one_cw", 2'b01, span / 2, span / 2, rate1);
     join
     wait_idle(400000);
     // Code-table writes to an idle code while two codewords decode (the broadcast takes the
