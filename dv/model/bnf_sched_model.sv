@@ -1,0 +1,1149 @@
+// bnf_sched_model: ordering model of the die scheduler (Die scheduler page, "Entries",
+// "Classes", "Rules", "Pipeline and timing"; Interfaces page, die scheduler ports).
+//
+// Fed with every transfer the scheduler takes part in, one cycle at a time: commands, re-reads,
+// staging reports, aborts and sequencer dones (the events of the rising edge that ends the
+// cycle), each new die operation (seen on sd_op_* during the cycle) and every done and drop
+// report. It keeps the page's entries, per-die class queues, same-block chains, staging counts,
+// busy and offline dies, and from them predicts, for every die and cycle, the rule 5 candidate,
+// and the reports that rules 7 and 9 produce. A die operation must be the candidate its die had
+// in one of the last WIN cycles (the pipeline of the page lets a decision use state that old)
+// and must still be the head of its queue (a stale candidate is never issued). State that the
+// model cannot observe (a head that leaves without an operation is only seen by its report;
+// the age of an entry is counted in 64-cycle units from an unknown phase) makes a flag
+// uncertain, and the candidate is then any of the outcomes the uncertain flags allow.
+// The encodings (OPK_*, ST_*, RING_*, OSET_DEFAULT) come from the including package.
+class bnf_sched_model;
+
+  // Scheduling classes (Die scheduler page, "Classes")
+  localparam int C_HRD = 0;
+  localparam int C_BRD = 1;
+  localparam int C_WR = 2;
+  localparam int C_ER = 3;
+  localparam int NCLS = 4;
+  // Pipeline allowances (Die scheduler page, "Pipeline and timing"): three registered
+  // arbitration stages and the operation register; a state change of the last RACE cycles may
+  // be missed by a decision, and a decision uses state of the last WIN cycles.
+  localparam int WIN = 10;
+  localparam int RACE = 5;
+  localparam int HIST = 16;
+  // an accepted command or re-read is in the unit's queue two cycles later (insertion takes a
+  // compare and an update stage)
+  localparam int INS_LAT = 3;
+  localparam int MAX_DIE = 32;
+  localparam int MAX_E = 160;
+  // eligibility and age: definitely not, uncertain, definitely
+  localparam int NO = 0;
+  localparam int MAYBE = 1;
+  localparam int YES = 2;
+
+  typedef struct {
+    bit            valid;
+    bit            is_rr;
+    bit            on_die;
+    int            die;
+    int            cls;
+    int            kind;
+    bit [19:0]     row;
+    int            cws;
+    int            cwc;
+    int            code;
+    bit [7:0]      faddr;
+    bit [31:0]     fdata;
+    int            tag;
+    int            ctx;
+    int            oset;
+    bit            is_soft;
+    longint        t_ins;
+    bit            blk;
+    bit            latest;
+    int            pred;        // predecessor entry (rule 2), -1 when none or released (rule 3)
+    int            stg_cnt;
+    bit            stg_err;
+    bit [7:0]      stg_seen;
+    bit [7:0][7:0] slot;
+    bit [7:0]      freed;       // codewords whose slot came back on sd_free_*
+    bit            aborted;
+    bit            abort_late;  // aborted while it was already leaving for another reason
+    longint        t_abort;
+    longint        seq;         // submission number
+    int            leave_wait;  // cycles at its queue head, free to leave, with outputs drained
+    bit            ghost;       // may have left its offline die before the die came back
+  } ent_t;
+
+  typedef struct {
+    int        tag;
+    int        status;
+    bit [31:0] data;
+  } rep_t;
+
+  // Configuration of the unit
+  int num_ch;
+  int dies_per_ch;
+  int num_tags;
+  int nrr;
+  int ndie;
+  int n_rr_pool;
+
+  // State
+  longint now;
+  longint seq_next;
+  ent_t e[MAX_E];
+  int q[MAX_DIE*NCLS][$];
+  bit busy[MAX_DIE];
+  bit offline[MAX_DIE];
+  int d_entry[MAX_DIE];
+  bit tag_bg[256];
+  rep_t exp_done[$];
+  int exp_drop[$];
+  int exp_free[$];  // slots of programs that have left, still to be freed
+  int age_limit;
+
+  // Decision history
+  int cand_h[HIST][MAX_DIE][$];
+  longint cand_t[HIST];
+  bit [63:0] ctx_h[HIST];
+  bit en_h[HIST];
+  bit def_ready[MAX_DIE];
+  longint ready_since[MAX_DIE];
+  int waits[MAX_DIE];
+  int ch_idle[MAX_DIE];
+  int n_elig_cls[MAX_DIE];
+
+  // Errors: the first one with its cycle, and a count
+  int n_err;
+  string first_err;
+  bit check_block_order;
+  bit trace;  // print every event
+
+  // Statistics (a test uses them to show that it exercised what it claims)
+  int n_ops;
+  int n_ops_cls[NCLS];
+  int n_rr_ops;
+  int n_soft_ops;
+  int n_leave_abort;
+  int n_leave_stg;
+  int n_leave_offline;
+  int n_drop_done;
+  int n_drop_leave;
+  int n_pred;
+  int n_pred_released;
+  int max_chain;
+  int n_contended;
+  int n_aged_win;
+  longint max_wait[NCLS];
+  int max_waits;
+  int n_multi_ready;  // cycles in which two dies of a channel could both be picked
+  int max_rr_live;  // re-read entries in use, leaving ones not counted
+  int max_rr_used;  // re-read entries held by the model, leaving ones counted
+  int n_stale_stg;
+  int n_abort_race;
+  int n_free;
+  int n_online;  // dies brought back by a die reset
+
+  function new(int num_ch, int dies_per_ch, int num_tags);
+    this.num_ch       = num_ch;
+    this.dies_per_ch  = dies_per_ch;
+    this.num_tags     = num_tags;
+    this.nrr          = (num_tags / 4 > 2) ? num_tags / 4 : 2;
+    this.ndie         = num_ch * dies_per_ch;
+    this.n_rr_pool    = 2 * nrr + 8;
+    check_block_order = 1'b1;
+    trace             = 1'b0;
+    n_err             = 0;
+    first_err         = "";
+    clear_stats();
+    reset();
+  endfunction
+
+  function void clear_stats();
+    n_ops = 0;
+    n_rr_ops = 0;
+    n_soft_ops = 0;
+    n_leave_abort = 0;
+    n_leave_stg = 0;
+    n_leave_offline = 0;
+    n_drop_done = 0;
+    n_drop_leave = 0;
+    n_pred = 0;
+    n_pred_released = 0;
+    max_chain = 0;
+    n_contended = 0;
+    n_aged_win = 0;
+    max_waits = 0;
+    n_multi_ready = 0;
+    max_rr_live = 0;
+    max_rr_used = 0;
+    n_stale_stg = 0;
+    n_abort_race = 0;
+    n_free = 0;
+    n_online = 0;
+    for (int c = 0; c < NCLS; c++) begin
+      n_ops_cls[c] = 0;
+      max_wait[c]  = 0;
+    end
+  endfunction
+
+  // Reset of the unit: every entry, queue, die state and expected report is gone.
+  function void reset();
+    for (int x = 0; x < MAX_E; x++) e[x].valid = 1'b0;
+    for (int k = 0; k < MAX_DIE * NCLS; k++) q[k].delete();
+    for (int d = 0; d < MAX_DIE; d++) begin
+      busy[d] = 1'b0;
+      offline[d] = 1'b0;
+      d_entry[d] = -1;
+      def_ready[d] = 1'b0;
+      ready_since[d] = -1;
+      waits[d] = 0;
+      ch_idle[d] = 0;
+      n_elig_cls[d] = 0;
+    end
+    for (int h = 0; h < HIST; h++) begin
+      cand_t[h] = -1;
+      ctx_h[h]  = '1;
+      en_h[h]   = 1'b0;
+      for (int d = 0; d < MAX_DIE; d++) cand_h[h][d].delete();
+    end
+    exp_done.delete();
+    exp_drop.delete();
+    exp_free.delete();
+    seq_next = 0;
+  endfunction
+
+  function void tr(string msg);
+    if (trace) $display("[%0d] %s", now, msg);
+  endfunction
+
+  function void fail(string rule, string msg);
+    string m;
+    m = $sformatf("cycle %0d: %s: %s", now, rule, msg);
+    if (n_err == 0) first_err = m;
+    n_err++;
+    $display("sched model error: %s", m);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Entry predicates
+  // ------------------------------------------------------------------------------------------
+  function int qidx(int die, int cls);
+    return die * NCLS + cls;
+  endfunction
+
+  // Rule 7: an entry that leaves its queue without an operation once it is at the head.
+  function bit must_leave(int x);
+    return e[x].valid && !e[x].on_die &&
+        (e[x].aborted || (!e[x].is_rr && e[x].stg_err) || (offline[e[x].die] && !is_reset(x)));
+  endfunction
+
+  // Rules 7 and 9: a die reset is issued on an offline die (its done with OK brings it back).
+  function bit is_reset(int x);
+    return !e[x].is_rr && e[x].kind == OPK_RESET;
+  endfunction
+
+  // An entry that may already be gone without a report seen yet: leaving, or a ghost.
+  function bit maybe_gone(int x);
+    return (must_leave(x) && leave3(x) != NO) || (e[x].valid && !e[x].on_die && e[x].ghost);
+  endfunction
+
+  // Rule 7: a leaving entry leaves once its predecessor-wait bit is clear: YES when it is, MAYBE
+  // when its predecessor is itself a leaving entry that may have left (the model sees a leave
+  // only by its report), NO while the predecessor's array operation is pending.
+  function int leave3(int x);
+    int p;
+    int n;
+    // a program leaves only once its staging has settled (every codeword staged, or the error)
+    if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt != e[x].cwc) begin
+      return NO;
+    end
+    p = e[x].pred;
+    n = 0;
+    while (p >= 0 && n < MAX_E) begin
+      if (e[p].ghost && !e[p].on_die) return MAYBE;
+      if (!must_leave(p)) return NO;
+      p = e[p].pred;
+      n++;
+    end
+    return (e[x].pred < 0) ? YES : MAYBE;
+  endfunction
+
+  // Rule 3 (entry not leaving): predecessor released and, for a program, every codeword staged.
+  function int elig3(int x);
+    int p;
+    if (must_leave(x)) return NO;
+    if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && e[x].stg_cnt != e[x].cwc) return NO;
+    p = e[x].pred;
+    if (p < 0) return YES;
+    // A predecessor that leaves without an operation releases it once it has left.
+    if (maybe_gone(p)) return MAYBE;
+    return NO;
+  endfunction
+
+  // Age of a write or erase (rule 5): older than age_limit units of 64 cycles.
+  function int age3(int x);
+    longint a;
+    a = now - e[x].t_ins;
+    if (a >= 64 * (longint'(age_limit) + 1) + 16) return YES;
+    if (a <= 64 * (longint'(age_limit) - 1)) return NO;
+    return MAYBE;
+  endfunction
+
+  function bit die_has_leave(int d);
+    for (int c = 0; c < NCLS; c++) begin
+      foreach (q[qidx(d, c)][k]) begin if (maybe_gone(q[qidx(d, c)][k])) return 1'b1;
+          end
+    end
+    return 1'b0;
+  endfunction
+
+  // Rule 5 with fixed flags
+  function int pick5(bit el[NCLS], bit ag[NCLS]);
+    if (el[C_WR] && ag[C_WR]) return C_WR;
+    if (el[C_ER] && ag[C_ER]) return C_ER;
+    for (int c = 0; c < NCLS; c++) begin
+      if (el[c]) return c;
+    end
+    return -1;
+  endfunction
+
+  // Every candidate entry that die d may have now; definite = no uncertain flag.
+  function void candidates(int d, ref int set[$], output bit definite);
+    int h   [NCLS];
+    int st  [NCLS];
+    int ag  [NCLS];
+    int ub  [$];  // uncertain flags: class * 2 + (0 eligibility, 1 age)
+    bit el  [NCLS];
+    bit agb [NCLS];
+    int c;
+    int n;
+    int ghosts[$];  // heads that may be present or gone
+    set.delete();
+    definite = 1'b0;
+    n = 0;
+    if (busy[d]) return;
+    for (c = 0; c < NCLS; c++) begin
+      bit behind;
+      h[c]   = -1;
+      st[c]  = NO;
+      ag[c]  = NO;
+      behind = 1'b0;
+      foreach (q[qidx(
+          d, c
+      )][k]) begin
+        int x;
+        x = q[qidx(d, c)][k];
+        if (must_leave(x) && leave3(x) == NO) begin
+          // a leaving head that waits for its predecessor blocks its queue
+          break;
+        end else if (must_leave(x)) begin
+          behind = 1'b1;
+        end else if (e[x].ghost) begin
+          if (elig3(x) != NO) ghosts.push_back(x);
+          behind = 1'b1;
+        end else begin
+          h[c] = x;
+          break;
+        end
+      end
+      // an offline die takes only a die reset from the head of its erase and maintenance queue
+      if (offline[d] && (c != C_ER || (h[c] >= 0 && !is_reset(h[c])))) h[c] = -1;
+      if (h[c] >= 0) begin
+        st[c] = elig3(h[c]);
+        if (behind && st[c] == YES) st[c] = MAYBE;
+        if (st[c] == YES && now - e[h[c]].t_ins < INS_LAT) st[c] = MAYBE;
+        if (c == C_WR || c == C_ER) ag[c] = age3(h[c]);
+      end
+      if (st[c] != NO) n++;
+      if (st[c] == MAYBE) ub.push_back(c * 2);
+      if (st[c] != NO && ag[c] == MAYBE) ub.push_back(c * 2 + 1);
+    end
+    n_elig_cls[d] = n;
+    for (int m = 0; m < (1 << ub.size()); m++) begin
+      int p;
+      bit dup;
+      for (c = 0; c < NCLS; c++) begin
+        el[c]  = (st[c] == YES);
+        agb[c] = (ag[c] == YES);
+      end
+      foreach (ub[b]) begin
+        if (m[b]) begin
+          if (ub[b] % 2 == 0) el[ub[b]/2] = 1'b1;
+          else agb[ub[b]/2] = 1'b1;
+        end
+      end
+      p = pick5(el, agb);
+      if (p >= 0) begin
+        dup = 1'b0;
+        foreach (set[s]) if (set[s] == h[p]) dup = 1'b1;
+        if (!dup) set.push_back(h[p]);
+      end
+    end
+    definite = (ub.size() == 0) && (set.size() == 1) && (ghosts.size() == 0);
+    foreach (ghosts[g]) set.push_back(ghosts[g]);
+  endfunction
+
+  function int find_in_queue(int x);
+    int qq;
+    qq = qidx(e[x].die, e[x].cls);
+    foreach (q[qq][k]) if (q[qq][k] == x) return k;
+    return -1;
+  endfunction
+
+  function void remove_from_queue(int x);
+    int qq;
+    int k;
+    qq = qidx(e[x].die, e[x].cls);
+    k  = find_in_queue(x);
+    if (k >= 0) q[qq].delete(k);
+  endfunction
+
+  // Rule 3: the successors of x are released (its array operation ended or it left).
+  function void release_succ(int x);
+    for (int y = 0; y < MAX_E; y++) begin
+      if (e[y].valid && e[y].pred == x) begin
+        e[y].pred = -1;
+        n_pred_released++;
+      end
+    end
+  endfunction
+
+  function void free_entry(int x);
+    release_succ(x);
+    e[x].valid = 1'b0;
+  endfunction
+
+  function string ename(int x);
+    if (x < 0) return "none";
+    if (e[x].is_rr) return $sformatf("re-read(tag %0d ctx %0d)", e[x].tag, e[x].ctx);
+    return $sformatf("tag %0d", x);
+  endfunction
+
+  function string set_str(int set[$]);
+    string s;
+    s = "{";
+    foreach (set[k]) s = {s, (k > 0) ? " " : "", ename(set[k])};
+    return {s, "}"};
+  endfunction
+
+  function int chain_len(int x);
+    int n;
+    int p;
+    n = 1;
+    p = e[x].pred;
+    while (p >= 0 && n < MAX_E) begin
+      n++;
+      p = e[p].pred;
+    end
+    return n;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Events of one cycle
+  // ------------------------------------------------------------------------------------------
+  function void begin_cycle(longint cycle, int age_limit);
+    now = cycle;
+    this.age_limit = age_limit;
+  endfunction
+
+  // Rule 1 and 2: a command from qm_cmd_* is inserted at the tail of its die and class.
+  function void ev_cmd(int tag, int ring, int kind, int die, bit [19:0] row, int cws, int cwc,
+                       int code, bit [7:0] faddr, bit [31:0] fdata);
+    int x;
+    x = tag;
+    tr($sformatf(
+       "cmd tag %0d ring %0d kind %0d die %0d blk %0d cw %0d+%0d",
+       tag,
+       ring,
+       kind,
+       die,
+       row[19:8],
+       cws,
+       cwc
+       ));
+    if (e[x].valid) begin
+      fail("testbench", $sformatf("tag %0d reused while its entry is outstanding", tag));
+      return;
+    end
+    e[x] = '{default: 0};
+    e[x].valid = 1'b1;
+    e[x].die = die;
+    e[x].kind = kind;
+    e[x].row = row;
+    e[x].cws = cws;
+    e[x].cwc = cwc;
+    e[x].code = code;
+    e[x].faddr = faddr;
+    e[x].fdata = fdata;
+    e[x].tag = tag;
+    e[x].t_ins = now;
+    e[x].pred = -1;
+    e[x].seq = seq_next++;
+    case (kind)
+      OPK_READ:    e[x].cls = (ring == RING_HOST_RD) ? C_HRD : C_BRD;
+      OPK_PROGRAM: e[x].cls = C_WR;
+      default:     e[x].cls = C_ER;
+    endcase
+    e[x].blk = (kind == OPK_READ) || (kind == OPK_PROGRAM) || (kind == OPK_ERASE);
+    tag_bg[tag] = (ring == RING_BG);
+    if (e[x].blk) begin
+      for (int y = 0; y < MAX_E; y++) begin
+        if (y != x && e[y].valid && e[y].blk && e[y].latest && e[y].die == die &&
+            e[y].row[19:8] == row[19:8]) begin
+          e[x].pred   = y;
+          e[y].latest = 1'b0;
+          n_pred++;
+        end
+      end
+      e[x].latest = 1'b1;
+      if (chain_len(x) > max_chain) max_chain = chain_len(x);
+    end
+    q[qidx(die, e[x].cls)].push_back(x);
+  endfunction
+
+  function int rr_live();
+    int n;
+    n = 0;
+    for (int x = num_tags; x < num_tags + n_rr_pool; x++) begin
+      if (e[x].valid && !maybe_gone(x)) n++;
+    end
+    return n;
+  endfunction
+
+  function int rr_used();
+    int n;
+    n = 0;
+    for (int x = num_tags; x < num_tags + n_rr_pool; x++) if (e[x].valid) n++;
+    return n;
+  endfunction
+
+  // A re-read from rc_rd_*: an entry from the free list, in the class of its command's read.
+  function void ev_rr(int tag, int ctx, int die, bit [19:0] row, int cw, int code, int oset,
+                      bit is_soft);
+    int x;
+    tr($sformatf(
+       "rr tag %0d ctx %0d die %0d cw %0d oset %0d soft %0d", tag, ctx, die, cw, oset, is_soft));
+    if (rr_live() >= nrr) begin
+      fail("Entries (re-read free list)", $sformatf(
+           "re-read ctx %0d accepted while all %0d re-read entries are in use", ctx, nrr));
+    end
+    x = -1;
+    for (int y = num_tags; y < num_tags + n_rr_pool; y++) begin
+      if (!e[y].valid) begin
+        x = y;
+        break;
+      end
+    end
+    if (x < 0) begin
+      fail("testbench", "model re-read pool exhausted");
+      return;
+    end
+    e[x] = '{default: 0};
+    e[x].valid = 1'b1;
+    e[x].is_rr = 1'b1;
+    e[x].die = die;
+    e[x].kind = OPK_READ;
+    e[x].row = row;
+    e[x].cws = cw;
+    e[x].cwc = 1;
+    e[x].code = code;
+    e[x].tag = tag;
+    e[x].ctx = ctx;
+    e[x].oset = oset;
+    e[x].is_soft = is_soft;
+    e[x].t_ins = now;
+    e[x].pred = -1;
+    e[x].seq = seq_next++;
+    e[x].cls = tag_bg[tag] ? C_BRD : C_HRD;
+    q[qidx(die, e[x].cls)].push_back(x);
+    if (rr_live() > max_rr_live) max_rr_live = rr_live();
+    if (rr_used() > max_rr_used) max_rr_used = rr_used();
+  endfunction
+
+  // Rule 4: a staging report of a tag's program.
+  function void ev_stg(int tag, int cw, int slot, bit err);
+    int x;
+    x = tag;
+    tr($sformatf("stg tag %0d cw %0d slot %0d err %0d", tag, cw, slot, err));
+    if (!e[x].valid || e[x].on_die || e[x].kind != OPK_PROGRAM) begin
+      // no program waits for it: a late report of a program that has left
+      n_stale_stg++;
+      return;
+    end
+    if (err) begin
+      e[x].stg_err = 1'b1;
+    end else if (e[x].stg_seen[cw]) begin
+      fail("testbench", $sformatf("codeword %0d of tag %0d staged twice", cw, tag));
+    end else begin
+      e[x].stg_seen[cw] = 1'b1;
+      e[x].slot[cw] = 8'(slot);
+      e[x].stg_cnt++;
+    end
+  endfunction
+
+  // Rule 8: the tag's entry and every re-read entry of the tag, unless already on the die.
+  function void ev_abort(int tag);
+    tr($sformatf("abort tag %0d", tag));
+    for (int x = 0; x < num_tags + n_rr_pool; x++) begin
+      if (e[x].valid && !e[x].on_die && !e[x].aborted &&
+          ((x == tag && !e[x].is_rr) || (e[x].is_rr && e[x].tag == tag))) begin
+        e[x].abort_late = must_leave(x) && leave3(x) != NO;
+        e[x].aborted = 1'b1;
+        e[x].t_abort = now;
+      end
+    end
+  endfunction
+
+  // Rule 6: an operation appeared on sd_op_* of channel ch in this cycle.
+  function void ev_op(int ch, int kind, int ce, int tag, bit [19:0] row, int cws, int cwc, int code,
+                      int oset, int nreads, int rctx, bit rctx_vld, bit [7:0] faddr,
+                      bit [31:0] fdata, bit [63:0] slots, int slot_w, int cache, bit mp);
+    int x;
+    int d;
+    int k;
+    int qq;
+    bit found;
+    bit ctx_ok;
+    bit en_ok;
+    string nx;
+    string cs;
+    d  = ch * dies_per_ch + ce;
+    x  = -1;
+    cs = set_str(cand_h[(now-1)%HIST][d]);
+    tr($sformatf(
+       "op ch %0d ce %0d kind %0d tag %0d rctx %0d/%0d; candidates %s",
+       ch,
+       ce,
+       kind,
+       tag,
+       rctx_vld,
+       rctx,
+       cs
+       ));
+    if (rctx_vld) begin
+      for (int y = num_tags; y < num_tags + n_rr_pool; y++) begin
+        if (e[y].valid && e[y].is_rr && !e[y].on_die && e[y].ctx == rctx && e[y].die == d) x = y;
+      end
+    end else if (tag < num_tags && e[tag].valid && !e[tag].on_die) begin
+      x = tag;
+    end
+    if (x < 0) begin
+      fail("rule 6", $sformatf(
+           "channel %0d issued kind %0d to die %0d for %s %0d with no queued entry",
+           ch,
+           kind,
+           d,
+           rctx_vld ? "re-read ctx" : "tag",
+           rctx_vld ? rctx : tag
+           ));
+      return;
+    end
+    nx = ename(x);
+    // payload of the entry (Interfaces page, sd_op_*)
+    if (e[x].die != d)
+      fail("sd_op", $sformatf("%s issued to die %0d, queued for die %0d", nx, d, e[x].die));
+    if (kind != e[x].kind || row != e[x].row || cws != e[x].cws || cwc != e[x].cwc ||
+        code != e[x].code || tag != e[x].tag) begin
+      fail("sd_op", $sformatf(
+           {
+             "%s payload: kind %0d row %h cw %0d+%0d code %0d tag %0d, ",
+             "expected kind %0d row %h cw %0d+%0d code %0d tag %0d"
+           },
+           nx,
+           kind,
+           row,
+           cws,
+           cwc,
+           code,
+           tag,
+           e[x].kind,
+           e[x].row,
+           e[x].cws,
+           e[x].cwc,
+           e[x].code,
+           e[x].tag
+           ));
+    end
+    if (oset != (e[x].is_rr ? e[x].oset : OSET_DEFAULT) ||
+        nreads != ((e[x].is_rr && e[x].is_soft) ? 3 : 1) || (e[x].is_rr && rctx != e[x].ctx)) begin
+      fail("sd_op", $sformatf(
+           "%s: oset %0d nreads %0d rctx %0d, expected oset %0d nreads %0d",
+           nx,
+           oset,
+           nreads,
+           rctx,
+           e[x].is_rr ? e[x].oset : OSET_DEFAULT,
+           (e[x].is_rr && e[x].is_soft) ? 3 : 1
+           ));
+    end
+    if (!e[x].is_rr && (kind == OPK_READ_ID || kind == OPK_GET_FEAT || kind == OPK_SET_FEAT) &&
+        (faddr != e[x].faddr || fdata != e[x].fdata)) begin
+      fail(
+          "sd_op", $sformatf(
+          "%s: feature address %h data %h, expected %h %h", nx, faddr, fdata, e[x].faddr, e[x].fdata
+          ));
+    end
+    if (!e[x].is_rr && kind == OPK_PROGRAM && e[x].stg_cnt == e[x].cwc) begin
+      for (int i = 0; i < e[x].cwc; i++) begin
+        if (((slots >> (i * slot_w)) & ((64'd1 << slot_w) - 1)) != 64'(e[x].slot[i])) begin
+          fail("sd_op", $sformatf(
+               "%s: slot of codeword %0d is %0d, staged in slot %0d",
+               nx,
+               i,
+               (slots >> (i * slot_w)) & ((64'd1 << slot_w) - 1),
+               e[x].slot[i]
+               ));
+        end
+      end
+    end
+    if (cache != CACHE_NONE || mp) begin
+      fail("Extensions", $sformatf(
+           "%s: cache %0d mp %0d, but pairing and chaining are not in RTL", nx, cache, mp));
+    end
+    // die and context state (rule 6, Interfaces page: only to a free sequencer context)
+    if (busy[d])
+      fail("rule 6", $sformatf(
+           "%s issued to die %0d while it is busy with %s", nx, d, ename(d_entry[d])));
+    if (offline[d] && !is_reset(x)) begin
+      fail("rule 7", $sformatf("%s issued to offline die %0d", nx, d));
+    end
+    ctx_ok = !ctx_h[(now-1)%HIST][d] || !ctx_h[(now-2)%HIST][d];
+    if (!ctx_ok)
+      fail("rule 6", $sformatf("%s issued to die %0d whose sequencer context is busy", nx, d));
+    en_ok = en_h[(now-1)%HIST] || en_h[(now-2)%HIST];
+    if (!en_ok) fail("cfg_enable", $sformatf("%s issued while scheduling is disabled", nx));
+    // queue head (rules 5 and 6: only heads; a stale candidate is never issued)
+    qq = qidx(e[x].die, e[x].cls);
+    k  = find_in_queue(x);
+    for (int i = 0; i < k; i++) begin
+      if (!maybe_gone(q[qq][i])) begin
+        fail("rule 5", $sformatf("%s issued from behind %s in its queue", nx, ename(q[qq][i])));
+        break;
+      end
+    end
+    if (e[x].aborted) begin
+      if (now - e[x].t_abort > RACE) begin
+        fail("rule 7", $sformatf("%s issued %0d cycles after its abort", nx, now - e[x].t_abort));
+      end else begin
+        n_abort_race++;
+      end
+    end
+    if (!e[x].is_rr && e[x].stg_err)
+      fail("rule 4", $sformatf("%s issued after a staging error", nx));
+    if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && e[x].stg_cnt != e[x].cwc) begin
+      fail("rule 3", $sformatf(
+           "program %s issued with %0d of %0d codewords staged", nx, e[x].stg_cnt, e[x].cwc));
+    end
+    if (e[x].pred >= 0 && !maybe_gone(e[x].pred)) begin
+      fail("rule 3", $sformatf(
+           "%s issued before the array operation of its predecessor %s", nx, ename(e[x].pred)));
+    end
+    // rule 5 candidate within the decision window
+    found = 1'b0;
+    for (longint s = now - WIN; s < now; s++) begin
+      if (s >= 0 && cand_t[s%HIST] == s) begin
+        foreach (cand_h[s%HIST][d][j]) if (cand_h[s%HIST][d][j] == x) found = 1'b1;
+      end
+    end
+    if (!found) begin
+      string hs;
+      hs = "";
+      for (longint s = now - WIN; s < now; s++) begin
+        if (s >= 0 && cand_t[s%HIST] == s)
+          hs = {hs, $sformatf(" %0d:%s", s, set_str(cand_h[s%HIST][d]))};
+      end
+      fail("rule 5", $sformatf(
+           "die %0d issued %s (class %0d); its candidates were%s", d, nx, e[x].cls, hs));
+    end
+    // requirements: commands to the same block keep submission order
+    if (check_block_order && e[x].blk) begin
+      for (int y = 0; y < num_tags; y++) begin
+        if (y != x && e[y].valid && e[y].blk && !e[y].on_die && !maybe_gone(
+                y
+            ) && e[y].die == e[x].die && e[y].row[19:8] == e[x].row[19:8] &&
+                e[y].seq < e[x].seq) begin
+          fail("same-block order", $sformatf(
+               "%s (kind %0d) issued before the older %s (kind %0d) to the same block %0d",
+               nx,
+               e[x].kind,
+               ename(
+                   y
+               ),
+               e[y].kind,
+               e[x].row[19:8]
+               ));
+        end
+      end
+    end
+    // statistics
+    if (n_elig_cls[d] >= 2) n_contended++;
+    if ((e[x].cls == C_WR || e[x].cls == C_ER)) begin
+      foreach (q[qidx(
+          d, C_HRD
+      )][j]) begin
+        if (j == 0 && elig3(q[qidx(d, C_HRD)][j]) == YES) n_aged_win++;
+      end
+      if (now - e[x].t_ins > max_wait[e[x].cls]) max_wait[e[x].cls] = now - e[x].t_ins;
+    end else if (now - e[x].t_ins > max_wait[e[x].cls]) begin
+      max_wait[e[x].cls] = now - e[x].t_ins;
+    end
+    n_ops++;
+    n_ops_cls[e[x].cls]++;
+    if (e[x].is_rr) n_rr_ops++;
+    if (e[x].is_rr && e[x].is_soft) n_soft_ops++;
+    // fairness over the channel's dies (rule 6)
+    for (int dd = ch * dies_per_ch; dd < (ch + 1) * dies_per_ch; dd++) begin
+      if (dd == d) begin
+        waits[dd] = 0;
+      end else if (def_ready[dd] && ready_since[dd] >= 0 && ready_since[dd] <= now - RACE) begin
+        waits[dd]++;
+        if (waits[dd] > max_waits) max_waits = waits[dd];
+        if (waits[dd] > dies_per_ch) begin
+          fail("rule 6", $sformatf(
+               "die %0d passed over by %0d picks of its channel while eligible", dd, waits[dd]));
+        end
+      end
+    end
+    ch_idle[ch] = 0;
+    // the entry is on the die
+    remove_from_queue(x);
+    e[x].ghost = 1'b0;
+    e[x].on_die = 1'b1;
+    busy[d] = 1'b1;
+    d_entry[d] = x;
+  endfunction
+
+  // Rule 9: a done of channel ch, die ce was accepted.
+  function void ev_done(int ch, int ce, int status, bit [31:0] data, bit off);
+    int   d;
+    int   x;
+    rep_t r;
+    d = ch * dies_per_ch + ce;
+    tr($sformatf(
+       "done ch %0d ce %0d status %h offline %0d (%s)", ch, ce, status, off, ename(d_entry[d])));
+    if (!busy[d]) begin
+      fail("testbench", $sformatf("done of idle die %0d", d));
+      return;
+    end
+    x = d_entry[d];
+    busy[d] = 1'b0;
+    d_entry[d] = -1;
+    if (!e[x].is_rr) begin
+      r.tag = e[x].tag;
+      r.status = status;
+      r.data = data;
+      exp_done.push_back(r);
+    end else if (status != ST_OK) begin
+      exp_drop.push_back(e[x].ctx);
+    end
+    if (off) begin
+      offline[d] = 1'b1;
+    end else if (offline[d] && is_reset(x) && status == ST_OK) begin
+      // rule 9: the die is back; its entries that were free to leave may have left already
+      for (int y = 0; y < MAX_E; y++) begin
+        if (y != x && e[y].valid && !e[y].on_die && e[y].die == d && must_leave(
+                y
+            ) && leave3(
+                y
+            ) != NO && !e[y].aborted && (e[y].is_rr || !e[y].stg_err)) begin
+          e[y].ghost = 1'b1;
+        end
+      end
+      offline[d] = 1'b0;
+      n_online++;
+    end
+    free_entry(x);
+  endfunction
+
+  // Entries ahead of a leaving entry x: only leaving entries reported through the other output.
+  function void check_leave_position(int x, string what);
+    int qq;
+    int k;
+    string nx;
+    nx = ename(x);
+    qq = qidx(e[x].die, e[x].cls);
+    k  = find_in_queue(x);
+    if (k < 0) begin
+      fail("rule 7", $sformatf("%s: %s is not queued", what, nx));
+      return;
+    end
+    for (int i = 0; i < k; i++) begin
+      int y;
+      y = q[qq][i];
+      if (!maybe_gone(y) || e[y].is_rr == e[x].is_rr) begin
+        fail("rule 7", $sformatf("%s: %s left from behind %s", what, nx, ename(y)));
+        break;
+      end
+    end
+    if (e[x].pred >= 0) begin
+      fail("rule 7", $sformatf("%s: %s left before its predecessor %s", what, nx, ename(e[x].pred)
+           ));
+    end
+    if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt != e[x].cwc) begin
+      fail("rule 7", $sformatf(
+           "%s: program %s left with %0d of %0d codewords staged", what, nx, e[x].stg_cnt, e[x].cwc
+           ));
+    end
+  endfunction
+
+  // sd_done_* transfer.
+  function void ev_sd_done(int tag, int status, bit [31:0] data);
+    int x;
+    tr($sformatf("sd_done tag %0d status %h", tag, status));
+    if (exp_done.size() > 0 && exp_done[0].tag == tag) begin
+      if (exp_done[0].status != status || exp_done[0].data != data) begin
+        fail("rule 9", $sformatf(
+             "done of tag %0d: status %h data %h, sequencer reported %h %h",
+             tag,
+             status,
+             data,
+             exp_done[0].status,
+             exp_done[0].data
+             ));
+      end
+      void'(exp_done.pop_front());
+      return;
+    end
+    x = tag;
+    if (tag < num_tags && e[x].valid && !e[x].on_die && e[x].ghost && !e[x].is_rr) begin
+      // it may also have stayed and been aborted since
+      if (status != ST_DIE_OFFLINE && !(e[x].aborted && status == ST_ABORTED)) begin
+        fail("rule 7", $sformatf(
+             "tag %0d left while its die was offline with status %h, expected DIE_OFFLINE",
+             tag,
+             status
+             ));
+      end
+      // it left while its die was offline
+      n_leave_offline++;
+      if (e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt == e[x].cwc) begin
+        for (int i = 0; i < e[x].cwc; i++) begin
+          if (!e[x].freed[i]) exp_free.push_back(int'(e[x].slot[i]));
+        end
+      end
+      remove_from_queue(x);
+      free_entry(x);
+      return;
+    end
+    if (tag < num_tags && must_leave(x) && !e[x].is_rr) begin
+      bit ok;
+      string exp_s;
+      check_leave_position(x, "sd_done");
+      if (e[x].aborted && e[x].abort_late) begin
+        // the abort met an entry that may have left in that cycle (rule 8: not marked then)
+        ok = (status == ST_ABORTED) || (status == (offline[e[x].die] ? ST_DIE_OFFLINE :
+                                                   ST_HOST_RD_ERR));
+        exp_s = "ABORTED or the status it was leaving with";
+        n_leave_abort++;
+      end else if (e[x].aborted) begin
+        ok = (status == ST_ABORTED);
+        exp_s = "ABORTED";
+        n_leave_abort++;
+      end else if (offline[e[x].die]) begin
+        // precedence of the Interfaces page: DIE_OFFLINE before HOST_RD_ERR
+        ok = (status == ST_DIE_OFFLINE);
+        exp_s = "DIE_OFFLINE";
+        n_leave_offline++;
+      end else if (e[x].stg_err) begin
+        ok = (status == ST_HOST_RD_ERR);
+        exp_s = "HOST_RD_ERR";
+        n_leave_stg++;
+      end else begin
+        ok = 1'b0;
+        exp_s = "no leave";
+      end
+      if (!ok)
+        fail("rule 7", $sformatf("tag %0d left with status %h, expected %s", tag, status, exp_s));
+      // a program whose codewords were all staged gives its slots back on sd_free_*
+      if (e[x].kind == OPK_PROGRAM && !e[x].stg_err) begin
+        for (int i = 0; i < e[x].cwc; i++) begin
+          if (!e[x].freed[i]) exp_free.push_back(int'(e[x].slot[i]));
+        end
+      end
+      remove_from_queue(x);
+      free_entry(x);
+      return;
+    end
+    if (exp_done.size() > 0) begin
+      fail("rule 9/10", $sformatf(
+           "sd_done of tag %0d status %h: not a leaving head, and the next done report is tag %0d",
+           tag,
+           status,
+           exp_done[0].tag
+           ));
+    end else begin
+      fail("rule 9", $sformatf("unexpected sd_done of tag %0d status %h", tag, status));
+    end
+  endfunction
+
+  // sd_free_* transfer: a slot of a program that left (or is leaving) with all codewords staged.
+  function void ev_free(int slot);
+    tr($sformatf("free slot %0d", slot));
+    n_free++;
+    foreach (exp_free[k]) begin
+      if (exp_free[k] == slot) begin
+        exp_free.delete(k);
+        return;
+      end
+    end
+    for (int x = 0; x < num_tags; x++) begin
+      if (e[x].valid && !e[x].is_rr && maybe_gone(
+              x
+          ) && e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt == e[x].cwc) begin
+        for (int i = 0; i < e[x].cwc; i++) begin
+          if (!e[x].freed[i] && int'(e[x].slot[i]) == slot) begin
+            e[x].freed[i] = 1'b1;
+            return;
+          end
+        end
+      end
+    end
+    fail("rule 7", $sformatf("sd_free of slot %0d, which no leaving program holds", slot));
+  endfunction
+
+  // sd_rd_drop_* transfer.
+  function void ev_drop(int ctx);
+    tr($sformatf("drop ctx %0d", ctx));
+    if (exp_drop.size() > 0 && exp_drop[0] == ctx) begin
+      void'(exp_drop.pop_front());
+      n_drop_done++;
+      return;
+    end
+    for (int x = num_tags; x < num_tags + n_rr_pool; x++) begin
+      if (e[x].valid && e[x].ctx == ctx && !e[x].on_die && e[x].ghost) begin
+        remove_from_queue(x);
+        free_entry(x);
+        n_drop_leave++;
+        return;
+      end
+      if (e[x].valid && e[x].ctx == ctx && must_leave(x)) begin
+        check_leave_position(x, "sd_rd_drop");
+        remove_from_queue(x);
+        free_entry(x);
+        n_drop_leave++;
+        return;
+      end
+    end
+    fail("rule 7/9", $sformatf("unexpected re-read drop of ctx %0d", ctx));
+  endfunction
+
+  // After the events: the candidates of the next cycle and the progress checks.
+  // ctx_busy: cs_ctx_busy of this cycle; op_busy: channels whose sd_op_* holds an operation.
+  function void end_cycle(bit [63:0] ctx_busy, bit [31:0] op_busy, bit enable, int stall_max);
+    int h;
+    h = int'(now % HIST);
+    if (trace && ctx_busy != ctx_h[(now-1)%HIST]) tr($sformatf("ctx busy %h", ctx_busy));
+    ctx_h[h]  = ctx_busy;
+    en_h[h]   = enable;
+    cand_t[h] = now;
+    for (int d = 0; d < ndie; d++) begin
+      bit definite;
+      bit rdy;
+      candidates(d, cand_h[h][d], definite);
+      rdy = definite && !die_has_leave(d) && enable && en_h[(now-1)%HIST] && en_h[(now-2)%HIST] &&
+          !ctx_busy[d] && !ctx_h[(now-1)%HIST][d] && !ctx_h[(now-2)%HIST][d];
+      if (rdy != def_ready[d]) tr($sformatf("die %0d ready %0d %s", d, rdy, set_str(cand_h[h][d])));
+      if (rdy && !def_ready[d]) ready_since[d] = now;
+      if (!rdy) begin
+        ready_since[d] = -1;
+        waits[d] = 0;
+      end
+      def_ready[d] = rdy;
+    end
+    // a channel with an eligible die, a free context and an empty operation register issues
+    for (int c = 0; c < num_ch; c++) begin
+      int wait_die;
+      bit blocked;
+      int n_rdy;
+      wait_die = -1;
+      blocked = 1'b0;
+      n_rdy = 0;
+      for (int d = c * dies_per_ch; d < (c + 1) * dies_per_ch; d++) n_rdy += def_ready[d];
+      if (n_rdy >= 2) n_multi_ready++;
+      for (int d = c * dies_per_ch; d < (c + 1) * dies_per_ch; d++) begin
+        if (def_ready[d] && ready_since[d] <= now - RACE) wait_die = d;
+        if (die_has_leave(d)) blocked = 1'b1;
+      end
+      if (wait_die < 0 || blocked) begin
+        ch_idle[c] = 0;
+      end else if (!op_busy[c]) begin
+        ch_idle[c]++;
+        if (ch_idle[c] > stall_max) begin
+          fail("rule 6", $sformatf(
+               {
+                 "channel %0d issued nothing for %0d cycles while die ",
+                 "%0d had a candidate and a free context"
+               },
+               c,
+               ch_idle[c],
+               wait_die
+               ));
+          ch_idle[c] = 0;
+        end
+      end
+    end
+  endfunction
+
+  // Rules 7 and 10: a head that is free to leave leaves while the report outputs drain. Counted
+  // only in cycles where sd_done_* and sd_rd_drop_* are taken and no slot free is pending;
+  // the bound covers the heads of every queue of the channel taking their turns.
+  function void progress(bit out_ready, int leave_max);
+    for (int k = 0; k < ndie * NCLS; k++) begin
+      int x;
+      if (q[k].size() == 0) continue;
+      x = q[k][0];
+      if (must_leave(x) && leave3(x) == YES) begin
+        if (out_ready) e[x].leave_wait++;
+        if (e[x].leave_wait > leave_max) begin
+          fail(
+              "rule 7", $sformatf(
+              "%s free to leave at its queue head for %0d drained cycles", ename(x), e[x].leave_wait
+              ));
+          e[x].leave_wait = 0;
+        end
+      end
+    end
+  endfunction
+
+  // Nothing queued, nothing on a die, no report outstanding.
+  function bit idle();
+    for (int x = 0; x < MAX_E; x++) if (e[x].valid) return 1'b0;
+    return exp_done.size() == 0 && exp_drop.size() == 0 && exp_free.size() == 0;
+  endfunction
+
+  function string pending_str();
+    string s;
+    int n;
+    s = "";
+    n = 0;
+    for (int x = 0; x < MAX_E && n < 6; x++) begin
+      if (e[x].valid) begin
+        s = {
+          s,
+          $sformatf(
+              " %s(die %0d cls %0d%s%s%s%s)",
+              ename(
+                  x
+              ),
+              e[x].die,
+              e[x].cls,
+              e[x].on_die ? " on die" : "",
+              must_leave(
+                  x
+              ) ? " leaving" : "",
+              e[x].pred >= 0 ? " waits" : "",
+              (!e[x].is_rr && e[x].kind == OPK_PROGRAM &&
+                           e[x].stg_cnt != e[x].cwc) ? " unstaged" : ""
+          )
+        };
+        n++;
+      end
+    end
+    return $sformatf(
+        "%0d done, %0d drop reports and %0d slot frees due;%s",
+        exp_done.size(),
+        exp_drop.size(),
+        exp_free.size(),
+        s
+    );
+  endfunction
+
+endclass
