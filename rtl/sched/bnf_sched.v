@@ -650,30 +650,33 @@ module bnf_sched #(
   // ============================================================================================
   wire [QW-1:0] push_q = {ins_die_q, ins_cls_q};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_ne_q   <= {NQ{1'b0}};
-      q_head_q <= {(NQ * EW) {1'b0}};
-      q_tail_q <= {(NQ * EW) {1'b0}};
-    end else begin
-      for (j = 0; j < NQ; j = j + 1) begin
-        if (ex_valid && ex_q == j[QW-1:0] && ins_upd_q && push_q == j[QW-1:0]) begin
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_queue
+      wire pop = ex_valid && (ex_q == gq[QW-1:0]);
+      wire push = ins_upd_q && (push_q == gq[QW-1:0]);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          q_ne_q[gq]          <= 1'b0;
+          q_head_q[gq*EW+:EW] <= {EW{1'b0}};
+          q_tail_q[gq*EW+:EW] <= {EW{1'b0}};
+        end else if (pop && push) begin
           // Pop and push together: the new entry becomes the head if it was the only one.
-          if (q_head_q[j*EW+:EW] == q_tail_q[j*EW+:EW]) q_head_q[j*EW+:EW] <= ins_e_q;
-          else q_head_q[j*EW+:EW] <= e_next_q[q_head_q[j*EW+:EW]];
-          q_tail_q[j*EW+:EW] <= ins_e_q;
-          q_ne_q[j] <= 1'b1;
-        end else if (ex_valid && ex_q == j[QW-1:0]) begin
-          if (q_head_q[j*EW+:EW] == q_tail_q[j*EW+:EW]) q_ne_q[j] <= 1'b0;
-          else q_head_q[j*EW+:EW] <= e_next_q[q_head_q[j*EW+:EW]];
-        end else if (ins_upd_q && push_q == j[QW-1:0]) begin
-          if (!q_ne_q[j]) q_head_q[j*EW+:EW] <= ins_e_q;
-          q_tail_q[j*EW+:EW] <= ins_e_q;
-          q_ne_q[j] <= 1'b1;
+          if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_head_q[gq*EW+:EW] <= ins_e_q;
+          else q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
+          q_tail_q[gq*EW+:EW] <= ins_e_q;
+          q_ne_q[gq] <= 1'b1;
+        end else if (pop) begin
+          if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_ne_q[gq] <= 1'b0;
+          else q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
+        end else if (push) begin
+          if (!q_ne_q[gq]) q_head_q[gq*EW+:EW] <= ins_e_q;
+          q_tail_q[gq*EW+:EW] <= ins_e_q;
+          q_ne_q[gq] <= 1'b1;
         end
       end
     end
-  end
+  endgenerate
 
   // Link pointer of the old tail (datapath)
   always @(posedge clk) begin
@@ -713,16 +716,20 @@ module bnf_sched #(
   // ============================================================================================
   wire [TAG_W-1:0] ex_tag = ex_is_rr ? r_tag_q[ex_rr_idx] : ex_entry[TAG_W-1:0];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_v_q <= {NUM_CH{1'b0}};
-    end else begin
-      for (j = 0; j < NUM_CH; j = j + 1) begin
-        if (ex_issue && ex_ch == j[CHW-1:0]) op_v_q[j] <= 1'b1;
-        else if (sd_op_ready[j]) op_v_q[j] <= 1'b0;
+  genvar gch;
+  generate
+    for (gch = 0; gch < NUM_CH; gch = gch + 1) begin : g_op_v
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          op_v_q[gch] <= 1'b0;
+        end else if (ex_issue && ex_ch == gch[CHW-1:0]) begin
+          op_v_q[gch] <= 1'b1;
+        end else if (sd_op_ready[gch]) begin
+          op_v_q[gch] <= 1'b0;
+        end
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     for (j = 0; j < NUM_CH; j = j + 1) begin

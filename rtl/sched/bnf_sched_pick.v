@@ -247,7 +247,6 @@ module bnf_sched_pick #(
     if (!rst_n) begin
       ch_ptr_q  <= {CHW{1'b0}};
       die_ptr_q <= {(NUM_CH * CEW) {1'b0}};
-      hold_q    <= {(NUM_CH * 2) {1'b0}};
       ex_valid  <= 1'b0;
     end else begin
       ex_valid <= win_v;
@@ -255,15 +254,23 @@ module bnf_sched_pick #(
         ch_ptr_q <= win_ch + 1'b1;
         die_ptr_q[win_ch*CEW+:CEW] <= pick_ce_q[win_ch*CEW+:CEW] + 1'b1;
       end
-      for (c = 0; c < NUM_CH; c = c + 1) begin
-        if (win_v && win_ch == c[CHW-1:0]) begin
-          hold_q[c*2+:2] <= HOLD[1:0];
-        end else if (hold_q[c*2+:2] != 2'd0) begin
-          hold_q[c*2+:2] <= hold_q[c*2+:2] - 2'd1;
+    end
+  end
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_hold
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_q[gc*2+:2] <= 2'd0;
+        end else if (win_v && win_ch == gc[CHW-1:0]) begin
+          hold_q[gc*2+:2] <= HOLD[1:0];
+        end else if (hold_q[gc*2+:2] != 2'd0) begin
+          hold_q[gc*2+:2] <= hold_q[gc*2+:2] - 2'd1;
         end
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (win_v) begin
