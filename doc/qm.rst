@@ -214,8 +214,9 @@ every entry; a size of 0 resets tail and phase.
 The phase bit is made visible last, so a host that sees a new phase in word 0 finds the whole
 entry written, whatever the interconnect does with the beats of a burst:
 
-- 128-bit port: the entry is one single-beat write (``awlen = 0``), which a 16-byte aligned
-  beat of the bus width writes as a whole.
+- 128-bit port: the entry is one single-beat write (``awlen = 0``) of a 16-byte aligned,
+  full-width beat; the host sees it whole where the interconnect and memory give a bus-width
+  beat single-copy atomicity (an integration requirement, see below).
 - 64-bit port: two single-beat writes. SEND writes words 2-3 at ``entry + 8``; WAIT holds the
   writer until that write's response (the youngest write in flight, so every earlier entry has
   its response by then); on OKAY the writer sends words 0-1, with the phase bit, at the entry
@@ -276,5 +277,11 @@ Not implemented, weaknesses
 
 - A command offered to the scheduler before an abort broadcast but accepted after it still
   executes (it completes with ABORTED).
+- At a 128-bit AXI the phase ordering relies on a 16-byte beat being written as one
+  single-copy atomic access by the interconnect and memory; a system that splits it must use
+  the two-write order of the 64-bit port, which is not selectable at 128 bits.
+- The 64-bit two-write order is checked by the completion writer's bound checker
+  (``a_phase_last``, from the port handshakes) and by the smoke test's memory model, not by a
+  top-level test.
 - A ring reconfigured while it holds prefetched descriptors keeps them with their old slots.
 - An abort marks only the lowest open tag with the id; duplicate ids are the firmware's.
