@@ -4,11 +4,12 @@
 // the firmware programmed, the injected faults (AXI error ranges, die fault counts) and the die
 // model's read-error pattern. It keeps its own image of every page it predicts programmed
 // (encoded with the codec model through bnf_model_pkg, CRC-32 inserted, randomized) and, for a
-// read, runs every codeword through the ladder of doc/rcv.rst: bit-flip, hard min-sum, the
-// retry ladder (RETRY_SET[0 .. RETRY_STEPS-1], bit-flip then hard min-sum each), soft min-sum
-// on three reads at SOFT_SET, else uncorrectable; a decode whose CRC-32 does not match is
-// uncorrectable with the CRC flag. Tests keep commands to one block in order by waiting for
-// completions, so submission order is the order of the array operations.
+// read, runs every codeword through the ladder of the "Recovery controller" page: bit-flip,
+// hard min-sum, the retry ladder (RETRY_SET[0 .. RETRY_STEPS-1], bit-flip then hard min-sum
+// each), soft min-sum on three reads at SOFT_SET, else uncorrectable; a decode whose CRC-32
+// does not match is uncorrectable with the CRC flag. Tests keep the commands that change a
+// block in order by waiting for completions, so submission order is the order of the array
+// operations that matter.
 class bnf_tlm_model;
 
   localparam int WS_RAW = 0;  // read bits (de-randomized)
@@ -20,27 +21,29 @@ class bnf_tlm_model;
   localparam int WS_CW = 6;
   localparam int LW_0 = 0;
 
-  bnf_firmware     fw;
-  bnf_axi_mem      mem;
-  bnf_nand_err     err;
+  bnf_firmware fw;
+  bnf_axi_mem mem;
+  bnf_nand_err err;
 
   // Codes as loaded into the codec model
-  bit              loaded        [4];
-  int              n_b           [4];
-  int              k_b           [4];
-  int              z_log2        [4];
-  int              cw_bytes      [4];
+  bit loaded[4];
+  int n_b[4];
+  int k_b[4];
+  int z_log2[4];
+  int cw_bytes[4];
 
   // Mirror of the NAND content and die state
-  byte unsigned    img           [longint]                   [];  // die << 20 | row
-  bit              unknown       [longint];
-  logic     [31:0] feat          [longint];  // die << 8 | feature address
-  bit              feat_unknown  [longint];
-  bit              last_fail     [int];
-  int              prog_fail_n   [int];
-  int              erase_fail_n  [int];
+  byte unsigned img[longint][];  // die << 20 | row
+  bit unknown[longint];
+  logic [31:0] feat[longint];  // die << 8 | feature address
+  bit feat_unknown[longint];
+  bit last_fail[int];
+  int prog_fail_n[int];
+  int erase_fail_n[int];
+  logic [7:0] die_fail_q[int][$];  // die -> statuses of its next array operations
+  bit offline[int];  // die -> offline (after exhausted time-out retries)
 
-  int unsigned     n_pred;
+  int unsigned n_pred;
 
   function new(bnf_firmware fw, bnf_axi_mem mem, bnf_nand_err err);
     this.fw  = fw;
@@ -63,8 +66,9 @@ class bnf_tlm_model;
     k_b[c]      = bnf_m_code_field(c, 3);
     cw_bytes[c] = n_b[c] << (z_log2[c] - 3);
     if ((k_b[c] << z_log2[c]) != INFO_BITS)
-      bnf_report::error("model", $sformatf("code %0d: %0d information bits, expected %0d", c,
-                                           k_b[c] << z_log2[c], INFO_BITS));
+      bnf_report::error(
+          "model", $sformatf(
+          "code %0d: %0d information bits, expected %0d", c, k_b[c] << z_log2[c], INFO_BITS));
   endfunction
 
   function void load_codes();
@@ -92,7 +96,7 @@ class bnf_tlm_model;
   endfunction
 
   function void mark_unknown(int die, int row);
-    unknown[(longint'(die) << 20) | row] = 1'b1;
+    unknown[(longint'(die)<<20)|row] = 1'b1;
   endfunction
 
   function void mark_block_unknown(int die, int row);
@@ -157,7 +161,7 @@ class bnf_tlm_model;
       info = new[SECTOR_INFO_BYTES];
       for (int b = 0; b < SECTOR_DATA_BYTES; b++) info[b] = d.data[SECTOR_DATA_BYTES*i+b];
       for (int b = 0; b < SECTOR_META_BYTES; b++)
-        info[SECTOR_DATA_BYTES+b] = d.meta[SECTOR_META_BYTES*i+b];
+      info[SECTOR_DATA_BYTES+b] = d.meta[SECTOR_META_BYTES*i+b];
       ws_from_bytes(WS_INFO, info, 0, SECTOR_CRC_BYTES);
       crc = bnf_m_crc32(WS_INFO, SECTOR_CRC_BYTES);
       for (int k = 0; k < 4; k++) info[SECTOR_CRC_BYTES+k] = crc[8*k+:8];
@@ -169,6 +173,44 @@ class bnf_tlm_model;
       bytes_from_ws(WS_CW, cwb, cw);
       for (int b = 0; b < cwb; b++) page[cwb*i+b] = cw[b];
     end
+  endfunction
+
+  // Diagnosis of a programmed page that differs from the prediction: per codeword, whether
+  // the stored bits (de-randomized) satisfy H*c = 0 and in how many bytes the information and
+  // parity parts differ from the prediction.
+  function string diagnose_page(bnf_desc d, const ref byte unsigned got[],
+                                const ref byte unsigned exp[]);
+    string s;
+    int cwb;
+    cwb = cw_bytes[d.code];
+    s   = "";
+    for (int i = 0; i < d.cw_count; i++) begin
+      int info_bad;
+      int par_bad;
+      info_bad = 0;
+      par_bad  = 0;
+      for (int b = 0; b < cwb; b++) begin
+        if (got[cwb*i+b] != exp[cwb*i+b]) begin
+          if (b < SECTOR_INFO_BYTES) info_bad++;
+          else par_bad++;
+        end
+      end
+      ws_from_bytes(WS_CW, got, cwb * i, cwb);
+      if (fw.rand_en) bnf_m_randomize(WS_CW, 8 * cwb, rand_seed_of(int'(d.row), i));
+      s = {
+        s,
+        $sformatf(
+            " [cw%0d: %0d info, %0d parity bytes differ; H*c %s]",
+            i,
+            info_bad,
+            par_bad,
+            (bnf_m_check(
+                d.code, WS_CW
+            ) == 1) ? "= 0" : "!= 0"
+        )
+      };
+    end
+    return s;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -214,35 +256,35 @@ class bnf_tlm_model;
     bit ok;
     bit crc_bad;
     byte unsigned info[];
-    iter  = 0;
+    iter = 0;
     flips = 0;
     retry = 0;
     crc_bad = 1'b0;
     // Tier 0: bit-flip on the first read, at the default offset
     read_bits(die, row, cw, code, 0, WS_RAW);
     tier = TIER_BF;
-    ok = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
+    ok   = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
     iter = (it > iter) ? it : iter;
     flips += fl;
     // Tier 1: hard min-sum on the same read
     if (!ok) begin
       tier = TIER_MS_HARD;
       bnf_m_hard_llr(code, WS_RAW, LW_0);
-      ok = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
+      ok   = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
       iter = (it > iter) ? it : iter;
     end
     // Tier 2: the retry ladder
     for (int s = 0; !ok && s < fw.retry_steps; s++) begin
-      tier  = TIER_RETRY;
+      tier = TIER_RETRY;
       retry = s + 1;
       feat_unknown[longint'(die)] = 1'b1;
       read_bits(die, row, cw, code, offset_of_set(s), WS_RAW);
-      ok = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
+      ok   = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
       iter = (it > iter) ? it : iter;
       flips += fl;
       if (!ok) begin
         bnf_m_hard_llr(code, WS_RAW, LW_0);
-        ok = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
+        ok   = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
         iter = (it > iter) ? it : iter;
       end
     end
@@ -254,7 +296,7 @@ class bnf_tlm_model;
       read_bits(die, row, cw, code, offset_of_set(fw.soft_set[1]), WS_S1);
       read_bits(die, row, cw, code, offset_of_set(fw.soft_set[2]), WS_S2);
       bnf_m_combine(code, WS_S0, WS_S1, WS_S2, LW_0);
-      ok = bnf_m_ms_decode(code, 1, LW_0, WS_DEC, it) == 1;
+      ok   = bnf_m_ms_decode(code, 1, LW_0, WS_DEC, it) == 1;
       iter = (it > iter) ? it : iter;
     end
     if (flips > 65535) flips = 65535;
@@ -271,10 +313,13 @@ class bnf_tlm_model;
       p.cw_status[i] = crc_bad ? ST_UNCORR : ST_OK;
       for (int b = 0; b < SECTOR_DATA_BYTES; b++) p.exp_data[SECTOR_DATA_BYTES*i+b] = info[b];
       for (int b = 0; b < META_REC_BYTES; b++)
-        p.exp_rec[META_REC_BYTES*i+b] = info[SECTOR_DATA_BYTES+b];
+      p.exp_rec[META_REC_BYTES*i+b] = info[SECTOR_DATA_BYTES+b];
       // A decoded sector is written to the host; an AXI error there fails it.
-      if (range_err(p.d.daddr + SECTOR_DATA_BYTES * i, SECTOR_DATA_BYTES, 1'b1) ||
-          range_err(p.d.maddr + META_REC_BYTES * i, META_REC_BYTES, 1'b1))
+      if (range_err(
+              p.d.daddr + SECTOR_DATA_BYTES * i, SECTOR_DATA_BYTES, 1'b1
+          ) || range_err(
+              p.d.maddr + META_REC_BYTES * i, META_REC_BYTES, 1'b1
+          ))
         p.cw_status[i] = ST_HOST_WR_ERR;
     end
   endfunction
@@ -297,11 +342,11 @@ class bnf_tlm_model;
     p.exp_data = new[SECTOR_DATA_BYTES * d.cw_count];
     p.exp_rec = new[META_REC_BYTES * d.cw_count];
     if (unknown.exists(key(d.die, int'(d.row)))) p.predictable = 1'b0;
-    iter_max = 0;
-    tier_max = 0;
+    iter_max  = 0;
+    tier_max  = 0;
     retry_max = 0;
     flips_sum = 0;
-    crc_any = 1'b0;
+    crc_any   = 1'b0;
     for (int i = 0; i < d.cw_count; i++) begin
       predict_cw(d.die, int'(d.row), d.cw_start + i, d.code, p, i);
       if (p.cw_iter[i] > iter_max) iter_max = p.cw_iter[i];
@@ -316,7 +361,7 @@ class bnf_tlm_model;
     p.status = ST_OK;
     for (int i = 0; i < d.cw_count; i++) if (p.cw_status[i] == ST_UNCORR) p.status = ST_UNCORR;
     for (int i = 0; i < d.cw_count; i++)
-      if (p.cw_status[i] == ST_HOST_WR_ERR) p.status = ST_HOST_WR_ERR;
+    if (p.cw_status[i] == ST_HOST_WR_ERR) p.status = ST_HOST_WR_ERR;
     p.chk_info = p.predictable;
     p.info = {flips_sum[15:0], crc_any, 2'b00, retry_max[3:0], tier_max[2:0], iter_max[5:0]};
     p.info_mask = 32'hFFFF_9FFF;
@@ -324,7 +369,7 @@ class bnf_tlm_model;
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Validity (doc/interfaces.rst, "Descriptor")
+  // Validity (Interfaces, "Descriptor")
   // ------------------------------------------------------------------------------------------
   function bit invalid(bnf_desc d);
     logic [31:0] w[16];
@@ -337,10 +382,14 @@ class bnf_tlm_model;
     if (d.opc == DOP_READ && (d.cw_count == 0 || d.cw_start + d.cw_count > fw.cw_per_page))
       bad = 1'b1;
     if (d.opc == DOP_PROGRAM && (d.cw_start != 0 || d.cw_count != fw.cw_per_page)) bad = 1'b1;
-    if (d.code >= NUM_CODES || !fw.code_loaded[d.code]) bad = 1'b1;
-    amask = ~((64'h1 << AXI_AW) - 1);
-    if ((d.daddr % AXI_SB) != 0 || (d.maddr % 32) != 0) bad = 1'b1;
-    if ((d.daddr & amask) != 0 || (d.maddr & amask) != 0) bad = 1'b1;
+    // The code and the addresses are checked for reads and programs only (Queue manager, "Tag
+    // allocation and decode").
+    if (d.opc == DOP_READ || d.opc == DOP_PROGRAM) begin
+      if (d.code >= NUM_CODES || !fw.code_loaded[d.code]) bad = 1'b1;
+      amask = ~((64'h1 << AXI_AW) - 1);
+      if ((d.daddr % AXI_SB) != 0 || (d.maddr % 32) != 0) bad = 1'b1;
+      if ((d.daddr & amask) != 0 || (d.maddr & amask) != 0) bad = 1'b1;
+    end
     // reserved fields
     if (w[0][15:10] != 0 || w[1][23:20] != 0 || w[2][3] != 0 || w[2][15:10] != 0 ||
         w[2][31:24] != 0)
@@ -366,11 +415,34 @@ class bnf_tlm_model;
       return p;
     end
     k = key(d.die, int'(d.row));
+    // A die that went offline fails every command but a reset, which brings it back.
+    if (offline.exists(d.die) && offline[d.die]) begin
+      if (d.opc != DOP_RESET) begin
+        fail_cmd(p, ST_DIE_OFFLINE);
+        return p;
+      end
+      offline.delete(d.die);
+    end
+    // An injected array-operation failure of the test (time-out, die offline)
+    if (d.opc inside {DOP_READ, DOP_PROGRAM, DOP_ERASE} && die_fail_q.exists(
+            d.die
+        ) && die_fail_q[d.die].size() != 0) begin
+      logic [7:0] st;
+      st = die_fail_q[d.die].pop_front();
+      if (st == ST_DIE_OFFLINE || (st == ST_TIMEOUT && d.opc != DOP_PROGRAM)) offline[d.die] = 1'b1;
+      fail_cmd(p, st);
+      if (d.opc == DOP_PROGRAM) unknown[k] = 1'b1;
+      if (d.opc == DOP_ERASE) mark_block_unknown(d.die, int'(d.row));
+      return p;
+    end
     case (d.opc)
       DOP_READ: predict_read(p);
       DOP_PROGRAM: begin
-        if (range_err(d.daddr, SECTOR_DATA_BYTES * d.cw_count, 1'b0) ||
-            range_err(d.maddr, META_REC_BYTES * d.cw_count, 1'b0)) begin
+        if (range_err(
+                d.daddr, SECTOR_DATA_BYTES * d.cw_count, 1'b0
+            ) || range_err(
+                d.maddr, META_REC_BYTES * d.cw_count, 1'b0
+            )) begin
           p.status = ST_HOST_RD_ERR;
         end else if (prog_fail_n.exists(d.die) && prog_fail_n[d.die] > 0) begin
           prog_fail_n[d.die]--;
@@ -407,13 +479,13 @@ class bnf_tlm_model;
       DOP_READ_ID: begin
         p.chk_info = 1'b1;
         case (d.faddr)
-          8'h00: p.info = {8'(d.die), 8'h91, 8'hD3, 8'h5A};
-          8'h20: p.info = {8'h49, 8'h46, 8'h4E, 8'h4F};
+          8'h00:   p.info = {8'(d.die), 8'h91, 8'hD3, 8'h5A};
+          8'h20:   p.info = {8'h49, 8'h46, 8'h4E, 8'h4F};
           default: p.info = 32'h0;
         endcase
       end
       DOP_READ_STATUS: begin
-        p.chk_info  = 1'b1;
+        p.chk_info = 1'b1;
         p.info_mask = 32'h0000_00FF;
         p.info = {24'h0, 8'hE0 | (last_fail.exists(d.die) && last_fail[d.die] ? 8'h01 : 8'h00)};
       end
@@ -424,13 +496,41 @@ class bnf_tlm_model;
         p.info = feat.exists(fk) ? feat[fk] : 32'h0;
       end
       DOP_SET_FEAT: begin
-        feat[(longint'(d.die) << 8) | d.faddr] = d.fdata;
+        feat[(longint'(d.die)<<8)|d.faddr] = d.fdata;
         if (d.faddr == fw_feat_read_offset() && feat_unknown.exists(longint'(d.die)))
           feat_unknown.delete(longint'(d.die));
       end
-      default: ;
+      default:  ;
     endcase
     return p;
+  endfunction
+
+  // The next array operation (read, program, erase) predicted for die completes with status
+  // st: TIMEOUT (a read or an erase whose retries are exhausted also takes the die offline; a
+  // program times out at once) or DIE_OFFLINE. The test injects the matching die fault.
+  function void expect_die_fail(int die, logic [7:0] st);
+    die_fail_q[die].push_back(st);
+  endfunction
+
+  // A command that fails before or instead of its array operation: a read then completes on
+  // the array operation's report alone, with word 1 zero and every codeword in the
+  // failed-codeword mask (Queue manager, completions).
+  function void fail_cmd(bnf_tlm_pred p, logic [7:0] st);
+    p.status = st;
+    if (p.d.opc == DOP_READ) begin
+      p.chk_info = 1'b1;
+      p.info = 32'h0;
+      p.info_mask = 32'hFFFF_FFFF;
+      p.n_cw = p.d.cw_count;
+      p.cw_status = new[p.n_cw];
+      p.cw_tier = new[p.n_cw];
+      p.cw_iter = new[p.n_cw];
+      p.cw_flips = new[p.n_cw];
+      p.cw_retry = new[p.n_cw];
+      p.cw_crc = new[p.n_cw];
+      foreach (p.cw_status[i]) p.cw_status[i] = st;
+      p.fail_mask = 8'((16'h1 << p.d.cw_count) - 1);
+    end
   endfunction
 
   function logic [7:0] fw_feat_read_offset();

@@ -6,27 +6,27 @@
 // host memory; for programs the page image the die must hold afterwards.
 class bnf_tlm_pred;
 
-  bnf_desc         d;
-  logic     [ 7:0] status;
-  bit              chk_info;
-  logic     [31:0] info;
-  logic     [31:0] info_mask;
-  logic     [ 7:0] fail_mask;
-  bit              predictable;  // false: the die content is unknown (checked loosely)
+  bnf_desc d;
+  logic [7:0] status;
+  bit chk_info;
+  logic [31:0] info;
+  logic [31:0] info_mask;
+  logic [7:0] fail_mask;
+  bit predictable;  // false: the die content is unknown (checked loosely)
 
   // Reads, per codeword of the command
-  int              n_cw;
-  logic     [ 7:0] cw_status  [];
-  int              cw_tier    [];
-  int              cw_iter    [];
-  int              cw_flips   [];
-  int              cw_retry   [];
-  bit              cw_crc     [];
-  byte unsigned    exp_data   [];  // n_cw * 2048
-  byte unsigned    exp_rec    [];  // n_cw * 32
+  int n_cw;
+  logic [7:0] cw_status[];
+  int cw_tier[];
+  int cw_iter[];
+  int cw_flips[];
+  int cw_retry[];
+  bit cw_crc[];
+  byte unsigned exp_data[];  // n_cw * 2048
+  byte unsigned exp_rec[];  // n_cw * 32
 
   // Programs: the page image (PAGE_BYTES)
-  byte unsigned    page_img   [];
+  byte unsigned page_img[];
 
   function new(bnf_desc d);
     this.d      = d;
@@ -45,8 +45,19 @@ class bnf_tlm_pred;
     if (chk_info) s = {s, $sformatf(" info %08h/%08h", info, info_mask)};
     if (n_cw != 0) s = {s, $sformatf(" mask %02h", fail_mask)};
     for (int i = 0; i < n_cw; i++)
-      s = {s, $sformatf(" [cw%0d %02h t%0d i%0d f%0d r%0d%s]", d.cw_start + i, cw_status[i],
-                        cw_tier[i], cw_iter[i], cw_flips[i], cw_retry[i], cw_crc[i] ? " crc" : "")};
+    s = {
+      s,
+      $sformatf(
+          " [cw%0d %02h t%0d i%0d f%0d r%0d%s]",
+          d.cw_start + i,
+          cw_status[i],
+          cw_tier[i],
+          cw_iter[i],
+          cw_flips[i],
+          cw_retry[i],
+          cw_crc[i] ? " crc" : ""
+      )
+    };
     return s;
   endfunction
 

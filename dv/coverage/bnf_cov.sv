@@ -1,0 +1,113 @@
+// bnf_cov: functional coverage of the top-level tests (--coverage-user).
+//
+// Sampled by the environment: descriptor opcodes by ring, completion status, die states, decoder
+// outcomes (tier and iteration bucket, from the reference model's prediction that the
+// completion then confirmed), AXI responses by direction, PHY command bytes. The values are
+// read from the coverage database (verilator_coverage), not from get_coverage().
+class bnf_cov;
+
+  covergroup cg_desc with function sample (int opc, int ring);
+    cp_opc: coverpoint opc {
+      bins read = {1};
+      bins prog = {2};
+      bins erase = {3};
+      bins reset = {4};
+      bins read_id = {5};
+      bins read_status = {6};
+      bins get_features = {7};
+      bins set_features = {8};
+      bins unknown = {[9 : 255], 0};
+    }
+    cp_ring: coverpoint ring {bins ring[] = {[0 : 3]};}
+    x_opc_ring: cross cp_opc, cp_ring;
+  endgroup
+
+  covergroup cg_cpl with function sample (int status);
+    cp_status: coverpoint status {
+      bins ok = {8'h00};
+      bins invalid = {8'h01};
+      bins fetch_err = {8'h02};
+      bins host_rd_err = {8'h03};
+      bins host_wr_err = {8'h04};
+      bins prog_fail = {8'h05};
+      bins erase_fail = {8'h06};
+      bins timeout = {8'h07};
+      bins uncorr = {8'h08};
+      bins int_data_err = {8'h09};
+      bins aborted = {8'h0A};
+      bins die_offline = {8'h0B};
+    }
+  endgroup
+
+  covergroup cg_die with function sample (int state);
+    cp_state: coverpoint state {
+      bins idle = {DS_IDLE};
+      bins read = {DS_READ};
+      bins cache = {DS_CACHE};
+      bins prog = {DS_PROGRAM};
+      bins erase = {DS_ERASE};
+      bins suspending = {DS_SUSPENDING};
+      bins suspended = {DS_SUSPENDED};
+      bins reset = {DS_RESET};
+      bins feature = {DS_FEATURE};
+      bins stuck = {DS_STUCK};
+      bins plane_wait = {DS_PLANE_WAIT};
+    }
+  endgroup
+
+  covergroup cg_dec with function sample (int tier, int iter);
+    cp_tier: coverpoint tier {
+      bins bit_flip = {0}; bins hard_min_sum = {1}; bins retry = {2}; bins soft_ms = {3};
+    }
+    cp_iter: coverpoint iter {
+      bins none = {0};
+      bins one = {1};
+      bins few = {[2 : 3]};
+      bins some = {[4 : 9]};
+      bins many = {[10 : 63]};
+    }
+    x_tier_iter: cross cp_tier, cp_iter;
+  endgroup
+
+  covergroup cg_axi with function sample (int is_write, int resp);
+    cp_dir: coverpoint is_write {bins read = {0}; bins write = {1};}
+    cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
+    x_dir_resp: cross cp_dir, cp_resp;
+  endgroup
+
+  covergroup cg_phy with function sample (int cmd);
+    cp_cmd: coverpoint cmd {
+      bins read_setup = {8'h00};
+      bins read_confirm = {8'h30};
+      bins cache_seq = {8'h31};
+      bins cache_end = {8'h3F};
+      bins mp_read = {8'h32};
+      bins col_change = {8'h05};
+      bins col_change_enh = {8'h06};
+      bins col_confirm = {8'hE0};
+      bins prog_setup = {8'h80};
+      bins prog_confirm = {8'h10};
+      bins mp_prog = {8'h11};
+      bins erase_setup = {8'h60};
+      bins erase_confirm = {8'hD0};
+      bins reset = {8'hFF};
+      bins read_id = {8'h90};
+      bins status = {8'h70};
+      bins status_enh = {8'h78};
+      bins get_features = {8'hEE};
+      bins set_features = {8'hEF};
+      bins suspend = {8'h84};
+      bins resume = {8'hD2};
+    }
+  endgroup
+
+  function new();
+    cg_desc = new();
+    cg_cpl  = new();
+    cg_die  = new();
+    cg_dec  = new();
+    cg_axi  = new();
+    cg_phy  = new();
+  endfunction
+
+endclass

@@ -1,0 +1,117 @@
+// bnf_nand_err: the read-error pattern of the NAND die model.
+//
+// ERR_RELIAB: every stored bit b has a cell voltage V = (1 - 2b) + sigma * g, g a standard
+// normal value made from a hash of (seed, die, row, bit); a read at read offset o (the signed
+// first byte of the read-offset feature) compares V with the reference v = (o - opt) * step and
+// returns 1 when V < v (bit 1 is the low state, as the codec page's soft channel). The bit's
+// reliability is its distance from the reference: the errors are fewest at the page's optimum
+// offset opt (opt_default, or per page with set_optimum) and grow as the offset moves away,
+// and reads at neighbouring offsets disagree on the weak bits, so a soft read (centre, lower,
+// higher reference) carries soft information. ERR_FIXED flips exactly fixed_n[o] bits in every
+// codeword region (region_bytes) at offset o, at hashed positions (the same first positions at
+// every offset); ERR_ZERO flips nothing. The die model and the reference model call the same
+// function with the same stored bytes.
+class bnf_nand_err;
+
+  bnf_err_mode_e mode;
+  int unsigned   seed;
+  real           sigma;  // cell noise, in units of the distance of a state from the centre
+  real           step;  // reference move per offset step
+  int            opt_default;
+  int            opt_page[longint];  // key: die << 20 | row
+  int            fixed_n[int];  // offset -> errors per codeword region
+  int            region_bytes;
+
+  function new(int unsigned seed);
+    this.seed    = seed;
+    mode         = ERR_ZERO;
+    sigma        = 0.30;
+    step         = 0.10;
+    opt_default  = 0;
+    region_bytes = 2304;
+  endfunction
+
+  function int unsigned hash(int unsigned a, int unsigned b, int unsigned c);
+    int unsigned x;
+    x = seed ^ (a * 32'h9E37_79B1) ^ (b * 32'h85EB_CA77) ^ (c * 32'hC2B2_AE3D);
+    x = x ^ (x >> 16);
+    x = x * 32'h7FEB_352D;
+    x = x ^ (x >> 15);
+    x = x * 32'h846C_A68B;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  // Standard normal value of a cell (Box-Muller on two hashes of its position).
+  function real gauss(int die, int row, int bitn);
+    real u1;
+    real u2;
+    u1 = (real'(hash(die, row, bitn)) + 0.5) / 4294967296.0;
+    u2 = real'(hash(die ^ 32'h5bd1_e995, row, bitn)) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function void set_optimum(int die, int row, int opt);
+    opt_page[(longint'(die)<<20)|row] = opt;
+  endfunction
+
+  function int optimum(int die, int row);
+    longint k;
+    k = (longint'(die) << 20) | row;
+    return opt_page.exists(k) ? opt_page[k] : opt_default;
+  endfunction
+
+  // Page bit positions in bytes [byte_lo, byte_lo + nbytes) that a read at offset returns
+  // inverted, in ascending order; data holds the stored bytes of that range (data[0] is page
+  // byte byte_lo).
+  function void flips(int die, int row, int offset, int byte_lo, int nbytes,
+                      const ref byte unsigned data[], ref int pos[$]);
+    pos.delete();
+    case (mode)
+      ERR_RELIAB: begin
+        real v;
+        v = real'(offset - optimum(die, row)) * step;
+        for (int i = 0; i < nbytes; i++) begin
+          for (int k = 0; k < 8; k++) begin
+            int  n;
+            bit  b;
+            real vt;
+            n  = 8 * (byte_lo + i) + k;
+            b  = data[i][k];
+            vt = (b ? -1.0 : 1.0) + sigma * gauss(die, row, n);
+            if ((vt < v) != b) pos.push_back(n);
+          end
+        end
+      end
+      ERR_FIXED: begin
+        int nerr;
+        int rbits;
+        nerr  = fixed_n.exists(offset) ? fixed_n[offset] : 0;
+        rbits = 8 * region_bytes;
+        if (nerr > 0) begin
+          for (int r = byte_lo / region_bytes; r * region_bytes < byte_lo + nbytes; r++) begin
+            bit chosen[int];
+            int got;
+            int i;
+            got = 0;
+            i   = 0;
+            while (got < nerr && got < rbits) begin
+              int n;
+              n = r * rbits + int'(hash(die, row, 32'h4000_0000 | (r << 20) | i) % rbits);
+              i++;
+              if (!chosen.exists(n)) begin
+                chosen[n] = 1'b1;
+                got++;
+              end
+            end
+            foreach (chosen[n]) begin
+              if (n >= 8 * byte_lo && n < 8 * (byte_lo + nbytes)) pos.push_back(n);
+            end
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+endclass

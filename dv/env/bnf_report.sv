@@ -1,0 +1,23 @@
+// bnf_report: error and message reporting shared by every environment component.
+//
+// error() counts the failure and keeps the first message, which the test prints in its
+// "TEST FAILED" line; the harness checks the count together with the bound checkers' count
+// (bnf_chk_pkg). info() prints a message when its level is within +VERBOSE=<n> (default 1).
+class bnf_report;
+
+  static int unsigned n_errors = 0;
+  static string first_error = "";
+  static int verbosity = 1;
+  static int unsigned max_printed = 30;
+
+  static function void error(string src, string msg);
+    if (n_errors == 0) first_error = {src, ": ", msg};
+    n_errors++;
+    if (n_errors <= max_printed) $display("[%0t] ERROR %s: %s", $time, src, msg);
+  endfunction
+
+  static function void info(int level, string src, string msg);
+    if (level <= verbosity) $display("[%0t] %s: %s", $time, src, msg);
+  endfunction
+
+endclass

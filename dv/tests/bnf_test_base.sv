@@ -1,0 +1,118 @@
+// bnf_test_base: what every top-level test shares.
+//
+// execute() starts the environment, resets the block through its ports, runs the test's
+// body() and the end-of-test checks (every command completed, scoreboard clean). An error
+// watch ends the run as soon as any component, checker or the test itself has failed.
+// report() prints exactly one result line; the harness exits non-zero when failed().
+virtual class bnf_test_base;
+
+  string  name;
+  bnf_env env;
+  bit     fail_flag;
+  string  fail_msg;
+  bit     reported;
+
+  function new(string name, bnf_env env);
+    this.name = name;
+    this.env  = env;
+  endfunction
+
+  pure virtual task body();
+
+  function void fail(string why);
+    if (!fail_flag) fail_msg = why;
+    fail_flag = 1'b1;
+    bnf_report::info(0, name, {"failure: ", why});
+  endfunction
+
+  function bit failed();
+    return fail_flag || bnf_report::n_errors != 0 || bnf_chk_pkg::chk_errors != 0;
+  endfunction
+
+  function string reason();
+    if (bnf_chk_pkg::chk_errors != 0 && bnf_report::n_errors == 0 && !fail_flag)
+      return {"checker: ", bnf_chk_pkg::chk_first_msg};
+    if (bnf_report::n_errors != 0 && !fail_flag) return bnf_report::first_error;
+    return fail_msg;
+  endfunction
+
+  function void report();
+    if (reported) return;
+    reported = 1'b1;
+    $display("%s%s", $sformatf("SUMMARY %s: %0d completions, %0d sectors and %0d pages checked, ",
+                               name, env.sb.n_cpl, env.sb.n_sectors_checked,
+                               env.sb.n_pages_checked),
+             $sformatf("%0d env errors, %0d checker errors, core cycle %0d", bnf_report::n_errors,
+                       bnf_chk_pkg::chk_errors, env.ctl_vif.cycle));
+    if (failed()) $display("TEST FAILED: %s: %s", name, reason());
+    else $display("TEST PASSED: %s", name);
+  endfunction
+
+  task error_watch();
+    forever begin
+      env.wait_cycles(64);
+      if (failed()) begin
+        // Let the messages of the same cycle come out, then stop.
+        env.wait_cycles(4);
+        report();
+        $fatal(1, "test failed");
+      end
+    end
+  endtask
+
+  task execute();
+    env.start();
+    fork
+      error_watch();
+    join_none
+    env.reset(40);
+    body();
+    if (!failed()) env.sb.final_check();
+    if (!failed() && env.fw.initialized) check_slots();
+  endtask
+
+  // With every command completed the buffer holds no slot: the free count must come back to
+  // BUF_SLOTS (a slot that leaks stays taken).
+  task check_slots();
+    int n;
+    env.wait_cycles(400);
+    env.fw.pool_free(n);
+    if (n != BUF_SLOTS)
+      fail($sformatf("%0d buffer slots free with no command outstanding, expected %0d", n, BUF_SLOTS
+           ));
+  endtask
+
+  // Firmware initialization; a failure here (the block not answering) ends the test.
+  task init_env();
+    env.init();
+    if (failed()) return;
+    bnf_report::info(1, name, $sformatf("initialized at core cycle %0d", env.ctl_vif.cycle));
+  endtask
+
+  // Submits d and waits for its completion.
+  task run_one(bnf_desc d, int unsigned max_cycles = 2_000_000);
+    bit ok;
+    env.submit(d);
+    env.wait_cid(d.cid, max_cycles, ok);
+    if (!ok) fail($sformatf("no completion for %s within %0d cycles", d.sprint(), max_cycles));
+  endtask
+
+  task wait_all(int unsigned max_cycles);
+    bit ok;
+    env.wait_idle(max_cycles, ok);
+    if (!ok)
+      fail($sformatf(
+           "%0d commands without completion after %0d cycles (first: %s)",
+           env.sb.pend.size(),
+           max_cycles,
+           env.sb.pend[0].d.sprint()
+           ));
+  endtask
+
+  function int plusarg_int(string name, int dflt);
+    int v;
+    if ($value$plusargs({name, "=%d"}, v)) return v;
+    return dflt;
+  endfunction
+
+endclass

@@ -1,0 +1,47 @@
+// bnf_tests_pkg: the top-level tests, one per file, and their selection by name (+TEST=).
+package bnf_tests_pkg;
+
+  import bnf_tb_cfg_pkg::*;
+  import bnf_env_pkg::*;
+
+  `include "bnf_test_base.sv"
+  `include "bnf_test_program_read.sv"
+  `include "bnf_test_basic_cmds.sv"
+  `include "bnf_test_mixed_random.sv"
+  `include "bnf_test_axi_errors.sv"
+  `include "bnf_test_reset_traffic.sv"
+  `include "bnf_test_read_latency.sv"
+  `include "bnf_tests_directed.svh"
+
+  // The test named name, or null.
+  function automatic bnf_test_base bnf_test_create(string name, bnf_env env);
+    case (name)
+      "program_read": begin
+        bnf_test_program_read t = new(env);
+        return t;
+      end
+      "basic_cmds": begin
+        bnf_test_basic_cmds t = new(env);
+        return t;
+      end
+      "mixed_random": begin
+        bnf_test_mixed_random t = new(env);
+        return t;
+      end
+      "axi_errors": begin
+        bnf_test_axi_errors t = new(env);
+        return t;
+      end
+      "reset_traffic": begin
+        bnf_test_reset_traffic t = new(env);
+        return t;
+      end
+      "read_latency": begin
+        bnf_test_read_latency t = new(env);
+        return t;
+      end
+      default: return bnf_test_create_directed(name, env);
+    endcase
+  endfunction
+
+endpackage

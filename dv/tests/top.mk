@@ -1,0 +1,59 @@
+# Top-level tests: bnf_tb is built once per configuration into $(BUILD)/tb/<cfg> (with the RTL,
+# every bound checker, the environment, the tests and the codec model's C++), and each test runs
+# from it on a fixed seed, selected by +TEST. One make target per test and configuration:
+#   make test-top-<test>-<cfg>      e.g. make test-top-program_read-enterprise
+# TOP_ARGS adds plusargs to a run (e.g. TOP_ARGS=+VERBOSE=2).
+
+TOP_CFGS  := enterprise boot
+# test:seed
+TOP_LIST  := program_read:1 basic_cmds:2 mixed_random:3 axi_errors:4 reset_traffic:5 \
+             read_latency:6
+TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
+
+TOP_RTL_F      ?= rtl/bnf.f
+TOP_CHK_F      ?= dv/checkers/checkers.f
+TOP_CHK_OWN    := dv/checkers/bnf_axi_protocol_chk.sv dv/checkers/bnf_apb_protocol_chk.sv \
+                  dv/checkers/bnf_phy_protocol_chk.sv
+TOP_CHK_LISTED := $(addprefix dv/checkers/,$(shell sed -n 's/^ *\([A-Za-z0-9_]*\.sv\) *$$/\1/p' \
+                    $(TOP_CHK_F) 2>/dev/null))
+TOP_CHK        := $(filter-out $(TOP_CHK_LISTED),$(TOP_CHK_OWN))
+TOP_CPP        := dv/model/bnf_codec_model.cpp dv/model/bnf_model_dpi.cpp
+TOP_DEPS       := $(shell find rtl dv/tb dv/env dv/model dv/tests dv/coverage dv/checkers \
+                    -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.f' -o -name '*.cpp' \
+                    -o -name '*.h' 2>/dev/null)
+TOP_VL         := --timescale 1ns/1fs --coverage-user -CFLAGS -O1
+
+$(BUILD)/tb/%/Vbnf_tb: $(TOP_DEPS)
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(VL_SIM) $(TOP_VL) $(if $(filter boot,$*),-DBNF_CFG_BOOT) \
+	  --top-module bnf_tb -Mdir $(@D) -F $(TOP_RTL_F) -F $(TOP_CHK_F) $(TOP_CHK) \
+	  -F dv/tb/tb.f $(TOP_CPP) > $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error' $(@D)/build.log | head -20; \
+	    echo "TEST FAILED: top-$*: testbench build failed (see $(@D)/build.log)"; exit 1; }
+
+PREBUILD += $(foreach c,$(TOP_CFGS),$(BUILD)/tb/$(c)/Vbnf_tb)
+
+# $(1) test, $(2) seed, $(3) configuration
+define TOP_RULE
+.PHONY: test-top-$(1)-$(3)
+test-top-$(1)-$(3): $(BUILD)/tb/$(3)/Vbnf_tb
+	@mkdir -p $(BUILD)/tb/$(3)/cov
+	@$(BUILD)/tb/$(3)/Vbnf_tb $(RUN_FLAGS) +verilator+seed+$(2) +verilator+error+limit+100 \
+	  +verilator+coverage+file+$(BUILD)/tb/$(3)/cov/$(1).dat +TEST=$(1) +SEED=$(2) $(TOP_ARGS)
+endef
+top_name = $(word 1,$(subst :, ,$(1)))
+top_seed = $(word 2,$(subst :, ,$(1)))
+$(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),\
+  $(eval $(call TOP_RULE,$(call top_name,$(t)),$(call top_seed,$(t)),$(c)))))
+
+# Coverage of the top-level runs of one configuration, merged into one database (read it with
+# verilator_coverage; the covergroup bins are the "covergroup" points):
+#   make cov-top-<cfg>
+define TOP_COV_RULE
+.PHONY: cov-top-$(1)
+cov-top-$(1):
+	@verilator_coverage -write $(BUILD)/tb/$(1)/cov/merged.dat \
+	  $$(filter-out %/merged.dat,$$(wildcard $(BUILD)/tb/$(1)/cov/*.dat))
+	@echo "coverage of the top-level runs ($(1)): $(BUILD)/tb/$(1)/cov/merged.dat"
+endef
+$(foreach c,$(TOP_CFGS),$(eval $(call TOP_COV_RULE,$(c))))
