@@ -157,7 +157,8 @@ Status
 ------
 
 Runs of this page's tests on the fixed seeds above, from random initial state with assertions
-on (``make test-top-<name>-<cfg>``; wall-clock times on one core of the shared build machine):
+on (``make test-top-<name>-<cfg>``; wall-clock times on one core of a shared, loaded build
+machine; the RTL of 19 December 2026):
 
 .. list-table::
    :header-rows: 1
@@ -166,22 +167,23 @@ on (``make test-top-<name>-<cfg>``; wall-clock times on one core of the shared b
      - enterprise-8ch
      - boot-2ch
    * - ``program_read``
-     - passes (1 page and 8 sectors checked; 66 s)
+     - passes (1 page and 8 sectors checked; 66 to 102 s)
      - passes (11 s)
    * - ``basic_cmds``
-     - passes (248 completions; 71 s)
+     - passes (248 completions; 71 to 83 s)
      - passes (34 completions; 18 s)
    * - ``mixed_random``
-     - passes (112 commands, 74 sectors and 60 pages checked; 225 s)
+     - passes (112 commands, 74 sectors and 60 pages checked; 214 to 225 s)
      - passes (48 commands, 35 sectors and 20 pages; 41 s)
    * - ``axi_errors``
-     - passes (42 s)
+     - passes (14 completions, 6 sectors and 4 pages checked; 95 s)
      - passes (14 completions, 6 sectors and 4 pages; 21 s)
    * - ``reset_traffic``
-     - passes (77 completions after and before the reset; 166 s)
+     - passes (77 completions before and after the reset, 30 sectors and 30 pages checked;
+       166 to 187 s)
      - passes (28 s)
    * - ``read_latency``
-     - passes: ``MEASURE read_latency_core_cycles 350 target <= 1000`` (50 s)
+     - passes: ``MEASURE read_latency_core_cycles 350 target <= 1000`` (50 to 77 s)
      - passes: 2,542 core cycles (the requirements set no target at boot-2ch; its bit-flip
        decoder takes one circulant per cycle over 576 block columns and its AXI is 64 bits)
 
