@@ -69,7 +69,7 @@ class bnf_test_read_throughput extends bnf_test_base;
     env.err.mode = ERR_FIXED;
     env.err.fixed_n[0] = plusarg_int("ERRORS", 4);
     qd = (NUM_TAGS < 64) ? NUM_TAGS : 64;
-    n_reads = plusarg_int("READS", (NUM_DIES >= 32) ? 160 : 48);
+    n_reads = plusarg_int("READS", (NUM_DIES >= 32) ? 256 : 48);
     init_env();
     if (failed()) return;
     for (int d = 0; d < NUM_DIES; d++) begin
