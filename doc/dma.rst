@@ -4,16 +4,18 @@ DMA (bnf_dma)
 ``bnf_dma`` moves sectors between host memory and codeword buffer slots. Host-to-slot
 (``bnf_dma_h2s``) stages program data, inserts the CRC-32 and starts the encoder; slot-to-host
 (``bnf_dma_s2h``) checks the CRC-32 of each corrected sector and writes it to the host. The two
-halves share nothing but the abort broadcast; ``bnf_dma`` only connects them. Formats: "LDPC
-codec: formats and algorithms", section "Sector and codeword"; ports: "Interfaces", section
-"Unit-to-unit interfaces".
+halves share the abort broadcast and the tag-table lookup port, which ``bnf_dma`` gives to the
+slot-to-host half in the cycle after it accepts a sector and to the host-to-slot half otherwise.
+Formats: "LDPC codec: formats and algorithms", section "Sector and codeword"; ports:
+"Interfaces", section "Unit-to-unit interfaces".
 
 Host to slot (bnf_dma_h2s)
 --------------------------
 
 Ports: job ``qm_h2s_*``; buffer agent ``dh`` (``wr``, ``alloc``/``agnt``, ``free``); AXI read
 requester ``dh_ar_*``/``dh_r_*``; encoder ``enc_job_*``/``enc_done_*``; report ``dh_stg_*``;
-abort ``qm_abort_*``.
+abort ``qm_abort_*``; tag-table lookup ``dh_tt_*`` (the abort mark, through the lookup port that
+``bnf_dma`` shares with the slot-to-host half).
 
 ::
 
@@ -60,7 +62,16 @@ abort ``qm_abort_*``.
 
 Errors and abort (host to slot)
   An R beat with SLVERR or DECERR marks its record failed; a ``qm_abort`` pulse for the tag of a
-  record that has not yet staged every sector marks it aborted. Either way the AR generator
+  record that has not yet staged every sector marks it aborted. A job can also be aborted while it
+  still waits in the queue manager's staging queue, before any record holds it: its pulse then
+  matches nothing. So every record, once filled, looks up its tag's abort mark in the tag table
+  (``dh_tt_req``/``dh_tt_tag``, answered by ``qm_tt_aborted`` one cycle after ``dh_tt_gnt``). The
+  mark is set in the cycle of the pulse and cleared only when the tag is allocated again, which
+  cannot happen before this job's staging has settled; pulses from the fill cycle on are matched
+  by tag. The lookup port belongs to the slot-to-host half in the one cycle after it accepts a
+  sector (its capture cycle is fixed) and to the host-to-slot half otherwise, so the lookup waits
+  at most two cycles, long before the record can have staged a sector. A set mark fails the
+  record like a pulse. Either way the AR generator
   issues no more bursts for it, R beats of its bursts in flight are drained and discarded (never
   written), encoder jobs still in the FIFO are dropped, and encoder jobs already started are
   waited for (their ``enc_done`` gives no report). When no burst and no encode of the record is
@@ -134,7 +145,9 @@ Checks
 ``bnf_dma_h2s_chk``: handshake stability on every port it drives and on ``qm_h2s``, legal AR
 bursts (at most 16 beats, no 4 KiB crossing, ID 5), R data only for an issued burst, the
 write-pool allocation, ``dh_stg`` exactly once per sector or once with ``err`` per failed record
-(after at most ``cw_cnt - 1`` good ones). The burst descriptor FIFO and the encoder job FIFO are
+(after at most ``cw_cnt - 1`` good ones), the error report for a job whose abort pulse came while
+it waited at the queue manager's output, and the lookup request held until granted. The burst
+descriptor FIFO and the encoder job FIFO are
 ``bnf_fifo_sync`` instances whose own checker fails on an overflow or underflow.
 
 ``bnf_dma_s2h_chk``: handshake stability, legal AW bursts with IDs 11-15, W beat count
@@ -144,9 +157,3 @@ Not implemented
 ---------------
 
 - An abort does not cut a burst already issued (only at burst boundaries, as specified).
-- A ``qm_h2s`` job that is still waiting in the queue manager's output when its abort pulse
-  comes is not recognized as aborted (the pulse is matched against accepted records only): it is
-  staged in full and reported good. The program still completes as ABORTED (the scheduler's
-  entry carries the abort mark), and the scheduler, which owns the slots of a fully staged
-  program, frees them when the program leaves (the Die scheduler page, rule 7); the cost is the
-  host read and encode of a program that is not written.

@@ -135,8 +135,12 @@ Escalation (stage C)
      -
      - report the DMA's status (UNCORR from the DMA sets the CRC flag)
    * - ``sd_rd_drop``
-     -
+     - aborted
      - report ABORTED
+   * - ``sd_rd_drop``
+     - not aborted
+     - report UNCORR (the scheduler removed the re-read for a time-out or an offline die: the
+       codeword cannot be corrected any further)
    * - dispatcher drop
      -
      - report ABORTED (an aborted context was popped from a queue)
@@ -217,5 +221,9 @@ Not implemented
 - The retry ladder, soft decode, abort and the decode history are in RTL. A re-read that the
   scheduler removes must be answered with ``sd_rd_drop``; a context whose removed re-read is not
   answered stays open.
+- ``sd_rd_drop`` carries no status, so a codeword whose re-read was removed for a time-out or an
+  offline die reports UNCORR, not TIMEOUT or DIE_OFFLINE; the command's completion then carries
+  UNCORR for that codeword while the die's failure is seen in its own commands and the error
+  log.
 - Three soft-read arrivals are taken in arrival order as ``b0``, ``b1``, ``b2`` (the sequencer
   performs the three reads of a soft read in the order of ``SOFT_SET``).

@@ -5,7 +5,9 @@
 // (ID 5, at most 16 beats, aligned, no 4 KiB crossing), the write-pool allocation, that R data
 // only comes for an issued burst, and the report rule: per accepted job either cw_cnt reports
 // with err = 0 for distinct codewords, or one report with err = 1 (after at most cw_cnt - 1 good
-// ones), and no report for a tag without a job.
+// ones), and no report for a tag without a job. A job whose abort pulse came while it waited at
+// the queue manager's output (or in its acceptance cycle) must end with err = 1. The tag-table
+// lookup request is held, with its tag, until granted.
 module bnf_dma_h2s_chk #(
     parameter int NUM_TAGS  = 64,
     parameter int AXI_DW    = 128,
@@ -49,7 +51,12 @@ module bnf_dma_h2s_chk #(
     input logic [           $clog2(NUM_TAGS)-1:0] dh_stg_tag,
     input logic [                            2:0] dh_stg_cw,
     input logic [          $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
-    input logic                                   dh_stg_err
+    input logic                                   dh_stg_err,
+    input logic                                   qm_abort_valid,
+    input logic [           $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    input logic                                   dh_tt_req,
+    input logic                                   dh_tt_gnt,
+    input logic [           $clog2(NUM_TAGS)-1:0] dh_tt_tag
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -72,12 +79,16 @@ module bnf_dma_h2s_chk #(
   // Jobs by tag: codewords still due and a mask of those reported good.
   int due[int];
   bit [7:0] good[int];
+  bit must_fail[int];
+  bit wait_abort;
   int bursts;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due.delete();
       good.delete();
+      must_fail.delete();
+      wait_abort = 1'b0;
       bursts <= 0;
     end else if (seen_reset) begin
       if (dh_ar_valid && dh_ar_ready)
@@ -91,22 +102,31 @@ module bnf_dma_h2s_chk #(
         end else if (dh_stg_err) begin
           due.delete(t);
           good.delete(t);
+          must_fail.delete(t);
         end else begin
           if (good[t][dh_stg_cw])
             chk_fail($sformatf("%m: tag %0d codeword %0d staged twice", t, dh_stg_cw));
           good[t][dh_stg_cw] = 1'b1;
           due[t] = due[t] - 1;
           if (due[t] == 0) begin
+            if (must_fail[t])
+              chk_fail($sformatf(
+                       "%m: tag %0d aborted while its job waited, reported fully staged", t));
             due.delete(t);
             good.delete(t);
+            must_fail.delete(t);
           end
         end
       end
+      // An abort pulse for the job waiting at the queue manager's output.
+      if (qm_h2s_valid && qm_abort_valid && qm_abort_tag == qm_h2s_tag) wait_abort = 1'b1;
       if (qm_h2s_valid && qm_h2s_ready) begin
         if (due.exists(int'(qm_h2s_tag)))
           chk_fail($sformatf("%m: staging job for tag %0d, which has one open", qm_h2s_tag));
-        due[int'(qm_h2s_tag)]  = int'(qm_h2s_cw_cnt);
-        good[int'(qm_h2s_tag)] = '0;
+        due[int'(qm_h2s_tag)]       = int'(qm_h2s_cw_cnt);
+        good[int'(qm_h2s_tag)]      = '0;
+        must_fail[int'(qm_h2s_tag)] = wait_abort;
+        wait_abort                  = 1'b0;
       end
     end
   end
@@ -178,6 +198,13 @@ module bnf_dma_h2s_chk #(
   ))
   else chk_fail($sformatf("%m: dh_stg dropped or changed before ready"));
 
+  a_tt_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      dh_tt_req && !dh_tt_gnt |=> dh_tt_req && $stable(
+      dh_tt_tag
+  ))
+  else chk_fail($sformatf("%m: tag-table lookup dropped or changed before its grant"));
+
 endmodule
 
 bind bnf_dma_h2s bnf_dma_h2s_chk #(
@@ -223,5 +250,10 @@ bind bnf_dma_h2s bnf_dma_h2s_chk #(
     .dh_stg_tag    (dh_stg_tag),
     .dh_stg_cw     (dh_stg_cw),
     .dh_stg_slot   (dh_stg_slot),
-    .dh_stg_err    (dh_stg_err)
+    .dh_stg_err    (dh_stg_err),
+    .qm_abort_valid(qm_abort_valid),
+    .qm_abort_tag  (qm_abort_tag),
+    .dh_tt_req     (dh_tt_req),
+    .dh_tt_gnt     (dh_tt_gnt),
+    .dh_tt_tag     (dh_tt_tag)
 );

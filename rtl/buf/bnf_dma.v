@@ -3,7 +3,9 @@
 // Function: bnf_dma_h2s stages program sectors (host to slot, CRC-32 generated, encoder
 //   started, dh_stg reported); bnf_dma_s2h writes corrected read sectors to the host (slot to
 //   host, CRC-32 checked, ds_done reported). The halves are independent; both follow the abort
-//   broadcast. This module only connects them.
+//   broadcast. This module connects them and shares the tag-table lookup: the slot-to-host
+//   half has it in the cycle after it accepts a sector, the host-to-slot half (abort mark of a
+//   new staging job) in any other cycle.
 // Latency and handshakes: see bnf_dma_h2s and bnf_dma_s2h; all handshakes valid/ready.
 `include "bnf_assert.vh"
 module bnf_dma #(
@@ -119,6 +121,17 @@ module bnf_dma #(
     input  wire                                   qm_abort_valid,
     input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag
 );
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+
+  // Tag-table lookup port: the slot-to-host half first (its capture cycle is fixed).
+  wire             s2h_tt_req;
+  wire [TAG_W-1:0] s2h_tt_tag;
+  wire             h2s_tt_req;
+  wire             h2s_tt_gnt;
+  wire [TAG_W-1:0] h2s_tt_tag;
+
+  assign h2s_tt_gnt = h2s_tt_req && !s2h_tt_req;
+  assign ds_tt_tag  = s2h_tt_req ? s2h_tt_tag : h2s_tt_tag;
 
   bnf_dma_h2s #(
       .NUM_TAGS (NUM_TAGS),
@@ -178,7 +191,11 @@ module bnf_dma #(
       .dh_stg_slot   (dh_stg_slot),
       .dh_stg_err    (dh_stg_err),
       .qm_abort_valid(qm_abort_valid),
-      .qm_abort_tag  (qm_abort_tag)
+      .qm_abort_tag  (qm_abort_tag),
+      .dh_tt_req     (h2s_tt_req),
+      .dh_tt_gnt     (h2s_tt_gnt),
+      .dh_tt_tag     (h2s_tt_tag),
+      .dh_tt_aborted (qm_tt_aborted)
   );
 
   bnf_dma_s2h #(
@@ -197,7 +214,8 @@ module bnf_dma #(
       .rc_s2h_ctx    (rc_s2h_ctx),
       .rc_s2h_slot   (rc_s2h_slot),
       .rc_s2h_cw     (rc_s2h_cw),
-      .ds_tt_tag     (ds_tt_tag),
+      .ds_tt_req     (s2h_tt_req),
+      .ds_tt_tag     (s2h_tt_tag),
       .qm_tt_daddr   (qm_tt_daddr),
       .qm_tt_maddr   (qm_tt_maddr),
       .qm_tt_cw_start(qm_tt_cw_start),

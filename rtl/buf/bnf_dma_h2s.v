@@ -7,10 +7,12 @@
 //   encoder and report dh_stg once the encoder is done. Two job records overlap.
 // Ordering: one AXI ID returns R data in AR order, so a FIFO of burst descriptors names the slot
 //   and word of every beat and one CRC engine suffices.
-// Errors and abort: an SLVERR/DECERR beat or an abort marks the job failed: no more bursts, R
-//   beats in flight are drained and discarded, started encodes are waited for, then the slots are
-//   freed and one dh_stg with err = 1 is sent.
-// Handshakes: valid/ready; dh_ar_* comes from a register (stable until accepted).
+// Errors and abort: an SLVERR/DECERR beat or an abort (a pulse after the job was taken, or the
+//   tag table's abort mark looked up once after it was taken) marks the job failed: no more
+//   bursts, R beats in flight are drained and discarded, started encodes are waited for, then
+//   the slots are freed and one dh_stg with err = 1 is sent.
+// Handshakes: valid/ready; dh_ar_* comes from a register (stable until accepted); dh_tt_req
+//   is held until dh_tt_gnt, dh_tt_aborted answers one cycle after the grant.
 // Latency: an R beat is written to the slot one cycle after it is accepted.
 `include "bnf_assert.vh"
 module bnf_dma_h2s #(
@@ -78,7 +80,12 @@ module bnf_dma_h2s #(
     output wire                                   dh_stg_err,
     // abort broadcast
     input  wire                                   qm_abort_valid,
-    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag
+    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // tag-table lookup of the abort mark, shared with the slot-to-host half (bnf_dma)
+    output wire                                   dh_tt_req,
+    input  wire                                   dh_tt_gnt,
+    output wire [           $clog2(NUM_TAGS)-1:0] dh_tt_tag,
+    input  wire                                   dh_tt_aborted
 );
   // The shared encodings are included whole; this module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -141,6 +148,13 @@ module bnf_dma_h2s #(
   reg                          jr_fill_q;
   wire                         jr_fill;
   reg  [                  1:0] jr_abort_hit;
+  // Abort-mark lookup: one per record, after its fill
+  reg  [                  1:0] lk_pend_q;
+  wire                         lk_rec;
+  wire                         lk_fire;
+  reg                          lk_res_q;
+  reg                          lk_res_rec_q;
+  reg  [                  1:0] lk_res_abort;
   // Allocation
   reg                          al_rec_q;
   wire                         al_fire;
@@ -236,12 +250,42 @@ module bnf_dma_h2s #(
   assign qm_h2s_ready = (jr_st_q[jr_fill_q] == JR_EMPTY);
   assign jr_fill      = qm_h2s_valid && qm_h2s_ready;
 
+  // Abort-mark lookup. A job may wait in the queue manager's staging queue while its abort
+  // pulse passes; the tag table keeps the mark until the tag is allocated again, which cannot
+  // happen before this job's staging has settled. So one lookup of the record's tag, any time
+  // after the fill, sees every abort whose pulse came before or in the fill cycle; pulses after
+  // the fill are matched against the record's tag directly.
+  assign lk_rec       = lk_pend_q[0] ? 1'b0 : 1'b1;
+  assign dh_tt_req    = |lk_pend_q;
+  assign dh_tt_tag    = jr_tag_q[lk_rec];
+  assign lk_fire      = dh_tt_req && dh_tt_gnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lk_pend_q    <= 2'b00;
+      lk_res_q     <= 1'b0;
+      lk_res_rec_q <= 1'b0;
+    end else begin
+      lk_pend_q[0] <= (jr_fill && !jr_fill_q) || (lk_pend_q[0] && !(lk_fire && !lk_rec));
+      lk_pend_q[1] <= (jr_fill && jr_fill_q) || (lk_pend_q[1] && !(lk_fire && lk_rec));
+      lk_res_q     <= lk_fire;
+      if (lk_fire) begin
+        lk_res_rec_q <= lk_rec;
+      end
+    end
+  end
+
+  always @* begin
+    lk_res_abort[0] = lk_res_q && !lk_res_rec_q && dh_tt_aborted;
+    lk_res_abort[1] = lk_res_q && lk_res_rec_q && dh_tt_aborted;
+  end
+
   // An abort hits a record that has not yet staged its last sector; the cycle that stages the
   // last sector wins over an abort in the same cycle (the scheduler then owns the slots).
   integer a;
   always @* begin
     for (a = 0; a < 2; a = a + 1) begin
-      jr_abort_hit[a] = qm_abort_valid && (jr_tag_q[a] == qm_abort_tag)
+      jr_abort_hit[a] = (lk_res_abort[a] || (qm_abort_valid && (jr_tag_q[a] == qm_abort_tag)))
           && (jr_st_q[a] == JR_ALLOC || jr_st_q[a] == JR_GRANT || jr_st_q[a] == JR_RUN)
           && !(sg_load_ok && (eo_hit_rec == a[0]) && (jr_stg_q[a] + 4'd1 == jr_cnt_q[a]));
     end

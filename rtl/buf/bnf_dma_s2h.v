@@ -32,6 +32,7 @@ module bnf_dma_s2h #(
     input  wire [          $clog2(BUF_SLOTS)-1:0] rc_s2h_slot,
     input  wire [                            2:0] rc_s2h_cw,
     // tag-table lookup
+    output wire                                   ds_tt_req,
     output wire [           $clog2(NUM_TAGS)-1:0] ds_tt_tag,
     input  wire [                     AXI_AW-1:0] qm_tt_daddr,
     input  wire [                     AXI_AW-1:0] qm_tt_maddr,
@@ -266,6 +267,8 @@ module bnf_dma_s2h #(
     end
   end
 
+  // The lookup port is needed only in the cycle after the acceptance (ds_tt_req).
+  assign ds_tt_req = lk_valid_q && !lk_age_q;
   assign ds_tt_tag = lk_tag_q;
 
   // ---------------------------------------------------------------- contexts

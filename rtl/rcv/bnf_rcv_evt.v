@@ -261,6 +261,7 @@ module bnf_rcv_evt #(
   wire                      d_ms_tosoft;
   wire                      d_ds;
   wire                      d_rpt_abort;
+  wire                      d_drop_unc;
   wire                      d_rpt;
   wire                      d_move;
   wire                      d_open;
@@ -564,9 +565,12 @@ module bnf_rcv_evt #(
   assign d_ds = c_valid_q && (c_type_q == EV_DS);
 
   // Reports
+  // A re-read the scheduler removed for an aborted context ends it ABORTED; removed for any other
+  // reason (time-out, offline die) the codeword cannot be corrected any further: UNCORR.
   assign d_rpt_abort = d_hard_ab || d_soft_ab_end || ((d_bf || d_ms) && d_ab)
-      || (c_valid_q && (c_type_q == EV_DROP || c_type_q == EV_ABQ));
-  assign d_rpt = d_rpt_abort || d_ms_unc || d_ds;
+      || (c_valid_q && ((c_type_q == EV_DROP && d_ab) || c_type_q == EV_ABQ));
+  assign d_drop_unc = c_valid_q && (c_type_q == EV_DROP) && !d_ab;
+  assign d_rpt = d_rpt_abort || d_ms_unc || d_drop_unc || d_ds;
   assign d_move = d_hard_mv || d_soft_mv;
   assign d_open = d_new || d_move;
 
@@ -643,7 +647,7 @@ module bnf_rcv_evt #(
   always @* begin
     if (d_rpt_abort) begin
       d_status = ST_ABORTED;
-    end else if (d_ms_unc) begin
+    end else if (d_ms_unc || d_drop_unc) begin
       d_status = ST_UNCORR;
     end else if (d_ds) begin
       d_status = c_status_q;

@@ -16,9 +16,10 @@ class bnf_sm_case;
   int succeed;  // decode step that succeeds, -1 = uncorrectable
   bit clean;  // first read has no error (bit-flip succeeds with 0 flips)
   bit miscorrect;  // bit-flip reports success with 0 flips on a read that has an error
-  bit drop_reread;  // the scheduler drops the first re-read (abort test)
+  bit drop_reread;  // the scheduler drops the first re-read
   bit hold_bf;  // the bit-flip model holds the first decode until released (abort test)
   bit aborted;  // aborted by the test: only the ABORTED status is expected
+  bit status_only;  // the ladder is cut short: only the status is checked
   byte unsigned info[];  // 2,080 information bytes, CRC included
   logic [W-1:0] parity[];
   // progress
@@ -48,6 +49,7 @@ class bnf_sm_case;
     this.drop_reread = 1'b0;
     this.hold_bf = 1'b0;
     this.aborted = 1'b0;
+    this.status_only = 1'b0;
   endfunction
 
   // Steps of each kind and the history a decoder model reports for them.

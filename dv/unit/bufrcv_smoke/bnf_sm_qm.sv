@@ -66,7 +66,7 @@ class bnf_sm_qm extends bnf_sm_agent;
     if (st.vif.rc_cw_status != c.exp_status) begin
       st.fail($sformatf(
               "codeword %0d: status %h, expected %h", id, st.vif.rc_cw_status, c.exp_status));
-    end else if (!c.aborted) begin
+    end else if (!c.aborted && !c.status_only) begin
       if (int'(st.vif.rc_cw_tier) != c.exp_tier || int'(st.vif.rc_cw_retry) != c.exp_retry
           || int'(st.vif.rc_cw_iter) != c.exp_iter || int'(st.vif.rc_cw_flips) != c.exp_flips
           || st.vif.rc_cw_crc_err != c.exp_crc)

@@ -1,10 +1,11 @@
 // bnf_sm_test: the directed smoke test. Builds the agents, runs the cycle loop, loads the code
 // header of code 0 from the committed code image, and runs the scenarios: pool after reset,
 // program staging (two jobs, 4 KiB splits), the read recovery ladder on every tier, AXI errors
-// in both directions, aborts (in a decoder, with a re-read dropped, during staging, after the
-// tag table marked the tag), and a reset under traffic. Tags stay below 8 (boot-2ch has 8) and
-// are reused only after their command has finished. Expected values come from the
-// specification's rules applied in bnf_sm_case and from the reference CRC, never from the design.
+// in both directions, a re-read removed without an abort, aborts (in a decoder, with a re-read
+// dropped, during staging, of a staging job still waiting at the queue manager's output, after
+// the tag table marked the tag), and a reset under traffic. Tags stay below 8 (boot-2ch has 8) and are reused only after their
+// command has finished. Expected values come from the specification's rules applied in
+// bnf_sm_case and from the reference CRC, never from the design.
 class bnf_sm_test;
   bnf_sm_store st;
   string cfg_name;
@@ -180,6 +181,8 @@ class bnf_sm_test;
     j.daddr = daddr;
     j.maddr = maddr;
     j.cw_cnt = n;
+    // A new allocation of the tag clears its abort mark in the tag table.
+    qm.tt_aborted[tag] = 1'b0;
     qm.h2s.push_back(j);
   endfunction
 
@@ -264,6 +267,8 @@ class bnf_sm_test;
     qm.tt_daddr[tag] = 64'h0100_0000 + tag * 64'h4_0000 + 64'h10 * tag;
     qm.tt_maddr[tag] = 64'h0200_0000 + tag * 64'h1000;
     qm.tt_cw_start[tag] = cw_start;
+    // The tag's command is allocated anew: the tag table clears its abort mark.
+    qm.tt_aborted[tag] = 1'b0;
     return c;
   endfunction
 
@@ -359,6 +364,7 @@ class bnf_sm_test;
   task scenario_errors();
     bnf_sm_case c;
     bnf_sm_case cs[$];
+    int unc0;
     $display("[%0d] scenario: AXI errors", st.cycle);
     // Host read error in sector 1 of a 3-sector program: one dh_stg with err, slots freed.
     setup_program(5, 64'h0050_0000, 64'h0060_0000, 3);
@@ -387,6 +393,22 @@ class bnf_sm_test;
     cs.push_back(c);
     wait_reported(cs);
     check_pool_full("after the AXI errors");
+    // A re-read that the scheduler removes without an abort (time-out, offline die): the
+    // codeword cannot be corrected any further and reports UNCORR, not ABORTED.
+    cs.delete();
+    unc0 = ev_uncorr;
+    c = new_case(2, 0, 0, -1, 0);
+    c.drop_reread = 1'b1;
+    c.status_only = 1'b1;
+    start_read(c);
+    c.exp_status = 8'h08;
+    cs.push_back(c);
+    wait_reported(cs);
+    wait_cycles(5);
+    if (ev_uncorr != unc0 + 1)
+      st.fail($sformatf(
+              "rc_ev_uncorr counted %0d for a dropped re-read, expected 1", ev_uncorr - unc0));
+    check_pool_full("after a dropped re-read");
   endtask
 
   // ---------------------------------------------------------------- abort
@@ -432,6 +454,48 @@ class bnf_sm_test;
     qm.aborts.push_back(1);
     while (count_stg(1, 1) == 0 && st.errors == 0) wait_cycles(10);
     if (count_stg(1, 0) != 0) st.fail("an aborted program reported a staged sector");
+    qm.stg.delete();
+    // Waiting at the queue manager's output: two programs hold both job records (the encoder
+    // holds their jobs), a third waits and is aborted there; it must end with one error report
+    // and stage nothing, the other two stage in full and their slots are freed afterwards.
+    enc.hold = 300;
+    setup_program(2, 64'h00D0_0000, 64'h00E0_0000, 2);
+    setup_program(4, 64'h00D1_0000, 64'h00E1_0000, 2);
+    setup_program(5, 64'h00D2_0000, 64'h00E2_0000, 2);
+    while (qm.h2s.size() > 1 && st.errors == 0) wait_cycles(1);
+    wait_cycles(20);
+    if (qm.h2s.size() != 1 || qm.h2s[0].tag != 5)
+      st.fail("the third staging job did not wait at the queue manager's output");
+    qm.aborts.push_back(5);
+    while ((count_stg(
+        2, 0
+    ) + count_stg(
+        4, 0
+    ) < 4 || count_stg(
+        5, 1
+    ) == 0) && st.errors == 0)
+      wait_cycles(10);
+    wait_cycles(100);
+    if (count_stg(5, 0) != 0 || count_stg(5, 1) != 1)
+      st.fail($sformatf(
+              "a job aborted while waiting: %0d good and %0d error reports, expected 0 and 1",
+              count_stg(
+                  5, 0
+              ),
+              count_stg(
+                  5, 1
+              )
+              ));
+    foreach (qm.stg[i]) begin
+      if (qm.stg[i].err && qm.stg[i].tag != 5)
+        st.fail($sformatf("staging of tag %0d reported an error", qm.stg[i].tag));
+      if (!qm.stg[i].err) begin
+        bnf_sm_phy_job j;
+        j = new(bnf_sm_phy_job::PJ_FREE);
+        j.slot = qm.stg[i].slot;
+        phy[0].jobs.push_back(j);
+      end
+    end
     qm.stg.delete();
     check_pool_full("after the aborts");
   endtask
