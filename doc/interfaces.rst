@@ -294,8 +294,8 @@ Recovery controller to die scheduler: re-read (``rc_rd_*``)
 
 Die scheduler to recovery controller: re-read dropped (``sd_rd_drop_*``)
   ``valid``, ``ready``, ``ctx``: a re-read that will bring no data (time-out, offline die,
-  abort), so that its recovery context does not wait for it. The recovery controller reports the codeword ABORTED if its context
-  is aborted, else UNCORR.
+  abort), so that its recovery context does not wait for it. The recovery controller reports
+  the codeword ABORTED if its context is aborted, else UNCORR.
 
 Recovery controller to DMA: sector release (``rc_s2h_*``)
   ``valid``, ``ready``, ``tag``, ``ctx``, ``slot``, ``cw[2:0]`` (page-relative).
