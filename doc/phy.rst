@@ -193,5 +193,10 @@ Verification
 The unit's designer smoke test (``make test-flash_smoke``) runs one sequencer and one PHY
 adapter of each configuration's geometry against a NAND responder and a buffer model written
 from the specification; it covers the operations of the page "Channel sequencer", the CRC
-mismatch path, the randomizer, and a four-die read throughput run that reports the PHY data
-busy fraction and counts ``ph_pause`` events (none are allowed).
+mismatch path, the randomizer, busy time-outs of array and feature commands in ready/busy and
+in poll mode (reset, retry, offline after the last retry), and a four-die read throughput run
+that reports the PHY data busy fraction and counts ``ph_pause`` events (none are allowed).
+A second run of each build (``+HOLD_SELFTEST``) is a checker self-test: it holds the ready of
+the done port, the slot reservation port and the codeword report port low, changes one payload
+field with ``force`` while valid stays high, and passes only when the port's hold property of the
+bound checker fires and no other check does.

@@ -612,6 +612,7 @@ module bnf_flash_smoke_tb;
   end
 
   // ---------------------------------------------------------------- the test
+  `include "bnf_flash_smoke_hold.svh"
   `include "bnf_flash_smoke_test.svh"
 
 endmodule

@@ -46,6 +46,8 @@ initial begin : test_main
   repeat (10) @(posedge clk);
   ctab_header(0, Z_LOG2, M_B, N_B);
   tag = 1;
+  // Checker self-test only (+HOLD_SELFTEST): ends the run with its own verdict.
+  if ($test$plusargs("HOLD_SELFTEST")) hold_selftest();
 
   // ------------------------------------------------------------ read status, read ID
   send_op(OPK_READ_STATUS, 0, tag);
@@ -256,6 +258,33 @@ initial begin : test_main
   expect_eq("program time-out: reset", nand_m.n_cmd[0][8'hFF], n_ff + 1);
   tag++;
 
+  // ------------------------------------------------------------ non-array command time-out
+  // A get features whose busy never ends: die reset, retry of the get features, its bytes.
+  nand_m.stuck_feat[0] = 1;
+  n_ff = nand_m.n_cmd[0][8'hFF];
+  n_feat = nand_m.n_cmd[0][8'hEE];
+  send_op(OPK_GET_FEAT, 0, tag, .faddr(8'h10));
+  wait_done(OPK_GET_FEAT, tag, d);
+  expect_eq("get features time-out: status", d.status, ST_OK);
+  expect_eq("get features time-out: offline", d.offline, 0);
+  expect_eq("get features time-out: bytes", d.data, 32'h0403_0201);
+  expect_eq("get features time-out: reset", nand_m.n_cmd[0][8'hFF], n_ff + 1);
+  expect_eq("get features time-out: retried", nand_m.n_cmd[0][8'hEE], n_feat + 2);
+  tag++;
+  // A set features stuck on every attempt: TIMEOUT after the retries, the die offline.
+  nand_m.stuck_feat[0] = 3;
+  n_ff = nand_m.n_cmd[0][8'hFF];
+  send_op(OPK_SET_FEAT, 0, tag, .faddr(8'h11), .fdata(32'h0807_0605));
+  wait_done(OPK_SET_FEAT, tag, d);
+  expect_eq("set features time-out: status", d.status, ST_TIMEOUT);
+  expect_eq("set features time-out: offline", d.offline, 1);
+  expect_eq("set features time-out: resets", nand_m.n_cmd[0][8'hFF], n_ff + 3);
+  tag++;
+  send_op(OPK_RESET, 0, tag);
+  wait_done(OPK_RESET, tag, d);
+  expect_eq("reset after set features time-out: status", d.status, ST_OK);
+  tag++;
+
   // ------------------------------------------------------------ soft read: three offsets
   row_a = 20'h00501;
   bnf_fs_ref::make_cw(CWB, 0, cwa);
@@ -299,6 +328,34 @@ initial begin : test_main
   wait_done(OPK_READ, tag, d);
   expect_eq("poll read: status", d.status, ST_OK);
   if (nand_m.n_cmd[1][8'h78] == 0) fail("poll mode: no 78h status polls");
+  tag++;
+  // Time-outs in poll mode: a read stuck once is reset and retried; a get features stuck once
+  // too, and its bytes follow the 00h that returns the die from status output.
+  nand_m.stuck_ops[1] = 1;
+  n_ff = nand_m.n_cmd[1][8'hFF];
+  n_30 = nand_m.n_cmd[1][8'h30];
+  send_op(OPK_READ, 1, tag, .row(row_b), .cws(0), .cnt(1));
+  wait_cw(tag, 0, c);
+  check_slot("poll read time-out", c.slot, cwb);
+  wait_done(OPK_READ, tag, d);
+  expect_eq("poll read time-out: status", d.status, ST_OK);
+  expect_eq("poll read time-out: offline", d.offline, 0);
+  expect_eq("poll read time-out: reset", nand_m.n_cmd[1][8'hFF], n_ff + 1);
+  expect_eq("poll read time-out: reads", nand_m.n_cmd[1][8'h30], n_30 + 2);
+  tag++;
+  send_op(OPK_SET_FEAT, 1, tag, .faddr(8'h12), .fdata(32'h0C0B_0A09));
+  wait_done(OPK_SET_FEAT, tag, d);
+  expect_eq("poll set features: status", d.status, ST_OK);
+  tag++;
+  nand_m.stuck_feat[1] = 1;
+  n_ff = nand_m.n_cmd[1][8'hFF];
+  n_feat = nand_m.n_cmd[1][8'hEE];
+  send_op(OPK_GET_FEAT, 1, tag, .faddr(8'h12));
+  wait_done(OPK_GET_FEAT, tag, d);
+  expect_eq("poll get features time-out: status", d.status, ST_OK);
+  expect_eq("poll get features time-out: bytes", d.data, 32'h0C0B_0A09);
+  expect_eq("poll get features time-out: reset", nand_m.n_cmd[1][8'hFF], n_ff + 1);
+  expect_eq("poll get features time-out: retried", nand_m.n_cmd[1][8'hEE], n_feat + 2);
   tag++;
   cfg_poll_mode = 1'b0;
 

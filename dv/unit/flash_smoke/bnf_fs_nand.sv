@@ -6,7 +6,8 @@
 // after a fixed latency. It checks the bus rules (one strobe per cycle, one CE low, commands
 // only to a ready die except status, reset and suspend) and the timing minimums tADL, tWHR and
 // tRHW.
-// Faults: stuck busy for the next n array commands (until a reset), program fail, erase fail.
+// Faults: stuck busy for the next n array commands or the next n feature commands (until a
+// reset), program fail, erase fail.
 class bnf_fs_nand #(
     int D = 4
 );
@@ -46,6 +47,7 @@ class bnf_fs_nand #(
   int susp_kind[D];
   int susp_row[D];
   int out_mode[D];
+  int out_ret[D];  // output that 00h returns to after a status command (ONFI)
   int out_idx[D];
   int col[D];
   int row[D];
@@ -61,6 +63,7 @@ class bnf_fs_nand #(
   bit whr_pend[D];
   // fault injection
   int stuck_ops[D];
+  int stuck_feat[D];  // get and set features
   bit fail_prog[D];
   bit fail_erase[D];
   // logs for the test
@@ -87,6 +90,7 @@ class bnf_fs_nand #(
       fail[d]       = 0;
       susp[d]       = 0;
       out_mode[d]   = M_STATUS;
+      out_ret[d]    = M_DATA;
       in_mode[d]    = I_NONE;
       cmd[d]        = 8'h00;
       last_ren[d]   = -1000;
@@ -94,6 +98,7 @@ class bnf_fs_nand #(
       adl_pend[d]   = 0;
       whr_pend[d]   = 0;
       stuck_ops[d]  = 0;
+      stuck_feat[d] = 0;
       fail_prog[d]  = 0;
       fail_erase[d] = 0;
       for (int c = 0; c < 256; c++) n_cmd[d][c] = 0;
@@ -123,15 +128,25 @@ class bnf_fs_nand #(
     return id[i%4];
   endfunction
 
-  // Array commands (read, program, erase) honour a pending stuck-busy fault.
+  // Array commands (read, program, erase) honour a pending stuck-busy fault, get and set
+  // features a pending stuck-feature fault.
   function void start_busy(int d, int t, int k);
     kind[d] = k;
     if (stuck_ops[d] > 0 && (k == K_READ || k == K_PROG || k == K_ERASE)) begin
       stuck_ops[d]--;
       busy[d] = -1;
+    end else if (stuck_feat[d] > 0 && (k == K_FGET || k == K_FSET)) begin
+      stuck_feat[d]--;
+      busy[d] = -1;
     end else begin
       busy[d] = t;
     end
+  endfunction
+
+  // The output an operation selects; a status output in force stays until 00h (poll mode).
+  function void set_out(int d, int m);
+    out_ret[d] = m;
+    if (out_mode[d] != M_STATUS) out_mode[d] = m;
   endfunction
 
   function void complete(int d);
@@ -140,7 +155,7 @@ class bnf_fs_nand #(
       K_READ: begin
         k = pkey(d, row[d]);
         for (int i = 0; i < PAGE; i++) preg[d][i] = pages.exists(k) ? pages[k][i] : 8'hFF;
-        out_mode[d] = M_DATA;
+        set_out(d, M_DATA);
       end
       K_PROG: begin
         fail[d] = fail_prog[d];
@@ -162,8 +177,8 @@ class bnf_fs_nand #(
         end
       end
       K_FGET: begin
-        out_mode[d] = M_FEAT;
-        out_idx[d]  = 0;
+        set_out(d, M_FEAT);
+        out_idx[d] = 0;
       end
       default: ;
     endcase
@@ -190,11 +205,14 @@ class bnf_fs_nand #(
         susp[d]    = 0;
         in_mode[d] = I_NONE;
         out_mode[d] = M_STATUS;
+        out_ret[d]  = M_DATA;
         start_busy(d, t_rst, K_RESET);
       end
       8'h90, 8'h78, 8'hEE, 8'h60: begin
         cmd[d] = b;
         addr[d].delete();
+        // Get features leaves status output; its bytes are selected when it completes.
+        if (b == 8'hEE) out_mode[d] = M_DATA;
       end
       8'h70: begin
         out_mode[d]   = M_STATUS;
@@ -209,7 +227,7 @@ class bnf_fs_nand #(
       8'h00: begin
         cmd[d] = b;
         addr[d].delete();
-        out_mode[d] = M_DATA;
+        out_mode[d] = out_ret[d];
       end
       8'h30: begin
         if (cmd[d] != 8'h00 || addr[d].size() != 5) err($sformatf("die %0d: bad 30h", d));
