@@ -133,8 +133,20 @@ class bnf_test_read_throughput extends bnf_test_base;
       if (pct < pct_min) pct_min = pct;
       pct_sum += pct;
     end
-    $display("MEASURE phy_data_busy_pct %.1f target >= 90 (%s, minimum over %0d channels)",
-             pct_min, env.cfg_name, NUM_CH);
+    if (NUM_DIES >= 32)
+      $display(
+          "MEASURE phy_data_busy_pct %.1f target >= 90 (%s, minimum over %0d channels)",
+          pct_min,
+          env.cfg_name,
+          NUM_CH
+      );
+    else
+      $display(
+          "MEASURE phy_data_busy_pct %.1f (%s, minimum over %0d channels; no target)",
+          pct_min,
+          env.cfg_name,
+          NUM_CH
+      );
     $display("MEASURE phy_data_busy_pct_avg %.1f (%s)", pct_sum / NUM_CH, env.cfg_name);
     if (NUM_DIES >= 32 && pct_min < 90.0)
       bnf_report::info(0, name, $sformatf("target missed: PHY data-busy %.1f%% < 90%%", pct_min));
