@@ -115,7 +115,7 @@ The bound checker asserts handshake stability on the five channels and on the re
 side, the burst rules (at most 16 beats, inside one 4 KiB page, aligned, constant attributes),
 W beats per burst against ``awlen + 1`` in AW order, ``rlast`` per ID, ID ranges per
 requester, routing of R and B, the per-requester outstanding bound, and one-hot grants. The
-designer smoke test (``dv/unit/host_smoke``) runs descriptor fetches, completion writes and
+smoke test (``dv/unit/host_smoke``) runs descriptor fetches, completion writes and
 separate DMA-side read and write bursts through the master against a memory model with random
 ready and latency.
 

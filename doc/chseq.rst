@@ -375,6 +375,6 @@ These belong to a later step of the first release:
 - ``cfg_t_ccs`` is an input but unused until the column-change segments exist.
 
 Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers) and the
-read-offset set-features before a read are in this unit's RTL and run in the unit's designer
+read-offset set-features before a read are in this unit's RTL and run in the unit's
 smoke test; the scheduler side that issues suspend and resume is not yet in RTL (page "Die
 scheduler", section "Extensions"), so they do not yet run at the top level.

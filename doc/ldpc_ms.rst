@@ -11,7 +11,7 @@ compactly as two minima, an index and one sign per edge ("Design of the Low-Dens
 CODEC for Non-Volatile Memories", section 4.5.3).
 
 Modules: ``bnf_ldpc_ms`` (top) and its submodules ``bnf_ldpc_ms_*`` in the LDPC RTL folder; bound
-checkers ``bnf_ldpc_ms*_chk``; designer smoke test ``make test-ms_smoke``.
+checkers ``bnf_ldpc_ms*_chk``; smoke test ``make test-ms_smoke``.
 
 Parameters and derived widths
 -----------------------------
@@ -372,7 +372,7 @@ Bound checkers, one per module with handshakes, FIFOs, credits or selects:
 Verification
 ------------
 
-The designer smoke test (``make test-ms_smoke``, both configurations, all
+The smoke test (``make test-ms_smoke``, both configurations, all
 checkers bound) compares every result (ok, iter) and every written-back word with the reference
 model: clean, sparse, heavy (iteration limit) and soft codewords, every resident code, a clean
 codeword beside a noisy one, a low iteration limit, code-table writes to an idle code while two

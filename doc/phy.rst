@@ -190,7 +190,7 @@ Not yet in RTL
 Verification
 ------------
 
-The unit's designer smoke test (``make test-flash_smoke``) runs one sequencer and one PHY
+The unit's smoke test (``make test-flash_smoke``) runs one sequencer and one PHY
 adapter of each configuration's geometry against a NAND responder and a buffer model written
 from the specification; it covers the operations of the page "Channel sequencer", the CRC
 mismatch path, the randomizer, busy time-outs of array and feature commands in ready/busy and

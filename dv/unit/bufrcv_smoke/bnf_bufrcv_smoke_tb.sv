@@ -1,4 +1,4 @@
-// bnf_bufrcv_smoke_tb: designer smoke test of bnf_buf, bnf_dma, bnf_ldpc_soft and bnf_rcv.
+// bnf_bufrcv_smoke_tb: smoke test of bnf_buf, bnf_dma, bnf_ldpc_soft and bnf_rcv.
 //
 // The four units are connected as in the top level (DMA and combiner on their buffer ports,
 // recovery controller to DMA, combiner and buffer free port); every other port goes to the

@@ -1,4 +1,4 @@
-# Designer smoke test of the buffer manager, DMA, soft-read combiner and recovery controller,
+# Smoke test of the buffer manager, DMA, soft-read combiner and recovery controller,
 # built once per configuration (enterprise-8ch and boot-2ch). The checker error limit is raised
 # so that the test prints its own TEST FAILED line naming the first checker failure.
 BUFRCV_SMOKE_SRC := -F rtl/common/common.f -F rtl/buf/buf.f -F rtl/ldpc/soft.f -F rtl/rcv/rcv.f \

@@ -1,4 +1,4 @@
-// bnf_flash_smoke_tb: designer smoke test of the channel sequencer and the PHY adapter of one
+// bnf_flash_smoke_tb: smoke test of the channel sequencer and the PHY adapter of one
 // channel. bnf_chseq and bnf_phy_adapter are connected as in bnf_top; the test drives the
 // sd_op port with directed die operations, a behavioural NAND responder (bnf_fs_nand) answers
 // on the PHY interface and a buffer model (bnf_fs_buf) serves the buffer agent port. Expected

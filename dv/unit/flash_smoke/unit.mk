@@ -1,4 +1,4 @@
-# Designer smoke test of the channel sequencer and the PHY adapter, built for both
+# Smoke test of the channel sequencer and the PHY adapter, built for both
 # configurations' parameters (enterprise-8ch, then boot-2ch with +define+BNF_FS_BOOT).
 # The error limit is raised so that a bound checker failure reaches the test's own
 # TEST FAILED line, which names the first failure. The +HOLD_SELFTEST runs inject payload

@@ -1,4 +1,4 @@
-// bnf_host_smoke_tb: designer smoke test of the host side: bnf_regs, bnf_axi_mst and bnf_qm
+// bnf_host_smoke_tb: smoke test of the host side: bnf_regs, bnf_axi_mst and bnf_qm
 // wired as in bnf_top, with an APB driver, an AXI memory model and stand-ins for the die
 // scheduler, the DMA and the recovery controller (bnf_hs_pkg). Prints one TEST PASSED or
 // TEST FAILED line; a cycle watchdog fails the test on a hang.

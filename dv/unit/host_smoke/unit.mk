@@ -1,4 +1,4 @@
-# Designer smoke test of the host side: register file, AXI master, queue manager, in both
+# Smoke test of the host side: register file, AXI master, queue manager, in both
 # configurations (enterprise-8ch, and boot-2ch with a 64-bit AXI).
 HOST_SMOKE_SRC := --timescale 1ns/1ps -Idv/unit/host_smoke -F rtl/common/common.f \
   -F rtl/axi/axi.f -F rtl/regs/regs.f -F rtl/qm/qm.f -F dv/checkers/common_chk.f \

@@ -1,4 +1,4 @@
-// bnf_ldpc_ms_smoke_tb: top of the min-sum designer smoke test (ms_smoke_test), with the bound
+// bnf_ldpc_ms_smoke_tb: top of the min-sum smoke test (ms_smoke_test), with the bound
 // checkers compiled in and a cycle watchdog. Prints one TEST PASSED / TEST FAILED line.
 `timescale 1ns / 1ps
 module bnf_ldpc_ms_smoke_tb;

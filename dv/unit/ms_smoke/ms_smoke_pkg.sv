@@ -1,4 +1,4 @@
-// ms_smoke_pkg: classes of the min-sum designer smoke test (one class per file).
+// ms_smoke_pkg: classes of the min-sum smoke test (one class per file).
 package ms_smoke_pkg;
   import ms_smoke_cfg_pkg::*;
 

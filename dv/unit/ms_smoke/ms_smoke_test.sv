@@ -1,4 +1,4 @@
-// ms_smoke_test: designer smoke test of bnf_ldpc_ms against the reference model.
+// ms_smoke_test: smoke test of bnf_ldpc_ms against the reference model.
 //
 // Loads every resident code of the configuration, runs directed jobs (clean, sparse, heavy,
 // soft, iteration limit, a clean codeword beside a noisy one, every code) with random gaps on the

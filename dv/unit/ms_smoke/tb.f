@@ -1,4 +1,4 @@
-// Min-sum designer smoke test (paths relative to this file).
+// Min-sum smoke test (paths relative to this file).
 +incdir+.
 ms_smoke_cfg_pkg.sv
 bnf_ms_smoke_if.sv

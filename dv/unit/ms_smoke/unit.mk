@@ -1,4 +1,4 @@
-# Min-sum decoder designer smoke test: directed codewords against the reference model at both
+# Min-sum decoder smoke test: directed codewords against the reference model at both
 # configurations, and the edge-update rate with two codewords in flight (MEASURE lines).
 UNIT_TESTS += ms_smoke
 
