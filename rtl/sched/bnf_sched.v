@@ -212,8 +212,8 @@ module bnf_sched #(
 
   wire [NRR-1:0] rr_pick_oh;
   wire rr_any_free = |r_free_q;
-  reg [EW-1:0] rr_pick_e;
-  reg [RRW-1:0] rr_pick_i;
+  wire [EW-1:0] rr_pick_e;
+  wire [RRW-1:0] rr_pick_i;
   wire ins_idle = !ins_v_q && !ins_upd_q;
   wire acc_cmd = qm_cmd_valid && ins_idle;
   wire acc_rr = rc_rd_valid && !qm_cmd_valid && ins_idle && rr_any_free;
@@ -226,14 +226,15 @@ module bnf_sched #(
   assign dh_stg_ready = 1'b1;
 
   // Lowest free re-read entry
-  assign rr_pick_oh   = r_free_q & ~(r_free_q - 1'b1);
-  always @(*) begin
-    rr_pick_i = {RRW{1'b0}};
-    for (i = 0; i < NRR; i = i + 1) begin
-      if (rr_pick_oh[i]) rr_pick_i = i[RRW-1:0];
-    end
-    rr_pick_e = NT_E + {{(EW - RRW) {1'b0}}, rr_pick_i};
-  end
+  bnf_arb_prio #(
+      .N(NRR)
+  ) u_rr_pick (
+      .req    (r_free_q),
+      .gnt    (rr_pick_oh),
+      .gnt_idx(rr_pick_i)
+  );
+
+  assign rr_pick_e = NT_E + {{(EW - RRW) {1'b0}}, rr_pick_i};
 
   always @(*) begin
     case (qm_cmd_kind)
@@ -581,16 +582,18 @@ module bnf_sched #(
                        !t_stg_err_q[ex_entry[TAG_W-1:0]];
   reg [7:0] fr_mask_q;
   reg [8*SLOT_W-1:0] fr_slots_q;
-  wire [7:0] fr_low = fr_mask_q & ~(fr_mask_q - 8'd1);
-  reg [2:0] fr_idx;
+  wire [7:0] fr_low;
+  wire [2:0] fr_idx;
   assign fr_busy = |fr_mask_q;
 
-  always @(*) begin
-    fr_idx = 3'd0;
-    for (i = 0; i < 8; i = i + 1) begin
-      if (fr_low[i]) fr_idx = i[2:0];
-    end
-  end
+  // Lowest staged codeword still to free
+  bnf_arb_prio #(
+      .N(8)
+  ) u_fr_pick (
+      .req    (fr_mask_q),
+      .gnt    (fr_low),
+      .gnt_idx(fr_idx)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -764,7 +767,7 @@ module bnf_sched #(
   // Inputs of the extensions not implemented yet (pairing, cache chaining, suspend) and fields
   // that the scheduler does not need.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, ex_rr_full, dn_rr_full, cfg_mp_en, cfg_cache_en, cfg_susp_en, cfg_susp_reads, cfg_susp_time,
+  wire unused_ok = &{1'b0, ex_rr_full, dn_rr_full, rr_pick_oh, cfg_mp_en, cfg_cache_en, cfg_susp_en, cfg_susp_reads, cfg_susp_time,
                      qm_cmd_nopair, qm_cmd_nocache, cs_done_kind, cs_done_tag, cs_done_tag2,
                      cs_done_mp, cs_done_susp_done};
   /* verilator lint_on UNUSEDSIGNAL */
