@@ -293,9 +293,10 @@ Recovery controller to die scheduler: re-read (``rc_rd_*``)
   its command; the data comes back as ``ph_cw_*`` with ``rctx_vld``.
 
 Die scheduler to recovery controller: re-read dropped (``sd_rd_drop_*``)
-  ``valid``, ``ready``, ``ctx``: a re-read that will bring no data (time-out, offline die,
-  abort), so that its recovery context does not wait for it. The recovery controller reports
-  the codeword ABORTED if its context is aborted, else UNCORR.
+  ``valid``, ``ready``, ``ctx``, ``status[7:0]``: a re-read that will bring no data (time-out,
+  offline die, abort), so that its recovery context does not wait for it. ``status`` is the
+  reason as the die or the scheduler gave it (TIMEOUT, DIE_OFFLINE, ABORTED). The recovery
+  controller reports the codeword ABORTED if its context is aborted, else ``status``.
 
 Recovery controller to DMA: sector release (``rc_s2h_*``)
   ``valid``, ``ready``, ``tag``, ``ctx``, ``slot``, ``cw[2:0]`` (page-relative).
@@ -358,6 +359,22 @@ Units to register file
   and 11), and ``sts_cq_lost[14:0]``, ``sts_abort_busy``, ``sts_abort_found``.
   ``qm_log_ready`` is always 1: a record that finds the log full is dropped and flagged.
   ``qm_cnt_kind``: 0 program fail, 1 erase fail, 2 uncorrectable codeword, 3 time-out.
+
+Die scheduler to register file: suspend events (``sd_perf_susp_*``, pulse)
+  ``sd_perf_susp_valid``, ``sd_perf_susp_die[DIE_W-1:0]``, ``sd_perf_susp_cross``: one pulse per
+  ``OPK_SUSPEND`` done accepted from a sequencer; ``cross = 1`` when the suspend found the
+  operation already finished (``susp_done``). Counted per die in ``DIE_SUSP`` (the Registers
+  page).
+
+Channel sequencer ``c`` to register file: die state (``cs_die_state``, level)
+  ``cs_die_state[DIES_PER_CH*16-1:0]``, a register, die ``ce`` in ``[ce*16 +: 16]``: ``[0]``
+  the active engine holds an operation, ``[4:1]`` its kind (``OPK_*``), ``[5]`` the other engine
+  holds a suspended program or erase, ``[9:6]`` its kind, ``[10]`` the die is offline, ``[11]``
+  a resume is pending, ``[15:12]`` zero. Read by software as ``DIE_STATE`` (the Registers page).
+
+PHY adapter ``c`` to register file: data-phase pauses
+  ``ph_pause`` of each channel (a pulse per pause of a data phase on an empty or full FIFO) is
+  counted in ``PHY_PAUSE[c]``.
 
 Buffer agent port
 -----------------

@@ -372,8 +372,23 @@ Performance and per-die counters (0x0900, 0x0A00)
      - RO
      - die ``d``: ``[7:0]`` program fails, ``[15:8]`` erase fails, ``[23:16]`` uncorrectable
        codewords, ``[31:24]`` time-outs (each saturating)
+   * - 0x960 + 4c
+     - PHY_PAUSE[c]
+     - RO
+     - data-phase pauses of channel ``c``'s bus engine on an empty or full FIFO (``ph_pause``)
+   * - 0xB00 + 4d
+     - DIE_SUSP[d]
+     - RO
+     - die ``d``: ``[15:0]`` suspends that held the program or erase, ``[31:16]`` suspends that
+       found it already finished (each saturating)
+   * - 0xC00 + 4d
+     - DIE_STATE[d]
+     - RO
+     - die ``d``'s sequencer state (``cs_die_state``, the Interfaces page): ``[0]`` active
+       engine busy, ``[4:1]`` its operation kind, ``[5]`` suspended engine holds an operation,
+       ``[9:6]`` its kind, ``[10]`` offline, ``[11]`` resume pending
 
 The 32-bit performance counters wrap, except MS_EDGES_USED and MS_EDGES_OFFERED, which stop
 together before MS_EDGES_OFFERED would wrap so that their ratio stays valid; the DIE_ERR counts
-saturate at 255. PERF_CTRL clears the
-DIE_ERR counts as well.
+saturate at 255 and the DIE_SUSP counts at 65,535. PERF_CTRL clears the DIE_ERR and DIE_SUSP
+counts as well (DIE_STATE is a live status, not a counter).
