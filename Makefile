@@ -5,6 +5,8 @@
 #   make elab     Yosys reads the design per configuration: no latch, loop, undriven or
 #                 multiply driven net
 #   make test-<name>   one test (see `make list-tests`)
+#   make synth    ORFS synthesis on ASAP7, unit by unit, and WC/BC static timing of the netlists
+#                 (syn/synth.mk; reports under $(BUILD)/synth, summary in $(BUILD)/synth/summary.txt)
 #
 # BUILD selects the build folder; JOBS the compile parallelism.
 
@@ -35,6 +37,7 @@ PREBUILD   :=
 -include dv/model/model.mk
 -include dv/tests/top.mk
 -include dv/formal/formal.mk
+-include syn/synth.mk
 
 .PHONY: all lint test elab list-tests prebuild clean
 all: lint test elab

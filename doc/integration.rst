@@ -124,7 +124,8 @@ of a quarter period on every port relative to its own clock (the PHY interface o
 Gray-coded FIFO pointers, the synchronizer inputs and the FIFO storage read by the other side) has
 a maximum delay of one core period, so the bits of a pointer arrive within one destination cycle
 of each other; hold is not checked between the unrelated clocks, and the PHY clocks are
-asynchronous to each other. These constraints have not yet been run through the layout flow.
+asynchronous to each other. These constraints have been used for synthesis and pre-placement
+timing ("Synthesis and timing" below), not yet for layout.
 
 Software
 --------
@@ -137,3 +138,82 @@ Build
 
 ``make lint``, ``make test``, ``make elab`` are the per-landing checks; ``make synth`` and
 ``make pnr`` run the flow (``README.md`` says what has been run).
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes the design on ASAP7 with the stock OpenROAD flow (ORFS in
+``$FLOW_HOME``) and times the netlists with OpenSTA before placement. ``syn/config.mk`` is the
+flow's design configuration, ``syn/synth.mk`` the make rules, ``syn/synth_sta.tcl`` the timing
+script and ``syn/synth_report.py`` the report reader.
+
+How to run::
+
+    make synth                           # enterprise, unit by unit, two units at a time
+    make synth SYNTH_CFG=boot            # another configuration
+    make synth-unit-bnf_ldpc_ms          # one unit: flow and STA only
+    make synth-report                    # re-read the reports of the last run
+    make synth SYNTH_MODE=top            # the whole bnf_top as one run (see below)
+
+``SYNTH_JOBS`` (2) sets how many units run at a time, ``SYNTH_CORES`` (3) the flow's
+``NUM_CORES``. Everything is written under ``build/synth/<module>/`` (the flow's ``logs``,
+``objects``, ``reports``, ``results``; ``flow.log``; the STA reports in ``sta/``), and the
+summary to ``build/synth/summary.txt``. ``make synth`` fails if a flow or STA run fails, if a
+report is missing or unreadable, or if any timed endpoint misses setup or hold at either corner.
+
+What it does, per run:
+
+1. The flow's ``synth`` step with ``DESIGN_NAME`` the module, the Slang front end
+   (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``), the files of ``rtl/bnf.f``, the
+   include folders ``rtl/include`` plus the ``+incdir+`` entries of the lists, the define
+   ``BNF_ASAP7`` (the RAM wrappers tile fakeram7 / fakeregfile macros for arrays over 4,096
+   bits; the flow refuses larger inferred memories), and the macros' LEF and Liberty files in
+   ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Corners ``WC`` (synthesis corner) and ``BC``.
+2. OpenSTA on the netlist (``results/asap7/<module>/base/1_2_yosys.v``) with
+   ``syn/bnf_top.sdc``, once with the WC Liberty files (SS, 0.63 V, 100 C) and once with the BC
+   ones (FF, 0.77 V, 25 C), macros included.
+3. ``syn/synth_report.py``: per unit cell count, area and macros; per corner, clock and check
+   the worst and total negative slack and the failing endpoints; the 20 worst setup paths per
+   clock with the RTL register names behind the netlist names; then the total, each unit
+   counted as many times as ``bnf_top`` instantiates it.
+
+Unit by unit. The enterprise configuration does not fit one run: one channel sequencer alone is
+about 32,000 cells, so the design is several hundred thousand cells, far past what the machine
+lays out (about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
+``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance (each
+``.P (Q)`` of the instance becomes ``P`` = the configuration's ``Q``; ``syn/config.mk`` reads
+them from ``rtl/top/bnf_top.v``, so the list follows the RTL):
+
+===================  ==========  =======================================================================================
+Unit                 Instances   Parameters
+===================  ==========  =======================================================================================
+``bnf_rst_sync``     1           STAGES = 2
+``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, NUM_CODES, BUF_SLOTS
+``bnf_axi_mst``      1           AXI_DW, AXI_IDW, AXI_AW
+``bnf_qm``           1           NUM_CH, DIES_PER_CH, NUM_TAGS, PREFETCH, AXI_DW, AXI_IDW, AXI_AW, NUM_CODES
+``bnf_sched``        1           NUM_CH, DIES_PER_CH, NUM_PLANES, NUM_TAGS, BUF_SLOTS
+``bnf_chseq``        ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, NUM_CODES
+``bnf_phy_adapter``  ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, AXI_DW, Z_MAX, BC_MAX
+``bnf_buf``          1           NUM_CH, NUM_BF, AXI_DW, Z_MAX, BC_MAX, BUF_SLOTS, BUF_BANKS
+``bnf_dma``          1           NUM_TAGS, AXI_DW, AXI_AW, Z_MAX, BC_MAX, BUF_SLOTS
+``bnf_rcv``          1           NUM_CH, DIES_PER_CH, NUM_TAGS, NUM_BF, BUF_SLOTS
+``bnf_ldpc_enc``     1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS, NUM_TAGS
+``bnf_ldpc_bf``      ``NUM_BF``  Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, BF_COL_PER_CYC, BUF_SLOTS
+``bnf_ldpc_soft``    1           Z_MAX, BC_MAX, NUM_CODES, AXI_DW, BUF_SLOTS
+``bnf_ldpc_ms``      1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS
+===================  ==========  =======================================================================================
+
+The glue left in ``bnf_top`` itself (the OR of the code-busy flags, the pool-free padding) is
+not synthesized on its own. A unit's ports get the SDC's port delays relative to ``clk``
+(a quarter period at each end, so a path that crosses units is budgeted as two halves), except
+the PHY interface of ``bnf_phy_adapter``, which keeps its delays relative to its own PHY clock
+(the SDC accepts the adapter's one-channel scalar ports as well as ``bnf_top``'s per-channel
+bits). ``SYNTH_MODE=top`` runs the whole ``bnf_top`` instead, for a configuration small enough.
+
+What is timed before placement. Only data pins: the reset nets are not buffered before placement
+(one net drives every flop's asynchronous set or reset), so recovery and removal checks mean
+nothing yet. ``syn/synth_sta.tcl`` checks setup (max) and hold (min) on the D pin of every flop
+(``all_registers -data_pins`` without the SETN/RESETN pins it also returns), on every input pin
+of a fakeram7 / fakeregfile macro except its clocks, and on every output port. Clocks are ideal
+and there are no wire parasitics or placement buffers, so the figures are optimistic for long
+wires and high fan-out nets; they rank the logic depth of each stage, the first thing to fix.

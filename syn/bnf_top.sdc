@@ -9,6 +9,15 @@
 # bounded to one core period, so the bits of a Gray pointer arrive within one destination cycle
 # of each other and a pointer value never decodes to a word that is not yet written; hold is not
 # checked between unrelated clocks. The PHY clocks have no paths among themselves.
+#
+# Unit by unit (syn/synth.mk synthesizes each module bnf_top instantiates with this same file):
+# every port of a unit gets the delay of the top-level ports relative to clk, except the PHY
+# interface of bnf_phy_adapter, which keeps its delays relative to its own PHY clock. A unit
+# carries one channel, so its PHY ports are scalars (phy_clk, phy_cle, ...) or buses of one
+# channel (phy_din[15:0], phy_ce_n[DIES_PER_CH-1:0]) instead of bnf_top's per-channel bits;
+# bnf_ch_port below accepts both, and with no PHY ports (every other unit) no PHY clock exists.
+# The delays of unit ports that are internal nets of bnf_top (25 % of the core period at each
+# end) are a budget, not a measurement: a path that crosses units is timed in two halves.
 
 set core_period 2000
 set phy_period  5000
@@ -16,10 +25,38 @@ set io_pct      0.25
 
 create_clock -name clk -period $core_period [get_ports clk]
 
+# Ports are looked up by name among all ports: get_ports of a bus pattern that matches no port
+# ("phy_clk[*]" in a unit) stops OpenSTA with "stoi" instead of returning nothing.
+proc bnf_ports_re {re} {
+  set r [list]
+  foreach p [concat [all_inputs] [all_outputs]] {
+    if {[regexp $re [get_full_name $p]]} {
+      lappend r $p
+    }
+  }
+  return $r
+}
+
+# Port of channel c: bit c of a per-channel port of bnf_top, or the scalar port of the one
+# channel of a unit (bnf_phy_adapter).
+proc bnf_ch_port {name c} {
+  set p [bnf_ports_re "^${name}\\\[${c}\\\]\$"]
+  if {[llength $p] == 0 && $c == 0} {
+    set p [bnf_ports_re "^${name}\$"]
+  }
+  if {[llength $p] != 1} {
+    error "bnf_top.sdc: no port $name for channel $c"
+  }
+  return $p
+}
+
 set phy_clocks {}
-set num_ch [llength [get_ports {phy_clk[*]}]]
+set num_ch [llength [bnf_ports_re {^phy_clk\[[0-9]+\]$}]]
+if {$num_ch == 0 && [llength [bnf_ports_re {^phy_clk$}]] == 1} {
+  set num_ch 1
+}
 for {set c 0} {$c < $num_ch} {incr c} {
-  create_clock -name phy_clk_$c -period $phy_period [get_ports "phy_clk\[$c\]"]
+  create_clock -name phy_clk_$c -period $phy_period [bnf_ch_port phy_clk $c]
   lappend phy_clocks phy_clk_$c
 }
 
@@ -56,11 +93,11 @@ set_input_delay  [expr {$core_period * $io_pct}] -clock clk $core_in
 set_output_delay [expr {$core_period * $io_pct}] -clock clk $core_out
 
 # PHY ports of channel c, relative to phy_clk[c]; ce_n and rb_n are per die.
-set dies [expr {[llength [get_ports {phy_ce_n[*]}]] / $num_ch}]
+set dies [expr {$num_ch > 0 ? [llength [bnf_ports_re {^phy_ce_n\[[0-9]+\]$}]] / $num_ch : 0}]
 for {set c 0} {$c < $num_ch} {incr c} {
-  set ins  [list [get_ports "phy_rst_n\[$c\]"] [get_ports "phy_din_valid\[$c\]"]]
-  set outs [list [get_ports "phy_cle\[$c\]"] [get_ports "phy_ale\[$c\]"] \
-                 [get_ports "phy_wen\[$c\]"] [get_ports "phy_ren\[$c\]"]]
+  set ins  [list [bnf_ch_port phy_rst_n $c] [bnf_ch_port phy_din_valid $c]]
+  set outs [list [bnf_ch_port phy_cle $c] [bnf_ch_port phy_ale $c] \
+                 [bnf_ch_port phy_wen $c] [bnf_ch_port phy_ren $c]]
   for {set b 0} {$b < 16} {incr b} {
     set i [expr {$c * 16 + $b}]
     lappend ins  [get_ports "phy_din\[$i\]"]

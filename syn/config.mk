@@ -1,0 +1,87 @@
+# ORFS design configuration of Basalt-NFC on ASAP7 (DESIGN_CONFIG of $(FLOW_HOME)/Makefile).
+#
+# One configuration and one SDC (syn/bnf_top.sdc) serve the whole design and every unit:
+#   BNF_UNIT  top module to synthesize: bnf_top (default) or a module that bnf_top instantiates
+#             (bnf_chseq, bnf_ldpc_ms, ...)
+#   BNF_CFG   configuration, rtl/include/bnf_cfg_$(BNF_CFG).vh (default enterprise)
+# The parameters of a unit are the ones bnf_top passes to its instance, with the configuration's
+# values: each `.P (Q)` of the instance's parameter list becomes P = value of the configuration
+# parameter Q (or Q itself when it is a number). syn/synth.mk runs this per unit.
+
+BNF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BNF_UNIT ?= bnf_top
+BNF_CFG  ?= enterprise
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(BNF_UNIT)
+export DESIGN_NICKNAME  = $(BNF_UNIT)
+
+# ---- Sources: rtl/bnf.f expanded (nested -F lists, +incdir+ relative to each list) ----
+bnf_flist_sh = f() { local d; d=$$(dirname "$$1"); \
+  sed -e 's:\s*//.*$$::' "$$1" | while read -r a b; do \
+    case "$$a" in \
+      "") ;; \
+      -F|-f) f "$$d/$$b" ;; \
+      +incdir+*) echo "+I$$d/$${a\#+incdir+}" ;; \
+      *) echo "$$d/$$a" ;; \
+    esac; done; }; f $(BNF_ROOT)/rtl/bnf.f
+BNF_FLIST := $(shell bash -c '$(bnf_flist_sh)')
+ifeq ($(strip $(BNF_FLIST)),)
+  $(error syn/config.mk: rtl/bnf.f expanded to no files)
+endif
+
+export VERILOG_FILES        = $(abspath $(filter-out +I%,$(BNF_FLIST)))
+export VERILOG_INCLUDE_DIRS = $(BNF_ROOT)/rtl/include \
+                              $(abspath $(patsubst +I%,%,$(filter +I%,$(BNF_FLIST))))
+# The RAM wrappers tile ASAP7 fakeram7 / fakeregfile macros for arrays over 4,096 bits.
+export VERILOG_DEFINES      = -D BNF_ASAP7
+export SDC_FILE             = $(BNF_ROOT)/syn/bnf_top.sdc
+
+# ---- Parameters (-G overrides of the top module; slang takes them from VERILOG_TOP_PARAMS) ----
+BNF_CFG_FILE := $(BNF_ROOT)/rtl/include/bnf_cfg_$(BNF_CFG).vh
+# "NAME value" pairs of the configuration (same pattern as cfg_gflags in the Makefile)
+BNF_CFG_PAIRS := $(shell sed -n 's/^ *localparam *integer *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/\1 \2/p' \
+                   $(BNF_CFG_FILE))
+ifeq ($(strip $(BNF_CFG_PAIRS)),)
+  $(error syn/config.mk: no parameters in $(BNF_CFG_FILE))
+endif
+bnf_cfg_val = $(or $(word 2,$(subst =, ,$(filter $(1)=%,$(join $(addsuffix =,$(BNF_CFG_NAMES)),$(BNF_CFG_VALS))))),$(1))
+BNF_CFG_NAMES := $(foreach i,$(shell seq 1 2 $(words $(BNF_CFG_PAIRS))),$(word $(i),$(BNF_CFG_PAIRS)))
+BNF_CFG_VALS  := $(foreach i,$(shell seq 2 2 $(words $(BNF_CFG_PAIRS))),$(word $(i),$(BNF_CFG_PAIRS)))
+
+ifeq ($(BNF_UNIT),bnf_top)
+  BNF_PARAMS := $(BNF_CFG_PAIRS)
+else
+  # ".P (Q)" pairs of the first instance of $(BNF_UNIT) in bnf_top, as "P Q"
+  BNF_INST_PARAMS := $(shell sed -n '/^ *$(BNF_UNIT) *\#(/,/) *u_/p' $(BNF_ROOT)/rtl/top/bnf_top.v | \
+                       sed -n 's/^ *\.\([A-Za-z0-9_]*\) *( *\([A-Za-z0-9_]*\) *).*/\1 \2/p')
+  ifeq ($(strip $(BNF_INST_PARAMS)),)
+    $(error syn/config.mk: bnf_top instantiates no $(BNF_UNIT))
+  endif
+  BNF_PARAMS := $(foreach i,$(shell seq 1 2 $(words $(BNF_INST_PARAMS))),\
+                  $(word $(i),$(BNF_INST_PARAMS)) \
+                  $(call bnf_cfg_val,$(word $(shell expr $(i) + 1),$(BNF_INST_PARAMS))))
+endif
+export VERILOG_TOP_PARAMS = $(strip $(BNF_PARAMS))
+
+# ---- Synthesis ----
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+# Full adders are not mapped to the platform's adder cells.
+export ADDER_MAP_FILE     =
+
+# ---- Macros: every fakeram7 / fakeregfile type the RAM wrappers can pick ----
+BNF_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+             fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(BNF_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BNF_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+
+# ---- Corners ----
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ---- Layout (used from floorplan on) ----
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,89 @@
+# Pre-placement STA of one synthesized netlist at one corner (OpenSTA; run by syn/synth.mk).
+#
+# Environment: SYN_TOP (module), SYN_NETLIST (the flow's 1_2_yosys.v), SYN_LIBS (the corner's
+# Liberty files: standard cells and macros), SYN_SDC (syn/bnf_top.sdc), SYN_CORNER (WC or BC),
+# SYN_OUT (output folder).
+#
+# Before placement only data pins are timed: the reset nets are not buffered yet (one net drives
+# every flop's SETN/RESETN), so recovery/removal checks say nothing. The endpoints are
+#   - the D pin of every flip-flop (all_registers -data_pins also returns the asynchronous
+#     SETN/RESETN pins of the DFFASRHQN cells; those are dropped by name),
+#   - every input pin of a fakeram7 / fakeregfile macro except its clocks (clk, wclk, rclk):
+#     address, data, enables, write mask, which have setup/hold checks in the macro Liberty,
+#   - every output port (set_output_delay of the SDC).
+# Setup (max) and hold (min) are checked on them with ideal clocks and no wire parasitics.
+#
+# Writes, in SYN_OUT:
+#   paths_<corner>.tsv   per endpoint the worst path per path group, for max and min:
+#                        "PATH <max|min> <capture clock> <slack ps> <startpoint> <endpoint>",
+#                        preceded by "ENDPOINTS <flop D> <macro inputs> <outputs>" and ended by
+#                        "END" (a report without END is incomplete)
+#   <corner>_setup.rpt, <corner>_hold.rpt   the 20 worst paths per path group, in full
+
+foreach v {SYN_TOP SYN_NETLIST SYN_LIBS SYN_SDC SYN_CORNER SYN_OUT} {
+  if {![info exists ::env($v)] || $::env($v) eq ""} {
+    puts "synth_sta.tcl: $v not set"
+    exit 1
+  }
+}
+set top    $::env(SYN_TOP)
+set corner $::env(SYN_CORNER)
+set out    $::env(SYN_OUT)
+
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SYN_NETLIST)
+link_design $top
+read_sdc $::env(SYN_SDC)
+
+# Endpoints: data pins only (see above).
+set reg_d [list]
+foreach p [all_registers -data_pins] {
+  if {[lindex [split [get_full_name $p] /] end] eq "D"} {
+    lappend reg_d $p
+  }
+}
+set macro_in [list]
+foreach inst [get_cells -quiet *] {
+  set ref [get_property $inst ref_name]
+  if {[string match fakeram* $ref] || [string match fakeregfile* $ref]} {
+    foreach p [get_pins -quiet -of_objects $inst -filter "direction == input"] {
+      set n [lindex [split [get_full_name $p] /] end]
+      if {$n ni {clk wclk rclk}} {
+        lappend macro_in $p
+      }
+    }
+  }
+}
+set outs [all_outputs]
+set eps [concat $reg_d $macro_in $outs]
+
+set tsv [open $out/paths_$corner.tsv w]
+puts $tsv "ENDPOINTS\t[llength $reg_d]\t[llength $macro_in]\t[llength $outs]"
+foreach check {max min} {
+  if {[llength $eps] == 0} {
+    break
+  }
+  set pes [find_timing_paths -path_delay $check -to $eps -group_path_count 10000000 \
+             -endpoint_path_count 1]
+  foreach pe $pes {
+    set clk [get_property $pe endpoint_clock]
+    set clk_name [expr {$clk eq "" ? "none" : [get_name $clk]}]
+    set sp [get_full_name [get_property $pe startpoint]]
+    set ep [get_full_name [get_property $pe endpoint]]
+    puts $tsv [format "PATH\t%s\t%s\t%.2f\t%s\t%s" $check $clk_name [get_property $pe slack] $sp $ep]
+  }
+}
+puts $tsv "END"
+close $tsv
+
+if {[llength $eps] > 0} {
+  report_checks -path_delay max -to $eps -group_path_count 20 -endpoint_path_count 1 \
+    -fields {fanout} -digits 1 > $out/${corner}_setup.rpt
+  report_checks -path_delay min -to $eps -group_path_count 20 -endpoint_path_count 1 \
+    -fields {fanout} -digits 1 > $out/${corner}_hold.rpt
+}
+puts "synth_sta.tcl: $top $corner: [llength $reg_d] flop D, [llength $macro_in] macro inputs,\
+  [llength $outs] outputs"
+exit 0
