@@ -177,9 +177,10 @@ What it does, per run:
    clock with the RTL register names behind the netlist names; then the total, each unit
    counted as many times as ``bnf_top`` instantiates it.
 
-Unit by unit. The enterprise configuration does not fit one run: one channel sequencer alone is
-about 32,000 cells, so the design is several hundred thousand cells, far past what the machine
-lays out (about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
+Unit by unit. The enterprise configuration does not fit one run: its units add up to about 1.7
+million cells (one channel sequencer alone is about 32,000, the min-sum decoder about 330,000),
+far past what one synthesis run does in reasonable time and memory and what the machine lays out
+(about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
 ``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance (each
 ``.P (Q)`` of the instance becomes ``P`` = the configuration's ``Q``; ``syn/config.mk`` reads
 them from ``rtl/top/bnf_top.v``, so the list follows the RTL):
@@ -217,3 +218,20 @@ nothing yet. ``syn/synth_sta.tcl`` checks setup (max) and hold (min) on the D pi
 of a fakeram7 / fakeregfile macro except its clocks, and on every output port. Clocks are ideal
 and there are no wire parasitics or placement buffers, so the figures are optimistic for long
 wires and high fan-out nets; they rank the logic depth of each stage, the first thing to fix.
+
+Reading the reports. Each listed path carries its logic levels and its slowest stage (delay,
+cell, fan-out), and the failing endpoints are grouped by start and end register with the bit
+indices folded, so one line stands for one bus. Two kinds of failure are not logic depth:
+
+- One slow stage with a large fan-out to macro pins. Yosys/ABC does not see the macros' pin
+  capacitance (about 5 fF each, several standard-cell inputs), so a flop that drives the write
+  enable or address of tens of macros is left unbuffered and one inverter carries the whole
+  load. The flow's ``repair_design`` (floorplan and placement) builds the buffer tree; the RTL
+  can also register a copy of the signal per group of macros.
+- Hold misses of a picosecond or two at BC from a flop straight into a macro data pin: the
+  macros' hold time (50 ps) is a little above a flop's fastest clock-to-output, with ideal
+  clocks. Hold repair after clock-tree synthesis fixes these.
+
+The summary names the RTL register of each netlist flop (Yosys keeps the register name and adds
+a ``$_DFF..._`` suffix); a register that drives an output port directly may carry the port's name
+instead (``u_node.f_v`` in ``bnf_ldpc_ms`` is ``nd_f_v_q`` of ``bnf_ldpc_ms_node``).

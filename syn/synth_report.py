@@ -65,7 +65,8 @@ def read_stat(path):
 
 
 def read_paths(path):
-    """Endpoint counts and {(check, clock): {endpoint: (slack, startpoint)}} from the STA TSV."""
+    """Endpoint counts and {(check, clock): {endpoint: (slack, startpoint, stages)}} from the
+    STA TSV; stages is (logic levels, slowest stage ps, its cell, its fan-out) or None."""
     if not os.path.isfile(path):
         raise ReportError(f"{path}: missing")
     eps = None
@@ -81,17 +82,18 @@ def read_paths(path):
                     eps = tuple(int(x) for x in fields[1:])
                 except ValueError:
                     raise ReportError(f"{path}:{n}: can't parse: {line.strip()}")
-            elif fields[0] == "PATH" and len(fields) == 6 and eps is not None:
-                _, check, clock, slack, start, end = fields
+            elif fields[0] == "PATH" and len(fields) == 10 and eps is not None:
+                _, check, clock, slack, start, end, lv, sd, scell, sfo = fields
                 if check not in ("max", "min"):
                     raise ReportError(f"{path}:{n}: unknown check {check}")
                 try:
                     slack = float(slack)
+                    stage = None if lv == "-" else (int(lv), float(sd), scell, int(sfo))
                 except ValueError:
-                    raise ReportError(f"{path}:{n}: can't parse slack: {line.strip()}")
+                    raise ReportError(f"{path}:{n}: can't parse: {line.strip()}")
                 d = paths.setdefault((check, clock), {})
                 if end not in d or slack < d[end][0]:
-                    d[end] = (slack, start)
+                    d[end] = (slack, start, stage)
             elif fields[0] == "END" and len(fields) == 1 and eps is not None:
                 ended = True
             else:
@@ -158,6 +160,21 @@ def instance_counts(top_v, cfg_vh):
     return counts
 
 
+def fold(name):
+    """RTL name with bit and generate indices folded, to group the paths of one bus."""
+    return re.sub(r"\[\d+\]", "[*]", rtl_name(name))
+
+
+def stage_txt(stage):
+    if stage is None:
+        return ""
+    lv, sd, cell, fo = stage
+    if lv == 0:
+        return "  (0 levels: flop output straight to the endpoint)"
+    return (f"  ({lv} levels; slowest stage {sd:.0f} ps, "
+            f"{cell.replace('_ASAP7_75t_R', '')} fan-out {fo})")
+
+
 def fmt_slack(x):
     return f"{x:9.1f}"
 
@@ -210,18 +227,22 @@ def main():
                 errors.append(str(e))
                 print(f"   ERROR {e}")
                 continue
+            timed = len({e for (ch, _), d in paths.items() if ch == "max" for e in d})
             print(f"   {corner}: endpoints {eps[0]} flop D, {eps[1]} macro inputs, "
-                  f"{eps[2]} outputs")
+                  f"{eps[2]} outputs; {timed} timed, {sum(eps) - timed} not timed "
+                  "(constant, or no clocked start)")
             for check, cname in CHECKS:
                 clocks = sorted(c for (ch, c) in paths if ch == check)
                 for clock in clocks:
                     d = paths[(check, clock)]
-                    sl = sorted((s, st_, e) for e, (s, st_) in d.items())
+                    sl = sorted((s, st_, e, sg) for e, (s, st_, sg) in d.items())
                     wns = min(0.0, sl[0][0])
-                    tns = sum(s for s, _, _ in sl if s < 0)
-                    nf = sum(1 for s, _, _ in sl if s < 0)
+                    tns = sum(x[0] for x in sl if x[0] < 0)
+                    nf = sum(1 for x in sl if x[0] < 0)
                     row["t"][(corner, cname, clock)] = (wns, tns, nf, len(sl), sl[0][0])
-                    tt = tot_t.setdefault((corner, cname, clock), [0.0, 0.0, 0, 0])
+                    # the PHY clock of each adapter instance is one of phy_clk_<c>
+                    tclock = re.sub(r"^phy_clk_\d+$", "phy_clk_*", clock) if k > 1 else clock
+                    tt = tot_t.setdefault((corner, cname, tclock), [0.0, 0.0, 0, 0])
                     tt[0] = min(tt[0], wns)
                     tt[1] += k * tns
                     tt[2] += k * nf
@@ -233,11 +254,25 @@ def main():
                         failing.append(f"{u} {corner} {cname} {clock}: WNS {wns:.1f} ps, "
                                        f"{nf} failing endpoints")
                     if cname == "setup" or nf:
-                        for s, sp, ep in sl[:a.paths]:
+                        for s, sp, ep, sg in sl[:a.paths]:
                             if cname == "hold" and s >= 0:
                                 break
-                            print(f"      {s:9.1f}  {sp}  ->  {ep}")
+                            print(f"      {s:9.1f}  {sp}  ->  {ep}{stage_txt(sg)}")
                             print(f"                 [{rtl_name(sp)}  ->  {rtl_name(ep)}]")
+                    if nf:
+                        groups = {}
+                        for s, sp, ep, sg in sl:
+                            if s >= 0:
+                                break
+                            g = groups.setdefault((fold(sp), fold(ep)), [0, s, sg])
+                            g[0] += 1
+                            if g[2] is None:
+                                g[2] = sg
+                        print(f"      failing endpoints by register pair (indices folded), "
+                              f"{len(groups)} pairs:")
+                        for (fs, fe), (cnt, w, sg) in sorted(groups.items(),
+                                                             key=lambda x: x[1][1])[:a.paths]:
+                            print(f"      {w:9.1f} x{cnt:<5d} {fs}  ->  {fe}{stage_txt(sg)}")
         table.append(row)
 
     print()

@@ -15,9 +15,13 @@
 #
 # Writes, in SYN_OUT:
 #   paths_<corner>.tsv   per endpoint the worst path per path group, for max and min:
-#                        "PATH <max|min> <capture clock> <slack ps> <startpoint> <endpoint>",
-#                        preceded by "ENDPOINTS <flop D> <macro inputs> <outputs>" and ended by
-#                        "END" (a report without END is incomplete)
+#                        "PATH <max|min> <capture clock> <slack ps> <startpoint> <endpoint>
+#                        <levels> <slowest stage ps> <its cell> <its fanout>", the last four
+#                        for the 20 worst paths per check and clock, the worst failing path of
+#                        each start/end register pair, and other failing ones up to 3,000 per
+#                        check ("-" otherwise); preceded by "ENDPOINTS <flop D> <macro
+#                        inputs> <outputs>" and ended by "END" (a report without END is
+#                        incomplete)
 #   <corner>_setup.rpt, <corner>_hold.rpt   the 20 worst paths per path group, in full
 
 foreach v {SYN_TOP SYN_NETLIST SYN_LIBS SYN_SDC SYN_CORNER SYN_OUT} {
@@ -59,6 +63,35 @@ foreach inst [get_cells -quiet *] {
 set outs [all_outputs]
 set eps [concat $reg_d $macro_in $outs]
 
+# Logic levels of a path (cell outputs after the startpoint) and its slowest stage: delay, cell
+# and fan-out (an unbuffered net shows as one slow stage with a large fan-out).
+proc bnf_path_stages {pe} {
+  set levels 0
+  set worst -1.0
+  set worst_cell "-"
+  set worst_fo 0
+  set prev ""
+  set first 1
+  foreach pt [get_property $pe points] {
+    set pin [get_property $pt pin]
+    set arr [get_property $pt arrival]
+    set name [get_full_name $pin]
+    if {!$first && [string first / $name] >= 0 && [get_property $pin direction] eq "output"} {
+      incr levels
+      set d [expr {$arr - $prev}]
+      if {$d > $worst} {
+        set worst $d
+        set worst_cell [get_property [get_cells -of_objects $pin] ref_name]
+        set worst_fo [llength [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+                                 -filter "direction == input"]]
+      }
+    }
+    set first 0
+    set prev $arr
+  }
+  return [list $levels [format %.1f $worst] $worst_cell $worst_fo]
+}
+
 set tsv [open $out/paths_$corner.tsv w]
 puts $tsv "ENDPOINTS\t[llength $reg_d]\t[llength $macro_in]\t[llength $outs]"
 foreach check {max min} {
@@ -67,12 +100,56 @@ foreach check {max min} {
   }
   set pes [find_timing_paths -path_delay $check -to $eps -group_path_count 10000000 \
              -endpoint_path_count 1]
+  # Which paths get the stage analysis: the 20 worst per capture clock, and failing ones.
+  set rows [list]
+  set i 0
   foreach pe $pes {
     set clk [get_property $pe endpoint_clock]
     set clk_name [expr {$clk eq "" ? "none" : [get_name $clk]}]
+    lappend rows [list $i [get_property $pe slack] $clk_name]
+    incr i
+  }
+  # Failing paths: the worst of each start/end register pair (bit indices folded) first, then
+  # others while fewer than 3,000 have been analysed.
+  set detail [dict create]
+  set per_clock [dict create]
+  set pairs [dict create]
+  set sorted [lsort -real -index 1 $rows]
+  foreach r $sorted {
+    lassign $r i slack clk_name
+    dict incr per_clock $clk_name
+    if {[dict get $per_clock $clk_name] <= 20} {
+      dict set detail $i 1
+    }
+    if {$slack < 0} {
+      set pe [lindex $pes $i]
+      set key [regsub -all {\[[0-9]+\]} "[get_full_name [get_property $pe startpoint]]\
+        [get_full_name [get_property $pe endpoint]]" {[*]}]
+      if {![dict exists $pairs $key]} {
+        dict set pairs $key 1
+        dict set detail $i 1
+      }
+    }
+  }
+  foreach r $sorted {
+    lassign $r i slack clk_name
+    if {$slack >= 0 || [dict size $detail] >= 3000} {
+      break
+    }
+    dict set detail $i 1
+  }
+  foreach r $rows {
+    lassign $r i slack clk_name
+    set pe [lindex $pes $i]
     set sp [get_full_name [get_property $pe startpoint]]
     set ep [get_full_name [get_property $pe endpoint]]
-    puts $tsv [format "PATH\t%s\t%s\t%.2f\t%s\t%s" $check $clk_name [get_property $pe slack] $sp $ep]
+    if {[dict exists $detail $i]} {
+      set st [bnf_path_stages $pe]
+    } else {
+      set st [list - - - -]
+    }
+    puts $tsv [format "PATH\t%s\t%s\t%.2f\t%s\t%s\t%s" $check $clk_name $slack $sp $ep \
+                 [join $st "\t"]]
   }
 }
 puts $tsv "END"
