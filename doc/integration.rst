@@ -143,7 +143,8 @@ Synthesis and timing
 --------------------
 
 ``make synth`` synthesizes the design on ASAP7 with the stock OpenROAD flow (ORFS in
-``$FLOW_HOME``) and times the netlists with OpenSTA before placement. ``syn/config.mk`` is the
+``$FLOW_HOME``, which must be set) and times the netlists before placement (OpenSTA inside
+OpenROAD). ``syn/config.mk`` is the
 flow's design configuration, ``syn/synth.mk`` the make rules, ``syn/synth_sta.tcl`` the timing
 script and ``syn/synth_report.py`` the report reader.
 
@@ -169,9 +170,12 @@ What it does, per run:
    ``BNF_ASAP7`` (the RAM wrappers tile fakeram7 / fakeregfile macros for arrays over 4,096
    bits; the flow refuses larger inferred memories), and the macros' LEF and Liberty files in
    ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Corners ``WC`` (synthesis corner) and ``BC``.
-2. OpenSTA on the netlist (``results/asap7/<module>/base/1_2_yosys.v``) with
-   ``syn/bnf_top.sdc``, once with the WC Liberty files (SS, 0.63 V, 100 C) and once with the BC
-   ones (FF, 0.77 V, 25 C), macros included.
+2. OpenROAD on the netlist (``results/asap7/<module>/base/1_2_yosys.v``) with the platform's
+   LEF files and ``syn/bnf_top.sdc``, once with the WC Liberty files (SS, 0.63 V, 100 C) and
+   once with the BC ones (FF, 0.77 V, 25 C), macros included: ``repair_design`` (the electrical
+   repair that the flow makes before any timing-driven step: buffers for the libraries' slew,
+   capacitance and fan-out limits, with the platform's don't-use cells, no sizing for timing),
+   then the timing checks below.
 3. ``syn/synth_report.py``: per unit cell count, area and macros; per corner, clock and check
    the worst and total negative slack and the failing endpoints; the 20 worst setup paths per
    clock with the RTL register names behind the netlist names; then the total, each unit
@@ -216,8 +220,8 @@ What is timed before placement. Only data pins: the reset nets are not buffered 
 nothing yet. ``syn/synth_sta.tcl`` checks setup (max) and hold (min) on the D pin of every flop
 (``all_registers -data_pins`` without the SETN/RESETN pins it also returns), on every input pin
 of a fakeram7 / fakeregfile macro except its clocks, and on every output port. Clocks are ideal
-and there are no wire parasitics or placement buffers, so the figures are optimistic for long
-wires and high fan-out nets; they rank the logic depth of each stage, the first thing to fix.
+and there are no wire parasitics, so the figures are optimistic for long wires; they rank the
+logic depth of each stage, the first thing to fix.
 
 Reading the reports. Each listed path carries its logic levels and its slowest stage (delay,
 cell, fan-out), and the failing endpoints are grouped by start and end register with the bit
@@ -226,8 +230,10 @@ indices folded, so one line stands for one bus. Two kinds of failure are not log
 - One slow stage with a large fan-out to macro pins. Yosys/ABC does not see the macros' pin
   capacitance (about 5 fF each, several standard-cell inputs), so a flop that drives the write
   enable or address of tens of macros is left unbuffered and one inverter carries the whole
-  load. The flow's ``repair_design`` (floorplan and placement) builds the buffer tree; the RTL
-  can also register a copy of the signal per group of macros.
+  load: before ``repair_design`` a bank write enable of ``bnf_buf`` missed by 515 ps and the
+  write strobe of ``bnf_ldpc_ms`` by 261 ps. ``syn/synth_sta.tcl`` therefore times the netlist
+  after ``repair_design``, as the flow does (floorplan and placement); the RTL could also
+  register a copy of the signal per group of macros.
 - Hold misses of a picosecond or two at BC from a flop straight into a macro data pin: the
   macros' hold time (50 ps) is a little above a flop's fastest clock-to-output, with ideal
   clocks. Hold repair after clock-tree synthesis fixes these.

@@ -11,8 +11,7 @@
 # flow's logs, objects, reports, results), the STA reports under $(BUILD)/synth/<module>/sta/,
 # the summary in $(BUILD)/synth/summary.txt.
 
-FLOW_HOME   ?= /opt/orfs/flow
-STA         ?= sta
+OPENROAD    ?= openroad
 SYNTH_CFG   ?= enterprise
 SYNTH_MODE  ?= units
 SYNTH_JOBS  ?= 2
@@ -35,6 +34,8 @@ endif
 
 .PHONY: synth synth-report synth-clean
 synth:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] || \
+	  { echo "synth: FLOW_HOME does not name an OpenROAD flow (FAILED)"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synth: $(SYNTH_CFG), $(SYNTH_MODE): $(SYNTH_TOPS)"
 	@$(MAKE) --no-print-directory -k -j$(SYNTH_JOBS) $(addprefix synth-unit-,$(SYNTH_TOPS)); \
@@ -69,11 +70,16 @@ synth-unit-$(1):
 	  libs=$$$$($(SYNTH_ORFS) BNF_UNIT=$(1) print-$$$${corner}_LIB_FILES | \
 	            sed -n "s/^$$$${corner}_LIB_FILES: //p"); \
 	  [ -n "$$$$libs" ] || { echo "synth $(1): no $$$${corner}_LIB_FILES"; exit 1; }; \
+	  lefs=$$$$(for v in TECH_LEF SC_LEF ADDITIONAL_LEFS; do \
+	            $(SYNTH_ORFS) BNF_UNIT=$(1) print-$$$$v | sed -n "s/^$$$$v: //p"; done); \
+	  [ -n "$$$$lefs" ] || { echo "synth $(1): no LEF files"; exit 1; }; \
+	  dont=$$$$($(SYNTH_ORFS) BNF_UNIT=$(1) print-DONT_USE_CELLS | \
+	            sed -n "s/^DONT_USE_CELLS: //p"); \
 	  echo "synth $(1): STA $$$$corner"; \
-	  SYN_TOP=$(1) SYN_CORNER=$$$$corner SYN_LIBS="$$$$libs" \
-	  SYN_NETLIST=$$$$nl \
+	  SYN_TOP=$(1) SYN_CORNER=$$$$corner SYN_LIBS="$$$$libs" SYN_LEFS="$$$$lefs" \
+	  SYN_DONT_USE="$$$$dont" SYN_NETLIST=$$$$nl \
 	  SYN_SDC=syn/bnf_top.sdc SYN_OUT=$(SYNTH_DIR)/$(1)/sta \
-	  $(STA) -no_init -no_splash -exit syn/synth_sta.tcl \
+	  $(OPENROAD) -no_init -no_splash -exit syn/synth_sta.tcl \
 	    > $(SYNTH_DIR)/$(1)/sta/sta_$$$$corner.log 2>&1 \
 	    || { rm -f $$$$tsv; echo "synth $(1): STA $$$$corner FAILED"; \
 	         tail -n 20 $(SYNTH_DIR)/$(1)/sta/sta_$$$$corner.log; exit 1; }; \

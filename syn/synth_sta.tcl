@@ -1,8 +1,9 @@
 # Pre-placement STA of one synthesized netlist at one corner (OpenSTA; run by syn/synth.mk).
 #
 # Environment: SYN_TOP (module), SYN_NETLIST (the flow's 1_2_yosys.v), SYN_LIBS (the corner's
-# Liberty files: standard cells and macros), SYN_SDC (syn/bnf_top.sdc), SYN_CORNER (WC or BC),
-# SYN_OUT (output folder).
+# Liberty files: standard cells and macros), SYN_LEFS (technology, cell and macro LEF files),
+# SYN_DONT_USE (the platform's don't-use cells), SYN_SDC (syn/bnf_top.sdc), SYN_CORNER (WC or
+# BC), SYN_OUT (output folder). Run by openroad.
 #
 # Before placement only data pins are timed: the reset nets are not buffered yet (one net drives
 # every flop's SETN/RESETN), so recovery/removal checks say nothing. The endpoints are
@@ -11,7 +12,13 @@
 #   - every input pin of a fakeram7 / fakeregfile macro except its clocks (clk, wclk, rclk):
 #     address, data, enables, write mask, which have setup/hold checks in the macro Liberty,
 #   - every output port (set_output_delay of the SDC).
-# Setup (max) and hold (min) are checked on them with ideal clocks and no wire parasitics.
+# Setup (max) and hold (min) are checked on them with ideal clocks and no wire parasitics, after
+# the electrical repair that the flow makes before any timing-driven step (repair_design:
+# buffering for the libraries' slew, capacitance and fan-out limits, with the platform's
+# don't-use cells; no sizing for timing). Synthesis leaves a register that drives tens of macro
+# pins (a bank's write enable, the min-sum decoder's write strobe) as one unbuffered net, whose
+# single stage alone would miss the period: that is a buffer tree for the layout flow, not
+# logic depth.
 #
 # Writes, in SYN_OUT:
 #   paths_<corner>.tsv   per endpoint the worst path per path group, for max and min:
@@ -24,7 +31,7 @@
 #                        incomplete)
 #   <corner>_setup.rpt, <corner>_hold.rpt   the 20 worst paths per path group, in full
 
-foreach v {SYN_TOP SYN_NETLIST SYN_LIBS SYN_SDC SYN_CORNER SYN_OUT} {
+foreach v {SYN_TOP SYN_NETLIST SYN_LIBS SYN_LEFS SYN_SDC SYN_CORNER SYN_OUT} {
   if {![info exists ::env($v)] || $::env($v) eq ""} {
     puts "synth_sta.tcl: $v not set"
     exit 1
@@ -34,12 +41,19 @@ set top    $::env(SYN_TOP)
 set corner $::env(SYN_CORNER)
 set out    $::env(SYN_OUT)
 
+foreach lef $::env(SYN_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SYN_NETLIST)
 link_design $top
 read_sdc $::env(SYN_SDC)
+if {[info exists ::env(SYN_DONT_USE)] && $::env(SYN_DONT_USE) ne ""} {
+  set_dont_use $::env(SYN_DONT_USE)
+}
+repair_design
 
 # Endpoints: data pins only (see above).
 set reg_d [list]
