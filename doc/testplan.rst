@@ -88,6 +88,21 @@ Checks
 - Every read codeword predicted to reach the host: its 2,048 data bytes and its 32-byte record
   (metadata and CRC-32) compared byte by byte with host memory, which was filled with a pattern
   before the read.
+- Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``): a passive
+  monitor bound to the top level records the recovery controller's handshakes (codeword
+  arrivals, bit-flip and min-sum results, min-sum jobs, re-read requests, codeword reports); a
+  result is attributed to the codeword that last arrived in the slot its context names
+  ("Recovery controller", "Contexts"). Each codeword's decoder runs in order (bit-flip, hard
+  min-sum, soft min-sum; success, iterations, flips), its re-read requests (offset set, soft)
+  and its report (status, tier, most iterations, flips, retry steps, CRC flag) must equal the
+  model's decode history, which the model computes by running the codec model on the exact
+  bits the die model returns for every read (randomizer included); the die's array reads of
+  the page during the command must match the predicted read offsets and read-offset feature
+  bytes, and every change of those bytes must follow a set features of the read-offset
+  feature address on the bus; a codeword with a CRC mismatch must have the decoder's (wrong)
+  output in host memory. The error-log record of each failed command is compared field by
+  field with the prediction (command id, status, tag, row, die, ring, failed-codeword mask,
+  highest tier, retry steps, most iterations, CRC mismatch).
 - Every program that completes OK: the page the die model holds equals the model's image.
 - Every erase that completes OK: the block holds no data.
 - At the end of every test, with no command outstanding, the buffer's free slot count
@@ -107,7 +122,13 @@ Cover points
   feature, stuck, multi-plane wait);
 - ``cg_dec``: decoder outcome of each checked codeword, tier crossed with iteration bucket;
 - ``cg_axi``: AXI response by direction (OKAY, SLVERR, DECERR);
-- ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume.
+- ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume;
+- ``cg_rcv``: the tier each per-codeword-checked codeword ended at, crossed with its outcome
+  (corrected, uncorrectable, CRC mismatch after a zero syndrome);
+- ``cg_ladder``: the retry steps a codeword went through (1 to 8), and whether the last step
+  corrected it;
+- ``cg_soft_llr``: the combiner table entries (``t = {b2, b1, b0}``, 0 to 7) that the soft
+  decodes used.
 
 Top-level tests
 ---------------
@@ -152,6 +173,25 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        8-cycle latency without backpressure: prints ``MEASURE read_latency_core_cycles <n>
        target <= 1000``, from the last PHY data word to the completion entry's write; a figure
        above the target fails the test
+   * - ``recovery_tiers`` (31)
+     - a full-length retry ladder (8 steps; offset sets -3, +3, -9, +9, -15, +15, -21, +21,
+       distinct values in the other feature bytes), reliability-mode read errors, two codewords
+       per page, bit-flip and min-sum limits 8 and 10; one page per case, its read-offset
+       optimum and cell noise picked from a short candidate list by asking the model which
+       outcome each gives: bit-flip (tier 0), hard min-sum (tier 1), each ladder step k = 0 .. 7
+       with the page optimum at RETRY_SET[k] (tier 2, k + 1 steps), soft decoding where every
+       offset set fails hard decoding (tier 3), uncorrectable after soft decoding (UNCORR);
+       the reads run together across the dies with the per-codeword checks; then two reads on
+       dies that went through the ladder, which must read at the default offset again; the
+       UNCORR command's error-log record; prints one ``MEASURE`` line per case
+   * - ``crc_miscorrect`` (32)
+     - the die model adds a valid non-zero codeword (random information bits encoded by the
+       codec model) to the cells of codeword 0 of a page: zero syndrome, wrong CRC. Cases, each
+       with the model-picked optimum and noise: clean (tier 0, no iteration; read with the
+       page's intact codeword 1: failed-codeword mask 01h), a few errors that bit-flip
+       corrects, errors that only hard min-sum corrects, only ladder step 2, only soft
+       decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
+       host memory as the model predicts and the CRC-mismatch bit in its error-log record
 
 Status
 ------

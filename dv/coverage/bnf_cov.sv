@@ -69,6 +69,27 @@ class bnf_cov;
     x_tier_iter: cross cp_tier, cp_iter;
   endgroup
 
+  // Recovery ladder, from the per-codeword checks: the tier each codeword ended at by outcome
+  // (0 corrected, 1 uncorrectable, 2 CRC mismatch after a zero syndrome), the retry steps a
+  // codeword went through (and whether its last step corrected it), and the combiner table
+  // entries that soft decodes used.
+  covergroup cg_rcv with function sample (int tier, int outcome);
+    cp_tier: coverpoint tier {
+      bins bit_flip = {0}; bins hard_min_sum = {1}; bins retry = {2}; bins soft_ms = {3};
+    }
+    cp_outcome: coverpoint outcome {bins ok = {0}; bins uncorr = {1}; bins crc_mismatch = {2};}
+    x_tier_outcome: cross cp_tier, cp_outcome;
+  endgroup
+
+  covergroup cg_ladder with function sample (int step, bit corrected);
+    cp_step: coverpoint step {bins step[] = {[1 : 8]};}
+    cp_corrected: coverpoint corrected {bins passed = {0}; bins corrected = {1};}
+  endgroup
+
+  covergroup cg_soft_llr with function sample (int t);
+    cp_entry: coverpoint t {bins entry[] = {[0 : 7]};}
+  endgroup
+
   covergroup cg_axi with function sample (int is_write, int resp);
     cp_dir: coverpoint is_write {bins read = {0}; bins write = {1};}
     cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
@@ -101,6 +122,13 @@ class bnf_cov;
     }
   endgroup
 
+  // The recovery-ladder groups.
+  function void new_rcv_groups();
+    cg_rcv = new();
+    cg_ladder = new();
+    cg_soft_llr = new();
+  endfunction
+
   function new();
     cg_desc = new();
     cg_cpl  = new();
@@ -108,6 +136,7 @@ class bnf_cov;
     cg_dec  = new();
     cg_axi  = new();
     cg_phy  = new();
+    new_rcv_groups();
   endfunction
 
 endclass

@@ -59,6 +59,7 @@ class bnf_env;
     model = new(fw, mem, err);
     sb = new(mem, fw, cov);
     sb.model = model;
+    sb.trk = new();
     sb.dies = new[NUM_DIES];
     foreach (dies[d]) sb.dies[d] = dies[d];
     next_cid = 16'h0001;

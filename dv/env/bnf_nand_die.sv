@@ -48,7 +48,14 @@ class bnf_nand_die;
     int              row;
     int              offset;
     longint unsigned cycle;
+    logic [31:0]     feat;    // the four read-offset feature bytes in force at the read
   } read_rec_t;
+
+  typedef struct {
+    logic [7:0]      addr;
+    logic [31:0]     data;
+    longint unsigned cycle;
+  } feat_rec_t;
 
   // Identity
   int die;
@@ -146,6 +153,7 @@ class bnf_nand_die;
   // Log and statistics
   longint unsigned cycle;
   read_rec_t read_log[$];
+  feat_rec_t feat_log[$];  // every set features, when it took effect
   int unsigned n_reads;
   int unsigned n_progs;
   int unsigned n_erases;
@@ -323,6 +331,7 @@ class bnf_nand_die;
       r.row = row;
       r.offset = page_offset[plane];
       r.cycle = cycle;
+      r.feat = features.exists(int'(feat_read_offset)) ? features[int'(feat_read_offset)] : 32'h0;
       read_log.push_back(r);
     end
     n_reads++;
@@ -335,7 +344,9 @@ class bnf_nand_die;
     int n;
     int pos[$];
     byte unsigned stored[];
-    if (err == null || err.mode == ERR_ZERO) return;
+    if (err == null) return;
+    if (err.mode == ERR_ZERO && !err.xor_pat.exists((longint'(die) << 20) | page_row[plane]))
+      return;
     r = b / err.region_bytes;
     if (region_done[plane].exists(r)) return;
     region_done[plane][r] = 1'b1;
@@ -343,6 +354,11 @@ class bnf_nand_die;
     n = (lo + err.region_bytes > PAGE_BYTES) ? PAGE_BYTES - lo : err.region_bytes;
     stored = new[n];
     foreach (stored[i]) stored[i] = page_reg[plane][lo+i];
+    // An erased page reads as it is; a programmed one through what its cells hold.
+    if (pages.exists(page_row[plane])) begin
+      err.cells(die, page_row[plane], lo, stored);
+      foreach (stored[i]) page_reg[plane][lo+i] = stored[i];
+    end
     err.flips(die, page_row[plane], page_offset[plane], lo, n, stored, pos);
     foreach (pos[i]) page_reg[plane][pos[i]>>3] ^= byte'(1 << (pos[i] & 7));
   endfunction
@@ -804,6 +820,13 @@ class bnf_nand_die;
       end
       BK_FEAT_SET: begin
         features[int'(feat_addr)] = feat_in;
+        begin
+          feat_rec_t f;
+          f.addr  = feat_addr;
+          f.data  = feat_in;
+          f.cycle = cycle;
+          feat_log.push_back(f);
+        end
       end
       default: ;
     endcase

@@ -11,6 +11,11 @@
 // codeword region (region_bytes) at offset o, at hashed positions (the same first positions at
 // every offset); ERR_ZERO flips nothing. The die model and the reference model call the same
 // function with the same stored bytes.
+//
+// Per page, set_sigma gives the page its own cell noise (a worn page: errors at every offset),
+// and add_xor adds a fixed pattern to the cells of one byte range of a page (the cells hold the
+// programmed bits XOR the pattern, before the read errors): a valid non-zero codeword added
+// this way leaves the syndrome zero while the CRC-32 no longer matches.
 class bnf_nand_err;
 
   bnf_err_mode_e mode;
@@ -21,6 +26,10 @@ class bnf_nand_err;
   int            opt_page[longint];  // key: die << 20 | row
   int            fixed_n[int];  // offset -> errors per codeword region
   int            region_bytes;
+
+  // Per page (key die << 20 | row): cell noise, and patterns added to the cells by first byte
+  real           sigma_page[longint];
+  byte unsigned  xor_pat[longint][int]                                                     [];
 
   function new(int unsigned seed);
     this.seed    = seed;
@@ -51,6 +60,36 @@ class bnf_nand_err;
     return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
   endfunction
 
+  function void set_sigma(int die, int row, real s);
+    sigma_page[(longint'(die)<<20)|row] = s;
+  endfunction
+
+  function real sigma_of(int die, int row);
+    longint k;
+    k = (longint'(die) << 20) | row;
+    return sigma_page.exists(k) ? sigma_page[k] : sigma;
+  endfunction
+
+  // The cells of page bytes [byte_lo, byte_lo + pat.size()) hold the stored bits XOR pat.
+  function void add_xor(int die, int row, int byte_lo, const ref byte unsigned pat[]);
+    xor_pat[(longint'(die)<<20)|row][byte_lo] = pat;
+  endfunction
+
+  // What the cells of bytes [byte_lo, byte_lo + data.size()) hold: data (the stored bytes) with
+  // every pattern of add_xor that overlaps the range applied.
+  function void cells(int die, int row, int byte_lo, ref byte unsigned data[]);
+    longint k;
+    k = (longint'(die) << 20) | row;
+    if (!xor_pat.exists(k)) return;
+    foreach (xor_pat[k][lo]) begin
+      for (int i = 0; i < xor_pat[k][lo].size(); i++) begin
+        int b;
+        b = lo + i - byte_lo;
+        if (b >= 0 && b < data.size()) data[b] ^= xor_pat[k][lo][i];
+      end
+    end
+  endfunction
+
   function void set_optimum(int die, int row, int opt);
     opt_page[(longint'(die)<<20)|row] = opt;
   endfunction
@@ -70,7 +109,9 @@ class bnf_nand_err;
     case (mode)
       ERR_RELIAB: begin
         real v;
-        v = real'(offset - optimum(die, row)) * step;
+        real sg;
+        v  = real'(offset - optimum(die, row)) * step;
+        sg = sigma_of(die, row);
         for (int i = 0; i < nbytes; i++) begin
           for (int k = 0; k < 8; k++) begin
             int  n;
@@ -78,7 +119,7 @@ class bnf_nand_err;
             real vt;
             n  = 8 * (byte_lo + i) + k;
             b  = data[i][k];
-            vt = (b ? -1.0 : 1.0) + sigma * gauss(die, row, n);
+            vt = (b ? -1.0 : 1.0) + sg * gauss(die, row, n);
             if ((vt < v) != b) pos.push_back(n);
           end
         end

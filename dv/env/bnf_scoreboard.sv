@@ -8,6 +8,15 @@
 // program that completes OK the die must hold the predicted page image; for an erase, the
 // block must read erased. A completion nobody waits for, a second one for a command, and a
 // command left without completion at the end are errors.
+//
+// Per-codeword checks (chk_cw, off unless a test sets it, as they need the bound decode
+// monitor's events and one outstanding command per page): for each codeword of a read, its
+// decoder runs in order (bit-flip, hard min-sum, soft min-sum: ok, iterations, flips), its
+// re-read requests (offset set, soft) and its rc_cw report (status, tier, most iterations,
+// flips, retry steps, CRC flag) against the model's decode history; the host data of a
+// codeword whose CRC did not match (the decoder's wrong output, which the DMA wrote before its
+// check); and the die's array reads of the page during the command (read offsets and the
+// read-offset feature bytes, each change preceded by its set features on the bus).
 class bnf_scoreboard;
 
   bnf_axi_mem   mem;
@@ -25,6 +34,12 @@ class bnf_scoreboard;
   int unsigned  n_mismatch;
   event         cpl_ev;
 
+  // Per-codeword checks
+  bnf_dec_track trk;
+  bit           chk_cw;
+  int unsigned  n_cw_checked;
+  int unsigned  n_reads_checked;
+
   function new(bnf_axi_mem mem, bnf_firmware fw, bnf_cov cov);
     this.mem = mem;
     this.fw  = fw;
@@ -33,6 +48,7 @@ class bnf_scoreboard;
 
   function void expect_cpl(bnf_tlm_pred p);
     pend.push_back(p);
+    if (chk_cw && p.d.opc == DOP_READ) trk.rd_start[int'(p.d.cid)] = dies[p.d.die].read_log.size();
   endfunction
 
   function void mismatch(bnf_tlm_pred p, string what);
@@ -107,12 +123,142 @@ class bnf_scoreboard;
           if (cov != null) cov.cg_dec.sample(p.cw_tier[i], p.cw_iter[i]);
         end
       end
+      if (chk_cw && p.predictable && p.status == c.status()) check_cw(p, c);
     end
     if (d.opc == DOP_PROGRAM && p.status == ST_OK && c.status() == ST_OK) check_page(p);
     if (d.opc == DOP_ERASE && p.status == ST_OK && c.status() == ST_OK) check_erased(p);
     done_q.push_back(p);
     done_cpl.push_back(c);
     ->cpl_ev;
+  endfunction
+
+  // The per-codeword checks of a read whose completion matched its predicted status.
+  function void check_cw(bnf_tlm_pred p, bnf_cpl c);
+    for (int i = 0; i < p.n_cw; i++) begin
+      bnf_dec_track::rec_t r;
+      int unsigned exp_dec[$];
+      int unsigned exp_rrd[$];
+      string sx;
+      string sg;
+      r = trk.take(c.tag(), p.d.cw_start + i);
+      foreach (p.dec_hist[j]) if ((p.dec_hist[j] >> 28) == i) exp_dec.push_back(p.dec_hist[j]);
+      foreach (p.rrd_hist[j]) if ((p.rrd_hist[j] >> 28) == i) exp_rrd.push_back(p.rrd_hist[j]);
+      sx = "";
+      sg = "";
+      foreach (exp_dec[j]) sx = {sx, " ", bnf_dec_track::sdec(exp_dec[j] & 32'h0FFF_FFFF)};
+      foreach (r.dec[j]) sg = {sg, " ", bnf_dec_track::sdec(r.dec[j])};
+      if (sx != sg)
+        mismatch(p, $sformatf("codeword %0d: decoder runs [%s ], expected [%s ]", i, sg, sx));
+      if (r.rrd.size() != exp_rrd.size()) begin
+        mismatch(p, $sformatf(
+                 "codeword %0d: %0d re-read requests, expected %0d", i, r.rrd.size(), exp_rrd.size()
+                 ));
+      end else begin
+        foreach (r.rrd[j]) begin
+          bit is_soft;
+          is_soft = exp_rrd[j][8];
+          if (r.rrd[j][8] != is_soft || (!is_soft && r.rrd[j][3:0] != exp_rrd[j][3:0]))
+            mismatch(p, $sformatf(
+                     "codeword %0d: re-read %0d soft %0d set %0d, expected soft %0d set %0d",
+                     i,
+                     j,
+                     r.rrd[j][8],
+                     r.rrd[j][3:0],
+                     is_soft,
+                     exp_rrd[j][3:0]
+                     ));
+        end
+      end
+      if (r.n_rpt != 1) begin
+        mismatch(p, $sformatf("codeword %0d: %0d reports on rc_cw, expected 1", i, r.n_rpt));
+      end else if (r.rpt.status != int'(p.cw_status[i]) || r.rpt.tier != p.cw_tier[i] ||
+                   r.rpt.iter != p.cw_iter[i] || r.rpt.flips != p.cw_flips[i] ||
+                   r.rpt.retry != p.cw_retry[i] || r.rpt.crc != p.cw_crc[i]) begin
+        mismatch(p, $sformatf(
+                 "codeword %0d: report status %02h tier %0d iter %0d flips %0d retry %0d %s%s",
+                 i,
+                 r.rpt.status,
+                 r.rpt.tier,
+                 r.rpt.iter,
+                 r.rpt.flips,
+                 r.rpt.retry,
+                 $sformatf(
+                     "crc %0d, ", r.rpt.crc
+                 ),
+                 $sformatf(
+                     "expected %02h tier %0d iter %0d flips %0d retry %0d crc %0d",
+                     p.cw_status[i],
+                     p.cw_tier[i],
+                     p.cw_iter[i],
+                     p.cw_flips[i],
+                     p.cw_retry[i],
+                     p.cw_crc[i]
+                 )
+                 ));
+      end
+      // A CRC mismatch: the decoder's (wrong) output went to the host before the check.
+      if (p.cw_crc[i]) check_sector(p, i);
+      if (cov != null) begin
+        cov.cg_rcv.sample(p.cw_tier[i], p.cw_crc[i] ? 2 : (p.cw_status[i] == ST_OK) ? 0 : 1);
+        if (p.cw_retry[i] > 0) cov.cg_ladder.sample(p.cw_retry[i], p.cw_tier[i] == TIER_RETRY);
+      end
+      n_cw_checked++;
+    end
+    if (cov != null) foreach (p.soft_t[t]) if (p.soft_t[t] != 0) cov.cg_soft_llr.sample(t);
+    check_reads(p);
+  endfunction
+
+  // The die's array reads of the command's page since its submission against the predicted
+  // ones (as multisets: the codewords of a command escalate independently), and a set features
+  // of the read-offset feature address before every read whose feature bytes changed.
+  function void check_reads(bnf_tlm_pred p);
+    bnf_nand_die die;
+    int start;
+    string got[$];
+    string exp[$];
+    die = dies[p.d.die];
+    if (!trk.rd_start.exists(int'(p.d.cid))) begin
+      mismatch(p, "no read-log mark for the command");
+      return;
+    end
+    start = trk.rd_start[int'(p.d.cid)];
+    trk.rd_start.delete(int'(p.d.cid));
+    for (int j = start; j < die.read_log.size(); j++) begin
+      logic [31:0] prev_feat;
+      longint unsigned prev_cycle;
+      bit seen;
+      if (die.read_log[j].row != int'(p.d.row)) continue;
+      got.push_back($sformatf("%0d/%08h", die.read_log[j].offset, die.read_log[j].feat));
+      prev_feat  = (j == 0) ? 32'h0 : die.read_log[j-1].feat;
+      prev_cycle = (j == 0) ? 0 : die.read_log[j-1].cycle;
+      if (die.read_log[j].feat != prev_feat) begin
+        seen = 1'b0;
+        foreach (die.feat_log[f])
+        if (die.feat_log[f].addr == die.feat_read_offset &&
+            die.feat_log[f].data == die.read_log[j].feat && die.feat_log[f].cycle > prev_cycle &&
+            die.feat_log[f].cycle <= die.read_log[j].cycle)
+          seen = 1'b1;
+        if (!seen)
+          mismatch(p, $sformatf(
+                   "read at offset feature %08h (before: %08h) without its set features",
+                   die.read_log[j].feat,
+                   prev_feat
+                   ));
+      end
+      n_reads_checked++;
+    end
+    foreach (p.rd_off[j]) exp.push_back($sformatf("%0d/%08h", p.rd_off[j], p.rd_feat[j]));
+    got.sort();
+    exp.sort();
+    if (got != exp) begin
+      string sg;
+      string sx;
+      sg = "";
+      sx = "";
+      foreach (got[j]) sg = {sg, " ", got[j]};
+      foreach (exp[j]) sx = {sx, " ", exp[j]};
+      mismatch(p, $sformatf("array reads (offset/feature) [%s ], expected [%s ]", sg, sx));
+    end
   endfunction
 
   function void check_sector(bnf_tlm_pred p, int i);

@@ -20,6 +20,12 @@ class bnf_tlm_model;
   localparam int WS_INFO = 5;
   localparam int WS_CW = 6;
   localparam int LW_0 = 0;
+  localparam int WS_X = 7;  // scratch codeword of make_codeword
+
+  // Decoder kinds of a decode-history entry (bnf_tlm_pred::dec_hist)
+  localparam int DK_BF = 0;
+  localparam int DK_MS = 1;
+  localparam int DK_SOFT = 2;
 
   bnf_firmware fw;
   bnf_axi_mem mem;
@@ -226,6 +232,7 @@ class bnf_tlm_model;
     k   = key(die, row);
     b   = new[cwb];
     for (int i = 0; i < cwb; i++) b[i] = img.exists(k) ? img[k][cwb*cw+i] : 8'hFF;
+    if (img.exists(k)) err.cells(die, row, cwb * cw, b);
     err.flips(die, row, offset, cwb * cw, cwb, b, pos);
     foreach (pos[i]) begin
       int n;
@@ -266,38 +273,52 @@ class bnf_tlm_model;
     ok   = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
     iter = (it > iter) ? it : iter;
     flips += fl;
+    p.dec_hist.push_back(dec_entry(i, DK_BF, ok, it, fl));
     // Tier 1: hard min-sum on the same read
     if (!ok) begin
       tier = TIER_MS_HARD;
       bnf_m_hard_llr(code, WS_RAW, LW_0);
       ok   = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
       iter = (it > iter) ? it : iter;
+      p.dec_hist.push_back(dec_entry(i, DK_MS, ok, it, 0));
     end
     // Tier 2: the retry ladder
     for (int s = 0; !ok && s < fw.retry_steps; s++) begin
       tier = TIER_RETRY;
       retry = s + 1;
       feat_unknown[longint'(die)] = 1'b1;
+      p.rrd_hist.push_back((32'(i) << 28) | 32'(s));
+      p.rd_off.push_back(offset_of_set(s));
+      p.rd_feat.push_back(feat_of_set(s));
       read_bits(die, row, cw, code, offset_of_set(s), WS_RAW);
       ok   = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
       iter = (it > iter) ? it : iter;
       flips += fl;
+      p.dec_hist.push_back(dec_entry(i, DK_BF, ok, it, fl));
       if (!ok) begin
         bnf_m_hard_llr(code, WS_RAW, LW_0);
         ok   = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
         iter = (it > iter) ? it : iter;
+        p.dec_hist.push_back(dec_entry(i, DK_MS, ok, it, 0));
       end
     end
     // Tier 3: soft min-sum on three reads
     if (!ok) begin
       tier = TIER_SOFT;
       feat_unknown[longint'(die)] = 1'b1;
+      p.rrd_hist.push_back((32'(i) << 28) | 32'h100);
+      for (int r = 0; r < 3; r++) begin
+        p.rd_off.push_back(offset_of_set(fw.soft_set[r]));
+        p.rd_feat.push_back(feat_of_set(fw.soft_set[r]));
+      end
       read_bits(die, row, cw, code, offset_of_set(fw.soft_set[0]), WS_S0);
       read_bits(die, row, cw, code, offset_of_set(fw.soft_set[1]), WS_S1);
       read_bits(die, row, cw, code, offset_of_set(fw.soft_set[2]), WS_S2);
       bnf_m_combine(code, WS_S0, WS_S1, WS_S2, LW_0);
+      count_triples(code, p);
       ok   = bnf_m_ms_decode(code, 1, LW_0, WS_DEC, it) == 1;
       iter = (it > iter) ? it : iter;
+      p.dec_hist.push_back(dec_entry(i, DK_SOFT, ok, it, 0));
     end
     if (flips > 65535) flips = 65535;
     p.cw_tier[i]  = tier;
@@ -324,6 +345,86 @@ class bnf_tlm_model;
     end
   endfunction
 
+  function int unsigned dec_entry(int i, int kind, bit ok, int it, int fl);
+    return (32'(i) << 28) | (32'(kind) << 26) | (32'(ok) << 25) | (32'(it & 63) << 16) |
+        32'(fl & 16'hFFFF);
+  endfunction
+
+  // The four read-offset feature bytes of offset set s (zero for the default set).
+  function logic [31:0] feat_of_set(int set);
+    if (set < 0 || set >= 8) return 32'h0;
+    return fw.retry_set[set];
+  endfunction
+
+  // Soft reads in WS_S0 .. WS_S2: how many bits select each combiner table entry.
+  function void count_triples(int code, bnf_tlm_pred p);
+    int nw;
+    nw = (n_b[code] << z_log2[code]) / 32;
+    for (int w = 0; w < nw; w++) begin
+      logic [31:0] b0;
+      logic [31:0] b1;
+      logic [31:0] b2;
+      b0 = bnf_m_ws_get(WS_S0, w);
+      b1 = bnf_m_ws_get(WS_S1, w);
+      b2 = bnf_m_ws_get(WS_S2, w);
+      for (int k = 0; k < 32; k++) p.soft_t[{b2[k], b1[k], b0[k]}]++;
+    end
+  endfunction
+
+  // A valid codeword of code from random information bits (seeded), randomizer off, as page
+  // bytes: added to a stored codeword it keeps the syndrome zero (the sum of two codewords is a
+  // codeword) while the CRC-32 of the information part no longer matches.
+  function void make_codeword(int code, int unsigned seed, ref byte unsigned cw[]);
+    int nw;
+    bnf_m_ws_clear(WS_INFO);
+    nw = INFO_BITS / 32;
+    for (int w = 0; w < nw; w++) begin
+      int unsigned x;
+      x = seed ^ (32'(w) * 32'h9E37_79B9);
+      x = x ^ (x >> 15);
+      x = x * 32'h2C1B_3C6D;
+      x = x ^ (x >> 12);
+      x = x * 32'h297A_2D39;
+      x = x ^ (x >> 15);
+      bnf_m_ws_set(WS_INFO, w, x);
+    end
+    bnf_m_encode(code, WS_INFO, WS_X);
+    if (bnf_m_check(code, WS_X) != 1)
+      bnf_report::error("model", "added codeword does not satisfy H*c = 0");
+    bytes_from_ws(WS_X, cw_bytes[code], cw);
+  endfunction
+
+  // What predict would say of codeword cw of (die, row) read alone, without changing the
+  // model's state: for tests that look for an error setting that lands on a given tier.
+  function bnf_tlm_pred probe_cw(int die, int row, int cw, int code);
+    bnf_tlm_pred p;
+    bnf_desc d;
+    bit fu_had;
+    bit fu_val;
+    d = new();
+    d.die = die;
+    d.row = row[19:0];
+    d.cw_start = cw;
+    d.cw_count = 1;
+    d.code = code;
+    p = new(d);
+    p.n_cw = 1;
+    p.cw_status = new[1];
+    p.cw_tier = new[1];
+    p.cw_iter = new[1];
+    p.cw_flips = new[1];
+    p.cw_retry = new[1];
+    p.cw_crc = new[1];
+    p.exp_data = new[SECTOR_DATA_BYTES];
+    p.exp_rec = new[META_REC_BYTES];
+    fu_had = feat_unknown.exists(longint'(die));
+    fu_val = fu_had ? feat_unknown[longint'(die)] : 1'b0;
+    predict_cw(die, row, cw, code, p, 0);
+    if (fu_had) feat_unknown[longint'(die)] = fu_val;
+    else if (feat_unknown.exists(longint'(die))) feat_unknown.delete(longint'(die));
+    return p;
+  endfunction
+
   function void predict_read(bnf_tlm_pred p);
     bnf_desc d;
     int iter_max;
@@ -347,6 +448,8 @@ class bnf_tlm_model;
     retry_max = 0;
     flips_sum = 0;
     crc_any   = 1'b0;
+    p.rd_off.push_back(0);
+    p.rd_feat.push_back(32'h0);
     for (int i = 0; i < d.cw_count; i++) begin
       predict_cw(d.die, int'(d.row), d.cw_start + i, d.code, p, i);
       if (p.cw_iter[i] > iter_max) iter_max = p.cw_iter[i];

@@ -25,6 +25,15 @@ class bnf_tlm_pred;
   byte unsigned exp_data[];  // n_cw * 2048
   byte unsigned exp_rec[];  // n_cw * 32
 
+  // Reads, the decode history of every codeword in decode order: the decoder runs, the
+  // re-read requests and the array reads the die performs (the recovery ladder of the
+  // Recovery controller page).
+  int unsigned dec_hist[$];  // [31:28] codeword, [27:26] DK_*, [25] ok, [21:16] iter, [15:0] flips
+  int unsigned rrd_hist[$];  // re-read request: [31:28] codeword, [8] soft, [3:0] oset
+  int rd_off[$];  // array reads: the signed read offset of each
+  logic [31:0] rd_feat[$];  // and the read-offset feature bytes in force
+  int unsigned soft_t[8];  // soft decodes: bits per combiner table entry t = {b2, b1, b0}
+
   // Programs: the page image (PAGE_BYTES)
   byte unsigned page_img[];
 

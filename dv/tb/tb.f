@@ -10,6 +10,8 @@ bnf_apb_if.sv
 bnf_axi_if.sv
 bnf_phy_if.sv
 bnf_ctl_if.sv
+bnf_dec_mon_pkg.sv
 ../env/bnf_env_pkg.sv
 ../tests/bnf_tests_pkg.sv
+bnf_dec_mon.sv
 bnf_tb.sv

@@ -20,6 +20,9 @@
 `include "bnf_test_pe_fail.sv"
 `include "bnf_test_wcrc_err.sv"
 `include "bnf_test_read_throughput.sv"
+`include "bnf_test_rcv_base.sv"
+`include "bnf_test_recovery_tiers.sv"
+`include "bnf_test_crc_miscorrect.sv"
 
 // The directed test named name, or null.
 function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env env);
@@ -82,6 +85,14 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "read_throughput": begin
       bnf_test_read_throughput t = new(env);
+      return t;
+    end
+    "recovery_tiers": begin
+      bnf_test_recovery_tiers t = new(env);
+      return t;
+    end
+    "crc_miscorrect": begin
+      bnf_test_crc_miscorrect t = new(env);
       return t;
     end
     default: return null;

@@ -1,0 +1,119 @@
+// bnf_dec_track: per-codeword decode records built from the bound monitor's events
+// (bnf_dec_mon_pkg), for the scoreboard's per-codeword checks.
+//
+// A decoder result names a context, which is a slot that its codeword owns (Recovery
+// controller, "Contexts"): every arrival of read data in a slot names the codeword (tag,
+// codeword index) that the slot holds, so a result for context s belongs to the codeword that
+// last arrived in slot s. Per codeword (key tag << 3 | cw) the record holds its decoder runs in
+// order (bit-flip, hard or soft min-sum, with ok, iterations and flips), its re-read requests
+// and its report on rc_cw. take() hands a codeword's record over and forgets it; the queue
+// manager reuses a tag only after the command's completion, so keys never mix.
+class bnf_dec_track;
+
+  typedef struct {
+    int unsigned dec[$];  // [27:26] kind, [25] ok, [21:16] iter, [15:0] flips
+    int unsigned rrd[$];  // [8] soft, [3:0] oset
+    bit has_rpt;
+    int n_rpt;
+    bnf_dec_mon_pkg::dev_t rpt;
+  } rec_t;
+
+  int slot_key[int];  // slot -> key of the codeword whose data it holds
+  bit ms_soft[int];  // context -> its min-sum job is soft
+  rec_t recs[int];
+  int rd_start[int];  // command id -> its die's read-log size at submission (scoreboard)
+  int unsigned n_events;
+  int unsigned n_orphans;
+  string first_orphan;
+
+  function new();
+  endfunction
+
+  function void enable(bit on);
+    bnf_dec_mon_pkg::enable = on;
+  endfunction
+
+  function int key(int tag, int cw);
+    return (tag << 3) | (cw & 7);
+  endfunction
+
+  function void orphan(string what);
+    if (n_orphans == 0) first_orphan = what;
+    n_orphans++;
+    bnf_report::error("dec_track", what);
+  endfunction
+
+  function void touch(int k);
+    if (!recs.exists(k)) begin
+      rec_t r;
+      r.has_rpt = 1'b0;
+      r.n_rpt   = 0;
+      recs[k]   = r;
+    end
+  endfunction
+
+  // Consumes every event the monitor has recorded so far.
+  function void drain();
+    while (bnf_dec_mon_pkg::ev_q.size() != 0) begin
+      bnf_dec_mon_pkg::dev_t e;
+      int k;
+      e = bnf_dec_mon_pkg::ev_q.pop_front();
+      n_events++;
+      case (e.kind)
+        bnf_dec_mon_pkg::DEV_ARRIVE: slot_key[e.slot] = key(e.tag, e.cw);
+        bnf_dec_mon_pkg::DEV_MS_JOB: ms_soft[e.ctx] = e.is_soft;
+        bnf_dec_mon_pkg::DEV_BF_RES, bnf_dec_mon_pkg::DEV_MS_RES: begin
+          int kind;
+          if (!slot_key.exists(e.ctx)) begin
+            orphan($sformatf("decoder result for context %0d, whose slot holds no read", e.ctx));
+            continue;
+          end
+          k = slot_key[e.ctx];
+          touch(k);
+          if (e.kind == bnf_dec_mon_pkg::DEV_BF_RES) kind = 0;
+          else kind = (ms_soft.exists(e.ctx) && ms_soft[e.ctx]) ? 2 : 1;
+          recs[k].dec.push_back(
+              (32'(kind) << 26) | (32'(e.ok) << 25) | (32'(e.iter & 63) << 16) |
+                                32'(e.flips & 16'hFFFF));
+        end
+        bnf_dec_mon_pkg::DEV_RC_RD: begin
+          k = key(e.tag, e.cw);
+          touch(k);
+          recs[k].rrd.push_back((32'(e.is_soft) << 8) | 32'(e.oset & 15));
+        end
+        bnf_dec_mon_pkg::DEV_RC_CW: begin
+          k = key(e.tag, e.cw);
+          touch(k);
+          recs[k].rpt = e;
+          recs[k].has_rpt = 1'b1;
+          recs[k].n_rpt++;
+        end
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // The record of codeword cw of tag (empty when nothing was seen), removed from the table.
+  function rec_t take(int tag, int cw);
+    rec_t r;
+    int   k;
+    drain();
+    k = key(tag, cw);
+    if (recs.exists(k)) begin
+      r = recs[k];
+      recs.delete(k);
+    end else begin
+      r.has_rpt = 1'b0;
+      r.n_rpt   = 0;
+    end
+    return r;
+  endfunction
+
+  static function string sdec(int unsigned v);
+    string kn[3] = '{"bf", "ms", "soft"};
+    return $sformatf(
+        "%s:%s:i%0d:f%0d", kn[(v>>26)&3], v[25] ? "ok" : "fail", (v >> 16) & 63, v & 16'hFFFF
+    );
+  endfunction
+
+endclass
