@@ -123,8 +123,9 @@ Cover points
 - ``cg_dec``: decoder outcome of each checked codeword, tier crossed with iteration bucket;
 - ``cg_axi``: AXI response by direction (OKAY, SLVERR, DECERR);
 - ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume;
-- ``cg_rcv``: the tier each per-codeword-checked codeword ended at, crossed with its outcome
-  (corrected, uncorrectable, CRC mismatch after a zero syndrome);
+- ``cg_rcv``: the tier each per-codeword-checked codeword ended at with its outcome (corrected
+  or CRC mismatch after a zero syndrome at each of the four tiers, uncorrectable after soft
+  decoding);
 - ``cg_ladder``: the retry steps a codeword went through (1 to 8), and whether the last step
   corrected it;
 - ``cg_soft_llr``: the combiner table entries (``t = {b2, b1, b0}``, 0 to 7) that the soft
@@ -176,14 +177,17 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
    * - ``recovery_tiers`` (31)
      - a full-length retry ladder (8 steps; offset sets -3, +3, -9, +9, -15, +15, -21, +21,
        distinct values in the other feature bytes), reliability-mode read errors, two codewords
-       per page, bit-flip and min-sum limits 8 and 10; one page per case, its read-offset
+       per page, the codec's reset settings; one page per case, its read-offset
        optimum and cell noise picked from a short candidate list by asking the model which
        outcome each gives: bit-flip (tier 0), hard min-sum (tier 1), each ladder step k = 0 .. 7
        with the page optimum at RETRY_SET[k] (tier 2, k + 1 steps), soft decoding where every
        offset set fails hard decoding (tier 3), uncorrectable after soft decoding (UNCORR);
        the reads run together across the dies with the per-codeword checks; then two reads on
        dies that went through the ladder, which must read at the default offset again; the
-       UNCORR command's error-log record; prints one ``MEASURE`` line per case
+       UNCORR command's error-log record; then one more soft decode with the three reads in
+       another order (``SOFT_SET`` lower, centre, higher) and ``SOFT_LLR`` permuted to match;
+       the decode counters ``DEC_TIER``, ``DEC_UNCORR`` and ``DIE_ERR``; prints one
+       ``MEASURE`` line per case
    * - ``crc_miscorrect`` (32)
      - the die model adds a valid non-zero codeword (random information bits encoded by the
        codec model) to the cells of codeword 0 of a page: zero syndrome, wrong CRC. Cases, each
@@ -191,7 +195,8 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        page's intact codeword 1: failed-codeword mask 01h), a few errors that bit-flip
        corrects, errors that only hard min-sum corrects, only ladder step 2, only soft
        decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
-       host memory as the model predicts and the CRC-mismatch bit in its error-log record
+       host memory as the model predicts and the CRC-mismatch bit in its error-log record;
+       the decode counters
 
 Status
 ------
@@ -234,15 +239,16 @@ model bit for bit: most iterations 12, highest tier 1, 328 flips) and with ``+ER
 corrects) both pass.
 
 Cover points not hit by these tests: cache reads (31h, 3Fh), multi-plane reads and programs
-(32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, the
-decoder tiers above bit-flip, and the failure statuses other than FETCH_ERR, HOST_RD_ERR and
-HOST_WR_ERR. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
+(32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, and the
+failure statuses other than FETCH_ERR, HOST_RD_ERR, HOST_WR_ERR and UNCORR. ``recovery_tiers``
+and ``crc_miscorrect`` hit every tier of ``cg_dec`` and ``cg_rcv``, every step of
+``cg_ladder`` and every entry of ``cg_soft_llr``. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
 chain cache reads, but multi-plane pairing, cache-read chaining and suspend are not yet in the
 RTL (page "Die scheduler", "Extensions"). The environment supports them (die model, PHY checker,
 cover points). The directed top-level tests that run on the same environment (time-outs,
 program and erase failures, invalid descriptors and others) are listed with their own files
 and are not part of this table.
 
-Not yet covered at the top level by this page's tests: suspend and resume, the retry ladder and
-soft reads, abort, interrupt coalescing, and the throughput targets of the requirements (PHY
+Not yet covered at the top level by this page's tests: suspend and resume, abort (also of a
+codeword in recovery), soft reads on a die that holds a suspended erase, interrupt coalescing, and the throughput targets of the requirements (PHY
 data-cycle use at queue depth 64, suspend latency, sequential multi-plane programs).

@@ -69,16 +69,22 @@ class bnf_cov;
     x_tier_iter: cross cp_tier, cp_iter;
   endgroup
 
-  // Recovery ladder, from the per-codeword checks: the tier each codeword ended at by outcome
-  // (0 corrected, 1 uncorrectable, 2 CRC mismatch after a zero syndrome), the retry steps a
-  // codeword went through (and whether its last step corrected it), and the combiner table
-  // entries that soft decodes used.
+  // Recovery ladder, from the per-codeword checks: the tier each codeword ended at with its
+  // outcome (0 corrected, 1 uncorrectable, 2 CRC mismatch after a zero syndrome; only soft
+  // decoding ends uncorrectable), the retry steps a codeword went through (and whether its last
+  // step corrected it), and the combiner table entries that soft decodes used.
   covergroup cg_rcv with function sample (int tier, int outcome);
-    cp_tier: coverpoint tier {
-      bins bit_flip = {0}; bins hard_min_sum = {1}; bins retry = {2}; bins soft_ms = {3};
+    cp_end: coverpoint 3 * tier + outcome {
+      bins bit_flip_ok = {0};
+      bins bit_flip_crc = {2};
+      bins hard_min_sum_ok = {3};
+      bins hard_min_sum_crc = {5};
+      bins retry_ok = {6};
+      bins retry_crc = {8};
+      bins soft_ok = {9};
+      bins soft_uncorr = {10};
+      bins soft_crc = {11};
     }
-    cp_outcome: coverpoint outcome {bins ok = {0}; bins uncorr = {1}; bins crc_mismatch = {2};}
-    x_tier_outcome: cross cp_tier, cp_outcome;
   endgroup
 
   covergroup cg_ladder with function sample (int step, bit corrected);

@@ -59,6 +59,7 @@ class bnf_test_crc_miscorrect extends bnf_test_rcv_base;
     wait_all(plusarg_int("MAX_CYCLES", 3_000_000));
     if (failed()) return;
     check_log();
+    check_counters();
     check_counts(6);
     foreach (rd_cmds[i]) begin
       bnf_tlm_pred p;

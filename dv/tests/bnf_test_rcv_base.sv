@@ -25,9 +25,7 @@ virtual class bnf_test_rcv_base extends bnf_test_base;
   endfunction
 
   // Settings before init_env: the full ladder, the codec iteration limits (+BF_MAX_ITER,
-  // +MS_MAX_ITER; 8 and 10 unless given, below the reset values 12 and 20 so that the many
-  // hopeless decodes of a full ladder stay short at boot-2ch's one circulant per cycle) and two
-  // codewords per page.
+  // +MS_MAX_ITER; the reset values 12 and 20 unless given) and two codewords per page.
   function void setup_ladder();
     for (int k = 0; k < 8; k++) begin
       logic [7:0] o;
@@ -185,6 +183,47 @@ virtual class bnf_test_rcv_base extends bnf_test_base;
     $display("MEASURE %s %s: %s; completion %s", name, what, p.sprint(),
              env.cpl_of[int'(d.cid)].sprint());
   endfunction
+
+  // The decode counters (DEC_TIER[t]: codewords decoded at tier t; DEC_UNCORR; the
+  // uncorrectable count of DIE_ERR[d]) against the predicted outcomes of the test's reads. They
+  // count from the block's reset and nothing else reads in these tests.
+  task check_counters();
+    int exp_tier[4];
+    int exp_unc;
+    int exp_die[int];
+    logic [31:0] v;
+    exp_tier = '{0, 0, 0, 0};
+    exp_unc  = 0;
+    foreach (rd_cmds[i]) begin
+      bnf_tlm_pred p;
+      p = pred_of(rd_cmds[i]);
+      if (p == null) continue;
+      if (!exp_die.exists(p.d.die)) exp_die[p.d.die] = 0;
+      for (int k = 0; k < p.n_cw; k++) begin
+        if (p.cw_status[k] == ST_UNCORR) begin
+          exp_unc++;
+          exp_die[p.d.die]++;
+        end else begin
+          exp_tier[p.cw_tier[k]]++;
+        end
+      end
+    end
+    for (int t = 0; t < 4; t++) begin
+      env.fw.rd(R_DEC_TIER + 16'(4 * t), v);
+      if (int'(v) != exp_tier[t])
+        fail($sformatf("DEC_TIER[%0d] %0d, expected %0d", t, v, exp_tier[t]));
+    end
+    env.fw.rd(R_DEC_UNCORR, v);
+    if (int'(v) != exp_unc) fail($sformatf("DEC_UNCORR %0d, expected %0d", v, exp_unc));
+    foreach (exp_die[d]) begin
+      env.fw.rd(R_DIE_ERR + 16'(4 * d), v);
+      if (int'(v[23:16]) != exp_die[d])
+        fail($sformatf("DIE_ERR[%0d] uncorrectable count %0d, expected %0d", d, v[23:16], exp_die[d]
+             ));
+    end
+    $display("MEASURE %s decode counters: tier 0..3 %0d %0d %0d %0d, uncorrectable %0d", name,
+             exp_tier[0], exp_tier[1], exp_tier[2], exp_tier[3], exp_unc);
+  endtask
 
   // The per-codeword checks ran for every codeword read.
   function void check_counts(int n_cw);

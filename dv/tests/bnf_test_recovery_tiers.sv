@@ -11,7 +11,8 @@
 // re-read requests, its rc_cw report, the die's array reads with their read-offset feature
 // bytes and set features, and the host data; the failed command's error-log record is checked
 // at the end, and a second read of the tier-0 page after the ladder shows the die back at its
-// default offset.
+// default offset. Last, a soft decode with the three reads in another order and the
+// combiner table permuted to match.
 class bnf_test_recovery_tiers extends bnf_test_rcv_base;
 
   function new(bnf_env env);
@@ -20,16 +21,16 @@ class bnf_test_recovery_tiers extends bnf_test_rcv_base;
 
   virtual task body();
     page_err_t cand[$];
-    int die[12];
-    int row[12];
-    string what[12];
+    int die[13];
+    int row[13];
+    string what[13];
     int n;
     setup_ladder();
     env.set_array_times(plusarg_int("T_R", 600), 2500, 3000);
     init_env();
     if (failed()) return;
     // Cases: 0 bit-flip, 1 hard min-sum, 2 .. 9 ladder steps 0 .. 7, 10 soft, 11 uncorrectable
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 13; i++) begin
       die[i] = i % NUM_DIES;
       row[i] = env.make_row(16 + 2 * i + env.rng.range(0, 1), env.rng.range(0, 255));
       program_page(die[i], row[i]);
@@ -68,13 +69,39 @@ class bnf_test_recovery_tiers extends bnf_test_rcv_base;
     submit_read(die[1], row[1], 0, 1);
     wait_all(400_000);
     if (failed()) return;
+    // Soft decoding with the reads in another order (lower, centre, higher: SOFT_SET 0, 15, 1)
+    // and the combiner table permuted to match (the LDPC codec page, "Default settings"): with
+    // the randomizer, these reads select the table entries that the first order never does.
+    soft_permuted();
+    what[12] = "soft, permuted sets";
+    cand = '{'{0.44, 0}, '{0.42, 0}, '{0.46, 0}, '{0.40, 0}, '{0.48, 0}, '{0.38, 0}};
+    void'(search_page(what[12], die[12], row[12], 0, cand, TIER_SOFT, 8, 1'b1, 1'b0));
+    if (failed()) return;
+    submit_read(die[12], row[12], 0, 1);
+    wait_all(800_000);
+    if (failed()) return;
     check_log();
-    n = 14;
+    check_counters();
+    n = 15;
     check_counts(n);
     if (env.sb.n_sectors_checked < 11)
       fail($sformatf(
            "%0d sectors checked in host memory, expected 11 or more", env.sb.n_sectors_checked));
-    foreach (what[i]) measure(what[i], rd_cmds[i]);
+    for (int i = 0; i < 12; i++) measure(what[i], rd_cmds[i]);
+    measure(what[12], rd_cmds[14]);
+  endtask
+
+  // SOFT_SET = {0, 15, 1}: slot 0 the lower reference, slot 1 the centre, slot 2 the higher;
+  // entry t' = {b2', b1', b0'} takes the default entry of the same reads in the default order,
+  // t = {higher, lower, centre} = {b2', b0', b1'}. Written while no command is outstanding.
+  task soft_permuted();
+    int dflt[8];
+    dflt = env.fw.soft_llr;
+    for (int t = 0; t < 8; t++) env.fw.soft_llr[t] = dflt[{t[2], t[0], t[1]}];
+    env.fw.soft_set = '{0, 15, 1};
+    env.fw.wr(R_SOFT_LLR, env.fw.v_soft_llr());
+    env.fw.wr(R_RETRY_LADDER, env.fw.v_retry_ladder());
+    env.model.sync_cfg();
   endtask
 
 endclass
