@@ -184,8 +184,9 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        offset set fails hard decoding (tier 3), uncorrectable after soft decoding (UNCORR);
        the reads run together across the dies with the per-codeword checks; then two reads on
        dies that went through the ladder, which must read at the default offset again; the
-       UNCORR command's error-log record; then one more soft decode with the three reads in
-       another order (``SOFT_SET`` lower, centre, higher) and ``SOFT_LLR`` permuted to match;
+       UNCORR command's error-log record; then, with a one-step ladder, one more soft decode
+       with the three reads in another order (``SOFT_SET`` lower, centre, higher) and
+       ``SOFT_LLR`` permuted to match;
        the decode counters ``DEC_TIER``, ``DEC_UNCORR`` and ``DIE_ERR``; prints one
        ``MEASURE`` line per case
    * - ``crc_miscorrect`` (32)

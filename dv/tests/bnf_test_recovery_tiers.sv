@@ -11,8 +11,8 @@
 // re-read requests, its rc_cw report, the die's array reads with their read-offset feature
 // bytes and set features, and the host data; the failed command's error-log record is checked
 // at the end, and a second read of the tier-0 page after the ladder shows the die back at its
-// default offset. Last, a soft decode with the three reads in another order and the
-// combiner table permuted to match.
+// default offset. Last, with a one-step ladder, a soft decode with the three reads in another
+// order and the combiner table permuted to match.
 class bnf_test_recovery_tiers extends bnf_test_rcv_base;
 
   function new(bnf_env env);
@@ -71,11 +71,12 @@ class bnf_test_recovery_tiers extends bnf_test_rcv_base;
     if (failed()) return;
     // Soft decoding with the reads in another order (lower, centre, higher: SOFT_SET 0, 15, 1)
     // and the combiner table permuted to match (the LDPC codec page, "Default settings"): with
-    // the randomizer, these reads select the table entries that the first order never does.
+    // the randomizer, these reads select the table entries that the first order never does. The
+    // ladder is one step long here (RETRY_STEPS = 1: soft decoding right after step 0).
     soft_permuted();
     what[12] = "soft, permuted sets";
     cand = '{'{0.44, 0}, '{0.42, 0}, '{0.46, 0}, '{0.40, 0}, '{0.48, 0}, '{0.38, 0}};
-    void'(search_page(what[12], die[12], row[12], 0, cand, TIER_SOFT, 8, 1'b1, 1'b0));
+    void'(search_page(what[12], die[12], row[12], 0, cand, TIER_SOFT, 1, 1'b1, 1'b0));
     if (failed()) return;
     submit_read(die[12], row[12], 0, 1);
     wait_all(800_000);
@@ -93,12 +94,14 @@ class bnf_test_recovery_tiers extends bnf_test_rcv_base;
 
   // SOFT_SET = {0, 15, 1}: slot 0 the lower reference, slot 1 the centre, slot 2 the higher;
   // entry t' = {b2', b1', b0'} takes the default entry of the same reads in the default order,
-  // t = {higher, lower, centre} = {b2', b0', b1'}. Written while no command is outstanding.
+  // t = {higher, lower, centre} = {b2', b0', b1'}; RETRY_STEPS = 1. Written while no command
+  // is outstanding.
   task soft_permuted();
     int dflt[8];
     dflt = env.fw.soft_llr;
     for (int t = 0; t < 8; t++) env.fw.soft_llr[t] = dflt[{t[2], t[0], t[1]}];
     env.fw.soft_set = '{0, 15, 1};
+    env.fw.retry_steps = 1;
     env.fw.wr(R_SOFT_LLR, env.fw.v_soft_llr());
     env.fw.wr(R_RETRY_LADDER, env.fw.v_retry_ladder());
     env.model.sync_cfg();
