@@ -232,8 +232,31 @@ machine; the RTL of 19 December 2026):
      - passes: ``MEASURE read_latency_core_cycles 350 target <= 1000`` (50 to 77 s)
      - passes: 2,542 core cycles (the requirements set no target at boot-2ch; its bit-flip
        decoder takes one circulant per cycle over 576 block columns and its AXI is 64 bits)
+   * - ``recovery_tiers``
+     - passes (15 codewords checked against the decode history, every tier and ladder step;
+       RTIER_ENT)
+     - passes (3,015,220 core cycles, three quarters of the watchdog's 4,000,000; 13 min,
+       5.3 min of CPU; the bound is boot-2ch's min-sum decoder at one circulant per cycle,
+       which runs more than 50 decodes to its 20-iteration limit)
+   * - ``crc_miscorrect``
+     - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
+       3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
+     - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
 
-Run by hand, not part of the suite: ``program_read`` at boot-2ch with ``+ERRORS=40`` (40 errors
+The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
+page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
+between two references selects table entry 4 or 5 where the randomizer bit is 0 and entry 3 or
+2 where it is 1; entries 1 and 6 are never selected (``recovery_tiers`` hits them only with
+the permuted order). The default table gives entries 2 and 3 the least reliable magnitude
+(``MS_SOFT_MAG0``), not the weak one (``MS_SOFT_MAG1``) of entries 4 and 5, so half of the
+weak bits enter soft decoding at magnitude 1 instead of 2; every soft decode of these tests
+still succeeded where the model said it would.
+
+Run by hand, not part of the suite: the per-codeword checks fail ``crc_miscorrect`` at
+boot-2ch, each at the first affected command, when the testbench is built with one of four
+faults: the model's read-offset feature bytes off by one bit, its min-sum iteration counts off
+by one, its re-read offset sets off by one, or the die model's record of set features left
+empty. ``program_read`` at boot-2ch with ``+ERRORS=40`` (40 errors
 in every codeword: bit-flip gives up after 12 passes, hard min-sum corrects; word 1 matched the
 model bit for bit: most iterations 12, highest tier 1, 328 flips) and with ``+ERRORS=150``
 (hard min-sum gives up after 20 iterations, retry step 1 at the next offset set reads clean and
