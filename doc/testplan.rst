@@ -234,7 +234,7 @@ machine; the RTL of 19 December 2026):
        decoder takes one circulant per cycle over 576 block columns and its AXI is 64 bits)
    * - ``recovery_tiers``
      - passes (15 codewords checked against the decode history, every tier and ladder step;
-       RTIER_ENT)
+       585,798 core cycles; 7.8 min, 5.0 min of CPU)
      - passes (3,015,220 core cycles, three quarters of the watchdog's 4,000,000; 13 min,
        5.3 min of CPU; the bound is boot-2ch's min-sum decoder at one circulant per cycle,
        which runs more than 50 decodes to its 20-iteration limit)
