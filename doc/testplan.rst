@@ -88,6 +88,21 @@ Checks
 - Every read codeword predicted to reach the host: its 2,048 data bytes and its 32-byte record
   (metadata and CRC-32) compared byte by byte with host memory, which was filled with a pattern
   before the read.
+- Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``): a passive
+  monitor bound to the top level records the recovery controller's handshakes (codeword
+  arrivals, bit-flip and min-sum results, min-sum jobs, re-read requests, codeword reports); a
+  result is attributed to the codeword that last arrived in the slot its context names
+  ("Recovery controller", "Contexts"). Each codeword's decoder runs in order (bit-flip, hard
+  min-sum, soft min-sum; success, iterations, flips), its re-read requests (offset set, soft)
+  and its report (status, tier, most iterations, flips, retry steps, CRC flag) must equal the
+  model's decode history, which the model computes by running the codec model on the exact
+  bits the die model returns for every read (randomizer included); the die's array reads of
+  the page during the command must match the predicted read offsets and read-offset feature
+  bytes, and every change of those bytes must follow a set features of the read-offset
+  feature address on the bus; a codeword with a CRC mismatch must have the decoder's (wrong)
+  output in host memory. The error-log record of each failed command is compared field by
+  field with the prediction (command id, status, tag, row, die, ring, failed-codeword mask,
+  highest tier, retry steps, most iterations, CRC mismatch).
 - Every program that completes OK: the page the die model holds equals the model's image.
 - Every erase that completes OK: the block holds no data.
 - At the end of every test, with no command outstanding, the buffer's free slot count
@@ -107,7 +122,14 @@ Cover points
   feature, stuck, multi-plane wait);
 - ``cg_dec``: decoder outcome of each checked codeword, tier crossed with iteration bucket;
 - ``cg_axi``: AXI response by direction (OKAY, SLVERR, DECERR);
-- ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume.
+- ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume;
+- ``cg_rcv``: the tier each per-codeword-checked codeword ended at with its outcome (corrected
+  or CRC mismatch after a zero syndrome at each of the four tiers, uncorrectable after soft
+  decoding);
+- ``cg_ladder``: the retry steps a codeword went through (1 to 8), and whether the last step
+  corrected it;
+- ``cg_soft_llr``: the combiner table entries (``t = {b2, b1, b0}``, 0 to 7) that the soft
+  decodes used.
 
 Top-level tests
 ---------------
@@ -152,6 +174,30 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        8-cycle latency without backpressure: prints ``MEASURE read_latency_core_cycles <n>
        target <= 1000``, from the last PHY data word to the completion entry's write; a figure
        above the target fails the test
+   * - ``recovery_tiers`` (31)
+     - a full-length retry ladder (8 steps; offset sets -3, +3, -9, +9, -15, +15, -21, +21,
+       distinct values in the other feature bytes), reliability-mode read errors, two codewords
+       per page, the codec's reset settings; one page per case, its read-offset
+       optimum and cell noise picked from a short candidate list by asking the model which
+       outcome each gives: bit-flip (tier 0), hard min-sum (tier 1), each ladder step k = 0 .. 7
+       with the page optimum at RETRY_SET[k] (tier 2, k + 1 steps), soft decoding where every
+       offset set fails hard decoding (tier 3), uncorrectable after soft decoding (UNCORR);
+       the reads run together across the dies with the per-codeword checks; then two reads on
+       dies that went through the ladder, which must read at the default offset again; the
+       UNCORR command's error-log record; then, with a one-step ladder, one more soft decode
+       with the three reads in another order (``SOFT_SET`` lower, centre, higher) and
+       ``SOFT_LLR`` permuted to match;
+       the decode counters ``DEC_TIER``, ``DEC_UNCORR`` and ``DIE_ERR``; prints one
+       ``MEASURE`` line per case
+   * - ``crc_miscorrect`` (32)
+     - the die model adds a valid non-zero codeword (random information bits encoded by the
+       codec model) to the cells of codeword 0 of a page: zero syndrome, wrong CRC. Cases, each
+       with the model-picked optimum and noise: clean (tier 0, no iteration; read with the
+       page's intact codeword 1: failed-codeword mask 01h), a few errors that bit-flip
+       corrects, errors that only hard min-sum corrects, only ladder step 2, only soft
+       decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
+       host memory as the model predicts and the CRC-mismatch bit in its error-log record;
+       the decode counters
 
 Status
 ------
@@ -186,23 +232,47 @@ machine; the RTL of 19 December 2026):
      - passes: ``MEASURE read_latency_core_cycles 350 target <= 1000`` (50 to 77 s)
      - passes: 2,542 core cycles (the requirements set no target at boot-2ch; its bit-flip
        decoder takes one circulant per cycle over 576 block columns and its AXI is 64 bits)
+   * - ``recovery_tiers``
+     - passes (15 codewords checked against the decode history, every tier and ladder step;
+       585,798 core cycles; 7.8 min, 5.0 min of CPU)
+     - passes (3,015,220 core cycles, three quarters of the watchdog's 4,000,000; 13 min,
+       5.3 min of CPU; the bound is boot-2ch's min-sum decoder at one circulant per cycle,
+       which runs more than 50 decodes to its 20-iteration limit)
+   * - ``crc_miscorrect``
+     - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
+       3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
+     - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
 
-Run by hand, not part of the suite: ``program_read`` at boot-2ch with ``+ERRORS=40`` (40 errors
+The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
+page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
+between two references selects table entry 4 or 5 where the randomizer bit is 0 and entry 3 or
+2 where it is 1; entries 1 and 6 are never selected (``recovery_tiers`` hits them only with
+the permuted order). The default table gives entries 2 and 3 the least reliable magnitude
+(``MS_SOFT_MAG0``), not the weak one (``MS_SOFT_MAG1``) of entries 4 and 5, so half of the
+weak bits enter soft decoding at magnitude 1 instead of 2; every soft decode of these tests
+still succeeded where the model said it would.
+
+Run by hand, not part of the suite: the per-codeword checks fail ``crc_miscorrect`` at
+boot-2ch, each at the first affected command, when the testbench is built with one of four
+faults: the model's read-offset feature bytes off by one bit, its min-sum iteration counts off
+by one, its re-read offset sets off by one, or the die model's record of set features left
+empty. ``program_read`` at boot-2ch with ``+ERRORS=40`` (40 errors
 in every codeword: bit-flip gives up after 12 passes, hard min-sum corrects; word 1 matched the
 model bit for bit: most iterations 12, highest tier 1, 328 flips) and with ``+ERRORS=150``
 (hard min-sum gives up after 20 iterations, retry step 1 at the next offset set reads clean and
 corrects) both pass.
 
 Cover points not hit by these tests: cache reads (31h, 3Fh), multi-plane reads and programs
-(32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, the
-decoder tiers above bit-flip, and the failure statuses other than FETCH_ERR, HOST_RD_ERR and
-HOST_WR_ERR. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
+(32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, and the
+failure statuses other than FETCH_ERR, HOST_RD_ERR, HOST_WR_ERR and UNCORR. ``recovery_tiers``
+and ``crc_miscorrect`` hit every tier of ``cg_dec`` and ``cg_rcv``, every step of
+``cg_ladder`` and every entry of ``cg_soft_llr``. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
 chain cache reads, but multi-plane pairing, cache-read chaining and suspend are not yet in the
 RTL (page "Die scheduler", "Extensions"). The environment supports them (die model, PHY checker,
 cover points). The directed top-level tests that run on the same environment (time-outs,
 program and erase failures, invalid descriptors and others) are listed with their own files
 and are not part of this table.
 
-Not yet covered at the top level by this page's tests: suspend and resume, the retry ladder and
-soft reads, abort, interrupt coalescing, and the throughput targets of the requirements (PHY
+Not yet covered at the top level by this page's tests: suspend and resume, abort (also of a
+codeword in recovery), soft reads on a die that holds a suspended erase, interrupt coalescing, and the throughput targets of the requirements (PHY
 data-cycle use at queue depth 64, suspend latency, sequential multi-plane programs).

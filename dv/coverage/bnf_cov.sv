@@ -69,6 +69,33 @@ class bnf_cov;
     x_tier_iter: cross cp_tier, cp_iter;
   endgroup
 
+  // Recovery ladder, from the per-codeword checks: the tier each codeword ended at with its
+  // outcome (0 corrected, 1 uncorrectable, 2 CRC mismatch after a zero syndrome; only soft
+  // decoding ends uncorrectable), the retry steps a codeword went through (and whether its last
+  // step corrected it), and the combiner table entries that soft decodes used.
+  covergroup cg_rcv with function sample (int tier, int outcome);
+    cp_end: coverpoint 3 * tier + outcome {
+      bins bit_flip_ok = {0};
+      bins bit_flip_crc = {2};
+      bins hard_min_sum_ok = {3};
+      bins hard_min_sum_crc = {5};
+      bins retry_ok = {6};
+      bins retry_crc = {8};
+      bins soft_ok = {9};
+      bins soft_uncorr = {10};
+      bins soft_crc = {11};
+    }
+  endgroup
+
+  covergroup cg_ladder with function sample (int step, bit corrected);
+    cp_step: coverpoint step {bins step[] = {[1 : 8]};}
+    cp_corrected: coverpoint corrected {bins passed = {0}; bins corrected = {1};}
+  endgroup
+
+  covergroup cg_soft_llr with function sample (int t);
+    cp_entry: coverpoint t {bins entry[] = {[0 : 7]};}
+  endgroup
+
   covergroup cg_axi with function sample (int is_write, int resp);
     cp_dir: coverpoint is_write {bins read = {0}; bins write = {1};}
     cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
@@ -101,6 +128,13 @@ class bnf_cov;
     }
   endgroup
 
+  // The recovery-ladder groups.
+  function void new_rcv_groups();
+    cg_rcv = new();
+    cg_ladder = new();
+    cg_soft_llr = new();
+  endfunction
+
   function new();
     cg_desc = new();
     cg_cpl  = new();
@@ -108,6 +142,7 @@ class bnf_cov;
     cg_dec  = new();
     cg_axi  = new();
     cg_phy  = new();
+    new_rcv_groups();
   endfunction
 
 endclass
