@@ -129,6 +129,25 @@ Slot credits (bnf_buf_pool)
   and the ``n - 1`` following cycles and appear on ``agnt`` one cycle after each pop, so the
   first slot comes the cycle after acceptance. All or none: acceptance happens only when all
   ``n`` fit, and nobody else pops the free list meanwhile.
+- Aging (parameter ``AGE_LIMIT``, 64 in ``bnf_buf``; checked from 1 to 255): each allocator has
+  a saturating wait counter, cleared while it presents no request and when its request is
+  accepted, incremented in every other cycle. A request whose counter has reached
+  ``AGE_LIMIT`` is old. One old request at a time holds the allocation: it is picked round robin
+  among the old requests, read-pool requests before write-pool ones, in a cycle in which no
+  request of the old request's pool is accepted (so the pick does not depend on that cycle's
+  acceptance). While a read-pool request holds, only it can be accepted; while a write-pool
+  request holds, no other write-pool request is accepted (reads go first, and the read minimum
+  already keeps writes away from the read slots), and it yields as soon as a read-pool request
+  is old. The holder is accepted as soon as it fits and the hold ends. So a request is passed by
+  at most ``AGE_LIMIT + NA - 1`` allocations (a write-pool request by that many write-pool
+  allocations): at most one per cycle before it is old, then one per other old request, each
+  picked at most once before it. A large request (a soft read's three slots, a data-out of
+  several codewords) can therefore wait for frees but not behind an endless stream of small
+  requests. The hold relies on slots being freed without new allocations (DMA transfers,
+  programs, decodes); a codeword whose context waits for a re-read keeps its slot, so if every
+  read slot were held by such codewords while fewer slots are free than the holder needs, the
+  hold would wait for a free that depends on the allocations it holds back (the read minimum
+  and the buffer sizing keep this far away; it is not proven).
 - Free: the free ports go through a round-robin arbiter into a one-entry free stage, which waits
   for its barrier and then pushes the slot into the free list. One free per cycle.
 - ``sts_pool_free``: free-list occupancy minus the slots of the running grant sequence.
@@ -176,12 +195,19 @@ The buffer has no error responses: the agents' protocol is checked by the bound 
   not granted, no grant without an accepted allocation, no allocation accepted during a grant
   sequence; allocation and free requests held until taken; ``n`` from 1 to 8; one allocation and
   one free accepted per cycle; no push into a full free list; no handshake before the free list
-  is filled; ``sts_pool_free`` at most ``BUF_SLOTS``.
+  is filled; ``sts_pool_free`` at most ``BUF_SLOTS``; bounded passing: a waiting request is
+  passed by at most ``AGE_LIMIT + NA - 1`` allocations (of its pool for a write-pool request),
+  and while a hold runs no other request of the holder's pool (of any pool for a read-pool
+  holder) is accepted.
+- ``make test-buf_pool``: the pool alone (three allocators, 16 slots, ``AGE_LIMIT`` 16) with a
+  6-slot request among one- and two-slot requests that keep fitting, in the read pool and then
+  the write pool; it checks the grants, the slot shadow and the passing bound independently of
+  the checker and prints the large request's longest wait.
 - The FIFOs and credit counters are common cells with their own bound checkers.
 
 Not implemented
 ---------------
 
 - No reorder buffer: one agent's reads are issued strictly in order.
-- A large allocation can wait while smaller ones keep fitting (no aging of allocation
-  requests).
+- Write-pool requests are aged only against the write pool: a steady stream of read
+  allocations can still delay a write allocation (reads go first).

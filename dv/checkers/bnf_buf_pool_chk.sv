@@ -4,13 +4,18 @@
 // freeing a free slot and on a free list pushed while full. Checks that an allocation is
 // accepted only when it fits its pool (all or none), that exactly n slots follow on the
 // allocator's agnt starting the cycle after acceptance, the allocate and free handshakes (valid
-// and payload held until ready, n from 1 to 8), one-hot grants and the status bound.
+// and payload held until ready, n from 1 to 8), one-hot grants and the status bound. Aging:
+// counts the allocations accepted while a request waits (for a write-pool request only
+// write-pool ones) and fails when more than AGE_LIMIT + NA - 1 pass it; while an old request
+// holds the allocation no other request of its pool (of any pool for a read-pool holder) is
+// accepted.
 module bnf_buf_pool_chk #(
     parameter int NA        = 9,
     parameter int NF        = 11,
     parameter int BUF_SLOTS = 128,
     parameter int NWR       = 13,
-    parameter int PW        = 3
+    parameter int PW        = 3,
+    parameter int AGE_LIMIT = 64
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -28,7 +33,9 @@ module bnf_buf_pool_chk #(
     input logic [     $clog2(BUF_SLOTS):0] pl_fl_count,
     input logic                            pl_fl_wr_valid,
     input logic                            pl_fl_wr_ready,
-    input logic                            pl_init_done
+    input logic                            pl_init_done,
+    input logic                            pl_hold_live,
+    input logic [                  NA-1:0] pl_hold_q
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -137,6 +144,37 @@ module bnf_buf_pool_chk #(
       ((alloc_ready & ~alloc_valid) == '0) && ((free_ready & ~free_valid) == '0))
   else chk_fail($sformatf("%m: ready without valid"));
 
+  // Bounded passing: allocations accepted while a request waits.
+  int passed[NA];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (passed[a]) passed[a] <= 0;
+    end else if (seen_reset) begin
+      for (int a = 0; a < NA; a++) begin
+        if (!alloc_valid[a] || alloc_ready[a]) begin
+          passed[a] <= 0;
+        end else if ((alloc_ready & ~(NA'(1) << a)) != '0 &&
+                     (!alloc_pool[a] || (alloc_ready & alloc_pool) != '0)) begin
+          if (passed[a] + 1 > AGE_LIMIT + NA - 1)
+            chk_fail($sformatf(
+                     "%m: request %0d (pool %0d, n %0d) passed by %0d allocations",
+                     a,
+                     alloc_pool[a],
+                     alloc_n[a*4+:4],
+                     passed[a] + 1
+                     ));
+          passed[a] <= passed[a] + 1;
+        end
+      end
+    end
+  end
+
+  a_hold_excl :
+  assert property (@(posedge clk) disable iff (chk_off) pl_hold_live && (alloc_ready != '0) |->
+      (alloc_ready == pl_hold_q) || ((pl_hold_q & alloc_pool) != '0
+      && (alloc_ready & alloc_pool) == '0))
+  else chk_fail($sformatf("%m: allocation %b accepted past the holder %b", alloc_ready, pl_hold_q));
+
   a_list_room :
   assert property (@(posedge clk) disable iff (chk_off) pl_fl_wr_valid |-> pl_fl_wr_ready)
   else chk_fail($sformatf("%m: free list pushed while full"));
@@ -157,7 +195,8 @@ bind bnf_buf_pool bnf_buf_pool_chk #(
     .NF       (NF),
     .BUF_SLOTS(BUF_SLOTS),
     .NWR      (NWR),
-    .PW       (PW)
+    .PW       (PW),
+    .AGE_LIMIT(AGE_LIMIT)
 ) u_bnf_buf_pool_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -175,5 +214,7 @@ bind bnf_buf_pool bnf_buf_pool_chk #(
     .pl_fl_count      (pl_fl_count),
     .pl_fl_wr_valid   (pl_fl_wr_valid),
     .pl_fl_wr_ready   (pl_fl_wr_ready),
-    .pl_init_done     (pl_init_done)
+    .pl_init_done     (pl_init_done),
+    .pl_hold_live     (pl_hold_live),
+    .pl_hold_q        (pl_hold_q)
 );

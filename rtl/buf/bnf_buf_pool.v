@@ -6,6 +6,10 @@
 //   the winner is accepted when no grant sequence runs. Its n slots are popped in the
 //   acceptance cycle and the n - 1 cycles after it, each shown on agnt one cycle after its pop,
 //   so the first slot comes the cycle after acceptance (all or none).
+// Aging: a request that has waited AGE_LIMIT cycles is old; one old request at a time (round
+//   robin over the old ones, read pool first) holds the allocation: only it may be accepted (a
+//   write-pool holder holds back only writes), so smaller requests cannot keep passing it. At
+//   most AGE_LIMIT + NA - 1 allocations (of a write request: write allocations) pass a request.
 // Free: the free ports are arbitrated round robin into a one-entry free stage, which waits for
 //   its write barrier (every write queued when it entered has been granted) before the slot
 //   enters the free list, so a re-allocated slot never receives a stale write.
@@ -17,7 +21,8 @@ module bnf_buf_pool #(
     parameter integer NF        = 11,
     parameter integer BUF_SLOTS = 128,
     parameter integer NWR       = 13,
-    parameter integer PW        = 3
+    parameter integer PW        = 3,
+    parameter integer AGE_LIMIT = 64
 ) (
     // clock and reset
     input  wire                            clk,
@@ -50,6 +55,10 @@ module bnf_buf_pool #(
   `BNF_ELAB_CHECK(g_chk_na, NA >= 2)
   `BNF_ELAB_CHECK(g_chk_nf, NF >= 2)
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 8 && (1 << SW) == BUF_SLOTS && BUF_SLOTS <= 256)
+  `BNF_ELAB_CHECK(g_chk_age, AGE_LIMIT >= 1 && AGE_LIMIT <= 255)
+  localparam integer AW = 8;
+  localparam [AW-1:0] AGE_OLD = AGE_LIMIT[AW-1:0];
+  localparam [AW-1:0] AGE_ONE = 1;
 
   // Free list
   wire                  pl_fl_wr_valid;
@@ -63,8 +72,24 @@ module bnf_buf_pool #(
   reg  [        CW-1:0] pl_init_q;
   wire                  pl_init_done;
   wire                  pl_init_push;
+  // Aging and hold
+  reg  [        AW-1:0] pl_age_q        [0:NA-1];
+  reg  [        NA-1:0] pl_old;
+  reg                   pl_hold_v_q;
+  reg  [        NA-1:0] pl_hold_q;
+  wire                  pl_hold_live;
+  wire                  pl_hold_wr;
+  wire                  pl_old_rd;
+  wire                  pl_old_any;
+  wire [        NA-1:0] pl_old_req;
+  wire [        NA-1:0] pl_fit_mask;
+  wire [        NA-1:0] pl_old_gnt;
+  wire [$clog2(NA)-1:0] pl_old_idx;
+  wire                  pl_hold_pick;
+  wire                  pl_hold_done;
   // Allocation
-  reg  [        NA-1:0] pl_fit;
+  reg  [        NA-1:0] pl_fit_raw;
+  wire [        NA-1:0] pl_fit;
   wire [        NA-1:0] pl_al_gnt;
   wire [$clog2(NA)-1:0] pl_al_idx;
   wire                  pl_al_accept;
@@ -124,9 +149,73 @@ module bnf_buf_pool #(
   integer a;
   always @* begin
     for (a = 0; a < NA; a = a + 1) begin
-      pl_fit[a] = alloc_valid[a]
+      pl_fit_raw[a] = alloc_valid[a]
           && ({{(FW - CW) {1'b0}}, pl_fl_count} >= ({{(FW - 4) {1'b0}}, alloc_n[a*4+:4]}
           + (alloc_pool[a] ? {{(FW - 8) {1'b0}}, cfg_pool_read_min} : {FW{1'b0}})));
+    end
+  end
+
+  // While an old request holds the allocation, only it takes part. A write-pool holder holds
+  // back only write-pool requests (reads go first, and the read minimum keeps writes from
+  // taking their slots) and yields to an old read-pool request. In the cycle a holder is picked
+  // nothing is accepted (nothing of the old request's pool), so the pick does not depend on
+  // this cycle's acceptance.
+  assign pl_hold_wr = |(pl_hold_q & alloc_pool);
+  assign pl_old_rd = |(pl_old & ~alloc_pool);
+  assign pl_old_any = |pl_old;
+  assign pl_old_req = pl_old_rd ? (pl_old & ~alloc_pool) : pl_old;
+  assign pl_hold_live = pl_hold_v_q && (|(alloc_valid & pl_hold_q)) && !(pl_hold_wr && pl_old_rd);
+  assign pl_fit_mask  = pl_hold_live ? (pl_hold_q | (pl_hold_wr ? ~alloc_pool : {NA{1'b0}}))
+      : (pl_old_rd ? {NA{1'b0}} : (pl_old_any ? ~alloc_pool : {NA{1'b1}}));
+  assign pl_fit = pl_fit_raw & pl_fit_mask;
+
+  // ---------------------------------------------------------------- aging
+  // Wait counters: cycles a request has been presented and not accepted (saturating).
+  genvar g;
+  generate
+    for (g = 0; g < NA; g = g + 1) begin : g_age
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pl_age_q[g] <= {AW{1'b0}};
+        end else if (!alloc_valid[g] || alloc_ready[g]) begin
+          pl_age_q[g] <= {AW{1'b0}};
+        end else if (pl_age_q[g] != AGE_OLD) begin
+          pl_age_q[g] <= pl_age_q[g] + AGE_ONE;
+        end
+      end
+
+      always @* begin
+        pl_old[g] = alloc_valid[g] && (pl_age_q[g] == AGE_OLD);
+      end
+    end
+  endgenerate
+
+  // A holder is picked (round robin over the old requests) when no hold is live; the hold ends
+  // when its request is accepted.
+  assign pl_hold_pick = !pl_hold_live && pl_old_any;
+  assign pl_hold_done = pl_hold_live && pl_al_accept;
+
+  bnf_arb_rr #(
+      .N(NA)
+  ) u_arb_old (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (pl_old_req),
+      .gnt    (pl_old_gnt),
+      .gnt_idx(pl_old_idx),
+      .adv    (pl_hold_pick)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_hold_v_q <= 1'b0;
+      pl_hold_q   <= {NA{1'b0}};
+    end else if (pl_hold_pick) begin
+      pl_hold_v_q <= 1'b1;
+      pl_hold_q   <= pl_old_gnt;
+    end else if (pl_hold_done || !pl_hold_live) begin
+      pl_hold_v_q <= 1'b0;
+      pl_hold_q   <= {NA{1'b0}};
     end
   end
 
@@ -252,7 +341,7 @@ module bnf_buf_pool #(
 
   // Free-list flags that only the checker uses: the list is never pushed full nor popped empty.
   wire pl_unused;
-  assign pl_unused = ^{pl_fl_wr_ready, pl_fl_rd_valid, pl_fr_idx};
+  assign pl_unused = ^{pl_fl_wr_ready, pl_fl_rd_valid, pl_fr_idx, pl_old_idx};
 
   assign sts_pool_free = pl_fl_count - {{(CW - 4) {1'b0}}, pl_rem_q};
 
