@@ -41,11 +41,17 @@ Ports
      - ``bf_job_valid``, ``bf_job_ready``, ``bf_job_slot``, ``bf_job_code[1:0]``,
        ``bf_job_ctx``
      - accepted when a codeword buffer is free and no other ingest runs
+   * - abort (in)
+     - ``bf_abort_map[BUF_SLOTS-1:0]``
+     - level, from the recovery controller (``rc_cx_aborted``): bit ``c`` set while context
+       ``c`` is aborted; a held job whose context bit is set ends at its next boundary (section
+       "Abort")
    * - result (out)
      - ``bf_res_valid``, ``bf_res_ready``, ``bf_res_ctx``, ``bf_res_ok``, ``bf_res_iter[5:0]``,
-       ``bf_res_flips[15:0]``
+       ``bf_res_flips[15:0]``, ``bf_res_abort``
      - one per job, registered; two results may leave in the other order than their jobs
-       (a clean codeword can pass one that is being decoded)
+       (a clean codeword can pass one that is being decoded); ``bf_res_abort`` marks a job
+       ended by abort (then ``ok = 0``)
    * - buffer read request, read data, write
      - ``bf_rreq_*``, ``bf_rdat_*``, ``bf_wr_*``
      - the Interfaces page, section "Buffer agent port": one read of the ``N_b * Z / W`` words per
@@ -143,6 +149,27 @@ write never loses a read), packs them (``bnf_ldpc_col_pack``) and writes words
 the result port takes it; a register presents one result at a time, alternating between the
 buffers when both wait. On failure nothing is written.
 
+Abort
+-----
+
+Each buffer registers the bit of ``bf_abort_map`` that its job's context selects (a
+``BUF_SLOTS``:1 multiplexer and a flop, one cycle). A held job whose bit is set ends at its next
+boundary:
+
+- during its ingest: the ingest runs to its end (the read request's words are all taken), then
+  the buffer goes from the zero check to its result, whatever the syndrome;
+- while it waits for the decode engine: the buffer goes to its result the next cycle and the
+  engine never takes it;
+- while it is decoded: at the next pass boundary, that is when the syndrome weight before the
+  next pass arrives (no further pass starts), or when the zero detect after a pass finds a zero
+  syndrome (no write-back starts). A write-back that has already started completes.
+
+The result then has ``bf_res_abort = 1``, ``ok = 0``, ``iter`` the passes run and ``flips`` the
+bits flipped so far; nothing is written to the slot after the abort took effect, and the buffer
+is free once the result has been taken. The recovery controller reports such a codeword ABORTED
+(it does so for every decoder result of an aborted context). From the abort to the result: at
+most the rest of an ingest plus one pass and the weight, zero detect and result stages.
+
 Latency and throughput
 ----------------------
 
@@ -197,10 +224,12 @@ for every held job's code; one read request per job of ``N_b * Z / W`` words; wr
 successful decode's write-back, at most ``K_b * Z / W`` of them, in order from word 0; the
 staging FIFO (one circulant per cycle) never empty at a commit and never full at a push, with
 the committed column equal to the expected one; buffer states legal; no unknown value on control
-outputs after reset.
+outputs after reset; no write-back starts for an aborted decode; an aborted waiting buffer goes to
+its result in the next cycle; a result with ``bf_res_abort`` has ``ok = 0`` and names a context
+whose abort bit is set.
 
 Not implemented
 ---------------
 
-- No abort input: a job runs to its result and the recovery controller drops it
-  (the architecture page, section "Errors", lets decoder jobs finish at their boundary).
+- An ingest is not cut short by an abort (its words are read to the end; about ``N_b * Z / W``
+  cycles at most).

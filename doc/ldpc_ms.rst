@@ -447,3 +447,8 @@ Not implemented
 
 A code whose layer holds one block column twice, or whose iteration has four pairs or fewer, would
 hang or collide in the stores; the resident codes are far from both (the checkers report it).
+
+There is no abort input: the job of an aborted codeword runs to its decision (at most
+``MS_MAX_ITER`` iterations) and its write-back; the recovery controller discards the result and
+reports the codeword ABORTED (the Recovery controller page, "Abort"). The bit-flip decoders take
+the recovery controller's ``rc_cx_aborted`` and end such a job at a pass boundary.

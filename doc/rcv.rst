@@ -15,7 +15,8 @@ Interfaces
 Per "Interfaces", section "Unit-to-unit interfaces": ``ph_cw_*`` from ``NUM_CH`` PHY adapters
 (flattened); ``bf_job_*`` / ``bf_res_*`` for ``NUM_BF`` bit-flip decoders (flattened); ``sc_job_*``;
 ``ms_job_*`` / ``ms_res_*``; ``rc_rd_*`` to the scheduler; ``sd_rd_drop_*`` from the scheduler (a
-re-read it removed without executing, because of an abort); ``rc_s2h_*`` / ``ds_done_*`` with the
+re-read it removed without executing, because of an abort, a time-out or an offline die, with
+its ``status[7:0]``); ``rc_s2h_*`` / ``ds_done_*`` with the
 DMA; ``rc_cw_*`` to the queue manager; ``rc_free_*`` to the buffer; ``qm_abort_*``;
 ``cfg_retry_steps[3:0]``; event pulses ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``.
 
@@ -129,8 +130,9 @@ Escalation (stage C)
      - not ok, tier 3
      - report UNCORR
    * - decoder result
-     - aborted
-     - report ABORTED (the job ran to its end; its result is discarded)
+     - aborted, or ``bf_res_abort``
+     - report ABORTED (a bit-flip job ends at its next boundary, the ``rc_cx_aborted`` bit of
+       its context; a min-sum job runs to its end; the result is discarded)
    * - ``ds_done``
      -
      - report the DMA's status (UNCORR from the DMA sets the CRC flag)
@@ -139,8 +141,9 @@ Escalation (stage C)
      - report ABORTED
    * - ``sd_rd_drop``
      - not aborted
-     - report UNCORR (the scheduler removed the re-read for a time-out or an offline die: the
-       codeword cannot be corrected any further)
+     - report the drop's ``status`` (the scheduler removed the re-read for a time-out or an
+       offline die: TIMEOUT or DIE_OFFLINE; a ``status`` of OK, which names no failure, reports
+       UNCORR, since the codeword was never corrected)
    * - dispatcher drop
      -
      - report ABORTED (an aborted context was popped from a queue)
@@ -179,8 +182,10 @@ Abort
 -----
 
 ``qm_abort_valid`` marks, in one cycle, every live context whose tag matches (a parallel compare
-over the tag fields in flops). The marked contexts leave at their next boundary: a queue pop
-(dispatcher drop), a decoder result (discarded), a re-read arrival (its slot freed), a re-read
+over the tag fields in flops). ``rc_cx_aborted`` (the marks of the live contexts) goes to the
+bit-flip decoders, which end an aborted context's job at its next pass boundary. The marked
+contexts leave at their next boundary: a queue pop (dispatcher drop), a decoder result
+(discarded), a re-read arrival (its slot freed), a re-read
 drop from the scheduler, or the DMA's ``ds_done`` (the DMA stops at a burst boundary and
 reports ABORTED itself). Each reports ABORTED once and frees its slots. A re-read that the
 scheduler removes from its queue is answered with ``sd_rd_drop`` so that a context waiting for
@@ -221,9 +226,5 @@ Not implemented
 - The retry ladder, soft decode, abort and the decode history are in RTL. A re-read that the
   scheduler removes must be answered with ``sd_rd_drop``; a context whose removed re-read is not
   answered stays open.
-- ``sd_rd_drop`` carries no status, so a codeword whose re-read was removed for a time-out or an
-  offline die reports UNCORR, not TIMEOUT or DIE_OFFLINE; the command's completion then carries
-  UNCORR for that codeword while the die's failure is seen in its own commands and the error
-  log.
 - Three soft-read arrivals are taken in arrival order as ``b0``, ``b1``, ``b2`` (the sequencer
   performs the three reads of a soft read in the order of ``SOFT_SET``).

@@ -6,7 +6,9 @@
 // without a request and rdat_last on the last word of each request, writes only during a
 // write-back, in order from word 0, at most K_b * Z / W of them and all of them before the
 // result, buffer states legal and the ingest and decode buffers in their states, the
-// write-back FIFO never written full, and known control outputs after reset.
+// write-back FIFO never written full, and known control outputs after reset. Abort: no
+// write-back starts for an aborted decode, an aborted waiting buffer goes to its result the next
+// cycle, and a result with abort has ok = 0 and names a context of the abort map.
 module bnf_ldpc_bf_chk #(
     parameter int Z_MAX          = 128,
     parameter int BC_MAX         = 144,
@@ -24,10 +26,12 @@ module bnf_ldpc_bf_chk #(
     input logic [          $clog2(BUF_SLOTS)-1:0] bf_job_slot,
     input logic [                            1:0] bf_job_code,
     input logic [          $clog2(BUF_SLOTS)-1:0] bf_job_ctx,
+    input logic [                  BUF_SLOTS-1:0] bf_abort_map,
     input logic                                   bf_res_valid,
     input logic                                   bf_res_ready,
     input logic [          $clog2(BUF_SLOTS)-1:0] bf_res_ctx,
     input logic                                   bf_res_ok,
+    input logic                                   bf_res_abort,
     input logic [                            5:0] bf_res_iter,
     input logic [                           15:0] bf_res_flips,
     input logic                                   bf_rreq_valid,
@@ -47,6 +51,8 @@ module bnf_ldpc_bf_chk #(
     // internal state
     input logic [                            2:0] bs0,
     input logic [                            2:0] bs1,
+    input logic                                   ab0,
+    input logic                                   ab1,
     input logic [                            1:0] code0,
     input logic [                            1:0] code1,
     input logic [          $clog2(BUF_SLOTS)-1:0] slot0,
@@ -70,6 +76,7 @@ module bnf_ldpc_bf_chk #(
   localparam int LOG2_W = $clog2(AXI_DW);
   localparam logic [2:0] BS_FREE = 3'd0;
   localparam logic [2:0] BS_INGEST = 3'd1;
+  localparam logic [2:0] BS_WAIT = 3'd3;
   localparam logic [2:0] BS_DECODE = 3'd4;
   localparam logic [2:0] BS_RESULT = 3'd5;
 
@@ -197,6 +204,23 @@ module bnf_ldpc_bf_chk #(
       (bs0 == BS_RESULT || bs1 == BS_RESULT))
   else chk_fail($sformatf("%m: result valid with no buffer holding a result"));
 
+  a_abort_no_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_start |-> !(dc_buf ? ab1 : ab0))
+  else chk_fail($sformatf("%m: write-back started for an aborted decode"));
+
+  a_abort_wait0 :
+  assert property (@(posedge clk) disable iff (!rst_n) bs0 == BS_WAIT && ab0 |=> bs0 == BS_RESULT)
+  else chk_fail($sformatf("%m: aborted waiting buffer 0 did not go to its result"));
+
+  a_abort_wait1 :
+  assert property (@(posedge clk) disable iff (!rst_n) bs1 == BS_WAIT && ab1 |=> bs1 == BS_RESULT)
+  else chk_fail($sformatf("%m: aborted waiting buffer 1 did not go to its result"));
+
+  a_abort_res :
+  assert property (@(posedge clk) disable iff (!rst_n) bf_res_valid && bf_res_abort |->
+      !bf_res_ok && bf_abort_map[bf_res_ctx])
+  else chk_fail($sformatf("%m: abort result with ok or for a context not aborted"));
+
   a_wb_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) wb_fifo_wr |-> wb_fifo_wr_ready)
   else chk_fail($sformatf("%m: write-back FIFO written while full"));
@@ -212,7 +236,7 @@ module bnf_ldpc_bf_chk #(
   a_res_hold :
   assert property (@(posedge clk) disable iff (!rst_n) bf_res_valid && !bf_res_ready |=>
       bf_res_valid && $stable(
-      {bf_res_ctx, bf_res_ok, bf_res_iter, bf_res_flips}
+      {bf_res_ctx, bf_res_ok, bf_res_abort, bf_res_iter, bf_res_flips}
   ))
   else chk_fail($sformatf("%m: result valid or payload changed before ready"));
 
@@ -239,7 +263,16 @@ module bnf_ldpc_bf_chk #(
 
   a_ctrl_known :
   assert property (@(posedge clk) active |-> !$isunknown(
-      {bf_job_ready, bf_res_valid, bf_rreq_valid, bf_rdat_ready, bf_wr_valid, bf_code_busy}
+      {
+        bf_job_ready,
+        bf_res_valid,
+        bf_rreq_valid,
+        bf_rdat_ready,
+        bf_wr_valid,
+        bf_code_busy,
+        ab0,
+        ab1
+      }
   ))
   else chk_fail($sformatf("%m: unknown value on a control output"));
 
@@ -272,10 +305,12 @@ bind bnf_ldpc_bf bnf_ldpc_bf_chk #(
     .bf_job_slot     (bf_job_slot),
     .bf_job_code     (bf_job_code),
     .bf_job_ctx      (bf_job_ctx),
+    .bf_abort_map    (bf_abort_map),
     .bf_res_valid    (bf_res_valid),
     .bf_res_ready    (bf_res_ready),
     .bf_res_ctx      (bf_res_ctx),
     .bf_res_ok       (bf_res_ok),
+    .bf_res_abort    (bf_res_abort),
     .bf_res_iter     (bf_res_iter),
     .bf_res_flips    (bf_res_flips),
     .bf_rreq_valid   (bf_rreq_valid),
@@ -294,6 +329,8 @@ bind bnf_ldpc_bf bnf_ldpc_bf_chk #(
     .bf_wr_data      (bf_wr_data),
     .bs0             (bf_bs_q[0]),
     .bs1             (bf_bs_q[1]),
+    .ab0             (bf_ab_q[0]),
+    .ab1             (bf_ab_q[1]),
     .code0           (bf_code_q[0]),
     .code1           (bf_code_q[1]),
     .slot0           (bf_slot_q[0]),

@@ -11,6 +11,9 @@
 // Handshakes: bf_job (ready when a buffer is free and no ingest runs), bf_res (registered,
 //   valid until ready; results may leave in another order than their jobs), buffer agent port
 //   rreq/rdat/wr. bf_code_busy marks the code of each held job until its result transfer.
+// Abort: bf_abort_map[ctx] (a level from the recovery controller) ends a held job at its next
+//   boundary: the end of its ingest, while it waits, or a pass boundary of its decode; its
+//   result has bf_res_abort = 1 and ok = 0, and nothing is written back.
 // Buffer states: free -> ingest -> zero check -> (result | wait -> decode -> result) -> free.
 `include "bnf_assert.vh"
 
@@ -43,11 +46,14 @@ module bnf_ldpc_bf #(
     input  wire [          $clog2(BUF_SLOTS)-1:0] bf_job_slot,
     input  wire [                            1:0] bf_job_code,
     input  wire [          $clog2(BUF_SLOTS)-1:0] bf_job_ctx,
+    // abort: bit c set while recovery context c is aborted
+    input  wire [                  BUF_SLOTS-1:0] bf_abort_map,
     // result
     output wire                                   bf_res_valid,
     input  wire                                   bf_res_ready,
     output wire [          $clog2(BUF_SLOTS)-1:0] bf_res_ctx,
     output wire                                   bf_res_ok,
+    output wire                                   bf_res_abort,
     output wire [                            5:0] bf_res_iter,
     output wire [                           15:0] bf_res_flips,
     // buffer read request
@@ -192,6 +198,8 @@ module bnf_ldpc_bf #(
   reg [NB_W-1:0] bf_nb_q[0:NBUF-1];
   reg [NB_W-1:0] bf_kb_q[0:NBUF-1];
   reg bf_rok_q[0:NBUF-1];
+  reg bf_rab_q[0:NBUF-1];
+  reg bf_ab_q[0:NBUF-1];  // the held job's context is aborted (registered lookup)
   reg [5:0] bf_riter_q[0:NBUF-1];
   reg [15:0] bf_rflips_q[0:NBUF-1];
 
@@ -207,6 +215,7 @@ module bnf_ldpc_bf #(
   wire bf_ctl_idle;
   wire bf_ctl_fin;
   wire bf_ctl_ok;
+  wire bf_ctl_abort;
   wire [5:0] bf_ctl_iter;
   wire [15:0] bf_ctl_flips;
   wire [NBUF-1:0] bf_zd_valid;
@@ -220,10 +229,13 @@ module bnf_ldpc_bf #(
   assign bf_accept = bf_job_valid && bf_job_ready;
   assign bf_acc_buf = (bf_bs_q[0] == BS_FREE) ? 1'b0 : 1'b1;
 
-  // The decode engine takes a waiting buffer when idle and not starting.
-  assign bf_dc_take     = bf_ctl_idle && !bf_dc_start_q &&
-      ((bf_bs_q[0] == BS_WAIT) || (bf_bs_q[1] == BS_WAIT));
-  assign bf_dc_take_buf = (bf_bs_q[0] == BS_WAIT) ? 1'b0 : 1'b1;
+  // The decode engine takes a waiting buffer when idle and not starting; an aborted waiting
+  // buffer goes to its result instead.
+  wire [NBUF-1:0] bf_wait_go;
+  assign bf_wait_go[0]  = (bf_bs_q[0] == BS_WAIT) && !bf_ab_q[0];
+  assign bf_wait_go[1]  = (bf_bs_q[1] == BS_WAIT) && !bf_ab_q[1];
+  assign bf_dc_take     = bf_ctl_idle && !bf_dc_start_q && (|bf_wait_go);
+  assign bf_dc_take_buf = bf_wait_go[0] ? 1'b0 : 1'b1;
 
   // Buffer state transitions, one short block per buffer.
   genvar b;
@@ -239,8 +251,16 @@ module bnf_ldpc_bf #(
             end
           end
           BS_INGEST: if (bf_ig_done) bf_bs_nxt = BS_ZCHK;
-          BS_ZCHK:   if (bf_zd_valid[b]) bf_bs_nxt = bf_zd_nonzero[b] ? BS_WAIT : BS_RESULT;
-          BS_WAIT:   if (bf_dc_take && (bf_dc_take_buf == b)) bf_bs_nxt = BS_DECODE;
+          BS_ZCHK: begin
+            if (bf_zd_valid[b]) bf_bs_nxt = (bf_zd_nonzero[b] && !bf_ab_q[b]) ? BS_WAIT : BS_RESULT;
+          end
+          BS_WAIT: begin
+            if (bf_ab_q[b]) begin
+              bf_bs_nxt = BS_RESULT;
+            end else if (bf_dc_take && (bf_dc_take_buf == b)) begin
+              bf_bs_nxt = BS_DECODE;
+            end
+          end
           BS_DECODE: if (bf_ctl_fin) bf_bs_nxt = BS_RESULT;
           default:   if (bf_res_fire && (bf_res_buf_q == b)) bf_bs_nxt = BS_FREE;
         endcase
@@ -249,8 +269,10 @@ module bnf_ldpc_bf #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bf_bs_q[b] <= BS_FREE;
+          bf_ab_q[b] <= 1'b0;
         end else begin
           bf_bs_q[b] <= bf_bs_nxt;
+          bf_ab_q[b] <= (bf_bs_q[b] != BS_FREE) && bf_abort_map[bf_ctx_q[b]];
         end
       end
 
@@ -263,12 +285,17 @@ module bnf_ldpc_bf #(
           bf_nb_q[b]     <= bf_hdr_nb;
           bf_kb_q[b]     <= bf_hdr_kb;
           bf_rok_q[b]    <= 1'b0;
+          bf_rab_q[b]    <= 1'b0;
           bf_riter_q[b]  <= 6'd0;
           bf_rflips_q[b] <= 16'd0;
-        end else if ((bf_bs_q[b] == BS_ZCHK) && bf_zd_valid[b] && !bf_zd_nonzero[b]) begin
-          bf_rok_q[b] <= 1'b1;
+        end else if ((bf_bs_q[b] == BS_ZCHK) && bf_zd_valid[b]) begin
+          bf_rok_q[b] <= !bf_zd_nonzero[b] && !bf_ab_q[b];
+          bf_rab_q[b] <= bf_ab_q[b];
+        end else if ((bf_bs_q[b] == BS_WAIT) && bf_ab_q[b]) begin
+          bf_rab_q[b] <= 1'b1;
         end else if ((bf_bs_q[b] == BS_DECODE) && bf_ctl_fin) begin
           bf_rok_q[b]    <= bf_ctl_ok;
+          bf_rab_q[b]    <= bf_ctl_abort;
           bf_riter_q[b]  <= bf_ctl_iter;
           bf_rflips_q[b] <= bf_ctl_flips;
         end
@@ -328,6 +355,7 @@ module bnf_ldpc_bf #(
   assign bf_res_valid = bf_res_valid_q;
   assign bf_res_ctx   = bf_ctx_q[bf_res_buf_q];
   assign bf_res_ok    = bf_rok_q[bf_res_buf_q];
+  assign bf_res_abort = bf_rab_q[bf_res_buf_q];
   assign bf_res_iter  = bf_riter_q[bf_res_buf_q];
   assign bf_res_flips = bf_rflips_q[bf_res_buf_q];
 
@@ -441,9 +469,11 @@ module bnf_ldpc_bf #(
       .cfg_bf_thr_w   (cfg_bf_thr_w),
       .cfg_bf_thr_t   (cfg_bf_thr_t),
       .start          (bf_dc_start_q),
+      .abort          (bf_ab_q[bf_dc_buf_q]),
       .idle           (bf_ctl_idle),
       .fin            (bf_ctl_fin),
       .fin_ok         (bf_ctl_ok),
+      .fin_abort      (bf_ctl_abort),
       .fin_iter       (bf_ctl_iter),
       .fin_flips      (bf_ctl_flips),
       .wt_req         (bf_wt_req),

@@ -5,7 +5,9 @@
 //   (iter >= BF_MAX_ITER fails without a pass, as the reference model orders it) -> threshold
 //   T from the weight table -> one pass (bnf_ldpc_bf_pass) -> zero detect (the buffer's
 //   bnf_or_tree): zero succeeds; otherwise the next weight. On success with flips the
-//   write-back runs. fin is a pulse with ok, iter and flips.
+//   write-back runs. fin is a pulse with ok, iter and flips. Abort (a level) acts at a pass
+//   boundary: when the weight before a pass arrives, or when the zero detect after a pass
+//   succeeds (no write-back then); fin then carries fin_abort with ok = 0.
 // Latency: per pass, the pass plus the zero detect and the weight (about 14 cycles at
 //   BR_MAX * Z_MAX = 1,792 bits).
 // Handshakes: start when idle; every other input is a pulse or a valid of a fixed pipeline.
@@ -26,9 +28,11 @@ module bnf_ldpc_bf_ctl #(
     input  wire [                      11:0] cfg_bf_thr_t,
     // decode start (a pulse) and result (fin, a pulse)
     input  wire                              start,
+    input  wire                              abort,
     output wire                              idle,
     output wire                              fin,
     output wire                              fin_ok,
+    output wire                              fin_abort,
     output wire [                       5:0] fin_iter,
     output wire [                      15:0] fin_flips,
     // syndrome weight (request pulse, result)
@@ -71,14 +75,19 @@ module bnf_ldpc_bf_ctl #(
   reg  [ 5:0] bc_iter_q;
   reg  [15:0] bc_flips_q;
   reg         bc_ok_q;
+  reg         bc_ab_q;  // the decode ended by abort
   reg         bc_wt_skip_q;  // a weight to discard is in the popcount pipeline
   wire        bc_wt_use;
+  wire        bc_ab_take;
   wire        bc_limit;
   wire [15:0] bc_w;
   wire [ 2:0] bc_t_nxt;
   wire [16:0] bc_flips_sum;
 
   assign bc_wt_use = wt_valid && !bc_wt_skip_q;
+  // Abort taken at a pass boundary: before the next pass, or instead of the write-back.
+  assign bc_ab_take = abort && (((bc_st_q == ST_WEIGHT) && bc_wt_use)
+      || ((bc_st_q == ST_ZERO) && zd_valid && !zd_nonzero));
   assign bc_limit = (bc_iter_q >= bc_max_iter_q);
   assign bc_w = {{(16 - WT_W) {1'b0}}, wt_count};
   assign bc_t_nxt  = (bc_w >= bc_thr_w_q[15:0]) ? bc_thr_t_q[2:0] :
@@ -92,14 +101,14 @@ module bnf_ldpc_bf_ctl #(
     bc_st_nxt = bc_st_q;
     case (bc_st_q)
       ST_IDLE:   if (start) bc_st_nxt = ST_WEIGHT;
-      ST_WEIGHT: if (bc_wt_use) bc_st_nxt = bc_limit ? ST_FIN : ST_PASS;
+      ST_WEIGHT: if (bc_wt_use) bc_st_nxt = (bc_limit || abort) ? ST_FIN : ST_PASS;
       ST_PASS:   if (ps_done) bc_st_nxt = ST_ZERO;
       ST_ZERO: begin
         if (zd_valid) begin
           if (zd_nonzero) begin
             bc_st_nxt = ST_WEIGHT;
           end else begin
-            bc_st_nxt = (bc_flips_q != 16'd0) ? ST_WB : ST_FIN;
+            bc_st_nxt = ((bc_flips_q != 16'd0) && !abort) ? ST_WB : ST_FIN;
           end
         end
       end
@@ -130,7 +139,11 @@ module bnf_ldpc_bf_ctl #(
       bc_thr_t_q    <= cfg_bf_thr_t;
       bc_iter_q     <= 6'd0;
       bc_flips_q    <= 16'd0;
+      bc_ab_q       <= 1'b0;
     end else begin
+      if (bc_ab_take) begin
+        bc_ab_q <= 1'b1;
+      end
       if (ps_done) begin
         bc_iter_q <= bc_iter_q + 6'd1;
       end
@@ -146,15 +159,17 @@ module bnf_ldpc_bf_ctl #(
     end
   end
 
-  assign idle      = (bc_st_q == ST_IDLE);
-  assign wt_req    = start || ((bc_st_q == ST_PASS) && ps_done);
-  assign zd_req    = (bc_st_q == ST_PASS) && ps_done;
-  assign ps_start  = (bc_st_q == ST_WEIGHT) && bc_wt_use && !bc_limit;
-  assign ps_thr    = bc_t_nxt;
-  assign wb_start  = (bc_st_q == ST_ZERO) && zd_valid && !zd_nonzero && (bc_flips_q != 16'd0);
-  assign fin       = (bc_st_q == ST_FIN);
-  assign fin_ok    = bc_ok_q;
-  assign fin_iter  = bc_iter_q;
+  assign idle = (bc_st_q == ST_IDLE);
+  assign wt_req = start || ((bc_st_q == ST_PASS) && ps_done);
+  assign zd_req = (bc_st_q == ST_PASS) && ps_done;
+  assign ps_start = (bc_st_q == ST_WEIGHT) && bc_wt_use && !bc_limit && !abort;
+  assign ps_thr = bc_t_nxt;
+  assign wb_start  = (bc_st_q == ST_ZERO) && zd_valid && !zd_nonzero && (bc_flips_q != 16'd0)
+      && !abort;
+  assign fin = (bc_st_q == ST_FIN);
+  assign fin_ok = bc_ok_q && !bc_ab_q;
+  assign fin_abort = bc_ab_q;
+  assign fin_iter = bc_iter_q;
   assign fin_flips = bc_flips_q;
 
 endmodule

@@ -40,6 +40,7 @@ module bnf_rcv_evt #(
     output wire [                                              NUM_BF-1:0] bf_res_ready,
     input  wire [                            NUM_BF*$clog2(BUF_SLOTS)-1:0] bf_res_ctx,
     input  wire [                                              NUM_BF-1:0] bf_res_ok,
+    input  wire [                                              NUM_BF-1:0] bf_res_abort,
     input  wire [                                            NUM_BF*6-1:0] bf_res_iter,
     input  wire [                                           NUM_BF*16-1:0] bf_res_flips,
     // min-sum result
@@ -57,6 +58,7 @@ module bnf_rcv_evt #(
     input  wire                                                            sd_rd_drop_valid,
     output wire                                                            sd_rd_drop_ready,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] sd_rd_drop_ctx,
+    input  wire [                                                     7:0] sd_rd_drop_status,
     // aborted contexts popped by the dispatchers
     input  wire [                                                     3:0] dd_valid,
     output wire [                                                     3:0] dd_ready,
@@ -184,6 +186,7 @@ module bnf_rcv_evt #(
   reg  [              19:0] a_row;
   reg                       a_rvld;
   reg                       a_ok;
+  reg                       a_rab;
   reg  [               5:0] a_iter;
   reg  [              15:0] a_flips;
   reg  [               7:0] a_status;
@@ -200,6 +203,7 @@ module bnf_rcv_evt #(
   reg  [              19:0] b_row_q;
   reg                       b_rvld_q;
   reg                       b_ok_q;
+  reg                       b_rab_q;
   reg  [               5:0] b_iter_q;
   reg  [              15:0] b_flips_q;
   reg  [               7:0] b_status_q;
@@ -215,6 +219,7 @@ module bnf_rcv_evt #(
   reg  [              19:0] c_row_q;
   reg                       c_rvld_q;
   reg                       c_ok_q;
+  reg                       c_rab_q;
   reg  [               5:0] c_iter_q;
   reg  [              15:0] c_flips_q;
   reg  [               7:0] c_status_q;
@@ -251,6 +256,7 @@ module bnf_rcv_evt #(
   wire                      d_soft_mv;
   wire                      d_bf;
   wire                      d_ms;
+  wire                      d_bf_ab;
   wire                      d_bf_ok;
   wire                      d_bf_fail;
   wire                      d_ms_soft;
@@ -261,7 +267,8 @@ module bnf_rcv_evt #(
   wire                      d_ms_tosoft;
   wire                      d_ds;
   wire                      d_rpt_abort;
-  wire                      d_drop_unc;
+  wire                      d_drop_fail;
+  wire [               7:0] d_drop_st;
   wire                      d_rpt;
   wire                      d_move;
   wire                      d_open;
@@ -396,6 +403,7 @@ module bnf_rcv_evt #(
     a_row    = 20'd0;
     a_rvld   = 1'b0;
     a_ok     = 1'b0;
+    a_rab    = 1'b0;
     a_iter   = 6'd0;
     a_flips  = 16'd0;
     a_status = 8'd0;
@@ -430,6 +438,7 @@ module bnf_rcv_evt #(
         if (a_bf_gnt[m]) begin
           a_i0    = a_i0 | bf_res_ctx[m*SLOT_W+:SLOT_W];
           a_ok    = a_ok | bf_res_ok[m];
+          a_rab   = a_rab | bf_res_abort[m];
           a_iter  = a_iter | bf_res_iter[m*6+:6];
           a_flips = a_flips | bf_res_flips[m*16+:16];
         end
@@ -447,8 +456,9 @@ module bnf_rcv_evt #(
       a_status = ds_done_status;
     end
     if (a_g_sel[4]) begin
-      a_type = EV_DROP;
-      a_i0   = sd_rd_drop_ctx;
+      a_type   = EV_DROP;
+      a_i0     = sd_rd_drop_ctx;
+      a_status = sd_rd_drop_status;
     end
     if (a_g_sel[0]) begin
       a_type = EV_ABQ;
@@ -487,6 +497,7 @@ module bnf_rcv_evt #(
       b_row_q    <= a_row;
       b_rvld_q   <= a_rvld;
       b_ok_q     <= a_ok;
+      b_rab_q    <= a_rab;
       b_iter_q   <= a_iter;
       b_flips_q  <= a_flips;
       b_status_q <= a_status;
@@ -508,6 +519,7 @@ module bnf_rcv_evt #(
       c_row_q    <= b_row_q;
       c_rvld_q   <= b_rvld_q;
       c_ok_q     <= b_ok_q;
+      c_rab_q    <= b_rab_q;
       c_iter_q   <= b_iter_q;
       c_flips_q  <= b_flips_q;
       c_status_q <= b_status_q;
@@ -554,8 +566,10 @@ module bnf_rcv_evt #(
   // Decoder results: a soft min-sum job is one whose context reached tier 3.
   assign d_bf = c_valid_q && (c_type_q == EV_BF);
   assign d_ms = c_valid_q && (c_type_q == EV_MS);
-  assign d_bf_ok = d_bf && !d_ab && c_ok_q;
-  assign d_bf_fail = d_bf && !d_ab && !c_ok_q;
+  // A bit-flip job that the decoder ended by abort (bf_res_abort) counts as aborted too.
+  assign d_bf_ab = d_bf && (d_ab || c_rab_q);
+  assign d_bf_ok = d_bf && !d_bf_ab && c_ok_q;
+  assign d_bf_fail = d_bf && !d_bf_ab && !c_ok_q;
   assign d_ms_soft = d_ms && (s_tier_q == TIER_SOFT);
   assign d_ms_ok = d_ms && !d_ab && c_ok_q;
   assign d_ms_fail = d_ms && !d_ab && !c_ok_q;
@@ -566,11 +580,13 @@ module bnf_rcv_evt #(
 
   // Reports
   // A re-read the scheduler removed for an aborted context ends it ABORTED; removed for any other
-  // reason (time-out, offline die) the codeword cannot be corrected any further: UNCORR.
-  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || ((d_bf || d_ms) && d_ab)
+  // reason the codeword reports the drop's status (TIMEOUT, DIE_OFFLINE as the scheduler gives
+  // it; a drop status of OK would claim data that was never decoded and is reported UNCORR).
+  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || d_bf_ab || (d_ms && d_ab)
       || (c_valid_q && ((c_type_q == EV_DROP && d_ab) || c_type_q == EV_ABQ));
-  assign d_drop_unc = c_valid_q && (c_type_q == EV_DROP) && !d_ab;
-  assign d_rpt = d_rpt_abort || d_ms_unc || d_drop_unc || d_ds;
+  assign d_drop_fail = c_valid_q && (c_type_q == EV_DROP) && !d_ab;
+  assign d_drop_st = (c_status_q == ST_OK) ? ST_UNCORR : c_status_q;
+  assign d_rpt = d_rpt_abort || d_ms_unc || d_drop_fail || d_ds;
   assign d_move = d_hard_mv || d_soft_mv;
   assign d_open = d_new || d_move;
 
@@ -647,8 +663,10 @@ module bnf_rcv_evt #(
   always @* begin
     if (d_rpt_abort) begin
       d_status = ST_ABORTED;
-    end else if (d_ms_unc || d_drop_unc) begin
+    end else if (d_ms_unc) begin
       d_status = ST_UNCORR;
+    end else if (d_drop_fail) begin
+      d_status = d_drop_st;
     end else if (d_ds) begin
       d_status = c_status_q;
     end else begin

@@ -123,6 +123,10 @@ module bnf_top #(
   // --------------------------------------------------------------------------------------------
   // Derived widths
   // --------------------------------------------------------------------------------------------
+  // The shared encodings are included whole; the top level uses the status codes.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bnf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
   localparam integer NDIE = NUM_CH * DIES_PER_CH;
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
@@ -392,6 +396,8 @@ module bnf_top #(
   wire                          sd_rd_drop_valid;
   wire                          sd_rd_drop_ready;
   wire [             CTX_W-1:0] sd_rd_drop_ctx;
+  // Reason of a dropped re-read (TIMEOUT, DIE_OFFLINE, ABORTED), from the die scheduler.
+  wire [                   7:0] sd_rd_drop_status;
   wire                          rc_s2h_valid;
   wire                          rc_s2h_ready;
   wire [             TAG_W-1:0] rc_s2h_tag;
@@ -524,6 +530,8 @@ module bnf_top #(
   wire [            NUM_BF-1:0] bf_res_ready;
   wire [      NUM_BF*CTX_W-1:0] bf_res_ctx;
   wire [            NUM_BF-1:0] bf_res_ok;
+  wire [            NUM_BF-1:0] bf_res_abort;
+  wire [         BUF_SLOTS-1:0] rc_cx_aborted;
   wire [          NUM_BF*6-1:0] bf_res_iter;
   wire [         NUM_BF*16-1:0] bf_res_flips;
   wire                          sc0_rreq_valid;
@@ -1498,6 +1506,10 @@ module bnf_top #(
   // ============================================================================================
   // Recovery controller
   // ============================================================================================
+  // The die scheduler drives the reason of a dropped re-read; until it does, every drop that is
+  // not an abort reports UNCORR.
+  assign sd_rd_drop_status = ST_UNCORR;
+
   bnf_rcv #(
       .NUM_CH     (NUM_CH),
       .DIES_PER_CH(DIES_PER_CH),
@@ -1505,88 +1517,91 @@ module bnf_top #(
       .NUM_BF     (NUM_BF),
       .BUF_SLOTS  (BUF_SLOTS)
   ) u_rcv (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .ph_cw_valid     (ph_cw_valid),
-      .ph_cw_ready     (ph_cw_ready),
-      .ph_cw_tag       (ph_cw_tag),
-      .ph_cw_slot      (ph_cw_slot),
-      .ph_cw_cw        (ph_cw_cw),
-      .ph_cw_code      (ph_cw_code),
-      .ph_cw_rctx      (ph_cw_rctx),
-      .ph_cw_rctx_vld  (ph_cw_rctx_vld),
-      .ph_cw_row       (ph_cw_row),
-      .ph_cw_ce        (ph_cw_ce),
-      .bf_job_valid    (bf_job_valid),
-      .bf_job_ready    (bf_job_ready),
-      .bf_job_slot     (bf_job_slot),
-      .bf_job_code     (bf_job_code),
-      .bf_job_ctx      (bf_job_ctx),
-      .bf_res_valid    (bf_res_valid),
-      .bf_res_ready    (bf_res_ready),
-      .bf_res_ctx      (bf_res_ctx),
-      .bf_res_ok       (bf_res_ok),
-      .bf_res_iter     (bf_res_iter),
-      .bf_res_flips    (bf_res_flips),
-      .sc_job_valid    (sc_job_valid),
-      .sc_job_ready    (sc_job_ready),
-      .sc_job_soft     (sc_job_soft),
-      .sc_job_slot0    (sc_job_slot0),
-      .sc_job_slot1    (sc_job_slot1),
-      .sc_job_slot2    (sc_job_slot2),
-      .sc_job_code     (sc_job_code),
-      .ms_job_valid    (ms_job_valid),
-      .ms_job_ready    (ms_job_ready),
-      .ms_job_soft     (ms_job_soft),
-      .ms_job_wb_slot  (ms_job_wb_slot),
-      .ms_job_code     (ms_job_code),
-      .ms_job_ctx      (ms_job_ctx),
-      .ms_res_valid    (ms_res_valid),
-      .ms_res_ready    (ms_res_ready),
-      .ms_res_ctx      (ms_res_ctx),
-      .ms_res_ok       (ms_res_ok),
-      .ms_res_iter     (ms_res_iter),
-      .rc_rd_valid     (rc_rd_valid),
-      .rc_rd_ready     (rc_rd_ready),
-      .rc_rd_tag       (rc_rd_tag),
-      .rc_rd_ctx       (rc_rd_ctx),
-      .rc_rd_die       (rc_rd_die),
-      .rc_rd_row       (rc_rd_row),
-      .rc_rd_cw        (rc_rd_cw),
-      .rc_rd_code      (rc_rd_code),
-      .rc_rd_oset      (rc_rd_oset),
-      .rc_rd_soft      (rc_rd_soft),
-      .sd_rd_drop_valid(sd_rd_drop_valid),
-      .sd_rd_drop_ready(sd_rd_drop_ready),
-      .sd_rd_drop_ctx  (sd_rd_drop_ctx),
-      .rc_s2h_valid    (rc_s2h_valid),
-      .rc_s2h_ready    (rc_s2h_ready),
-      .rc_s2h_tag      (rc_s2h_tag),
-      .rc_s2h_ctx      (rc_s2h_ctx),
-      .rc_s2h_slot     (rc_s2h_slot),
-      .rc_s2h_cw       (rc_s2h_cw),
-      .ds_done_valid   (ds_done_valid),
-      .ds_done_ready   (ds_done_ready),
-      .ds_done_ctx     (ds_done_ctx),
-      .ds_done_status  (ds_done_status),
-      .rc_cw_valid     (rc_cw_valid),
-      .rc_cw_ready     (rc_cw_ready),
-      .rc_cw_tag       (rc_cw_tag),
-      .rc_cw_cw        (rc_cw_cw),
-      .rc_cw_status    (rc_cw_status),
-      .rc_cw_tier      (rc_cw_tier),
-      .rc_cw_iter      (rc_cw_iter),
-      .rc_cw_flips     (rc_cw_flips),
-      .rc_cw_retry     (rc_cw_retry),
-      .rc_cw_crc_err   (rc_cw_crc_err),
-      .rc_free_valid   (rc_free_valid),
-      .rc_free_ready   (rc_free_ready),
-      .rc_free_slot    (rc_free_slot),
-      .qm_abort_valid  (qm_abort_valid),
-      .qm_abort_tag    (qm_abort_tag),
-      .cfg_retry_steps (cfg_retry_steps),
-      .rc_ev_tier      (rc_ev_tier),
-      .rc_ev_uncorr    (rc_ev_uncorr)
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .ph_cw_valid      (ph_cw_valid),
+      .ph_cw_ready      (ph_cw_ready),
+      .ph_cw_tag        (ph_cw_tag),
+      .ph_cw_slot       (ph_cw_slot),
+      .ph_cw_cw         (ph_cw_cw),
+      .ph_cw_code       (ph_cw_code),
+      .ph_cw_rctx       (ph_cw_rctx),
+      .ph_cw_rctx_vld   (ph_cw_rctx_vld),
+      .ph_cw_row        (ph_cw_row),
+      .ph_cw_ce         (ph_cw_ce),
+      .bf_job_valid     (bf_job_valid),
+      .bf_job_ready     (bf_job_ready),
+      .bf_job_slot      (bf_job_slot),
+      .bf_job_code      (bf_job_code),
+      .bf_job_ctx       (bf_job_ctx),
+      .bf_res_valid     (bf_res_valid),
+      .bf_res_ready     (bf_res_ready),
+      .bf_res_ctx       (bf_res_ctx),
+      .bf_res_ok        (bf_res_ok),
+      .bf_res_abort     (bf_res_abort),
+      .rc_cx_aborted    (rc_cx_aborted),
+      .bf_res_iter      (bf_res_iter),
+      .bf_res_flips     (bf_res_flips),
+      .sc_job_valid     (sc_job_valid),
+      .sc_job_ready     (sc_job_ready),
+      .sc_job_soft      (sc_job_soft),
+      .sc_job_slot0     (sc_job_slot0),
+      .sc_job_slot1     (sc_job_slot1),
+      .sc_job_slot2     (sc_job_slot2),
+      .sc_job_code      (sc_job_code),
+      .ms_job_valid     (ms_job_valid),
+      .ms_job_ready     (ms_job_ready),
+      .ms_job_soft      (ms_job_soft),
+      .ms_job_wb_slot   (ms_job_wb_slot),
+      .ms_job_code      (ms_job_code),
+      .ms_job_ctx       (ms_job_ctx),
+      .ms_res_valid     (ms_res_valid),
+      .ms_res_ready     (ms_res_ready),
+      .ms_res_ctx       (ms_res_ctx),
+      .ms_res_ok        (ms_res_ok),
+      .ms_res_iter      (ms_res_iter),
+      .rc_rd_valid      (rc_rd_valid),
+      .rc_rd_ready      (rc_rd_ready),
+      .rc_rd_tag        (rc_rd_tag),
+      .rc_rd_ctx        (rc_rd_ctx),
+      .rc_rd_die        (rc_rd_die),
+      .rc_rd_row        (rc_rd_row),
+      .rc_rd_cw         (rc_rd_cw),
+      .rc_rd_code       (rc_rd_code),
+      .rc_rd_oset       (rc_rd_oset),
+      .rc_rd_soft       (rc_rd_soft),
+      .sd_rd_drop_valid (sd_rd_drop_valid),
+      .sd_rd_drop_ready (sd_rd_drop_ready),
+      .sd_rd_drop_ctx   (sd_rd_drop_ctx),
+      .sd_rd_drop_status(sd_rd_drop_status),
+      .rc_s2h_valid     (rc_s2h_valid),
+      .rc_s2h_ready     (rc_s2h_ready),
+      .rc_s2h_tag       (rc_s2h_tag),
+      .rc_s2h_ctx       (rc_s2h_ctx),
+      .rc_s2h_slot      (rc_s2h_slot),
+      .rc_s2h_cw        (rc_s2h_cw),
+      .ds_done_valid    (ds_done_valid),
+      .ds_done_ready    (ds_done_ready),
+      .ds_done_ctx      (ds_done_ctx),
+      .ds_done_status   (ds_done_status),
+      .rc_cw_valid      (rc_cw_valid),
+      .rc_cw_ready      (rc_cw_ready),
+      .rc_cw_tag        (rc_cw_tag),
+      .rc_cw_cw         (rc_cw_cw),
+      .rc_cw_status     (rc_cw_status),
+      .rc_cw_tier       (rc_cw_tier),
+      .rc_cw_iter       (rc_cw_iter),
+      .rc_cw_flips      (rc_cw_flips),
+      .rc_cw_retry      (rc_cw_retry),
+      .rc_cw_crc_err    (rc_cw_crc_err),
+      .rc_free_valid    (rc_free_valid),
+      .rc_free_ready    (rc_free_ready),
+      .rc_free_slot     (rc_free_slot),
+      .qm_abort_valid   (qm_abort_valid),
+      .qm_abort_tag     (qm_abort_tag),
+      .cfg_retry_steps  (cfg_retry_steps),
+      .rc_ev_tier       (rc_ev_tier),
+      .rc_ev_uncorr     (rc_ev_uncorr)
   );
 
   // ============================================================================================
@@ -1661,10 +1676,12 @@ module bnf_top #(
           .bf_job_slot    (bf_job_slot[b*SLOT_W+:SLOT_W]),
           .bf_job_code    (bf_job_code[b*2+:2]),
           .bf_job_ctx     (bf_job_ctx[b*CTX_W+:CTX_W]),
+          .bf_abort_map   (rc_cx_aborted),
           .bf_res_valid   (bf_res_valid[b]),
           .bf_res_ready   (bf_res_ready[b]),
           .bf_res_ctx     (bf_res_ctx[b*CTX_W+:CTX_W]),
           .bf_res_ok      (bf_res_ok[b]),
+          .bf_res_abort   (bf_res_abort[b]),
           .bf_res_iter    (bf_res_iter[b*6+:6]),
           .bf_res_flips   (bf_res_flips[b*16+:16]),
           .bf_rreq_valid  (bf_rreq_valid[b]),

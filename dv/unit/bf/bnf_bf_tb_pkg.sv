@@ -9,12 +9,13 @@ package bnf_bf_tb_pkg;
   localparam int BF_JOB_SLOT_LSB = 0;
   localparam int BF_JOB_CODE_LSB = BF_JOB_SLOT_LSB + SLOT_W;
   localparam int BF_JOB_CTX_LSB = BF_JOB_CODE_LSB + CODE_W;
-  // bf_res payload: ctx, ok, iter[5:0], flips[15:0]
+  // bf_res payload: ctx, ok, iter[5:0], flips[15:0], abort
   localparam int BF_RES_CTX_LSB = 0;
   localparam int BF_RES_OK_LSB = BF_RES_CTX_LSB + CTX_W;
   localparam int BF_RES_ITER_LSB = BF_RES_OK_LSB + 1;
   localparam int BF_RES_FLIPS_LSB = BF_RES_ITER_LSB + 6;
-  localparam int BF_RES_END = BF_RES_FLIPS_LSB + 16;
+  localparam int BF_RES_ABORT_LSB = BF_RES_FLIPS_LSB + 16;
+  localparam int BF_RES_END = BF_RES_ABORT_LSB + 1;
   // ctl.cfg: cfg_bf_max_iter[5:0], cfg_bf_thr_w[47:0], cfg_bf_thr_t[11:0]
   localparam int BF_CFG_MAX_ITER_LSB = 0;
   localparam int BF_CFG_THR_W_LSB = 6;
@@ -32,4 +33,5 @@ package bnf_bf_tb_pkg;
   `include "bnf_bf_test_ctab_busy.sv"
   `include "bnf_bf_test_stress.sv"
   `include "bnf_bf_test_flips_saturate.sv"
+  `include "bnf_bf_test_abort.sv"
 endpackage

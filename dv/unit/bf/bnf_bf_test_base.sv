@@ -5,7 +5,8 @@
 // result must carry the job's ctx and the model's ok, iter and flips; on success with flips > 0
 // the information words of the slot must hold the model's decoded bits, each written once; on
 // failure or with flips = 0 nothing may be written. The decoder must read the N_b * Z / W words
-// of the slot in one request from word 0 (none for a code that is not loaded).
+// of the slot in one request from word 0 (none for a code that is not loaded). A job that the
+// test does not abort must not report abort.
 virtual class bnf_bf_test_base extends bnf_tb_unit_test;
   localparam int WS_INFO = 0;
   localparam int WS_CW = 1;
@@ -27,6 +28,7 @@ virtual class bnf_bf_test_base extends bnf_tb_unit_test;
     m[BF_RES_OK_LSB] = 1'b1;
     m[BF_RES_ITER_LSB+:6] = '1;
     m[BF_RES_FLIPS_LSB+:16] = '1;
+    m[BF_RES_ABORT_LSB] = 1'b1;
     return m;
   endfunction
 
@@ -55,6 +57,8 @@ virtual class bnf_bf_test_base extends bnf_tb_unit_test;
     void'(expect_eq(64'(p[BF_RES_OK_LSB]), 64'(j.exp_ok), {d, ": ok"}));
     void'(expect_eq(64'(p[BF_RES_ITER_LSB+:6]), 64'(j.exp_iter), {d, ": iter"}));
     void'(expect_eq(64'(p[BF_RES_FLIPS_LSB+:16]), 64'(j.exp_flips), {d, ": flips"}));
+    // no job of these tests is aborted
+    void'(expect_eq(64'(p[BF_RES_ABORT_LSB]), 64'(0), {d, ": abort"}));
   endfunction
 
   // Test-specific choice of job k: its code, a name for its kind and its bit-error count.

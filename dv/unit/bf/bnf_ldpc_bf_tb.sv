@@ -1,7 +1,7 @@
 // Unit testbench top of the bit-flip decoder bnf_ldpc_bf, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: bf_clean, bf_sparse, bf_heavy,
 // bf_iter_limit, bf_two_in_flight, bf_reset, bf_thresholds, bf_unloaded, bf_ctab_busy, bf_stress,
-// bf_flips_saturate. Expected values come from the reference model (dv/model, DPI-C).
+// bf_flips_saturate, bf_abort. Expected values come from the reference model (dv/model, DPI-C).
 module bnf_ldpc_bf_tb;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_bf_tb_pkg::*;
@@ -103,13 +103,16 @@ module bnf_ldpc_bf_tb;
       .bf_job_slot    (job.payload[BF_JOB_SLOT_LSB+:SLOT_W]),
       .bf_job_code    (job.payload[BF_JOB_CODE_LSB+:CODE_W]),
       .bf_job_ctx     (job.payload[BF_JOB_CTX_LSB+:CTX_W]),
+      // abort
+      .bf_abort_map   (ctl.abort_map[BUF_SLOTS-1:0]),
       // result
       .bf_res_valid   (res.valid),
       .bf_res_ready   (res.ready),
       .bf_res_ctx     (res.payload[BF_RES_CTX_LSB+:CTX_W]),
       .bf_res_ok      (res.payload[BF_RES_OK_LSB]),
       .bf_res_iter    (res.payload[BF_RES_ITER_LSB+:6]),
-      .bf_res_flips   (res.payload[BF_RES_FLIPS_LSB+:16])
+      .bf_res_flips   (res.payload[BF_RES_FLIPS_LSB+:16]),
+      .bf_res_abort   (res.payload[BF_RES_ABORT_LSB])
   );
 
   initial begin : main
@@ -126,6 +129,7 @@ module bnf_ldpc_bf_tb;
     bnf_bf_test_ctab_busy t_ctab_busy;
     bnf_bf_test_stress t_stress;
     bnf_bf_test_flips_saturate t_flips_saturate;
+    bnf_bf_test_abort t_abort;
     // power-up: the reset is asserted with an edge before the first clock edge, so that every
     // asynchronously reset flop (the checkers' included) leaves its random initial state
     ctl.rst_n = 1'b1;
@@ -176,6 +180,10 @@ module bnf_ldpc_bf_tb;
       "bf_flips_saturate": begin
         t_flips_saturate = new(ctl, ctab, bufp, job, res);
         t = t_flips_saturate;
+      end
+      "bf_abort": begin
+        t_abort = new(ctl, ctab, bufp, job, res);
+        t = t_abort;
       end
       default: begin
         $display("TEST FAILED: %s: no such test", test_name);

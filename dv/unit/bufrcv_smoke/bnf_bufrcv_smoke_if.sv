@@ -98,6 +98,8 @@ interface bnf_bufrcv_smoke_if;
   logic [       NUM_BF-1:0] bf_res_ready;
   logic [NUM_BF*SLOT_W-1:0] bf_res_ctx;
   logic [       NUM_BF-1:0] bf_res_ok;
+  logic [       NUM_BF-1:0] bf_res_abort;
+  logic [    BUF_SLOTS-1:0] rc_cx_aborted;
   logic [     NUM_BF*6-1:0] bf_res_iter;
   logic [    NUM_BF*16-1:0] bf_res_flips;
   // min-sum decoder, LLR stream, combiner job (observed)
@@ -179,6 +181,7 @@ interface bnf_bufrcv_smoke_if;
   logic                     sd_rd_drop_valid;
   logic                     sd_rd_drop_ready;
   logic [       SLOT_W-1:0] sd_rd_drop_ctx;
+  logic [              7:0] sd_rd_drop_status;
   // AXI requesters of the DMA
   logic                     dh_ar_valid;
   logic                     dh_ar_ready;

@@ -1,6 +1,8 @@
 // bnf_sm_bf: model of one bit-flip decoder. Accepts up to two jobs, reads the whole codeword,
 // checks it against the slot content the test expects, answers from the codeword's decode plan
-// and, on success with flips, writes the true information part back before the result.
+// and, on success with flips, writes the true information part back before the result. A decode
+// held by the test ends at once, with bf_res_abort and ok = 0, when rc_cx_aborted marks its
+// context (the decoder's abort at a pass boundary).
 class bnf_sm_bf extends bnf_sm_agent;
   typedef enum int {
     B_IDLE,
@@ -21,6 +23,7 @@ class bnf_sm_bf extends bnf_sm_agent;
   logic [W-1:0] rd[$];
   int w;
   bit ok;
+  bit ab;
   int iter;
   int flips;
   int cid;
@@ -63,6 +66,7 @@ class bnf_sm_bf extends bnf_sm_agent;
       st.fail($sformatf(
               "bf%0d: codeword %0d at step %0d got read %0d", idx, cid, s, st.slot_read[cur.slot]));
     ok    = (s == c.succeed);
+    ab    = 1'b0;
     iter  = c.bf_iter(s);
     flips = c.bf_flips(s);
     c.step++;
@@ -82,6 +86,7 @@ class bnf_sm_bf extends bnf_sm_agent;
     st.vif.bf_res_valid[idx]              = (ph == B_RES);
     st.vif.bf_res_ctx[idx*SLOT_W+:SLOT_W] = SLOT_W'(cur.ctx);
     st.vif.bf_res_ok[idx]                 = ok;
+    st.vif.bf_res_abort[idx]              = ab;
     st.vif.bf_res_iter[idx*6+:6]          = 6'(iter);
     st.vif.bf_res_flips[idx*16+:16]       = 16'(flips);
   endfunction
@@ -126,7 +131,16 @@ class bnf_sm_bf extends bnf_sm_agent;
           end
         end
       end
-      B_HOLD:  if (!st.cases[cid].hold_bf) ph = B_RES;
+      B_HOLD: begin
+        if (st.vif.rc_cx_aborted[cur.ctx]) begin
+          ok = 1'b0;
+          ab = 1'b1;
+          st.n_bf_abort_end++;
+          ph = B_RES;
+        end else if (!st.cases[cid].hold_bf) begin
+          ph = B_RES;
+        end
+      end
       B_WB: begin
         if (st.vif.bf_wr_ready[idx]) begin
           w++;

@@ -17,6 +17,7 @@ class bnf_sm_case;
   bit clean;  // first read has no error (bit-flip succeeds with 0 flips)
   bit miscorrect;  // bit-flip reports success with 0 flips on a read that has an error
   bit drop_reread;  // the scheduler drops the first re-read
+  byte unsigned drop_status;  // the status the scheduler gives that drop
   bit hold_bf;  // the bit-flip model holds the first decode until released (abort test)
   bit aborted;  // aborted by the test: only the ABORTED status is expected
   bit status_only;  // the ladder is cut short: only the status is checked
@@ -47,6 +48,7 @@ class bnf_sm_case;
     this.clean = 1'b0;
     this.miscorrect = 1'b0;
     this.drop_reread = 1'b0;
+    this.drop_status = 8'h08;
     this.hold_bf = 1'b0;
     this.aborted = 1'b0;
     this.status_only = 1'b0;

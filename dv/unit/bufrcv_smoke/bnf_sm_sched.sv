@@ -1,10 +1,11 @@
 // bnf_sm_sched: model of the die scheduler's re-read path. Checks each rc_rd against the
 // codeword's ladder position (offset set k for the k-th retry, then one is_soft read), then has
 // the codeword's channel read it again into new slots (three for a is_soft read) with rctx, or, for
-// a codeword marked so, drops the re-read and answers sd_rd_drop.
+// a codeword marked so, drops the re-read and answers sd_rd_drop with the case's drop status.
 class bnf_sm_sched extends bnf_sm_agent;
   bnf_sm_phy phy[];
   int drops[$];
+  byte unsigned drop_st[$];
   longint unsigned drop_t[$];
   int rereads;
 
@@ -16,6 +17,7 @@ class bnf_sm_sched extends bnf_sm_agent;
 
   virtual function void reset_state();
     drops.delete();
+    drop_st.delete();
     drop_t.delete();
   endfunction
 
@@ -38,6 +40,7 @@ class bnf_sm_sched extends bnf_sm_agent;
     rereads++;
     if (c.drop_reread && c.rereads_seen == 0) begin
       drops.push_back(ctx);
+      drop_st.push_back(c.drop_status);
       drop_t.push_back(st.cycle + 20);
     end else begin
       j          = new(bnf_sm_phy_job::PJ_READ);
@@ -55,9 +58,10 @@ class bnf_sm_sched extends bnf_sm_agent;
   endfunction
 
   virtual function void drive();
-    st.vif.rc_rd_ready      = chance(60);
-    st.vif.sd_rd_drop_valid = (drops.size() != 0) && (st.cycle >= drop_t[0]);
-    st.vif.sd_rd_drop_ctx   = (drops.size() != 0) ? SLOT_W'(drops[0]) : '0;
+    st.vif.rc_rd_ready       = chance(60);
+    st.vif.sd_rd_drop_valid  = (drops.size() != 0) && (st.cycle >= drop_t[0]);
+    st.vif.sd_rd_drop_ctx    = (drops.size() != 0) ? SLOT_W'(drops[0]) : '0;
+    st.vif.sd_rd_drop_status = (drops.size() != 0) ? drop_st[0] : 8'h00;
   endfunction
 
   virtual function void sample ();
@@ -68,6 +72,7 @@ class bnf_sm_sched extends bnf_sm_agent;
     end
     if (st.vif.sd_rd_drop_valid && st.vif.sd_rd_drop_ready) begin
       void'(drops.pop_front());
+      void'(drop_st.pop_front());
       void'(drop_t.pop_front());
     end
   endfunction

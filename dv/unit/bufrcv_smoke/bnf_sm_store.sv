@@ -31,6 +31,8 @@ class bnf_sm_store;
   longint unsigned t_bf_res[int];
   longint unsigned t_rpt[int];
   int m_bf_ingest;
+  // bit-flip jobs that a decoder model ended by abort (rc_cx_aborted of their context)
+  int n_bf_abort_end;
   int m_llr_cols[2];
   int m_llr_cycles[2];
   longint unsigned m_w_first;

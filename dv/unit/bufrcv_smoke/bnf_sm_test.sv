@@ -393,8 +393,8 @@ class bnf_sm_test;
     cs.push_back(c);
     wait_reported(cs);
     check_pool_full("after the AXI errors");
-    // A re-read that the scheduler removes without an abort (time-out, offline die): the
-    // codeword cannot be corrected any further and reports UNCORR, not ABORTED.
+    // A re-read that the scheduler removes without an abort reports the drop's status, not
+    // ABORTED: UNCORR (counted as uncorrectable), then TIMEOUT and DIE_OFFLINE (not counted).
     cs.delete();
     unc0 = ev_uncorr;
     c = new_case(2, 0, 0, -1, 0);
@@ -408,6 +408,28 @@ class bnf_sm_test;
     if (ev_uncorr != unc0 + 1)
       st.fail($sformatf(
               "rc_ev_uncorr counted %0d for a dropped re-read, expected 1", ev_uncorr - unc0));
+    cs.delete();
+    c = new_case(2, 1, 0, -1, 1);
+    c.drop_reread = 1'b1;
+    c.drop_status = 8'h07;
+    c.status_only = 1'b1;
+    start_read(c);
+    c.exp_status = 8'h07;
+    cs.push_back(c);
+    c = new_case(2, 2, 0, -1, 0);
+    c.drop_reread = 1'b1;
+    c.drop_status = 8'h0B;
+    c.status_only = 1'b1;
+    start_read(c);
+    c.exp_status = 8'h0B;
+    cs.push_back(c);
+    wait_reported(cs);
+    wait_cycles(5);
+    if (ev_uncorr != unc0 + 1)
+      st.fail(
+          $sformatf(
+          "rc_ev_uncorr counted %0d for dropped re-reads (one UNCORR), expected 1", ev_uncorr - unc0
+          ));
     check_pool_full("after a dropped re-read");
   endtask
 
@@ -417,6 +439,7 @@ class bnf_sm_test;
     bnf_sm_case b;
     bnf_sm_case d;
     bnf_sm_case cs[$];
+    int ab0;
     $display("[%0d] scenario: abort", st.cycle);
     // In a decoder: the result is discarded.
     a = new_case(7, 0, 0, 0, 0);
@@ -432,12 +455,19 @@ class bnf_sm_test;
     d.aborted = 1'b1;
     d.exp_status = 8'h0A;
     while (a.step == 0 && st.errors == 0) wait_cycles(5);
+    ab0 = st.n_bf_abort_end;
     qm.aborts.push_back(7);
     wait_cycles(30);
+    // The held decode must have seen its context marked on rc_cx_aborted and ended.
+    if (st.n_bf_abort_end != ab0 + 1)
+      st.fail($sformatf(
+              "rc_cx_aborted did not end the held decode (%0d ends)", st.n_bf_abort_end - ab0));
     a.hold_bf = 1'b0;
-    // Waiting for a re-read that the scheduler drops after the abort.
+    // Waiting for a re-read that the scheduler drops after the abort, with a status other than
+    // ABORTED: the aborted context reports ABORTED.
     b = new_case(0, 1, 0, -1, 1);
     b.drop_reread = 1'b1;
+    b.drop_status = 8'h07;
     start_read(b);
     b.aborted = 1'b1;
     b.exp_status = 8'h0A;

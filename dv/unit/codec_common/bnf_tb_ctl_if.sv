@@ -1,5 +1,6 @@
 // Testbench control interface of a codec unit: reset, configuration inputs (packed, sliced by
-// the tb top), performance counters and the code-busy outputs.
+// the tb top), performance counters, the code-busy outputs and a per-context abort map (bit c
+// aborts the job of context c; zero unless a test drives it).
 interface bnf_tb_ctl_if (
     input logic clk
 );
@@ -9,6 +10,7 @@ interface bnf_tb_ctl_if (
   logic            [ 31:0] perf_used;
   logic            [ 31:0] perf_offered;
   logic            [  3:0] code_busy;
+  logic            [127:0] abort_map = '0;
   longint unsigned         cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -57,6 +57,15 @@ module encbf_smoke_tb;
       .enc_wr_data   (enc_bif.wr_data)
   );
 
+  // No job of the smoke test is aborted: the abort map is zero and no result may carry abort.
+  logic bf_res_abort;
+  always @(posedge clk) begin
+    if (ctl.rst_n && ctl.bf_res_valid && bf_res_abort) begin
+      $display("TEST FAILED: encbf_smoke: a result with abort and no abort asked for");
+      $fatal(1, "unexpected abort result");
+    end
+  end
+
   bnf_ldpc_bf #(
       .Z_MAX         (Z_MAX),
       .BC_MAX        (BC_MAX),
@@ -81,10 +90,12 @@ module encbf_smoke_tb;
       .bf_job_slot    (ctl.bf_job_slot),
       .bf_job_code    (ctl.bf_job_code),
       .bf_job_ctx     (ctl.bf_job_ctx),
+      .bf_abort_map   ({BUF_SLOTS{1'b0}}),
       .bf_res_valid   (ctl.bf_res_valid),
       .bf_res_ready   (ctl.bf_res_ready),
       .bf_res_ctx     (ctl.bf_res_ctx),
       .bf_res_ok      (ctl.bf_res_ok),
+      .bf_res_abort   (bf_res_abort),
       .bf_res_iter    (ctl.bf_res_iter),
       .bf_res_flips   (ctl.bf_res_flips),
       .bf_rreq_valid  (bf_bif.rreq_valid),
