@@ -179,7 +179,10 @@ position among the valid entries of its layer (0, 1, 2, ... in list order); a la
 
 Writing a code whose index a job is using is refused: the register file answers with PSLVERR
 and sets the code-table error bit (the Registers page). A code is usable once its header
-word 0 has been written with a nonzero ``n_b`` after its entries (write the header last).
+word 0 has been written with a nonzero ``n_b`` after its entries (write the header last). The min-sum decoder
+supports only codes whose layers name each block column at most once and whose iteration has
+more than four pairs (``n_row > 4 * CPC``); its code-table copy rejects any other code
+(``CTAB_STATUS[15:12]``, the Layered min-sum decoder page, "Code-table checks").
 
 Randomizer
 ----------

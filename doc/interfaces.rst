@@ -361,10 +361,11 @@ Units to register file
   log write ``qm_log_valid``, ``qm_log_ready``, ``qm_log_data[127:0]`` (format in
   ``doc/registers.rst``); per-die counter events ``qm_cnt_valid``, ``qm_cnt_die``,
   ``qm_cnt_kind[1:0]``; performance inputs (``ph_perf_word`` per channel, ``ms_edges_used``,
-  ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``). The queue
-  manager drives the event pulses ``ev_cmpl`` (an entry's OKAY write response), ``ev_fetch_err``,
-  ``ev_host_rd_err``, ``ev_host_wr_err``, ``ev_cpl_wr_err``, ``ev_uncorr``, ``ev_pe_fail``,
-  ``ev_timeout``, ``ev_die_offline``, ``ev_wcrc_err`` and ``ev_invalid`` (ERR_STATUS bits 0-8
+  ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``; the min-sum
+  decoder's code-reject flags ``ms_code_reject[NUM_CODES-1:0]`` for ``CTAB_STATUS[15:12]``).
+  The queue manager drives the event pulses ``ev_cmpl`` (an entry's OKAY write response),
+  ``ev_fetch_err``, ``ev_host_rd_err``, ``ev_host_wr_err``, ``ev_cpl_wr_err``, ``ev_uncorr``,
+  ``ev_pe_fail``, ``ev_timeout``, ``ev_die_offline``, ``ev_wcrc_err`` and ``ev_invalid`` (ERR_STATUS bits 0-8
   and 11), and ``sts_cq_lost[14:0]``, ``sts_abort_busy``, ``sts_abort_found``.
   ``qm_log_ready`` is always 1: a record that finds the log full is dropped and flagged.
   ``qm_cnt_kind``: 0 program fail, 1 erase fail, 2 uncorrectable codeword, 3 time-out.

@@ -74,9 +74,11 @@ Ports
      - active-low asynchronous reset of all control state
    * - code-table broadcast
      - ``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]``,
-       ``ctab_wr_data[31:0]``; ``ms_code_busy[NUM_CODES-1:0]``
+       ``ctab_wr_data[31:0]``; ``ms_code_busy[NUM_CODES-1:0]``,
+       ``ms_code_reject[NUM_CODES-1:0]``
      - ``ms_code_busy[k]`` is high from the cycle after a job on code ``k`` is accepted through
-       its result transfer
+       its result transfer; ``ms_code_reject[k]``: code ``k`` fails the code-table checks
+       (section "Code-table checks"), for the register file's ``CTAB_STATUS``
    * - job
      - ``ms_job_valid``, ``ms_job_ready``, ``ms_job_soft``, ``ms_job_wb_slot[SLOT_W-1:0]``,
        ``ms_job_code[1:0]``, ``ms_job_ctx[CTX_W-1:0]``
@@ -176,6 +178,30 @@ raw minima; the decoded message ``R_e = (rs_e ? -1 : +1) * (e == idx ? r2 : r1)`
 The per-edge sign ``rs_e = sq_e XOR par`` with ``par`` the XOR of all ``sq_e`` of the check row,
 so the sign store holds ``sq_e`` and the compact store ``par``.
 
+Code-table checks
+-----------------
+
+The node pipeline relies on two properties of a code: no layer names a block column twice (the
+second read of the column would wait at I1 for the pending write of the first, which comes only
+after the layer's reads: a stall forever), and an iteration has more than four pairs (the
+finalize buffer of four layers and the one-iteration lookahead assume it). ``bnf_ldpc_ms_ctab``
+checks both while the image is written and rejects a code that fails:
+
+- header word 2 with ``n_row <= 4 * CPC`` (four pairs or fewer) sets the code's reject flag; any
+  other write of header word 2 clears it (word 2 precedes the entries in the image order, so a
+  reload starts from a clear flag);
+- a valid row-major entry whose block column already appeared among the valid entries of the same
+  layer, or whose block column is at or above ``BC_MAX``, sets the flag. Stage 1 registers the
+  entry write; stage 2 looks the column up in a ``BC_MAX``-bit set of the columns seen in the
+  layer (a ``BC_MAX``:1 select, 144:1 at enterprise-8ch and 576:1 at boot-2ch, like the
+  pending-bit select at I1), sets the flag and adds the column. The set is cleared after the last
+  entry of a layer, by an entry of another code than the previous one, and by a header word 2
+  write. The flag is effective two cycles after the entry's broadcast.
+
+A rejected code is not usable (``hd_usable`` low); ``ms_code_reject[k]`` shows the flag. A job on
+it ends without a decode (section "Codeword contexts"), so the recovery controller goes on up its
+ladder and the codeword ends UNCORR: software sees the reason in ``CTAB_STATUS``.
+
 Codeword contexts
 -----------------
 
@@ -189,7 +215,9 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
   MS_HARD_MAG`` from the sign bit; soft: ``+/- MS_SOFT_MAG[mag]``), registers it and writes it
   into the context's bank of the column's lane.
 - ``LOAD -> DEC`` after the last column's write; the context's read pointers, iteration flags and
-  counters restart.
+  counters restart. A job whose code was not usable at acceptance (rejected, section "Code-table
+  checks") goes ``LOAD -> RES`` instead, with ``ok = 0`` and ``iter = 0``: its LLR stream is
+  taken as usual (the combiner must finish its job), nothing is decoded or written.
 - ``DEC -> DRAIN`` on the termination decision (success, or the iteration limit).
 - ``DRAIN -> OUTW`` (success) or ``RES`` (failure) once every layer the context has started has
   left the write pipeline (squashed layers included, see "Early termination").
@@ -445,8 +473,10 @@ flow (``make synth``, ``make pnr``) has not been run on the decoder.
 Not implemented
 ---------------
 
-A code whose layer holds one block column twice, or whose iteration has four pairs or fewer, would
-hang or collide in the stores; the resident codes are far from both (the checkers report it).
+Codes whose layer holds one block column twice, or whose iteration has four pairs or fewer, are
+not supported: the code-table copy rejects them (section "Code-table checks") and jobs on them
+end with ``ok = 0`` without a decode. A job for a code whose header was never written (``n_b =
+0``) is outside the specification (the checker reports it).
 
 There is no abort input: the job of an aborted codeword runs to its decision (at most
 ``MS_MAX_ITER`` iterations) and its write-back; the recovery controller discards the result and

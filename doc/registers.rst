@@ -301,7 +301,10 @@ Codec (0x0600)
      - CTAB_STATUS
      - RO
      - ``[3:0]`` ``sts_code_busy``, ``[11:8]`` ``sts_code_loaded`` (a header with nonzero n_b
-       was written, and no other word of the code since)
+       was written, and no other word of the code since), ``[15:12]`` ``sts_code_reject`` (the
+       min-sum decoder's code-table copy rejected the code: a layer names a block column twice
+       or outside ``BC_MAX``, or an iteration has four pairs or fewer; such a code is not decoded
+       by the min-sum decoder; from ``ms_code_reject``)
 
 Error log (0x0800)
 ------------------

@@ -1,8 +1,9 @@
 // bnf_ldpc_ms_chk: bound checker of bnf_ldpc_ms (port protocol and cross-unit rules).
 //
 // Checks the valid/ready rules on every port (source holds valid and payload until ready), no
-// unknown control output after reset, that a job names a usable code, that sc_llr_last marks
-// exactly column N_b - 1 of the load, that ms_code_busy covers the code of every context in use,
+// unknown control output after reset, that a job names a code whose header is written (usable
+// or rejected by the code-table copy), that sc_llr_last marks exactly column N_b - 1 of the
+// load, that ms_code_busy covers the code of every context in use,
 // that a context leaves DRAIN with none of its pending-write bits set, that the edge counters
 // keep used <= offered, and that a failed decode writes nothing (no write-back while no context
 // is in the write-back state).
@@ -217,7 +218,7 @@ bind bnf_ldpc_ms bnf_ldpc_ms_chk #(
     .ms_code_busy    (ms_code_busy),
     .ms_edges_used   (ms_edges_used),
     .ms_edges_offered(ms_edges_offered),
-    .hd_usable       (ms_hd_usable),
+    .hd_usable       (ms_hd_usable | ms_hd_reject),
     .ld_act          (u_load.ld_act_q),
     .ld_col          (u_load.ld_col_q),
     .ld_last_col     (u_load.ld_last_col_q),

@@ -35,6 +35,7 @@ module bnf_ldpc_ms #(
     input  wire [                               12:0] ctab_wr_addr,
     input  wire [                               31:0] ctab_wr_data,
     output wire [                      NUM_CODES-1:0] ms_code_busy,
+    output wire [                      NUM_CODES-1:0] ms_code_reject,
     // job
     input  wire                                       ms_job_valid,
     output wire                                       ms_job_ready,
@@ -96,6 +97,7 @@ module bnf_ldpc_ms #(
   // ---------------------------------------------------------------------------------------------
   // code table
   wire [   NUM_CODES-1:0] ms_hd_usable;
+  wire [   NUM_CODES-1:0] ms_hd_reject;
   wire [ NUM_CODES*4-1:0] ms_hd_z_log2;
   wire [ NUM_CODES*8-1:0] ms_hd_m_b;
   wire [NUM_CODES*10-1:0] ms_hd_n_b;
@@ -225,6 +227,7 @@ module bnf_ldpc_ms #(
       .ctab_wr_addr (ctab_wr_addr),
       .ctab_wr_data (ctab_wr_data),
       .hd_usable    (ms_hd_usable),
+      .hd_reject    (ms_hd_reject),
       .hd_z_log2    (ms_hd_z_log2),
       .hd_m_b       (ms_hd_m_b),
       .hd_n_b       (ms_hd_n_b),
@@ -260,6 +263,7 @@ module bnf_ldpc_ms #(
       .ms_res_ctx    (ms_res_ctx),
       .ms_res_ok     (ms_res_ok),
       .ms_res_iter   (ms_res_iter),
+      .hd_usable     (ms_hd_usable),
       .hd_z_log2     (ms_hd_z_log2),
       .hd_m_b        (ms_hd_m_b),
       .hd_n_b        (ms_hd_n_b),
@@ -586,8 +590,7 @@ module bnf_ldpc_ms #(
   assign ms_edges_used    = ms_used_q;
   assign ms_edges_offered = ms_offered_q;
 
-  // The usable flags are for the checker (a job names a loaded code).
-  wire ms_unused_usable;
-  assign ms_unused_usable = |ms_hd_usable;
+  // Codes the code-table copy rejected (for the register file's CTAB_STATUS).
+  assign ms_code_reject = ms_hd_reject;
 
 endmodule

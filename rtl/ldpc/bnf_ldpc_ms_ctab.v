@@ -1,12 +1,18 @@
 // bnf_ldpc_ms_ctab: the min-sum decoder's row-major copy of the code table.
 //
 // Function: captures the code-table broadcast. Header words 0..2 of each code go to flops
-//   (z_log2, m_b, n_b, k_b, n_row; a code is usable while its n_b is nonzero). Row-major entry q
+//   (z_log2, m_b, n_b, k_b, n_row; a code is usable while its n_b is nonzero and it is not
+//   rejected). Row-major entry q
 //   of a code goes to lane q mod CPC, word code * NPAIR + q / CPC of that lane's bnf_ram_1p, as
 //   {last, valid, column, shift}. Column-major entries and reserved words are ignored.
 // Read port: rd_en reads pair rd_pair of code rd_code from every lane; the entries show on rd_*
 //   in the next cycle. A broadcast write of an entry owns the RAM port: rd_block is then high and
 //   rd_en is ignored (the reader retries; writes to a code in use are refused upstream).
+// Reject: a code whose layer names one block column twice (or a column at or above BC_MAX), or
+//   whose iteration has four pairs or fewer (n_row <= 4 * CPC), cannot be decoded by the node
+//   pipeline (its pending-write and credit rules assume neither); it is rejected (hd_reject)
+//   from the entry that shows it, two cycles after that entry's broadcast, until its header
+//   word 2 is written again. Header word 2 precedes the entries in the image order.
 // Latency: one cycle from rd_en to rd_*.
 `include "bnf_assert.vh"
 
@@ -28,6 +34,7 @@ module bnf_ldpc_ms_ctab #(
     input  wire [                                         31:0] ctab_wr_data,
     // header fields of every code (code k in field k)
     output wire [                                NUM_CODES-1:0] hd_usable,
+    output wire [                                NUM_CODES-1:0] hd_reject,
     output wire [                              NUM_CODES*4-1:0] hd_z_log2,
     output wire [                              NUM_CODES*8-1:0] hd_m_b,
     output wire [                             NUM_CODES*10-1:0] hd_n_b,
@@ -132,6 +139,91 @@ module bnf_ldpc_ms_ctab #(
   endgenerate
 
   // ---------------------------------------------------------------------------------------------
+  // Reject checks. Stage 1 registers each row-major entry write; stage 2 looks the entry's
+  // column up in the columns seen so far in its layer (a BC_MAX:1 select), sets the code's
+  // reject flag on a repeat and records the column; the last entry of a layer, an entry of
+  // another code than the previous one, and a header word 2 write start a new layer.
+  // ---------------------------------------------------------------------------------------------
+  localparam [31:0] BC32 = BC_MAX;
+  localparam [11:0] NROW_MIN = 4 * CPC;
+  reg                  ct_e_v_q;
+  reg  [    CODEW-1:0] ct_e_code_q;
+  reg  [     COLW-1:0] ct_e_col_q;
+  reg                  ct_e_valid_q;
+  reg                  ct_e_last_q;
+  reg  [    CODEW-1:0] ct_e_prev_q;  // code of the previous entry
+  reg                  ct_e_open_q;  // a layer of ct_e_prev_q is open
+  reg  [   BC_MAX-1:0] ct_seen_q;
+  reg  [NUM_CODES-1:0] ct_rej_q;
+  wire                 ct_hdr2_wr;
+  wire                 ct_e_same;
+  wire                 ct_e_range;
+  wire                 ct_e_dup;
+
+  assign ct_hdr2_wr = ctab_wr_valid && ct_code_ok && (ctab_wr_addr == A_HDR2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_e_v_q <= 1'b0;
+    end else begin
+      ct_e_v_q <= ct_is_row;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ct_is_row) begin
+      ct_e_code_q  <= ctab_wr_code[CODEW-1:0];
+      ct_e_col_q   <= ctab_wr_data[ENT_COL_LSB+:COLW];
+      ct_e_valid_q <= ctab_wr_data[ENT_VALID_BIT];
+      ct_e_last_q  <= ctab_wr_data[ENT_LAST_BIT];
+    end
+  end
+
+  // The column field holds values up to 2^COLW - 1; one at or above BC_MAX is out of range.
+  assign ct_e_range = ({{(32 - COLW) {1'b0}}, ct_e_col_q} < BC32);
+  assign ct_e_same  = ct_e_open_q && (ct_e_code_q == ct_e_prev_q);
+  assign ct_e_dup   = ct_e_v_q && ct_e_valid_q && ct_e_same && ct_e_range && ct_seen_q[ct_e_col_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_e_open_q <= 1'b0;
+      ct_e_prev_q <= {CODEW{1'b0}};
+      ct_seen_q   <= {BC_MAX{1'b0}};
+    end else if (ct_hdr2_wr) begin
+      ct_e_open_q <= 1'b0;
+      ct_seen_q   <= {BC_MAX{1'b0}};
+    end else if (ct_e_v_q) begin
+      ct_e_prev_q <= ct_e_code_q;
+      ct_e_open_q <= !ct_e_last_q;
+      if (ct_e_last_q) begin
+        ct_seen_q <= {BC_MAX{1'b0}};
+      end else if (ct_e_valid_q && ct_e_range) begin
+        ct_seen_q <= (ct_e_same ? ct_seen_q : {BC_MAX{1'b0}})
+            | ({{(BC_MAX - 1) {1'b0}}, 1'b1} << ct_e_col_q);
+      end else if (!ct_e_same) begin
+        ct_seen_q <= {BC_MAX{1'b0}};
+      end
+    end
+  end
+
+  genvar r;
+  generate
+    for (r = 0; r < NUM_CODES; r = r + 1) begin : g_rej
+      localparam [31:0] R32 = r;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ct_rej_q[r] <= 1'b0;
+        end else if (ct_hdr2_wr && (ctab_wr_code == R32[1:0])) begin
+          ct_rej_q[r] <= (ctab_wr_data[11:0] <= NROW_MIN);
+        end else if (ct_e_v_q && (ct_e_code_q == R32[CODEW-1:0]) && ct_e_valid_q
+                     && (ct_e_dup || !ct_e_range)) begin
+          ct_rej_q[r] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------------------------
   // Header flops per code
   // ---------------------------------------------------------------------------------------------
   reg [ 3:0] ct_z_log2_q[0:NUM_CODES-1];
@@ -175,7 +267,8 @@ module bnf_ldpc_ms_ctab #(
         end
       end
 
-      assign hd_usable[c]       = (ct_n_b_q[c] != 10'd0);
+      assign hd_usable[c]       = (ct_n_b_q[c] != 10'd0) && !ct_rej_q[c];
+      assign hd_reject[c]       = ct_rej_q[c];
       assign hd_z_log2[c*4+:4]  = ct_z_log2_q[c];
       assign hd_m_b[c*8+:8]     = ct_m_b_q[c];
       assign hd_n_b[c*10+:10]   = ct_n_b_q[c];

@@ -10,6 +10,8 @@
 //   layer the context decides: success, iteration limit, or continue (dec_cnt = iterations
 //   decided). After the decision the context is squashed (no bank writes) and leaves DRAIN when
 //   every layer it started has passed W3. The write-back engine serves one context at a time.
+//   A job for a code that is not usable (rejected by the code table) is loaded (its LLR stream
+//   is taken) and then goes from LOAD to RES with ok = 0, iter = 0, without decoding.
 // Handshakes: ms_job_* and ms_res_* valid/ready; the result register holds ctx, ok and iter
 //   stable while ms_res_valid is high.
 // Latency: result register loaded the cycle after the context reaches RES.
@@ -39,6 +41,7 @@ module bnf_ldpc_ms_ctx #(
     output wire                                                   ms_res_ok,
     output wire [                                            5:0] ms_res_iter,
     // code header fields
+    input  wire [                                  NUM_CODES-1:0] hd_usable,
     input  wire [                                NUM_CODES*4-1:0] hd_z_log2,
     input  wire [                                NUM_CODES*8-1:0] hd_m_b,
     input  wire [                               NUM_CODES*10-1:0] hd_n_b,
@@ -128,6 +131,7 @@ module bnf_ldpc_ms_ctx #(
   reg  [   ITW-1:0] cx_iter_q     [0:1];
   reg  [   ITW-1:0] cx_mi_q       [0:1];
   reg  [       2:0] cx_off_q      [0:1];
+  reg               cx_bad_q      [0:1];  // the job's code is not usable: no decode
 
   // ---------------------------------------------------------------------------------------------
   // Job acceptance
@@ -243,7 +247,7 @@ module bnf_ldpc_ms_ctx #(
         end else begin
           case (cx_st_q[c])
             ST_IDLE: if (cx_take) cx_st_q[c] <= ST_LOAD;
-            ST_LOAD: if (cx_loaded) cx_st_q[c] <= ST_DEC;
+            ST_LOAD: if (cx_loaded) cx_st_q[c] <= cx_bad_q[c] ? ST_RES : ST_DEC;
             ST_DEC:  if (cx_decide && (cx_success || cx_limit)) cx_st_q[c] <= ST_DRAIN;
             ST_DRAIN: begin
               if (cx_lay_q[c] == {LCW{1'b0}}) begin
@@ -270,6 +274,7 @@ module bnf_ldpc_ms_ctx #(
           cx_last_pair_q[c] <= cx_j_n_row[PAW+CPC-2:CPC-1] - 1'b1;
           cx_mi_q[c]        <= cx_cfg_max_iter;
           cx_off_q[c]       <= cfg_offset;
+          cx_bad_q[c]       <= !hd_usable[cx_jcode];
         end
       end
 
@@ -314,6 +319,9 @@ module bnf_ldpc_ms_ctx #(
         if (!rst_n) begin
           cx_ok_q[c]   <= 1'b0;
           cx_iter_q[c] <= {ITW{1'b0}};
+        end else if (cx_loaded && cx_bad_q[c]) begin
+          cx_ok_q[c]   <= 1'b0;
+          cx_iter_q[c] <= {ITW{1'b0}};
         end else if (cx_decide) begin
           cx_ok_q[c]   <= cx_success;
           cx_iter_q[c] <= cx_success ? cx_next_iter[ITW-1:0] : cx_mi_q[c];
@@ -331,7 +339,7 @@ module bnf_ldpc_ms_ctx #(
 
       assign cx_run[c]                = (cx_st_q[c] == ST_DEC);
       assign cx_fetch[c]              = (cx_st_q[c] == ST_DEC) || (cx_st_q[c] == ST_DRAIN);
-      assign cx_start[c]              = cx_loaded;
+      assign cx_start[c]              = cx_loaded && !cx_bad_q[c];
       assign cx_squash[c]             = (cx_st_q[c] != ST_DEC);
       assign cx_code[c*CODEW+:CODEW]  = cx_code_q[c];
       assign cx_last_pair[c*PAW+:PAW] = cx_last_pair_q[c];

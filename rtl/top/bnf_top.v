@@ -220,6 +220,9 @@ module bnf_top #(
   wire    [NUM_BF*NUM_CODES-1:0] bf_code_busy;
   wire    [       NUM_CODES-1:0] ms_code_busy;
   wire    [       NUM_CODES-1:0] sc_code_busy;
+  // Codes the min-sum decoder's code-table copy rejected, for CTAB_STATUS[15:12]
+  // (sts_code_reject); the register file takes it once it has that input.
+  wire    [       NUM_CODES-1:0] ms_code_reject;
   wire    [NUM_CH*NUM_CODES-1:0] cs_code_busy;
   reg     [       NUM_CODES-1:0] code_busy_any;
 
@@ -1773,6 +1776,7 @@ module bnf_top #(
       .ctab_wr_addr    (ctab_wr_addr),
       .ctab_wr_data    (ctab_wr_data),
       .ms_code_busy    (ms_code_busy),
+      .ms_code_reject  (ms_code_reject),
       .ms_job_valid    (ms_job_valid),
       .ms_job_ready    (ms_job_ready),
       .ms_job_soft     (ms_job_soft),
@@ -1803,9 +1807,10 @@ module bnf_top #(
   );
 
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
-  // needed; the bus engine's pause events are observed by the testbench's coverage only.
+  // needed; the bus engine's pause events are observed by the testbench's coverage only; the
+  // min-sum code reject flags wait for the register file's CTAB_STATUS input.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause};
+  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause, ms_code_reject};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

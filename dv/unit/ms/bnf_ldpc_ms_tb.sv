@@ -1,8 +1,8 @@
 // Unit testbench top of the layered min-sum decoder bnf_ldpc_ms, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: ms_hard, ms_soft,
 // ms_shared_column_early_term, ms_first_iter_and_limit, ms_back_to_back, ms_edge_rate, ms_reset,
-// ms_settings, ms_ctab_busy, ms_stress. Expected values come from the reference model (dv/model,
-// DPI-C).
+// ms_settings, ms_ctab_busy, ms_stress, ms_reject. Expected values come from the reference model
+// (dv/model, DPI-C).
 module bnf_ldpc_ms_tb;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_ms_tb_pkg::*;
@@ -33,6 +33,7 @@ module bnf_ldpc_ms_tb;
   );
 
   logic [NUM_CODES-1:0] ms_code_busy;
+  logic [NUM_CODES-1:0] ms_code_reject;
 
   // Register file: the code-table port as firmware uses it (CTAB_SEL, CTAB_DATA, CTAB_STATUS,
   // ERR_STATUS), with the unit's code-busy outputs. The unit's broadcast input takes the
@@ -61,6 +62,7 @@ module bnf_ldpc_ms_tb;
   assign ut_ctab_addr = rg_ctab.wr_valid ? rg_ctab.wr_addr : ctab.wr_addr;
   assign ut_ctab_data = rg_ctab.wr_valid ? rg_ctab.wr_data : ctab.wr_data;
   assign ctl.code_busy = 4'(ms_code_busy);
+  assign ctl.code_reject = 4'(ms_code_reject);
   assign res.payload[63:MS_RES_END] = '0;
   // the decoder has only the write handshake of the buffer agent port
   assign bufp.rreq_valid = 1'b0;
@@ -87,6 +89,7 @@ module bnf_ldpc_ms_tb;
       .ctab_wr_addr    (ut_ctab_addr),
       .ctab_wr_data    (ut_ctab_data),
       .ms_code_busy    (ms_code_busy),
+      .ms_code_reject  (ms_code_reject),
       // configuration
       .cfg_ms_max_iter (ctl.cfg[MS_CFG_MAX_ITER_LSB+:6]),
       .cfg_ms_offset   (ctl.cfg[MS_CFG_OFFSET_LSB+:3]),
@@ -135,6 +138,7 @@ module bnf_ldpc_ms_tb;
     bnf_ms_test_settings t_settings;
     bnf_ms_test_ctab_busy t_ctab_busy;
     bnf_ms_test_stress t_stress;
+    bnf_ms_test_reject t_reject;
     // power-up: the reset is asserted with an edge before the first clock edge, so that every
     // asynchronously reset flop (the checkers' included) leaves its random initial state
     ctl.rst_n = 1'b1;
@@ -181,6 +185,10 @@ module bnf_ldpc_ms_tb;
       "ms_stress": begin
         t_stress = new(ctl, ctab, bufp, job, res, llr);
         t = t_stress;
+      end
+      "ms_reject": begin
+        t_reject = new(ctl, ctab, bufp, job, res, llr);
+        t = t_reject;
       end
       default: begin
         $display("TEST FAILED: %s: no such test", test_name);

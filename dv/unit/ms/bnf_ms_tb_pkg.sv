@@ -33,4 +33,5 @@ package bnf_ms_tb_pkg;
   `include "bnf_ms_test_settings.sv"
   `include "bnf_ms_test_ctab_busy.sv"
   `include "bnf_ms_test_stress.sv"
+  `include "bnf_ms_test_reject.sv"
 endpackage

@@ -33,6 +33,7 @@ module bnf_ldpc_ms_smoke_tb;
       .ctab_wr_addr    (vif.ctab_wr_addr),
       .ctab_wr_data    (vif.ctab_wr_data),
       .ms_code_busy    (vif.ms_code_busy),
+      .ms_code_reject  (),
       .ms_job_valid    (vif.ms_job_valid),
       .ms_job_ready    (vif.ms_job_ready),
       .ms_job_soft     (vif.ms_job_soft),
