@@ -73,8 +73,9 @@ Structure
               rotators -> syndrome commit; hard bits c_j ^= f through RAM_b; flip count
      write-back: RAM_b (information columns) -> FIFO -> col_pack -> wr
 
-Each codeword buffer has its syndrome (``BR_MAX x Z_MAX`` flops, ``bnf_ldpc_bf_syn``), its
-hard-bit RAM and its zero detect. A buffer goes through the states free, ingest, zero check,
+Each codeword buffer (``bnf_ldpc_bf_store``, one instance per buffer) has its syndrome
+(``BR_MAX x Z_MAX`` flops, ``bnf_ldpc_bf_syn``), its hard-bit RAM and its zero detect; the
+buffer's state selects which engine drives its ports. A buffer goes through the states free, ingest, zero check,
 waiting for the decode engine, decoding, result. The ingest engine serves one buffer at a time,
 the decode engine (passes and write-back) the other.
 
@@ -226,7 +227,9 @@ staging FIFO (one circulant per cycle) never empty at a commit and never full at
 the committed column equal to the expected one; buffer states legal; no unknown value on control
 outputs after reset; no write-back starts for an aborted decode; an aborted waiting buffer goes to
 its result in the next cycle; a result with ``bf_res_abort`` has ``ok = 0`` and names a context
-whose abort bit is set.
+whose abort bit is set. ``bnf_ldpc_bf_store_chk`` (per buffer): one owner at a time, no
+hard-bit RAM read and write of one address in a cycle, no syndrome commit or RAM write without an
+owner, a known zero detect after reset.
 
 Not implemented
 ---------------

@@ -410,23 +410,6 @@ module bnf_ldpc_bf #(
       .hb_wr_data  (bf_ig_wr_data)
   );
 
-  // Ingest commit lanes widened to the CIRC_MAX lanes of the syndrome store.
-  wire [      CIRC_MAX-1:0] bf_ig_cm4_valid;
-  wire [CIRC_MAX*ROW_W-1:0] bf_ig_cm4_row;
-  wire [CIRC_MAX*Z_MAX-1:0] bf_ig_cm4_vec;
-
-  generate
-    if (LANES == CIRC_MAX) begin : g_ig_full
-      assign bf_ig_cm4_valid = bf_ig_cm_valid;
-      assign bf_ig_cm4_row   = bf_ig_cm_row;
-      assign bf_ig_cm4_vec   = bf_ig_cm_vec;
-    end else begin : g_ig_one
-      assign bf_ig_cm4_valid = {{(CIRC_MAX - LANES) {1'b0}}, bf_ig_cm_valid};
-      assign bf_ig_cm4_row   = {{((CIRC_MAX - LANES) * ROW_W) {1'b0}}, bf_ig_cm_row};
-      assign bf_ig_cm4_vec   = {{((CIRC_MAX - LANES) * Z_MAX) {1'b0}}, bf_ig_cm_vec};
-    end
-  endgenerate
-
   // ---------------------------------------------------------------------------------------
   // Decode engine: pass, write-back and iteration control.
   wire                      bf_ps_start;
@@ -562,8 +545,8 @@ module bnf_ldpc_bf #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // Per buffer: syndrome store, zero detect, hard-bit RAM; the owner's ports are selected by
-  // the buffer state (the ingest and the decode engine never own the same buffer).
+  // Per buffer: syndrome store, zero detect, hard-bit RAM (bnf_ldpc_bf_store); the owner is
+  // given by the buffer state (the ingest and the decode engine never own the same buffer).
   wire [LANES*Z_MAX-1:0] bf_sr_vec_b    [0:NBUF-1];
   wire [      Z_MAX-1:0] bf_hb_rd_data_b[0:NBUF-1];
   wire                   bf_dc_rd_en;
@@ -574,61 +557,39 @@ module bnf_ldpc_bf #(
 
   generate
     for (b = 0; b < NBUF; b = b + 1) begin : g_store
-      wire                      bf_is_ig;
-      wire                      bf_is_dc;
-      wire [      CIRC_MAX-1:0] bf_cm_valid;
-      wire [CIRC_MAX*ROW_W-1:0] bf_cm_row;
-      wire [CIRC_MAX*Z_MAX-1:0] bf_cm_vec;
-      wire                      bf_zd_in;
-
-      assign bf_is_ig = (bf_bs_q[b] == BS_INGEST);
-      assign bf_is_dc = (bf_bs_q[b] == BS_DECODE);
-      assign bf_cm_valid = bf_is_ig ? bf_ig_cm4_valid : (bf_is_dc ? bf_ps_cm_valid :
-          {CIRC_MAX{1'b0}});
-      assign bf_cm_row = bf_is_ig ? bf_ig_cm4_row : bf_ps_cm_row;
-      assign bf_cm_vec = bf_is_ig ? bf_ig_cm4_vec : bf_ps_cm_vec;
-
-      bnf_ldpc_bf_syn #(
+      // Zero detect: after the ingest, or at a pass end of the decode engine.
+      bnf_ldpc_bf_store #(
           .Z_MAX (Z_MAX),
+          .BC_MAX(BC_MAX),
           .BR_MAX(BR_MAX),
           .LANES (LANES)
-      ) u_syn (
-          .clk     (clk),
-          .clear   (bf_accept && (bf_acc_buf == b)),
-          .cm_valid(bf_cm_valid),
-          .cm_row  (bf_cm_row),
-          .cm_vec  (bf_cm_vec),
-          .rd_row  (bf_sr_row),
-          .rd_vec  (bf_sr_vec_b[b]),
-          .syn     (bf_syn_b[b])
-      );
-
-      // Zero detect: after the ingest, or at a pass end of the decode engine.
-      assign bf_zd_in = (bf_ig_done && (bf_ig_buf_q == b)) || (bf_zd_req && (bf_dc_buf_q == b));
-
-      bnf_or_tree #(
-          .W    (SYN_W),
-          .FANIN(16)
-      ) u_zero (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (bf_zd_in),
-          .din      (bf_syn_b[b]),
-          .out_valid(bf_zd_valid[b]),
-          .dout     (bf_zd_nonzero[b])
-      );
-
-      bnf_ram_2p #(
-          .WIDTH(Z_MAX),
-          .DEPTH(BC_MAX)
-      ) u_hard (
-          .clk    (clk),
-          .wr_en  (bf_is_ig ? bf_ig_wr_en : (bf_is_dc && bf_ps_wr_en)),
-          .wr_addr(bf_is_ig ? bf_ig_wr_addr : bf_ps_wr_addr),
-          .wr_data(bf_is_ig ? bf_ig_wr_data : bf_ps_wr_data),
-          .rd_en  (bf_is_dc && bf_dc_rd_en),
-          .rd_addr(bf_dc_rd_addr),
-          .rd_data(bf_hb_rd_data_b[b])
+      ) u_store (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .own_ig     (bf_bs_q[b] == BS_INGEST),
+          .own_dc     (bf_bs_q[b] == BS_DECODE),
+          .clear      (bf_accept && (bf_acc_buf == b)),
+          .ig_cm_valid(bf_ig_cm_valid),
+          .ig_cm_row  (bf_ig_cm_row),
+          .ig_cm_vec  (bf_ig_cm_vec),
+          .ig_wr_en   (bf_ig_wr_en),
+          .ig_wr_addr (bf_ig_wr_addr),
+          .ig_wr_data (bf_ig_wr_data),
+          .ps_cm_valid(bf_ps_cm_valid),
+          .ps_cm_row  (bf_ps_cm_row),
+          .ps_cm_vec  (bf_ps_cm_vec),
+          .sr_row     (bf_sr_row),
+          .sr_vec     (bf_sr_vec_b[b]),
+          .ps_wr_en   (bf_ps_wr_en),
+          .ps_wr_addr (bf_ps_wr_addr),
+          .ps_wr_data (bf_ps_wr_data),
+          .dc_rd_en   (bf_dc_rd_en),
+          .dc_rd_addr (bf_dc_rd_addr),
+          .dc_rd_data (bf_hb_rd_data_b[b]),
+          .syn        (bf_syn_b[b]),
+          .zd_req     ((bf_ig_done && (bf_ig_buf_q == b)) || (bf_zd_req && (bf_dc_buf_q == b))),
+          .zd_valid   (bf_zd_valid[b]),
+          .zd_nonzero (bf_zd_nonzero[b])
       );
     end
   endgenerate

@@ -7,6 +7,7 @@ bnf_ldpc_bf_ingest.v
 bnf_ldpc_bf_pass.v
 bnf_ldpc_bf_wb.v
 bnf_ldpc_bf_ctl.v
+bnf_ldpc_bf_store.v
 bnf_ldpc_bf.v
 // min-sum files below
 bnf_ldpc_ms_ctab.v

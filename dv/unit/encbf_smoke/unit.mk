@@ -8,7 +8,8 @@ ENCBF_SMOKE_DIR   = $(BUILD)/unit/encbf_smoke
 ENCBF_SMOKE_CFGS  = enterprise:1: boot:2:-DBNF_CFG_BOOT
 ENCBF_SMOKE_FILES = -F rtl/common/common.f -F rtl/ldpc/ldpc.f -F dv/checkers/common_chk.f \
   dv/checkers/bnf_ldpc_ctab_chk.sv dv/checkers/bnf_ldpc_enc_chk.sv \
-  dv/checkers/bnf_ldpc_bf_chk.sv dv/checkers/bnf_ldpc_bf_pass_chk.sv -F dv/unit/encbf_smoke/tb.f
+  dv/checkers/bnf_ldpc_bf_chk.sv dv/checkers/bnf_ldpc_bf_pass_chk.sv \
+  dv/checkers/bnf_ldpc_bf_store_chk.sv -F dv/unit/encbf_smoke/tb.f
 
 .PHONY: test-encbf_smoke
 test-encbf_smoke:
