@@ -145,7 +145,8 @@ module bnf_ldpc_ms_ctab #(
   // another code than the previous one, and a header word 2 write start a new layer.
   // ---------------------------------------------------------------------------------------------
   localparam [31:0] BC32 = BC_MAX;
-  localparam [11:0] NROW_MIN = 4 * CPC;
+  localparam [31:0] NROW_MIN32 = 4 * CPC;
+  localparam [11:0] NROW_MIN = NROW_MIN32[11:0];
   reg                  ct_e_v_q;
   reg  [    CODEW-1:0] ct_e_code_q;
   reg  [     COLW-1:0] ct_e_col_q;
