@@ -5,9 +5,12 @@ Recovery controller (bnf_rcv)
 the queue manager: it dispatches the decoders, escalates through the tiers, asks the scheduler
 for re-reads, hands corrected sectors to the DMA and reports each codeword once. It keeps one
 context per codeword in flight; all codewords progress independently. Modules: ``bnf_rcv``
-(top: context table, queues, decoder selection), ``bnf_rcv_evt`` (event pipeline),
-``bnf_rcv_disp`` (queue dispatcher, four instances), ``bnf_rcv_rpt`` (report and slot
-release).
+(top: context table, queues), ``bnf_rcv_evt`` (event pipeline, stages B and C),
+``bnf_rcv_evt_sel`` (its stage A, the event selection), ``bnf_rcv_jobs`` (the four
+dispatchers with the bit-flip decoder selection and the combiner/min-sum pairing),
+``bnf_rcv_disp`` (queue dispatcher, four instances in ``bnf_rcv_jobs``), ``bnf_rcv_rpt`` (report)
+and ``bnf_rcv_free`` (the free FIFOs FA, FB and the ``rc_free`` register); each has a bound
+checker of its name. The event types are in ``bnf_rcv_defs.vh``.
 
 Interfaces
 ----------

@@ -8,6 +8,9 @@ bnf_dma_h2s_chk.sv
 bnf_dma_s2h_chk.sv
 bnf_ldpc_soft_chk.sv
 bnf_rcv_evt_chk.sv
+bnf_rcv_evt_sel_chk.sv
 bnf_rcv_disp_chk.sv
 bnf_rcv_rpt_chk.sv
+bnf_rcv_jobs_chk.sv
+bnf_rcv_free_chk.sv
 bnf_rcv_chk.sv

@@ -7,8 +7,8 @@
 //   go to the DMA; every codeword is reported once on rc_cw with its decode history. Abort
 //   marks the tag's contexts, which leave at their next boundary reporting ABORTED.
 // Structure: context table (flops, here), event pipeline bnf_rcv_evt, queues of context ids
-//   (bnf_fifo_sync, one entry per context so they never overflow), four dispatchers
-//   bnf_rcv_disp (bit-flip, combiner + min-sum, re-read, DMA), report unit bnf_rcv_rpt.
+//   (bnf_fifo_sync, one entry per context so they never overflow), the dispatchers bnf_rcv_jobs
+//   (bit-flip, combiner + min-sum, re-read, DMA), report unit bnf_rcv_rpt.
 // Handshakes: valid/ready (specification "Interfaces"); outputs from registers.
 // Latency: ph_cw to bf_job 5 cycles (handshake to handshake); a result to the next job about 6.
 `include "bnf_assert.vh"
@@ -123,13 +123,10 @@ module bnf_rcv #(
   localparam integer CTX_W = $clog2(BUF_SLOTS);
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
-  localparam integer BF_CREDITS = 2;
-  localparam integer BCW = $clog2(BF_CREDITS + 1);
   localparam integer PW_BF = CTX_W + 2;
   localparam integer PW_MS = 3 * CTX_W + 2 + 1;
   localparam integer PW_RD = TAG_W + DIE_W + 20 + 3 + 2 + 4 + 1;
   localparam integer PW_DMA = TAG_W + CTX_W + 3;
-  localparam [BCW-1:0] BF_FULL = BF_CREDITS[BCW-1:0];
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 8 && (1 << CTX_W) == BUF_SLOTS)
   `BNF_ELAB_CHECK(g_chk_bf, NUM_BF >= 1)
 
@@ -139,25 +136,25 @@ module bnf_rcv #(
   reg     [       NCTX-1:0] cx_abort_q;
   reg     [       NCTX-1:0] cx_live_nxt;
   reg     [       NCTX-1:0] cx_abort_nxt;
-  reg     [      TAG_W-1:0] cx_tag_q          [0:NCTX-1];
-  reg     [            2:0] cx_cw_q           [0:NCTX-1];
-  reg     [            1:0] cx_code_q         [0:NCTX-1];
-  reg     [      DIE_W-1:0] cx_die_q          [0:NCTX-1];
-  reg     [           19:0] cx_row_q          [0:NCTX-1];
-  reg     [      CTX_W-1:0] cx_cur_q          [0:NCTX-1];
-  reg     [      CTX_W-1:0] cx_sa_q           [0:NCTX-1];
-  reg     [      CTX_W-1:0] cx_sb_q           [0:NCTX-1];
-  reg     [            2:0] cx_own_q          [0:NCTX-1];
-  reg     [            1:0] cx_phase_q        [0:NCTX-1];
-  reg     [            3:0] cx_step_q         [0:NCTX-1];
-  reg                       cx_rsoft_q        [0:NCTX-1];
-  reg     [            3:0] cx_oset_q         [0:NCTX-1];
-  reg     [            1:0] cx_scnt_q         [0:NCTX-1];
-  reg     [            2:0] cx_tier_q         [0:NCTX-1];
-  reg     [            5:0] cx_iter_q         [0:NCTX-1];
-  reg     [           15:0] cx_flips_q        [0:NCTX-1];
-  reg                       cx_crc_q          [0:NCTX-1];
-  reg     [            7:0] cx_status_q       [0:NCTX-1];
+  reg     [      TAG_W-1:0] cx_tag_q      [0:NCTX-1];
+  reg     [            2:0] cx_cw_q       [0:NCTX-1];
+  reg     [            1:0] cx_code_q     [0:NCTX-1];
+  reg     [      DIE_W-1:0] cx_die_q      [0:NCTX-1];
+  reg     [           19:0] cx_row_q      [0:NCTX-1];
+  reg     [      CTX_W-1:0] cx_cur_q      [0:NCTX-1];
+  reg     [      CTX_W-1:0] cx_sa_q       [0:NCTX-1];
+  reg     [      CTX_W-1:0] cx_sb_q       [0:NCTX-1];
+  reg     [            2:0] cx_own_q      [0:NCTX-1];
+  reg     [            1:0] cx_phase_q    [0:NCTX-1];
+  reg     [            3:0] cx_step_q     [0:NCTX-1];
+  reg                       cx_rsoft_q    [0:NCTX-1];
+  reg     [            3:0] cx_oset_q     [0:NCTX-1];
+  reg     [            1:0] cx_scnt_q     [0:NCTX-1];
+  reg     [            2:0] cx_tier_q     [0:NCTX-1];
+  reg     [            5:0] cx_iter_q     [0:NCTX-1];
+  reg     [           15:0] cx_flips_q    [0:NCTX-1];
+  reg                       cx_crc_q      [0:NCTX-1];
+  reg     [            7:0] cx_status_q   [0:NCTX-1];
   // Event pipeline write, close and read ports
   wire                      ev_wr_en;
   wire    [      CTX_W-1:0] ev_wr_idx;
@@ -202,54 +199,15 @@ module bnf_rcv #(
   wire    [    5*CTX_W-1:0] qu_head;
   wire    [            4:0] qu_wr_ready;
   wire    [5*(CTX_W+1)-1:0] qu_count;
-  wire                      fa_valid;
-  wire                      fa_pop;
-  wire    [      CTX_W-1:0] fa_head;
   wire                      fa_wr_ready;
-  wire    [        CTX_W:0] fa_count;
-  wire                      fb_valid;
-  wire                      fb_pop;
-  wire    [      CTX_W-1:0] fb_head;
   wire                      fb_wr_ready;
-  wire    [        CTX_W:0] fb_count;
-  // Dispatchers: read indices, jobs
+  // Dispatchers: read indices, context fields read, aborted bits
   wire    [    4*CTX_W-1:0] dp_rd_idx;
   wire    [      PW_BF-1:0] dp_bf_rd;
   wire    [      PW_MS-1:0] dp_ms_rd;
   wire    [      PW_RD-1:0] dp_rdq_rd;
   wire    [     PW_DMA-1:0] dp_dma_rd;
-  wire                      dp_bf_valid;
-  wire                      dp_bf_ready;
-  wire    [      CTX_W-1:0] dp_bf_ctx;
-  wire    [      PW_BF-1:0] dp_bf_data;
-  wire    [     NUM_BF-1:0] dp_bf_sel;
-  wire                      dp_ms_valid;
-  wire                      dp_ms_ready;
-  wire    [      CTX_W-1:0] dp_ms_ctx;
-  wire    [      PW_MS-1:0] dp_ms_data;
-  wire                      dp_rdq_valid;
-  wire    [      CTX_W-1:0] dp_rdq_ctx;
-  wire    [      PW_RD-1:0] dp_rdq_data;
-  wire                      dp_dma_valid;
-  wire    [      CTX_W-1:0] dp_dma_ctx;
-  wire    [     PW_DMA-1:0] dp_dma_data;
-  wire                      dp_unused_sel;
-  wire                      dp_unused_sel_rd;
-  wire                      dp_unused_sel_dma;
-  // Bit-flip decoder credits and choice
-  wire    [     NUM_BF-1:0] bc_take;
-  wire    [     NUM_BF-1:0] bc_give;
-  wire    [ NUM_BF*BCW-1:0] bc_count;
-  wire    [     NUM_BF-1:0] bc_avail;
-  reg     [     NUM_BF-1:0] bc_free_now;
-  reg     [     NUM_BF-1:0] bc_idle_now;
-  wire    [     NUM_BF-1:0] bc_req;
-  wire    [     NUM_BF-1:0] bc_pick;
-  // Combiner and min-sum pair
-  reg                       pm_sc_sent_q;
-  reg                       pm_ms_sent_q;
-  wire                      pm_sc_fire;
-  wire                      pm_ms_fire;
+  reg     [            3:0] dp_rd_aborted;
   // Report and free output
   wire    [      CTX_W-1:0] rp_rd_idx;
   wire                      rp_cl_en;
@@ -257,12 +215,6 @@ module bnf_rcv #(
   wire                      rp_fr_valid;
   wire                      rp_fr_ready;
   wire    [      CTX_W-1:0] rp_fr_slot;
-  reg                       fo_valid_q;
-  reg     [      CTX_W-1:0] fo_slot_q;
-  wire                      fo_load;
-  wire                      fo_pick_rp;
-  wire                      fo_pick_fa;
-  wire                      fo_pick_fb;
 
   // ---------------------------------------------------------------- context table
   // live: set when a context opens, cleared when it closes (moved away, or reported).
@@ -316,6 +268,14 @@ module bnf_rcv #(
         cx_crc_q[w]    <= ev_wr_crc;
         cx_status_q[w] <= ev_wr_status;
       end
+    end
+  end
+
+  // Aborted bits of the contexts the dispatchers read.
+  integer k;
+  always @* begin
+    for (k = 0; k < 4; k = k + 1) begin
+      dp_rd_aborted[k] = cx_abort_q[dp_rd_idx[k*CTX_W+:CTX_W]];
     end
   end
 
@@ -451,123 +411,10 @@ module bnf_rcv #(
     end
   endgenerate
 
-  bnf_fifo_sync #(
-      .WIDTH(CTX_W),
-      .DEPTH(NCTX)
-  ) u_free_a (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(ev_fa_push),
-      .wr_ready(fa_wr_ready),
-      .wr_data (ev_fa_slot),
-      .rd_valid(fa_valid),
-      .rd_ready(fa_pop),
-      .rd_data (fa_head),
-      .count   (fa_count)
-  );
-
-  bnf_fifo_sync #(
-      .WIDTH(CTX_W),
-      .DEPTH(NCTX)
-  ) u_free_b (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(ev_fb_push),
-      .wr_ready(fb_wr_ready),
-      .wr_data (ev_fb_slot),
-      .rd_valid(fb_valid),
-      .rd_ready(fb_pop),
-      .rd_data (fb_head),
-      .count   (fb_count)
-  );
-
-  // ---------------------------------------------------------------- dispatcher: bit-flip
-  // Decoder credits: BF_CREDITS jobs per decoder (one ingesting while one decodes). The choice
-  // is made when the job is formed, from the credits net of a job taken in the same cycle: an
-  // idle decoder first, else one with a free credit. The job's valid never depends on a ready.
-  genvar d;
-  generate
-    for (d = 0; d < NUM_BF; d = d + 1) begin : g_bf_credit
-      bnf_credit_cnt #(
-          .MAX (BF_CREDITS),
-          .INIT(BF_CREDITS)
-      ) u_credit (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .take (bc_take[d]),
-          .give (bc_give[d]),
-          .count(bc_count[d*BCW+:BCW]),
-          .avail(bc_avail[d])
-      );
-    end
-  endgenerate
-
-  assign bc_take = bf_job_valid & bf_job_ready;
-  assign bc_give = bf_res_valid & bf_res_ready;
-
-  integer b;
-  always @* begin
-    for (b = 0; b < NUM_BF; b = b + 1) begin
-      bc_free_now[b] = (bc_count[b*BCW+:BCW] - {{(BCW - 1) {1'b0}}, bc_take[b]}) != {BCW{1'b0}};
-      bc_idle_now[b] = (bc_count[b*BCW+:BCW] - {{(BCW - 1) {1'b0}}, bc_take[b]}) == BF_FULL;
-    end
-  end
-
-  assign bc_req = (|bc_idle_now) ? bc_idle_now : bc_free_now;
-
-  generate
-    if (NUM_BF >= 2) begin : g_bf_pick
-      wire [$clog2(NUM_BF)-1:0] bc_pick_idx;
-      bnf_arb_prio #(
-          .N(NUM_BF)
-      ) u_pick (
-          .req    (bc_req),
-          .gnt    (bc_pick),
-          .gnt_idx(bc_pick_idx)
-      );
-      wire bc_unused;
-      assign bc_unused = ^bc_pick_idx;
-    end else begin : g_bf_one
-      assign bc_pick = bc_req;
-    end
-  endgenerate
-
+  // ---------------------------------------------------------------- dispatchers
+  // Context fields each dispatcher reads (index from the dispatcher, fields the next cycle).
   assign dp_bf_rd = {cx_cur_q[dp_rd_idx[0*CTX_W+:CTX_W]], cx_code_q[dp_rd_idx[0*CTX_W+:CTX_W]]};
 
-  bnf_rcv_disp #(
-      .CTX_W(CTX_W),
-      .PW   (PW_BF),
-      .SELW (NUM_BF)
-  ) u_disp_bf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .q_valid   (qu_valid[0]),
-      .q_ctx     (qu_head[0*CTX_W+:CTX_W]),
-      .q_pop     (qu_pop[0]),
-      .rd_idx    (dp_rd_idx[0*CTX_W+:CTX_W]),
-      .rd_data   (dp_bf_rd),
-      .rd_aborted(cx_abort_q[dp_rd_idx[0*CTX_W+:CTX_W]]),
-      .ld_ok     (|bc_free_now),
-      .ld_sel    (bc_pick),
-      .job_valid (dp_bf_valid),
-      .job_ready (dp_bf_ready),
-      .job_ctx   (dp_bf_ctx),
-      .job_data  (dp_bf_data),
-      .job_sel   (dp_bf_sel),
-      .dd_valid  (ev_dd_valid[0]),
-      .dd_ready  (ev_dd_ready[0]),
-      .dd_ctx    (ev_dd_ctx[0*CTX_W+:CTX_W])
-  );
-
-  assign bf_job_valid = {NUM_BF{dp_bf_valid}} & dp_bf_sel;
-  assign bf_job_slot = {NUM_BF{dp_bf_data[PW_BF-1-:CTX_W]}};
-  assign bf_job_code = {NUM_BF{dp_bf_data[1:0]}};
-  assign bf_job_ctx = {NUM_BF{dp_bf_ctx}};
-  assign dp_bf_ready = |(bf_job_ready & dp_bf_sel);
-
-  // ---------------------------------------------------------------- dispatcher: combiner, min-sum
-  // The combiner job and the min-sum job of a context go out together, each on its own
-  // handshake, so both units see the jobs in the same order.
   assign dp_ms_rd = {
     cx_cur_q[dp_rd_idx[1*CTX_W+:CTX_W]],
     cx_sa_q[dp_rd_idx[1*CTX_W+:CTX_W]],
@@ -576,61 +423,6 @@ module bnf_rcv #(
     (cx_tier_q[dp_rd_idx[1*CTX_W+:CTX_W]] == TIER_SOFT)
   };
 
-  bnf_rcv_disp #(
-      .CTX_W(CTX_W),
-      .PW   (PW_MS),
-      .SELW (1)
-  ) u_disp_ms (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .q_valid   (qu_valid[1]),
-      .q_ctx     (qu_head[1*CTX_W+:CTX_W]),
-      .q_pop     (qu_pop[1]),
-      .rd_idx    (dp_rd_idx[1*CTX_W+:CTX_W]),
-      .rd_data   (dp_ms_rd),
-      .rd_aborted(cx_abort_q[dp_rd_idx[1*CTX_W+:CTX_W]]),
-      .ld_ok     (1'b1),
-      .ld_sel    (1'b1),
-      .job_valid (dp_ms_valid),
-      .job_ready (dp_ms_ready),
-      .job_ctx   (dp_ms_ctx),
-      .job_data  (dp_ms_data),
-      .job_sel   (dp_unused_sel),
-      .dd_valid  (ev_dd_valid[1]),
-      .dd_ready  (ev_dd_ready[1]),
-      .dd_ctx    (ev_dd_ctx[1*CTX_W+:CTX_W])
-  );
-
-  assign pm_sc_fire  = sc_job_valid && sc_job_ready;
-  assign pm_ms_fire  = ms_job_valid && ms_job_ready;
-  assign dp_ms_ready = (pm_sc_sent_q || pm_sc_fire) && (pm_ms_sent_q || pm_ms_fire);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_sc_sent_q <= 1'b0;
-      pm_ms_sent_q <= 1'b0;
-    end else if (dp_ms_valid && dp_ms_ready) begin
-      pm_sc_sent_q <= 1'b0;
-      pm_ms_sent_q <= 1'b0;
-    end else begin
-      pm_sc_sent_q <= pm_sc_sent_q || pm_sc_fire;
-      pm_ms_sent_q <= pm_ms_sent_q || pm_ms_fire;
-    end
-  end
-
-  assign sc_job_valid = dp_ms_valid && !pm_sc_sent_q;
-  assign sc_job_soft = dp_ms_data[0];
-  assign sc_job_slot0 = dp_ms_data[PW_MS-1-:CTX_W];
-  assign sc_job_slot1 = dp_ms_data[PW_MS-1-CTX_W-:CTX_W];
-  assign sc_job_slot2 = dp_ms_data[PW_MS-1-2*CTX_W-:CTX_W];
-  assign sc_job_code = dp_ms_data[2:1];
-  assign ms_job_valid = dp_ms_valid && !pm_ms_sent_q;
-  assign ms_job_soft = dp_ms_data[0];
-  assign ms_job_wb_slot = dp_ms_data[PW_MS-1-:CTX_W];
-  assign ms_job_code = dp_ms_data[2:1];
-  assign ms_job_ctx = dp_ms_ctx;
-
-  // ---------------------------------------------------------------- dispatcher: re-read
   assign dp_rdq_rd = {
     cx_tag_q[dp_rd_idx[2*CTX_W+:CTX_W]],
     cx_die_q[dp_rd_idx[2*CTX_W+:CTX_W]],
@@ -641,78 +433,70 @@ module bnf_rcv #(
     cx_rsoft_q[dp_rd_idx[2*CTX_W+:CTX_W]]
   };
 
-  bnf_rcv_disp #(
-      .CTX_W(CTX_W),
-      .PW   (PW_RD),
-      .SELW (1)
-  ) u_disp_rd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .q_valid   (qu_valid[2]),
-      .q_ctx     (qu_head[2*CTX_W+:CTX_W]),
-      .q_pop     (qu_pop[2]),
-      .rd_idx    (dp_rd_idx[2*CTX_W+:CTX_W]),
-      .rd_data   (dp_rdq_rd),
-      .rd_aborted(cx_abort_q[dp_rd_idx[2*CTX_W+:CTX_W]]),
-      .ld_ok     (1'b1),
-      .ld_sel    (1'b1),
-      .job_valid (dp_rdq_valid),
-      .job_ready (rc_rd_ready),
-      .job_ctx   (dp_rdq_ctx),
-      .job_data  (dp_rdq_data),
-      .job_sel   (dp_unused_sel_rd),
-      .dd_valid  (ev_dd_valid[2]),
-      .dd_ready  (ev_dd_ready[2]),
-      .dd_ctx    (ev_dd_ctx[2*CTX_W+:CTX_W])
-  );
-
-  assign rc_rd_valid = dp_rdq_valid;
-  assign rc_rd_ctx = dp_rdq_ctx;
-  assign rc_rd_tag = dp_rdq_data[PW_RD-1-:TAG_W];
-  assign rc_rd_die = dp_rdq_data[PW_RD-1-TAG_W-:DIE_W];
-  assign rc_rd_row = dp_rdq_data[10+:20];
-  assign rc_rd_cw = dp_rdq_data[7+:3];
-  assign rc_rd_code = dp_rdq_data[5+:2];
-  assign rc_rd_oset = dp_rdq_data[1+:4];
-  assign rc_rd_soft = dp_rdq_data[0];
-
-  // ---------------------------------------------------------------- dispatcher: DMA
   assign dp_dma_rd = {
     cx_tag_q[dp_rd_idx[3*CTX_W+:CTX_W]],
     cx_cur_q[dp_rd_idx[3*CTX_W+:CTX_W]],
     cx_cw_q[dp_rd_idx[3*CTX_W+:CTX_W]]
   };
 
-  bnf_rcv_disp #(
-      .CTX_W(CTX_W),
-      .PW   (PW_DMA),
-      .SELW (1)
-  ) u_disp_dma (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .q_valid   (qu_valid[3]),
-      .q_ctx     (qu_head[3*CTX_W+:CTX_W]),
-      .q_pop     (qu_pop[3]),
-      .rd_idx    (dp_rd_idx[3*CTX_W+:CTX_W]),
-      .rd_data   (dp_dma_rd),
-      .rd_aborted(cx_abort_q[dp_rd_idx[3*CTX_W+:CTX_W]]),
-      .ld_ok     (1'b1),
-      .ld_sel    (1'b1),
-      .job_valid (dp_dma_valid),
-      .job_ready (rc_s2h_ready),
-      .job_ctx   (dp_dma_ctx),
-      .job_data  (dp_dma_data),
-      .job_sel   (dp_unused_sel_dma),
-      .dd_valid  (ev_dd_valid[3]),
-      .dd_ready  (ev_dd_ready[3]),
-      .dd_ctx    (ev_dd_ctx[3*CTX_W+:CTX_W])
+  bnf_rcv_jobs #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .NUM_BF     (NUM_BF),
+      .BUF_SLOTS  (BUF_SLOTS)
+  ) u_jobs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .q_valid       (qu_valid[3:0]),
+      .q_head        (qu_head[4*CTX_W-1:0]),
+      .q_pop         (qu_pop[3:0]),
+      .rd_idx        (dp_rd_idx),
+      .rd_bf         (dp_bf_rd),
+      .rd_ms         (dp_ms_rd),
+      .rd_rdq        (dp_rdq_rd),
+      .rd_dma        (dp_dma_rd),
+      .rd_aborted    (dp_rd_aborted),
+      .dd_valid      (ev_dd_valid),
+      .dd_ready      (ev_dd_ready),
+      .dd_ctx        (ev_dd_ctx),
+      .bf_job_valid  (bf_job_valid),
+      .bf_job_ready  (bf_job_ready),
+      .bf_job_slot   (bf_job_slot),
+      .bf_job_code   (bf_job_code),
+      .bf_job_ctx    (bf_job_ctx),
+      .bf_res_valid  (bf_res_valid),
+      .bf_res_ready  (bf_res_ready),
+      .sc_job_valid  (sc_job_valid),
+      .sc_job_ready  (sc_job_ready),
+      .sc_job_soft   (sc_job_soft),
+      .sc_job_slot0  (sc_job_slot0),
+      .sc_job_slot1  (sc_job_slot1),
+      .sc_job_slot2  (sc_job_slot2),
+      .sc_job_code   (sc_job_code),
+      .ms_job_valid  (ms_job_valid),
+      .ms_job_ready  (ms_job_ready),
+      .ms_job_soft   (ms_job_soft),
+      .ms_job_wb_slot(ms_job_wb_slot),
+      .ms_job_code   (ms_job_code),
+      .ms_job_ctx    (ms_job_ctx),
+      .rc_rd_valid   (rc_rd_valid),
+      .rc_rd_ready   (rc_rd_ready),
+      .rc_rd_tag     (rc_rd_tag),
+      .rc_rd_ctx     (rc_rd_ctx),
+      .rc_rd_die     (rc_rd_die),
+      .rc_rd_row     (rc_rd_row),
+      .rc_rd_cw      (rc_rd_cw),
+      .rc_rd_code    (rc_rd_code),
+      .rc_rd_oset    (rc_rd_oset),
+      .rc_rd_soft    (rc_rd_soft),
+      .rc_s2h_valid  (rc_s2h_valid),
+      .rc_s2h_ready  (rc_s2h_ready),
+      .rc_s2h_tag    (rc_s2h_tag),
+      .rc_s2h_ctx    (rc_s2h_ctx),
+      .rc_s2h_slot   (rc_s2h_slot),
+      .rc_s2h_cw     (rc_s2h_cw)
   );
-
-  assign rc_s2h_valid = dp_dma_valid;
-  assign rc_s2h_ctx   = dp_dma_ctx;
-  assign rc_s2h_tag   = dp_dma_data[PW_DMA-1-:TAG_W];
-  assign rc_s2h_slot  = dp_dma_data[3+:CTX_W];
-  assign rc_s2h_cw    = dp_dma_data[2:0];
 
   // ---------------------------------------------------------------- report
   bnf_rcv_rpt #(
@@ -757,42 +541,28 @@ module bnf_rcv #(
   );
 
   // ---------------------------------------------------------------- slot free output
-  // One register in front of rc_free so its payload is stable; the report unit first, then FA,
-  // then FB.
-  assign fo_load     = !fo_valid_q || rc_free_ready;
-  assign fo_pick_rp  = fo_load && rp_fr_valid;
-  assign fo_pick_fa  = fo_load && !rp_fr_valid && fa_valid;
-  assign fo_pick_fb  = fo_load && !rp_fr_valid && !fa_valid && fb_valid;
-  assign rp_fr_ready = fo_pick_rp;
-  assign fa_pop      = fo_pick_fa;
-  assign fb_pop      = fo_pick_fb;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fo_valid_q <= 1'b0;
-    end else if (fo_load) begin
-      fo_valid_q <= rp_fr_valid || fa_valid || fb_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fo_pick_rp) begin
-      fo_slot_q <= rp_fr_slot;
-    end else if (fo_pick_fa) begin
-      fo_slot_q <= fa_head;
-    end else if (fo_pick_fb) begin
-      fo_slot_q <= fb_head;
-    end
-  end
-
-  assign rc_free_valid = fo_valid_q;
-  assign rc_free_slot  = fo_slot_q;
+  bnf_rcv_free #(
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_free (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fa_push      (ev_fa_push),
+      .fa_slot      (ev_fa_slot),
+      .fa_wr_ready  (fa_wr_ready),
+      .fb_push      (ev_fb_push),
+      .fb_slot      (ev_fb_slot),
+      .fb_wr_ready  (fb_wr_ready),
+      .rp_valid     (rp_fr_valid),
+      .rp_ready     (rp_fr_ready),
+      .rp_slot      (rp_fr_slot),
+      .rc_free_valid(rc_free_valid),
+      .rc_free_ready(rc_free_ready),
+      .rc_free_slot (rc_free_slot)
+  );
 
   // Status outputs that only the checker uses: the queues are sized never to fill; the phase is
-  // checked there; the credit avail flags and the combiner selection output are not needed.
+  // checked there.
   wire rc_unused;
-  assign rc_unused = ^{qu_wr_ready, qu_count, fa_wr_ready, fa_count, fb_wr_ready, fb_count,
-                       bc_avail, dp_unused_sel, dp_unused_sel_rd, dp_unused_sel_dma,
-                       cx_phase_q[0]};
+  assign rc_unused = ^{qu_wr_ready, qu_count, fa_wr_ready, fb_wr_ready, cx_phase_q[0]};
 
 endmodule

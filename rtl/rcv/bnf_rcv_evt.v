@@ -1,7 +1,8 @@
 // bnf_rcv_evt: event pipeline of the recovery controller.
 //
-// Function: stage A selects one event per cycle (fixed priority: dispatcher drops, ds_done,
-//   ms_res, bf_res round robin, sd_rd_drop, ph_cw round robin); stage B registers it and reads
+// Function: stage A (bnf_rcv_evt_sel) selects one event per cycle (fixed priority: dispatcher
+//   drops, ds_done, ms_res, bf_res round robin, sd_rd_drop, ph_cw round robin); stage B registers
+//   it and reads
 //   the context record; stage C decides the codeword's next step, writes the record (or opens a
 //   moved context and closes the old one), pushes the context into at most one queue and up to
 //   two slots into the free FIFOs. Stage C never stalls (the queues cannot overflow).
@@ -131,15 +132,8 @@ module bnf_rcv_evt #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
-  localparam integer CE_W = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
-  localparam integer NG = 6;
   // Event types
-  localparam [2:0] EV_ARR = 3'd0;  // codeword arrival
-  localparam [2:0] EV_BF = 3'd1;  // bit-flip result
-  localparam [2:0] EV_MS = 3'd2;  // min-sum result
-  localparam [2:0] EV_DS = 3'd3;  // DMA sector written
-  localparam [2:0] EV_DROP = 3'd4;  // re-read removed by the scheduler
-  localparam [2:0] EV_ABQ = 3'd5;  // aborted context popped from a queue
+  `include "bnf_rcv_defs.vh"
   // Context phases (record field; must match bnf_rcv's checker)
   localparam [1:0] PH_ACTIVE = 2'd0;  // in a queue, a decoder or the DMA
   localparam [1:0] PH_WAIT = 2'd1;  // waiting for re-read data
@@ -157,321 +151,183 @@ module bnf_rcv_evt #(
   `BNF_ELAB_CHECK(g_chk_bf, NUM_BF >= 1)
 
   // ---------------------------------------------------------------- declarations
-  // Stage A
-  reg  [        NUM_CH-1:0] a_ar_ok_q;
-  reg  [        NUM_CH-1:0] a_ar_req;
-  reg  [ SLOT_W*NUM_CH-1:0] a_ar_i0;
-  wire [        NUM_CH-1:0] a_ar_gnt;
-  wire [$clog2(NUM_CH)-1:0] a_ar_idx;
-  reg  [        NUM_BF-1:0] a_bf_req;
-  wire [        NUM_BF-1:0] a_bf_gnt;
-  reg  [               3:0] a_dd_req;
-  wire [               3:0] a_dd_gnt;
-  wire [               1:0] a_dd_idx;
-  wire                      a_ms_req;
-  wire                      a_ds_req;
-  wire                      a_drop_req;
-  wire [            NG-1:0] a_g_req;
-  wire [            NG-1:0] a_g_sel;
-  wire [    $clog2(NG)-1:0] a_g_idx;
-  wire                      a_fire;
-  reg  [               2:0] a_type;
-  reg  [        SLOT_W-1:0] a_i0;
-  reg  [        SLOT_W-1:0] a_i1;
-  reg  [         TAG_W-1:0] a_tag;
-  reg  [        SLOT_W-1:0] a_slot;
-  reg  [               2:0] a_cw;
-  reg  [               1:0] a_code;
-  reg  [         DIE_W-1:0] a_die;
-  reg  [              19:0] a_row;
-  reg                       a_rvld;
-  reg                       a_ok;
-  reg                       a_rab;
-  reg  [               5:0] a_iter;
-  reg  [              15:0] a_flips;
-  reg  [               7:0] a_status;
+  // Stage A (bnf_rcv_evt_sel)
+  wire [       5:0] a_g_req;
+  wire [       5:0] a_g_sel;
+  wire              a_fire;
+  wire [       2:0] a_type;
+  wire [SLOT_W-1:0] a_i0;
+  wire [SLOT_W-1:0] a_i1;
+  wire [ TAG_W-1:0] a_tag;
+  wire [SLOT_W-1:0] a_slot;
+  wire [       2:0] a_cw;
+  wire [       1:0] a_code;
+  wire [ DIE_W-1:0] a_die;
+  wire [      19:0] a_row;
+  wire              a_rvld;
+  wire              a_ok;
+  wire              a_rab;
+  wire [       5:0] a_iter;
+  wire [      15:0] a_flips;
+  wire [       7:0] a_status;
   // Stage B
-  reg                       b_valid_q;
-  reg  [               2:0] b_type_q;
-  reg  [        SLOT_W-1:0] b_i0_q;
-  reg  [        SLOT_W-1:0] b_i1_q;
-  reg  [         TAG_W-1:0] b_tag_q;
-  reg  [        SLOT_W-1:0] b_slot_q;
-  reg  [               2:0] b_cw_q;
-  reg  [               1:0] b_code_q;
-  reg  [         DIE_W-1:0] b_die_q;
-  reg  [              19:0] b_row_q;
-  reg                       b_rvld_q;
-  reg                       b_ok_q;
-  reg                       b_rab_q;
-  reg  [               5:0] b_iter_q;
-  reg  [              15:0] b_flips_q;
-  reg  [               7:0] b_status_q;
+  reg               b_valid_q;
+  reg  [       2:0] b_type_q;
+  reg  [SLOT_W-1:0] b_i0_q;
+  reg  [SLOT_W-1:0] b_i1_q;
+  reg  [ TAG_W-1:0] b_tag_q;
+  reg  [SLOT_W-1:0] b_slot_q;
+  reg  [       2:0] b_cw_q;
+  reg  [       1:0] b_code_q;
+  reg  [ DIE_W-1:0] b_die_q;
+  reg  [      19:0] b_row_q;
+  reg               b_rvld_q;
+  reg               b_ok_q;
+  reg               b_rab_q;
+  reg  [       5:0] b_iter_q;
+  reg  [      15:0] b_flips_q;
+  reg  [       7:0] b_status_q;
   // Stage C: event and context snapshot
-  reg                       c_valid_q;
-  reg  [               2:0] c_type_q;
-  reg  [        SLOT_W-1:0] c_i0_q;
-  reg  [         TAG_W-1:0] c_tag_q;
-  reg  [        SLOT_W-1:0] c_slot_q;
-  reg  [               2:0] c_cw_q;
-  reg  [               1:0] c_code_q;
-  reg  [         DIE_W-1:0] c_die_q;
-  reg  [              19:0] c_row_q;
-  reg                       c_rvld_q;
-  reg                       c_ok_q;
-  reg                       c_rab_q;
-  reg  [               5:0] c_iter_q;
-  reg  [              15:0] c_flips_q;
-  reg  [               7:0] c_status_q;
-  reg  [         TAG_W-1:0] s_tag_q;
-  reg  [               2:0] s_cw_q;
-  reg  [               1:0] s_code_q;
-  reg  [         DIE_W-1:0] s_die_q;
-  reg  [              19:0] s_row_q;
-  reg  [        SLOT_W-1:0] s_cur_q;
-  reg  [        SLOT_W-1:0] s_sa_q;
-  reg  [        SLOT_W-1:0] s_sb_q;
-  reg  [               2:0] s_own_q;
-  reg  [               3:0] s_step_q;
-  reg                       s_rsoft_q;
-  reg  [               3:0] s_oset_q;
-  reg  [               1:0] s_scnt_q;
-  reg  [               2:0] s_tier_q;
-  reg  [               5:0] s_iter_q;
-  reg  [              15:0] s_flips_q;
-  reg                       s_crc_q;
+  reg               c_valid_q;
+  reg  [       2:0] c_type_q;
+  reg  [SLOT_W-1:0] c_i0_q;
+  reg  [ TAG_W-1:0] c_tag_q;
+  reg  [SLOT_W-1:0] c_slot_q;
+  reg  [       2:0] c_cw_q;
+  reg  [       1:0] c_code_q;
+  reg  [ DIE_W-1:0] c_die_q;
+  reg  [      19:0] c_row_q;
+  reg               c_rvld_q;
+  reg               c_ok_q;
+  reg               c_rab_q;
+  reg  [       5:0] c_iter_q;
+  reg  [      15:0] c_flips_q;
+  reg  [       7:0] c_status_q;
+  reg  [ TAG_W-1:0] s_tag_q;
+  reg  [       2:0] s_cw_q;
+  reg  [       1:0] s_code_q;
+  reg  [ DIE_W-1:0] s_die_q;
+  reg  [      19:0] s_row_q;
+  reg  [SLOT_W-1:0] s_cur_q;
+  reg  [SLOT_W-1:0] s_sa_q;
+  reg  [SLOT_W-1:0] s_sb_q;
+  reg  [       2:0] s_own_q;
+  reg  [       3:0] s_step_q;
+  reg               s_rsoft_q;
+  reg  [       3:0] s_oset_q;
+  reg  [       1:0] s_scnt_q;
+  reg  [       2:0] s_tier_q;
+  reg  [       5:0] s_iter_q;
+  reg  [      15:0] s_flips_q;
+  reg               s_crc_q;
   // Stage C decisions
-  wire                      d_ab;
-  wire                      d_ab_new;
-  wire                      d_new;
-  wire                      d_rr_hard;
-  wire                      d_rr_soft;
-  wire                      d_soft_end;
-  wire                      d_hard_ab;
-  wire                      d_hard_mv;
-  wire                      d_soft_ab_mid;
-  wire                      d_soft_ab_end;
-  wire                      d_soft_st1;
-  wire                      d_soft_st2;
-  wire                      d_soft_mv;
-  wire                      d_bf;
-  wire                      d_ms;
-  wire                      d_bf_ab;
-  wire                      d_bf_ok;
-  wire                      d_bf_fail;
-  wire                      d_ms_soft;
-  wire                      d_ms_ok;
-  wire                      d_ms_fail;
-  wire                      d_ms_unc;
-  wire                      d_ms_retry;
-  wire                      d_ms_tosoft;
-  wire                      d_ds;
-  wire                      d_rpt_abort;
-  wire                      d_drop_fail;
-  wire [               7:0] d_drop_st;
-  wire                      d_rpt;
-  wire                      d_move;
-  wire                      d_open;
-  wire [               6:0] d_iter_max;
-  wire [              16:0] d_flips_sum;
-  reg  [        SLOT_W-1:0] d_idx;
-  reg  [               2:0] d_own;
-  reg  [               1:0] d_phase;
-  reg  [               1:0] d_scnt;
-  reg  [               2:0] d_tier;
-  reg  [               7:0] d_status;
-  reg  [        SLOT_W-1:0] d_fa_slot;
+  wire              d_ab;
+  wire              d_ab_new;
+  wire              d_new;
+  wire              d_rr_hard;
+  wire              d_rr_soft;
+  wire              d_soft_end;
+  wire              d_hard_ab;
+  wire              d_hard_mv;
+  wire              d_soft_ab_mid;
+  wire              d_soft_ab_end;
+  wire              d_soft_st1;
+  wire              d_soft_st2;
+  wire              d_soft_mv;
+  wire              d_bf;
+  wire              d_ms;
+  wire              d_bf_ab;
+  wire              d_bf_ok;
+  wire              d_bf_fail;
+  wire              d_ms_soft;
+  wire              d_ms_ok;
+  wire              d_ms_fail;
+  wire              d_ms_unc;
+  wire              d_ms_retry;
+  wire              d_ms_tosoft;
+  wire              d_ds;
+  wire              d_rpt_abort;
+  wire              d_drop_fail;
+  wire [       7:0] d_drop_st;
+  wire              d_rpt;
+  wire              d_move;
+  wire              d_open;
+  wire [       6:0] d_iter_max;
+  wire [      16:0] d_flips_sum;
+  reg  [SLOT_W-1:0] d_idx;
+  reg  [       2:0] d_own;
+  reg  [       1:0] d_phase;
+  reg  [       1:0] d_scnt;
+  reg  [       2:0] d_tier;
+  reg  [       7:0] d_status;
+  reg  [SLOT_W-1:0] d_fa_slot;
 
-  // Hazard against the event in stage B: any shared context or slot index.
-  function automatic f_hazard(input [SLOT_W-1:0] x0, input [SLOT_W-1:0] x1);
-    begin
-      f_hazard = b_valid_q && ((x0 == b_i0_q) || (x0 == b_i1_q) || (x1 == b_i0_q)
-          || (x1 == b_i1_q));
-    end
-  endfunction
-
-  // ---------------------------------------------------------------- stage A: requests
-  integer ch;
-  always @* begin
-    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
-      a_ar_i0[ch*SLOT_W+:SLOT_W] = ph_cw_rctx_vld[ch] ? ph_cw_rctx[ch*SLOT_W+:SLOT_W]
-          : ph_cw_slot[ch*SLOT_W+:SLOT_W];
-      a_ar_req[ch] = ph_cw_valid[ch] && a_ar_ok_q[ch] &&
-          !f_hazard(a_ar_i0[ch*SLOT_W+:SLOT_W], ph_cw_slot[ch*SLOT_W+:SLOT_W]);
-    end
-  end
-
-  // The live check of an arrival's slot, registered; only valid for a payload that was already
-  // present (and not taken) in the previous cycle.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_ar_ok_q <= {NUM_CH{1'b0}};
-    end else begin
-      a_ar_ok_q <= ph_cw_valid & ~ph_cw_ready & ~ph_cw_slot_live;
-    end
-  end
-
-  integer bi;
-  always @* begin
-    for (bi = 0; bi < NUM_BF; bi = bi + 1) begin
-      a_bf_req[bi] = bf_res_valid[bi] &&
-          !f_hazard(bf_res_ctx[bi*SLOT_W+:SLOT_W], bf_res_ctx[bi*SLOT_W+:SLOT_W]);
-    end
-  end
-
-  integer di;
-  always @* begin
-    for (di = 0; di < 4; di = di + 1) begin
-      a_dd_req[di] = dd_valid[di] &&
-          !f_hazard(dd_ctx[di*SLOT_W+:SLOT_W], dd_ctx[di*SLOT_W+:SLOT_W]);
-    end
-  end
-
-  assign a_ms_req = ms_res_valid && !f_hazard(ms_res_ctx, ms_res_ctx);
-  assign a_ds_req = ds_done_valid && !f_hazard(ds_done_ctx, ds_done_ctx);
-  assign a_drop_req = sd_rd_drop_valid && !f_hazard(sd_rd_drop_ctx, sd_rd_drop_ctx);
-
-  // ---------------------------------------------------------------- stage A: selection
-  assign a_g_req = {|a_ar_req, a_drop_req, |a_bf_req, a_ms_req, a_ds_req, |a_dd_req};
-
-  bnf_arb_prio #(
-      .N(NG)
-  ) u_arb_group (
-      .req    (a_g_req),
-      .gnt    (a_g_sel),
-      .gnt_idx(a_g_idx)
+  // ---------------------------------------------------------------- stage A
+  bnf_rcv_evt_sel #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .NUM_BF     (NUM_BF),
+      .BUF_SLOTS  (BUF_SLOTS)
+  ) u_sel (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ph_cw_valid      (ph_cw_valid),
+      .ph_cw_ready      (ph_cw_ready),
+      .ph_cw_tag        (ph_cw_tag),
+      .ph_cw_slot       (ph_cw_slot),
+      .ph_cw_cw         (ph_cw_cw),
+      .ph_cw_code       (ph_cw_code),
+      .ph_cw_rctx       (ph_cw_rctx),
+      .ph_cw_rctx_vld   (ph_cw_rctx_vld),
+      .ph_cw_row        (ph_cw_row),
+      .ph_cw_ce         (ph_cw_ce),
+      .ph_cw_slot_live  (ph_cw_slot_live),
+      .bf_res_valid     (bf_res_valid),
+      .bf_res_ready     (bf_res_ready),
+      .bf_res_ctx       (bf_res_ctx),
+      .bf_res_ok        (bf_res_ok),
+      .bf_res_abort     (bf_res_abort),
+      .bf_res_iter      (bf_res_iter),
+      .bf_res_flips     (bf_res_flips),
+      .ms_res_valid     (ms_res_valid),
+      .ms_res_ready     (ms_res_ready),
+      .ms_res_ctx       (ms_res_ctx),
+      .ms_res_ok        (ms_res_ok),
+      .ms_res_iter      (ms_res_iter),
+      .ds_done_valid    (ds_done_valid),
+      .ds_done_ready    (ds_done_ready),
+      .ds_done_ctx      (ds_done_ctx),
+      .ds_done_status   (ds_done_status),
+      .sd_rd_drop_valid (sd_rd_drop_valid),
+      .sd_rd_drop_ready (sd_rd_drop_ready),
+      .sd_rd_drop_ctx   (sd_rd_drop_ctx),
+      .sd_rd_drop_status(sd_rd_drop_status),
+      .dd_valid         (dd_valid),
+      .dd_ready         (dd_ready),
+      .dd_ctx           (dd_ctx),
+      .b_valid          (b_valid_q),
+      .b_i0             (b_i0_q),
+      .b_i1             (b_i1_q),
+      .a_g_req          (a_g_req),
+      .a_g_sel          (a_g_sel),
+      .a_fire           (a_fire),
+      .a_type           (a_type),
+      .a_i0             (a_i0),
+      .a_i1             (a_i1),
+      .a_tag            (a_tag),
+      .a_slot           (a_slot),
+      .a_cw             (a_cw),
+      .a_code           (a_code),
+      .a_die            (a_die),
+      .a_row            (a_row),
+      .a_rvld           (a_rvld),
+      .a_ok             (a_ok),
+      .a_rab            (a_rab),
+      .a_iter           (a_iter),
+      .a_flips          (a_flips),
+      .a_status         (a_status)
   );
-
-  bnf_arb_prio #(
-      .N(4)
-  ) u_arb_dd (
-      .req    (a_dd_req),
-      .gnt    (a_dd_gnt),
-      .gnt_idx(a_dd_idx)
-  );
-
-  bnf_arb_rr #(
-      .N(NUM_CH)
-  ) u_arb_ar (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (a_ar_req),
-      .gnt    (a_ar_gnt),
-      .gnt_idx(a_ar_idx),
-      .adv    (a_g_sel[5])
-  );
-
-  generate
-    if (NUM_BF >= 2) begin : g_bf_rr
-      wire [$clog2(NUM_BF)-1:0] a_bf_idx;
-      bnf_arb_rr #(
-          .N(NUM_BF)
-      ) u_arb_bf (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .req    (a_bf_req),
-          .gnt    (a_bf_gnt),
-          .gnt_idx(a_bf_idx),
-          .adv    (a_g_sel[3])
-      );
-      wire a_bf_unused;
-      assign a_bf_unused = ^a_bf_idx;
-    end else begin : g_bf_one
-      assign a_bf_gnt = a_bf_req;
-    end
-  endgenerate
-
-  assign a_fire           = |a_g_req;
-  assign dd_ready         = a_dd_gnt & {4{a_g_sel[0]}};
-  assign ds_done_ready    = a_g_sel[1];
-  assign ms_res_ready     = a_g_sel[2];
-  assign bf_res_ready     = a_bf_gnt & {NUM_BF{a_g_sel[3]}};
-  assign sd_rd_drop_ready = a_g_sel[4];
-  assign ph_cw_ready      = a_ar_gnt & {NUM_CH{a_g_sel[5]}};
-
-  // Payload of the selected event: AND-OR multiplexers over the one-hot grants.
-  integer m;
-  always @* begin
-    a_type   = EV_ARR;
-    a_i0     = {SLOT_W{1'b0}};
-    a_i1     = {SLOT_W{1'b0}};
-    a_tag    = {TAG_W{1'b0}};
-    a_slot   = {SLOT_W{1'b0}};
-    a_cw     = 3'd0;
-    a_code   = 2'd0;
-    a_die    = {DIE_W{1'b0}};
-    a_row    = 20'd0;
-    a_rvld   = 1'b0;
-    a_ok     = 1'b0;
-    a_rab    = 1'b0;
-    a_iter   = 6'd0;
-    a_flips  = 16'd0;
-    a_status = 8'd0;
-    for (m = 0; m < NUM_CH; m = m + 1) begin
-      if (a_ar_gnt[m]) begin
-        a_i0 = a_i0 | a_ar_i0[m*SLOT_W+:SLOT_W];
-        a_i1 = a_i1 | ph_cw_slot[m*SLOT_W+:SLOT_W];
-        a_tag = a_tag | ph_cw_tag[m*TAG_W+:TAG_W];
-        a_slot = a_slot | ph_cw_slot[m*SLOT_W+:SLOT_W];
-        a_cw = a_cw | ph_cw_cw[m*3+:3];
-        a_code = a_code | ph_cw_code[m*2+:2];
-        a_die  = a_die | (m[DIE_W-1:0] * DIES_PER_CH[DIE_W-1:0]
-            + {{(DIE_W - CE_W) {1'b0}}, ph_cw_ce[m*CE_W+:CE_W]});
-        a_row = a_row | ph_cw_row[m*20+:20];
-        a_rvld = a_rvld | ph_cw_rctx_vld[m];
-      end
-    end
-    if (!a_g_sel[5]) begin
-      a_i0   = {SLOT_W{1'b0}};
-      a_i1   = {SLOT_W{1'b0}};
-      a_tag  = {TAG_W{1'b0}};
-      a_slot = {SLOT_W{1'b0}};
-      a_cw   = 3'd0;
-      a_code = 2'd0;
-      a_die  = {DIE_W{1'b0}};
-      a_row  = 20'd0;
-      a_rvld = 1'b0;
-    end
-    if (a_g_sel[3]) begin
-      a_type = EV_BF;
-      for (m = 0; m < NUM_BF; m = m + 1) begin
-        if (a_bf_gnt[m]) begin
-          a_i0    = a_i0 | bf_res_ctx[m*SLOT_W+:SLOT_W];
-          a_ok    = a_ok | bf_res_ok[m];
-          a_rab   = a_rab | bf_res_abort[m];
-          a_iter  = a_iter | bf_res_iter[m*6+:6];
-          a_flips = a_flips | bf_res_flips[m*16+:16];
-        end
-      end
-    end
-    if (a_g_sel[2]) begin
-      a_type = EV_MS;
-      a_i0   = ms_res_ctx;
-      a_ok   = ms_res_ok;
-      a_iter = ms_res_iter;
-    end
-    if (a_g_sel[1]) begin
-      a_type   = EV_DS;
-      a_i0     = ds_done_ctx;
-      a_status = ds_done_status;
-    end
-    if (a_g_sel[4]) begin
-      a_type   = EV_DROP;
-      a_i0     = sd_rd_drop_ctx;
-      a_status = sd_rd_drop_status;
-    end
-    if (a_g_sel[0]) begin
-      a_type = EV_ABQ;
-      for (m = 0; m < 4; m = m + 1) begin
-        if (a_dd_gnt[m]) begin
-          a_i0 = a_i0 | dd_ctx[m*SLOT_W+:SLOT_W];
-        end
-      end
-    end
-    if (!a_g_sel[5]) begin
-      a_i1 = a_i0;
-    end
-  end
 
   // ---------------------------------------------------------------- stage B
   always @(posedge clk or negedge rst_n) begin
@@ -728,8 +584,9 @@ module bnf_rcv_evt #(
   assign fb_push = d_ms_soft;
   assign fb_slot = s_sb_q;
 
-  // Selection indices and the arrival's upper iteration bit are not needed.
+  // The upper bit of the iteration maximum is not needed; the group requests and grants are
+  // for the checker.
   wire ev_unused;
-  assign ev_unused = ^{a_ar_idx, a_dd_idx, a_g_idx, d_iter_max[6]};
+  assign ev_unused = ^{d_iter_max[6], a_g_req, a_g_sel};
 
 endmodule
