@@ -315,16 +315,17 @@ Recovery controller to queue manager: codeword report (``rc_cw_*``)
 
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /
-  ``ms_res_*`` to the min-sum decoder (``doc/codec.rst``). ``bf_res_abort`` marks a bit-flip
-  result of a job ended by abort (``ok = 0``).
+  ``ms_res_*`` to the min-sum decoder (``doc/codec.rst``). ``bf_res_abort`` and ``ms_res_abort``
+  mark a result of a job ended by abort (``ok = 0``).
 
-Recovery controller to bit-flip decoders: aborted contexts (``rc_cx_aborted``, level)
+Recovery controller to decoders: aborted contexts (``rc_cx_aborted``, level)
   ``rc_cx_aborted[BUF_SLOTS-1:0]``, one bit per recovery context, set while the context is live
   and marked aborted (from the abort broadcast until the context closes after its report);
-  every bit-flip decoder takes it as ``bf_abort_map``. A decoder ends a held job whose context
-  bit is set at its next boundary (end of ingest, waiting, or a pass boundary) and reports it
-  with ``bf_res_abort``; nothing is written back after that. The min-sum decoder does not take
-  it: its job runs to its end and the result is discarded.
+  every bit-flip decoder takes it as ``bf_abort_map``, the min-sum decoder as
+  ``ms_abort_map``. A decoder ends a held job whose context bit is set at its next boundary (bit
+  flip: end of ingest, waiting, or a pass boundary; min-sum: end of load or an iteration
+  decision) and reports it with ``bf_res_abort`` / ``ms_res_abort``; nothing is written back
+  after that.
 
 Abort broadcast (``qm_abort_*``, pulse)
   ``qm_abort_valid``, ``qm_abort_tag``. The scheduler removes the tag's queued operations

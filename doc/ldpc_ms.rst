@@ -87,10 +87,16 @@ Ports
      - ``sc_llr_valid``, ``sc_llr_ready``, ``sc_llr_data[Z_MAX*3-1:0]``, ``sc_llr_last``
      - the accepted job's ``N_b`` block columns in order, one per beat; ``ready`` is high while
        loading (the loader never stalls)
+   * - abort
+     - ``ms_abort_map[BUF_SLOTS-1:0]``
+     - level, from the recovery controller (``rc_cx_aborted``): bit ``c`` set while context
+       ``c`` is aborted; the job of that context ends at its next boundary (section "Codeword
+       contexts")
    * - result
-     - ``ms_res_valid``, ``ms_res_ready``, ``ms_res_ctx``, ``ms_res_ok``, ``ms_res_iter[5:0]``
+     - ``ms_res_valid``, ``ms_res_ready``, ``ms_res_ctx``, ``ms_res_ok``, ``ms_res_iter[5:0]``,
+       ``ms_res_abort``
      - in completion order, not job order: a short decode may overtake a long one; match by
-       ``ctx``
+       ``ctx``; ``ms_res_abort`` marks a job ended by abort (then ``ok = 0``)
    * - buffer write
      - ``ms_wr_valid``, ``ms_wr_ready``, ``ms_wr_slot``, ``ms_wr_word[WORD_W-1:0]``,
        ``ms_wr_data[AXI_DW-1:0]``
@@ -218,6 +224,12 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
   counters restart. A job whose code was not usable at acceptance (rejected, section "Code-table
   checks") goes ``LOAD -> RES`` instead, with ``ok = 0`` and ``iter = 0``: its LLR stream is
   taken as usual (the combiner must finish its job), nothing is decoded or written.
+- Abort: each context registers the bit of ``ms_abort_map`` that its job's context selects (a
+  ``BUF_SLOTS``:1 select and a flop). A job whose bit is set ends at its next boundary: at the
+  end of its load (``LOAD -> RES``, ``iter = 0``; the LLR stream is still taken in full), or at
+  its next iteration decision (``DEC -> DRAIN`` as for the limit, ``iter`` the iterations
+  decided, no write-back). The result has ``ms_res_abort = 1`` and ``ok = 0``. A write-back that
+  has started completes.
 - ``DEC -> DRAIN`` on the termination decision (success, or the iteration limit).
 - ``DRAIN -> OUTW`` (success) or ``RES`` (failure) once every layer the context has started has
   left the write pipeline (squashed layers included, see "Early termination").
@@ -478,7 +490,5 @@ not supported: the code-table copy rejects them (section "Code-table checks") an
 end with ``ok = 0`` without a decode. A job for a code whose header was never written (``n_b =
 0``) is outside the specification (the checker reports it).
 
-There is no abort input: the job of an aborted codeword runs to its decision (at most
-``MS_MAX_ITER`` iterations) and its write-back; the recovery controller discards the result and
-reports the codeword ABORTED (the Recovery controller page, "Abort"). The bit-flip decoders take
-the recovery controller's ``rc_cx_aborted`` and end such a job at a pass boundary.
+An abort does not cut a load or an iteration short: the job ends at the end of its load or at
+its next iteration decision.

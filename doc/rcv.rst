@@ -133,9 +133,9 @@ Escalation (stage C)
      - not ok, tier 3
      - report UNCORR
    * - decoder result
-     - aborted, or ``bf_res_abort``
-     - report ABORTED (a bit-flip job ends at its next boundary, the ``rc_cx_aborted`` bit of
-       its context; a min-sum job runs to its end; the result is discarded)
+     - aborted, or ``bf_res_abort`` / ``ms_res_abort``
+     - report ABORTED (the decoders end the job at its next boundary from the ``rc_cx_aborted``
+       bit of its context; the result is discarded)
    * - ``ds_done``
      -
      - report the DMA's status (UNCORR from the DMA sets the CRC flag)
@@ -186,7 +186,8 @@ Abort
 
 ``qm_abort_valid`` marks, in one cycle, every live context whose tag matches (a parallel compare
 over the tag fields in flops). ``rc_cx_aborted`` (the marks of the live contexts) goes to the
-bit-flip decoders, which end an aborted context's job at its next pass boundary. The marked
+decoders, which end an aborted context's job at its next boundary (a bit-flip pass, a min-sum
+load or iteration). The marked
 contexts leave at their next boundary: a queue pop (dispatcher drop), a decoder result
 (discarded), a re-read arrival (its slot freed), a re-read
 drop from the scheduler, or the DMA's ``ds_done`` (the DMA stops at a burst boundary and

@@ -5,7 +5,8 @@
 // write-back engine is started only while idle, that the result register takes one context at a
 // time, that termination decisions come only from a decoding context, and that a finished
 // context reports an iteration count between 1 and the limit latched for its job, except a job
-// on a rejected code, which never decodes and reports ok = 0 with 0 iterations.
+// on a rejected code, which never decodes and reports ok = 0 with 0 iterations, and a job ended
+// by abort, which reports ok = 0 (0 iterations when aborted while loading).
 module bnf_ldpc_ms_ctx_chk (
     input logic       clk,
     input logic       rst_n,
@@ -21,6 +22,9 @@ module bnf_ldpc_ms_ctx_chk (
     input logic       res_ok,
     input logic       bad0,
     input logic       bad1,
+    input logic       rab0,
+    input logic       rab1,
+    input logic       res_ab,
     input logic [5:0] iter0,
     input logic [5:0] iter1,
     input logic [5:0] max_iter0,
@@ -83,12 +87,12 @@ module bnf_ldpc_ms_ctx_chk (
 
   a_iter0 :
   assert property (@(posedge clk) disable iff (chk_off)
-      st0 == ST_RES && !bad0 |-> iter0 >= 6'd1 && iter0 <= max_iter0 && max_iter0 >= 6'd1)
+      st0 == ST_RES && !bad0 && !rab0 |-> iter0 >= 6'd1 && iter0 <= max_iter0 && max_iter0 >= 6'd1)
   else chk_fail($sformatf("%m: context 0 iteration count %0d, limit %0d", iter0, max_iter0));
 
   a_iter1 :
   assert property (@(posedge clk) disable iff (chk_off)
-      st1 == ST_RES && !bad1 |-> iter1 >= 6'd1 && iter1 <= max_iter1 && max_iter1 >= 6'd1)
+      st1 == ST_RES && !bad1 && !rab1 |-> iter1 >= 6'd1 && iter1 <= max_iter1 && max_iter1 >= 6'd1)
   else chk_fail($sformatf("%m: context 1 iteration count %0d, limit %0d", iter1, max_iter1));
 
   a_bad_no_dec :
@@ -96,6 +100,10 @@ module bnf_ldpc_ms_ctx_chk (
       !(bad0 && st0 == ST_DEC) && !(bad1 && st1 == ST_DEC)
       && (!(bad0 && st0 == ST_RES) || iter0 == 6'd0) && (!(bad1 && st1 == ST_RES) || iter1 == 6'd0))
   else chk_fail($sformatf("%m: a job on a rejected code decoded or reported iterations"));
+
+  a_abort_res :
+  assert property (@(posedge clk) disable iff (chk_off) res_v && res_ab |-> !res_ok)
+  else chk_fail($sformatf("%m: result with abort and ok"));
 
   c_both_res :
   cover property (@(posedge clk) disable iff (chk_off) st0 == ST_RES && st1 == ST_RES);
@@ -117,6 +125,9 @@ bind bnf_ldpc_ms_ctx bnf_ldpc_ms_ctx_chk u_bnf_ldpc_ms_ctx_chk (
     .res_ok   (cx_res_ok_q),
     .bad0     (cx_bad_q[0]),
     .bad1     (cx_bad_q[1]),
+    .rab0     (cx_rab_q[0]),
+    .rab1     (cx_rab_q[1]),
+    .res_ab   (cx_res_ab_q),
     .iter0    (cx_iter_q[0]),
     .iter1    (cx_iter_q[1]),
     .max_iter0(cx_mi_q[0]),

@@ -8,6 +8,8 @@
 //   free; its LLR stream follows on sc_llr_* (one block column per beat, ready high while
 //   loading). On success the K_b * Z / AXI_DW information words go to ms_wr_* (slot wb_slot)
 //   before the result; ms_res_* carries ctx, ok, iter in completion order (match by ctx).
+// Abort: ms_abort_map[ctx] ends a job at the end of its load or at its next iteration decision
+//   (ok = 0, ms_res_abort = 1, nothing written).
 // Code table: captured from the ctab_wr_* broadcast (row-major view); ms_code_busy[k] from a
 //   job's acceptance through its result.
 // Settings: cfg_ms_* are sampled when a job is accepted; later register writes reach later jobs.
@@ -43,6 +45,8 @@ module bnf_ldpc_ms #(
     input  wire [              $clog2(BUF_SLOTS)-1:0] ms_job_wb_slot,
     input  wire [                                1:0] ms_job_code,
     input  wire [              $clog2(BUF_SLOTS)-1:0] ms_job_ctx,
+    // abort: bit c set while recovery context c is aborted
+    input  wire [                      BUF_SLOTS-1:0] ms_abort_map,
     // LLR stream of the accepted job
     input  wire                                       sc_llr_valid,
     output wire                                       sc_llr_ready,
@@ -53,6 +57,7 @@ module bnf_ldpc_ms #(
     input  wire                                       ms_res_ready,
     output wire [              $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     output wire                                       ms_res_ok,
+    output wire                                       ms_res_abort,
     output wire [                                5:0] ms_res_iter,
     // buffer write port
     output wire                                       ms_wr_valid,
@@ -262,6 +267,8 @@ module bnf_ldpc_ms #(
       .ms_res_ready  (ms_res_ready),
       .ms_res_ctx    (ms_res_ctx),
       .ms_res_ok     (ms_res_ok),
+      .ms_res_abort  (ms_res_abort),
+      .ab_map        (ms_abort_map),
       .ms_res_iter   (ms_res_iter),
       .hd_usable     (ms_hd_usable),
       .hd_z_log2     (ms_hd_z_log2),

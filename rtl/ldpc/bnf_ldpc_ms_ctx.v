@@ -11,7 +11,10 @@
 //   decided). After the decision the context is squashed (no bank writes) and leaves DRAIN when
 //   every layer it started has passed W3. The write-back engine serves one context at a time.
 //   A job for a code that is not usable (rejected by the code table) is loaded (its LLR stream
-//   is taken) and then goes from LOAD to RES with ok = 0, iter = 0, without decoding.
+//   is taken) and then goes from LOAD to RES with ok = 0, iter = 0, without decoding. Abort
+//   (ab_map[ctx], a level) ends a job at its next boundary: the end of its load (LOAD -> RES,
+//   iter = 0) or an iteration decision (DEC -> DRAIN, no write-back); the result then carries
+//   ms_res_abort with ok = 0.
 // Handshakes: ms_job_* and ms_res_* valid/ready; the result register holds ctx, ok and iter
 //   stable while ms_res_valid is high.
 // Latency: result register loaded the cycle after the context reaches RES.
@@ -39,6 +42,9 @@ module bnf_ldpc_ms_ctx #(
     input  wire                                                   ms_res_ready,
     output wire [                          $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     output wire                                                   ms_res_ok,
+    output wire                                                   ms_res_abort,
+    // abort: bit c set while recovery context c is aborted
+    input  wire [                                  BUF_SLOTS-1:0] ab_map,
     output wire [                                            5:0] ms_res_iter,
     // code header fields
     input  wire [                                  NUM_CODES-1:0] hd_usable,
@@ -132,6 +138,8 @@ module bnf_ldpc_ms_ctx #(
   reg  [   ITW-1:0] cx_mi_q       [0:1];
   reg  [       2:0] cx_off_q      [0:1];
   reg               cx_bad_q      [0:1];  // the job's code is not usable: no decode
+  reg               cx_ab_q       [0:1];  // the job's context is aborted (registered lookup)
+  reg               cx_rab_q      [0:1];  // the job ended by abort
 
   // ---------------------------------------------------------------------------------------------
   // Job acceptance
@@ -172,6 +180,7 @@ module bnf_ldpc_ms_ctx #(
   reg               cx_res_v_q;
   reg  [SLOT_W-1:0] cx_res_ctx_q;
   reg               cx_res_ok_q;
+  reg               cx_res_ab_q;
   reg  [   ITW-1:0] cx_res_iter_q;
   reg  [ CODEW-1:0] cx_res_code_q;
 
@@ -200,6 +209,7 @@ module bnf_ldpc_ms_ctx #(
     if (cx_res_load) begin
       cx_res_ctx_q  <= cx_rctx_q[cx_res_sel];
       cx_res_ok_q   <= cx_ok_q[cx_res_sel];
+      cx_res_ab_q   <= cx_rab_q[cx_res_sel];
       cx_res_iter_q <= cx_iter_q[cx_res_sel];
       cx_res_code_q <= cx_code_q[cx_res_sel];
     end
@@ -208,6 +218,7 @@ module bnf_ldpc_ms_ctx #(
   assign ms_res_valid = cx_res_v_q;
   assign ms_res_ctx   = cx_res_ctx_q;
   assign ms_res_ok    = cx_res_ok_q;
+  assign ms_res_abort = cx_res_ab_q;
   assign ms_res_iter  = cx_res_iter_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -227,6 +238,7 @@ module bnf_ldpc_ms_ctx #(
       wire           cx_lay_dec;
       wire           cx_par_set;
       wire [ITW-1:0] cx_ev_iter;
+      wire           cx_skip;
 
       assign cx_take      = cx_job_fire && (cx_job_sel == c);
       assign cx_loaded    = (cx_st_q[c] == ST_LOAD) && ld_done && (ld_done_ctx == c);
@@ -239,6 +251,16 @@ module bnf_ldpc_ms_ctx #(
       assign cx_lay_inc   = lay_start && (lay_start_ctx == c);
       assign cx_lay_dec   = w3_ev_v && (w3_ev_ctx == c) && w3_ev_lastp;
       assign cx_par_set   = f_v && (f_ctx == c) && !f_lay_ok;
+      // A job that is not decoded: its code is not usable, or it was aborted while loading.
+      assign cx_skip      = cx_bad_q[c] || cx_ab_q[c];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cx_ab_q[c] <= 1'b0;
+        end else begin
+          cx_ab_q[c] <= (cx_st_q[c] != ST_IDLE) && ab_map[cx_rctx_q[c]];
+        end
+      end
 
       // State transitions.
       always @(posedge clk or negedge rst_n) begin
@@ -247,16 +269,16 @@ module bnf_ldpc_ms_ctx #(
         end else begin
           case (cx_st_q[c])
             ST_IDLE: if (cx_take) cx_st_q[c] <= ST_LOAD;
-            ST_LOAD: if (cx_loaded) cx_st_q[c] <= cx_bad_q[c] ? ST_RES : ST_DEC;
-            ST_DEC:  if (cx_decide && (cx_success || cx_limit)) cx_st_q[c] <= ST_DRAIN;
+            ST_LOAD: if (cx_loaded) cx_st_q[c] <= cx_skip ? ST_RES : ST_DEC;
+            ST_DEC: if (cx_decide && (cx_success || cx_limit || cx_ab_q[c])) cx_st_q[c] <= ST_DRAIN;
             ST_DRAIN: begin
               if (cx_lay_q[c] == {LCW{1'b0}}) begin
                 cx_st_q[c] <= cx_ok_q[c] ? ST_OUTW : ST_RES;
               end
             end
             ST_OUTW: if (out_go && (cx_out_sel == c)) cx_st_q[c] <= ST_OUT;
-            ST_OUT:  if (out_done && (out_done_ctx == c)) cx_st_q[c] <= ST_RES;
-            ST_RES:  if (cx_res_load && (cx_res_sel == c)) cx_st_q[c] <= ST_IDLE;
+            ST_OUT: if (out_done && (out_done_ctx == c)) cx_st_q[c] <= ST_RES;
+            ST_RES: if (cx_res_load && (cx_res_sel == c)) cx_st_q[c] <= ST_IDLE;
             default: cx_st_q[c] <= ST_IDLE;
           endcase
         end
@@ -318,10 +340,18 @@ module bnf_ldpc_ms_ctx #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cx_ok_q[c]   <= 1'b0;
+          cx_rab_q[c]  <= 1'b0;
           cx_iter_q[c] <= {ITW{1'b0}};
-        end else if (cx_loaded && cx_bad_q[c]) begin
+        end else if (cx_take) begin
+          cx_rab_q[c] <= 1'b0;
+        end else if (cx_loaded && cx_skip) begin
           cx_ok_q[c]   <= 1'b0;
+          cx_rab_q[c]  <= cx_ab_q[c];
           cx_iter_q[c] <= {ITW{1'b0}};
+        end else if (cx_decide && cx_ab_q[c]) begin
+          cx_ok_q[c]   <= 1'b0;
+          cx_rab_q[c]  <= 1'b1;
+          cx_iter_q[c] <= cx_next_iter[ITW-1:0];
         end else if (cx_decide) begin
           cx_ok_q[c]   <= cx_success;
           cx_iter_q[c] <= cx_success ? cx_next_iter[ITW-1:0] : cx_mi_q[c];

@@ -66,6 +66,7 @@ module bnf_rcv #(
     output wire                                                            ms_res_ready,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     input  wire                                                            ms_res_ok,
+    input  wire                                                            ms_res_abort,
     input  wire [                                                     5:0] ms_res_iter,
     // re-read request to the die scheduler, and re-reads it removed
     output wire                                                            rc_rd_valid,
@@ -322,6 +323,7 @@ module bnf_rcv #(
       .ms_res_ready     (ms_res_ready),
       .ms_res_ctx       (ms_res_ctx),
       .ms_res_ok        (ms_res_ok),
+      .ms_res_abort     (ms_res_abort),
       .ms_res_iter      (ms_res_iter),
       .ds_done_valid    (ds_done_valid),
       .ds_done_ready    (ds_done_ready),

@@ -49,6 +49,7 @@ module bnf_rcv_evt #(
     output wire                                                            ms_res_ready,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     input  wire                                                            ms_res_ok,
+    input  wire                                                            ms_res_abort,
     input  wire [                                                     5:0] ms_res_iter,
     // DMA sector written
     input  wire                                                            ds_done_valid,
@@ -237,6 +238,7 @@ module bnf_rcv_evt #(
   wire              d_bf;
   wire              d_ms;
   wire              d_bf_ab;
+  wire              d_ms_ab;
   wire              d_bf_ok;
   wire              d_bf_fail;
   wire              d_ms_soft;
@@ -294,6 +296,7 @@ module bnf_rcv_evt #(
       .ms_res_ready     (ms_res_ready),
       .ms_res_ctx       (ms_res_ctx),
       .ms_res_ok        (ms_res_ok),
+      .ms_res_abort     (ms_res_abort),
       .ms_res_iter      (ms_res_iter),
       .ds_done_valid    (ds_done_valid),
       .ds_done_ready    (ds_done_ready),
@@ -422,13 +425,14 @@ module bnf_rcv_evt #(
   // Decoder results: a soft min-sum job is one whose context reached tier 3.
   assign d_bf = c_valid_q && (c_type_q == EV_BF);
   assign d_ms = c_valid_q && (c_type_q == EV_MS);
-  // A bit-flip job that the decoder ended by abort (bf_res_abort) counts as aborted too.
+  // A decoder result of a job ended by abort (bf_res_abort, ms_res_abort) counts as aborted.
   assign d_bf_ab = d_bf && (d_ab || c_rab_q);
   assign d_bf_ok = d_bf && !d_bf_ab && c_ok_q;
   assign d_bf_fail = d_bf && !d_bf_ab && !c_ok_q;
   assign d_ms_soft = d_ms && (s_tier_q == TIER_SOFT);
-  assign d_ms_ok = d_ms && !d_ab && c_ok_q;
-  assign d_ms_fail = d_ms && !d_ab && !c_ok_q;
+  assign d_ms_ab = d_ms && (d_ab || c_rab_q);
+  assign d_ms_ok = d_ms && !d_ms_ab && c_ok_q;
+  assign d_ms_fail = d_ms && !d_ms_ab && !c_ok_q;
   assign d_ms_unc = d_ms_fail && d_ms_soft;
   assign d_ms_retry = d_ms_fail && !d_ms_soft && (s_step_q < cfg_retry_steps);
   assign d_ms_tosoft = d_ms_fail && !d_ms_soft && !(s_step_q < cfg_retry_steps);
@@ -438,7 +442,7 @@ module bnf_rcv_evt #(
   // A re-read the scheduler removed for an aborted context ends it ABORTED; removed for any other
   // reason the codeword reports the drop's status (TIMEOUT, DIE_OFFLINE as the scheduler gives
   // it; a drop status of OK would claim data that was never decoded and is reported UNCORR).
-  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || d_bf_ab || (d_ms && d_ab)
+  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || d_bf_ab || d_ms_ab
       || (c_valid_q && ((c_type_q == EV_DROP && d_ab) || c_type_q == EV_ABQ));
   assign d_drop_fail = c_valid_q && (c_type_q == EV_DROP) && !d_ab;
   assign d_drop_st = (c_status_q == ST_OK) ? ST_UNCORR : c_status_q;

@@ -44,6 +44,7 @@ module bnf_rcv_evt_sel #(
     output wire                                                            ms_res_ready,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     input  wire                                                            ms_res_ok,
+    input  wire                                                            ms_res_abort,
     input  wire [                                                     5:0] ms_res_iter,
     // DMA sector written
     input  wire                                                            ds_done_valid,
@@ -273,6 +274,7 @@ module bnf_rcv_evt_sel #(
       a_type = EV_MS;
       a_i0   = ms_res_ctx;
       a_ok   = ms_res_ok;
+      a_rab  = ms_res_abort;
       a_iter = ms_res_iter;
     end
     if (a_g_sel[1]) begin

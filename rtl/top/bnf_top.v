@@ -585,6 +585,7 @@ module bnf_top #(
   wire                          ms_res_ready;
   wire [             CTX_W-1:0] ms_res_ctx;
   wire                          ms_res_ok;
+  wire                          ms_res_abort;
   wire [                   5:0] ms_res_iter;
   wire                          ms_wr_valid;
   wire                          ms_wr_ready;
@@ -1562,6 +1563,7 @@ module bnf_top #(
       .ms_res_ready     (ms_res_ready),
       .ms_res_ctx       (ms_res_ctx),
       .ms_res_ok        (ms_res_ok),
+      .ms_res_abort     (ms_res_abort),
       .ms_res_iter      (ms_res_iter),
       .rc_rd_valid      (rc_rd_valid),
       .rc_rd_ready      (rc_rd_ready),
@@ -1783,6 +1785,7 @@ module bnf_top #(
       .ms_job_wb_slot  (ms_job_wb_slot),
       .ms_job_code     (ms_job_code),
       .ms_job_ctx      (ms_job_ctx),
+      .ms_abort_map    (rc_cx_aborted),
       .sc_llr_valid    (sc_llr_valid),
       .sc_llr_ready    (sc_llr_ready),
       .sc_llr_data     (sc_llr_data),
@@ -1791,6 +1794,7 @@ module bnf_top #(
       .ms_res_ready    (ms_res_ready),
       .ms_res_ctx      (ms_res_ctx),
       .ms_res_ok       (ms_res_ok),
+      .ms_res_abort    (ms_res_abort),
       .ms_res_iter     (ms_res_iter),
       .ms_wr_valid     (ms_wr_valid),
       .ms_wr_ready     (ms_wr_ready),

@@ -118,6 +118,7 @@ interface bnf_bufrcv_smoke_if;
   logic                     ms_res_ready;
   logic [       SLOT_W-1:0] ms_res_ctx;
   logic                     ms_res_ok;
+  logic                     ms_res_abort;
   logic [              5:0] ms_res_iter;
   logic                     sc_llr_valid;
   logic                     sc_llr_ready;

@@ -406,6 +406,7 @@ module bnf_bufrcv_smoke_tb;
       .ms_res_ready     (vif.ms_res_ready),
       .ms_res_ctx       (vif.ms_res_ctx),
       .ms_res_ok        (vif.ms_res_ok),
+      .ms_res_abort     (vif.ms_res_abort),
       .ms_res_iter      (vif.ms_res_iter),
       .rc_rd_valid      (vif.rc_rd_valid),
       .rc_rd_ready      (vif.rc_rd_ready),

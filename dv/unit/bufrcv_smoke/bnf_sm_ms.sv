@@ -85,6 +85,7 @@ class bnf_sm_ms extends bnf_sm_agent;
     st.vif.ms_res_valid = (ph == M_RES);
     st.vif.ms_res_ctx   = SLOT_W'(ctx);
     st.vif.ms_res_ok    = ok;
+    st.vif.ms_res_abort = 1'b0;
     st.vif.ms_res_iter  = 6'(iter);
   endfunction
 

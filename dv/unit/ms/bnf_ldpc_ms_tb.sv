@@ -1,8 +1,8 @@
 // Unit testbench top of the layered min-sum decoder bnf_ldpc_ms, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: ms_hard, ms_soft,
 // ms_shared_column_early_term, ms_first_iter_and_limit, ms_back_to_back, ms_edge_rate, ms_reset,
-// ms_settings, ms_ctab_busy, ms_stress, ms_reject. Expected values come from the reference model
-// (dv/model, DPI-C).
+// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort. Expected values come from the
+// reference model (dv/model, DPI-C).
 module bnf_ldpc_ms_tb;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_ms_tb_pkg::*;
@@ -102,6 +102,8 @@ module bnf_ldpc_ms_tb;
       .ms_job_wb_slot  (job.payload[MS_JOB_SLOT_LSB+:SLOT_W]),
       .ms_job_code     (job.payload[MS_JOB_CODE_LSB+:CODE_W]),
       .ms_job_ctx      (job.payload[MS_JOB_CTX_LSB+:CTX_W]),
+      // abort
+      .ms_abort_map    (ctl.abort_map[BUF_SLOTS-1:0]),
       // LLR stream
       .sc_llr_valid    (llr.valid),
       .sc_llr_ready    (llr.ready),
@@ -113,6 +115,7 @@ module bnf_ldpc_ms_tb;
       .ms_res_ctx      (res.payload[MS_RES_CTX_LSB+:CTX_W]),
       .ms_res_ok       (res.payload[MS_RES_OK_LSB]),
       .ms_res_iter     (res.payload[MS_RES_ITER_LSB+:6]),
+      .ms_res_abort    (res.payload[MS_RES_ABORT_LSB]),
       // buffer write
       .ms_wr_valid     (bufp.wr_valid),
       .ms_wr_ready     (bufp.wr_ready),
@@ -139,6 +142,7 @@ module bnf_ldpc_ms_tb;
     bnf_ms_test_ctab_busy t_ctab_busy;
     bnf_ms_test_stress t_stress;
     bnf_ms_test_reject t_reject;
+    bnf_ms_test_abort t_abort;
     // power-up: the reset is asserted with an edge before the first clock edge, so that every
     // asynchronously reset flop (the checkers' included) leaves its random initial state
     ctl.rst_n = 1'b1;
@@ -185,6 +189,10 @@ module bnf_ldpc_ms_tb;
       "ms_stress": begin
         t_stress = new(ctl, ctab, bufp, job, res, llr);
         t = t_stress;
+      end
+      "ms_abort": begin
+        t_abort = new(ctl, ctab, bufp, job, res, llr);
+        t = t_abort;
       end
       "ms_reject": begin
         t_reject = new(ctl, ctab, bufp, job, res, llr);

@@ -14,7 +14,8 @@ package bnf_ms_tb_pkg;
   localparam int MS_RES_CTX_LSB = 0;
   localparam int MS_RES_OK_LSB = MS_RES_CTX_LSB + CTX_W;
   localparam int MS_RES_ITER_LSB = MS_RES_OK_LSB + 1;
-  localparam int MS_RES_END = MS_RES_ITER_LSB + 6;
+  localparam int MS_RES_ABORT_LSB = MS_RES_ITER_LSB + 6;
+  localparam int MS_RES_END = MS_RES_ABORT_LSB + 1;
   // ctl.cfg: cfg_ms_max_iter[5:0], cfg_ms_offset[2:0], cfg_ms_hard_mag[6:0],
   // cfg_ms_soft_mag[27:0]
   localparam int MS_CFG_MAX_ITER_LSB = 0;
@@ -34,4 +35,5 @@ package bnf_ms_tb_pkg;
   `include "bnf_ms_test_ctab_busy.sv"
   `include "bnf_ms_test_stress.sv"
   `include "bnf_ms_test_reject.sv"
+  `include "bnf_ms_test_abort.sv"
 endpackage

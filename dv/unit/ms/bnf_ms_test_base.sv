@@ -6,7 +6,8 @@
 // (bnf_m_ms_decode) with the test's settings, which are also driven into cfg_ms_*. The result
 // must carry the job's ctx and the model's ok and iter; on success the write-back slot's
 // information words must hold the model's hard decisions, each written once, and on failure
-// nothing may be written. Results may come in any order (matched by ctx).
+// nothing may be written. Results may come in any order (matched by ctx). A job that the test
+// does not abort must not report abort.
 virtual class bnf_ms_test_base extends bnf_tb_unit_test;
   localparam int WS_INFO = 0;
   localparam int WS_CW = 1;
@@ -41,6 +42,7 @@ virtual class bnf_ms_test_base extends bnf_tb_unit_test;
     m[MS_RES_CTX_LSB+:CTX_W] = '1;
     m[MS_RES_OK_LSB] = 1'b1;
     m[MS_RES_ITER_LSB+:6] = '1;
+    m[MS_RES_ABORT_LSB] = 1'b1;
     return m;
   endfunction
 
@@ -83,6 +85,8 @@ virtual class bnf_ms_test_base extends bnf_tb_unit_test;
     string d = j.describe();
     void'(expect_eq(64'(p[MS_RES_OK_LSB]), 64'(j.exp_ok), {d, ": ok"}));
     void'(expect_eq(64'(p[MS_RES_ITER_LSB+:6]), 64'(j.exp_iter), {d, ": iter"}));
+    // no job of these tests is aborted
+    void'(expect_eq(64'(p[MS_RES_ABORT_LSB]), 64'(0), {d, ": abort"}));
   endfunction
 
   virtual function void on_reset();
