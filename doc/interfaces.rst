@@ -315,7 +315,17 @@ Recovery controller to queue manager: codeword report (``rc_cw_*``)
 
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /
-  ``ms_res_*`` to the min-sum decoder (``doc/codec.rst``).
+  ``ms_res_*`` to the min-sum decoder (``doc/codec.rst``). ``bf_res_abort`` and ``ms_res_abort``
+  mark a result of a job ended by abort (``ok = 0``).
+
+Recovery controller to decoders: aborted contexts (``rc_cx_aborted``, level)
+  ``rc_cx_aborted[BUF_SLOTS-1:0]``, one bit per recovery context, set while the context is live
+  and marked aborted (from the abort broadcast until the context closes after its report);
+  every bit-flip decoder takes it as ``bf_abort_map``, the min-sum decoder as
+  ``ms_abort_map``. A decoder ends a held job whose context bit is set at its next boundary (bit
+  flip: end of ingest, waiting, or a pass boundary; min-sum: end of load or an iteration
+  decision) and reports it with ``bf_res_abort`` / ``ms_res_abort``; nothing is written back
+  after that.
 
 Abort broadcast (``qm_abort_*``, pulse)
   ``qm_abort_valid``, ``qm_abort_tag``. The scheduler removes the tag's queued operations
@@ -352,10 +362,11 @@ Units to register file
   log write ``qm_log_valid``, ``qm_log_ready``, ``qm_log_data[127:0]`` (format in
   ``doc/registers.rst``); per-die counter events ``qm_cnt_valid``, ``qm_cnt_die``,
   ``qm_cnt_kind[1:0]``; performance inputs (``ph_perf_word`` per channel, ``ms_edges_used``,
-  ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``). The queue
-  manager drives the event pulses ``ev_cmpl`` (an entry's OKAY write response), ``ev_fetch_err``,
-  ``ev_host_rd_err``, ``ev_host_wr_err``, ``ev_cpl_wr_err``, ``ev_uncorr``, ``ev_pe_fail``,
-  ``ev_timeout``, ``ev_die_offline``, ``ev_wcrc_err`` and ``ev_invalid`` (ERR_STATUS bits 0-8
+  ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``; the min-sum
+  decoder's code-reject flags ``ms_code_reject[NUM_CODES-1:0]`` for ``CTAB_STATUS[15:12]``).
+  The queue manager drives the event pulses ``ev_cmpl`` (an entry's OKAY write response),
+  ``ev_fetch_err``, ``ev_host_rd_err``, ``ev_host_wr_err``, ``ev_cpl_wr_err``, ``ev_uncorr``,
+  ``ev_pe_fail``, ``ev_timeout``, ``ev_die_offline``, ``ev_wcrc_err`` and ``ev_invalid`` (ERR_STATUS bits 0-8
   and 11), and ``sts_cq_lost[14:0]``, ``sts_abort_busy``, ``sts_abort_found``.
   ``qm_log_ready`` is always 1: a record that finds the log full is dropped and flagged.
   ``qm_cnt_kind``: 0 program fail, 1 erase fail, 2 uncorrectable codeword, 3 time-out.
