@@ -4,11 +4,14 @@ Register file (bnf_regs)
 ``bnf_regs`` is the APB4 slave that holds the register map of the Registers page: every
 configuration field as a ``cfg_*`` level, the doorbell and abort pulses, the code-table window
 and its broadcast, the 16-entry error log, interrupt coalescing and error status, and the
-performance and per-die counters. The RTL is in ``rtl/regs/``: ``bnf_regs.v`` (APB, global,
-ring, interrupt, scheduler and flash-global registers, read multiplexer, error log),
-``bnf_regs_chan.v`` (per-channel timing), ``bnf_regs_codec.v`` (codec registers and code-table
-window), ``bnf_regs_irq.v`` (coalescing and ERR_STATUS) and ``bnf_regs_cnt.v`` (counters). Each
-has a bound checker ``dv/checkers/bnf_regs*_chk.sv``.
+performance and per-die counters and the die state read-out. The RTL is in ``rtl/regs/``:
+``bnf_regs.v`` (APB phases, error flag, read multiplexer over the blocks), ``bnf_regs_glob.v``
+(global, ring, interrupt, scheduler and flash-global registers, doorbell, abort and perf_clear
+pulses), ``bnf_regs_log.v`` (error log), ``bnf_regs_chan.v`` (per-channel timing),
+``bnf_regs_codec.v`` (codec registers and code-table window), ``bnf_regs_irq.v`` (coalescing
+and ERR_STATUS), ``bnf_regs_cnt.v`` (performance counters, PHY_WORDS and PHY_PAUSE) and
+``bnf_regs_die.v`` (DIE_ERR, DIE_SUSP, DIE_STATE). Each has a bound checker
+``dv/checkers/bnf_regs*_chk.sv``.
 
 Parameters: ``NUM_CH``, ``DIES_PER_CH``, ``NUM_TAGS``, ``AXI_DW``, ``NUM_BF``, ``CPC``,
 ``Z_MAX``, ``BC_MAX``, ``NUM_CODES``, ``BUF_SLOTS`` (for CONFIG0/1 and reset values).
@@ -18,9 +21,10 @@ Block diagram
 
 ::
 
-   APB setup phase: paddr --> decode (global / rings / irq / sched / flash in bnf_regs,
-                              channels in bnf_regs_chan, codec in bnf_regs_codec,
-                              counters in bnf_regs_cnt) --> {hit, read-only, word}
+   APB setup phase: paddr --> decode (global / rings / irq / sched / flash in bnf_regs_glob,
+                              log in bnf_regs_log, channels in bnf_regs_chan, codec in
+                              bnf_regs_codec, counters in bnf_regs_cnt, per-die in
+                              bnf_regs_die) --> {hit, read-only, word}
                     --> error = misaligned | !hit | (write & read-only) | refused ctab write
                     --> ap_rdata_q, ap_err_q, ap_addr_q, ap_wen_q    (flops)
    APB access phase: prdata = ap_rdata_q, pslverr = ap_err_q
@@ -29,7 +33,8 @@ Block diagram
                      doorbell / abort / perf_clear / ctab_wr pulses (registered, next cycle)
    qm_log_* --> [bnf_fifo_sync 16 x 128, time stamp inserted] --> LOG_DATA0..3
    ev_* ----------> bnf_regs_irq --> ERR_STATUS, IRQ_STATUS --> irq_err, irq_cmpl
-   ph_perf_word, ms_edges_*, rc_ev_*, qm_cnt_* --> bnf_regs_cnt
+   ph_perf_word, ph_pause, ms_edges_*, rc_ev_* --> bnf_regs_cnt
+   qm_cnt_*, sd_perf_susp_*, cs_die_state -----> bnf_regs_die
 
 APB timing
 ----------
@@ -43,7 +48,9 @@ nothing. ``pprot`` is ignored.
 
 The read multiplexer is split by block: each block decodes its own offsets and drives zero
 when not addressed, and ``bnf_regs`` ORs the blocks' words; the deepest path is one block's
-case multiplexer (about 40 entries) plus a four-input OR, within the setup cycle.
+case multiplexer (about 40 entries) plus a six-input OR, within the setup cycle. The per-die
+block selects its word by the die index in address bits [7:2] (a 32-to-1 multiplexer at
+enterprise-8ch) and the group (DIE_ERR, DIE_SUSP, DIE_STATE) by bits [15:8].
 
 Access rules
 ------------
@@ -100,11 +107,16 @@ Counters
 --------
 
 CYCLES is 64 bits, split into two 32-bit halves with a registered carry; a read of CYCLES_LO
-snapshots the high half, which CYCLES_HI returns. PHY_WORDS[c], DEC_TIER[t] and DEC_UNCORR are
-32-bit event counters that wrap. MS_EDGES_USED/OFFERED read the decoder's own counters.
-DIE_ERR[d] holds four 8-bit counts that saturate at 255, incremented one cycle after a
-registered ``qm_cnt_*`` event. PERF_CTRL[0] clears every counter (``rg_perf_clear`` also goes
-to the min-sum decoder).
+snapshots the high half, which CYCLES_HI returns. PHY_WORDS[c], PHY_PAUSE[c] (one count per
+``ph_pause`` pulse of channel ``c``), DEC_TIER[t] and DEC_UNCORR are 32-bit event counters that
+wrap. MS_EDGES_USED/OFFERED read the decoder's own counters. DIE_ERR[d] holds four 8-bit counts
+that saturate at 255, incremented one cycle after a registered ``qm_cnt_*`` event. DIE_SUSP[d]
+holds two 16-bit counts that saturate at 65,535, incremented one cycle after a registered
+``sd_perf_susp_*`` event: ``[15:0]`` when ``cross`` is 0, ``[31:16]`` when it is 1. DIE_STATE[d]
+reads bits [11:0] of die ``d``'s ``cs_die_state`` field live (bits [31:12] read 0). PERF_CTRL[0]
+clears every counter, DIE_ERR and DIE_SUSP included (``rg_perf_clear`` also goes to the
+min-sum decoder). An event outside the die range (``die`` at or above ``NUM_CH *
+DIES_PER_CH``) is ignored.
 
 Reset values
 ------------
@@ -126,7 +138,16 @@ trigger and cleared by the W1C, sticky error bits, the CYCLES increment and die 
 by at most one. The smoke test (``dv/unit/host_smoke``) checks reset values, access errors,
 byte strobes, the code-table window (broadcast, 13-bit address, refusal while busy, loaded
 flag), the error log contents, die counters, ERR_STATUS with the mask and the completion
-interrupt.
+interrupt. The per-block checkers add: PHY_WORDS and PHY_PAUSE stepping by one exactly after
+their events, DIE_SUSP counts moving only after their own die's event of their kind, the log
+popped only when it holds a record and dropping a record only while full, the global pulses
+only after writes of their registers. The top-level test ``phy_pause`` provokes data-phase
+pauses on one channel (a PHY read latency of 40 PHY cycles) and checks PHY_PAUSE[c] of every
+channel against a count made from the PHY bus alone, and its clear.
+
+In this release nothing drives ``sd_perf_susp_*`` and ``cs_die_state`` (suspend and resume are
+not in the die scheduler and the sequencer yet): the top level holds them at zero, so DIE_SUSP
+and DIE_STATE read 0; no test checks them with traffic.
 
 Not implemented
 ---------------

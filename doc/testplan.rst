@@ -152,6 +152,14 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        8-cycle latency without backpressure: prints ``MEASURE read_latency_core_cycles <n>
        target <= 1000``, from the last PHY data word to the completion entry's write; a figure
        above the target fails the test
+   * - ``phy_pause`` (27)
+     - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
+       cycles, so the bus engine's landing rule pauses its data phases; every channel gets
+       programs and page reads (three pages on the slow channel). A monitor per channel counts
+       pause reports from the PHY bus alone (a stretch without read strobe between two read
+       strobes, no other strobe or chip-enable change in it; one report per 4 PHY cycles at
+       most): PHY_PAUSE[c] must equal it on every channel, be nonzero on the slow channel and
+       zero elsewhere, and read zero after a PERF_CTRL clear
 
 Status
 ------

@@ -230,3 +230,53 @@ uint32_t bnf_err_status(struct bnf_dev *d, int clear) {
   if (clear && s != 0) wr(d, BNF_ERR_STATUS, s);
   return s;
 }
+
+void bnf_susp_get(struct bnf_dev *d, struct bnf_susp_cfg *c) {
+  uint32_t v;
+  c->enable = (rd(d, BNF_SCHED_CTRL) & BNF_SCHED_CTRL_SUSP_EN) != 0;
+  v = rd(d, BNF_SUSP_LIMIT);
+  c->reads = (uint8_t)(v & BNF_SUSP_LIMIT_READS_MASK);
+  c->time = (uint16_t)((v & BNF_SUSP_LIMIT_TIME_MASK) >> BNF_SUSP_LIMIT_TIME_SHIFT);
+  v = rd(d, BNF_VENDOR_OPC);
+  c->opc_suspend = (uint8_t)(v & BNF_VENDOR_OPC_SUSP_MASK);
+  c->opc_resume = (uint8_t)((v & BNF_VENDOR_OPC_RESUME_MASK) >> BNF_VENDOR_OPC_RESUME_SHIFT);
+  c->feat_read_offset = (uint8_t)((v & BNF_VENDOR_OPC_ROFF_MASK) >> BNF_VENDOR_OPC_ROFF_SHIFT);
+  c->stat_susp_bit = (uint8_t)((v & BNF_VENDOR_OPC_SBIT_MASK) >> BNF_VENDOR_OPC_SBIT_SHIFT);
+}
+
+int bnf_susp_set(struct bnf_dev *d, const struct bnf_susp_cfg *c) {
+  uint32_t v;
+  if (c->stat_susp_bit > 7)
+    return BNF_E_INVAL;
+  v = rd(d, BNF_SCHED_CTRL) & ~BNF_SCHED_CTRL_SUSP_EN;
+  wr(d, BNF_SCHED_CTRL, v | (c->enable ? BNF_SCHED_CTRL_SUSP_EN : 0u));
+  wr(d, BNF_SUSP_LIMIT, (uint32_t)c->reads | ((uint32_t)c->time << BNF_SUSP_LIMIT_TIME_SHIFT));
+  wr(d, BNF_VENDOR_OPC,
+     (uint32_t)c->opc_suspend | ((uint32_t)c->opc_resume << BNF_VENDOR_OPC_RESUME_SHIFT) |
+         ((uint32_t)c->feat_read_offset << BNF_VENDOR_OPC_ROFF_SHIFT) |
+         ((uint32_t)c->stat_susp_bit << BNF_VENDOR_OPC_SBIT_SHIFT));
+  return BNF_OK;
+}
+
+int bnf_die_stat(struct bnf_dev *d, unsigned die, struct bnf_die_stat *s) {
+  uint32_t v;
+  unsigned dies = (d->config0 & BNF_CONFIG0_NUM_CH_MASK) *
+                  ((d->config0 & BNF_CONFIG0_DIES_MASK) >> BNF_CONFIG0_DIES_SHIFT);
+  if (die >= dies)
+    return BNF_E_INVAL;
+  v = rd(d, BNF_DIE_SUSP(die));
+  s->susp_held = (uint16_t)(v & BNF_DIE_SUSP_HELD_MASK);
+  s->susp_done = (uint16_t)((v & BNF_DIE_SUSP_DONE_MASK) >> BNF_DIE_SUSP_DONE_SHIFT);
+  s->state = rd(d, BNF_DIE_STATE(die));
+  s->errors = rd(d, BNF_DIE_ERR(die));
+  return BNF_OK;
+}
+
+int bnf_phy_pauses(struct bnf_dev *d, unsigned ch, uint32_t *count) {
+  if (ch >= (d->config0 & BNF_CONFIG0_NUM_CH_MASK))
+    return BNF_E_INVAL;
+  *count = rd(d, BNF_PHY_PAUSE(ch));
+  return BNF_OK;
+}
+
+void bnf_perf_clear(struct bnf_dev *d) { wr(d, BNF_PERF_CTRL, BNF_PERF_CTRL_CLEAR); }

@@ -106,4 +106,30 @@ int bnf_abort(struct bnf_dev *d, uint16_t cid, int *found);
 int bnf_read_log(struct bnf_dev *d, struct bnf_log_rec *rec);
 uint32_t bnf_err_status(struct bnf_dev *d, int clear);
 
+/* Suspend settings (SCHED_CTRL.susp_en, SUSP_LIMIT, VENDOR_OPC); reads in units of reads,
+ * susp_time in units of 64 core cycles; stat_susp_bit is the status bit that reads 1 while the
+ * die is suspended. */
+struct bnf_susp_cfg {
+  int enable;
+  uint8_t reads;
+  uint16_t time;
+  uint8_t opc_suspend;
+  uint8_t opc_resume;
+  uint8_t feat_read_offset;
+  uint8_t stat_susp_bit;
+};
+void bnf_susp_get(struct bnf_dev *d, struct bnf_susp_cfg *c);
+int bnf_susp_set(struct bnf_dev *d, const struct bnf_susp_cfg *c);
+
+/* Per-die and per-channel status: suspend counts, sequencer state, PHY data-phase pauses. */
+struct bnf_die_stat {
+  uint16_t susp_held;   /* suspends that held the program or erase (saturating) */
+  uint16_t susp_done;   /* suspends that found it already finished (saturating) */
+  uint32_t state;       /* DIE_STATE: BNF_DIE_STATE_* fields */
+  uint32_t errors;      /* DIE_ERR: four saturating byte counts */
+};
+int bnf_die_stat(struct bnf_dev *d, unsigned die, struct bnf_die_stat *s);
+int bnf_phy_pauses(struct bnf_dev *d, unsigned ch, uint32_t *count);
+void bnf_perf_clear(struct bnf_dev *d);
+
 #endif /* BNF_DRV_H */

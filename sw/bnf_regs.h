@@ -186,6 +186,20 @@
 #define BNF_DIE_ERR_ERASE_SHIFT     8
 #define BNF_DIE_ERR_UNCORR_SHIFT    16
 #define BNF_DIE_ERR_TIMEOUT_SHIFT   24
+#define BNF_PHY_PAUSE(c)            (0x0960u + 4u * (unsigned)(c)) /* bus engine data pauses */
+#define BNF_DIE_SUSP(d)             (0x0B00u + 4u * (unsigned)(d))
+#define BNF_DIE_SUSP_HELD_MASK      0x0000FFFFu /* suspends that held the operation */
+#define BNF_DIE_SUSP_DONE_SHIFT     16          /* suspends that found it finished */
+#define BNF_DIE_SUSP_DONE_MASK      0xFFFF0000u
+#define BNF_DIE_STATE(d)            (0x0C00u + 4u * (unsigned)(d)) /* live, not a counter */
+#define BNF_DIE_STATE_ACTIVE        0x00000001u /* active engine holds an operation */
+#define BNF_DIE_STATE_ACT_KIND_SHIFT 1
+#define BNF_DIE_STATE_ACT_KIND_MASK 0x0000001Eu
+#define BNF_DIE_STATE_SUSPENDED     0x00000020u /* other engine holds a suspended operation */
+#define BNF_DIE_STATE_SUSP_KIND_SHIFT 6
+#define BNF_DIE_STATE_SUSP_KIND_MASK 0x000003C0u
+#define BNF_DIE_STATE_OFFLINE       0x00000400u
+#define BNF_DIE_STATE_RESUME_PEND   0x00000800u
 
 /* Descriptor opcodes (word 0 [7:0]) and flags */
 #define BNF_OP_READ                 0x01u

@@ -2,8 +2,8 @@
 //
 // APB: pready always 1, pslverr only in an access phase, a known prdata in every read access.
 // Pulses: doorbells one-hot or zero, a code-table broadcast only after an accepted CTAB_DATA
-// write, abort only after an ABORT write. The error log is popped only when it holds a record;
-// irq_err follows ERR_STATUS & ~ERR_MASK one cycle later.
+// write, abort only after an ABORT write. irq_err follows ERR_STATUS & ~ERR_MASK one cycle
+// later. The blocks' own checks are in the checkers bound to them.
 module bnf_regs_chk (
     input logic        clk,
     input logic        rst_n,
@@ -19,10 +19,8 @@ module bnf_regs_chk (
     input logic [ 3:0] rg_sq_db,
     input logic        rg_abort_valid,
     input logic        ctab_wr_valid,
-    input logic        lg_pop,
-    input logic        lg_rd_valid,
     input logic [11:0] iq_err_status,
-    input logic [11:0] rg_err_mask_q
+    input logic [11:0] cfg_err_mask
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -61,13 +59,9 @@ module bnf_regs_chk (
   ))
   else chk_fail($sformatf("%m: abort pulse without an ABORT write"));
 
-  a_log_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) lg_pop |-> lg_rd_valid)
-  else chk_fail($sformatf("%m: error log popped while empty"));
-
   a_irq_err :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq_err == $past(
-      |(iq_err_status & ~rg_err_mask_q)
+      |(iq_err_status & ~cfg_err_mask)
   ))
   else chk_fail($sformatf("%m: irq_err does not follow ERR_STATUS and ERR_MASK"));
 
@@ -94,8 +88,6 @@ bind bnf_regs bnf_regs_chk u_bnf_regs_chk (
     .rg_sq_db      (rg_sq_db),
     .rg_abort_valid(rg_abort_valid),
     .ctab_wr_valid (ctab_wr_valid),
-    .lg_pop        (lg_pop),
-    .lg_rd_valid   (lg_rd_valid),
     .iq_err_status (iq_err_status),
-    .rg_err_mask_q (rg_err_mask_q)
+    .cfg_err_mask  (cfg_err_mask)
 );

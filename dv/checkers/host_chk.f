@@ -3,6 +3,9 @@ bnf_axi_mst_chk.sv
 bnf_regs_chk.sv
 bnf_regs_irq_chk.sv
 bnf_regs_cnt_chk.sv
+bnf_regs_die_chk.sv
+bnf_regs_glob_chk.sv
+bnf_regs_log_chk.sv
 bnf_qm_wrr_chk.sv
 bnf_qm_fetch_chk.sv
 bnf_qm_intake_chk.sv

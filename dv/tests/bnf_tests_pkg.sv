@@ -11,6 +11,7 @@ package bnf_tests_pkg;
   `include "bnf_test_axi_errors.sv"
   `include "bnf_test_reset_traffic.sv"
   `include "bnf_test_read_latency.sv"
+  `include "bnf_test_phy_pause.sv"
   `include "bnf_tests_directed.svh"
 
   // The test named name, or null.
@@ -38,6 +39,10 @@ package bnf_tests_pkg;
       end
       "read_latency": begin
         bnf_test_read_latency t = new(env);
+        return t;
+      end
+      "phy_pause": begin
+        bnf_test_phy_pause t = new(env);
         return t;
       end
       default: return bnf_test_create_directed(name, env);

@@ -1,46 +1,39 @@
-// bnf_regs_cnt: performance and per-die error counters of the register file.
+// bnf_regs_cnt: performance counters of the register file (0x0904 .. 0x097C).
 //
 // Function: CYCLES (64 bits, split into two 32-bit halves with a registered carry), PHY_WORDS
-//   per channel, DEC_TIER per tier and DEC_UNCORR count events; the min-sum edge counters are
-//   passed through from the decoder. DIE_ERR holds four saturating 8-bit counts per die (program
-//   fails, erase fails, uncorrectable codewords, time-outs) fed by qm_cnt_*. perf_clear zeroes
-//   every counter. Performance counters wrap; die error counts saturate at 255.
+//   and PHY_PAUSE per channel, DEC_TIER per tier and DEC_UNCORR count events; the min-sum edge
+//   counters are passed through from the decoder. perf_clear zeroes every counter. The counters
+//   wrap. The per-die counts are in bnf_regs_die.
 // Read port: rd_addr is the APB byte address; rd_hit and rd_data are combinational (the
 //   register file registers them in the APB setup phase). rd_lo_strobe (a read of CYCLES_LO in
 //   its access phase) snapshots the high half, so CYCLES_LO then CYCLES_HI reads one value.
-// Latency: an event pulse shows in the counter the next cycle; a qm_cnt_* event two cycles
-//   later (the event is registered before the saturating increment).
+// Latency: an event pulse shows in the counter the next cycle.
 `include "bnf_assert.vh"
 
 module bnf_regs_cnt #(
-    parameter integer NUM_CH      = 8,
-    parameter integer DIES_PER_CH = 4
+    parameter integer NUM_CH = 8
 ) (
     // clock and reset
-    input  wire                                  clk,
-    input  wire                                  rst_n,
+    input  wire              clk,
+    input  wire              rst_n,
     // control
-    input  wire                                  perf_clear,
+    input  wire              perf_clear,
     // event inputs
-    input  wire [                    NUM_CH-1:0] ph_perf_word,
-    input  wire [                          31:0] ms_edges_used,
-    input  wire [                          31:0] ms_edges_offered,
-    input  wire [                           3:0] rc_ev_tier,
-    input  wire                                  rc_ev_uncorr,
-    input  wire                                  qm_cnt_valid,
-    input  wire [$clog2(NUM_CH*DIES_PER_CH)-1:0] qm_cnt_die,
-    input  wire [                           1:0] qm_cnt_kind,
+    input  wire [NUM_CH-1:0] ph_perf_word,
+    input  wire [      31:0] ms_edges_used,
+    input  wire [      31:0] ms_edges_offered,
+    input  wire [       3:0] rc_ev_tier,
+    input  wire              rc_ev_uncorr,
+    input  wire [NUM_CH-1:0] ph_pause,
     // read port
-    input  wire [                          15:0] rd_addr,
-    input  wire                                  rd_lo_strobe,
-    output reg                                   rd_hit,
-    output reg  [                          31:0] rd_data,
+    input  wire [      15:0] rd_addr,
+    input  wire              rd_lo_strobe,
+    output reg               rd_hit,
+    output reg  [      31:0] rd_data,
     // cycle count for the error-log time stamp
-    output wire [                          31:0] cycles_lo
+    output wire [      31:0] cycles_lo
 );
 
-  localparam integer NUM_DIES = NUM_CH * DIES_PER_CH;
-  localparam integer DIE_W = $clog2(NUM_DIES);
   localparam integer NUM_TIERS = 4;
   // Byte offsets of the counter registers (the Registers page)
   localparam [15:0] A_CYCLES_LO = 16'h0904;
@@ -50,12 +43,10 @@ module bnf_regs_cnt #(
   localparam [15:0] A_MS_OFFERED = 16'h0944;
   localparam [15:0] A_DEC_TIER = 16'h0948;
   localparam [15:0] A_DEC_UNCORR = 16'h0958;
-  localparam [15:0] A_DIE_ERR = 16'h0A00;
+  localparam [15:0] A_PHY_PAUSE = 16'h0960;
   localparam [31:0] ONE32 = 32'd1;
-  localparam [7:0] SAT8 = 8'hFF;
 
   `BNF_ELAB_CHECK(g_chk_ch, NUM_CH >= 1 && NUM_CH <= 8)
-  `BNF_ELAB_CHECK(g_chk_dies, NUM_DIES >= 2 && NUM_DIES <= 64)
 
   reg  [            31:0] pc_cyc_lo_q;
   reg  [            31:0] pc_cyc_hi_q;
@@ -64,10 +55,7 @@ module bnf_regs_cnt #(
   wire [   NUM_CH*32-1:0] pc_phy_words_q;
   wire [NUM_TIERS*32-1:0] pc_tier_q;
   reg  [            31:0] pc_uncorr_q;
-  wire [ NUM_DIES*32-1:0] pc_die_err_q;
-  reg                     pc_cnt_vld_q;
-  reg  [       DIE_W-1:0] pc_cnt_die_q;
-  reg  [             1:0] pc_cnt_kind_q;
+  wire [   NUM_CH*32-1:0] pc_phy_pause_q;
 
 
   // CYCLES: the carry into the high half is registered from the low half's all-ones state, so
@@ -116,6 +104,19 @@ module bnf_regs_cnt #(
       end
       assign pc_phy_words_q[gc*32+:32] = cnt_q;
     end
+    for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_pause
+      reg [31:0] cnt_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cnt_q <= 32'd0;
+        end else if (perf_clear) begin
+          cnt_q <= 32'd0;
+        end else if (ph_pause[gc]) begin
+          cnt_q <= cnt_q + ONE32;
+        end
+      end
+      assign pc_phy_pause_q[gc*32+:32] = cnt_q;
+    end
     for (gt = 0; gt < NUM_TIERS; gt = gt + 1) begin : g_tier
       reg [31:0] cnt_q;
       always @(posedge clk or negedge rst_n) begin
@@ -141,45 +142,7 @@ module bnf_regs_cnt #(
     end
   end
 
-  // Per-die error events: registered, then a saturating increment of one byte.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pc_cnt_vld_q <= 1'b0;
-    end else begin
-      pc_cnt_vld_q <= qm_cnt_valid && ({1'b0, qm_cnt_die} < NUM_DIES[DIE_W:0]);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (qm_cnt_valid) begin
-      pc_cnt_die_q  <= qm_cnt_die;
-      pc_cnt_kind_q <= qm_cnt_kind;
-    end
-  end
-
-  // One register of four saturating byte counts per die.
-  genvar gd;
-  generate
-    for (gd = 0; gd < NUM_DIES; gd = gd + 1) begin : g_die
-      reg  [31:0] cnt_q;
-      wire [ 7:0] cnt_sel;
-      wire        cnt_hit;
-      assign cnt_sel = cnt_q[pc_cnt_kind_q*8+:8];
-      assign cnt_hit = pc_cnt_vld_q && (pc_cnt_die_q == gd[DIE_W-1:0]) && (cnt_sel != SAT8);
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cnt_q <= 32'd0;
-        end else if (perf_clear) begin
-          cnt_q <= 32'd0;
-        end else if (cnt_hit) begin
-          cnt_q[pc_cnt_kind_q*8+:8] <= cnt_sel + 8'd1;
-        end
-      end
-      assign pc_die_err_q[gd*32+:32] = cnt_q;
-    end
-  endgenerate
-
-  // Read decode over 0x0904 .. 0x0AFF.
+  // Read decode over 0x0904 .. 0x097C.
   always @* begin : p_loop3
     integer i;
     rd_hit  = 1'b0;
@@ -222,10 +185,10 @@ module bnf_regs_cnt #(
         rd_data = pc_tier_q[i*32+:32];
       end
     end
-    for (i = 0; i < NUM_DIES; i = i + 1) begin
-      if (rd_addr == A_DIE_ERR + 16'd4 * i[15:0]) begin
+    for (i = 0; i < NUM_CH; i = i + 1) begin
+      if (rd_addr == A_PHY_PAUSE + 16'd4 * i[15:0]) begin
         rd_hit  = 1'b1;
-        rd_data = pc_die_err_q[i*32+:32];
+        rd_data = pc_phy_pause_q[i*32+:32];
       end
     end
   end

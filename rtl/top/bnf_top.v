@@ -613,6 +613,19 @@ module bnf_top #(
   wire                          sd_free_ready;
   wire [            SLOT_W-1:0] sd_free_slot;
 
+  // Suspend events of the die scheduler and die state of the channel sequencers, read by the
+  // register file (DIE_SUSP, DIE_STATE). Held at zero here until the scheduler and the
+  // sequencers drive them.
+  wire                          sd_perf_susp_valid;
+  wire [             DIE_W-1:0] sd_perf_susp_die;
+  wire                          sd_perf_susp_cross;
+  wire [           NDIE*16-1:0] cs_die_state;
+
+  assign sd_perf_susp_valid = 1'b0;
+  assign sd_perf_susp_die   = {DIE_W{1'b0}};
+  assign sd_perf_susp_cross = 1'b0;
+  assign cs_die_state       = {(NDIE * 16) {1'b0}};
+
   // ============================================================================================
   // Register file
   // ============================================================================================
@@ -731,7 +744,12 @@ module bnf_top #(
       .rc_ev_uncorr        (rc_ev_uncorr),
       .qm_cnt_valid        (qm_cnt_valid),
       .qm_cnt_die          (qm_cnt_die),
-      .qm_cnt_kind         (qm_cnt_kind)
+      .qm_cnt_kind         (qm_cnt_kind),
+      .ph_pause            (ph_pause),
+      .sd_perf_susp_valid  (sd_perf_susp_valid),
+      .sd_perf_susp_die    (sd_perf_susp_die),
+      .sd_perf_susp_cross  (sd_perf_susp_cross),
+      .cs_die_state        (cs_die_state)
   );
 
   // ============================================================================================
@@ -1786,9 +1804,9 @@ module bnf_top #(
   );
 
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
-  // needed; the bus engine's pause events are observed by the testbench's coverage only.
+  // needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause};
+  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

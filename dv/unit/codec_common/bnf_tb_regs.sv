@@ -134,6 +134,11 @@ module bnf_tb_regs
       .rc_ev_uncorr        ('0),
       .qm_cnt_valid        ('0),
       .qm_cnt_die          ('0),
-      .qm_cnt_kind         ('0)
+      .qm_cnt_kind         ('0),
+      .ph_pause            ('0),
+      .sd_perf_susp_valid  (1'b0),
+      .sd_perf_susp_die    ('0),
+      .sd_perf_susp_cross  (1'b0),
+      .cs_die_state        ('0)
   );
 endmodule

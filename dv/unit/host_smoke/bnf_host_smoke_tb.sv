@@ -203,7 +203,12 @@ module bnf_host_smoke_tb;
       .rc_ev_uncorr        (uif.rc_ev_uncorr),
       .qm_cnt_valid        (qm_cnt_valid),
       .qm_cnt_die          (qm_cnt_die),
-      .qm_cnt_kind         (qm_cnt_kind)
+      .qm_cnt_kind         (qm_cnt_kind),
+      .ph_pause            ('0),
+      .sd_perf_susp_valid  (1'b0),
+      .sd_perf_susp_die    ('0),
+      .sd_perf_susp_cross  (1'b0),
+      .cs_die_state        ('0)
   );
 
   bnf_qm #(
