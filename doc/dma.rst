@@ -29,6 +29,10 @@ abort ``qm_abort_*``; tag-table lookup ``dh_tt_*`` (the abort mark, through the 
                     last word of a sector written --> encoder job FIFO (4) --> enc_job
    enc_done --> outstanding-encode table (4, match by slot) --> dh_stg register --> dh_stg
 
+The encoder job FIFO, the job register, the outstanding-encode table and the ``dh_stg`` report
+register are the module ``bnf_dma_h2s_enc``; the job records, the allocation, the AR generator,
+the R and write stages and the slot release of failed jobs stay in ``bnf_dma_h2s``.
+
 - Job records: two, filled in tag order from ``qm_h2s`` (``qm_h2s_ready`` while a record is
   free). Each holds tag, addresses, ``cw_cnt``, code, the slot list, and counters: slots granted,
   sectors whose reads are issued, bursts in flight, sectors at the encoder, sectors staged.
@@ -106,6 +110,10 @@ report ``ds_done_*``; abort ``qm_abort_*``.
                                                          compared with bytes 2076..2079
         ds_b (by ID) --> context burst counters --> finish: ds_free, then ds_done
 
+The W stream with its burst descriptor FIFO and the CRC check are the module
+``bnf_dma_s2h_wstr``, the finish step the module ``bnf_dma_s2h_fin``; the lookup, the contexts,
+the burst engine and the B responses stay in ``bnf_dma_s2h``.
+
 - Contexts: five, one per AXI ID 11-15, so each sector in flight has its own ID and its B
   responses are counted per context. A context is taken by a lookup: ``rc_s2h`` is accepted into
   the lookup register when a context is free; ``ds_tt_tag`` shows its tag in the next cycle and
@@ -152,6 +160,13 @@ descriptor FIFO and the encoder job FIFO are
 
 ``bnf_dma_s2h_chk``: handshake stability, legal AW bursts with IDs 11-15, W beat count
 per burst equals ``awlen + 1``, one ``ds_free`` and one ``ds_done`` per accepted ``rc_s2h``.
+
+``bnf_dma_h2s_enc_chk``: no push into a full encoder job FIFO, a job loaded only with a free
+outstanding entry, each ``enc_done`` matching exactly one outstanding encode, ``enc_job`` and
+``dh_stg`` held with their payload until taken. ``bnf_dma_s2h_wstr_chk``: no push into a full
+descriptor FIFO, a W beat only with a descriptor and a buffer word, a held W beat stable, a CRC
+mismatch only with its verdict. ``bnf_dma_s2h_fin_chk``: free and report one at a time, each
+held until taken, the report right after the free, a step only for a context that asked.
 
 Not implemented
 ---------------

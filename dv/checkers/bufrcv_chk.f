@@ -4,7 +4,10 @@ bnf_buf_rd_port_chk.sv
 bnf_buf_bank_chk.sv
 bnf_buf_pool_chk.sv
 bnf_buf_chk.sv
+bnf_dma_h2s_enc_chk.sv
 bnf_dma_h2s_chk.sv
+bnf_dma_s2h_wstr_chk.sv
+bnf_dma_s2h_fin_chk.sv
 bnf_dma_s2h_chk.sv
 bnf_ldpc_soft_chk.sv
 bnf_rcv_evt_chk.sv

@@ -4,7 +4,8 @@
 //   sector's 2,048 data bytes from daddr + 2048 i and its 32-byte record from maddr + 32 i over
 //   AXI (ID 5, INCR bursts of at most 16 beats, never crossing 4 KiB), write the information part
 //   (data, 28 metadata bytes, CRC-32 over bytes 0..2075) into the sector's slot, start the
-//   encoder and report dh_stg once the encoder is done. Two job records overlap.
+//   encoder and report dh_stg once the encoder is done (bnf_dma_h2s_enc). Two job records
+//   overlap.
 // Ordering: one AXI ID returns R data in AR order, so a FIFO of burst descriptors names the slot
 //   and word of every beat and one CRC engine suffices.
 // Errors and abort: an SLVERR/DECERR beat or an abort (a pulse after the job was taken, or the
@@ -102,7 +103,6 @@ module bnf_dma_h2s #(
   localparam integer INFO_WORDS = DATA_WORDS + META_BEATS;
   localparam integer CRC_OFF = SECTOR_CRC_BYTES % NBY;
   localparam integer MAX_OUT = 16;
-  localparam integer ENC_OUT = 4;
   localparam integer DW_ = 1 + 3 + WORD_W;
   localparam integer LW = 10;
   localparam [LW-1:0] LEFT_INIT = DATA_WORDS[LW-1:0];
@@ -126,25 +126,25 @@ module bnf_dma_h2s #(
 
   // ---------------------------------------------------------------- declarations
   // Job records (two)
-  reg  [                  2:0] jr_st_q         [        0:1];
-  reg  [                  2:0] jr_st_nxt       [        0:1];
+  reg  [                  2:0] jr_st_q         [0:1];
+  reg  [                  2:0] jr_st_nxt       [0:1];
   reg  [                  1:0] jr_fail_q;
   reg  [                  1:0] jr_fail_nxt;
-  reg  [            TAG_W-1:0] jr_tag_q        [        0:1];
-  reg  [                  3:0] jr_cnt_q        [        0:1];
-  reg  [                  1:0] jr_code_q       [        0:1];
-  reg  [           AXI_AW-1:0] jr_dnext_q      [        0:1];
-  reg  [           AXI_AW-1:0] jr_mnext_q      [        0:1];
-  reg  [           SLOT_W-1:0] jr_slot_q       [        0:1] [0:7];
-  reg  [                  3:0] jr_got_q        [        0:1];
-  reg  [                  3:0] jr_sec_q        [        0:1];
+  reg  [            TAG_W-1:0] jr_tag_q        [0:1];
+  reg  [                  3:0] jr_cnt_q        [0:1];
+  reg  [                  1:0] jr_code_q       [0:1];
+  reg  [           AXI_AW-1:0] jr_dnext_q      [0:1];
+  reg  [           AXI_AW-1:0] jr_mnext_q      [0:1];
+  reg  [           SLOT_W-1:0] jr_slot_q       [0:1] [0:7];
+  reg  [                  3:0] jr_got_q        [0:1];
+  reg  [                  3:0] jr_sec_q        [0:1];
   reg  [                  1:0] jr_meta_q;
-  reg  [               LW-1:0] jr_left_q       [        0:1];
-  reg  [           WORD_W-1:0] jr_word_q       [        0:1];
-  reg  [                  4:0] jr_bur_q        [        0:1];
-  reg  [                  3:0] jr_enc_q        [        0:1];
-  reg  [                  3:0] jr_stg_q        [        0:1];
-  reg  [                  3:0] jr_freed_q      [        0:1];
+  reg  [               LW-1:0] jr_left_q       [0:1];
+  reg  [           WORD_W-1:0] jr_word_q       [0:1];
+  reg  [                  4:0] jr_bur_q        [0:1];
+  reg  [                  3:0] jr_enc_q        [0:1];
+  reg  [                  3:0] jr_stg_q        [0:1];
+  reg  [                  3:0] jr_freed_q      [0:1];
   reg                          jr_fill_q;
   wire                         jr_fill;
   reg  [                  1:0] jr_abort_hit;
@@ -201,43 +201,18 @@ module bnf_dma_h2s #(
   wire                         ws_fire;
   wire [                 31:0] ws_crc;
   reg  [                W-1:0] ws_data_out;
-  // Encoder job FIFO, job register, outstanding table
-  wire [           SLOT_W+3:0] ef_in;
-  wire [           SLOT_W+3:0] ef_head;
+  // Encoder jobs and staged report (bnf_dma_h2s_enc)
   wire                         ef_wr_ready;
-  wire                         ef_valid;
-  wire                         ef_pop;
-  wire [                  2:0] ef_count;
-  wire                         ef_rec;
   wire                         ef_drop;
-  wire                         ef_load;
-  reg                          ej_valid_q;
-  reg  [           SLOT_W-1:0] ej_slot_q;
-  reg  [                  1:0] ej_code_q;
-  reg  [            TAG_W-1:0] ej_tag_q;
-  wire                         ej_fire;
-  reg  [          ENC_OUT-1:0] eo_valid_q;
-  reg  [          ENC_OUT-1:0] eo_valid_d;
-  reg  [           SLOT_W-1:0] eo_slot_q       [0:ENC_OUT-1];
-  reg                          eo_rec_q        [0:ENC_OUT-1];
-  reg  [                  2:0] eo_sec_q        [0:ENC_OUT-1];
-  reg  [          ENC_OUT-1:0] eo_free_one;
-  reg  [          ENC_OUT-1:0] eo_hit;
-  reg                          eo_hit_rec;
-  reg  [                  2:0] eo_hit_sec;
-  wire                         eo_any_free;
+  wire                         ef_rec;
   wire                         ed_fire;
-  // Staged report register
-  reg                          sg_valid_q;
-  reg  [            TAG_W-1:0] sg_tag_q;
-  reg  [                  2:0] sg_cw_q;
-  reg  [           SLOT_W-1:0] sg_slot_q;
-  reg                          sg_err_q;
-  wire                         sg_free;
+  wire                         eo_hit_rec;
   wire                         sg_load_ok;
   wire                         sg_load_err;
-  reg                          sg_err_rec;
+  wire                         sg_err_rec;
   reg  [                  1:0] sg_report_req;
+  wire [                  3:0] jr_code_flat;
+  wire [          2*TAG_W-1:0] jr_tag_flat;
   // Slot release of failed jobs
   reg                          fr_rec;
   reg                          fr_rec_q;
@@ -584,113 +559,52 @@ module bnf_dma_h2s #(
   assign dh_wr_data  = ws_data_out;
   assign ws_fire     = dh_wr_valid && dh_wr_ready;
 
-  // ---------------------------------------------------------------- encoder jobs
-  assign ef_in       = {ws_slot_q, ws_rec_q, ws_sec_q};
+  // ---------------------------------------------------------------- encoder jobs, report
+  always @* begin
+    sg_report_req[0] = (jr_st_q[0] == JR_REPORT);
+    sg_report_req[1] = (jr_st_q[1] == JR_REPORT);
+  end
 
-  bnf_fifo_sync #(
-      .WIDTH(SLOT_W + 4),
-      .DEPTH(4)
-  ) u_enc_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(ws_fire && ws_last_q),
-      .wr_ready(ef_wr_ready),
-      .wr_data (ef_in),
-      .rd_valid(ef_valid),
-      .rd_ready(ef_pop),
-      .rd_data (ef_head),
-      .count   (ef_count)
+  assign jr_code_flat = {jr_code_q[1], jr_code_q[0]};
+  assign jr_tag_flat  = {jr_tag_q[1], jr_tag_q[0]};
+
+  bnf_dma_h2s_enc #(
+      .NUM_TAGS (NUM_TAGS),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_enc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ef_push       (ws_fire && ws_last_q),
+      .ef_ready      (ef_wr_ready),
+      .ef_slot       (ws_slot_q),
+      .ef_push_rec   (ws_rec_q),
+      .ef_sec        (ws_sec_q),
+      .jr_fail       (jr_fail_q),
+      .jr_code       (jr_code_flat),
+      .jr_tag        (jr_tag_flat),
+      .ef_report_req (sg_report_req),
+      .enc_job_valid (enc_job_valid),
+      .enc_job_ready (enc_job_ready),
+      .enc_job_slot  (enc_job_slot),
+      .enc_job_code  (enc_job_code),
+      .enc_job_tag   (enc_job_tag),
+      .enc_done_valid(enc_done_valid),
+      .enc_done_ready(enc_done_ready),
+      .enc_done_slot (enc_done_slot),
+      .dh_stg_valid  (dh_stg_valid),
+      .dh_stg_ready  (dh_stg_ready),
+      .dh_stg_tag    (dh_stg_tag),
+      .dh_stg_cw     (dh_stg_cw),
+      .dh_stg_slot   (dh_stg_slot),
+      .dh_stg_err    (dh_stg_err),
+      .ef_drop       (ef_drop),
+      .ef_rec        (ef_rec),
+      .ed_fire       (ed_fire),
+      .eo_hit_rec    (eo_hit_rec),
+      .sg_load_ok    (sg_load_ok),
+      .sg_load_err   (sg_load_err),
+      .sg_err_rec    (sg_err_rec)
   );
-
-  // A job of a failed record is dropped; otherwise it needs the job register and a table entry.
-  assign ef_rec      = ef_head[3];
-  assign ef_drop     = ef_valid && jr_fail_q[ef_rec];
-  assign ef_load     = ef_valid && !jr_fail_q[ef_rec] && (!ej_valid_q || ej_fire) && eo_any_free;
-  assign ef_pop      = ef_drop || ef_load;
-  assign ej_fire     = ej_valid_q && enc_job_ready;
-  assign eo_any_free = !(&eo_valid_q);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ej_valid_q <= 1'b0;
-    end else if (ef_load) begin
-      ej_valid_q <= 1'b1;
-    end else if (ej_fire) begin
-      ej_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ef_load) begin
-      ej_slot_q <= ef_head[SLOT_W+3:4];
-      ej_code_q <= jr_code_q[ef_rec];
-      ej_tag_q  <= jr_tag_q[ef_rec];
-    end
-  end
-
-  assign enc_job_valid = ej_valid_q;
-  assign enc_job_slot  = ej_slot_q;
-  assign enc_job_code  = ej_code_q;
-  assign enc_job_tag   = ej_tag_q;
-
-  // Outstanding encodes: the first free entry takes a loaded job; enc_done finds it by slot.
-  integer e;
-  always @* begin
-    eo_free_one = {ENC_OUT{1'b0}};
-    for (e = ENC_OUT - 1; e >= 0; e = e - 1) begin
-      if (!eo_valid_q[e]) begin
-        eo_free_one = {ENC_OUT{1'b0}};
-        eo_free_one[e] = 1'b1;
-      end
-    end
-  end
-
-  integer h;
-  always @* begin
-    eo_hit_rec = 1'b0;
-    eo_hit_sec = 3'd0;
-    for (h = 0; h < ENC_OUT; h = h + 1) begin
-      eo_hit[h] = eo_valid_q[h] && (eo_slot_q[h] == enc_done_slot);
-      if (eo_hit[h]) begin
-        eo_hit_rec = eo_hit_rec | eo_rec_q[h];
-        eo_hit_sec = eo_hit_sec | eo_sec_q[h];
-      end
-    end
-  end
-
-  assign enc_done_ready = sg_free;
-  assign ed_fire        = enc_done_valid && enc_done_ready;
-
-  integer o;
-  always @* begin
-    eo_valid_d = eo_valid_q;
-    for (o = 0; o < ENC_OUT; o = o + 1) begin
-      if (ef_load && eo_free_one[o]) begin
-        eo_valid_d[o] = 1'b1;
-      end else if (ed_fire && eo_hit[o]) begin
-        eo_valid_d[o] = 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eo_valid_q <= {ENC_OUT{1'b0}};
-    end else begin
-      eo_valid_q <= eo_valid_d;
-    end
-  end
-
-  integer n;
-  always @(posedge clk) begin
-    for (n = 0; n < ENC_OUT; n = n + 1) begin
-      if (ef_load && eo_free_one[n]) begin
-        eo_slot_q[n] <= ef_head[SLOT_W+3:4];
-        eo_rec_q[n]  <= ef_rec;
-        eo_sec_q[n]  <= ef_head[2:0];
-      end
-    end
-  end
 
   // ---------------------------------------------------------------- record counters
   integer k;
@@ -742,52 +656,11 @@ module bnf_dma_h2s #(
     end
   end
 
-  // ---------------------------------------------------------------- staged report
-  always @* begin
-    sg_report_req[0] = (jr_st_q[0] == JR_REPORT);
-    sg_report_req[1] = (jr_st_q[1] == JR_REPORT);
-    sg_err_rec       = !sg_report_req[0];
-  end
-
-  assign sg_free     = !sg_valid_q || dh_stg_ready;
-  assign sg_load_ok  = ed_fire && !jr_fail_q[eo_hit_rec];
-  assign sg_load_err = sg_free && !enc_done_valid && (|sg_report_req);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sg_valid_q <= 1'b0;
-    end else if (sg_load_ok || sg_load_err) begin
-      sg_valid_q <= 1'b1;
-    end else if (dh_stg_ready) begin
-      sg_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sg_load_ok) begin
-      sg_tag_q  <= jr_tag_q[eo_hit_rec];
-      sg_cw_q   <= eo_hit_sec;
-      sg_slot_q <= enc_done_slot;
-      sg_err_q  <= 1'b0;
-    end else if (sg_load_err) begin
-      sg_tag_q  <= jr_tag_q[sg_err_rec];
-      sg_cw_q   <= 3'd0;
-      sg_slot_q <= {SLOT_W{1'b0}};
-      sg_err_q  <= 1'b1;
-    end
-  end
-
-  assign dh_stg_valid = sg_valid_q;
-  assign dh_stg_tag   = sg_tag_q;
-  assign dh_stg_cw    = sg_cw_q;
-  assign dh_stg_slot  = sg_slot_q;
-  assign dh_stg_err   = sg_err_q;
-
   // Inputs and status outputs that only the checker uses.
   wire dh_unused;
   assign dh_unused = ^{
     dh_r_id, dh_r_resp[0], ar_to4k_bytes, enc_done_tag, ar_credit_count, rs_desc_count,
-    rs_desc_valid, ef_count
+    rs_desc_valid
   };
 
 endmodule

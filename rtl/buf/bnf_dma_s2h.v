@@ -8,8 +8,9 @@
 //   check the CRC-32 of bytes 0..2075 against bytes 2076..2079, and after the last B response
 //   free the slot and report ds_done (OK, HOST_WR_ERR, UNCORR on a CRC mismatch, ABORTED).
 // Structure: five sector contexts; one burst engine issues AW and the buffer read request of
-//   each burst together, one context at a time; the W stream takes the buffer's words in order
-//   (wlast = the buffer's last of each request); B responses count per context by ID.
+//   each burst together, one context at a time; the W stream (bnf_dma_s2h_wstr) takes the
+//   buffer's words in order (wlast = the buffer's last of each request) and checks the CRC;
+//   B responses count per context by ID; bnf_dma_s2h_fin frees the slot and reports.
 // Abort: no further burst of an aborted tag (burst boundary); issued bursts complete.
 // Handshakes: valid/ready; AW and the buffer read request come from registers.
 `include "bnf_assert.vh"
@@ -87,21 +88,15 @@ module bnf_dma_s2h #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer DATA_WORDS = SECTOR_DATA_BYTES / NBY;
   localparam integer META_BEATS = META_REC_BYTES / NBY;
-  localparam integer INFO_WORDS = DATA_WORDS + META_BEATS;
-  localparam integer CRC_OFF = SECTOR_CRC_BYTES % NBY;
   localparam integer NC = 5;
   localparam integer CXW = 3;
   localparam integer LW = 10;
-  localparam integer WF_W = CXW + WORD_W;
   localparam [LW-1:0] LEFT_INIT = DATA_WORDS[LW-1:0];
   localparam [LW-1:0] BURST_MAX = 16;
   localparam [7:0] META_LEN = META_BEATS[7:0] - 8'd1;
   localparam [WORD_W-1:0] META_LEN_W = META_BEATS[WORD_W-1:0] - {{(WORD_W - 1) {1'b0}}, 1'b1};
   localparam [WORD_W-1:0] WORD_META = DATA_WORDS[WORD_W-1:0];
   localparam [WORD_W-1:0] WORD_ONE = 1;
-  localparam [WORD_W-1:0] WORD_LAST = INFO_WORDS[WORD_W-1:0] - WORD_ONE;
-  localparam [$clog2(NBY):0] NB_FULL = NBY[$clog2(NBY):0];
-  localparam [$clog2(NBY):0] NB_LAST = CRC_OFF[$clog2(NBY):0];
   // Context states
   localparam [1:0] CX_IDLE = 2'd0;  // free
   localparam [1:0] CX_QUEUED = 2'd1;  // looked up, waiting for the burst engine
@@ -112,112 +107,91 @@ module bnf_dma_s2h #(
   localparam [1:0] BE_ADDR = 2'd1;  // forming the sector's host addresses
   localparam [1:0] BE_DATA = 2'd2;  // data bursts
   localparam [1:0] BE_META = 2'd3;  // the metadata record burst
-  // Finish steps
-  localparam [1:0] FN_IDLE = 2'd0;
-  localparam [1:0] FN_FREE = 2'd1;  // ds_free of the slot
-  localparam [1:0] FN_DONE = 2'd2;  // ds_done to the recovery controller
   `BNF_ELAB_CHECK(g_chk_dw, AXI_DW == 64 || AXI_DW == 128)
-  `BNF_ELAB_CHECK(g_chk_crc_off, CRC_OFF + 4 == NBY)
   `BNF_ELAB_CHECK(g_chk_ids, AXID_DMA_WR_N == NC[3:0])
 
   // ---------------------------------------------------------------- declarations
   // Lookup register
-  reg                  lk_valid_q;
-  reg                  lk_age_q;
-  reg                  lk_abort_q;
-  reg     [ TAG_W-1:0] lk_tag_q;
-  reg     [SLOT_W-1:0] lk_ctx_q;
-  reg     [SLOT_W-1:0] lk_slot_q;
-  reg     [       2:0] lk_cw_q;
-  wire                 lk_accept;
-  wire                 lk_capture;
-  wire                 lk_dead;
-  reg     [    NC-1:0] lk_new_one;
-  reg     [   CXW-1:0] lk_new_idx;
-  wire                 lk_any_idle;
+  reg                     lk_valid_q;
+  reg                     lk_age_q;
+  reg                     lk_abort_q;
+  reg     [    TAG_W-1:0] lk_tag_q;
+  reg     [   SLOT_W-1:0] lk_ctx_q;
+  reg     [   SLOT_W-1:0] lk_slot_q;
+  reg     [          2:0] lk_cw_q;
+  wire                    lk_accept;
+  wire                    lk_capture;
+  wire                    lk_dead;
+  reg     [       NC-1:0] lk_new_one;
+  reg     [      CXW-1:0] lk_new_idx;
+  wire                    lk_any_idle;
   // Contexts
-  reg     [       1:0] cx_st_q       [0:NC-1];
-  reg     [       1:0] cx_st_nxt     [0:NC-1];
-  reg     [    NC-1:0] cx_abort_q;
-  reg     [    NC-1:0] cx_werr_q;
-  reg     [    NC-1:0] cx_crcerr_q;
-  reg     [    NC-1:0] cx_idone_q;
-  reg     [ TAG_W-1:0] cx_tag_q      [0:NC-1];
-  reg     [SLOT_W-1:0] cx_ctx_q      [0:NC-1];
-  reg     [SLOT_W-1:0] cx_slot_q     [0:NC-1];
-  reg     [       2:0] cx_cwrel_q    [0:NC-1];
-  reg     [AXI_AW-1:0] cx_daddr_q    [0:NC-1];
-  reg     [AXI_AW-1:0] cx_maddr_q    [0:NC-1];
-  reg     [       3:0] cx_issued_q   [0:NC-1];
-  reg     [       3:0] cx_bdone_q    [0:NC-1];
-  reg     [    NC-1:0] cx_idle;
-  reg     [    NC-1:0] cx_end;
+  reg     [          1:0] cx_st_q       [0:NC-1];
+  reg     [          1:0] cx_st_nxt     [0:NC-1];
+  reg     [       NC-1:0] cx_abort_q;
+  reg     [       NC-1:0] cx_werr_q;
+  reg     [       NC-1:0] cx_crcerr_q;
+  reg     [       NC-1:0] cx_idone_q;
+  reg     [    TAG_W-1:0] cx_tag_q      [0:NC-1];
+  reg     [   SLOT_W-1:0] cx_ctx_q      [0:NC-1];
+  reg     [   SLOT_W-1:0] cx_slot_q     [0:NC-1];
+  reg     [          2:0] cx_cwrel_q    [0:NC-1];
+  reg     [   AXI_AW-1:0] cx_daddr_q    [0:NC-1];
+  reg     [   AXI_AW-1:0] cx_maddr_q    [0:NC-1];
+  reg     [          3:0] cx_issued_q   [0:NC-1];
+  reg     [          3:0] cx_bdone_q    [0:NC-1];
+  reg     [       NC-1:0] cx_idle;
+  reg     [       NC-1:0] cx_end;
   // Order FIFO and burst engine
-  wire                 of_valid;
-  wire                 of_ready;
-  wire    [   CXW-1:0] of_head;
-  wire                 of_pop;
-  wire    [       3:0] of_count;
-  reg     [       1:0] be_ph_q;
-  reg     [       1:0] be_ph_nxt;
-  reg     [   CXW-1:0] be_ctx_q;
-  reg     [AXI_AW-1:0] be_daddr_q;
-  reg     [AXI_AW-1:0] be_maddr_q;
-  reg     [    LW-1:0] be_left_q;
-  reg     [WORD_W-1:0] be_word_q;
-  wire    [      13:0] be_to4k_bytes;
-  wire    [    LW-1:0] be_to4k_beats;
-  reg     [    LW-1:0] be_beats;
-  wire                 be_slot_free;
-  wire                 be_issue;
-  wire                 be_stop;
-  wire                 be_meta;
+  wire                    of_valid;
+  wire                    of_ready;
+  wire    [      CXW-1:0] of_head;
+  wire                    of_pop;
+  wire    [          3:0] of_count;
+  reg     [          1:0] be_ph_q;
+  reg     [          1:0] be_ph_nxt;
+  reg     [      CXW-1:0] be_ctx_q;
+  reg     [   AXI_AW-1:0] be_daddr_q;
+  reg     [   AXI_AW-1:0] be_maddr_q;
+  reg     [       LW-1:0] be_left_q;
+  reg     [   WORD_W-1:0] be_word_q;
+  wire    [         13:0] be_to4k_bytes;
+  wire    [       LW-1:0] be_to4k_beats;
+  reg     [       LW-1:0] be_beats;
+  wire                    be_slot_free;
+  wire                    be_issue;
+  wire                    be_stop;
+  wire                    be_meta;
   // Issue registers: AW and buffer read request of one burst
-  reg                  aw_valid_q;
-  reg     [       3:0] aw_id_q;
-  reg     [AXI_AW-1:0] aw_addr_q;
-  reg     [       7:0] aw_len_q;
-  reg                  rq_valid_q;
-  reg     [SLOT_W-1:0] rq_slot_q;
-  reg     [WORD_W-1:0] rq_word_q;
-  reg     [WORD_W-1:0] rq_len_q;
-  wire                 aw_fire;
-  wire                 rq_fire;
+  reg                     aw_valid_q;
+  reg     [          3:0] aw_id_q;
+  reg     [   AXI_AW-1:0] aw_addr_q;
+  reg     [          7:0] aw_len_q;
+  reg                     rq_valid_q;
+  reg     [   SLOT_W-1:0] rq_slot_q;
+  reg     [   WORD_W-1:0] rq_word_q;
+  reg     [   WORD_W-1:0] rq_len_q;
+  wire                    aw_fire;
+  wire                    rq_fire;
   // W stream
-  wire    [  WF_W-1:0] wf_in;
-  wire    [  WF_W-1:0] wf_head;
-  wire                 wf_valid;
-  wire                 wf_ready;
-  wire    [       2:0] wf_count;
-  wire    [   CXW-1:0] wf_ctx;
-  wire    [WORD_W-1:0] wf_word0;
-  reg     [WORD_W-1:0] wf_beat_q;
-  wire    [WORD_W-1:0] wf_word;
-  wire                 w_fire;
-  wire                 w_end;
-  wire    [      31:0] ck_crc;
-  reg                  ck_pend_q;
-  reg     [   CXW-1:0] ck_ctx_q;
-  reg     [      31:0] ck_stored_q;
-  wire                 ck_fail;
+  wire                    wf_ready;
+  wire                    ck_pend;
+  wire    [      CXW-1:0] ck_ctx;
+  wire                    ck_fail;
   // B responses
-  wire    [   CXW-1:0] bs_ctx;
-  wire                 bs_err;
+  wire    [      CXW-1:0] bs_ctx;
+  wire                    bs_err;
   // Finish
-  reg     [       1:0] fn_st_q;
-  reg     [       1:0] fn_st_nxt;
-  reg     [   CXW-1:0] fn_ctx_q;
-  reg     [    NC-1:0] fn_req;
-  reg     [   CXW-1:0] fn_pick;
-  wire                 fn_start;
-  wire                 fn_free_fire;
-  wire                 fn_done_fire;
-  reg     [       7:0] fn_status;
+  reg     [       NC-1:0] fn_req;
+  wire    [NC*SLOT_W-1:0] fn_cx_slot;
+  wire    [NC*SLOT_W-1:0] fn_cx_ctx;
+  wire                    fn_done_fire;
+  wire    [      CXW-1:0] fn_ctx_q;
 
   // ---------------------------------------------------------------- lookup
   // A sector is accepted when the lookup register is free and a context is idle; ds_tt_tag shows
   // its tag in the next cycle and the tag-table fields are captured the cycle after.
-  integer              a;
+  integer                 a;
   always @* begin
     lk_new_one = {NC{1'b0}};
     lk_new_idx = {CXW{1'b0}};
@@ -276,7 +250,7 @@ module bnf_dma_s2h #(
   always @* begin
     for (s = 0; s < NC; s = s + 1) begin
       cx_end[s]    = (cx_st_q[s] == CX_XFER) && cx_idone_q[s] && (cx_bdone_q[s] == cx_issued_q[s])
-          && !(ck_pend_q && (ck_ctx_q == s[CXW-1:0]));
+          && !(ck_pend && (ck_ctx == s[CXW-1:0]));
       cx_st_nxt[s] = cx_st_q[s];
       case (cx_st_q[s])
         CX_IDLE: begin
@@ -345,7 +319,7 @@ module bnf_dma_s2h #(
             cx_werr_q[f] <= 1'b1;
           end
         end
-        if (ck_fail && (ck_ctx_q == f[CXW-1:0])) begin
+        if (ck_fail && (ck_ctx == f[CXW-1:0])) begin
           cx_crcerr_q[f] <= 1'b1;
         end
         if ((be_issue || be_stop) && (be_ctx_q == f[CXW-1:0])) begin
@@ -484,74 +458,31 @@ module bnf_dma_s2h #(
   assign ds_rreq_len   = rq_len_q;
 
   // ---------------------------------------------------------------- W stream and CRC check
-  assign wf_in         = {be_ctx_q, be_meta ? WORD_META : be_word_q};
-
-  bnf_fifo_sync #(
-      .WIDTH(WF_W),
-      .DEPTH(4)
-  ) u_w_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(be_issue),
-      .wr_ready(wf_ready),
-      .wr_data (wf_in),
-      .rd_valid(wf_valid),
-      .rd_ready(w_end),
-      .rd_data (wf_head),
-      .count   (wf_count)
+  bnf_dma_s2h_wstr #(
+      .AXI_DW(AXI_DW),
+      .Z_MAX (Z_MAX),
+      .BC_MAX(BC_MAX),
+      .CXW   (CXW)
+  ) u_wstr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wd_push      (be_issue),
+      .wd_ready     (wf_ready),
+      .wd_ctx       (be_ctx_q),
+      .wd_word      (be_meta ? WORD_META : be_word_q),
+      .ds_rdat_valid(ds_rdat_valid),
+      .ds_rdat_ready(ds_rdat_ready),
+      .ds_rdat_data (ds_rdat_data),
+      .ds_rdat_last (ds_rdat_last),
+      .ds_w_valid   (ds_w_valid),
+      .ds_w_ready   (ds_w_ready),
+      .ds_w_data    (ds_w_data),
+      .ds_w_strb    (ds_w_strb),
+      .ds_w_last    (ds_w_last),
+      .ck_pend      (ck_pend),
+      .ck_ctx       (ck_ctx),
+      .ck_fail      (ck_fail)
   );
-
-  assign wf_ctx        = wf_head[WF_W-1-:CXW];
-  assign wf_word0      = wf_head[WORD_W-1:0];
-  assign wf_word       = wf_word0 + wf_beat_q;
-  assign ds_w_valid    = ds_rdat_valid && wf_valid;
-  assign ds_w_data     = ds_rdat_data;
-  assign ds_w_strb     = {(AXI_DW / 8) {1'b1}};
-  assign ds_w_last     = ds_rdat_last;
-  assign ds_rdat_ready = ds_w_ready && wf_valid;
-  assign w_fire        = ds_w_valid && ds_w_ready;
-  assign w_end         = w_fire && ds_rdat_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wf_beat_q <= {WORD_W{1'b0}};
-    end else if (w_end) begin
-      wf_beat_q <= {WORD_W{1'b0}};
-    end else if (w_fire) begin
-      wf_beat_q <= wf_beat_q + WORD_ONE;
-    end
-  end
-
-  bnf_crc32 #(
-      .DW(W)
-  ) u_crc (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .init  (w_fire && (wf_word == {WORD_W{1'b0}})),
-      .en    (w_fire),
-      .nbytes((wf_word == WORD_LAST) ? NB_LAST : NB_FULL),
-      .data  (ds_rdat_data),
-      .crc   (ck_crc)
-  );
-
-  // The CRC register is final the cycle after the last information word; the stored CRC is
-  // captured from that word.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ck_pend_q <= 1'b0;
-    end else begin
-      ck_pend_q <= w_fire && (wf_word == WORD_LAST);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (w_fire && (wf_word == WORD_LAST)) begin
-      ck_ctx_q    <= wf_ctx;
-      ck_stored_q <= ds_rdat_data[CRC_OFF*8+:32];
-    end
-  end
-
-  assign ck_fail    = ck_pend_q && (ck_crc != ck_stored_q);
 
   // ---------------------------------------------------------------- B responses
   assign ds_b_ready = 1'b1;
@@ -561,75 +492,45 @@ module bnf_dma_s2h #(
   // ---------------------------------------------------------------- finish: free, then report
   integer p;
   always @* begin
-    fn_pick = {CXW{1'b0}};
-    for (p = NC - 1; p >= 0; p = p - 1) begin
+    for (p = 0; p < NC; p = p + 1) begin
       fn_req[p] = (cx_st_q[p] == CX_FIN);
-      if (fn_req[p]) begin
-        fn_pick = p[CXW-1:0];
-      end
     end
   end
 
-  assign fn_start     = (fn_st_q == FN_IDLE) && (|fn_req);
-  assign fn_free_fire = (fn_st_q == FN_FREE) && ds_free_ready;
-  assign fn_done_fire = (fn_st_q == FN_DONE) && ds_done_ready;
-
-  always @* begin
-    fn_st_nxt = fn_st_q;
-    case (fn_st_q)
-      FN_IDLE: begin
-        if (fn_start) begin
-          fn_st_nxt = FN_FREE;
-        end
-      end
-      FN_FREE: begin
-        if (fn_free_fire) begin
-          fn_st_nxt = FN_DONE;
-        end
-      end
-      default: begin
-        if (fn_done_fire) begin
-          fn_st_nxt = FN_IDLE;
-        end
-      end
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fn_st_q <= FN_IDLE;
-    end else begin
-      fn_st_q <= fn_st_nxt;
+  genvar gk;
+  generate
+    for (gk = 0; gk < NC; gk = gk + 1) begin : g_fin
+      assign fn_cx_slot[gk*SLOT_W+:SLOT_W] = cx_slot_q[gk];
+      assign fn_cx_ctx[gk*SLOT_W+:SLOT_W]  = cx_ctx_q[gk];
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (fn_start) begin
-      fn_ctx_q <= fn_pick;
-    end
-  end
+  bnf_dma_s2h_fin #(
+      .NC    (NC),
+      .CXW   (CXW),
+      .SLOT_W(SLOT_W)
+  ) u_fin (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fn_req        (fn_req),
+      .cx_abort      (cx_abort_q),
+      .cx_werr       (cx_werr_q),
+      .cx_crcerr     (cx_crcerr_q),
+      .cx_slot       (fn_cx_slot),
+      .cx_ctx        (fn_cx_ctx),
+      .ds_free_valid (ds_free_valid),
+      .ds_free_ready (ds_free_ready),
+      .ds_free_slot  (ds_free_slot),
+      .ds_done_valid (ds_done_valid),
+      .ds_done_ready (ds_done_ready),
+      .ds_done_ctx   (ds_done_ctx),
+      .ds_done_status(ds_done_status),
+      .fn_done       (fn_done_fire),
+      .fn_ctx        (fn_ctx_q)
+  );
 
-  // Status precedence: ABORTED, HOST_WR_ERR, UNCORR (CRC mismatch), OK.
-  always @* begin
-    if (cx_abort_q[fn_ctx_q]) begin
-      fn_status = ST_ABORTED;
-    end else if (cx_werr_q[fn_ctx_q]) begin
-      fn_status = ST_HOST_WR_ERR;
-    end else if (cx_crcerr_q[fn_ctx_q]) begin
-      fn_status = ST_UNCORR;
-    end else begin
-      fn_status = ST_OK;
-    end
-  end
-
-  assign ds_free_valid  = (fn_st_q == FN_FREE);
-  assign ds_free_slot   = cx_slot_q[fn_ctx_q];
-  assign ds_done_valid  = (fn_st_q == FN_DONE);
-  assign ds_done_ctx    = cx_ctx_q[fn_ctx_q];
-  assign ds_done_status = fn_status;
-
-  // FIFO status outputs that only the checker uses (both FIFOs are sized never to fill).
+  // FIFO status outputs that only the checker uses (the FIFO is sized never to fill).
   wire ds_unused;
-  assign ds_unused = ^{ds_b_resp[0], ds_b_id[3], be_to4k_bytes, of_ready, of_count, wf_count};
+  assign ds_unused = ^{ds_b_resp[0], ds_b_id[3], be_to4k_bytes, of_ready, of_count};
 
 endmodule
