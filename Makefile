@@ -6,7 +6,9 @@
 #                 multiply driven net
 #   make test-<name>   one test (see `make list-tests`)
 #
-# BUILD selects the build folder; JOBS the compile parallelism.
+# BUILD selects the build folder; JOBS the parallelism of `make test` (test runs and builds
+# together) and of a single build's C++ compile when make itself runs without -j. Under
+# `make -j` every build and test run shares make's job slots instead (the CI command).
 
 SHELL      := /bin/bash
 BUILD      ?= build
@@ -24,13 +26,43 @@ cfg_gflags = $(shell sed -n 's/^ *localparam *integer *\([A-Z0-9_]*\) *= *\([0-9
 
 RTL_F      := rtl/bnf.f
 VL_COMMON  := -Irtl/include --x-assign unique --x-initial unique
-VL_SIM     := $(VL_COMMON) --binary --timing --assert -j $(JOBS) -Wno-fatal \
+# Simulation models: Verilator writes the C++ (VL_SIM, a few verilation threads), then
+# $(call vl_cxx,<Mdir>,<top module>) compiles it as a sub-make, so that its compile jobs share the
+# job slots of the make that runs it (-j$(JOBS) when that make has none). The evaluation code is
+# compiled at VL_OPT_FAST, the rest at VL_OPT_SLOW. -O1 for both costs the least build and run
+# time together: measured on the boot-2ch top-level testbench, -O2 triples the compile time for
+# 5% faster runs, and -O0 on the rest saves 15% of the compile but slows the runs by about as
+# much.
+VL_VJOBS    ?= 2
+VL_OPT_FAST ?= -O1
+VL_OPT_SLOW ?= -O1
+VL_SIM     := $(VL_COMMON) --cc --exe --main --timing --assert -j $(VL_VJOBS) -Wno-fatal \
               -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+vl_cxx      = $(MAKE) --no-print-directory -s -C $(1) -f V$(2).mk \
+              $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) OPT_FAST="$(VL_OPT_FAST)" \
+              OPT_SLOW="$(VL_OPT_SLOW)" OPT_GLOBAL="$(VL_OPT_FAST)"
 RUN_FLAGS  := +verilator+rand+reset+2
+# Sources of a simulation model: $(call sim_deps,<folders>) lists the RTL, the checkers, the
+# reference model and the shared testbench models with those testbench folders.
+sim_deps    = $(shell find rtl dv/checkers dv/model dv/common $(1) -name '*.v' -o -name '*.vh' \
+                -o -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' \
+                2>/dev/null)
 
+# Each included file adds its tests to UNIT_TESTS or TOP_TESTS (make target test-<name>), the
+# simulation models a test runs to TEST_BIN_<name>, and those models to PREBUILD.
 UNIT_TESTS :=
 TOP_TESTS  :=
 PREBUILD   :=
+
+# Codec-style unit runs: one make target per configuration, test and seed.
+# $(1) unit, $(2) configuration, $(3) model, $(4) run flags, $(5) test:seed
+define UNIT_RUN_RULE
+UNIT_TESTS += $(1)-$(2)-$(subst :,-,$(5))
+TEST_BIN_$(1)-$(2)-$(subst :,-,$(5)) := $(3)
+.PHONY: test-$(1)-$(2)-$(subst :,-,$(5))
+test-$(1)-$(2)-$(subst :,-,$(5)): $(3)
+	@bash dv/unit/codec_common/run_tests.sh $(3) $(2) "$(4)" $(5)
+endef
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/model/model.mk
 -include dv/tests/top.mk
@@ -42,14 +74,33 @@ all: lint test elab
 list-tests:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
-# Shared simulation models (one per configuration) are built before the tests run in parallel.
+# Every simulation model, built in parallel under make -j.
 prebuild: $(PREBUILD)
 
+# dv/run_tests.py runs one make for every test (run-<name> below, each depending on its own
+# models), the longest tests first, so that builds and runs share the job slots. It prints the
+# summary "N passed, N failed".
 test:
-	@$(PYTHON) dv/run_tests.py --make "$(MAKE)" --build $(BUILD) $(UNIT_TESTS) $(TOP_TESTS)
+	@$(PYTHON) dv/run_tests.py --make "$(MAKE)" --build $(BUILD) --jobs $(JOBS) \
+	  $(UNIT_TESTS) $(TOP_TESTS)
+
+# run-<name>: test-<name> with its output in $(BUILD)/logs/<name>.log, ending with its exit
+# status and time; stopped after TEST_TIMEOUT seconds.
+TEST_TIMEOUT ?= 1800
+define RUN_RULE
+.PHONY: run-$(1)
+run-$(1): $(TEST_BIN_$(1))
+	@mkdir -p $(BUILD)/logs; t0=$$$$(date +%s%N); \
+	timeout -k 10 $(TEST_TIMEOUT) $(MAKE) --no-print-directory test-$(1) \
+	  > $(BUILD)/logs/$(1).log 2>&1; rc=$$$$?; \
+	echo "RUN EXIT $$$$rc MS $$$$(( ($$$$(date +%s%N) - t0) / 1000000 ))" \
+	  >> $(BUILD)/logs/$(1).log; echo "RUN DONE $(1)"
+endef
+$(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call RUN_RULE,$(t))))
 
 lint:
-	@$(PYTHON) lint/run_lint.py --build $(BUILD) $(foreach c,$(CONFIGS),--config $(c))
+	@$(PYTHON) lint/run_lint.py --build $(BUILD) --jobs $(JOBS) \
+	  $(foreach c,$(CONFIGS),--config $(c))
 
 elab: $(foreach c,$(CONFIGS),elab-$(c))
 

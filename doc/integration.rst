@@ -137,3 +137,20 @@ Build
 
 ``make lint``, ``make test``, ``make elab`` are the per-landing checks; ``make synth`` and
 ``make pnr`` run the flow (``README.md`` says what has been run).
+
+- Simulation models: one per configuration for the top-level testbench and for each unit
+  testbench, each a make file target rebuilt when a source changes. Verilator writes the C++
+  and a sub-make compiles it (evaluation code at ``VL_OPT_FAST``, the rest at
+  ``VL_OPT_SLOW``, both ``-O1`` by default), so its compile jobs share the job slots of the
+  make that runs it.
+- ``make test`` runs every test as a make target ``run-<name>`` (output in
+  ``build/logs/<name>.log``) in one make with ``JOBS`` job slots (default: the number of
+  cores), longest first by the durations in ``dv/test_durations.txt``; each run depends only on
+  its own models. Each unit-testbench run (configuration, test, seed) and each resident code of
+  the decoding statistics is a test of its own.
+- ``make lint`` runs its checks (Verilator and slang per configuration, the Verible format
+  check) in parallel; ``make elab`` has one target per configuration.
+- The CI command (``.ci/run``) is ``make -k -j<slots> lint test elab``: lint, elaboration,
+  builds and test runs share one set of job slots, one per core, fewer when the machine has
+  less than 2 GB of memory per core (a top-level testbench compile job takes up to about
+  1.4 GB).

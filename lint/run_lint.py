@@ -5,9 +5,12 @@ Verilator lints the RTL (rtl/bnf.f) with the waivers of lint/verilator.vlt; slan
 RTL together with the bound checkers (dv/checkers/checkers.f) with the flags of lint/slang.flags;
 verible-verilog-format --verify checks every RTL, checker and testbench source against the
 project style (lint/verible.flags). Every waiver in those files carries its reason. Any tool
-missing, any error or any file that would be reformatted fails the target.
+missing, any error or any file that would be reformatted fails the target. The checks are
+independent and run in parallel (--jobs at a time, the configurations' checks first); each
+prints one line when it ends.
 """
 import argparse
+import concurrent.futures
 import glob
 import os
 import re
@@ -42,9 +45,10 @@ def run(name, cmd, log):
     with open(log, 'w') as f:
         f.write(' '.join(cmd) + '\n' + res.stdout)
     ok = res.returncode == 0
-    print('lint %-34s %s' % (name, 'passed' if ok else 'FAILED (see %s)' % log), flush=True)
+    out = 'lint %-34s %s' % (name, 'passed' if ok else 'FAILED (see %s)' % log)
     if not ok:
-        print('\n'.join(res.stdout.splitlines()[:40]))
+        out += '\n' + '\n'.join(res.stdout.splitlines()[:40])
+    print(out, flush=True)
     return ok
 
 
@@ -52,6 +56,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument('--build', default='build')
     ap.add_argument('--config', action='append', required=True)
+    ap.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
     args = ap.parse_args()
     out = os.path.join(args.build, 'lint')
     os.makedirs(out, exist_ok=True)
@@ -59,25 +64,30 @@ def main():
         if shutil.which(tool) is None:
             print('lint: %s not found: FAILED' % tool)
             return 1
-    ok = True
+    checks = []
     for cfg in args.config:
         g = cfg_gflags(cfg)
-        ok &= run('verilator -Wall (%s)' % cfg,
-                  ['verilator', '--lint-only', '-Wall', '-Irtl/include', '--top-module', 'bnf_top',
-                   'lint/verilator.vlt', '-F', 'rtl/bnf.f'] + g,
-                  os.path.join(out, 'verilator_%s.log' % cfg))
+        checks.append(('verilator -Wall (%s)' % cfg,
+                       ['verilator', '--lint-only', '-Wall', '-Irtl/include', '--top-module',
+                        'bnf_top', 'lint/verilator.vlt', '-F', 'rtl/bnf.f'] + g,
+                       os.path.join(out, 'verilator_%s.log' % cfg)))
         gs = [x for p in g for x in ('-G', p[2:])]
-        ok &= run('slang (%s)' % cfg,
-                  ['slang', '-Irtl/include', '--top', 'bnf_top'] + flag_file('lint/slang.flags') +
-                  ['-F', 'rtl/bnf.f', '-F', 'dv/checkers/checkers.f'] + gs,
-                  os.path.join(out, 'slang_%s.log' % cfg))
+        checks.append(('slang (%s)' % cfg,
+                       ['slang', '-Irtl/include', '--top', 'bnf_top'] +
+                       flag_file('lint/slang.flags') +
+                       ['-F', 'rtl/bnf.f', '-F', 'dv/checkers/checkers.f'] + gs,
+                       os.path.join(out, 'slang_%s.log' % cfg)))
     srcs = sorted(set(glob.glob('rtl/**/*.v', recursive=True) +
                       glob.glob('rtl/**/*.vh', recursive=True) +
                       glob.glob('dv/**/*.sv', recursive=True) +
                       glob.glob('dv/**/*.svh', recursive=True)))
-    ok &= run('verible-verilog-format --verify',
-              ['verible-verilog-format', '--verify', '--inplace'] + flag_file('lint/verible.flags') + srcs,
-              os.path.join(out, 'verible_format.log'))
+    checks.append(('verible-verilog-format --verify',
+                   ['verible-verilog-format', '--verify', '--inplace'] +
+                   flag_file('lint/verible.flags') + srcs,
+                   os.path.join(out, 'verible_format.log')))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as ex:
+        oks = list(ex.map(lambda c: run(*c), checks))
+    ok = all(oks)
     return 0 if ok else 1
 
 

@@ -2,7 +2,10 @@
 #
 #   make test-codec_stats   decoding statistics of every resident code (the LDPC codec page,
 #                           "Decoding performance"); fails below 99% or when soft decoding does
-#                           not beat hard decoding on its channel
+#                           not beat hard decoding on its channel. Each code is a test of its
+#                           own (test-codec_stats-<cfg>-<code>, the program's --only option):
+#                           its codewords come from a seed of their own, so the parts together
+#                           run exactly the whole program's stimulus and checks
 #   make test-codes_check   the committed code-table images match gen_codes.py and pass the
 #                           girth, rank and H*c = 0 checks
 #   make test-crc_zlib      the model's CRC-32, randomizer and error injector against zlib and
@@ -33,14 +36,25 @@ model_build = mkdir -p $(dir $(2)) && \
   $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(2) $(3) || \
   { echo "TEST FAILED: $(1): build failed"; exit 1; }
 
-UNIT_TESTS += codec_stats codes_check crc_zlib model_xcheck
+# the resident codes: configuration-code
+CODEC_STATS_PARTS := enterprise-0 enterprise-1 enterprise-2 enterprise-3 boot-0 boot-1
+CODEC_STATS_BIN   := $(MODEL_BUILD)/codec_stats
+UNIT_TESTS += $(addprefix codec_stats-,$(CODEC_STATS_PARTS)) codes_check crc_zlib model_xcheck
+PREBUILD   += $(CODEC_STATS_BIN)
+$(foreach p,$(CODEC_STATS_PARTS),$(eval TEST_BIN_codec_stats-$(p) := $(CODEC_STATS_BIN)))
 
-.PHONY: test-codec_stats test-codes_check test-crc_zlib test-model_xcheck
+.PHONY: test-codec_stats $(addprefix test-codec_stats-,$(CODEC_STATS_PARTS)) test-codes_check \
+  test-crc_zlib test-model_xcheck
 
-test-codec_stats:
-	@$(call model_build,codec_stats,$(MODEL_BUILD)/codec_stats,$(MODEL_DIR)/codec_stats.cpp \
+$(CODEC_STATS_BIN): $(MODEL_DIR)/codec_stats.cpp $(MODEL_SRCS) $(wildcard $(MODEL_DIR)/*.h)
+	@$(call model_build,codec_stats,$(CODEC_STATS_BIN),$(MODEL_DIR)/codec_stats.cpp \
 	  $(MODEL_SRCS))
-	@$(call model_run,codec_stats,$(MODEL_BUILD)/codec_stats --cases dv/tests/cases)
+
+test-codec_stats: $(addprefix test-codec_stats-,$(CODEC_STATS_PARTS))
+
+$(addprefix test-codec_stats-,$(CODEC_STATS_PARTS)): test-codec_stats-%: $(CODEC_STATS_BIN)
+	@$(call model_run,codec_stats,$(CODEC_STATS_BIN) --cases dv/tests/cases \
+	  --only $(subst -,:,$*))
 
 test-codes_check:
 	@$(call model_run,codes_check,$(PYTHON) $(MODEL_DIR)/gen_codes.py --check)

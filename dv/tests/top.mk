@@ -22,23 +22,23 @@ TOP_CHK_LISTED := $(addprefix dv/checkers/,$(shell sed -n 's/^ *\([A-Za-z0-9_]*\
                     $(TOP_CHK_F) 2>/dev/null))
 TOP_CHK        := $(filter-out $(TOP_CHK_LISTED),$(TOP_CHK_OWN))
 TOP_CPP        := dv/model/bnf_codec_model.cpp dv/model/bnf_model_dpi.cpp
-TOP_DEPS       := $(shell find rtl dv/tb dv/env dv/model dv/tests dv/coverage dv/checkers \
-                    -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.f' -o -name '*.cpp' \
-                    -o -name '*.h' 2>/dev/null)
-TOP_VL         := --timescale 1ns/1fs --coverage-user -CFLAGS -O1
+TOP_VL         := --timescale 1ns/1fs --coverage-user
+TOP_DEPS       := $(call sim_deps,dv/tb dv/env dv/tests dv/coverage)
 
 $(BUILD)/tb/%/Vbnf_tb: $(TOP_DEPS)
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(VL_SIM) $(TOP_VL) $(if $(filter boot,$*),-DBNF_CFG_BOOT) \
 	  --top-module bnf_tb -Mdir $(@D) -F $(TOP_RTL_F) -F $(TOP_CHK_F) $(TOP_CHK) \
-	  -F dv/tb/tb.f $(TOP_CPP) > $(@D)/build.log 2>&1 || \
-	  { grep -E '%Error' $(@D)/build.log | head -20; \
+	  -F dv/tb/tb.f $(TOP_CPP) > $(@D)/build.log 2>&1 && \
+	  $(call vl_cxx,$(@D),bnf_tb) >> $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error|error:' $(@D)/build.log | head -20; \
 	    echo "TEST FAILED: top-$*: testbench build failed (see $(@D)/build.log)"; exit 1; }
 
 PREBUILD += $(foreach c,$(TOP_CFGS),$(BUILD)/tb/$(c)/Vbnf_tb)
 
 # $(1) test, $(2) seed, $(3) configuration
 define TOP_RULE
+TEST_BIN_top-$(1)-$(3) := $(BUILD)/tb/$(3)/Vbnf_tb
 .PHONY: test-top-$(1)-$(3)
 test-top-$(1)-$(3): $(BUILD)/tb/$(3)/Vbnf_tb
 	@mkdir -p $(BUILD)/tb/$(3)/cov

@@ -8,20 +8,36 @@ CC_TESTS = crc32_dw8 crc32_dw16 crc32_dw24 crc32_dw128 prbs_w1 prbs_w16 prbs_w12
            arb_rr_n5 arb_rr_n2 arb_prio_n7 credit_cnt_m5 popcount_w100 or_tree_w100_f4 \
            sync_pulse_s2 rst_sync_s3 clk_gate
 
-.PHONY: test-common_cells
-test-common_cells:
-	@mkdir -p $(CC_DIR)/main $(CC_DIR)/asap7
-	$(PYTHON) dv/unit/common_cells/gen_crc32_vectors.py --out $(CC_DIR)/crc32_vectors.txt
-	$(VERILATOR) $(VL_SIM) --timescale 1ps/1ps --top-module bnf_common_cells_tb -Mdir $(CC_DIR)/main \
+CC_MAIN_BIN  = $(CC_DIR)/main/Vbnf_common_cells_tb
+CC_ASAP7_BIN = $(CC_DIR)/asap7/Vbnf_common_cells_asap7_tb
+PREBUILD    += $(CC_MAIN_BIN) $(CC_ASAP7_BIN)
+TEST_BIN_common_cells = $(CC_MAIN_BIN) $(CC_ASAP7_BIN) $(CC_DIR)/crc32_vectors.txt
+
+$(CC_DIR)/crc32_vectors.txt: dv/unit/common_cells/gen_crc32_vectors.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/unit/common_cells/gen_crc32_vectors.py --out $@
+
+$(CC_MAIN_BIN): $(call sim_deps,dv/unit/common_cells)
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(VL_SIM) --timescale 1ps/1ps --top-module bnf_common_cells_tb -Mdir $(@D) \
 	  -F rtl/common/common.f -F dv/checkers/common_chk.f -F dv/unit/common_cells/tb.f \
-	  > $(CC_DIR)/main/build.log 2>&1 || { cat $(CC_DIR)/main/build.log; exit 1; }
-	$(VERILATOR) $(VL_SIM) --timescale 1ps/1ps +define+BNF_ASAP7 \
-	  --top-module bnf_common_cells_asap7_tb -Mdir $(CC_DIR)/asap7 \
+	  > $(@D)/build.log 2>&1 && \
+	  $(call vl_cxx,$(@D),bnf_common_cells_tb) >> $(@D)/build.log 2>&1 || \
+	  { cat $(@D)/build.log; echo "TEST FAILED: common_cells: build failed"; exit 1; }
+
+$(CC_ASAP7_BIN): $(call sim_deps,dv/unit/common_cells)
+	@mkdir -p $(@D)
+	@$(VERILATOR) $(VL_SIM) --timescale 1ps/1ps +define+BNF_ASAP7 \
+	  --top-module bnf_common_cells_asap7_tb -Mdir $(@D) \
 	  rtl/common/bnf_ram_1p.v rtl/common/bnf_ram_1p_macro.v rtl/common/bnf_ram_2p.v \
 	  rtl/common/bnf_ram_2p_macro.v -F dv/common/asap7_models.f \
 	  dv/checkers/bnf_chk_pkg.sv dv/checkers/bnf_ram_1p_chk.sv dv/checkers/bnf_ram_2p_chk.sv \
-	  -F dv/unit/common_cells/tb_asap7.f \
-	  > $(CC_DIR)/asap7/build.log 2>&1 || { cat $(CC_DIR)/asap7/build.log; exit 1; }
+	  -F dv/unit/common_cells/tb_asap7.f > $(@D)/build.log 2>&1 && \
+	  $(call vl_cxx,$(@D),bnf_common_cells_asap7_tb) >> $(@D)/build.log 2>&1 || \
+	  { cat $(@D)/build.log; echo "TEST FAILED: common_cells: asap7 build failed"; exit 1; }
+
+.PHONY: test-common_cells
+test-common_cells: $(TEST_BIN_common_cells)
 	@fail=0; seed=1; for t in $(CC_TESTS); do \
 	  $(CC_DIR)/main/Vbnf_common_cells_tb $(RUN_FLAGS) +verilator+seed+$$seed \
 	    +verilator+error+limit+1000 +test=$$t +crc_vectors=$(CC_DIR)/crc32_vectors.txt \

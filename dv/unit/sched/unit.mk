@@ -1,8 +1,9 @@
 # Die scheduler unit testbench: built once per configuration into $(BUILD)/unit/sched/<cfg>,
-# each test run on fixed seeds from random initial state with assertions on.
-#   make test-sched              every test, both configurations
-#   make test-sched-<cfg>        one configuration (enterprise or boot)
-UNIT_TESTS += sched
+# each test run on fixed seeds from random initial state with assertions on, each run its own
+# make target.
+#   make test-sched                       every test, both configurations
+#   make test-sched-<cfg>                 one configuration (enterprise or boot)
+#   make test-sched-<cfg>-<test>-<seed>   one run
 
 SCHED_TESTS := sched_ordering:1 sched_chains:1 sched_aging:1 sched_aging:2 sched_aging:3 \
                sched_fairness:1 sched_staging:1 sched_reread:1 sched_offline:1 sched_offline:2 \
@@ -10,29 +11,21 @@ SCHED_TESTS := sched_ordering:1 sched_chains:1 sched_aging:1 sched_aging:2 sched
 SCHED_RTL   := -F rtl/common/common.f -F rtl/sched/sched.f
 SCHED_CHK   := -F dv/checkers/common_chk.f
 
-.PHONY: test-sched test-sched-enterprise test-sched-boot
-# both configurations, the second one also when the first fails
-test-sched:
-	@rc=0; for c in enterprise boot; do $(MAKE) --no-print-directory test-sched-$$c || rc=1; done; \
-	exit $$rc
+SCHED_BIN    = $(BUILD)/unit/sched/$(1)/Vbnf_sched_tb
+PREBUILD    += $(call SCHED_BIN,enterprise) $(call SCHED_BIN,boot)
 
-test-sched-enterprise test-sched-boot: test-sched-%:
-	@mkdir -p $(BUILD)/unit/sched/$*
+$(BUILD)/unit/sched/%/Vbnf_sched_tb: $(call sim_deps,dv/unit/sched)
+	@mkdir -p $(@D)
 	@$(VERILATOR) $(VL_SIM) --timescale 1ns/100ps $(if $(filter boot,$*),-DBNF_CFG_BOOT) \
-	  --top-module bnf_sched_tb -Mdir $(BUILD)/unit/sched/$* \
-	  $(SCHED_RTL) $(SCHED_CHK) -F dv/unit/sched/tb.f > $(BUILD)/unit/sched/$*/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/unit/sched/$*/build.log; \
-	       echo "TEST FAILED: sched_$*: build failed"; exit 1; }
-	@fails=0; for ts in $(SCHED_TESTS); do \
-	  test=$${ts%%:*}; seed=$${ts##*:}; log=$(BUILD)/unit/sched/$*/$${test}_$$seed.log; \
-	  $(BUILD)/unit/sched/$*/Vbnf_sched_tb $(RUN_FLAGS) +verilator+seed+$$seed \
-	    +verilator+error+limit+1000 +test=$$test > $$log 2>&1; rc=$$?; \
-	  line=$$(grep -E "^TEST (PASSED|FAILED): " $$log | tail -n 1); \
-	  grep -E "^MEASURE " $$log; \
-	  if [ $$rc -eq 0 ] && [ "$$line" = "TEST PASSED: $$test" ]; then \
-	    echo "$* seed $$seed: $$line"; \
-	  else \
-	    echo "$* seed $$seed: $${line:-TEST FAILED: $$test: exit status $$rc} ($$log)"; \
-	    fails=$$((fails + 1)); \
-	  fi; \
-	done; exit $$((fails != 0))
+	  --top-module bnf_sched_tb -Mdir $(@D) $(SCHED_RTL) $(SCHED_CHK) -F dv/unit/sched/tb.f \
+	  > $(@D)/build.log 2>&1 && $(call vl_cxx,$(@D),bnf_sched_tb) >> $(@D)/build.log 2>&1 || \
+	  { tail -n 40 $(@D)/build.log; echo "TEST FAILED: sched_$*: build failed"; exit 1; }
+
+$(foreach c,enterprise boot,$(foreach t,$(SCHED_TESTS),\
+  $(eval $(call UNIT_RUN_RULE,sched,$(c),$(call SCHED_BIN,$(c)),\
+    $(RUN_FLAGS) +verilator+error+limit+1000,$(t)))))
+
+.PHONY: test-sched test-sched-enterprise test-sched-boot
+test-sched: test-sched-enterprise test-sched-boot
+test-sched-enterprise: $(foreach t,$(SCHED_TESTS),test-sched-enterprise-$(subst :,-,$(t)))
+test-sched-boot: $(foreach t,$(SCHED_TESTS),test-sched-boot-$(subst :,-,$(t)))

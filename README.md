@@ -23,12 +23,15 @@ completion ring. Registers sit behind APB4. The specification is in `doc/` (star
 ## Build and test
 
     make -k lint test elab     # the test command; .ci/run installs what it needs and runs it
+                               # with make -j (one job slot per core)
 
 - `make lint`: Verilator `-Wall` on the RTL and slang on the RTL with every bound checker, per
   configuration; Verible format check of every RTL and testbench source (waivers with their
   reasons in `lint/`).
 - `make test`: every self-checking unit, model and top-level test; prints `N passed, N failed`
   and the `MEASURE` lines. Tests listed in `dv/known_failures.txt` run but do not fail the target.
+  The simulation models build and the tests run in one make with `JOBS` job slots (default:
+  the number of cores), longest test first; each test's output is in `build/logs/<test>.log`.
 - `make elab`: Yosys (`read_slang`) reads the design per configuration and checks for latches,
   combinational loops, undriven and multiply driven nets (`syn/elab.ys`).
 - `make formal`: SymbiYosys proofs of the synchronous FIFO, the round-robin arbiter and the
@@ -111,9 +114,15 @@ seeds. Targets are the requirements' (enterprise-8ch).
 Other figures: boot-2ch clean read latency 2,542 core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
 dies in the sequencer and PHY adapter smoke test, 96.5% PHY data cycles busy (`make
-test-flash_smoke`). Last full run of `make -k lint test elab` (`.ci/run` on a fresh clone):
-lint and elab passed on both configurations, tests 59 passed, 0 failed, in 34 minutes on eight
-cores. Synthesis and layout (`make synth`, `make pnr`) have not been run: there is no timing
+test-flash_smoke`). Last full run of `make -k lint test elab` (`.ci/run` on a fresh clone),
+before the builds and runs shared one make: lint and elab passed on both configurations, tests
+59 passed, 0 failed, in 34 minutes on eight cores. With every build and run in one make of one
+job slot per core (and every unit-testbench run, and each resident code of `codec_stats`, a
+test of its own) the CI is estimated at 9 to 11 minutes on eight cores, from single-job CPU
+times on a shared, loaded machine (not yet run end to end): simulation builds about 2,000 CPU
+seconds (the enterprise-8ch top-level testbench 448 s, boot-2ch 194 s, peak 1.4 GB per compile
+job), top-level runs about 2,600 s (the longest, `read_throughput` at enterprise-8ch, 213 s),
+the other runs about 700 s, lint 48 s, elaboration under a minute. Synthesis and layout (`make synth`, `make pnr`) have not been run: there is no timing
 figure at 500 MHz and 200 MHz yet.
 
 ## Known issues
@@ -132,9 +141,9 @@ figure at 500 MHz and 200 MHz yet.
   soft tier is hit.
 - Synthesis and layout have not been run (`make synth`, `make pnr` do not exist yet), so the
   500 MHz and 200 MHz clocks are not shown; the SDC's crossing constraints are untried.
-- CI takes about 34 minutes, over the ten-minute aim: the top-level testbench of each
-  configuration takes minutes to build and the enterprise top-level tests simulate at about
-  1,000 to 1,300 core cycles per second.
+- The CI time of about 10 minutes is an estimate (see the measured results); it needs eight
+  cores, and the builds are done before the first runs start, so the longest enterprise-8ch
+  runs end the CI.
 - Aborts are not exercised by any top-level test (only by unit smoke tests and checkers).
 - A command offered to the scheduler before its abort broadcast but accepted after it still
   executes (it completes ABORTED).
