@@ -51,12 +51,12 @@ def read_durations(*paths):
 
 
 def guess_duration(name):
-    """For a test without a measured duration: top-level enterprise runs are the longest."""
+    """For a test without a listed duration: top-level enterprise runs are the longest."""
     if name.startswith('top-') and name.endswith('-enterprise'):
-        return 300.0
-    if name.startswith('top-'):
         return 60.0
-    return 30.0
+    if name.startswith('top-'):
+        return 15.0
+    return 5.0
 
 
 def result(build, name, known):
@@ -146,11 +146,14 @@ def main():
     if known_failed:
         print('known failures (listed in the README known issues, not counted): %s'
               % ' '.join(sorted(known_failed)))
+    measured = read_durations(os.path.join(logs, 'test_durations.txt'))
+    for name, ok, why, measures, secs in results:
+        if secs is not None:
+            measured[name] = secs
     with open(os.path.join(logs, 'test_durations.txt'), 'w') as f:
-        f.write('# test  seconds (measured by the last make test)\n')
-        for name, ok, why, measures, secs in sorted(results):
-            if secs is not None:
-                f.write('%s %.1f\n' % (name, secs))
+        f.write('# test  seconds (wall clock, measured by the last make test that ran it)\n')
+        for name in sorted(measured):
+            f.write('%s %.1f\n' % (name, measured[name]))
     print('tests and their builds took %.0f s' % (time.time() - start))
     print('%d passed, %d failed' % (len(passed), len(failed)))
     return 1 if failed else 0
