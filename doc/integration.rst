@@ -139,57 +139,6 @@ Build
 ``make lint``, ``make test``, ``make elab`` are the per-landing checks; ``make synth`` and
 ``make pnr`` run the flow (``README.md`` says what has been run).
 
-Synthesis and timing
---------------------
-
-``make synth`` synthesizes the design on ASAP7 with the stock OpenROAD flow (ORFS in
-``$FLOW_HOME``, which must be set) and times the netlists before placement (OpenSTA inside
-OpenROAD). ``syn/config.mk`` is the
-flow's design configuration, ``syn/synth.mk`` the make rules, ``syn/synth_sta.tcl`` the timing
-script and ``syn/synth_report.py`` the report reader.
-
-How to run::
-
-    make synth                           # enterprise, unit by unit, two units at a time
-    make synth SYNTH_CFG=boot            # another configuration
-    make synth-unit-bnf_ldpc_ms          # one unit: flow and STA only
-    make synth-report                    # re-read the reports of the last run
-    make synth SYNTH_MODE=top            # the whole bnf_top as one run (see below)
-
-``SYNTH_JOBS`` (2) sets how many units run at a time, ``SYNTH_CORES`` (3) the flow's
-``NUM_CORES``. Everything is written under ``build/synth/<module>/`` (the flow's ``logs``,
-``objects``, ``reports``, ``results``; ``flow.log``; the STA reports in ``sta/``), and the
-summary to ``build/synth/summary.txt``. ``make synth`` fails if a flow or STA run fails, if a
-report is missing or unreadable, or if any timed endpoint misses setup or hold at either corner.
-
-What it does, per run:
-
-1. The flow's ``synth`` step with ``DESIGN_NAME`` the module, the Slang front end
-   (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``), the files of ``rtl/bnf.f``, the
-   include folders ``rtl/include`` plus the ``+incdir+`` entries of the lists, the define
-   ``BNF_ASAP7`` (the RAM wrappers tile fakeram7 / fakeregfile macros for arrays over 4,096
-   bits; the flow refuses larger inferred memories), and the macros' LEF and Liberty files in
-   ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Corners ``WC`` (synthesis corner) and ``BC``.
-2. OpenROAD on the netlist (``results/asap7/<module>/base/1_2_yosys.v``) with the platform's
-   LEF files and ``syn/bnf_top.sdc``, once with the WC Liberty files (SS, 0.63 V, 100 C) and
-   once with the BC ones (FF, 0.77 V, 25 C), macros included: ``repair_design`` (the electrical
-   repair that the flow makes before any timing-driven step: buffers for the libraries' slew,
-   capacitance and fan-out limits, with the platform's don't-use cells, no sizing for timing),
-   then the timing checks below.
-3. ``syn/synth_report.py``: per unit cell count, area and macros; per corner, clock and check
-   the worst and total negative slack and the failing endpoints; the 20 worst setup paths per
-   clock with the RTL register names behind the netlist names; then the total, each unit
-   counted as many times as ``bnf_top`` instantiates it.
-
-Unit by unit. The enterprise configuration does not fit one run: its units add up to about 1.7
-million cells (one channel sequencer alone is about 32,000, the min-sum decoder about 330,000),
-far past what one synthesis run does in reasonable time and memory and what the machine lays out
-(about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
-``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance (each
-``.P (Q)`` of the instance becomes ``P`` = the configuration's ``Q``; ``syn/config.mk`` reads
-them from ``rtl/top/bnf_top.v``, so the list follows the RTL):
-
-===================  ==========  =======================================================================================
 Unit                 Instances   Parameters
 ===================  ==========  =======================================================================================
 ``bnf_rst_sync``     1           STAGES = 2
@@ -241,3 +190,72 @@ indices folded, so one line stands for one bus. Two kinds of failure are not log
 The summary names the RTL register of each netlist flop (Yosys keeps the register name and adds
 a ``$_DFF..._`` suffix); a register that drives an output port directly may carry the port's name
 instead (``u_node.f_v`` in ``bnf_ldpc_ms`` is ``nd_f_v_q`` of ``bnf_ldpc_ms_node``).
+=======
+- Simulation models: one per configuration for the top-level testbench and for each unit
+  testbench, each a make file target rebuilt when a source changes. Verilator writes the C++
+  and a sub-make compiles it (evaluation code at ``VL_OPT_FAST``, the rest at
+  ``VL_OPT_SLOW``, both ``-O1`` by default), so its compile jobs share the job slots of the
+  make that runs it.
+- ``make test`` runs every test as a make target ``run-<name>`` (output in
+  ``build/logs/<name>.log``) in one make with ``JOBS`` job slots (default: the number of
+  cores), longest first by the durations in ``dv/test_durations.txt``; each run depends only on
+  its own models. Each unit-testbench run (configuration, test, seed) and each resident code of
+  the decoding statistics is a test of its own.
+- ``make lint`` runs its checks (Verilator and slang per configuration, the Verible format
+  check) in parallel; ``make elab`` has one target per configuration.
+- The CI command (``.ci/run``) is ``make -k -j<slots> lint test elab``: lint, elaboration,
+  builds and test runs share one set of job slots, one per core, fewer when the machine has
+  less than 2 GB of memory per core (a top-level testbench compile job takes up to about
+  1.4 GB).
+
+Synthesis and timing
+--------------------
+
+``make synth`` synthesizes the design on ASAP7 with the stock OpenROAD flow (ORFS in
+``$FLOW_HOME``, which must be set) and times the netlists before placement (OpenSTA inside
+OpenROAD). ``syn/config.mk`` is the
+flow's design configuration, ``syn/synth.mk`` the make rules, ``syn/synth_sta.tcl`` the timing
+script and ``syn/synth_report.py`` the report reader.
+
+How to run::
+
+    make synth                           # enterprise, unit by unit, two units at a time
+    make synth SYNTH_CFG=boot            # another configuration
+    make synth-unit-bnf_ldpc_ms          # one unit: flow and STA only
+    make synth-report                    # re-read the reports of the last run
+    make synth SYNTH_MODE=top            # the whole bnf_top as one run (see below)
+
+``SYNTH_JOBS`` (2) sets how many units run at a time, ``SYNTH_CORES`` (3) the flow's
+``NUM_CORES``. Everything is written under ``build/synth/<module>/`` (the flow's ``logs``,
+``objects``, ``reports``, ``results``; ``flow.log``; the STA reports in ``sta/``), and the
+summary to ``build/synth/summary.txt``. ``make synth`` fails if a flow or STA run fails, if a
+report is missing or unreadable, or if any timed endpoint misses setup or hold at either corner.
+
+What it does, per run:
+
+1. The flow's ``synth`` step with ``DESIGN_NAME`` the module, the Slang front end
+   (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``), the files of ``rtl/bnf.f``, the
+   include folders ``rtl/include`` plus the ``+incdir+`` entries of the lists, the define
+   ``BNF_ASAP7`` (the RAM wrappers tile fakeram7 / fakeregfile macros for arrays over 4,096
+   bits; the flow refuses larger inferred memories), and the macros' LEF and Liberty files in
+   ``ADDITIONAL_LEFS`` / ``ADDITIONAL_LIBS``. Corners ``WC`` (synthesis corner) and ``BC``.
+2. OpenROAD on the netlist (``results/asap7/<module>/base/1_2_yosys.v``) with the platform's
+   LEF files and ``syn/bnf_top.sdc``, once with the WC Liberty files (SS, 0.63 V, 100 C) and
+   once with the BC ones (FF, 0.77 V, 25 C), macros included: ``repair_design`` (the electrical
+   repair that the flow makes before any timing-driven step: buffers for the libraries' slew,
+   capacitance and fan-out limits, with the platform's don't-use cells, no sizing for timing),
+   then the timing checks below.
+3. ``syn/synth_report.py``: per unit cell count, area and macros; per corner, clock and check
+   the worst and total negative slack and the failing endpoints; the 20 worst setup paths per
+   clock with the RTL register names behind the netlist names; then the total, each unit
+   counted as many times as ``bnf_top`` instantiates it.
+
+Unit by unit. The enterprise configuration does not fit one run: its units add up to about 1.7
+million cells (one channel sequencer alone is about 32,000, the min-sum decoder about 330,000),
+far past what one synthesis run does in reasonable time and memory and what the machine lays out
+(about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
+``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance (each
+``.P (Q)`` of the instance becomes ``P`` = the configuration's ``Q``; ``syn/config.mk`` reads
+them from ``rtl/top/bnf_top.v``, so the list follows the RTL):
+
+===================  ==========  ================================================================================

@@ -10,7 +10,8 @@ TOP_LIST  := program_read:1 basic_cmds:2 mixed_random:3 axi_errors:4 reset_traff
              read_latency:6 \
              invalid_desc:11 ring_wrap:13 cq_full:12 prefetch_depth:14 tag_reserve:15 \
              fetch_err:16 host_err:17 slot_pool:25 die_interleave:19 onfi_cmds:20 \
-             timing_regs:21 busy_timeout:22 pe_fail:23 wcrc_err:24 read_throughput:26
+             timing_regs:21 busy_timeout:22 pe_fail:23 wcrc_err:24 read_throughput:26 \
+             phy_pause:27
 # the recovery ladder and CRC miscorrection
 TOP_LIST  += recovery_tiers:31 crc_miscorrect:32
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
@@ -23,23 +24,23 @@ TOP_CHK_LISTED := $(addprefix dv/checkers/,$(shell sed -n 's/^ *\([A-Za-z0-9_]*\
                     $(TOP_CHK_F) 2>/dev/null))
 TOP_CHK        := $(filter-out $(TOP_CHK_LISTED),$(TOP_CHK_OWN))
 TOP_CPP        := dv/model/bnf_codec_model.cpp dv/model/bnf_model_dpi.cpp
-TOP_DEPS       := $(shell find rtl dv/tb dv/env dv/model dv/tests dv/coverage dv/checkers \
-                    -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.f' -o -name '*.cpp' \
-                    -o -name '*.h' 2>/dev/null)
-TOP_VL         := --timescale 1ns/1fs --coverage-user -CFLAGS -O1
+TOP_VL         := --timescale 1ns/1fs --coverage-user
+TOP_DEPS       := $(call sim_deps,dv/tb dv/env dv/tests dv/coverage)
 
 $(BUILD)/tb/%/Vbnf_tb: $(TOP_DEPS)
 	@mkdir -p $(@D)
 	@$(VERILATOR) $(VL_SIM) $(TOP_VL) $(if $(filter boot,$*),-DBNF_CFG_BOOT) \
 	  --top-module bnf_tb -Mdir $(@D) -F $(TOP_RTL_F) -F $(TOP_CHK_F) $(TOP_CHK) \
-	  -F dv/tb/tb.f $(TOP_CPP) > $(@D)/build.log 2>&1 || \
-	  { grep -E '%Error' $(@D)/build.log | head -20; \
+	  -F dv/tb/tb.f $(TOP_CPP) > $(@D)/build.log 2>&1 && \
+	  $(call vl_cxx,$(@D),bnf_tb) >> $(@D)/build.log 2>&1 || \
+	  { grep -E '%Error|error:' $(@D)/build.log | head -20; \
 	    echo "TEST FAILED: top-$*: testbench build failed (see $(@D)/build.log)"; exit 1; }
 
 PREBUILD += $(foreach c,$(TOP_CFGS),$(BUILD)/tb/$(c)/Vbnf_tb)
 
 # $(1) test, $(2) seed, $(3) configuration
 define TOP_RULE
+TEST_BIN_top-$(1)-$(3) := $(BUILD)/tb/$(3)/Vbnf_tb
 .PHONY: test-top-$(1)-$(3)
 test-top-$(1)-$(3): $(BUILD)/tb/$(3)/Vbnf_tb
 	@mkdir -p $(BUILD)/tb/$(3)/cov
