@@ -135,6 +135,7 @@ module bnf_regs #(
     output wire [                          12:0] ctab_wr_addr,
     output wire [                          31:0] ctab_wr_data,
     input  wire [                 NUM_CODES-1:0] code_busy,
+    input  wire [                 NUM_CODES-1:0] code_reject,
     output wire [                 NUM_CODES-1:0] rg_code_loaded,
     // error log
     input  wire                                  qm_log_valid,
@@ -514,6 +515,7 @@ module bnf_regs #(
       .ctab_wr_addr   (ctab_wr_addr),
       .ctab_wr_data   (ctab_wr_data),
       .code_busy      (code_busy),
+      .code_reject    (code_reject),
       .rg_code_loaded (rg_code_loaded)
   );
 

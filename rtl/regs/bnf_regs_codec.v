@@ -48,6 +48,7 @@ module bnf_regs_codec #(
     output reg  [         12:0] ctab_wr_addr,
     output reg  [         31:0] ctab_wr_data,
     input  wire [NUM_CODES-1:0] code_busy,
+    input  wire [NUM_CODES-1:0] code_reject,
     output wire [NUM_CODES-1:0] rg_code_loaded
 );
 
@@ -126,7 +127,12 @@ module bnf_regs_codec #(
   assign im_ladder = {12'd0, cfg_soft_set, 4'd0, cfg_retry_steps};
   assign im_ctab_sel = {3'd0, ct_addr_q, 14'd0, ct_code_q};
   assign im_ctab_status = {
-    {(24 - NUM_CODES) {1'b0}}, ct_loaded_q, {(8 - NUM_CODES) {1'b0}}, code_busy
+    {(20 - NUM_CODES) {1'b0}},
+    code_reject,
+    {(4 - NUM_CODES) {1'b0}},
+    ct_loaded_q,
+    {(8 - NUM_CODES) {1'b0}},
+    code_busy
   };
 
   // Merged words are whole register images; only their field bits are stored.

@@ -221,7 +221,7 @@ module bnf_top #(
   wire    [       NUM_CODES-1:0] ms_code_busy;
   wire    [       NUM_CODES-1:0] sc_code_busy;
   // Codes the min-sum decoder's code-table copy rejected, for CTAB_STATUS[15:12]
-  // (sts_code_reject); the register file takes it once it has that input.
+  // (sts_code_reject).
   wire    [       NUM_CODES-1:0] ms_code_reject;
   wire    [NUM_CH*NUM_CODES-1:0] cs_code_busy;
   reg     [       NUM_CODES-1:0] code_busy_any;
@@ -744,6 +744,7 @@ module bnf_top #(
       .ctab_wr_addr        (ctab_wr_addr),
       .ctab_wr_data        (ctab_wr_data),
       .code_busy           (code_busy_any),
+      .code_reject         (ms_code_reject),
       .rg_code_loaded      (rg_code_loaded),
       .qm_log_valid        (qm_log_valid),
       .qm_log_ready        (qm_log_ready),
@@ -1829,9 +1830,9 @@ module bnf_top #(
   );
 
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
-  // needed; the min-sum code reject flags wait for the register file's CTAB_STATUS input.
+  // needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ms_code_reject};
+  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -46,6 +46,7 @@ module bnf_tb_regs
       .ctab_wr_addr        (rg_ctab.wr_addr),
       .ctab_wr_data        (rg_ctab.wr_data),
       .code_busy           (code_busy),
+      .code_reject         ('0),
       // outputs to the other units: not used
       .irq_cmpl            (),
       .irq_err             (),

@@ -191,6 +191,7 @@ module bnf_host_smoke_tb;
       .ctab_wr_addr        (uif.ctab_wr_addr),
       .ctab_wr_data        (uif.ctab_wr_data),
       .code_busy           (uif.code_busy),
+      .code_reject         ('0),
       .rg_code_loaded      (rg_code_loaded),
       .qm_log_valid        (qm_log_valid),
       .qm_log_ready        (qm_log_ready),
