@@ -10,9 +10,7 @@ data-out, and reports one done per operation. Ports follow the page "Interfaces"
 "Unit-to-unit interfaces"; operation kinds, micro-op types and status codes are the shared
 encodings named there.
 
-Modules: ``bnf_chseq`` (operation intake, die state, arbitration, return routing, done and
-allocation ports), ``bnf_chseq_ctx`` (one engine), ``bnf_chseq_gen`` (micro-op generator and
-micro-program table); each has a bound checker ``bnf_<module>_chk``.
+The modules and their functions are listed in "Implementation" below.
 
 Parameters
 ----------
@@ -361,6 +359,67 @@ Errors
 - program and erase fail bits: ``PROG_FAIL``, ``ERASE_FAIL`` (status byte in ``data[7:0]``);
 - write-path CRC mismatch: no confirm, FFh, busy wait, ``INT_DATA_ERR``;
 - offline die: ``DIE_OFFLINE``.
+
+Implementation
+--------------
+
+The sequencer is split by function into these modules, connected by name; a module with
+handshakes or one-hot selects has a bound checker ``<module>_chk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+     - checker
+   * - ``bnf_chseq``
+     - operation register, engine array, owner-field select for the generator, code-table
+       ``CW_BYTES`` registers, busy-timer prescaler, ``cs_code_busy``
+     - yes (port handshakes, per-engine one-hot selects, one running engine per die)
+   * - ``bnf_chseq_die``
+     - dispatch of the operation register, die state (active engine, offset set, offline,
+       resume pending), resume start, immediate done, ``cs_ctx_busy``
+     - yes
+   * - ``bnf_chseq_bus``
+     - bus arbiter: class priority, round robin per class, one data segment outstanding,
+       registered grant
+     - yes
+   * - ``bnf_chseq_ret``
+     - read-return and CRC route FIFOs, per-engine return events
+     - yes
+   * - ``bnf_chseq_done``
+     - done arbiter and ``cs_done`` register
+     - yes
+   * - ``bnf_chseq_slot``
+     - reservation (``cs_alloc``, ``cs_agnt``) and release (``cs_free``) ports
+     - yes
+   * - ``bnf_chseq_ctx``
+     - one engine: flow decisions, state, operation registers, column address, done fields
+     - yes
+   * - ``bnf_chseq_ctx_busy``
+     - an engine's busy timer and limit, ready/busy guard, poll interval
+     - no (no handshake; covered by the engine's checker)
+   * - ``bnf_chseq_ctx_slot``
+     - an engine's slot lists, grant count, release walk
+     - no (covered by the engine's checker)
+   * - ``bnf_chseq_ctx_susp``
+     - an engine's suspend bookkeeping and aux-done fields
+     - no (covered by the engine's checker)
+   * - ``bnf_chseq_ctx_rpt``
+     - an engine's result status (failure precedence), offline flag, status/ID/feature bytes
+     - no (covered by the engine's checker)
+   * - ``bnf_chseq_gen``
+     - micro-op generator: segment and step registers, step conditions and stalls, micro-op
+       payload, micro-op FIFO
+     - yes
+   * - ``bnf_chseq_gen_tab_arr``
+     - micro-program table rows of the array segments (``SEG_RDCMD``, ``SEG_RDDATA``,
+       ``SEG_FEATDATA``, ``SEG_PROG``, ``SEG_ERASE``)
+     - no (combinational table)
+   * - ``bnf_chseq_gen_tab_ctl``
+     - micro-program table rows of the control segments (reset, read ID, status, suspend,
+       poll, features, resume)
+     - no (combinational table)
 
 Not yet in RTL
 --------------

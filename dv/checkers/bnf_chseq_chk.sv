@@ -1,14 +1,12 @@
 // bnf_chseq_chk: bound checker of bnf_chseq.
 //
-// Checks the handshakes of the sequencer's ports (sources hold valid and payload until ready:
-// sd_op as received, cs_done, cs_uop, cs_alloc, cs_free as driven), that slot grants arrive only
-// for an accepted allocation, that every PHY adapter return finds its route entry (a SYNC the
-// head sync entry of its die, a status byte a byte entry, a CRC verdict a CRC entry) and that
-// returns never collide, that operations are loaded only into idle engines, that one-hot
-// selects (bus grant, done, allocation, free, load) are one-hot or zero, that every accepted
-// allocation gets exactly its count of slot grants before the next one, that the generator is
-// free when a segment is granted, and that the two engines of a die never both run operations
-// outside a suspend.
+// Checks the handshakes of the sequencer's scheduler and PHY adapter ports (sources hold valid
+// and payload until ready: sd_op as received, cs_done, cs_uop as driven), that returns never
+// collide, that operations are loaded only into idle engines, that the per-engine one-hot
+// selects (bus grant, done, allocation, free, load) are one-hot or zero, that a resume goes only
+// to a suspended engine, and that the two engines of a die never both run operations outside a
+// suspend. The allocation, free, routing, bus and done parts have their own checkers
+// (bnf_chseq_slot_chk, bnf_chseq_ret_chk, bnf_chseq_bus_chk, bnf_chseq_done_chk).
 module bnf_chseq_chk #(
     parameter int DIES_PER_CH = 4,
     parameter int NUM_TAGS    = 64,
@@ -53,23 +51,10 @@ module bnf_chseq_chk #(
     input logic                         cs_uop_rctx_vld,
     // slot release, allocation
     input logic                         cs_free_valid,
-    input logic                         cs_free_ready,
-    input logic [$clog2(BUF_SLOTS)-1:0] cs_free_slot,
     input logic                         cs_alloc_valid,
-    input logic                         cs_alloc_ready,
-    input logic                         cs_alloc_pool,
-    input logic [                  3:0] cs_alloc_n,
-    input logic                         cs_agnt_valid,
-    input logic [                  3:0] al_left_q,
     // PHY adapter returns and their routing
     input logic                         ph_st_valid,
     input logic                         ph_sync_valid,
-    input logic [             CE_W-1:0] ph_sync_ce,
-    input logic                         ph_crc_valid,
-    input logic                         rt_rd_valid,
-    input logic                         rt_head_sync,
-    input logic [               EW-1:0] rt_head_eng,
-    input logic                         rc_rd_valid,
     // engines
     input logic [             NENG-1:0] e_op_ld,
     input logic [             NENG-1:0] e_busy,
@@ -81,9 +66,7 @@ module bnf_chseq_chk #(
     input logic [             NENG-1:0] e_al_acc,
     input logic [             NENG-1:0] e_fr_ack,
     input logic [             NENG-1:0] e_susp_ld,
-    input logic [             NENG-1:0] e_resume_go,
-    input logic                         ba_gnt_vld_q,
-    input logic                         sg_busy
+    input logic [             NENG-1:0] e_resume_go
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -120,66 +103,7 @@ module bnf_chseq_chk #(
   ))
   else chk_fail($sformatf("%m: cs_uop changed before cs_uop_ready"));
 
-  a_alloc_hold :
-  assert property (@(posedge clk) disable iff (chk_off)
-      cs_alloc_valid && !cs_alloc_ready |=> cs_alloc_valid && $stable(
-      {cs_alloc_pool, cs_alloc_n}
-  ))
-  else chk_fail($sformatf("%m: cs_alloc changed before cs_alloc_ready"));
-
-  a_alloc_legal :
-  assert property (@(posedge clk) disable iff (chk_off)
-      cs_alloc_valid |-> !cs_alloc_pool && cs_alloc_n >= 4'd1 && cs_alloc_n <= 4'd8)
-  else chk_fail($sformatf("%m: allocation pool %0b n %0d", cs_alloc_pool, cs_alloc_n));
-
-  a_agnt_expected :
-  assert property (@(posedge clk) disable iff (chk_off) cs_agnt_valid |-> al_left_q != 4'd0)
-  else chk_fail($sformatf("%m: slot grant without an accepted allocation"));
-
-  // Slot credits: every accepted allocation of n slots is answered by exactly n grants before
-  // the next allocation is accepted (counted here, independently of the sequencer's counter).
-  logic [3:0] agnt_owed;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      agnt_owed <= 4'd0;
-    end else if (cs_alloc_valid && cs_alloc_ready) begin
-      agnt_owed <= cs_alloc_n;
-    end else if (cs_agnt_valid && (agnt_owed != 4'd0)) begin
-      agnt_owed <= agnt_owed - 4'd1;
-    end
-  end
-
-  a_agnt_owed :
-  assert property (@(posedge clk) disable iff (chk_off) cs_agnt_valid |-> agnt_owed != 4'd0)
-  else chk_fail($sformatf("%m: more slot grants than the allocation asked for"));
-
-  a_alloc_after_grants :
-  assert property (@(posedge clk) disable iff (chk_off)
-      cs_alloc_valid && cs_alloc_ready |-> agnt_owed == 4'd0)
-  else chk_fail($sformatf("%m: allocation accepted while %0d grants are owed", agnt_owed));
-
-  a_free_hold :
-  assert property (@(posedge clk) disable iff (chk_off)
-      cs_free_valid && !cs_free_ready |=> cs_free_valid && $stable(
-      cs_free_slot
-  ))
-  else chk_fail($sformatf("%m: cs_free changed before cs_free_ready"));
-
   // ---------------------------------------------------------------- return routing
-  a_sync_routed :
-  assert property (@(posedge clk) disable iff (chk_off)
-      ph_sync_valid |-> rt_rd_valid && rt_head_sync && (rt_head_eng[EW-1:1] == ph_sync_ce))
-  else chk_fail($sformatf("%m: SYNC of die %0d without its route entry", ph_sync_ce));
-
-  a_st_routed :
-  assert property (@(posedge clk) disable iff (chk_off)
-      ph_st_valid |-> rt_rd_valid && !rt_head_sync)
-  else chk_fail($sformatf("%m: status byte without its route entry"));
-
-  a_crc_routed :
-  assert property (@(posedge clk) disable iff (chk_off) ph_crc_valid |-> rc_rd_valid)
-  else chk_fail($sformatf("%m: CRC verdict without its route entry"));
-
   a_returns_apart :
   assert property (@(posedge clk) disable iff (chk_off) !(ph_sync_valid && ph_st_valid))
   else chk_fail($sformatf("%m: SYNC and status byte in one cycle"));
@@ -208,10 +132,6 @@ module bnf_chseq_chk #(
   a_onehot_fr_ack :
   assert property (@(posedge clk) disable iff (chk_off) $onehot0(e_fr_ack))
   else chk_fail($sformatf("%m: free acknowledge not one-hot"));
-
-  a_gen_free_at_grant :
-  assert property (@(posedge clk) disable iff (chk_off) ba_gnt_vld_q |-> !sg_busy)
-  else chk_fail($sformatf("%m: segment granted while the generator is busy"));
 
   a_resume_suspended :
   assert property (@(posedge clk) disable iff (chk_off) (e_resume_go & ~e_suspended) == '0)
@@ -283,22 +203,9 @@ bind bnf_chseq bnf_chseq_chk #(
     .cs_uop_rctx      (cs_uop_rctx),
     .cs_uop_rctx_vld  (cs_uop_rctx_vld),
     .cs_free_valid    (cs_free_valid),
-    .cs_free_ready    (cs_free_ready),
-    .cs_free_slot     (cs_free_slot),
     .cs_alloc_valid   (cs_alloc_valid),
-    .cs_alloc_ready   (cs_alloc_ready),
-    .cs_alloc_pool    (cs_alloc_pool),
-    .cs_alloc_n       (cs_alloc_n),
-    .cs_agnt_valid    (cs_agnt_valid),
-    .al_left_q        (al_left_q),
     .ph_st_valid      (ph_st_valid),
     .ph_sync_valid    (ph_sync_valid),
-    .ph_sync_ce       (ph_sync_ce),
-    .ph_crc_valid     (ph_crc_valid),
-    .rt_rd_valid      (rt_rd_valid),
-    .rt_head_sync     (rt_head_sync),
-    .rt_head_eng      (rt_head_eng),
-    .rc_rd_valid      (rc_rd_valid),
     .e_op_ld          (e_op_ld),
     .e_busy           (e_busy),
     .e_suspended      (e_suspended),
@@ -309,7 +216,5 @@ bind bnf_chseq bnf_chseq_chk #(
     .e_al_acc         (e_al_acc),
     .e_fr_ack         (e_fr_ack),
     .e_susp_ld        (e_susp_ld),
-    .e_resume_go      (e_resume_go),
-    .ba_gnt_vld_q     (ba_gnt_vld_q),
-    .sg_busy          (sg_busy)
+    .e_resume_go      (e_resume_go)
 );

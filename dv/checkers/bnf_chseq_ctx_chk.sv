@@ -171,7 +171,7 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .cx_gnt        (cx_gnt),
     .cx_seg_end    (cx_seg_end),
     .cx_seg        (cx_seg),
-    .cx_slots_got_q(cx_slots_got_q),
+    .cx_slots_got_q(sl_slots_got),
     .ev_sync       (ev_sync),
     .ev_st         (ev_st),
     .ev_crc        (ev_crc),
@@ -190,5 +190,5 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .dn_status     (dn_status),
     .dn_data       (dn_data),
     .dn_ack        (dn_ack),
-    .cx_inbusy_q   (cx_inbusy_q)
+    .cx_inbusy_q   (bt_inbusy)
 );

@@ -1,10 +1,11 @@
 // bnf_chseq: channel sequencer, one per channel (specification: "Channel sequencer").
 //
-// Function: takes die operations (sd_op_*), runs each in one of the die's two engines
-//   (bnf_chseq_ctx), interleaves the engines' bus segments through a two-class round-robin
-//   arbiter into the micro-op generator (bnf_chseq_gen, cs_uop_*), routes the PHY adapter's
-//   returns (status bytes, SYNC markers, CRC verdicts) back to their engines in order, reserves
-//   read slots (cs_alloc_*), returns unused ones (cs_free_*) and reports dones (cs_done_*).
+// Function: takes die operations (sd_op_*) into the operation register and runs each in one of
+//   the die's two engines (bnf_chseq_ctx; dispatch and die state in bnf_chseq_die), interleaves
+//   the engines' bus segments through the bus arbiter (bnf_chseq_bus) into the micro-op
+//   generator (bnf_chseq_gen, cs_uop_*), routes the PHY adapter's returns back to their engines
+//   in order (bnf_chseq_ret), reserves read slots and returns unused ones (bnf_chseq_slot,
+//   cs_alloc_*, cs_free_*) and reports dones (bnf_chseq_done, cs_done_*).
 // Handshakes: sd_op_ready = op register empty (a flop); cs_done, cs_alloc and cs_free are output
 //   registers held until their ready; cs_uop is a FIFO head. ph_* returns are pulses.
 // Latency: sd_op accepted in cycle t is loaded into its engine at t+1 (when the engine is free);
@@ -123,7 +124,6 @@ module bnf_chseq #(
     input  wire [                                            255:0] cfg_retry_set,
     input  wire [                                             11:0] cfg_soft_set
 );
-
   // Shared encodings: each module uses a subset of them.
   /* verilator lint_off UNUSEDPARAM */
   `include "bnf_defs.vh"
@@ -136,11 +136,6 @@ module bnf_chseq #(
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer NENG = 2 * DIES_PER_CH;
   localparam integer EW = $clog2(NENG);
-  localparam integer NDN = NENG + 1;  // done requesters: the engines and the immediate done
-  localparam integer DNW = $clog2(NDN);
-  localparam integer RT_W = 2 + EW + 2;  // read-return route entry: sync, data, engine, count - 1
-  localparam integer RT_DEPTH = 8;
-  localparam integer RC_DEPTH = 8;
   localparam [9:0] PRESCALE_LAST = 10'd1023;
 
   `BNF_ELAB_CHECK(g_chk_dies, DIES_PER_CH >= 2 && DIES_PER_CH <= 8 && (1 << CE_W) == DIES_PER_CH)
@@ -174,19 +169,17 @@ module bnf_chseq #(
   wire op_pop;
 
   // ---------------------------------------------------------------- die state
-  reg [D-1:0] die_act_q;  // active engine of die d: 2d + die_act_q[d]
-  reg [D-1:0] die_ofs_known_q;
-  reg [4*D-1:0] die_ofs_q;
-  reg [D-1:0] die_offline_q;
-  reg [D-1:0] die_res_pend_q;  // a resume op waits for the die's reads to end
-  reg [TAG_W*D-1:0] die_res_tag_q;
-  reg [D-1:0] ctx_busy_q;
-
-  // ---------------------------------------------------------------- immediate done register
-  reg imm_vld_q;
-  reg [3:0] imm_kind_q;
-  reg [TAG_W-1:0] imm_tag_q;
-  reg [CE_W-1:0] imm_ce_q;
+  wire [D-1:0] die_act;
+  wire [D-1:0] die_ofs_known;
+  wire [4*D-1:0] die_ofs;
+  wire [D-1:0] die_offline;
+  wire [D-1:0] die_res_pend;
+  wire [TAG_W*D-1:0] die_res_tag;
+  wire im_vld;
+  wire [3:0] im_kind;
+  wire [TAG_W-1:0] im_tag;
+  wire [CE_W-1:0] im_ce;
+  wire im_ack;
 
   // ---------------------------------------------------------------- per-engine signals
   wire [NENG-1:0] e_op_ld;
@@ -201,6 +194,7 @@ module bnf_chseq #(
   wire [NENG-1:0] e_upd_offline_clr;
   wire [NENG-1:0] e_req;
   wire [NENG-1:0] e_req_hi;
+  wire [NENG-1:0] e_req_data;
   wire [NENG-1:0] e_gnt;
   wire [NENG-1:0] e_seg_end;
   wire [4*NENG-1:0] e_seg;
@@ -248,39 +242,20 @@ module bnf_chseq #(
   wire [NENG-1:0] e_resolving;
   wire [NUM_CODES*NENG-1:0] e_code_busy;
 
-  // ---------------------------------------------------------------- dispatch decode
-  wire [EW-1:0] ds_act;  // the target die's active engine
-  wire [EW-1:0] ds_oth;  // its other engine
-  wire ds_is_susp;
-  wire ds_is_res;
-  wire ds_load;
-  wire ds_susp;
-  wire ds_res_pend;
-  wire ds_imm;
-  wire [D-1:0] rs_go;  // die whose suspended engine resumes now
-  wire [D-1:0] rs_imm;  // die whose pending resume completes with nothing suspended
-  wire [D-1:0] rs_imm_gnt;
-  wire [CE_W-1:0] rs_imm_idx;
-  wire rs_imm_any;
-  wire [CE_W-1:0] rs_imm_ce;
-
-  // ---------------------------------------------------------------- bus arbitration
-  wire [NENG-1:0] ba_req_hi;
-  wire [NENG-1:0] ba_req_lo;
-  wire [NENG-1:0] ba_gnt_hi;
-  wire [NENG-1:0] ba_gnt_lo;
-  wire [EW-1:0] ba_idx_hi;
-  wire [EW-1:0] ba_idx_lo;
-  wire ba_any_hi;
-  wire ba_any;
-  wire ba_free;
-  reg ba_gnt_vld_q;
-  reg ba_data_busy_q;  // a data segment is granted and its SYNC is outstanding
-  wire [NENG-1:0] e_req_data;
-  reg [EW-1:0] ba_gnt_idx_q;
+  // ---------------------------------------------------------------- bus, generator, routing
+  wire ba_gnt_vld;
+  wire [EW-1:0] ba_gnt_idx;
   wire sg_busy;
   wire sg_end;
   wire [EW-1:0] sg_end_eng;
+  wire rt_push;
+  wire rt_sync;
+  wire rt_data;
+  wire [1:0] rt_cnt_m1;
+  wire rt_wr_ready;
+  wire rc_push;
+  wire rc_wr_ready;
+  wire data_sync_ret;
 
   // ---------------------------------------------------------------- owner fields (muxed)
   reg [3:0] mx_seg;
@@ -303,57 +278,6 @@ module bnf_chseq #(
   reg [3:0] mx_crc_cnt;
   reg mx_crc_bad;
 
-  // ---------------------------------------------------------------- return routing
-  wire rt_push;
-  wire rt_sync;
-  wire rt_data;
-  wire rt_head_data;
-  wire [1:0] rt_cnt_m1;
-  wire rt_wr_ready;
-  wire rt_rd_valid;
-  wire [RT_W-1:0] rt_rd_data;
-  wire rt_pop;
-  wire [$clog2(RT_DEPTH):0] rt_count;
-  wire rt_head_sync;
-  wire [EW-1:0] rt_head_eng;
-  wire [1:0] rt_head_cnt;
-  reg [1:0] rt_st_cnt_q;
-  wire rt_st_last;
-  wire rc_push;
-  wire rc_wr_ready;
-  wire rc_rd_valid;
-  wire [EW-1:0] rc_rd_data;
-  wire [$clog2(RC_DEPTH):0] rc_count;
-
-  // ---------------------------------------------------------------- done, alloc, free ports
-  wire [NDN-1:0] dn_req_all;
-  wire [NDN-1:0] dn_gnt;
-  wire [DNW-1:0] dn_gnt_idx;
-  wire dn_load;
-  reg dn_vld_q;
-  reg [CE_W-1:0] dn_ce_q;
-  reg [3:0] dn_kind_q;
-  reg [TAG_W-1:0] dn_tag_q;
-  reg [TAG_W-1:0] dn_tag2_q;
-  reg dn_mp_q;
-  reg [7:0] dn_status_q;
-  reg [31:0] dn_data_q;
-  reg dn_offline_q;
-  reg dn_susp_done_q;
-  wire [NENG-1:0] al_gnt;
-  wire [EW-1:0] al_gnt_idx;
-  wire al_load;
-  reg al_vld_q;
-  reg [EW-1:0] al_eng_q;
-  reg [3:0] al_n_q;
-  reg [3:0] al_left_q;
-  wire [NENG-1:0] fr_gnt;
-  wire [EW-1:0] fr_gnt_idx;
-  wire fr_load;
-  reg fr_vld_q;
-  reg [EW-1:0] fr_eng_q;
-  reg [SLOT_W-1:0] fr_slot_q;
-
   // ---------------------------------------------------------------- code table, time base
   reg [NUM_CODES*16-1:0] ct_cwb_q;
   wire [3:0] ct_shift;
@@ -361,14 +285,12 @@ module bnf_chseq #(
   reg [9:0] pre_cnt_q;
   reg pre_tick_q;
 
-  // Inputs and cell outputs this module does not need: the cache field (cache reads run as
-  // plain reads), the high status byte (the PHY returns a byte in the low half), the code
-  // header fields other than z_log2 and n_b, tCCS (no column-change segment yet), ph_sync_ce
-  // (checked against the route FIFO by the checker), one-hot grants (the indices are used) and
-  // FIFO counts and valids (the route FIFOs are never read empty, which the checker asserts).
+  // Inputs this module does not need: the cache field (cache reads run as plain reads), the
+  // high status byte (the PHY returns a byte in the low half), the code header fields other
+  // than z_log2 and n_b, tCCS (no column-change segment yet), the pending-resume bits and the
+  // active-engine bits (used inside the dispatch).
   wire unused_ok = &{1'b0, sd_op_cache, ph_st_data[15:8], ctab_wr_data[31:26], ctab_wr_data[15:4],
-                     cfg_t_ccs, ph_sync_ce, rs_imm_gnt, ba_gnt_hi, ba_gnt_lo, rt_rd_valid, rt_count,
-                     rt_head_sync, rc_rd_valid, rc_count, dn_gnt_idx, al_gnt, fr_gnt};
+                     cfg_t_ccs, die_res_pend, die_act};
 
   // ================================================================ operation intake
   assign sd_op_ready = !op_vld_q;
@@ -411,156 +333,47 @@ module bnf_chseq #(
     end
   end
 
-  // ================================================================ dispatch
-  // A normal operation goes to the die's active engine once it is idle. A suspend goes to the
-  // engine holding a program or erase (the other engine becomes active); with none, it
-  // completes at once with susp_done. A resume waits in the die's resume-pending bit.
-  assign ds_act = {op_ce_q, die_act_q[op_ce_q]};
-  assign ds_oth = {op_ce_q, !die_act_q[op_ce_q]};
-  assign ds_is_susp = (op_kind_q == OPK_SUSPEND);
-  assign ds_is_res = (op_kind_q == OPK_RESUME);
-
-  assign ds_load = op_vld_q && !ds_is_susp && !ds_is_res && !e_busy[ds_act];
-  assign ds_susp = op_vld_q && ds_is_susp && e_holds_pe[ds_act] && !e_busy[ds_oth];
-  assign ds_res_pend = op_vld_q && ds_is_res && !die_res_pend_q[op_ce_q] &&
-                       (e_suspended[ds_oth] || e_resolving[ds_oth]);
-  assign ds_imm = op_vld_q && !imm_vld_q &&
-                  ((ds_is_susp && !e_holds_pe[ds_act] && !e_resolving[ds_act]) ||
-                   (ds_is_res && !e_suspended[ds_oth] && !e_resolving[ds_oth]));
-  assign op_pop = ds_load || ds_susp || ds_res_pend || ds_imm;
-
-  genvar ge;
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_ctl
-      assign e_op_ld[ge]     = ds_load && (ds_act == ge);
-      assign e_susp_ld[ge]   = ds_susp && (ds_act == ge);
-      assign e_resume_go[ge] = rs_go[ge/2] && (die_act_q[ge/2] != ((ge % 2) == 1));
-      // The new active engine waits until the other one has resolved its suspend.
-      assign e_gate[ge]      = e_resolving[ge^1];
-    end
-  endgenerate
-
-  // Pending resumes: the suspended engine resumes once the die's active engine is idle; if
-  // the operation finished before it was suspended, the resume completes at once.
-  genvar gd;
-  generate
-    for (gd = 0; gd < D; gd = gd + 1) begin : g_die_res
-      wire rd_act_busy;
-      wire rd_oth_busy;
-      wire rd_oth_susp;
-      assign rd_act_busy = e_busy[2*gd+(die_act_q[gd]?1 : 0)];
-      assign rd_oth_busy = e_busy[2*gd+(die_act_q[gd]?0 : 1)];
-      assign rd_oth_susp = e_suspended[2*gd+(die_act_q[gd]?0 : 1)];
-      assign rs_go[gd]   = die_res_pend_q[gd] && rd_oth_susp && !rd_act_busy;
-      assign rs_imm[gd]  = die_res_pend_q[gd] && !rd_oth_busy;
-    end
-  endgenerate
-
-  bnf_arb_prio #(
-      .N(D)
-  ) u_rs_imm_prio (
-      .req    (rs_imm),
-      .gnt    (rs_imm_gnt),
-      .gnt_idx(rs_imm_idx)
+  // ================================================================ dispatch and die state
+  bnf_chseq_die #(
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS)
+  ) u_die (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_vld           (op_vld_q),
+      .op_kind          (op_kind_q),
+      .op_ce            (op_ce_q),
+      .op_tag           (op_tag_q),
+      .op_pop           (op_pop),
+      .e_op_ld          (e_op_ld),
+      .e_susp_ld        (e_susp_ld),
+      .e_resume_go      (e_resume_go),
+      .e_gate           (e_gate),
+      .e_busy           (e_busy),
+      .e_holds_pe       (e_holds_pe),
+      .e_suspended      (e_suspended),
+      .e_resolving      (e_resolving),
+      .e_upd_ofs        (e_upd_ofs),
+      .e_upd_ofs_val    (e_upd_ofs_val),
+      .e_upd_unknown    (e_upd_unknown),
+      .e_upd_offline_set(e_upd_offline_set),
+      .e_upd_offline_clr(e_upd_offline_clr),
+      .die_act          (die_act),
+      .die_ofs_known    (die_ofs_known),
+      .die_ofs          (die_ofs),
+      .die_offline      (die_offline),
+      .die_res_pend     (die_res_pend),
+      .die_res_tag      (die_res_tag),
+      .cs_ctx_busy      (cs_ctx_busy),
+      .im_vld           (im_vld),
+      .im_kind          (im_kind),
+      .im_tag           (im_tag),
+      .im_ce            (im_ce),
+      .im_ack           (im_ack)
   );
 
-  assign rs_imm_any = |rs_imm && !imm_vld_q && !ds_imm;
-  assign rs_imm_ce  = rs_imm_idx;
-
-  // ================================================================ die state
-  generate
-    for (gd = 0; gd < D; gd = gd + 1) begin : g_die_state
-      wire dsu_flip;
-      wire dsu_unknown;
-      wire dsu_res_set;
-      wire dsu_res_clr;
-      assign dsu_flip    = (ds_susp && (op_ce_q == gd)) || rs_go[gd];
-      assign dsu_unknown = e_upd_unknown[2*gd] || e_upd_unknown[2*gd+1];
-      assign dsu_res_set = ds_res_pend && (op_ce_q == gd);
-      assign dsu_res_clr = rs_go[gd] || (rs_imm_any && (rs_imm_idx == gd));
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          die_act_q[gd]       <= 1'b0;
-          die_ofs_known_q[gd] <= 1'b1;
-          die_ofs_q[4*gd+:4]  <= OSET_DEFAULT;
-          die_offline_q[gd]   <= 1'b0;
-          die_res_pend_q[gd]  <= 1'b0;
-        end else begin
-          if (dsu_flip) begin
-            die_act_q[gd] <= !die_act_q[gd];
-          end
-          if (dsu_unknown) begin
-            die_ofs_known_q[gd] <= 1'b0;
-          end else if (e_upd_ofs[2*gd]) begin
-            die_ofs_known_q[gd] <= 1'b1;
-            die_ofs_q[4*gd+:4]  <= e_upd_ofs_val[8*gd+:4];
-          end else if (e_upd_ofs[2*gd+1]) begin
-            die_ofs_known_q[gd] <= 1'b1;
-            die_ofs_q[4*gd+:4]  <= e_upd_ofs_val[8*gd+4+:4];
-          end
-          if (e_upd_offline_set[2*gd] || e_upd_offline_set[2*gd+1]) begin
-            die_offline_q[gd] <= 1'b1;
-          end else if (e_upd_offline_clr[2*gd] || e_upd_offline_clr[2*gd+1]) begin
-            die_offline_q[gd] <= 1'b0;
-          end
-          if (dsu_res_set) begin
-            die_res_pend_q[gd] <= 1'b1;
-          end else if (dsu_res_clr) begin
-            die_res_pend_q[gd] <= 1'b0;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (dsu_res_set) begin
-          die_res_tag_q[TAG_W*gd+:TAG_W] <= op_tag_q;
-        end
-      end
-
-      // Context busy: the active engine, a pending resume, an unresolved suspend, or an
-      // operation for the die waiting in the op register.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ctx_busy_q[gd] <= 1'b0;
-        end else begin
-          ctx_busy_q[gd] <= g_die_res[gd].rd_act_busy || die_res_pend_q[gd] ||
-                            (g_die_res[gd].rd_oth_busy && !g_die_res[gd].rd_oth_susp) ||
-                            (op_vld_q && (op_ce_q == gd) && !ds_is_susp && !ds_is_res);
-        end
-      end
-    end
-  endgenerate
-  assign cs_ctx_busy = ctx_busy_q;
-
-  // ================================================================ immediate done
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      imm_vld_q  <= 1'b0;
-      imm_kind_q <= OPK_SUSPEND;
-      imm_ce_q   <= {CE_W{1'b0}};
-    end else if (ds_imm) begin
-      imm_vld_q  <= 1'b1;
-      imm_kind_q <= op_kind_q;
-      imm_ce_q   <= op_ce_q;
-    end else if (rs_imm_any) begin
-      imm_vld_q  <= 1'b1;
-      imm_kind_q <= OPK_RESUME;
-      imm_ce_q   <= rs_imm_ce;
-    end else if (dn_load && dn_gnt[NENG]) begin
-      imm_vld_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ds_imm) begin
-      imm_tag_q <= op_tag_q;
-    end else if (rs_imm_any) begin
-      imm_tag_q <= die_res_tag_q[TAG_W*rs_imm_idx+:TAG_W];
-    end
-  end
-
   // ================================================================ engines
+  genvar ge;
   generate
     for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng
       localparam integer DIE = ge / 2;
@@ -593,11 +406,11 @@ module bnf_chseq #(
           .op_slots2           (op_slots2_q),
           .susp_ld             (e_susp_ld[ge]),
           .resume_go           (e_resume_go[ge]),
-          .aux_tag             (e_susp_ld[ge] ? op_tag_q : die_res_tag_q[TAG_W*DIE+:TAG_W]),
+          .aux_tag             (e_susp_ld[ge] ? op_tag_q : die_res_tag[TAG_W*DIE+:TAG_W]),
           .gate                (e_gate[ge]),
-          .die_ofs_known       (die_ofs_known_q[DIE]),
-          .die_ofs             (die_ofs_q[4*DIE+:4]),
-          .die_offline         (die_offline_q[DIE]),
+          .die_ofs_known       (die_ofs_known[DIE]),
+          .die_ofs             (die_ofs[4*DIE+:4]),
+          .die_offline         (die_offline[DIE]),
           .die_reset_other     (e_upd_reset[ge^1]),
           .upd_ofs             (e_upd_ofs[ge]),
           .upd_ofs_val         (e_upd_ofs_val[4*ge+:4]),
@@ -670,101 +483,54 @@ module bnf_chseq #(
           .cx_resolving        (e_resolving[ge]),
           .cx_code_busy        (e_code_busy[NUM_CODES*ge+:NUM_CODES])
       );
-    end
-  endgenerate
-
-  // ================================================================ bus arbitration
-  // High class (read command phases, suspend, resume) first; round robin within each class.
-  // One data segment (codeword data-in or data-out) at a time: the next is granted only after
-  // the previous one's closing SYNC has come back, so a read command phase that becomes ready
-  // meanwhile is never queued behind more than the data transfer already on the bus (the
-  // micro-op FIFOs would otherwise hold several transfers and delay it by each of them).
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_data
+      // Data segments are held back by the bus arbiter while another one is outstanding.
       assign e_req_data[ge] = (e_seg[4*ge+:4] == SEG_RDDATA) || (e_seg[4*ge+:4] == SEG_PROG);
     end
   endgenerate
 
-  assign ba_req_hi = e_req & e_req_hi;
-  assign ba_req_lo = e_req & ~e_req_hi & ~(ba_data_busy_q ? e_req_data : {NENG{1'b0}});
-  assign ba_any_hi = |ba_req_hi;
-  assign ba_any    = ba_any_hi || (|ba_req_lo);
-  assign ba_free   = !sg_busy && !ba_gnt_vld_q;
-
-  bnf_arb_rr #(
-      .N(NENG)
-  ) u_arb_hi (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ba_req_hi),
-      .gnt    (ba_gnt_hi),
-      .gnt_idx(ba_idx_hi),
-      .adv    (ba_free && ba_any_hi)
+  // ================================================================ bus arbitration
+  bnf_chseq_bus #(
+      .NENG(NENG)
+  ) u_bus (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .e_req        (e_req),
+      .e_req_hi     (e_req_hi),
+      .e_req_data   (e_req_data),
+      .e_gnt        (e_gnt),
+      .e_seg_end    (e_seg_end),
+      .ba_gnt_vld   (ba_gnt_vld),
+      .ba_gnt_idx   (ba_gnt_idx),
+      .sg_busy      (sg_busy),
+      .sg_end       (sg_end),
+      .sg_end_eng   (sg_end_eng),
+      .data_sync_ret(data_sync_ret)
   );
-
-  bnf_arb_rr #(
-      .N(NENG)
-  ) u_arb_lo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ba_req_lo),
-      .gnt    (ba_gnt_lo),
-      .gnt_idx(ba_idx_lo),
-      .adv    (ba_free && !ba_any_hi)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ba_gnt_vld_q <= 1'b0;
-      ba_gnt_idx_q <= {EW{1'b0}};
-    end else if (ba_free && ba_any) begin
-      ba_gnt_vld_q <= 1'b1;
-      ba_gnt_idx_q <= ba_any_hi ? ba_idx_hi : ba_idx_lo;
-    end else begin
-      ba_gnt_vld_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ba_data_busy_q <= 1'b0;
-    end else if (ba_gnt_vld_q && e_req_data[ba_gnt_idx_q]) begin
-      ba_data_busy_q <= 1'b1;
-    end else if (ph_sync_valid && rt_head_data) begin
-      ba_data_busy_q <= 1'b0;
-    end
-  end
-
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_bus
-      assign e_gnt[ge]     = ba_gnt_vld_q && (ba_gnt_idx_q == ge);
-      assign e_seg_end[ge] = sg_end && (sg_end_eng == ge);
-    end
-  endgenerate
 
   // Owner fields for the generator, selected by the registered grant.
   always @* begin
-    mx_seg       = e_seg[4*ba_gnt_idx_q+:4];
-    mx_ofs       = e_ofs[ba_gnt_idx_q];
-    mx_ofs_idx   = e_ofs_idx[4*ba_gnt_idx_q+:4];
-    mx_row       = e_row[20*ba_gnt_idx_q+:20];
-    mx_col       = e_col[16*ba_gnt_idx_q+:16];
-    mx_cw_first  = e_cw_first[3*ba_gnt_idx_q+:3];
-    mx_cw_n      = e_cw_n[4*ba_gnt_idx_q+:4];
-    mx_slot_base = e_slot_base[3*ba_gnt_idx_q+:3];
-    mx_slots     = e_slots[8*SLOT_W*ba_gnt_idx_q+:8*SLOT_W];
-    mx_tag       = e_tag[TAG_W*ba_gnt_idx_q+:TAG_W];
-    mx_code      = e_code[2*ba_gnt_idx_q+:2];
-    mx_rctx      = e_rctx[SLOT_W*ba_gnt_idx_q+:SLOT_W];
-    mx_rctx_vld  = e_rctx_vld[ba_gnt_idx_q];
-    mx_nwords    = e_nwords[16*ba_gnt_idx_q+:16];
-    mx_faddr     = e_faddr[8*ba_gnt_idx_q+:8];
-    mx_fdata     = e_fdata[32*ba_gnt_idx_q+:32];
-    mx_ce        = ba_gnt_idx_q[EW-1:1];
+    mx_seg       = e_seg[4*ba_gnt_idx+:4];
+    mx_ofs       = e_ofs[ba_gnt_idx];
+    mx_ofs_idx   = e_ofs_idx[4*ba_gnt_idx+:4];
+    mx_row       = e_row[20*ba_gnt_idx+:20];
+    mx_col       = e_col[16*ba_gnt_idx+:16];
+    mx_cw_first  = e_cw_first[3*ba_gnt_idx+:3];
+    mx_cw_n      = e_cw_n[4*ba_gnt_idx+:4];
+    mx_slot_base = e_slot_base[3*ba_gnt_idx+:3];
+    mx_slots     = e_slots[8*SLOT_W*ba_gnt_idx+:8*SLOT_W];
+    mx_tag       = e_tag[TAG_W*ba_gnt_idx+:TAG_W];
+    mx_code      = e_code[2*ba_gnt_idx+:2];
+    mx_rctx      = e_rctx[SLOT_W*ba_gnt_idx+:SLOT_W];
+    mx_rctx_vld  = e_rctx_vld[ba_gnt_idx];
+    mx_nwords    = e_nwords[16*ba_gnt_idx+:16];
+    mx_faddr     = e_faddr[8*ba_gnt_idx+:8];
+    mx_fdata     = e_fdata[32*ba_gnt_idx+:32];
+    mx_ce        = ba_gnt_idx[EW-1:1];
     mx_crc_cnt   = e_crc_cnt[4*sg_end_eng+:4];
     mx_crc_bad   = e_crc_bad[sg_end_eng];
   end
 
+  // ================================================================ micro-op generator
   bnf_chseq_gen #(
       .DIES_PER_CH(DIES_PER_CH),
       .NUM_TAGS   (NUM_TAGS),
@@ -773,8 +539,8 @@ module bnf_chseq #(
   ) u_gen (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .sg_start            (ba_gnt_vld_q),
-      .sg_eng              (ba_gnt_idx_q),
+      .sg_start            (ba_gnt_vld),
+      .sg_eng              (ba_gnt_idx),
       .sg_seg              (mx_seg),
       .sg_ce               (mx_ce),
       .sg_ofs              (mx_ofs),
@@ -833,216 +599,92 @@ module bnf_chseq #(
   );
 
   // ================================================================ return routing
-  // Status bytes and SYNC markers come back in micro-op order: each one belongs to the head
-  // entry of the read-return route FIFO; CRC verdicts likewise to the CRC route FIFO's head.
-  bnf_fifo_sync #(
-      .WIDTH(RT_W),
-      .DEPTH(RT_DEPTH)
-  ) u_rt_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(rt_push),
-      .wr_ready(rt_wr_ready),
-      .wr_data ({rt_sync, rt_data, sg_end_eng, rt_cnt_m1}),
-      .rd_valid(rt_rd_valid),
-      .rd_ready(rt_pop),
-      .rd_data (rt_rd_data),
-      .count   (rt_count)
+  bnf_chseq_ret #(
+      .NENG(NENG)
+  ) u_ret (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rt_push      (rt_push),
+      .rt_sync      (rt_sync),
+      .rt_data      (rt_data),
+      .rt_cnt_m1    (rt_cnt_m1),
+      .rt_eng       (sg_end_eng),
+      .rt_ready     (rt_wr_ready),
+      .rc_push      (rc_push),
+      .rc_ready     (rc_wr_ready),
+      .ph_st_valid  (ph_st_valid),
+      .ph_sync_valid(ph_sync_valid),
+      .ph_sync_ce   (ph_sync_ce),
+      .ph_crc_valid (ph_crc_valid),
+      .e_ev_sync    (e_ev_sync),
+      .e_ev_st      (e_ev_st),
+      .e_ev_st_last (e_ev_st_last),
+      .e_ev_crc     (e_ev_crc),
+      .data_sync_ret(data_sync_ret)
   );
-
-  assign {rt_head_sync, rt_head_data, rt_head_eng, rt_head_cnt} = rt_rd_data;
-  assign rt_st_last = (rt_st_cnt_q == rt_head_cnt);
-  assign rt_pop = ph_sync_valid || (ph_st_valid && rt_st_last);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rt_st_cnt_q <= 2'd0;
-    end else if (ph_st_valid) begin
-      rt_st_cnt_q <= rt_st_last ? 2'd0 : rt_st_cnt_q + 2'd1;
-    end
-  end
-
-  bnf_fifo_sync #(
-      .WIDTH(EW),
-      .DEPTH(RC_DEPTH)
-  ) u_rc_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(rc_push),
-      .wr_ready(rc_wr_ready),
-      .wr_data (sg_end_eng),
-      .rd_valid(rc_rd_valid),
-      .rd_ready(ph_crc_valid),
-      .rd_data (rc_rd_data),
-      .count   (rc_count)
-  );
-
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_ret
-      assign e_ev_sync[ge]    = ph_sync_valid && (rt_head_eng == ge);
-      assign e_ev_st[ge]      = ph_st_valid && (rt_head_eng == ge);
-      assign e_ev_st_last[ge] = rt_st_last;
-      assign e_ev_crc[ge]     = ph_crc_valid && (rc_rd_data == ge);
-    end
-  endgenerate
 
   // ================================================================ done port
-  assign dn_req_all = {imm_vld_q, e_dn_req};
-  assign dn_load    = (!dn_vld_q || cs_done_ready) && (|dn_req_all);
-
-  bnf_arb_rr #(
-      .N(NDN)
-  ) u_arb_done (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (dn_req_all),
-      .gnt    (dn_gnt),
-      .gnt_idx(dn_gnt_idx),
-      .adv    (dn_load)
+  bnf_chseq_done #(
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS)
+  ) u_done (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .e_dn_req         (e_dn_req),
+      .e_dn_kind        (e_dn_kind),
+      .e_dn_tag         (e_dn_tag),
+      .e_dn_tag2        (e_dn_tag2),
+      .e_dn_mp          (e_dn_mp),
+      .e_dn_status      (e_dn_status),
+      .e_dn_data        (e_dn_data),
+      .e_dn_offline     (e_dn_offline),
+      .e_dn_susp_done   (e_dn_susp_done),
+      .e_dn_ack         (e_dn_ack),
+      .im_vld           (im_vld),
+      .im_kind          (im_kind),
+      .im_tag           (im_tag),
+      .im_ce            (im_ce),
+      .im_ack           (im_ack),
+      .cs_done_valid    (cs_done_valid),
+      .cs_done_ready    (cs_done_ready),
+      .cs_done_ce       (cs_done_ce),
+      .cs_done_kind     (cs_done_kind),
+      .cs_done_tag      (cs_done_tag),
+      .cs_done_tag2     (cs_done_tag2),
+      .cs_done_mp       (cs_done_mp),
+      .cs_done_status   (cs_done_status),
+      .cs_done_data     (cs_done_data),
+      .cs_done_offline  (cs_done_offline),
+      .cs_done_susp_done(cs_done_susp_done)
   );
 
-  assign e_dn_ack = dn_load ? dn_gnt[NENG-1:0] : {NENG{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dn_vld_q <= 1'b0;
-    end else if (dn_load) begin
-      dn_vld_q <= 1'b1;
-    end else if (cs_done_ready) begin
-      dn_vld_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dn_load) begin
-      if (dn_gnt[NENG]) begin
-        dn_ce_q        <= imm_ce_q;
-        dn_kind_q      <= imm_kind_q;
-        dn_tag_q       <= imm_tag_q;
-        dn_tag2_q      <= imm_tag_q;
-        dn_mp_q        <= 1'b0;
-        dn_status_q    <= ST_OK;
-        dn_data_q      <= 32'h0;
-        dn_offline_q   <= 1'b0;
-        dn_susp_done_q <= (imm_kind_q == OPK_SUSPEND);
-      end else begin
-        dn_ce_q        <= dn_gnt_idx[EW-1:1];
-        dn_kind_q      <= e_dn_kind[4*dn_gnt_idx[EW-1:0]+:4];
-        dn_tag_q       <= e_dn_tag[TAG_W*dn_gnt_idx[EW-1:0]+:TAG_W];
-        dn_tag2_q      <= e_dn_tag2[TAG_W*dn_gnt_idx[EW-1:0]+:TAG_W];
-        dn_mp_q        <= e_dn_mp[dn_gnt_idx[EW-1:0]];
-        dn_status_q    <= e_dn_status[8*dn_gnt_idx[EW-1:0]+:8];
-        dn_data_q      <= e_dn_data[32*dn_gnt_idx[EW-1:0]+:32];
-        dn_offline_q   <= e_dn_offline[dn_gnt_idx[EW-1:0]];
-        dn_susp_done_q <= e_dn_susp_done[dn_gnt_idx[EW-1:0]];
-      end
-    end
-  end
-
-  assign cs_done_valid     = dn_vld_q;
-  assign cs_done_ce        = dn_ce_q;
-  assign cs_done_kind      = dn_kind_q;
-  assign cs_done_tag       = dn_tag_q;
-  assign cs_done_tag2      = dn_tag2_q;
-  assign cs_done_mp        = dn_mp_q;
-  assign cs_done_status    = dn_status_q;
-  assign cs_done_data      = dn_data_q;
-  assign cs_done_offline   = dn_offline_q;
-  assign cs_done_susp_done = dn_susp_done_q;
-
-  // ================================================================ slot reservation
-  // One request at a time: the next is presented only after the previous grant's slots have
-  // all arrived, so cs_agnt always belongs to al_eng_q.
-  assign al_load           = !al_vld_q && (al_left_q == 4'd0) && (|e_al_req);
-
-  bnf_arb_rr #(
-      .N(NENG)
-  ) u_arb_alloc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (e_al_req),
-      .gnt    (al_gnt),
-      .gnt_idx(al_gnt_idx),
-      .adv    (al_load)
+  // ================================================================ slot reservation, release
+  bnf_chseq_slot #(
+      .NENG     (NENG),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .e_al_req      (e_al_req),
+      .e_al_n        (e_al_n),
+      .e_al_acc      (e_al_acc),
+      .e_agnt        (e_agnt),
+      .e_fr_req      (e_fr_req),
+      .e_fr_slot     (e_fr_slot),
+      .e_fr_ack      (e_fr_ack),
+      .cs_alloc_valid(cs_alloc_valid),
+      .cs_alloc_ready(cs_alloc_ready),
+      .cs_alloc_pool (cs_alloc_pool),
+      .cs_alloc_n    (cs_alloc_n),
+      .cs_agnt_valid (cs_agnt_valid),
+      .cs_free_valid (cs_free_valid),
+      .cs_free_ready (cs_free_ready),
+      .cs_free_slot  (cs_free_slot)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_vld_q  <= 1'b0;
-      al_eng_q  <= {EW{1'b0}};
-      al_n_q    <= 4'd0;
-      al_left_q <= 4'd0;
-    end else begin
-      if (al_load) begin
-        al_vld_q <= 1'b1;
-        al_eng_q <= al_gnt_idx;
-        al_n_q   <= e_al_n[4*al_gnt_idx+:4];
-      end else if (al_vld_q && cs_alloc_ready) begin
-        al_vld_q <= 1'b0;
-      end
-      if (al_vld_q && cs_alloc_ready) begin
-        al_left_q <= al_n_q;
-      end else if (cs_agnt_valid && (al_left_q != 4'd0)) begin
-        al_left_q <= al_left_q - 4'd1;
-      end
-    end
-  end
-
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_alloc
-      assign e_al_acc[ge] = al_vld_q && cs_alloc_ready && (al_eng_q == ge);
-      assign e_agnt[ge]   = cs_agnt_valid && (al_eng_q == ge);
-    end
-  endgenerate
-
-  assign cs_alloc_valid = al_vld_q;
-  assign cs_alloc_pool  = 1'b0;
-  assign cs_alloc_n     = al_n_q;
-
-  // ================================================================ slot release
-  assign fr_load        = !fr_vld_q && (|e_fr_req);
-
-  bnf_arb_rr #(
-      .N(NENG)
-  ) u_arb_free (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (e_fr_req),
-      .gnt    (fr_gnt),
-      .gnt_idx(fr_gnt_idx),
-      .adv    (fr_load)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fr_vld_q <= 1'b0;
-      fr_eng_q <= {EW{1'b0}};
-    end else if (fr_load) begin
-      fr_vld_q <= 1'b1;
-      fr_eng_q <= fr_gnt_idx;
-    end else if (cs_free_ready) begin
-      fr_vld_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fr_load) begin
-      fr_slot_q <= e_fr_slot[SLOT_W*fr_gnt_idx+:SLOT_W];
-    end
-  end
-
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_free
-      assign e_fr_ack[ge] = fr_vld_q && cs_free_ready && (fr_eng_q == ge);
-    end
-  endgenerate
-
-  assign cs_free_valid = fr_vld_q;
-  assign cs_free_slot = fr_slot_q;
 
   // ================================================================ code table, time base
   // CW_BYTES = n_b << (z_log2 - 3) of each code, captured from header word 0.
-  assign ct_shift = (ctab_wr_data[3:0] > 4'd3) ? ctab_wr_data[3:0] - 4'd3 : 4'd0;
+  assign ct_shift   = (ctab_wr_data[3:0] > 4'd3) ? ctab_wr_data[3:0] - 4'd3 : 4'd0;
   assign ct_cwb_new = {6'h00, ctab_wr_data[25:16]} << ct_shift;
 
   genvar gk;

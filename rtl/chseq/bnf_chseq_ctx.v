@@ -9,6 +9,9 @@
 // Handshakes: op_ld only while idle; al_req/al_n held until al_acc; fr_req/fr_slot held until
 //   fr_ack; dn_req and the dn_* fields held until dn_ack; cx_req held until cx_gnt.
 // Latency: op_ld to the first bus request: 3 cycles (two column shift-and-add steps).
+// Parts: busy supervision (bnf_chseq_ctx_busy), slot list (bnf_chseq_ctx_slot), suspend
+//   bookkeeping (bnf_chseq_ctx_susp), result and report fields (bnf_chseq_ctx_rpt); the flow
+//   decisions, the state and the operation registers are here.
 // Timing: every output is a register or a small mux of registers; the busy time-out compare is
 //   16 bits against a 4:1 selected limit.
 `include "bnf_assert.vh"
@@ -141,24 +144,9 @@ module bnf_chseq_ctx #(
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
-  localparam [15:0] TIMER_MAX = 16'hFFFF;
 
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 4)
-
-  // Precedence of the failure codes of one done (lower wins); "Interfaces", "Status codes".
-  function [2:0] f_rank(input [7:0] st);
-    begin
-      case (st)
-        ST_DIE_OFFLINE:  f_rank = 3'd1;
-        ST_TIMEOUT:      f_rank = 3'd2;
-        ST_INT_DATA_ERR: f_rank = 3'd3;
-        ST_PROG_FAIL:    f_rank = 3'd4;
-        ST_ERASE_FAIL:   f_rank = 3'd5;
-        default:         f_rank = 3'd7;
-      endcase
-    end
-  endfunction
 
   // First segment of an operation kind.
   function [3:0] f_first_seg(input [3:0] kind);
@@ -187,26 +175,8 @@ module bnf_chseq_ctx #(
   reg  [         1:0] cx_sub_q;  // sub-read of a soft read
   reg                 cx_recov_q;  // busy wait of a time-out reset
   reg  [         3:0] cx_retry_q;
-  reg  [        15:0] cx_timer_q;
-  reg                 cx_inbusy_q;  // busy timer running
-  reg  [         1:0] cx_guard_q;
-  reg  [        15:0] cx_poll_q;
-  reg  [         1:0] cx_st_idx_q;
   reg  [         3:0] cx_crc_cnt_q;
   reg                 cx_crc_bad_q;
-  reg  [         7:0] cx_result_q;
-  reg                 cx_offline_q;
-  reg                 cx_susp_pend_q;  // a suspend op waits to be resolved
-  reg                 cx_susp_run_q;  // the suspend command has been issued
-  reg                 cx_susp_fin_q;  // the operation finished before it was suspended
-  reg                 cx_susp_lost_q;  // the die was reset while suspended
-  reg                 cx_aux_res_q;  // the pending aux done is a resume (else a suspend)
-  reg  [         3:0] cx_aux_ret_q;  // state after the aux done
-  reg  [         3:0] cx_gnt_cnt_q;
-  reg                 cx_slots_got_q;
-  reg  [         3:0] cx_fr_idx_q;
-  reg  [         3:0] cx_fr_end_q;
-  reg                 cx_fr_src2_q;  // free from the second plane's slot list
 
   // ---------------------------------------------------------------- datapath registers
   reg  [   TAG_W-1:0] cx_tag_q;
@@ -223,12 +193,8 @@ module bnf_chseq_ctx #(
   reg                 cx_rctx_vld_q;
   reg  [         7:0] cx_faddr_q;
   reg  [        31:0] cx_fdata_q;
-  reg  [8*SLOT_W-1:0] cx_slots_q;
-  reg  [8*SLOT_W-1:0] cx_slots2_q;
   reg  [        15:0] cx_col_q;
   reg  [        15:0] cx_col_part_q;
-  reg  [        31:0] cx_data_q;
-  reg  [   TAG_W-1:0] cx_aux_tag_q;
 
   // ---------------------------------------------------------------- derived values
   wire [        19:0] w_row;
@@ -239,9 +205,6 @@ module bnf_chseq_ctx #(
   wire [         3:0] w_want_raw;
   wire [         3:0] w_want;
   wire                w_need_ofs;
-  wire [        15:0] w_limit;
-  wire                w_timeout;
-  wire                w_rb_ready;
   wire                w_pe;
   wire                w_seg_hi;
   wire                w_seg_busy;
@@ -249,8 +212,6 @@ module bnf_chseq_ctx #(
   wire                w_st_done;
   wire [         7:0] w_st_byte;
   wire                w_leftover;
-  wire [         3:0] w_al_n;
-  wire [  SLOT_W-1:0] w_fr_slot;
 
   // ---------------------------------------------------------------- flow decisions
   reg  [         3:0] f_state_nxt;
@@ -276,7 +237,34 @@ module bnf_chseq_ctx #(
   reg  [         3:0] f_aux_ret;
   reg                 f_free_start;
 
+  // ---------------------------------------------------------------- busy, slot, suspend parts
+  wire                w_ld;  // operation load
+  wire                bt_timeout;
+  wire                bt_rb_ready;
+  wire                bt_poll_due;
+  wire                bt_inbusy;
+  wire [         3:0] sl_al_n;
+  wire                sl_slots_got;
+  wire                sl_gnt_last;
+  wire [  SLOT_W-1:0] sl_fr_slot;
+  wire                sl_fr_last;
+  wire [8*SLOT_W-1:0] sl_slots;
+  wire                sp_pend;
+  wire                sp_run;
+  wire                sp_fin;
+  wire                sp_lost;
+  wire                sp_aux_res;
+  wire [         3:0] sp_aux_ret;
+  wire [   TAG_W-1:0] sp_aux_tag;
+  wire [         7:0] rp_result;
+  wire                rp_offline;
+  wire [        31:0] rp_data;
+
+  // The busy timer's running flag is read by the bound checker only.
+  wire                unused_ok = &{1'b0, bt_inbusy};
+
   // ---------------------------------------------------------------- field selection
+  assign w_ld = op_ld && (cx_state_q == CX_IDLE);
   assign w_row = cx_plane_q ? cx_row2_q : cx_row_q;
   assign w_tag = cx_plane_q ? cx_tag2_q : cx_tag_q;
   assign w_cws = cx_plane_q ? cx_cws2_q : cx_cws_q;
@@ -289,14 +277,6 @@ module bnf_chseq_ctx #(
   assign w_need_ofs = !die_ofs_known || (die_ofs != w_want);
 
   assign w_pe = (cx_kind_q == OPK_PROGRAM) || (cx_kind_q == OPK_ERASE);
-
-  assign w_limit = cx_recov_q ? cfg_to_other :
-                   (cx_kind_q == OPK_READ) ? cfg_to_read :
-                   (cx_kind_q == OPK_PROGRAM) ? cfg_to_prog :
-                   (cx_kind_q == OPK_ERASE) ? cfg_to_erase : cfg_to_other;
-  assign w_timeout = (cx_timer_q >= w_limit);
-
-  assign w_rb_ready = !cfg_poll_mode && (cx_guard_q == 2'd0) && rb_n;
 
   assign w_seg_hi   = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_SUSPEND) ||
                       (cx_seg_q == SEG_RESUME);
@@ -312,13 +292,10 @@ module bnf_chseq_ctx #(
 
   // Reserved slots that will not be filled: the rest of a soft read, or the second plane of a
   // multi-plane program whose first plane took the die offline.
-  assign w_leftover = (cx_soft_q && cx_slots_got_q) ||
+  assign w_leftover = (cx_soft_q && sl_slots_got) ||
                       ((cx_kind_q == OPK_PROGRAM) && cx_mp_q && !cx_plane_q &&
                        (cx_cnt2_q != 4'd0));
 
-  assign w_al_n = cx_soft_q ? 4'd3 : w_cnt;
-  assign w_fr_slot = cx_fr_src2_q ? cx_slots2_q[cx_fr_idx_q[2:0]*SLOT_W+:SLOT_W] :
-                                    cx_slots_q[cx_fr_idx_q[2:0]*SLOT_W+:SLOT_W];
 
   // ---------------------------------------------------------------- flow: state decisions
   // Events are taken only in the state that expects them (the route FIFOs guarantee that).
@@ -384,21 +361,21 @@ module bnf_chseq_ctx #(
         end
       end
       CX_BUSY: begin
-        if (w_timeout && cx_recov_q) begin
+        if (bt_timeout && cx_recov_q) begin
           f_fail      = 1'b1;
           f_fail_code = ST_TIMEOUT;
           f_offline   = 1'b1;
-        end else if (w_timeout) begin
+        end else if (bt_timeout) begin
           f_recov_set = 1'b1;
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_RESET;
-        end else if (cx_susp_pend_q && !cx_susp_run_q && !cx_recov_q && w_pe) begin
+        end else if (sp_pend && !sp_run && !cx_recov_q && w_pe) begin
           f_susp_run_set = 1'b1;
           f_state_nxt    = CX_REQ;
           f_seg_nxt      = SEG_SUSPEND;
-        end else if (w_rb_ready) begin
+        end else if (bt_rb_ready) begin
           f_ready = 1'b1;
-        end else if (cfg_poll_mode && (cx_poll_q == 16'd0)) begin
+        end else if (cfg_poll_mode && bt_poll_due) begin
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_POLL;
         end
@@ -417,7 +394,7 @@ module bnf_chseq_ctx #(
             SEG_STATUS, SEG_SUSPEND: begin
               if (cx_kind_q == OPK_READ_STATUS) begin
                 f_state_nxt = CX_DONE;
-              end else if (cx_susp_run_q) begin
+              end else if (sp_run) begin
                 if (w_st_byte[cfg_stat_susp_bit]) begin
                   f_susp_resolved = 1'b1;
                   f_aux           = 1'b1;
@@ -445,20 +422,20 @@ module bnf_chseq_ctx #(
         end
       end
       CX_GNT: begin
-        if (agnt_vld && (cx_gnt_cnt_q + 4'd1 == w_al_n)) begin
+        if (sl_gnt_last) begin
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_RDDATA;
         end
       end
       CX_FREE: begin
-        if (fr_ack && (cx_fr_idx_q + 4'd1 == cx_fr_end_q)) begin
-          f_state_nxt = cx_susp_pend_q ? CX_DONE_AUX : CX_DONE;
+        if (sl_fr_last) begin
+          f_state_nxt = sp_pend ? CX_DONE_AUX : CX_DONE;
         end
       end
       CX_DONE_AUX: begin
         if (dn_ack) begin
-          f_state_nxt  = cx_aux_ret_q;
-          f_enter_busy = (cx_aux_ret_q == CX_BUSY);
+          f_state_nxt  = sp_aux_ret;
+          f_enter_busy = (sp_aux_ret == CX_BUSY);
         end
       end
       CX_DONE: begin
@@ -468,7 +445,7 @@ module bnf_chseq_ctx #(
       end
       CX_SUSP: begin
         if (resume_go) begin
-          if (cx_susp_lost_q) begin
+          if (sp_lost) begin
             f_fail      = 1'b1;
             f_fail_code = ST_TIMEOUT;
             f_aux       = 1'b1;
@@ -499,7 +476,7 @@ module bnf_chseq_ctx #(
     end else if (f_ready) begin
       case (cx_bseg_q)
         SEG_RDCMD: begin
-          f_state_nxt = (cx_soft_q && cx_slots_got_q) ? CX_REQ : CX_ALLOC;
+          f_state_nxt = (cx_soft_q && sl_slots_got) ? CX_REQ : CX_ALLOC;
           f_seg_nxt   = SEG_RDDATA;
         end
         SEG_PROG, SEG_ERASE: begin
@@ -558,7 +535,7 @@ module bnf_chseq_ctx #(
       end else if (f_free_start) begin
         cx_state_q <= CX_FREE;
       end else if (f_finish) begin
-        cx_state_q <= cx_susp_pend_q ? CX_DONE_AUX : CX_DONE;
+        cx_state_q <= sp_pend ? CX_DONE_AUX : CX_DONE;
       end else if (f_aux) begin
         cx_state_q <= CX_DONE_AUX;
       end else begin
@@ -573,7 +550,7 @@ module bnf_chseq_ctx #(
       cx_kind_q <= OPK_RESET;
       cx_mp_q   <= 1'b0;
       cx_soft_q <= 1'b0;
-    end else if (op_ld && (cx_state_q == CX_IDLE)) begin
+    end else if (w_ld) begin
       cx_kind_q <= op_kind;
       cx_mp_q   <= op_mp;
       cx_soft_q <= (op_kind == OPK_READ) && (op_nreads == 2'd3);
@@ -581,7 +558,7 @@ module bnf_chseq_ctx #(
   end
 
   always @(posedge clk) begin
-    if (op_ld && (cx_state_q == CX_IDLE)) begin
+    if (w_ld) begin
       cx_tag_q      <= op_tag;
       cx_tag2_q     <= op_tag2;
       cx_row_q      <= op_row;
@@ -596,16 +573,6 @@ module bnf_chseq_ctx #(
       cx_rctx_vld_q <= op_rctx_vld;
       cx_faddr_q    <= op_faddr;
       cx_fdata_q    <= op_fdata;
-      cx_slots2_q   <= op_slots2;
-    end
-  end
-
-  // Slot list: a program's slots come with the operation, a read's from the reservation.
-  always @(posedge clk) begin
-    if (op_ld && (cx_state_q == CX_IDLE)) begin
-      cx_slots_q <= op_slots;
-    end else if ((cx_state_q == CX_GNT) && agnt_vld) begin
-      cx_slots_q[cx_gnt_cnt_q[2:0]*SLOT_W+:SLOT_W] <= agnt_slot;
     end
   end
 
@@ -619,21 +586,6 @@ module bnf_chseq_ctx #(
     end
   end
 
-  // Status, ID and feature bytes: byte i of the segment's data-out into [8i +: 8].
-  always @(posedge clk) begin
-    if (op_ld && (cx_state_q == CX_IDLE)) begin
-      cx_data_q <= 32'h0;
-    end else if ((cx_state_q == CX_ST) && ev_st) begin
-      cx_data_q[cx_st_idx_q*8+:8] <= ev_st_data;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (susp_ld || (resume_go && (cx_state_q == CX_SUSP))) begin
-      cx_aux_tag_q <= aux_tag;
-    end
-  end
-
   // ---------------------------------------------------------------- plane, sub-read, retries
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -641,7 +593,7 @@ module bnf_chseq_ctx #(
       cx_sub_q   <= 2'd0;
       cx_retry_q <= 4'd0;
       cx_recov_q <= 1'b0;
-    end else if (op_ld && (cx_state_q == CX_IDLE)) begin
+    end else if (w_ld) begin
       cx_plane_q <= 1'b0;
       cx_sub_q   <= 2'd0;
       cx_retry_q <= 4'd0;
@@ -673,63 +625,12 @@ module bnf_chseq_ctx #(
     end
   end
 
-  // ---------------------------------------------------------------- busy timer and counters
-  wire w_timer_run;
-  assign w_timer_run = tick && cx_inbusy_q && (cx_state_q != CX_SUSP) && (cx_timer_q != TIMER_MAX);
-
-  // The timer restarts with each busy-making segment and counts 1,024-cycle ticks while the
-  // busy wait lasts (polls included), not while suspended.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_timer_q  <= 16'h0;
-      cx_inbusy_q <= 1'b0;
-    end else begin
-      if ((cx_state_q == CX_RUN) && cx_seg_end && w_seg_busy) begin
-        cx_timer_q  <= 16'h0;
-        cx_inbusy_q <= 1'b0;
-      end else if (w_timer_run) begin
-        cx_timer_q <= cx_timer_q + 16'd1;
-      end
-      if (f_enter_busy && (cx_state_q == CX_SYNC)) begin
-        cx_inbusy_q <= 1'b1;
-      end else if (f_ready || f_recov_set || f_offline) begin
-        cx_inbusy_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_guard_q <= 2'd0;
-      cx_poll_q  <= 16'h0;
-    end else if (f_enter_busy) begin
-      cx_guard_q <= RB_GUARD;
-      cx_poll_q  <= cfg_poll_interval;
-    end else if (cx_state_q == CX_BUSY) begin
-      if (cx_guard_q != 2'd0) begin
-        cx_guard_q <= cx_guard_q - 2'd1;
-      end
-      if (cx_poll_q != 16'h0) begin
-        cx_poll_q <= cx_poll_q - 16'd1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_st_idx_q <= 2'd0;
-    end else if ((cx_state_q == CX_RUN) && cx_seg_end) begin
-      cx_st_idx_q <= 2'd0;
-    end else if ((cx_state_q == CX_ST) && ev_st) begin
-      cx_st_idx_q <= cx_st_idx_q + 2'd1;
-    end
-  end
-
+  // ---------------------------------------------------------------- CRC verdicts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cx_crc_cnt_q <= 4'd0;
       cx_crc_bad_q <= 1'b0;
-    end else if ((op_ld && (cx_state_q == CX_IDLE)) || f_plane_adv) begin
+    end else if (w_ld || f_plane_adv) begin
       cx_crc_cnt_q <= 4'd0;
       cx_crc_bad_q <= 1'b0;
     end else if (ev_crc) begin
@@ -738,102 +639,108 @@ module bnf_chseq_ctx #(
     end
   end
 
-  // ---------------------------------------------------------------- slot reservation, free
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_gnt_cnt_q   <= 4'd0;
-      cx_slots_got_q <= 1'b0;
-    end else if ((op_ld && (cx_state_q == CX_IDLE)) || f_plane_adv) begin
-      cx_gnt_cnt_q   <= 4'd0;
-      cx_slots_got_q <= 1'b0;
-    end else if ((cx_state_q == CX_ALLOC) && al_acc) begin
-      cx_gnt_cnt_q <= 4'd0;
-    end else if ((cx_state_q == CX_GNT) && agnt_vld) begin
-      cx_gnt_cnt_q <= cx_gnt_cnt_q + 4'd1;
-      if (cx_gnt_cnt_q + 4'd1 == w_al_n) begin
-        cx_slots_got_q <= 1'b1;
-      end
-    end
-  end
+  // ---------------------------------------------------------------- busy supervision
+  bnf_chseq_ctx_busy u_busy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bt_restart       ((cx_state_q == CX_RUN) && cx_seg_end && w_seg_busy),
+      .bt_start         (f_enter_busy && (cx_state_q == CX_SYNC)),
+      .bt_stop          (f_ready || f_recov_set || f_offline),
+      .bt_enter         (f_enter_busy),
+      .bt_in_busy       (cx_state_q == CX_BUSY),
+      .bt_hold          (cx_state_q == CX_SUSP),
+      .bt_recov         (cx_recov_q),
+      .bt_kind          (cx_kind_q),
+      .tick             (tick),
+      .rb_n             (rb_n),
+      .cfg_poll_mode    (cfg_poll_mode),
+      .cfg_poll_interval(cfg_poll_interval),
+      .cfg_to_read      (cfg_to_read),
+      .cfg_to_prog      (cfg_to_prog),
+      .cfg_to_erase     (cfg_to_erase),
+      .cfg_to_other     (cfg_to_other),
+      .bt_timeout       (bt_timeout),
+      .bt_rb_ready      (bt_rb_ready),
+      .bt_poll_due      (bt_poll_due),
+      .bt_inbusy        (bt_inbusy)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_fr_idx_q  <= 4'd0;
-      cx_fr_end_q  <= 4'd0;
-      cx_fr_src2_q <= 1'b0;
-    end else if (f_free_start) begin
-      cx_fr_src2_q <= !cx_soft_q;
-      cx_fr_idx_q  <= cx_soft_q ? {2'b00, cx_sub_q} : 4'd0;
-      cx_fr_end_q  <= cx_soft_q ? 4'd3 : cx_cnt2_q;
-    end else if ((cx_state_q == CX_FREE) && fr_ack) begin
-      cx_fr_idx_q <= cx_fr_idx_q + 4'd1;
-    end
-  end
-
-  // ---------------------------------------------------------------- result
-  wire [2:0] w_rank_new;
-  wire [2:0] w_rank_old;
-  wire       w_fail_wins;
-  assign w_rank_new  = f_rank(f_fail_code);
-  assign w_rank_old  = f_rank(cx_result_q);
-  assign w_fail_wins = (w_rank_new < w_rank_old);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_result_q  <= ST_OK;
-      cx_offline_q <= 1'b0;
-    end else if (op_ld && (cx_state_q == CX_IDLE)) begin
-      cx_result_q  <= (die_offline && (op_kind != OPK_RESET)) ? ST_DIE_OFFLINE : ST_OK;
-      cx_offline_q <= die_offline && (op_kind != OPK_RESET);
-    end else begin
-      if (f_fail && w_fail_wins) begin
-        cx_result_q <= f_fail_code;
-      end else if (f_status_chk && w_st_byte[NSTAT_FAIL] && (cx_result_q == ST_OK)) begin
-        cx_result_q <= (cx_kind_q == OPK_PROGRAM) ? ST_PROG_FAIL : ST_ERASE_FAIL;
-      end
-      if (f_offline) begin
-        cx_offline_q <= 1'b1;
-      end
-    end
-  end
+  // ---------------------------------------------------------------- slot list and bookkeeping
+  bnf_chseq_ctx_slot #(
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_slot (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sl_ld        (w_ld),
+      .op_slots     (op_slots),
+      .op_slots2    (op_slots2),
+      .sl_plane_adv (f_plane_adv),
+      .sl_soft      (cx_soft_q),
+      .sl_sub       (cx_sub_q),
+      .sl_cnt       (w_cnt),
+      .sl_cnt2      (cx_cnt2_q),
+      .sl_sel2      ((cx_kind_q == OPK_PROGRAM) && cx_plane_q),
+      .sl_in_alloc  (cx_state_q == CX_ALLOC),
+      .al_acc       (al_acc),
+      .sl_in_gnt    (cx_state_q == CX_GNT),
+      .agnt_vld     (agnt_vld),
+      .agnt_slot    (agnt_slot),
+      .sl_al_n      (sl_al_n),
+      .sl_slots_got (sl_slots_got),
+      .sl_gnt_last  (sl_gnt_last),
+      .sl_free_start(f_free_start),
+      .sl_in_free   (cx_state_q == CX_FREE),
+      .fr_ack       (fr_ack),
+      .sl_fr_slot   (sl_fr_slot),
+      .sl_fr_last   (sl_fr_last),
+      .sl_slots     (sl_slots)
+  );
 
   // ---------------------------------------------------------------- suspend bookkeeping
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cx_susp_pend_q <= 1'b0;
-      cx_susp_run_q  <= 1'b0;
-      cx_susp_fin_q  <= 1'b0;
-      cx_susp_lost_q <= 1'b0;
-      cx_aux_res_q   <= 1'b0;
-      cx_aux_ret_q   <= CX_DONE;
-    end else begin
-      if (susp_ld) begin
-        cx_susp_pend_q <= 1'b1;
-        cx_susp_fin_q  <= 1'b0;
-        cx_susp_lost_q <= 1'b0;
-      end else if ((cx_state_q == CX_DONE_AUX) && dn_ack && !cx_aux_res_q) begin
-        cx_susp_pend_q <= 1'b0;
-      end
-      if (f_susp_run_set) begin
-        cx_susp_run_q <= 1'b1;
-      end else if (f_susp_resolved || f_susp_finished) begin
-        cx_susp_run_q <= 1'b0;
-      end
-      if (f_finish && cx_susp_pend_q) begin
-        cx_susp_fin_q <= 1'b1;
-      end
-      if ((cx_state_q == CX_SUSP) && die_reset_other) begin
-        cx_susp_lost_q <= 1'b1;
-      end
-      if (f_aux) begin
-        cx_aux_res_q <= f_aux_res;
-        cx_aux_ret_q <= f_aux_ret;
-      end else if (f_finish && cx_susp_pend_q) begin
-        cx_aux_res_q <= 1'b0;
-        cx_aux_ret_q <= CX_DONE;
-      end
-    end
-  end
+  bnf_chseq_ctx_susp #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_susp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .susp_ld       (susp_ld),
+      .sp_aux_ack    ((cx_state_q == CX_DONE_AUX) && dn_ack),
+      .sp_run_set    (f_susp_run_set),
+      .sp_resolved   (f_susp_resolved),
+      .sp_finished   (f_susp_finished),
+      .sp_finish     (f_finish),
+      .sp_lost_set   ((cx_state_q == CX_SUSP) && die_reset_other),
+      .sp_aux        (f_aux),
+      .sp_aux_res_nxt(f_aux_res),
+      .sp_aux_ret_nxt(f_aux_ret),
+      .sp_tag_ld     (susp_ld || (resume_go && (cx_state_q == CX_SUSP))),
+      .aux_tag       (aux_tag),
+      .sp_pend       (sp_pend),
+      .sp_run        (sp_run),
+      .sp_fin        (sp_fin),
+      .sp_lost       (sp_lost),
+      .sp_aux_res    (sp_aux_res),
+      .sp_aux_ret    (sp_aux_ret),
+      .sp_aux_tag    (sp_aux_tag)
+  );
+
+  // ---------------------------------------------------------------- result and report fields
+  bnf_chseq_ctx_rpt u_rpt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rp_ld         (w_ld),
+      .rp_ld_offline (die_offline && (op_kind != OPK_RESET)),
+      .rp_fail       (f_fail),
+      .rp_fail_code  (f_fail_code),
+      .rp_status_chk (f_status_chk),
+      .rp_prog       (cx_kind_q == OPK_PROGRAM),
+      .rp_offline_set(f_offline),
+      .rp_seg_end    ((cx_state_q == CX_RUN) && cx_seg_end),
+      .rp_st         ((cx_state_q == CX_ST) && ev_st),
+      .rp_st_data    (ev_st_data),
+      .rp_result     (rp_result),
+      .rp_offline    (rp_offline),
+      .rp_data       (rp_data)
+  );
 
   // ---------------------------------------------------------------- outputs
   assign cx_req = (cx_state_q == CX_REQ) && (!gate || (cx_seg_q == SEG_RESUME));
@@ -846,7 +753,7 @@ module bnf_chseq_ctx #(
   assign cx_cw_first = w_cws;
   assign cx_cw_n = cx_soft_q ? 4'd1 : w_cnt;
   assign cx_slot_base = cx_soft_q ? {1'b0, cx_sub_q} : 3'd0;
-  assign cx_slots = ((cx_kind_q == OPK_PROGRAM) && cx_plane_q) ? cx_slots2_q : cx_slots_q;
+  assign cx_slots = sl_slots;
   assign cx_tag = w_tag;
   assign cx_code = cx_code_q;
   assign cx_rctx = cx_rctx_q;
@@ -871,28 +778,28 @@ module bnf_chseq_ctx #(
                            (cx_kind_q == OPK_RESET);
 
   assign al_req = (cx_state_q == CX_ALLOC);
-  assign al_n = w_al_n;
+  assign al_n = sl_al_n;
 
   assign fr_req = (cx_state_q == CX_FREE);
-  assign fr_slot = w_fr_slot;
+  assign fr_slot = sl_fr_slot;
 
   assign dn_req = (cx_state_q == CX_DONE) || (cx_state_q == CX_DONE_AUX);
-  assign dn_kind      = (cx_state_q == CX_DONE_AUX) ? (cx_aux_res_q ? OPK_RESUME : OPK_SUSPEND) :
+  assign dn_kind      = (cx_state_q == CX_DONE_AUX) ? (sp_aux_res ? OPK_RESUME : OPK_SUSPEND) :
                                                       cx_kind_q;
-  assign dn_tag = (cx_state_q == CX_DONE_AUX) ? cx_aux_tag_q : cx_tag_q;
+  assign dn_tag = (cx_state_q == CX_DONE_AUX) ? sp_aux_tag : cx_tag_q;
   assign dn_tag2 = cx_tag2_q;
   assign dn_mp = (cx_state_q == CX_DONE) && cx_mp_q;
-  assign dn_status = (cx_state_q == CX_DONE_AUX) ? ST_OK : cx_result_q;
-  assign dn_data = cx_data_q;
-  assign dn_offline = (cx_state_q == CX_DONE) && cx_offline_q;
-  assign dn_susp_done = (cx_state_q == CX_DONE_AUX) && !cx_aux_res_q && cx_susp_fin_q;
+  assign dn_status = (cx_state_q == CX_DONE_AUX) ? ST_OK : rp_result;
+  assign dn_data = rp_data;
+  assign dn_offline = (cx_state_q == CX_DONE) && rp_offline;
+  assign dn_susp_done = (cx_state_q == CX_DONE_AUX) && !sp_aux_res && sp_fin;
 
   assign cx_busy = (cx_state_q != CX_IDLE);
   assign cx_holds_pe  = (cx_state_q != CX_IDLE) && (cx_state_q != CX_DONE) &&
                         (cx_state_q != CX_DONE_AUX) && (cx_state_q != CX_SUSP) && w_pe &&
-                        !cx_susp_pend_q;
+                        !sp_pend;
   assign cx_suspended = (cx_state_q == CX_SUSP);
-  assign cx_resolving = cx_susp_pend_q;
+  assign cx_resolving = sp_pend;
 
   genvar gc;
   generate

@@ -1,11 +1,11 @@
 // bnf_chseq_gen: micro-op generator of the channel sequencer.
 //
 // Function: runs one segment at a time for the engine that owns the bus. sg_start copies the
-//   owner's segment fields; then each cycle the micro-program table (a case on the registered
-//   segment and step) gives the step's action, which is turned into one micro-op and written
-//   into the micro-op FIFO (cs_uop_*). Repeated data steps emit one micro-op per codeword.
-//   Steps whose condition is false (offset part, poll-mode 00h) are skipped. sg_end pulses with
-//   the owner's engine index after the segment's last micro-op.
+//   owner's segment fields; then each cycle the micro-program table (bnf_chseq_gen_tab_arr,
+//   bnf_chseq_gen_tab_ctl: a case on the registered segment and step) gives the step's action,
+//   which is turned into one micro-op and written into the micro-op FIFO (cs_uop_*). Repeated
+//   data steps emit one micro-op per codeword. Steps whose condition is false (offset part,
+//   poll-mode 00h) are skipped. sg_end pulses with the owner's index after the last micro-op.
 // Stalls: a full micro-op FIFO, a full route FIFO for a micro-op that returns something (SYNC,
 //   DOUT to the sequencer, DIN of a codeword), and the program confirm step until the owner has
 //   every CRC verdict (sg_crc_cnt == codeword count).
@@ -137,6 +137,17 @@ module bnf_chseq_gen #(
   reg  [                1:0] sg_cond;
   reg                        sg_last;
 
+  wire                       ta_hit;
+  wire [                3:0] ta_act;
+  wire [                7:0] ta_par;
+  wire [                1:0] ta_cond;
+  wire                       ta_last;
+  wire                       tc_hit;
+  wire [                3:0] tc_act;
+  wire [                7:0] tc_par;
+  wire [                1:0] tc_cond;
+  wire                       tc_last;
+
   // ---------------------------------------------------------------- step decode
   wire                       sg_cond_ok;
   wire                       sg_cwi_last;
@@ -164,351 +175,39 @@ module bnf_chseq_gen #(
 
   // ---------------------------------------------------------------- micro-program table
   // One row per (segment, step): action, parameter (command byte, address or timer select,
-  // byte index), condition, last step of the segment.
+  // byte index), condition, last step of the segment; one table per segment family.
+  bnf_chseq_gen_tab_arr u_tab_arr (
+      .tb_seg (sg_seg_q),
+      .tb_step(sg_step_q),
+      .tb_hit (ta_hit),
+      .tb_act (ta_act),
+      .tb_par (ta_par),
+      .tb_cond(ta_cond),
+      .tb_last(ta_last)
+  );
+
+  bnf_chseq_gen_tab_ctl u_tab_ctl (
+      .tb_seg (sg_seg_q),
+      .tb_step(sg_step_q),
+      .tb_hit (tc_hit),
+      .tb_act (tc_act),
+      .tb_par (tc_par),
+      .tb_cond(tc_cond),
+      .tb_last(tc_last)
+  );
+
   always @* begin
-    sg_act  = ACT_NONE;
-    sg_par  = 8'h00;
-    sg_cond = COND_ALWAYS;
-    sg_last = 1'b0;
-    case (sg_seg_q)
-      SEG_RDCMD: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act  = ACT_CMD;
-            sg_par  = NAND_SET_FEAT;
-            sg_cond = COND_OFS;
-          end
-          5'd1: begin
-            sg_act  = ACT_ADDR;
-            sg_par  = ASEL_FEAT_OFS;
-            sg_cond = COND_OFS;
-          end
-          5'd2: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_ADL;
-            sg_cond = COND_OFS;
-          end
-          5'd3, 5'd4, 5'd5, 5'd6: begin
-            sg_act  = ACT_DIN_BYTE;
-            sg_par  = BSEL_OFS;
-            sg_cond = COND_OFS;
-          end
-          5'd7: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_FEAT;
-            sg_cond = COND_OFS;
-          end
-          5'd8: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_READ0;
-          end
-          5'd9: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_COL0;
-          end
-          5'd10: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_COL1;
-          end
-          5'd11: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd12: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd13: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd14: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_READ1;
-          end
-          5'd15: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_RDDATA, SEG_FEATDATA: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act  = ACT_CMD;
-            sg_par  = NAND_READ0;
-            sg_cond = COND_POLL;
-          end
-          5'd1: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_RR;
-          end
-          5'd2: begin
-            sg_act = (sg_seg_q == SEG_RDDATA) ? ACT_DOUT_SLOT : ACT_DOUT_ST;
-            sg_par = 8'd4;
-          end
-          5'd3: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = (sg_seg_q == SEG_FEATDATA);
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_PROG: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_PROG0;
-          end
-          5'd1, 5'd2: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ZERO;
-          end
-          5'd3: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd4: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd5: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd6: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_ADL;
-          end
-          5'd7: begin
-            sg_act = ACT_DIN_SLOT;
-          end
-          5'd8: begin
-            sg_act = ACT_CONFIRM;
-          end
-          5'd9: begin
-            sg_act = ACT_WAIT_CONFIRM;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_ERASE: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_ERASE0;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd2: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd3: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd4: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_ERASE1;
-          end
-          5'd5: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_RESET: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_RESET;
-          end
-          5'd1: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_RST;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_READID: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_READ_ID;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_FADDR;
-          end
-          5'd2: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WHR;
-          end
-          5'd3: begin
-            sg_act = ACT_DOUT_ST;
-            sg_par = 8'd4;
-          end
-          default: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_STATUS, SEG_SUSPEND: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act  = ACT_CMD_CFG;
-            sg_par  = CSEL_OPC_SUSP;
-            sg_cond = COND_SUSP;
-          end
-          5'd1: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_SUSP;
-            sg_cond = COND_SUSP;
-          end
-          5'd2: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_STATUS;
-          end
-          5'd3: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WHR;
-          end
-          5'd4: begin
-            sg_act = ACT_DOUT_ST;
-            sg_par = 8'd1;
-          end
-          default: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_POLL: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_STATUS_ENH;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd2: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd3: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd4: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WHR;
-          end
-          5'd5: begin
-            sg_act = ACT_DOUT_ST;
-            sg_par = 8'd1;
-          end
-          default: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_GETFEAT: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_GET_FEAT;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_FADDR;
-          end
-          5'd2: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_SETFEAT: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_SET_FEAT;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_FADDR;
-          end
-          5'd2: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_ADL;
-          end
-          5'd3, 5'd4, 5'd5, 5'd6: begin
-            sg_act = ACT_DIN_BYTE;
-            sg_par = BSEL_FDATA;
-          end
-          5'd7: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_RESUME: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD_CFG;
-            sg_par = CSEL_OPC_RES;
-          end
-          5'd1: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      default: begin
-        sg_act  = ACT_NONE;
-        sg_last = 1'b1;
-      end
-    endcase
+    if (ta_hit) begin
+      sg_act  = ta_act;
+      sg_par  = ta_par;
+      sg_cond = ta_cond;
+      sg_last = ta_last;
+    end else begin
+      sg_act  = tc_act;
+      sg_par  = tc_par;
+      sg_cond = tc_cond;
+      sg_last = tc_last;
+    end
   end
 
   // ---------------------------------------------------------------- step conditions
@@ -674,7 +373,7 @@ module bnf_chseq_gen #(
   end
 
   // The FIFO occupancy is not needed (wr_ready gives the room).
-  wire unused_ok = &{1'b0, fifo_count};
+  wire unused_ok = &{1'b0, fifo_count, tc_hit};
 
   // ---------------------------------------------------------------- outputs
   assign sg_busy = sg_busy_q;

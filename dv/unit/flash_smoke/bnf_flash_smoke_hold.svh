@@ -3,9 +3,9 @@
 // changes one payload field for one cycle with force and release (valid untouched), and expects
 // the bound checker's hold property of that port to fire: the payload half of the "valid and
 // payload held until ready" checks, which correct traffic never exercises. Steps: the done port
-// (bnf_chseq_chk a_done_hold), the slot reservation port (a_alloc_hold) and the codeword report
-// of the PHY adapter (bnf_phy_adapter_chk). The run passes when every step fired and nothing
-// fired outside the fault cycles.
+// (bnf_chseq_chk a_done_hold), the slot reservation port (bnf_chseq_slot_chk a_alloc_hold) and
+// the codeword report of the PHY adapter (bnf_phy_adapter_chk). The run passes when every step
+// fired and nothing fired outside the fault cycles.
 
 // Number of checker failures so far.
 function automatic int chk_count();

@@ -1,0 +1,117 @@
+// bnf_chseq_slot_chk: bound checker of bnf_chseq_slot (slot reservation and release ports).
+//
+// Checks that cs_alloc and cs_free hold valid and payload until ready, that a reservation asks
+// pool 0 for 1 to 8 slots, that slot grants arrive only for an accepted reservation and that
+// every accepted reservation of n slots gets exactly n grants before the next one is accepted
+// (counted here, independently of the unit's counter), and that the engine acknowledges are
+// one-hot or zero and go only to a requesting engine.
+module bnf_chseq_slot_chk #(
+    parameter int NENG      = 8,
+    parameter int BUF_SLOTS = 128
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [             NENG-1:0] e_al_req,
+    input logic [             NENG-1:0] e_al_acc,
+    input logic [             NENG-1:0] e_fr_req,
+    input logic [             NENG-1:0] e_fr_ack,
+    input logic                         cs_alloc_valid,
+    input logic                         cs_alloc_ready,
+    input logic                         cs_alloc_pool,
+    input logic [                  3:0] cs_alloc_n,
+    input logic                         cs_agnt_valid,
+    input logic [                  3:0] al_left_q,
+    input logic                         cs_free_valid,
+    input logic                         cs_free_ready,
+    input logic [$clog2(BUF_SLOTS)-1:0] cs_free_slot
+);
+
+  import bnf_chk_pkg::chk_fail;
+
+  logic seen_reset;
+  initial seen_reset = 1'b0;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_reset <= 1'b1;
+  end
+  logic chk_off;
+  assign chk_off = !rst_n || !seen_reset;
+
+  a_alloc_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_alloc_valid && !cs_alloc_ready |=> cs_alloc_valid && $stable(
+      {cs_alloc_pool, cs_alloc_n}
+  ))
+  else chk_fail($sformatf("%m: cs_alloc changed before cs_alloc_ready"));
+
+  a_alloc_legal :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_alloc_valid |-> !cs_alloc_pool && cs_alloc_n >= 4'd1 && cs_alloc_n <= 4'd8)
+  else chk_fail($sformatf("%m: allocation pool %0b n %0d", cs_alloc_pool, cs_alloc_n));
+
+  a_agnt_expected :
+  assert property (@(posedge clk) disable iff (chk_off) cs_agnt_valid |-> al_left_q != 4'd0)
+  else chk_fail($sformatf("%m: slot grant without an accepted allocation"));
+
+  // Slot credits: every accepted allocation of n slots is answered by exactly n grants before
+  // the next allocation is accepted.
+  logic [3:0] agnt_owed;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agnt_owed <= 4'd0;
+    end else if (cs_alloc_valid && cs_alloc_ready) begin
+      agnt_owed <= cs_alloc_n;
+    end else if (cs_agnt_valid && (agnt_owed != 4'd0)) begin
+      agnt_owed <= agnt_owed - 4'd1;
+    end
+  end
+
+  a_agnt_owed :
+  assert property (@(posedge clk) disable iff (chk_off) cs_agnt_valid |-> agnt_owed != 4'd0)
+  else chk_fail($sformatf("%m: more slot grants than the allocation asked for"));
+
+  a_alloc_after_grants :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_alloc_valid && cs_alloc_ready |-> agnt_owed == 4'd0)
+  else chk_fail($sformatf("%m: allocation accepted while %0d grants are owed", agnt_owed));
+
+  a_free_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cs_free_valid && !cs_free_ready |=> cs_free_valid && $stable(
+      cs_free_slot
+  ))
+  else chk_fail($sformatf("%m: cs_free changed before cs_free_ready"));
+
+  a_al_acc_onehot :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
+      e_al_acc
+  ) && ((e_al_acc & ~e_al_req) == '0))
+  else chk_fail($sformatf("%m: reservation acknowledge %b for requests %b", e_al_acc, e_al_req));
+
+  a_fr_ack_onehot :
+  assert property (@(posedge clk) disable iff (chk_off) $onehot0(
+      e_fr_ack
+  ) && ((e_fr_ack & ~e_fr_req) == '0))
+  else chk_fail($sformatf("%m: release acknowledge %b for requests %b", e_fr_ack, e_fr_req));
+
+endmodule
+
+bind bnf_chseq_slot bnf_chseq_slot_chk #(
+    .NENG     (NENG),
+    .BUF_SLOTS(BUF_SLOTS)
+) u_bnf_chseq_slot_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .e_al_req      (e_al_req),
+    .e_al_acc      (e_al_acc),
+    .e_fr_req      (e_fr_req),
+    .e_fr_ack      (e_fr_ack),
+    .cs_alloc_valid(cs_alloc_valid),
+    .cs_alloc_ready(cs_alloc_ready),
+    .cs_alloc_pool (cs_alloc_pool),
+    .cs_alloc_n    (cs_alloc_n),
+    .cs_agnt_valid (cs_agnt_valid),
+    .al_left_q     (al_left_q),
+    .cs_free_valid (cs_free_valid),
+    .cs_free_ready (cs_free_ready),
+    .cs_free_slot  (cs_free_slot)
+);

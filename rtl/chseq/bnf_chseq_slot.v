@@ -1,0 +1,157 @@
+// bnf_chseq_slot: buffer slot reservation and release ports of the channel sequencer.
+//
+// Function: serves the engines' slot reservations round robin on the one cs_alloc port (all or
+//   none, pool 0) and routes the granted slots (cs_agnt) back to the engine that asked; serves
+//   the engines' releases of reserved slots that will not be filled round robin on cs_free
+//   (specification: "Channel sequencer", "Arbitration and interleaving", slot reservation).
+// Handshakes: e_al_req / e_al_n and e_fr_req / e_fr_slot are held until e_al_acc / e_fr_ack
+//   (one-hot); cs_alloc and cs_free are output registers held until their ready. One
+//   reservation at a time: the next is presented only after the previous grant's slots have all
+//   arrived, so cs_agnt always belongs to the engine in al_eng_q.
+// Latency: a request is presented on cs_alloc / cs_free the cycle after it is granted.
+// Timing: two round-robin arbiters over NENG requests, an NENG:1 select into each register.
+`include "bnf_assert.vh"
+
+module bnf_chseq_slot #(
+    parameter integer NENG      = 8,
+    parameter integer BUF_SLOTS = 128
+) (
+    // clock and reset
+    input  wire                              clk,
+    input  wire                              rst_n,
+    // engine reservations
+    input  wire [                  NENG-1:0] e_al_req,
+    input  wire [                4*NENG-1:0] e_al_n,
+    output wire [                  NENG-1:0] e_al_acc,
+    output wire [                  NENG-1:0] e_agnt,
+    // engine releases
+    input  wire [                  NENG-1:0] e_fr_req,
+    input  wire [$clog2(BUF_SLOTS)*NENG-1:0] e_fr_slot,
+    output wire [                  NENG-1:0] e_fr_ack,
+    // slot reservation on the channel's buffer agent port
+    output wire                              cs_alloc_valid,
+    input  wire                              cs_alloc_ready,
+    output wire                              cs_alloc_pool,
+    output wire [                       3:0] cs_alloc_n,
+    input  wire                              cs_agnt_valid,
+    // return of reserved slots that will not be filled
+    output wire                              cs_free_valid,
+    input  wire                              cs_free_ready,
+    output wire [     $clog2(BUF_SLOTS)-1:0] cs_free_slot
+);
+
+  localparam integer EW = $clog2(NENG);
+  localparam integer SLOT_W = $clog2(BUF_SLOTS);
+
+  `BNF_ELAB_CHECK(g_chk_neng, NENG >= 2 && (1 << EW) == NENG)
+  `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 4 && (1 << SLOT_W) == BUF_SLOTS)
+
+  wire [  NENG-1:0] al_gnt;
+  wire [    EW-1:0] al_gnt_idx;
+  wire              al_load;
+  reg               al_vld_q;
+  reg  [    EW-1:0] al_eng_q;
+  reg  [       3:0] al_n_q;
+  reg  [       3:0] al_left_q;  // grants still to come for the accepted reservation
+  wire [  NENG-1:0] fr_gnt;
+  wire [    EW-1:0] fr_gnt_idx;
+  wire              fr_load;
+  reg               fr_vld_q;
+  reg  [    EW-1:0] fr_eng_q;
+  reg  [SLOT_W-1:0] fr_slot_q;
+
+  // The one-hot grants are not needed (the indices are used).
+  wire              unused_ok = &{1'b0, al_gnt, fr_gnt};
+
+  // ================================================================ slot reservation
+  assign al_load = !al_vld_q && (al_left_q == 4'd0) && (|e_al_req);
+
+  bnf_arb_rr #(
+      .N(NENG)
+  ) u_arb_alloc (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (e_al_req),
+      .gnt    (al_gnt),
+      .gnt_idx(al_gnt_idx),
+      .adv    (al_load)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_vld_q <= 1'b0;
+      al_eng_q <= {EW{1'b0}};
+      al_n_q   <= 4'd0;
+    end else if (al_load) begin
+      al_vld_q <= 1'b1;
+      al_eng_q <= al_gnt_idx;
+      al_n_q   <= e_al_n[4*al_gnt_idx+:4];
+    end else if (al_vld_q && cs_alloc_ready) begin
+      al_vld_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_left_q <= 4'd0;
+    end else if (al_vld_q && cs_alloc_ready) begin
+      al_left_q <= al_n_q;
+    end else if (cs_agnt_valid && (al_left_q != 4'd0)) begin
+      al_left_q <= al_left_q - 4'd1;
+    end
+  end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_alloc
+      assign e_al_acc[ge] = al_vld_q && cs_alloc_ready && (al_eng_q == ge);
+      assign e_agnt[ge]   = cs_agnt_valid && (al_eng_q == ge);
+    end
+  endgenerate
+
+  assign cs_alloc_valid = al_vld_q;
+  assign cs_alloc_pool  = 1'b0;
+  assign cs_alloc_n     = al_n_q;
+
+  // ================================================================ slot release
+  assign fr_load        = !fr_vld_q && (|e_fr_req);
+
+  bnf_arb_rr #(
+      .N(NENG)
+  ) u_arb_free (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (e_fr_req),
+      .gnt    (fr_gnt),
+      .gnt_idx(fr_gnt_idx),
+      .adv    (fr_load)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_vld_q <= 1'b0;
+      fr_eng_q <= {EW{1'b0}};
+    end else if (fr_load) begin
+      fr_vld_q <= 1'b1;
+      fr_eng_q <= fr_gnt_idx;
+    end else if (cs_free_ready) begin
+      fr_vld_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fr_load) begin
+      fr_slot_q <= e_fr_slot[SLOT_W*fr_gnt_idx+:SLOT_W];
+    end
+  end
+
+  generate
+    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_free
+      assign e_fr_ack[ge] = fr_vld_q && cs_free_ready && (fr_eng_q == ge);
+    end
+  endgenerate
+
+  assign cs_free_valid = fr_vld_q;
+  assign cs_free_slot  = fr_slot_q;
+
+endmodule
