@@ -45,6 +45,8 @@ Ports
    * - buffer allocation
      - ``cs_alloc_valid``, ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``;
        ``cs_agnt_valid``, ``cs_agnt_slot``
+   * - die state out
+     - ``cs_die_state[DIES_PER_CH*16-1:0]``, see "Die state output"
    * - code table
      - ``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]``, ``ctab_wr_data[31:0]``;
        ``cs_code_busy[NUM_CODES-1:0]`` out (an engine holds a read or program of that code)
@@ -294,20 +296,65 @@ Suspend and resume
 ``OPK_SUSPEND`` for a die whose active engine holds a program or erase marks that engine and makes
 the other engine of the die active; the new active engine's segments are held back until the
 suspend is resolved. The marked engine acts when it is in its main busy wait (not in a time-out
-reset): ``SEG_SUSPEND`` (high class), then:
+reset): ``SEG_SUSPEND`` (high class) sends the vendor suspend opcode ``cfg_opc_suspend``, waits
+the suspend latency ``cfg_t_susp`` and reads the status byte (70h), then:
 
 - status bit ``cfg_stat_susp_bit`` set: done for the suspend op (``susp_done = 0``), the engine
   holds the operation in ``CX_SUSP``, its busy timer stopped;
-- ready and the suspend bit clear: the operation had finished; the status byte is its result:
-  done for the suspend op with ``susp_done = 1``, then the operation's own done;
-- not ready: ``SEG_STATUS`` again until ready.
+- ready (status bit 6) and the suspend bit clear: the operation had finished (the suspend
+  crossed its completion); the status byte is its result: done for the suspend op with
+  ``susp_done = 1``, then the operation's own done; no resume is needed;
+- neither: ``SEG_STATUS`` again until one of the two. The busy timer keeps running over these
+  status reads, so a die that neither suspends nor becomes ready times out under the operation's
+  limit and takes the time-out path (die reset; a program ends with ``TIMEOUT``, an erase is
+  retried and the suspend is tried again on the retry).
 
-If the operation finishes before the engine reaches its busy wait, the suspend op completes with
-``susp_done = 1`` after the operation's own processing. ``OPK_RESUME`` sets resume-pending; once
-the die's active engine is idle, the suspended engine issues ``SEG_RESUME`` (done for the resume
-op), becomes the active engine again and returns to its busy wait with the timer continuing. If
-the die was reset while the operation was suspended (a time-out of a read served meanwhile), the
-suspended operation is lost: at resume it completes with ``TIMEOUT`` without a resume command.
+If the operation finishes before the engine reaches its busy wait (or ends in a time-out), the
+suspend op completes with ``susp_done = 1`` after the operation's own processing, before the
+operation's done. ``OPK_RESUME`` sets resume-pending; once the die's active engine is idle, the
+suspended engine issues ``SEG_RESUME`` (``cfg_opc_resume``; done for the resume op), becomes the
+active engine again and returns to its busy wait.
+
+Time-out budget across a suspend: the busy timer is not restarted by the suspend or the resume;
+it continues at the resume with the time already used. The budget is the operation's whole busy
+time, from the end of its busy-making segment to ready, less the time the engine holds it in
+``CX_SUSP`` (from the suspend op's done being accepted to the resume's start); the suspend
+segment, its status reads and the resume segment count.
+
+Reset while suspended: a die reset while the operation is suspended (an ``OPK_RESET``, or the
+time-out reset of a read served meanwhile) loses the suspended operation. At ``OPK_RESUME`` the
+engine sends no resume command: the resume op completes (``ST_OK``), then the suspended operation
+completes once with ``TIMEOUT``, its busy timer cleared, and both engines of the die are idle.
+Without an ``OPK_RESUME`` the lost operation stays held (the die state shows it).
+
+Die state output
+----------------
+
+``cs_die_state[DIES_PER_CH*16-1:0]`` (page "Interfaces", "Channel sequencer c to register file:
+die state") is a register, loaded every cycle, die ``d`` in ``[16d +: 16]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - meaning
+   * - ``[0]``
+     - the die's active engine holds an operation
+   * - ``[4:1]``
+     - that operation's kind (``OPK_*``; zero when ``[0]`` is 0)
+   * - ``[5]``
+     - the other engine holds an operation: a suspended program or erase, or one whose suspend is
+       being resolved or whose done is pending after the suspend
+   * - ``[9:6]``
+     - that operation's kind (zero when ``[5]`` is 0)
+   * - ``[10]``
+     - the die is offline
+   * - ``[11]``
+     - a resume is pending
+   * - ``[15:12]``
+     - zero
+
+It lags the engines by one cycle.
 
 Arbitration and interleaving
 ----------------------------

@@ -368,9 +368,11 @@ Die scheduler to register file: suspend events (``sd_perf_susp_*``, pulse)
 
 Channel sequencer ``c`` to register file: die state (``cs_die_state``, level)
   ``cs_die_state[DIES_PER_CH*16-1:0]``, a register, die ``ce`` in ``[ce*16 +: 16]``: ``[0]``
-  the active engine holds an operation, ``[4:1]`` its kind (``OPK_*``), ``[5]`` the other engine
-  holds a suspended program or erase, ``[9:6]`` its kind, ``[10]`` the die is offline, ``[11]``
-  a resume is pending, ``[15:12]`` zero. Read by software as ``DIE_STATE`` (the Registers page).
+  the active engine holds an operation, ``[4:1]`` its kind (``OPK_*``, zero when idle), ``[5]``
+  the other engine holds an operation (a suspended program or erase, or one whose suspend is
+  being resolved or whose done is pending), ``[9:6]`` its kind (zero when idle), ``[10]`` the die
+  is offline, ``[11]`` a resume is pending, ``[15:12]`` zero. Read by software as ``DIE_STATE``
+  (the Registers page).
 
 PHY adapter ``c`` to register file: data-phase pauses
   ``ph_pause`` of each channel (a pulse per pause of a data phase on an empty or full FIFO) is

@@ -48,6 +48,8 @@ module bnf_chseq #(
     input  wire [                                              3:0] sd_op_cw_cnt2,
     input  wire [                          8*$clog2(BUF_SLOTS)-1:0] sd_op_slots2,
     output wire [                                  DIES_PER_CH-1:0] cs_ctx_busy,
+    // die state to the register file
+    output wire [                               16*DIES_PER_CH-1:0] cs_die_state,
     // done to the scheduler
     output wire                                                     cs_done_valid,
     input  wire                                                     cs_done_ready,
@@ -237,6 +239,7 @@ module bnf_chseq #(
   wire [NENG-1:0] e_dn_susp_done;
   wire [NENG-1:0] e_dn_ack;
   wire [NENG-1:0] e_busy;
+  wire [4*NENG-1:0] e_kind;
   wire [NENG-1:0] e_holds_pe;
   wire [NENG-1:0] e_suspended;
   wire [NENG-1:0] e_resolving;
@@ -353,6 +356,7 @@ module bnf_chseq #(
       .e_holds_pe       (e_holds_pe),
       .e_suspended      (e_suspended),
       .e_resolving      (e_resolving),
+      .e_kind           (e_kind),
       .e_upd_ofs        (e_upd_ofs),
       .e_upd_ofs_val    (e_upd_ofs_val),
       .e_upd_unknown    (e_upd_unknown),
@@ -365,6 +369,7 @@ module bnf_chseq #(
       .die_res_pend     (die_res_pend),
       .die_res_tag      (die_res_tag),
       .cs_ctx_busy      (cs_ctx_busy),
+      .cs_die_state     (cs_die_state),
       .im_vld           (im_vld),
       .im_kind          (im_kind),
       .im_tag           (im_tag),
@@ -478,6 +483,7 @@ module bnf_chseq #(
           .dn_susp_done        (e_dn_susp_done[ge]),
           .dn_ack              (e_dn_ack[ge]),
           .cx_busy             (e_busy[ge]),
+          .cx_kind             (e_kind[4*ge+:4]),
           .cx_holds_pe         (e_holds_pe[ge]),
           .cx_suspended        (e_suspended[ge]),
           .cx_resolving        (e_resolving[ge]),

@@ -130,6 +130,7 @@ module bnf_chseq_ctx #(
     input  wire                           dn_ack,
     // engine status
     output wire                           cx_busy,
+    output wire [                    3:0] cx_kind,
     output wire                           cx_holds_pe,
     output wire                           cx_suspended,
     output wire                           cx_resolving,
@@ -402,6 +403,13 @@ module bnf_chseq_ctx #(
                 end else if (w_st_byte[NSTAT_RDY]) begin
                   f_susp_finished = 1'b1;
                   f_status_chk    = 1'b1;
+                end else if (bt_timeout) begin
+                  // Neither suspended nor ready within the operation's busy limit: the
+                  // time-out path, as from the busy wait (the suspend is tried again on a
+                  // retry).
+                  f_recov_set = 1'b1;
+                  f_state_nxt = CX_REQ;
+                  f_seg_nxt   = SEG_RESET;
                 end else begin
                   f_state_nxt = CX_REQ;
                   f_seg_nxt   = SEG_STATUS;
@@ -645,7 +653,7 @@ module bnf_chseq_ctx #(
       .rst_n            (rst_n),
       .bt_restart       ((cx_state_q == CX_RUN) && cx_seg_end && w_seg_busy),
       .bt_start         (f_enter_busy && (cx_state_q == CX_SYNC)),
-      .bt_stop          (f_ready || f_recov_set || f_offline),
+      .bt_stop          (f_ready || f_recov_set || f_offline || f_fail || f_finish),
       .bt_enter         (f_enter_busy),
       .bt_in_busy       (cx_state_q == CX_BUSY),
       .bt_hold          (cx_state_q == CX_SUSP),
@@ -707,6 +715,7 @@ module bnf_chseq_ctx #(
       .sp_run_set    (f_susp_run_set),
       .sp_resolved   (f_susp_resolved),
       .sp_finished   (f_susp_finished),
+      .sp_abort      (f_recov_set),
       .sp_finish     (f_finish),
       .sp_lost_set   ((cx_state_q == CX_SUSP) && die_reset_other),
       .sp_aux        (f_aux),
@@ -795,6 +804,7 @@ module bnf_chseq_ctx #(
   assign dn_susp_done = (cx_state_q == CX_DONE_AUX) && !sp_aux_res && sp_fin;
 
   assign cx_busy = (cx_state_q != CX_IDLE);
+  assign cx_kind = cx_kind_q;
   assign cx_holds_pe  = (cx_state_q != CX_IDLE) && (cx_state_q != CX_DONE) &&
                         (cx_state_q != CX_DONE_AUX) && (cx_state_q != CX_SUSP) && w_pe &&
                         !sp_pend;

@@ -1,7 +1,8 @@
 // bnf_chseq_ctx_susp: suspend bookkeeping of one sequencer engine.
 //
 // Function: remembers that a suspend op waits to be resolved for the engine's program or erase
-//   (sp_pend), that the suspend command has been issued (sp_run), that the operation finished
+//   (sp_pend), that the suspend command has been issued (sp_run; cleared when the suspend is
+//   resolved or abandoned for a time-out reset), that the operation finished
 //   before it could be suspended (sp_fin), that the die was reset while the operation was
 //   suspended (sp_lost), and which aux done (suspend or resume op, its tag, the state after it)
 //   the engine owes (specification: "Channel sequencer", "Suspend and resume").
@@ -23,6 +24,7 @@ module bnf_chseq_ctx_susp #(
     input  wire                        sp_run_set,
     input  wire                        sp_resolved,
     input  wire                        sp_finished,
+    input  wire                        sp_abort,
     input  wire                        sp_finish,
     input  wire                        sp_lost_set,
     input  wire                        sp_aux,
@@ -74,7 +76,7 @@ module bnf_chseq_ctx_susp #(
       sp_run_q <= 1'b0;
     end else if (sp_run_set) begin
       sp_run_q <= 1'b1;
-    end else if (sp_resolved || sp_finished) begin
+    end else if (sp_resolved || sp_finished || sp_abort) begin
       sp_run_q <= 1'b0;
     end
   end

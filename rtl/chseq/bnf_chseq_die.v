@@ -4,12 +4,12 @@
 //   load or a pending resume, keeps per die the active-engine bit, the read offset set, the
 //   offline flag and the resume-pending bit, starts a pending resume once the die's active
 //   engine is idle, holds the immediate done (a suspend with nothing to suspend, a resume with
-//   nothing suspended) and drives cs_ctx_busy (specification: "Channel sequencer", "Engines and
-//   die state", "Suspend and resume").
+//   nothing suspended) and drives cs_ctx_busy and cs_die_state (specification: "Channel
+//   sequencer", "Engines and die state", "Suspend and resume", "Die state output").
 // Handshakes: op_pop pulses in the cycle the operation register is consumed; im_vld and the
 //   im_* fields are held until im_ack; e_op_ld, e_susp_ld and e_resume_go are one-hot pulses.
 // Latency: combinational from the operation register to op_pop and the engine loads; the die
-//   state and cs_ctx_busy are registers.
+//   state, cs_ctx_busy and cs_die_state are registers.
 // Timing: the decode is a 2:1 select of engine flags by the die's active bit and a compare of the
 //   die index; the resume start is an AND of three registered flags per die.
 `include "bnf_assert.vh"
@@ -36,6 +36,7 @@ module bnf_chseq_die #(
     input  wire [                                2*DIES_PER_CH-1:0] e_holds_pe,
     input  wire [                                2*DIES_PER_CH-1:0] e_suspended,
     input  wire [                                2*DIES_PER_CH-1:0] e_resolving,
+    input  wire [                              4*2*DIES_PER_CH-1:0] e_kind,
     // die state updates from the engines
     input  wire [                                2*DIES_PER_CH-1:0] e_upd_ofs,
     input  wire [                              4*2*DIES_PER_CH-1:0] e_upd_ofs_val,
@@ -50,6 +51,7 @@ module bnf_chseq_die #(
     output wire [                                  DIES_PER_CH-1:0] die_res_pend,
     output wire [                 $clog2(NUM_TAGS)*DIES_PER_CH-1:0] die_res_tag,
     output wire [                                  DIES_PER_CH-1:0] cs_ctx_busy,
+    output wire [                               16*DIES_PER_CH-1:0] cs_die_state,
     // immediate done (to the done port)
     output wire                                                     im_vld,
     output wire [                                              3:0] im_kind,
@@ -81,6 +83,7 @@ module bnf_chseq_die #(
   reg  [      D-1:0] die_res_pend_q;  // a resume op waits for the die's reads to end
   reg  [TAG_W*D-1:0] die_res_tag_q;
   reg  [      D-1:0] ctx_busy_q;
+  reg  [   16*D-1:0] die_state_q;
 
   // ---------------------------------------------------------------- immediate done register
   reg                imm_vld_q;
@@ -236,6 +239,34 @@ module bnf_chseq_die #(
     end
   endgenerate
 
+  // ================================================================ die state output
+  // Per die: active engine busy and its kind, other engine busy (suspended, resolving its
+  // suspend, or finishing after it) and its kind, offline, resume pending.
+  generate
+    for (gd = 0; gd < D; gd = gd + 1) begin : g_die_out
+      wire [3:0] dso_act_kind;
+      wire [3:0] dso_oth_kind;
+      assign dso_act_kind = e_kind[4*(2*gd+(die_act_q[gd]?1 : 0))+:4];
+      assign dso_oth_kind = e_kind[4*(2*gd+(die_act_q[gd]?0 : 1))+:4];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          die_state_q[16*gd+:16] <= 16'h0000;
+        end else begin
+          die_state_q[16*gd+:16] <= {
+            4'h0,
+            die_res_pend_q[gd],
+            die_offline_q[gd],
+            rd_oth_busy[gd] ? dso_oth_kind : 4'h0,
+            rd_oth_busy[gd],
+            rd_act_busy[gd] ? dso_act_kind : 4'h0,
+            rd_act_busy[gd]
+          };
+        end
+      end
+    end
+  endgenerate
+
   // ================================================================ immediate done
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,6 +302,7 @@ module bnf_chseq_die #(
   assign die_res_pend  = die_res_pend_q;
   assign die_res_tag   = die_res_tag_q;
   assign cs_ctx_busy   = ctx_busy_q;
+  assign cs_die_state  = die_state_q;
   assign im_vld        = imm_vld_q;
   assign im_kind       = imm_kind_q;
   assign im_tag        = imm_tag_q;

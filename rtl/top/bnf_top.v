@@ -440,6 +440,9 @@ module bnf_top #(
   wire [            NUM_CH-1:0] cs_done_offline;
   wire [            NUM_CH-1:0] cs_done_susp_done;
 
+  // Die state of every channel's sequencer: channel c die ce in [(c*DIES_PER_CH+ce)*16 +: 16].
+  wire [           NDIE*16-1:0] cs_die_state;
+
   // Per-channel buffer ports of the PHY adapters and the sequencers' slot reservations
   wire [            NUM_CH-1:0] ph_rreq_valid;
   wire [            NUM_CH-1:0] ph_rreq_ready;
@@ -1111,6 +1114,7 @@ module bnf_top #(
           .sd_op_cw_cnt2       (sd_op_cw_cnt2[c*4+:4]),
           .sd_op_slots2        (sd_op_slots2[c*8*SLOT_W+:8*SLOT_W]),
           .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
+          .cs_die_state        (cs_die_state[c*DIES_PER_CH*16+:DIES_PER_CH*16]),
           .cs_done_valid       (cs_done_valid[c]),
           .cs_done_ready       (cs_done_ready[c]),
           .cs_done_ce          (cs_done_ce[c*CE_W+:CE_W]),
@@ -1786,9 +1790,10 @@ module bnf_top #(
   );
 
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
-  // needed; the bus engine's pause events are observed by the testbench's coverage only.
+  // needed; the bus engine's pause events are observed by the testbench's coverage only; the
+  // sequencers' die state is not yet read by the register file.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause};
+  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause, cs_die_state};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

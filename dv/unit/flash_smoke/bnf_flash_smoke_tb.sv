@@ -71,6 +71,7 @@ module bnf_flash_smoke_tb;
   logic [          3:0] sd_op_cw_cnt2;
   logic [ 8*SLOT_W-1:0] sd_op_slots2;
   logic [        D-1:0] cs_ctx_busy;
+  logic [     16*D-1:0] cs_die_state;
   logic                 cs_done_valid;
   logic                 cs_done_ready;
   logic [     CE_W-1:0] cs_done_ce;
@@ -190,6 +191,7 @@ module bnf_flash_smoke_tb;
       .sd_op_cw_cnt2       (sd_op_cw_cnt2),
       .sd_op_slots2        (sd_op_slots2),
       .cs_ctx_busy         (cs_ctx_busy),
+      .cs_die_state        (cs_die_state),
       .cs_done_valid       (cs_done_valid),
       .cs_done_ready       (cs_done_ready),
       .cs_done_ce          (cs_done_ce),
@@ -613,6 +615,7 @@ module bnf_flash_smoke_tb;
 
   // ---------------------------------------------------------------- the test
   `include "bnf_flash_smoke_hold.svh"
+  `include "bnf_flash_smoke_susp.svh"
   `include "bnf_flash_smoke_test.svh"
 
 endmodule

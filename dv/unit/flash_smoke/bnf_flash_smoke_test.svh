@@ -388,6 +388,8 @@ initial begin : test_main
   expect_eq("idle suspend: susp_done", d.susp_done, 1);
   nand_m.t_prog = 300;
   tag++;
+  cfg_to_read = 16'd3;
+  susp_tests(tag);
 
   // ------------------------------------------------------------ multi-plane program and read
   // Runs as two single-plane operations with one done carrying both tags.
