@@ -150,20 +150,21 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
      - class
    * - ``SEG_RDCMD``
      - [ofs: EFh, ``cfg_feat_read_offset``, WAIT tADL, DIN P1..P4 (the offset set), WAIT tFEAT]
-       00h, column (2 cycles, low byte first), row (3 cycles, low byte first), 30h, WAIT tWB,
-       SYNC
+       00h, column (2 cycles, low byte first), row (3 cycles, low byte first), 30h (32h in the
+       multi-plane form), WAIT tWB, SYNC
      - high
    * - ``SEG_RDDATA``
      - [poll: 00h], WAIT tRR, DOUT of each codeword (one micro-op per codeword, with its slot),
-       WAIT tRHW, SYNC
+       WAIT tRHW, SYNC; in the multi-plane form 06h, column (2), row (3), E0h, WAIT tCCS replace
+       the [poll: 00h] and WAIT tRR
      - low
    * - ``SEG_PROG``
      - 80h, column 0 (2 cycles), row (3), WAIT tADL, DIN of each codeword from its slot, then,
-       once every CRC verdict of the page is in: 10h, WAIT tWB (all good) or FFh, WAIT tRST (a
-       mismatch); SYNC
+       once every CRC verdict of the page is in: 10h (11h in the multi-plane form), WAIT tWB
+       (all good) or FFh, WAIT tRST (a mismatch); SYNC
      - low
    * - ``SEG_ERASE``
-     - 60h, row (3), D0h, WAIT tWB, SYNC
+     - 60h, row (3), D0h (D1h in the multi-plane form), WAIT tWB, SYNC
      - low
    * - ``SEG_RESET``
      - FFh, WAIT tRST, SYNC
@@ -240,10 +241,109 @@ Operation sequences
    * - ``OPK_RESUME``
      - see "Suspend and resume"
 
-A multi-plane operation (``mp = 1``) runs as two single-plane operations in the same engine, plane
-one (``tag``, ``row``, ``cw_start``, ``cw_cnt``, ``slots``) then plane two (``tag2``,
-``row2``, ...), with one done carrying ``mp``, ``tag`` and ``tag2`` and the first failure.
-The ``cache`` field is accepted and the read runs as a plain page read (00h-30h).
+Multi-plane operations (``mp = 1``) of a program, erase or read are true multi-plane commands:
+the two planes (``row`` with ``tag``, ``cw_start``, ``cw_cnt``, ``slots``; ``row2`` with
+``tag2``, ...; the scheduler pairs rows of the same die and page on different planes, plane =
+``block[0]`` = ``row[8]``, page "Interfaces") share one array time. See "Multi-plane commands".
+The ``cache`` field is accepted and a read runs as a plain page read (00h-30h); the cache-read
+sequences are specified in "Cache reads" and are not yet in RTL.
+
+Multi-plane commands
+--------------------
+
+The engine runs plane one with its segment in the multi-plane form (the segment's owner field
+``mpf``, copied into the generator with the other fields), waits for the die to take it (the
+short tDBSY busy: ready/busy after the guard, or 78h polls in poll mode, under the operation's
+time-out limit), then runs plane two with the ordinary segment, whose confirm starts the array
+operation of both planes. The multi-plane form changes one table step: the confirm 30h becomes
+32h, 10h becomes 11h, D0h becomes D1h; in ``SEG_RDDATA`` it adds the column change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - sequence
+   * - ``OPK_PROGRAM``
+     - ``SEG_PROG`` in the multi-plane form (80h, column 0, ``row``, tADL, DIN of plane one's
+       codewords, once every verdict is in: 11h, tWB; or FFh, tRST on a mismatch), busy wait
+       (tDBSY), then ``SEG_PROG``
+       for ``row2`` (80h ... 10h), busy wait (tPROG), then the status of each plane by read
+       status enhanced: ``SEG_POLL`` for ``row`` (plane one's byte), ``SEG_POLL`` for ``row2``
+       (plane two's byte); each plane's fail bit gives that plane's ``PROG_FAIL``
+   * - ``OPK_ERASE``
+     - ``SEG_ERASE`` in the multi-plane form (60h, ``row`` (3), D1h, tWB, SYNC), busy wait
+       (tDBSY), ``SEG_ERASE`` for
+       ``row2`` (60h, 3 row cycles, D0h), busy wait (tBERS), then the two ``SEG_POLL`` status
+       reads as for a program; each plane's fail bit gives that plane's ``ERASE_FAIL``
+   * - ``OPK_READ``
+     - ``SEG_RDCMD`` in the multi-plane form ([ofs part] 00h, column, ``row``, 32h, tWB, SYNC),
+       busy wait (tDBSY),
+       ``SEG_RDCMD`` for ``row2`` (00h ... 30h; no offset part: the die's set is already right),
+       busy wait (tR), one slot reservation of ``cw_cnt + cw_cnt2`` slots (plane one's in list
+       entries ``0 .. cw_cnt - 1``, plane two's after them), then per plane ``SEG_RDDATA`` in the
+       multi-plane form:
+       06h, column (2), row (3), E0h, WAIT tCCS, DOUT of each of the plane's codewords, WAIT
+       tRHW, SYNC (plane one, then plane two, each its own data segment). The die is in data
+       output after E0h in poll mode as well, so no 00h is sent. ``cw_cnt + cw_cnt2`` is at most 8.
+
+The first-plane confirm bytes (11h, D1h, 32h) and the column change (06h-E0h) are the ONFI
+multi-plane and change-read-column-enhanced commands; the plane two segment is the single-plane
+one. Errors of a multi-plane operation:
+
+- a CRC mismatch in plane one: FFh instead of 11h, busy wait; plane one ends with
+  ``INT_DATA_ERR`` and plane two runs as a single-plane program (``SEG_PROG``, status by 70h);
+- a CRC mismatch in plane two: FFh instead of 10h; the reset also drops the plane-one page the
+  die holds since 11h, and plane one's slots are already released (page "PHY adapter"), so both
+  planes end with ``INT_DATA_ERR``;
+- a busy time-out in the tDBSY wait or the array time: the die is reset; a program ends with
+  ``TIMEOUT`` in both planes, an erase or read is retried from plane one (up to
+  ``cfg_retry_max``), then both planes end with ``TIMEOUT`` and the die is offline;
+- a die already offline: both planes ``DIE_OFFLINE``.
+
+Done of a multi-plane operation: one done with ``mp = 1``, ``tag`` and ``tag2``;
+``cs_done_data[7:0]`` is plane one's status code (for ``tag``), ``cs_done_data[15:8]`` plane
+two's (for ``tag2``), ``cs_done_data[31:16]`` zero; ``cs_done_status`` is the higher-precedence
+failure of the two (page "Interfaces", "Status codes"), so a receiver that reads only
+``status`` fails both commands. For ``mp = 0`` the data field is as before.
+
+Cache reads
+-----------
+
+Specified, not yet in RTL (a read with ``cache != CACHE_NONE`` runs as a plain page read). The
+sequencer keeps per die a cache-chain flag and the row being read ahead. Status bits: ONFI
+status bit 6 (``NSTAT_RDY``) is the cache register ready (data output allowed), bit 5
+(``NSTAT_ARDY``) the array ready; ready/busy follows bit 6.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cache``
+     - sequence
+   * - ``CACHE_FIRST``
+     - ``SEG_RDCMD`` (00h-30h, busy wait tR), ``SEG_CACHE`` (31h, tWB, SYNC: the page goes to the
+       cache register and the array starts reading ``row + 1``), busy wait for bit 6, slot
+       reservation, ``SEG_RDDATA`` (data-out from the cache register while the array reads the
+       next page); the chain is open with the read-ahead row ``row + 1``
+   * - ``CACHE_NEXT``
+     - chain open and ``row`` is the read-ahead row (sequential): ``SEG_CACHE`` (31h), busy wait
+       for bit 6, slot reservation, data-out; the read-ahead row becomes ``row + 1``. Chain open
+       and another row (random): ``SEG_CACHE_RND`` (00h, column, row, 31h: the read-ahead page is
+       dropped and ``row`` is read), busy wait, then as sequential. Chain closed: as
+       ``CACHE_FIRST``
+   * - ``CACHE_LAST``
+     - as ``CACHE_NEXT`` with 3Fh instead of the final 31h (no further array read); the chain
+       closes. Chain closed: a plain page read
+
+Data-out from the cache register starts at column 0: a read whose first codeword is not
+codeword 0 sends change read column (05h, column (2 cycles), E0h, WAIT tCCS) before its DOUT
+micro-ops. Every chained read reserves its slots after its last busy wait and before its
+data-out, so the slot rule holds. A ready/busy time-out in a chained read (the next page may
+already be in the cache register): the die is reset, the chain is closed and the read is
+retried from its start (as ``CACHE_FIRST``, or a plain read for ``CACHE_LAST``); the read-ahead page is dropped, so the
+next read of the chain finds the chain closed and reads its page from the start. Each read
+completes once and reserves its slots once (the reservation comes after the busy waits, so a
+retried read has reserved none). Any other operation on the die, a suspend or a die reset
+closes the chain.
 
 Busy wait, polling and time-outs
 --------------------------------
@@ -473,12 +573,8 @@ Not yet in RTL
 
 These belong to a later step of the first release:
 
-- True multi-plane commands (80h-11h / 80h-10h, 00h-32h / 00h-30h with 06h-E0h column changes):
-  a multi-plane operation runs as two single-plane operations in its engine (correct, but the
-  planes do not overlap their array times). The engine's plane bit and the table leave room for
-  the 11h/32h segments.
-- Cache reads (31h/3Fh): a read with ``cache != CACHE_NONE`` runs as a plain page read.
-- ``cfg_t_ccs`` is an input but unused until the column-change segments exist.
+- Cache reads (31h/3Fh, section "Cache reads"): a read with ``cache != CACHE_NONE`` runs as a
+  plain page read.
 
 Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers) and the
 read-offset set-features before a read are in this unit's RTL and run in the unit's

@@ -259,7 +259,12 @@ Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)
   ``valid``, ``ready``, ``ce``, ``kind[3:0]``, ``tag``, ``tag2``, ``mp``, ``status[7:0]``,
   ``data[31:0]``, ``offline`` (the die went offline), ``susp_done`` (a suspended operation had
   already finished: no resume needed). For a read, done means the array read ended and every
-  codeword was handed to the recovery controller.
+  codeword was handed to the recovery controller. A multi-plane operation (``mp = 1``: a program,
+  erase or read of ``row`` and ``row2`` on the two planes of one die) has one done: ``tag`` and
+  ``tag2``, ``data[7:0]`` the status code of plane one (``tag``), ``data[15:8]`` that of plane
+  two (``tag2``), ``data[31:16]`` zero, and ``status`` the higher-precedence failure of the two
+  (page "Channel sequencer", "Multi-plane commands"). A plane's program or erase fail bit, read
+  by read status enhanced (78h), fails only its own command.
 
 Channel sequencer to PHY adapter: micro-op (``cs_uop_*``)
   ``valid``, ``ready``, ``type[2:0]`` (``UOP_*``), ``ce[CE_W-1:0]``, ``arg[15:0]`` (byte, wait

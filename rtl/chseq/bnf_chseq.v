@@ -201,6 +201,7 @@ module bnf_chseq #(
   wire [NENG-1:0] e_seg_end;
   wire [4*NENG-1:0] e_seg;
   wire [NENG-1:0] e_ofs;
+  wire [NENG-1:0] e_mpf;
   wire [4*NENG-1:0] e_ofs_idx;
   wire [20*NENG-1:0] e_row;
   wire [16*NENG-1:0] e_col;
@@ -263,6 +264,7 @@ module bnf_chseq #(
   // ---------------------------------------------------------------- owner fields (muxed)
   reg [3:0] mx_seg;
   reg mx_ofs;
+  reg mx_mpf;
   reg [3:0] mx_ofs_idx;
   reg [19:0] mx_row;
   reg [15:0] mx_col;
@@ -290,10 +292,10 @@ module bnf_chseq #(
 
   // Inputs this module does not need: the cache field (cache reads run as plain reads), the
   // high status byte (the PHY returns a byte in the low half), the code header fields other
-  // than z_log2 and n_b, tCCS (no column-change segment yet), the pending-resume bits and the
-  // active-engine bits (used inside the dispatch).
+  // than z_log2 and n_b, the pending-resume bits and the active-engine bits (used inside the
+  // dispatch).
   wire unused_ok = &{1'b0, sd_op_cache, ph_st_data[15:8], ctab_wr_data[31:26], ctab_wr_data[15:4],
-                     cfg_t_ccs, die_res_pend, die_act};
+                     die_res_pend, die_act};
 
   // ================================================================ operation intake
   assign sd_op_ready = !op_vld_q;
@@ -442,6 +444,7 @@ module bnf_chseq #(
           .cx_seg_end          (e_seg_end[ge]),
           .cx_seg              (e_seg[4*ge+:4]),
           .cx_ofs              (e_ofs[ge]),
+          .cx_mpf              (e_mpf[ge]),
           .cx_ofs_idx          (e_ofs_idx[4*ge+:4]),
           .cx_row              (e_row[20*ge+:20]),
           .cx_col              (e_col[16*ge+:16]),
@@ -517,6 +520,7 @@ module bnf_chseq #(
   always @* begin
     mx_seg       = e_seg[4*ba_gnt_idx+:4];
     mx_ofs       = e_ofs[ba_gnt_idx];
+    mx_mpf       = e_mpf[ba_gnt_idx];
     mx_ofs_idx   = e_ofs_idx[4*ba_gnt_idx+:4];
     mx_row       = e_row[20*ba_gnt_idx+:20];
     mx_col       = e_col[16*ba_gnt_idx+:16];
@@ -550,6 +554,7 @@ module bnf_chseq #(
       .sg_seg              (mx_seg),
       .sg_ce               (mx_ce),
       .sg_ofs              (mx_ofs),
+      .sg_mpf              (mx_mpf),
       .sg_ofs_idx          (mx_ofs_idx),
       .sg_row              (mx_row),
       .sg_col              (mx_col),
@@ -580,6 +585,7 @@ module bnf_chseq #(
       .cfg_t_wb            (cfg_t_wb),
       .cfg_t_whr           (cfg_t_whr),
       .cfg_t_adl           (cfg_t_adl),
+      .cfg_t_ccs           (cfg_t_ccs),
       .cfg_t_rhw           (cfg_t_rhw),
       .cfg_t_rr            (cfg_t_rr),
       .cfg_t_feat          (cfg_t_feat),

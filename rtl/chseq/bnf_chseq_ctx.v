@@ -84,6 +84,7 @@ module bnf_chseq_ctx #(
     input  wire                           cx_seg_end,
     output wire [                    3:0] cx_seg,
     output wire                           cx_ofs,
+    output wire                           cx_mpf,
     output wire [                    3:0] cx_ofs_idx,
     output wire [                   19:0] cx_row,
     output wire [                   15:0] cx_col,
@@ -176,6 +177,9 @@ module bnf_chseq_ctx #(
   reg  [         1:0] cx_sub_q;  // sub-read of a soft read
   reg                 cx_recov_q;  // busy wait of a time-out reset
   reg  [         3:0] cx_retry_q;
+  reg                 cx_mpc_q;  // plane one of a multi-plane operation is held in the die
+  reg                 cx_post_q;  // both planes started: per-plane status reads or data-outs
+  reg                 cx_sel_q;  // plane of the per-plane status read or data-out
   reg  [         3:0] cx_crc_cnt_q;
   reg                 cx_crc_bad_q;
 
@@ -195,6 +199,7 @@ module bnf_chseq_ctx #(
   reg  [         7:0] cx_faddr_q;
   reg  [        31:0] cx_fdata_q;
   reg  [        15:0] cx_col_q;
+  reg  [        15:0] cx_col1_q;  // plane one's column, for its data-out after plane two
   reg  [        15:0] cx_col_part_q;
 
   // ---------------------------------------------------------------- derived values
@@ -207,6 +212,9 @@ module bnf_chseq_ctx #(
   wire [         3:0] w_want;
   wire                w_need_ofs;
   wire                w_pe;
+  wire                w_tmp;  // a multi-plane program, erase or read (not a soft read)
+  wire                w_psel;  // plane whose fields the segment uses
+  wire                w_pcs;  // the per-plane status read or data-out of plane one is next
   wire                w_seg_hi;
   wire                w_seg_busy;
   wire                w_seg_st;
@@ -237,6 +245,11 @@ module bnf_chseq_ctx #(
   reg                 f_aux_res;
   reg  [         3:0] f_aux_ret;
   reg                 f_free_start;
+  reg                 f_mp_adv;  // plane one of a multi-plane operation taken by the die
+  reg                 f_post_start;  // start the per-plane status reads or data-outs
+  reg                 f_sel_adv;  // on to plane two's status read or data-out
+  reg                 f_fail_all;  // the failure hits both planes (plane one was dropped)
+  reg                 f_retry_mp;  // a retry starts again from plane one
 
   // ---------------------------------------------------------------- busy, slot, suspend parts
   wire                w_ld;  // operation load
@@ -266,10 +279,15 @@ module bnf_chseq_ctx #(
 
   // ---------------------------------------------------------------- field selection
   assign w_ld = op_ld && (cx_state_q == CX_IDLE);
-  assign w_row = cx_plane_q ? cx_row2_q : cx_row_q;
-  assign w_tag = cx_plane_q ? cx_tag2_q : cx_tag_q;
-  assign w_cws = cx_plane_q ? cx_cws2_q : cx_cws_q;
-  assign w_cnt = cx_plane_q ? cx_cnt2_q : cx_cnt_q;
+  assign w_tmp  = cx_mp_q && !cx_soft_q &&
+                  ((cx_kind_q == OPK_READ) || (cx_kind_q == OPK_PROGRAM) ||
+                   (cx_kind_q == OPK_ERASE));
+  assign w_psel = cx_post_q ? cx_sel_q : cx_plane_q;
+  assign w_pcs = cx_post_q && !cx_sel_q;
+  assign w_row = w_psel ? cx_row2_q : cx_row_q;
+  assign w_tag = w_psel ? cx_tag2_q : cx_tag_q;
+  assign w_cws = w_psel ? cx_cws2_q : cx_cws_q;
+  assign w_cnt = w_psel ? cx_cnt2_q : cx_cnt_q;
   assign w_cwb = code_cwb[cx_code_q*16+:16];
 
   // Wanted read offset set; any index of 8 or more is the power-on default.
@@ -318,6 +336,11 @@ module bnf_chseq_ctx #(
     f_aux           = 1'b0;
     f_aux_res       = 1'b0;
     f_aux_ret       = CX_DONE;
+    f_mp_adv        = 1'b0;
+    f_post_start    = 1'b0;
+    f_sel_adv       = 1'b0;
+    f_fail_all      = 1'b0;
+    f_retry_mp      = 1'b0;
     case (cx_state_q)
       CX_IDLE: begin
         if (op_ld) begin
@@ -350,6 +373,10 @@ module bnf_chseq_ctx #(
               f_sub_adv   = 1'b1;
               f_state_nxt = CX_REQ;
               f_seg_nxt   = SEG_RDCMD;
+            end else if (w_pcs) begin
+              f_sel_adv   = 1'b1;
+              f_state_nxt = CX_REQ;
+              f_seg_nxt   = SEG_RDDATA;
             end
           end else if (cx_seg_q == SEG_RESUME) begin
             f_aux     = 1'b1;
@@ -365,12 +392,13 @@ module bnf_chseq_ctx #(
         if (bt_timeout && cx_recov_q) begin
           f_fail      = 1'b1;
           f_fail_code = ST_TIMEOUT;
+          f_fail_all  = cx_mpc_q;
           f_offline   = 1'b1;
         end else if (bt_timeout) begin
           f_recov_set = 1'b1;
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_RESET;
-        end else if (sp_pend && !sp_run && !cx_recov_q && w_pe) begin
+        end else if (sp_pend && !sp_run && !cx_recov_q && w_pe && !(w_tmp && !cx_plane_q)) begin
           f_susp_run_set = 1'b1;
           f_state_nxt    = CX_REQ;
           f_seg_nxt      = SEG_SUSPEND;
@@ -385,7 +413,14 @@ module bnf_chseq_ctx #(
         if (w_st_done) begin
           case (cx_seg_q)
             SEG_POLL: begin
-              if (w_st_byte[NSTAT_RDY]) begin
+              if (cx_post_q) begin
+                f_status_chk = 1'b1;
+                if (!cx_sel_q) begin
+                  f_sel_adv   = 1'b1;
+                  f_state_nxt = CX_REQ;
+                  f_seg_nxt   = SEG_POLL;
+                end
+              end else if (w_st_byte[NSTAT_RDY]) begin
                 f_ready = 1'b1;
               end else begin
                 f_enter_busy = 1'b1;
@@ -402,7 +437,13 @@ module bnf_chseq_ctx #(
                   f_aux_ret       = CX_SUSP;
                 end else if (w_st_byte[NSTAT_RDY]) begin
                   f_susp_finished = 1'b1;
-                  f_status_chk    = 1'b1;
+                  if (cx_mpc_q) begin
+                    f_post_start = 1'b1;
+                    f_state_nxt  = CX_REQ;
+                    f_seg_nxt    = SEG_POLL;
+                  end else begin
+                    f_status_chk = 1'b1;
+                  end
                 end else if (bt_timeout) begin
                   // Neither suspended nor ready within the operation's busy limit: the
                   // time-out path, as from the busy wait (the suspend is tried again on a
@@ -468,29 +509,45 @@ module bnf_chseq_ctx #(
       default:   f_state_nxt = CX_IDLE;
     endcase
     // Ready after a time-out reset: a program ends with TIMEOUT, others retry or go offline.
+    // The reset drops a plane-one page the die held: both planes fail, or retry from plane one.
     if (f_ready && cx_recov_q) begin
       if (cx_kind_q == OPK_PROGRAM) begin
         f_fail      = 1'b1;
         f_fail_code = ST_TIMEOUT;
+        f_fail_all  = cx_mpc_q;
       end else if (cx_retry_q < cfg_retry_max) begin
         f_retry     = 1'b1;
-        f_state_nxt = CX_REQ;
+        f_retry_mp  = w_tmp && cx_plane_q;
+        f_state_nxt = (w_tmp && cx_plane_q) ? CX_SETUP0 : CX_REQ;
         f_seg_nxt   = f_first_seg(cx_kind_q);
       end else begin
         f_fail      = 1'b1;
         f_fail_code = ST_TIMEOUT;
+        f_fail_all  = cx_mpc_q;
         f_offline   = 1'b1;
       end
     end else if (f_ready) begin
       case (cx_bseg_q)
         SEG_RDCMD: begin
-          f_state_nxt = (cx_soft_q && sl_slots_got) ? CX_REQ : CX_ALLOC;
-          f_seg_nxt   = SEG_RDDATA;
+          if (w_tmp && !cx_plane_q) begin
+            f_mp_adv = 1'b1;
+          end else begin
+            f_post_start = cx_mpc_q;
+            f_state_nxt  = (cx_soft_q && sl_slots_got) ? CX_REQ : CX_ALLOC;
+            f_seg_nxt    = SEG_RDDATA;
+          end
         end
         SEG_PROG, SEG_ERASE: begin
           if ((cx_bseg_q == SEG_PROG) && cx_crc_bad_q) begin
             f_fail      = 1'b1;
             f_fail_code = ST_INT_DATA_ERR;
+            f_fail_all  = cx_mpc_q;
+          end else if (w_tmp && !cx_plane_q) begin
+            f_mp_adv = 1'b1;
+          end else if (cx_mpc_q) begin
+            f_post_start = 1'b1;
+            f_state_nxt  = CX_REQ;
+            f_seg_nxt    = SEG_POLL;
           end else if (cfg_poll_mode) begin
             f_status_chk = 1'b1;
           end else begin
@@ -510,17 +567,18 @@ module bnf_chseq_ctx #(
   end
 
   // ---------------------------------------------------------------- flow: plane and finish
-  // A status check, an INT_DATA_ERR, a program time-out or a finished read plane end the
-  // plane; the second plane of a multi-plane operation follows unless the die went offline.
+  // A status check, an INT_DATA_ERR, a program time-out, a finished read plane or a first plane
+  // taken by the die end the plane; the second plane of a multi-plane operation follows unless
+  // the die went offline. Plane one's per-plane status read or data-out does not end a plane.
   always @* begin
     f_plane_end  = 1'b0;
     f_plane_adv  = 1'b0;
     f_finish     = 1'b0;
     f_free_start = 1'b0;
     f_recov_clr  = f_ready && cx_recov_q;
-    if (f_status_chk || (f_fail && !f_offline && !f_aux) ||
+    if ((f_status_chk && !w_pcs) || (f_fail && !f_offline && !f_aux) || f_mp_adv ||
         ((cx_state_q == CX_SYNC) && ev_sync && (cx_seg_q == SEG_RDDATA) &&
-         !(cx_soft_q && (cx_sub_q != 2'd2)))) begin
+         !(cx_soft_q && (cx_sub_q != 2'd2)) && !w_pcs)) begin
       f_plane_end = 1'b1;
     end
     if (f_plane_end && cx_mp_q && !cx_plane_q) begin
@@ -592,6 +650,9 @@ module bnf_chseq_ctx #(
     if (cx_state_q == CX_SETUP1) begin
       cx_col_q <= cx_col_part_q + (w_cws[2] ? {w_cwb[13:0], 2'b00} : 16'h0);
     end
+    if (f_plane_adv) begin
+      cx_col1_q <= cx_col_q;
+    end
   end
 
   // ---------------------------------------------------------------- plane, sub-read, retries
@@ -609,6 +670,8 @@ module bnf_chseq_ctx #(
     end else begin
       if (f_plane_adv) begin
         cx_plane_q <= 1'b1;
+      end else if (f_retry_mp) begin
+        cx_plane_q <= 1'b0;
       end
       if (f_sub_adv) begin
         cx_sub_q <= cx_sub_q + 2'd1;
@@ -620,6 +683,33 @@ module bnf_chseq_ctx #(
         cx_recov_q <= 1'b1;
       end else if (f_recov_clr) begin
         cx_recov_q <= 1'b0;
+      end
+    end
+  end
+
+  // Multi-plane phases: plane one held in the die (a reset drops it), then the per-plane part.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_mpc_q  <= 1'b0;
+      cx_post_q <= 1'b0;
+      cx_sel_q  <= 1'b0;
+    end else if (w_ld) begin
+      cx_mpc_q  <= 1'b0;
+      cx_post_q <= 1'b0;
+      cx_sel_q  <= 1'b0;
+    end else begin
+      // Kept through a time-out reset: the failure then covers both planes (or the retry
+      // starts again from plane one and clears it).
+      if (f_mp_adv) begin
+        cx_mpc_q <= 1'b1;
+      end else if (f_retry_mp) begin
+        cx_mpc_q <= 1'b0;
+      end
+      if (f_post_start) begin
+        cx_post_q <= 1'b1;
+        cx_sel_q  <= 1'b0;
+      end else if (f_sel_adv) begin
+        cx_sel_q <= 1'b1;
       end
     end
   end
@@ -685,7 +775,7 @@ module bnf_chseq_ctx #(
       .sl_plane_adv (f_plane_adv),
       .sl_soft      (cx_soft_q),
       .sl_sub       (cx_sub_q),
-      .sl_cnt       (w_cnt),
+      .sl_cnt       ((w_tmp && cx_post_q) ? (cx_cnt_q + cx_cnt2_q) : w_cnt),
       .sl_cnt2      (cx_cnt2_q),
       .sl_sel2      ((cx_kind_q == OPK_PROGRAM) && cx_plane_q),
       .sl_in_alloc  (cx_state_q == CX_ALLOC),
@@ -743,6 +833,10 @@ module bnf_chseq_ctx #(
       .rp_status_chk (f_status_chk),
       .rp_prog       (cx_kind_q == OPK_PROGRAM),
       .rp_offline_set(f_offline),
+      .rp_plane      (w_psel),
+      .rp_all        (f_fail_all),
+      .rp_mp         (w_tmp),
+      .rp_p2         (cx_plane_q),
       .rp_seg_end    ((cx_state_q == CX_RUN) && cx_seg_end),
       .rp_st         ((cx_state_q == CX_ST) && ev_st),
       .rp_st_data    (ev_st_data),
@@ -756,12 +850,15 @@ module bnf_chseq_ctx #(
   assign cx_req_hi = w_seg_hi;
   assign cx_seg = cx_seg_q;
   assign cx_ofs = w_need_ofs;
+  // Multi-plane form: plane one's segment (32h, 11h, D1h) or a per-plane data-out (06h-E0h).
+  assign cx_mpf = w_tmp && (cx_post_q || !cx_plane_q);
   assign cx_ofs_idx = w_want;
   assign cx_row = w_row;
-  assign cx_col = cx_col_q;
+  assign cx_col = w_pcs ? cx_col1_q : cx_col_q;
   assign cx_cw_first = w_cws;
   assign cx_cw_n = cx_soft_q ? 4'd1 : w_cnt;
-  assign cx_slot_base = cx_soft_q ? {1'b0, cx_sub_q} : 3'd0;
+  assign cx_slot_base = cx_soft_q ? {1'b0, cx_sub_q} :
+                        ((cx_post_q && cx_sel_q) ? cx_cnt_q[2:0] : 3'd0);
   assign cx_slots = sl_slots;
   assign cx_tag = w_tag;
   assign cx_code = cx_code_q;

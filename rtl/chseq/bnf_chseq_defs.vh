@@ -4,10 +4,12 @@
 // A localparam include file: include it inside a module body, after bnf_defs.vh.
 
 // Segments: runs of micro-ops that go to the PHY adapter without interruption
-localparam [3:0] SEG_RDCMD = 4'd0;  // [set read offset] 00h, 5 address cycles, 30h, tWB, SYNC
-localparam [3:0] SEG_RDDATA = 4'd1;  // [00h] tRR, DOUT per codeword, tRHW, SYNC
-localparam [3:0] SEG_PROG = 4'd2;  // 80h, 5 address cycles, tADL, DIN per codeword, 10h/FFh, SYNC
-localparam [3:0] SEG_ERASE = 4'd3;  // 60h, 3 row cycles, D0h, tWB, SYNC
+// With the segment's multi-plane form flag (first plane of a multi-plane operation, or a
+// plane's data-out after a multi-plane read): 32h, 06h-E0h, 11h, D1h as noted.
+localparam [3:0] SEG_RDCMD = 4'd0;  // [set read offset] 00h, 5 address cycles, 30h/32h, tWB, SYNC
+localparam [3:0] SEG_RDDATA = 4'd1;  // [00h | 06h, 5 addr, E0h, tCCS] [tRR] DOUT each, tRHW, SYNC
+localparam [3:0] SEG_PROG = 4'd2;  // 80h, 5 addr, tADL, DIN per codeword, 10h/11h/FFh, SYNC
+localparam [3:0] SEG_ERASE = 4'd3;  // 60h, 3 row cycles, D0h/D1h, tWB, SYNC
 localparam [3:0] SEG_RESET = 4'd4;  // FFh, tRST, SYNC
 localparam [3:0] SEG_READID = 4'd5;  // 90h, ID address, tWHR, DOUT 4, tRHW
 localparam [3:0] SEG_STATUS = 4'd6;  // 70h, tWHR, DOUT 1, tRHW
@@ -31,12 +33,15 @@ localparam [3:0] ACT_DOUT_ST = 4'd8;  // data-out of parameter-count bytes to th
 localparam [3:0] ACT_SYNC = 4'd9;  // SYNC marker
 localparam [3:0] ACT_CONFIRM = 4'd10;  // after every CRC verdict: 10h (good) or FFh (mismatch)
 localparam [3:0] ACT_WAIT_CONFIRM = 4'd11;  // tWB after 10h, tRST after FFh
+localparam [3:0] ACT_CMD_MP = 4'd12;  // command byte from the table, its multi-plane form if set
 
 // Step conditions
-localparam [1:0] COND_ALWAYS = 2'd0;
-localparam [1:0] COND_OFS = 2'd1;  // only when the read offset set changes
-localparam [1:0] COND_POLL = 2'd2;  // only in poll mode
-localparam [1:0] COND_SUSP = 2'd3;  // only in SEG_SUSPEND (shared rows with SEG_STATUS)
+localparam [2:0] COND_ALWAYS = 3'd0;
+localparam [2:0] COND_OFS = 3'd1;  // only when the read offset set changes
+localparam [2:0] COND_POLL = 3'd2;  // only in poll mode, without the column change
+localparam [2:0] COND_SUSP = 3'd3;  // only in SEG_SUSPEND (shared rows with SEG_STATUS)
+localparam [2:0] COND_CC = 3'd4;  // only with the column change (multi-plane data-out)
+localparam [2:0] COND_NCC = 3'd5;  // only without the column change
 
 // Address byte selects
 localparam [7:0] ASEL_ZERO = 8'd0;
@@ -57,6 +62,7 @@ localparam [7:0] TSEL_RR = 8'd4;
 localparam [7:0] TSEL_FEAT = 8'd5;
 localparam [7:0] TSEL_RST = 8'd6;
 localparam [7:0] TSEL_SUSP = 8'd7;
+localparam [7:0] TSEL_CCS = 8'd8;
 
 // Data-in byte sources, vendor opcode selects
 localparam [7:0] BSEL_FDATA = 8'd0;  // the operation's feature data

@@ -29,6 +29,7 @@ module bnf_chseq_gen #(
     input  wire [                                              3:0] sg_seg,
     input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] sg_ce,
     input  wire                                                     sg_ofs,
+    input  wire                                                     sg_mpf,
     input  wire [                                              3:0] sg_ofs_idx,
     input  wire [                                             19:0] sg_row,
     input  wire [                                             15:0] sg_col,
@@ -63,6 +64,7 @@ module bnf_chseq_gen #(
     input  wire [                                              7:0] cfg_t_wb,
     input  wire [                                              7:0] cfg_t_whr,
     input  wire [                                              7:0] cfg_t_adl,
+    input  wire [                                              7:0] cfg_t_ccs,
     input  wire [                                              7:0] cfg_t_rhw,
     input  wire [                                              7:0] cfg_t_rr,
     input  wire [                                             15:0] cfg_t_feat,
@@ -106,6 +108,17 @@ module bnf_chseq_gen #(
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 2)
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 2)
 
+  // First-plane form of a confirm byte of a multi-plane operation.
+  function [7:0] f_mp_byte(input [7:0] b);
+    begin
+      case (b)
+        NAND_READ1:  f_mp_byte = NAND_MP_READ;
+        NAND_ERASE1: f_mp_byte = NAND_MP_ERASE;
+        default:     f_mp_byte = b;
+      endcase
+    end
+  endfunction
+
   // ---------------------------------------------------------------- segment registers
   reg                        sg_busy_q;
   reg  [                3:0] sg_seg_q;
@@ -115,6 +128,7 @@ module bnf_chseq_gen #(
   // datapath copies of the owner's fields
   reg  [           CE_W-1:0] sg_ce_q;
   reg                        sg_ofs_q;
+  reg                        sg_mpf_q;  // multi-plane form of the segment
   reg  [                3:0] sg_ofs_idx_q;
   reg  [               19:0] sg_row_q;
   reg  [               15:0] sg_col_q;
@@ -134,18 +148,18 @@ module bnf_chseq_gen #(
   // ---------------------------------------------------------------- table outputs
   reg  [                3:0] sg_act;
   reg  [                7:0] sg_par;
-  reg  [                1:0] sg_cond;
+  reg  [                2:0] sg_cond;
   reg                        sg_last;
 
   wire                       ta_hit;
   wire [                3:0] ta_act;
   wire [                7:0] ta_par;
-  wire [                1:0] ta_cond;
+  wire [                2:0] ta_cond;
   wire                       ta_last;
   wire                       tc_hit;
   wire [                3:0] tc_act;
   wire [                7:0] tc_par;
-  wire [                1:0] tc_cond;
+  wire [                2:0] tc_cond;
   wire                       tc_last;
 
   // ---------------------------------------------------------------- step decode
@@ -212,10 +226,13 @@ module bnf_chseq_gen #(
 
   // ---------------------------------------------------------------- step conditions
   // The suspend command and its wait belong to SEG_SUSPEND only; SEG_STATUS shares the rest.
+  // The column change of a multi-plane data-out replaces the poll-mode 00h and tRR.
   assign sg_cond_ok = (sg_cond == COND_ALWAYS) ||
                       ((sg_cond == COND_OFS) && sg_ofs_q) ||
-                      ((sg_cond == COND_POLL) && sg_poll_q) ||
-                      ((sg_cond == COND_SUSP) && (sg_seg_q == SEG_SUSPEND));
+                      ((sg_cond == COND_POLL) && sg_poll_q && !sg_mpf_q) ||
+                      ((sg_cond == COND_SUSP) && (sg_seg_q == SEG_SUSPEND)) ||
+                      ((sg_cond == COND_CC) && sg_mpf_q) ||
+                      ((sg_cond == COND_NCC) && !sg_mpf_q);
 
   assign sg_repeat = (sg_act == ACT_DOUT_SLOT) || (sg_act == ACT_DIN_SLOT);
   assign sg_cwi_last = ({1'b0, sg_cwi_q} + 4'd1 >= sg_cw_n_q);
@@ -252,13 +269,17 @@ module bnf_chseq_gen #(
         sg_u_type = UOP_CMD;
         sg_u_arg  = {8'h00, sg_par};
       end
+      ACT_CMD_MP: begin
+        sg_u_type = UOP_CMD;
+        sg_u_arg  = {8'h00, sg_mpf_q ? f_mp_byte(sg_par) : sg_par};
+      end
       ACT_CMD_CFG: begin
         sg_u_type = UOP_CMD;
         sg_u_arg  = {8'h00, (sg_par == CSEL_OPC_SUSP) ? cfg_opc_suspend : cfg_opc_resume};
       end
       ACT_CONFIRM: begin
         sg_u_type = UOP_CMD;
-        sg_u_arg  = {8'h00, sg_crc_bad ? NAND_RESET : NAND_PROG1};
+        sg_u_arg  = {8'h00, sg_crc_bad ? NAND_RESET : (sg_mpf_q ? NAND_MP_PROG : NAND_PROG1)};
       end
       ACT_ADDR: begin
         sg_u_type = UOP_ADDR;
@@ -283,6 +304,7 @@ module bnf_chseq_gen #(
           TSEL_RR:   sg_u_arg = {8'h00, cfg_t_rr};
           TSEL_FEAT: sg_u_arg = cfg_t_feat;
           TSEL_RST:  sg_u_arg = cfg_t_rst;
+          TSEL_CCS:  sg_u_arg = {8'h00, cfg_t_ccs};
           default:   sg_u_arg = cfg_t_susp;
         endcase
       end
@@ -354,6 +376,7 @@ module bnf_chseq_gen #(
     if (sg_start && !sg_busy_q) begin
       sg_ce_q        <= sg_ce;
       sg_ofs_q       <= sg_ofs;
+      sg_mpf_q       <= sg_mpf;
       sg_ofs_idx_q   <= sg_ofs_idx;
       sg_row_q       <= sg_row;
       sg_col_q       <= sg_col;

@@ -1,4 +1,5 @@
-// bnf_chseq_gen_tab_arr: micro-program table of the channel sequencer, array segments (read command, read data and feature data, program, erase).
+// bnf_chseq_gen_tab_arr: micro-program table of the channel sequencer, array segments
+// (read command, read data and feature data, program, erase).
 //
 // Function: one row per (segment, step) of the segments of this family (specification:
 //   "Channel sequencer", "Segments and the micro-program table"): the step's action (ACT_*), its
@@ -18,7 +19,7 @@ module bnf_chseq_gen_tab_arr (
     output reg        tb_hit,
     output reg  [3:0] tb_act,
     output reg  [7:0] tb_par,
-    output reg  [1:0] tb_cond,
+    output reg  [2:0] tb_cond,
     output reg        tb_last
 );
 
@@ -87,7 +88,7 @@ module bnf_chseq_gen_tab_arr (
             tb_par = ASEL_ROW2;
           end
           5'd14: begin
-            tb_act = ACT_CMD;
+            tb_act = ACT_CMD_MP;
             tb_par = NAND_READ1;
           end
           5'd15: begin
@@ -108,14 +109,55 @@ module bnf_chseq_gen_tab_arr (
             tb_cond = COND_POLL;
           end
           5'd1: begin
-            tb_act = ACT_WAIT;
-            tb_par = TSEL_RR;
+            tb_act  = ACT_CMD;
+            tb_par  = NAND_RAND_OUT_EN;
+            tb_cond = COND_CC;
           end
           5'd2: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_COL0;
+            tb_cond = COND_CC;
+          end
+          5'd3: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_COL1;
+            tb_cond = COND_CC;
+          end
+          5'd4: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_ROW0;
+            tb_cond = COND_CC;
+          end
+          5'd5: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_ROW1;
+            tb_cond = COND_CC;
+          end
+          5'd6: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_ROW2;
+            tb_cond = COND_CC;
+          end
+          5'd7: begin
+            tb_act  = ACT_CMD;
+            tb_par  = NAND_RAND_OUT1;
+            tb_cond = COND_CC;
+          end
+          5'd8: begin
+            tb_act  = ACT_WAIT;
+            tb_par  = TSEL_CCS;
+            tb_cond = COND_CC;
+          end
+          5'd9: begin
+            tb_act  = ACT_WAIT;
+            tb_par  = TSEL_RR;
+            tb_cond = COND_NCC;
+          end
+          5'd10: begin
             tb_act = (tb_seg == SEG_RDDATA) ? ACT_DOUT_SLOT : ACT_DOUT_ST;
             tb_par = 8'd4;
           end
-          5'd3: begin
+          5'd11: begin
             tb_act  = ACT_WAIT;
             tb_par  = TSEL_RHW;
             tb_last = (tb_seg == SEG_FEATDATA);
@@ -186,7 +228,7 @@ module bnf_chseq_gen_tab_arr (
             tb_par = ASEL_ROW2;
           end
           5'd4: begin
-            tb_act = ACT_CMD;
+            tb_act = ACT_CMD_MP;
             tb_par = NAND_ERASE1;
           end
           5'd5: begin

@@ -1,4 +1,5 @@
-// bnf_chseq_gen_tab_ctl: micro-program table of the channel sequencer, control segments (reset, read ID, status, suspend, poll, features, resume).
+// bnf_chseq_gen_tab_ctl: micro-program table of the channel sequencer, control segments
+// (reset, read ID, status, suspend, poll, features, resume).
 //
 // Function: one row per (segment, step) of the segments of this family (specification:
 //   "Channel sequencer", "Segments and the micro-program table"): the step's action (ACT_*), its
@@ -18,7 +19,7 @@ module bnf_chseq_gen_tab_ctl (
     output reg        tb_hit,
     output reg  [3:0] tb_act,
     output reg  [7:0] tb_par,
-    output reg  [1:0] tb_cond,
+    output reg  [2:0] tb_cond,
     output reg        tb_last
 );
 

@@ -117,6 +117,7 @@ localparam [7:0] NAND_PROG1 = 8'h10;
 localparam [7:0] NAND_MP_PROG = 8'h11;  // multi-plane program, first plane
 localparam [7:0] NAND_ERASE0 = 8'h60;
 localparam [7:0] NAND_ERASE1 = 8'hD0;
+localparam [7:0] NAND_MP_ERASE = 8'hD1;  // multi-plane erase, first plane
 localparam [7:0] NAND_RESET = 8'hFF;
 localparam [7:0] NAND_READ_ID = 8'h90;
 localparam [7:0] NAND_STATUS = 8'h70;

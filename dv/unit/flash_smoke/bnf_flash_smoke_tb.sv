@@ -616,6 +616,7 @@ module bnf_flash_smoke_tb;
   // ---------------------------------------------------------------- the test
   `include "bnf_flash_smoke_hold.svh"
   `include "bnf_flash_smoke_susp.svh"
+  `include "bnf_flash_smoke_mp.svh"
   `include "bnf_flash_smoke_test.svh"
 
 endmodule

@@ -392,7 +392,7 @@ initial begin : test_main
   susp_tests(tag);
 
   // ------------------------------------------------------------ multi-plane program and read
-  // Runs as two single-plane operations with one done carrying both tags.
+  // One multi-plane program and read of one codeword per plane, one done carrying both tags.
   bnf_fs_ref::make_cw(CWB, 0, cwa);
   bnf_fs_ref::make_cw(CWB, 0, cwb);
   s0 = stage_cw(cwa);
@@ -416,6 +416,7 @@ initial begin : test_main
   expect_eq("multi-plane read: status", d.status, ST_OK);
   expect_eq("multi-plane read: mp", d.mp, 1);
   tag += 2;
+  mp_tests(tag);
 
   // ------------------------------------------------------------ interleaved read throughput
   // Every die reads two codewords per operation, tR = 5,000 PHY cycles; the scheduler's rule is

@@ -4,17 +4,20 @@
 // storage, answers reset, read ID, read status (70h, 78h), get and set features, page read,
 // page program, block erase, suspend and resume, drives ready/busy, and returns data-out words
 // after a fixed latency. It checks the bus rules (one strobe per cycle, one CE low, commands
-// only to a ready die except status, reset and suspend) and the timing minimums tADL, tWHR and
-// tRHW.
+// only to a ready die except status, reset and suspend) and the timing minimums tADL, tWHR,
+// tRHW and tCCS. Two planes per die (plane = row bit 8): multi-plane program (80h-11h, then
+// 80h-10h), erase (60h-D1h, then 60h-D0h) and read (00h-32h, then 00h-30h, data-out per plane
+// after 06h-E0h), with a short busy (t_dbsy) after each first-plane command, and read status
+// enhanced (78h) with the fail bit of the addressed plane.
 // Faults: stuck busy for the next n array commands or the next n feature commands (until a
-// reset), program fail, erase fail.
+// reset), program fail, erase fail (whole die or one plane).
 class bnf_fs_nand #(
     int D = 4
 );
 
   localparam int PAGE = 18432;
   localparam int K_NONE = 0, K_READ = 1, K_PROG = 2, K_ERASE = 3, K_RESET = 4;
-  localparam int K_FGET = 5, K_FSET = 6, K_SUSP = 7;
+  localparam int K_FGET = 5, K_FSET = 6, K_SUSP = 7, K_DBSY = 8;
   localparam int M_STATUS = 0, M_DATA = 1, M_ID = 2, M_FEAT = 3;
   localparam int I_NONE = 0, I_PROG = 1, I_FEAT = 2;
 
@@ -27,11 +30,13 @@ class bnf_fs_nand #(
   int t_rst = 20;
   int t_feat = 10;
   int t_susp = 5;
+  int t_dbsy = 3;
   int latency = 4;
   // timing minimums checked, PHY cycles
   int t_adl = 0;
   int t_whr = 0;
   int t_rhw = 0;
+  int t_ccs = 0;
 
   // storage: page contents by {die, row}
   bit [7:0] pages[longint][];
@@ -46,6 +51,17 @@ class bnf_fs_nand #(
   int susp_left[D];
   int susp_kind[D];
   int susp_row[D];
+  // multi-plane state: the first plane's command and row, its page register, per-plane fails
+  bit [7:0] preg1[D][PAGE];
+  int mp_kind[D];
+  int mp_row[D];
+  bit mp_pair[D];  // the array operation in progress covers both planes
+  bit mp_rd[D];  // the page registers hold a multi-plane read
+  bit out_p1[D];  // data-out from the first plane's page register
+  bit pfail[D][2];
+  int st_plane[D];  // plane of a 78h status read, -1 for 70h
+  longint last_e0[D];
+  bit ccs_pend[D];
   int out_mode[D];
   int out_ret[D];  // output that 00h returns to after a status command (ONFI)
   int out_idx[D];
@@ -66,6 +82,8 @@ class bnf_fs_nand #(
   int stuck_feat[D];  // get and set features
   bit fail_prog[D];
   bit fail_erase[D];
+  bit fail_prog_pl[D][2];
+  bit fail_erase_pl[D][2];
   // logs for the test
   int n_cmd[D][256];
   bit [31:0] feat_log[$];  // {die, faddr, ...} of each set features: see feat_log_*
@@ -101,6 +119,17 @@ class bnf_fs_nand #(
       stuck_feat[d] = 0;
       fail_prog[d]  = 0;
       fail_erase[d] = 0;
+      mp_kind[d]    = K_NONE;
+      mp_pair[d]    = 0;
+      mp_rd[d]      = 0;
+      out_p1[d]     = 0;
+      st_plane[d]   = -1;
+      ccs_pend[d]   = 0;
+      for (int p = 0; p < 2; p++) begin
+        pfail[d][p]         = 0;
+        fail_prog_pl[d][p]  = 0;
+        fail_erase_pl[d][p] = 0;
+      end
       for (int c = 0; c < 256; c++) n_cmd[d][c] = 0;
     end
   endfunction
@@ -118,7 +147,7 @@ class bnf_fs_nand #(
     s = 8'h80;
     if (busy[d] == 0) s |= 8'h60;
     if (susp[d] && busy[d] == 0) s |= 8'h04;
-    if (fail[d]) s |= 8'h01;
+    if (st_plane[d] >= 0 ? pfail[d][st_plane[d]] : fail[d]) s |= 8'h01;
     return s;
   endfunction
 
@@ -155,26 +184,43 @@ class bnf_fs_nand #(
       K_READ: begin
         k = pkey(d, row[d]);
         for (int i = 0; i < PAGE; i++) preg[d][i] = pages.exists(k) ? pages[k][i] : 8'hFF;
+        if (mp_pair[d]) begin
+          k = pkey(d, mp_row[d]);
+          for (int i = 0; i < PAGE; i++) preg1[d][i] = pages.exists(k) ? pages[k][i] : 8'hFF;
+        end
+        mp_rd[d]  = mp_pair[d];
+        out_p1[d] = 0;
         set_out(d, M_DATA);
       end
       K_PROG: begin
-        fail[d] = fail_prog[d];
-        fail_prog[d] = 0;
-        if (!fail[d]) begin
+        pfail[d][plane(row[d])] = fail_prog[d] || fail_prog_pl[d][plane(row[d])];
+        if (!pfail[d][plane(row[d])]) begin
           k = pkey(d, row[d]);
           pages[k] = new[PAGE];
           for (int i = 0; i < PAGE; i++) pages[k][i] = preg[d][i];
         end
-      end
-      K_ERASE: begin
-        fail[d] = fail_erase[d];
-        fail_erase[d] = 0;
-        if (!fail[d]) begin
-          for (int p = 0; p < 256; p++) begin
-            k = pkey(d, (row[d] & 20'hFFF00) | p);
-            if (pages.exists(k)) pages.delete(k);
+        if (mp_pair[d]) begin
+          pfail[d][plane(mp_row[d])] = fail_prog[d] || fail_prog_pl[d][plane(mp_row[d])];
+          if (!pfail[d][plane(mp_row[d])]) begin
+            k = pkey(d, mp_row[d]);
+            pages[k] = new[PAGE];
+            for (int i = 0; i < PAGE; i++) pages[k][i] = preg1[d][i];
           end
         end
+        fail[d] = pfail[d][0] || pfail[d][1];
+        fail_prog[d] = 0;
+        for (int p = 0; p < 2; p++) fail_prog_pl[d][p] = 0;
+      end
+      K_ERASE: begin
+        pfail[d][plane(row[d])] = fail_erase[d] || fail_erase_pl[d][plane(row[d])];
+        if (!pfail[d][plane(row[d])]) erase_block(d, row[d]);
+        if (mp_pair[d]) begin
+          pfail[d][plane(mp_row[d])] = fail_erase[d] || fail_erase_pl[d][plane(mp_row[d])];
+          if (!pfail[d][plane(mp_row[d])]) erase_block(d, mp_row[d]);
+        end
+        fail[d] = pfail[d][0] || pfail[d][1];
+        fail_erase[d] = 0;
+        for (int p = 0; p < 2; p++) fail_erase_pl[d][p] = 0;
       end
       K_FGET: begin
         set_out(d, M_FEAT);
@@ -182,7 +228,45 @@ class bnf_fs_nand #(
       end
       default: ;
     endcase
+    if (kind[d] != K_DBSY) mp_pair[d] = 0;
     kind[d] = K_NONE;
+  endfunction
+
+  function int plane(int r);
+    return (r >> 8) & 1;
+  endfunction
+
+  function void erase_block(int d, int r);
+    longint k;
+    for (int p = 0; p < 256; p++) begin
+      k = pkey(d, (r & 20'hFFF00) | p);
+      if (pages.exists(k)) pages.delete(k);
+    end
+  endfunction
+
+  // A first-plane command: the die holds the plane's address (and page register) and is busy
+  // for t_dbsy; the second plane's command must address the other plane.
+  function void first_plane(int d, int k);
+    if (mp_kind[d] != K_NONE) err($sformatf("die %0d: two first-plane commands", d));
+    mp_kind[d] = k;
+    mp_row[d]  = row[d];
+    if (k == K_PROG) for (int i = 0; i < PAGE; i++) preg1[d][i] = preg[d][i];
+    start_busy(d, t_dbsy, K_DBSY);
+  endfunction
+
+  // The second plane's command: pairs with a pending first plane of the same kind.
+  function void second_plane(int d, int k);
+    mp_pair[d] = 0;
+    if (mp_kind[d] != K_NONE) begin
+      if (mp_kind[d] != k)
+        err($sformatf("die %0d: multi-plane kinds %0d and %0d", d, mp_kind[d], k));
+      else if (plane(mp_row[d]) == plane(row[d]))
+        err($sformatf("die %0d: both rows on one plane", d));
+      else if ((mp_row[d] & 8'hFF) != (row[d] & 8'hFF))
+        err($sformatf("die %0d: planes on different pages", d));
+      else mp_pair[d] = 1;
+    end
+    mp_kind[d] = K_NONE;
   endfunction
 
   function void command(int d, bit [7:0] b);
@@ -203,6 +287,9 @@ class bnf_fs_nand #(
     case (b)
       8'hFF: begin
         susp[d]    = 0;
+        mp_kind[d] = K_NONE;
+        mp_pair[d] = 0;
+        mp_rd[d]   = 0;
         in_mode[d] = I_NONE;
         out_mode[d] = M_STATUS;
         out_ret[d]  = M_DATA;
@@ -215,6 +302,7 @@ class bnf_fs_nand #(
         if (b == 8'hEE) out_mode[d] = M_DATA;
       end
       8'h70: begin
+        st_plane[d]   = -1;
         out_mode[d]   = M_STATUS;
         last_stcmd[d] = cyc;
         whr_pend[d]   = 1;
@@ -229,13 +317,38 @@ class bnf_fs_nand #(
         addr[d].delete();
         out_mode[d] = out_ret[d];
       end
-      8'h30: begin
-        if (cmd[d] != 8'h00 || addr[d].size() != 5) err($sformatf("die %0d: bad 30h", d));
+      8'h30, 8'h32: begin
+        if (cmd[d] != 8'h00 || addr[d].size() != 5) err($sformatf("die %0d: bad %02h", d, b));
         else begin
           col[d] = {addr[d][1], addr[d][0]};
           row[d] = {addr[d][4][3:0], addr[d][3], addr[d][2]};
-          start_busy(d, t_r, K_READ);
+          if (b == 8'h32) first_plane(d, K_READ);
+          else begin
+            second_plane(d, K_READ);
+            start_busy(d, t_r, K_READ);
+          end
         end
+      end
+      8'h06: begin
+        cmd[d] = b;
+        addr[d].delete();
+      end
+      8'hE0: begin
+        if (cmd[d] != 8'h06 || addr[d].size() != 5) err($sformatf("die %0d: bad E0h", d));
+        else begin
+          int r;
+          r      = {addr[d][4][3:0], addr[d][3], addr[d][2]};
+          col[d] = {addr[d][1], addr[d][0]};
+          if (!(r == row[d] || (mp_rd[d] && r == mp_row[d]))) begin
+            err($sformatf("die %0d: E0h for row %05h that was not read", d, r));
+          end
+          out_p1[d]   = mp_rd[d] && (r == mp_row[d]) && (r != row[d]);
+          out_mode[d] = M_DATA;
+          out_ret[d]  = M_DATA;
+          last_e0[d]  = cyc;
+          ccs_pend[d] = 1;
+        end
+        cmd[d] = b;
       end
       8'h80: begin
         cmd[d] = b;
@@ -243,17 +356,25 @@ class bnf_fs_nand #(
         in_mode[d] = I_NONE;
         for (int i = 0; i < PAGE; i++) preg[d][i] = 8'hFF;
       end
-      8'h10: begin
-        if (cmd[d] != 8'h80 || in_mode[d] != I_PROG) err($sformatf("die %0d: bad 10h", d));
-        else start_busy(d, t_prog, K_PROG);
+      8'h10, 8'h11: begin
+        if (cmd[d] != 8'h80 || in_mode[d] != I_PROG) err($sformatf("die %0d: bad %02h", d, b));
+        else if (b == 8'h11) first_plane(d, K_PROG);
+        else begin
+          second_plane(d, K_PROG);
+          start_busy(d, t_prog, K_PROG);
+        end
         in_mode[d] = I_NONE;
         cmd[d] = b;
       end
-      8'hD0: begin
-        if (cmd[d] != 8'h60 || addr[d].size() != 3) err($sformatf("die %0d: bad D0h", d));
+      8'hD0, 8'hD1: begin
+        if (cmd[d] != 8'h60 || addr[d].size() != 3) err($sformatf("die %0d: bad %02h", d, b));
         else begin
           row[d] = {addr[d][2][3:0], addr[d][1], addr[d][0]};
-          start_busy(d, t_bers, K_ERASE);
+          if (b == 8'hD1) first_plane(d, K_ERASE);
+          else begin
+            second_plane(d, K_ERASE);
+            start_busy(d, t_bers, K_ERASE);
+          end
         end
       end
       8'h84: begin
@@ -289,6 +410,7 @@ class bnf_fs_nand #(
       last_stcmd[d] = cyc;
       whr_pend[d]   = 1;
     end else if (cmd[d] == 8'h78 && addr[d].size() == 3) begin
+      st_plane[d]   = int'(addr[d][1][0]);
       out_mode[d]   = M_STATUS;
       last_stcmd[d] = cyc;
       whr_pend[d]   = 1;
@@ -344,6 +466,13 @@ class bnf_fs_nand #(
     if (busy[d] != 0 && out_mode[d] != M_STATUS) begin
       err($sformatf("die %0d: data-out while busy", d));
     end
+    if (ccs_pend[d]) begin
+      if (cyc - last_e0[d] <= t_ccs) begin
+        err($sformatf(
+            "die %0d: data-out %0d cycles after E0h (tCCS %0d)", d, cyc - last_e0[d], t_ccs));
+      end
+      ccs_pend[d] = 0;
+    end
     if (whr_pend[d]) begin
       if (cyc - last_stcmd[d] <= t_whr) begin
         err($sformatf(
@@ -368,7 +497,9 @@ class bnf_fs_nand #(
         out_idx[d]++;
       end
       default: begin
-        w = (col[d] + 1 < PAGE) ? {preg[d][col[d]+1], preg[d][col[d]]} : 16'hFFFF;
+        if (col[d] + 1 >= PAGE) w = 16'hFFFF;
+        else if (out_p1[d]) w = {preg1[d][col[d]+1], preg1[d][col[d]]};
+        else w = {preg[d][col[d]+1], preg[d][col[d]]};
         col[d] += 2;
       end
     endcase
