@@ -194,6 +194,15 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
    * - ``SEG_RESUME``
      - ``cfg_opc_resume``, WAIT tWB, SYNC
      - high
+   * - ``SEG_CACHE``
+     - [random form: 00h, column (2), row (3)] 31h, WAIT tWB, SYNC
+     - high
+   * - ``SEG_CACHE_END``
+     - 3Fh, WAIT tWB, SYNC
+     - high
+   * - ``SEG_RDDATA_C``
+     - [poll: 00h], 05h, column (2), E0h, WAIT tCCS, DOUT of each codeword, WAIT tRHW, SYNC
+     - low
 
 The program confirm waits inside its segment: the generator stalls at the confirm step until the
 engine has every verdict. The PHY adapter gives a verdict before the codeword's last word enters
@@ -245,8 +254,7 @@ Multi-plane operations (``mp = 1``) of a program, erase or read are true multi-p
 the two planes (``row`` with ``tag``, ``cw_start``, ``cw_cnt``, ``slots``; ``row2`` with
 ``tag2``, ...; the scheduler pairs rows of the same die and page on different planes, plane =
 ``block[0]`` = ``row[8]``, page "Interfaces") share one array time. See "Multi-plane commands".
-The ``cache`` field is accepted and a read runs as a plain page read (00h-30h); the cache-read
-sequences are specified in "Cache reads" and are not yet in RTL.
+A read with ``cache != CACHE_NONE`` is a read of a cache-read chain: see "Cache reads".
 
 Multi-plane commands
 --------------------
@@ -309,41 +317,52 @@ failure of the two (page "Interfaces", "Status codes"), so a receiver that reads
 Cache reads
 -----------
 
-Specified, not yet in RTL (a read with ``cache != CACHE_NONE`` runs as a plain page read). The
-sequencer keeps per die a cache-chain flag and the row being read ahead. Status bits: ONFI
-status bit 6 (``NSTAT_RDY``) is the cache register ready (data output allowed), bit 5
-(``NSTAT_ARDY``) the array ready; ready/busy follows bit 6.
+A read with ``cache != CACHE_NONE`` (and ``mp = 0``, ``nreads = 1``) is a read of a cache-read
+chain. The sequencer keeps per die a chain-open flag and the row the array reads ahead
+(``bnf_chseq_die``). Status bits: ONFI status bit 6 (``NSTAT_RDY``) is the cache register ready
+(data output allowed), bit 5 (``NSTAT_ARDY``) the array ready; ready/busy follows bit 6, and the
+busy waits below wait for it (ready/busy after the guard, or 78h polls in poll mode).
 
 .. list-table::
    :header-rows: 1
 
-   * - ``cache``
+   * - ``cache``, chain
      - sequence
-   * - ``CACHE_FIRST``
-     - ``SEG_RDCMD`` (00h-30h, busy wait tR), ``SEG_CACHE`` (31h, tWB, SYNC: the page goes to the
-       cache register and the array starts reading ``row + 1``), busy wait for bit 6, slot
-       reservation, ``SEG_RDDATA`` (data-out from the cache register while the array reads the
-       next page); the chain is open with the read-ahead row ``row + 1``
-   * - ``CACHE_NEXT``
-     - chain open and ``row`` is the read-ahead row (sequential): ``SEG_CACHE`` (31h), busy wait
-       for bit 6, slot reservation, data-out; the read-ahead row becomes ``row + 1``. Chain open
-       and another row (random): ``SEG_CACHE_RND`` (00h, column, row, 31h: the read-ahead page is
-       dropped and ``row`` is read), busy wait, then as sequential. Chain closed: as
-       ``CACHE_FIRST``
-   * - ``CACHE_LAST``
-     - as ``CACHE_NEXT`` with 3Fh instead of the final 31h (no further array read); the chain
-       closes. Chain closed: a plain page read
+   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain closed
+     - ``SEG_RDCMD`` (00h-30h), busy wait (tR), ``SEG_CACHE`` (31h, tWB, SYNC: the page goes to
+       the cache register and the array starts reading ``row + 1``), busy wait, slot
+       reservation, ``SEG_RDDATA_C``; the chain is open with read-ahead row ``row + 1``
+   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain open, ``row`` is the read-ahead row
+     - ``SEG_CACHE`` (31h), busy wait, slot reservation, ``SEG_RDDATA_C``; read-ahead row
+       ``row + 1``
+   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain open, another row
+     - ``SEG_CACHE`` in the random form (00h, column (2), row (3), 31h: the read-ahead page is
+       dropped and the array reads ``row``), busy wait, then as the row above
+   * - ``CACHE_LAST``, chain open
+     - as ``CACHE_NEXT`` with ``SEG_CACHE_END`` (3Fh, tWB, SYNC: no further array read) in place
+       of the final ``SEG_CACHE``; the chain closes
+   * - ``CACHE_LAST``, chain closed
+     - a plain page read
 
-Data-out from the cache register starts at column 0: a read whose first codeword is not
-codeword 0 sends change read column (05h, column (2 cycles), E0h, WAIT tCCS) before its DOUT
-micro-ops. Every chained read reserves its slots after its last busy wait and before its
-data-out, so the slot rule holds. A ready/busy time-out in a chained read (the next page may
-already be in the cache register): the die is reset, the chain is closed and the read is
-retried from its start (as ``CACHE_FIRST``, or a plain read for ``CACHE_LAST``); the read-ahead page is dropped, so the
-next read of the chain finds the chain closed and reads its page from the start. Each read
-completes once and reserves its slots once (the reservation comes after the busy waits, so a
-retried read has reserved none). Any other operation on the die, a suspend or a die reset
-closes the chain.
+``SEG_RDDATA_C`` is the data-out from the cache register: [poll: 00h], 05h, column (2 cycles),
+E0h, WAIT tCCS (data from the cache register would start at column 0), DOUT of each codeword,
+WAIT tRHW, SYNC. Every chained read reserves its slots after its last busy wait and before its
+data-out, so the slot rule holds for every chained read, and the data-out of one page overlaps
+the array read of the next.
+
+A ready/busy time-out in a chained read (the next page may already be in the cache register, or
+the array's read-ahead is stuck): the die is reset (which closes the chain), then the read is
+retried from its start with the chain closed (00h-30h, 31h; a plain read for ``CACHE_LAST``),
+within ``cfg_retry_max``. The read-ahead page is dropped; the next read of the chain then finds
+the chain open again on the row after the retried one (or closed). Each read completes once and
+reserves its slots once: the reservation comes after the busy waits, so a read that times out
+has reserved none.
+
+The chain state is cleared by a die reset and by the load of any operation that is not a read
+of a chain, without a command: the scheduler ends every chain with ``CACHE_LAST`` (which leaves
+the array idle), so another operation finds the die idle. A chained read uses the die's offset
+set as it is (the chain's segments carry no offset part): the scheduler chains reads of the
+same offset set.
 
 Busy wait, polling and time-outs
 --------------------------------
@@ -461,14 +480,14 @@ Arbitration and interleaving
 
 An engine requests the bus only for a segment it can run now; engines in a busy wait, waiting for
 slots, SYNCs or status bytes do not hold the bus. The arbiter grants when the generator is free:
-high class first (read command phases, suspend, resume), round robin within each class
-(``bnf_arb_prio`` over the two ``bnf_arb_rr`` results). At most one data segment
-(``SEG_RDDATA`` or ``SEG_PROG``) is outstanding: the next one is granted only after the previous
-one's closing SYNC has come back. Command, status and poll segments are still granted
-meanwhile, so a read command phase that becomes ready waits behind at most the one data
-transfer already on the bus instead of every transfer the micro-op FIFOs could hold. The grant
-is registered; the next cycle copies the owner's fields into the generator, so a segment starts
-three cycles after its request when the bus is free.
+high class first (read command phases including the cache commands, suspend, resume), round robin
+within each class (``bnf_arb_prio`` over the two ``bnf_arb_rr`` results). At most one data segment
+(``SEG_RDDATA``, ``SEG_RDDATA_C`` or ``SEG_PROG``) is outstanding: the next one is granted only
+after the previous one's closing SYNC has come back. Command, status and poll segments are still
+granted meanwhile, so a read command phase that becomes ready waits behind at most the one data
+transfer already on the bus instead of every transfer the micro-op FIFOs could hold. The grant is
+registered; the next cycle copies the owner's fields into the generator, so a segment starts three
+cycles after its request when the bus is free.
 
 Slot reservation: engines that need slots are served round robin on the one ``cs_alloc`` port;
 a request is held until accepted (all or none), its slots arrive on ``cs_agnt`` one per cycle,
@@ -525,7 +544,8 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - yes (port handshakes, per-engine one-hot selects, one running engine per die)
    * - ``bnf_chseq_die``
      - dispatch of the operation register, die state (active engine, offset set, offline,
-       resume pending), resume start, immediate done, ``cs_ctx_busy``
+       resume pending, cache-read chain), resume start, immediate done, ``cs_ctx_busy``,
+       ``cs_die_state``
      - yes
    * - ``bnf_chseq_bus``
      - bus arbiter: class priority, round robin per class, one data segment outstanding,
@@ -553,7 +573,8 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - an engine's suspend bookkeeping and aux-done fields
      - no (covered by the engine's checker)
    * - ``bnf_chseq_ctx_rpt``
-     - an engine's result status (failure precedence), offline flag, status/ID/feature bytes
+     - an engine's result status per plane (failure precedence), offline flag,
+       status/ID/feature bytes
      - no (covered by the engine's checker)
    * - ``bnf_chseq_gen``
      - micro-op generator: segment and step registers, step conditions and stalls, micro-op
@@ -561,22 +582,19 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - yes
    * - ``bnf_chseq_gen_tab_arr``
      - micro-program table rows of the array segments (``SEG_RDCMD``, ``SEG_RDDATA``,
-       ``SEG_FEATDATA``, ``SEG_PROG``, ``SEG_ERASE``)
+       ``SEG_RDDATA_C``, ``SEG_FEATDATA``, ``SEG_CACHE``, ``SEG_CACHE_END``, ``SEG_PROG``,
+       ``SEG_ERASE``)
      - no (combinational table)
    * - ``bnf_chseq_gen_tab_ctl``
      - micro-program table rows of the control segments (reset, read ID, status, suspend,
        poll, features, resume)
      - no (combinational table)
 
-Not yet in RTL
---------------
+Not yet at the top level
+------------------------
 
-These belong to a later step of the first release:
-
-- Cache reads (31h/3Fh, section "Cache reads"): a read with ``cache != CACHE_NONE`` runs as a
-  plain page read.
-
-Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers) and the
-read-offset set-features before a read are in this unit's RTL and run in the unit's
-smoke test; the scheduler side that issues suspend and resume is not yet in RTL (page "Die
+Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers), the
+read-offset set-features before a read, the multi-plane commands and the cache reads are in
+this unit's RTL and run in the unit's smoke test; the scheduler side that issues suspend and
+resume, pairs multi-plane operations and chains cache reads is not yet in RTL (page "Die
 scheduler", section "Extensions"), so they do not yet run at the top level.

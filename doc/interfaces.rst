@@ -253,7 +253,10 @@ Die scheduler to channel sequencer ``c``: die operation (``sd_op_*``)
   ``cache[1:0]`` (``CACHE_*``), ``mp`` (multi-plane: the second plane's ``tag2``, ``row2``,
   ``cw_start2``, ``cw_cnt2``, ``slots2`` are valid). The scheduler sends an operation to a die only
   when the sequencer's context for it is free (``cs_ctx_busy[DIES_PER_CH-1:0]``), except
-  ``OPK_SUSPEND`` and ``OPK_RESUME`` and the reads served while suspended.
+  ``OPK_SUSPEND`` and ``OPK_RESUME`` and the reads served while suspended. A cache-read chain on
+  a die is ``CACHE_FIRST``, any number of ``CACHE_NEXT``, then ``CACHE_LAST``, with no other
+  operation of the die in between; its reads have ``mp = 0``, ``nreads = 1`` and one offset set
+  (page "Channel sequencer", "Cache reads").
 
 Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)
   ``valid``, ``ready``, ``ce``, ``kind[3:0]``, ``tag``, ``tag2``, ``mp``, ``status[7:0]``,

@@ -57,6 +57,7 @@ module bnf_chseq_ctx_chk #(
   localparam logic [3:0] CX_FREE = 4'd10;
   localparam logic [3:0] CX_SUSP = 4'd13;
   localparam logic [3:0] SEG_RDDATA = 4'd1;
+  localparam logic [3:0] SEG_RDDATA_C = 4'd15;
 
   logic seen_reset;
   initial seen_reset = 1'b0;
@@ -98,7 +99,7 @@ module bnf_chseq_ctx_chk #(
   // A read's data-out segment goes on the bus only after all its slots are reserved.
   a_rddata_reserved :
   assert property (@(posedge clk) disable iff (chk_off)
-      cx_gnt && (cx_seg == SEG_RDDATA) |-> cx_slots_got_q)
+      cx_gnt && ((cx_seg == SEG_RDDATA) || (cx_seg == SEG_RDDATA_C)) |-> cx_slots_got_q)
   else chk_fail($sformatf("%m: data-out segment granted before its slots were reserved"));
 
   // ---------------------------------------------------------------- events in their states

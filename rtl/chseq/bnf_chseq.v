@@ -162,6 +162,7 @@ module bnf_chseq #(
   reg [31:0] op_fdata_q;
   reg [8*SLOT_W-1:0] op_slots_q;
   reg op_mp_q;
+  reg [1:0] op_cache_q;
   reg [TAG_W-1:0] op_tag2_q;
   reg [19:0] op_row2_q;
   reg [2:0] op_cw_start2_q;
@@ -239,6 +240,11 @@ module bnf_chseq #(
   wire [NENG-1:0] e_dn_offline;
   wire [NENG-1:0] e_dn_susp_done;
   wire [NENG-1:0] e_dn_ack;
+  wire [NENG-1:0] e_ch_set;
+  wire [20*NENG-1:0] e_ch_row;
+  wire [NENG-1:0] e_ch_clr;
+  wire [D-1:0] die_ch_open;
+  wire [20*D-1:0] die_ch_row;
   wire [NENG-1:0] e_busy;
   wire [4*NENG-1:0] e_kind;
   wire [NENG-1:0] e_holds_pe;
@@ -290,11 +296,10 @@ module bnf_chseq #(
   reg [9:0] pre_cnt_q;
   reg pre_tick_q;
 
-  // Inputs this module does not need: the cache field (cache reads run as plain reads), the
-  // high status byte (the PHY returns a byte in the low half), the code header fields other
-  // than z_log2 and n_b, the pending-resume bits and the active-engine bits (used inside the
-  // dispatch).
-  wire unused_ok = &{1'b0, sd_op_cache, ph_st_data[15:8], ctab_wr_data[31:26], ctab_wr_data[15:4],
+  // Inputs this module does not need: the high status byte (the PHY returns a byte in the low
+  // half), the code header fields other than z_log2 and n_b, the pending-resume bits and the
+  // active-engine bits (used inside the dispatch).
+  wire unused_ok = &{1'b0, ph_st_data[15:8], ctab_wr_data[31:26], ctab_wr_data[15:4],
                      die_res_pend, die_act};
 
   // ================================================================ operation intake
@@ -330,6 +335,7 @@ module bnf_chseq #(
       op_fdata_q     <= sd_op_fdata;
       op_slots_q     <= sd_op_slots;
       op_mp_q        <= sd_op_mp;
+      op_cache_q     <= sd_op_cache;
       op_tag2_q      <= sd_op_tag2;
       op_row2_q      <= sd_op_row2;
       op_cw_start2_q <= sd_op_cw_start2;
@@ -368,6 +374,11 @@ module bnf_chseq #(
       .die_ofs_known    (die_ofs_known),
       .die_ofs          (die_ofs),
       .die_offline      (die_offline),
+      .e_ch_set         (e_ch_set),
+      .e_ch_row         (e_ch_row),
+      .e_ch_clr         (e_ch_clr),
+      .die_ch_open      (die_ch_open),
+      .die_ch_row       (die_ch_row),
       .die_res_pend     (die_res_pend),
       .die_res_tag      (die_res_tag),
       .cs_ctx_busy      (cs_ctx_busy),
@@ -406,6 +417,7 @@ module bnf_chseq #(
           .op_fdata            (op_fdata_q),
           .op_slots            (op_slots_q),
           .op_mp               (op_mp_q),
+          .op_cache            (op_cache_q),
           .op_tag2             (op_tag2_q),
           .op_row2             (op_row2_q),
           .op_cw_start2        (op_cw_start2_q),
@@ -419,6 +431,11 @@ module bnf_chseq #(
           .die_ofs             (die_ofs[4*DIE+:4]),
           .die_offline         (die_offline[DIE]),
           .die_reset_other     (e_upd_reset[ge^1]),
+          .die_ch_open         (die_ch_open[DIE]),
+          .die_ch_row          (die_ch_row[20*DIE+:20]),
+          .upd_ch_set          (e_ch_set[ge]),
+          .upd_ch_row          (e_ch_row[20*ge+:20]),
+          .upd_ch_clr          (e_ch_clr[ge]),
           .upd_ofs             (e_upd_ofs[ge]),
           .upd_ofs_val         (e_upd_ofs_val[4*ge+:4]),
           .upd_unknown         (e_upd_unknown[ge]),
@@ -493,7 +510,8 @@ module bnf_chseq #(
           .cx_code_busy        (e_code_busy[NUM_CODES*ge+:NUM_CODES])
       );
       // Data segments are held back by the bus arbiter while another one is outstanding.
-      assign e_req_data[ge] = (e_seg[4*ge+:4] == SEG_RDDATA) || (e_seg[4*ge+:4] == SEG_PROG);
+      assign e_req_data[ge] = (e_seg[4*ge+:4] == SEG_RDDATA) || (e_seg[4*ge+:4] == SEG_RDDATA_C) ||
+                              (e_seg[4*ge+:4] == SEG_PROG);
     end
   endgenerate
 

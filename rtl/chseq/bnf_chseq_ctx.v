@@ -5,15 +5,16 @@
 //   the segment's SYNC or status bytes, watches ready/busy or polls status, supervises the busy
 //   time, resets the die and retries after a time-out, reserves slots before a data-out, and
 //   reports its done. It also resolves a suspend (holding the operation in CX_SUSP) and runs
-//   the resume.
+//   the resume, runs the two planes of a multi-plane operation (first plane in the multi-plane
+//   form, then per-plane status reads or data-outs) and the reads of a cache-read chain.
 // Handshakes: op_ld only while idle; al_req/al_n held until al_acc; fr_req/fr_slot held until
 //   fr_ack; dn_req and the dn_* fields held until dn_ack; cx_req held until cx_gnt.
 // Latency: op_ld to the first bus request: 3 cycles (two column shift-and-add steps).
 // Parts: busy supervision (bnf_chseq_ctx_busy), slot list (bnf_chseq_ctx_slot), suspend
 //   bookkeeping (bnf_chseq_ctx_susp), result and report fields (bnf_chseq_ctx_rpt); the flow
 //   decisions, the state and the operation registers are here.
-// Timing: every output is a register or a small mux of registers; the busy time-out compare is
-//   16 bits against a 4:1 selected limit.
+// Timing: outputs are registers or small muxes of registers; the busy time-out compare is 16
+//   bits against a 4:1 selected limit; the chain hit is a 20-bit compare of two registers.
 `include "bnf_assert.vh"
 
 module bnf_chseq_ctx #(
@@ -40,6 +41,7 @@ module bnf_chseq_ctx #(
     input  wire [                   31:0] op_fdata,
     input  wire [8*$clog2(BUF_SLOTS)-1:0] op_slots,
     input  wire                           op_mp,
+    input  wire [                    1:0] op_cache,
     input  wire [   $clog2(NUM_TAGS)-1:0] op_tag2,
     input  wire [                   19:0] op_row2,
     input  wire [                    2:0] op_cw_start2,
@@ -55,6 +57,11 @@ module bnf_chseq_ctx #(
     input  wire [                    3:0] die_ofs,
     input  wire                           die_offline,
     input  wire                           die_reset_other,
+    input  wire                           die_ch_open,
+    input  wire [                   19:0] die_ch_row,
+    output wire                           upd_ch_set,
+    output wire [                   19:0] upd_ch_row,
+    output wire                           upd_ch_clr,
     output wire                           upd_ofs,
     output wire [                    3:0] upd_ofs_val,
     output wire                           upd_unknown,
@@ -173,6 +180,8 @@ module bnf_chseq_ctx #(
   reg  [         3:0] cx_kind_q;
   reg                 cx_mp_q;
   reg                 cx_soft_q;
+  reg  [         1:0] cx_cache_q;
+  reg                 cx_rnd_q;  // the next SEG_CACHE is the random form (00h, address, 31h)
   reg                 cx_plane_q;
   reg  [         1:0] cx_sub_q;  // sub-read of a soft read
   reg                 cx_recov_q;  // busy wait of a time-out reset
@@ -212,6 +221,11 @@ module bnf_chseq_ctx #(
   wire [         3:0] w_want;
   wire                w_need_ofs;
   wire                w_pe;
+  wire                w_seg_rdd;  // a data-out segment (page or cache register)
+  wire                w_chain;  // a read of a cache-read chain
+  wire                w_ch_hit;  // the die's read-ahead page is this read's
+  wire [         3:0] w_rd_seg;  // first segment of a read
+  wire                w_rd_rnd;  // it is the random form of SEG_CACHE
   wire                w_tmp;  // a multi-plane program, erase or read (not a soft read)
   wire                w_psel;  // plane whose fields the segment uses
   wire                w_pcs;  // the per-plane status read or data-out of plane one is next
@@ -250,6 +264,10 @@ module bnf_chseq_ctx #(
   reg                 f_sel_adv;  // on to plane two's status read or data-out
   reg                 f_fail_all;  // the failure hits both planes (plane one was dropped)
   reg                 f_retry_mp;  // a retry starts again from plane one
+  reg                 f_first;  // the operation's first segment is chosen (load or retry)
+  reg                 f_rnd_clr;
+  reg                 f_ch_set;  // this read's 31h started the read-ahead of the next row
+  reg                 f_ch_clr;  // its 3Fh ended the chain
 
   // ---------------------------------------------------------------- busy, slot, suspend parts
   wire                w_ld;  // operation load
@@ -298,13 +316,25 @@ module bnf_chseq_ctx #(
   assign w_pe = (cx_kind_q == OPK_PROGRAM) || (cx_kind_q == OPK_ERASE);
 
   assign w_seg_hi   = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_SUSPEND) ||
-                      (cx_seg_q == SEG_RESUME);
+                      (cx_seg_q == SEG_RESUME) || (cx_seg_q == SEG_CACHE) ||
+                      (cx_seg_q == SEG_CACHE_END);
   assign w_seg_st   = (cx_seg_q == SEG_READID) || (cx_seg_q == SEG_STATUS) ||
                       (cx_seg_q == SEG_POLL) || (cx_seg_q == SEG_FEATDATA) ||
                       (cx_seg_q == SEG_SUSPEND);
   assign w_seg_busy = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_PROG) ||
                       (cx_seg_q == SEG_ERASE) || (cx_seg_q == SEG_RESET) ||
-                      (cx_seg_q == SEG_GETFEAT) || (cx_seg_q == SEG_SETFEAT);
+                      (cx_seg_q == SEG_GETFEAT) || (cx_seg_q == SEG_SETFEAT) ||
+                      (cx_seg_q == SEG_CACHE) || (cx_seg_q == SEG_CACHE_END);
+  assign w_seg_rdd = (cx_seg_q == SEG_RDDATA) || (cx_seg_q == SEG_RDDATA_C);
+
+  // Cache-read chain: the first segment of a chained read. With the chain open, the read-ahead
+  // page is the wanted one (31h, or 3Fh for the last read) or is replaced (00h, address, 31h
+  // first); with it closed, the page is read with 00h-30h (then 31h, except for the last).
+  assign w_chain = (cx_kind_q == OPK_READ) && (cx_cache_q != CACHE_NONE) && !cx_mp_q && !cx_soft_q;
+  assign w_ch_hit = die_ch_open && (die_ch_row == cx_row_q);
+  assign w_rd_seg   = !(w_chain && die_ch_open) ? SEG_RDCMD :
+                      (w_ch_hit && (cx_cache_q == CACHE_LAST)) ? SEG_CACHE_END : SEG_CACHE;
+  assign w_rd_rnd = w_chain && die_ch_open && !w_ch_hit;
 
   assign w_st_done = (cx_state_q == CX_ST) && ev_st && ev_st_last;
   assign w_st_byte = ev_st_data;
@@ -341,6 +371,10 @@ module bnf_chseq_ctx #(
     f_sel_adv       = 1'b0;
     f_fail_all      = 1'b0;
     f_retry_mp      = 1'b0;
+    f_first         = 1'b0;
+    f_rnd_clr       = 1'b0;
+    f_ch_set        = 1'b0;
+    f_ch_clr        = 1'b0;
     case (cx_state_q)
       CX_IDLE: begin
         if (op_ld) begin
@@ -354,7 +388,8 @@ module bnf_chseq_ctx #(
       CX_SETUP0: f_state_nxt = CX_SETUP1;
       CX_SETUP1: begin
         f_state_nxt = CX_REQ;
-        f_seg_nxt   = f_first_seg(cx_kind_q);
+        f_first     = 1'b1;
+        f_seg_nxt   = (cx_kind_q == OPK_READ) ? w_rd_seg : f_first_seg(cx_kind_q);
       end
       CX_REQ: begin
         if (cx_gnt) begin
@@ -368,7 +403,7 @@ module bnf_chseq_ctx #(
       end
       CX_SYNC: begin
         if (ev_sync) begin
-          if (cx_seg_q == SEG_RDDATA) begin
+          if (w_seg_rdd) begin
             if (cx_soft_q && (cx_sub_q != 2'd2)) begin
               f_sub_adv   = 1'b1;
               f_state_nxt = CX_REQ;
@@ -473,7 +508,6 @@ module bnf_chseq_ctx #(
       CX_GNT: begin
         if (sl_gnt_last) begin
           f_state_nxt = CX_REQ;
-          f_seg_nxt   = SEG_RDDATA;
         end
       end
       CX_FREE: begin
@@ -519,7 +553,8 @@ module bnf_chseq_ctx #(
         f_retry     = 1'b1;
         f_retry_mp  = w_tmp && cx_plane_q;
         f_state_nxt = (w_tmp && cx_plane_q) ? CX_SETUP0 : CX_REQ;
-        f_seg_nxt   = f_first_seg(cx_kind_q);
+        f_first     = 1'b1;
+        f_seg_nxt   = (cx_kind_q == OPK_READ) ? w_rd_seg : f_first_seg(cx_kind_q);
       end else begin
         f_fail      = 1'b1;
         f_fail_code = ST_TIMEOUT;
@@ -531,6 +566,9 @@ module bnf_chseq_ctx #(
         SEG_RDCMD: begin
           if (w_tmp && !cx_plane_q) begin
             f_mp_adv = 1'b1;
+          end else if (w_chain && (cx_cache_q != CACHE_LAST)) begin
+            f_state_nxt = CX_REQ;
+            f_seg_nxt   = SEG_CACHE;
           end else begin
             f_post_start = cx_mpc_q;
             f_state_nxt  = (cx_soft_q && sl_slots_got) ? CX_REQ : CX_ALLOC;
@@ -559,6 +597,18 @@ module bnf_chseq_ctx #(
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_FEATDATA;
         end
+        SEG_CACHE, SEG_CACHE_END: begin
+          if (cx_rnd_q) begin
+            f_rnd_clr   = 1'b1;
+            f_state_nxt = CX_REQ;
+            f_seg_nxt   = (cx_cache_q == CACHE_LAST) ? SEG_CACHE_END : SEG_CACHE;
+          end else begin
+            f_ch_set    = (cx_bseg_q == SEG_CACHE);
+            f_ch_clr    = (cx_bseg_q == SEG_CACHE_END);
+            f_state_nxt = CX_ALLOC;
+            f_seg_nxt   = SEG_RDDATA_C;
+          end
+        end
         default: begin
           f_state_nxt = CX_DONE;
         end
@@ -577,7 +627,7 @@ module bnf_chseq_ctx #(
     f_free_start = 1'b0;
     f_recov_clr  = f_ready && cx_recov_q;
     if ((f_status_chk && !w_pcs) || (f_fail && !f_offline && !f_aux) || f_mp_adv ||
-        ((cx_state_q == CX_SYNC) && ev_sync && (cx_seg_q == SEG_RDDATA) &&
+        ((cx_state_q == CX_SYNC) && ev_sync && w_seg_rdd &&
          !(cx_soft_q && (cx_sub_q != 2'd2)) && !w_pcs)) begin
       f_plane_end = 1'b1;
     end
@@ -614,12 +664,14 @@ module bnf_chseq_ctx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cx_kind_q <= OPK_RESET;
-      cx_mp_q   <= 1'b0;
+      cx_mp_q <= 1'b0;
       cx_soft_q <= 1'b0;
+      cx_cache_q <= CACHE_NONE;
     end else if (w_ld) begin
       cx_kind_q <= op_kind;
-      cx_mp_q   <= op_mp;
+      cx_mp_q <= op_mp;
       cx_soft_q <= (op_kind == OPK_READ) && (op_nreads == 2'd3);
+      cx_cache_q <= op_cache;
     end
   end
 
@@ -684,6 +736,17 @@ module bnf_chseq_ctx #(
       end else if (f_recov_clr) begin
         cx_recov_q <= 1'b0;
       end
+    end
+  end
+
+  // Random form of the chained read's first SEG_CACHE: chosen with the first segment.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_rnd_q <= 1'b0;
+    end else if (w_ld || f_rnd_clr) begin
+      cx_rnd_q <= 1'b0;
+    end else if (f_first) begin
+      cx_rnd_q <= (cx_kind_q == OPK_READ) && w_rd_rnd;
     end
   end
 
@@ -851,7 +914,7 @@ module bnf_chseq_ctx #(
   assign cx_seg = cx_seg_q;
   assign cx_ofs = w_need_ofs;
   // Multi-plane form: plane one's segment (32h, 11h, D1h) or a per-plane data-out (06h-E0h).
-  assign cx_mpf = w_tmp && (cx_post_q || !cx_plane_q);
+  assign cx_mpf = (w_tmp && (cx_post_q || !cx_plane_q)) || cx_rnd_q;
   assign cx_ofs_idx = w_want;
   assign cx_row = w_row;
   assign cx_col = w_pcs ? cx_col1_q : cx_col_q;
@@ -880,6 +943,13 @@ module bnf_chseq_ctx #(
   assign upd_unknown     = upd_reset || ((cx_state_q == CX_RUN) && cx_seg_end &&
                            (cx_seg_q == SEG_SETFEAT) && (cx_faddr_q == cfg_feat_read_offset));
   assign upd_offline_set = f_offline;
+  assign upd_ch_set = f_ch_set;
+  assign upd_ch_row = cx_row_q + 20'd1;
+  // Any operation outside a chain closes it (the scheduler ends every chain with CACHE_LAST),
+  // and so does a die reset.
+  assign upd_ch_clr = f_ch_clr || upd_reset ||
+                      (w_ld && !((op_kind == OPK_READ) && (op_cache != CACHE_NONE) && !op_mp &&
+                                 (op_nreads != 2'd3)));
   assign upd_offline_clr = f_ready && !cx_recov_q && (cx_bseg_q == SEG_RESET) &&
                            (cx_kind_q == OPK_RESET);
 

@@ -19,6 +19,9 @@ localparam [3:0] SEG_FEATDATA = 4'd9;  // [00h] tRR, DOUT 4, tRHW
 localparam [3:0] SEG_SETFEAT = 4'd10;  // EFh, feature address, tADL, DIN 4 bytes, tWB, SYNC
 localparam [3:0] SEG_SUSPEND = 4'd11;  // suspend opcode, tSUSP, 70h, tWHR, DOUT 1, tRHW
 localparam [3:0] SEG_RESUME = 4'd12;  // resume opcode, tWB, SYNC
+localparam [3:0] SEG_CACHE = 4'd13;  // [random: 00h, 5 address cycles] 31h, tWB, SYNC
+localparam [3:0] SEG_CACHE_END = 4'd14;  // 3Fh, tWB, SYNC
+localparam [3:0] SEG_RDDATA_C = 4'd15;  // [00h] 05h, column (2), E0h, tCCS, DOUT each, tRHW, SYNC
 
 // Micro-program actions
 localparam [3:0] ACT_NONE = 4'd0;  // no micro-op

@@ -2,10 +2,11 @@
 //
 // Function: decodes the operation register (held in bnf_chseq) into an engine load, a suspend
 //   load or a pending resume, keeps per die the active-engine bit, the read offset set, the
-//   offline flag and the resume-pending bit, starts a pending resume once the die's active
-//   engine is idle, holds the immediate done (a suspend with nothing to suspend, a resume with
-//   nothing suspended) and drives cs_ctx_busy and cs_die_state (specification: "Channel
-//   sequencer", "Engines and die state", "Suspend and resume", "Die state output").
+//   offline flag, the resume-pending bit and the cache-read chain (open flag, read-ahead row),
+//   starts a pending resume once the die's active engine is idle, holds the immediate done (a
+//   suspend with nothing to suspend, a resume with nothing suspended) and drives cs_ctx_busy
+//   and cs_die_state (specification: "Channel sequencer", "Engines and die state", "Suspend
+//   and resume", "Die state output", "Cache reads").
 // Handshakes: op_pop pulses in the cycle the operation register is consumed; im_vld and the
 //   im_* fields are held until im_ack; e_op_ld, e_susp_ld and e_resume_go are one-hot pulses.
 // Latency: combinational from the operation register to op_pop and the engine loads; the die
@@ -43,11 +44,16 @@ module bnf_chseq_die #(
     input  wire [                                2*DIES_PER_CH-1:0] e_upd_unknown,
     input  wire [                                2*DIES_PER_CH-1:0] e_upd_offline_set,
     input  wire [                                2*DIES_PER_CH-1:0] e_upd_offline_clr,
+    input  wire [                                2*DIES_PER_CH-1:0] e_ch_set,
+    input  wire [                             20*2*DIES_PER_CH-1:0] e_ch_row,
+    input  wire [                                2*DIES_PER_CH-1:0] e_ch_clr,
     // die state
     output wire [                                  DIES_PER_CH-1:0] die_act,
     output wire [                                  DIES_PER_CH-1:0] die_ofs_known,
     output wire [                                4*DIES_PER_CH-1:0] die_ofs,
     output wire [                                  DIES_PER_CH-1:0] die_offline,
+    output wire [                                  DIES_PER_CH-1:0] die_ch_open,
+    output wire [                               20*DIES_PER_CH-1:0] die_ch_row,
     output wire [                                  DIES_PER_CH-1:0] die_res_pend,
     output wire [                 $clog2(NUM_TAGS)*DIES_PER_CH-1:0] die_res_tag,
     output wire [                                  DIES_PER_CH-1:0] cs_ctx_busy,
@@ -81,6 +87,8 @@ module bnf_chseq_die #(
   reg  [    4*D-1:0] die_ofs_q;
   reg  [      D-1:0] die_offline_q;
   reg  [      D-1:0] die_res_pend_q;  // a resume op waits for the die's reads to end
+  reg  [      D-1:0] die_ch_open_q;  // a cache-read chain is open: the array reads ahead
+  reg  [   20*D-1:0] die_ch_row_q;  // the row the array reads ahead
   reg  [TAG_W*D-1:0] die_res_tag_q;
   reg  [      D-1:0] ctx_busy_q;
   reg  [   16*D-1:0] die_state_q;
@@ -219,6 +227,26 @@ module bnf_chseq_die #(
         end
       end
 
+      // Cache-read chain: opened (or moved on) by the engine whose 31h started the read-ahead,
+      // closed by 3Fh, a die reset or an operation outside the chain.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          die_ch_open_q[gd] <= 1'b0;
+        end else if (e_ch_clr[2*gd] || e_ch_clr[2*gd+1]) begin
+          die_ch_open_q[gd] <= 1'b0;
+        end else if (e_ch_set[2*gd] || e_ch_set[2*gd+1]) begin
+          die_ch_open_q[gd] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (e_ch_set[2*gd]) begin
+          die_ch_row_q[20*gd+:20] <= e_ch_row[40*gd+:20];
+        end else if (e_ch_set[2*gd+1]) begin
+          die_ch_row_q[20*gd+:20] <= e_ch_row[40*gd+20+:20];
+        end
+      end
+
       always @(posedge clk) begin
         if (dsu_res_set) begin
           die_res_tag_q[TAG_W*gd+:TAG_W] <= op_tag;
@@ -299,6 +327,8 @@ module bnf_chseq_die #(
   assign die_ofs_known = die_ofs_known_q;
   assign die_ofs       = die_ofs_q;
   assign die_offline   = die_offline_q;
+  assign die_ch_open   = die_ch_open_q;
+  assign die_ch_row    = die_ch_row_q;
   assign die_res_pend  = die_res_pend_q;
   assign die_res_tag   = die_res_tag_q;
   assign cs_ctx_busy   = ctx_busy_q;

@@ -406,7 +406,7 @@ module bnf_chseq_gen #(
   assign rt_push = sg_emit && sg_need_rt;
   assign rt_sync = (sg_act == ACT_SYNC);
   // The closing SYNC of a data segment: its return frees the bus for the next data segment.
-  assign rt_data = (sg_seg_q == SEG_RDDATA) || (sg_seg_q == SEG_PROG);
+  assign rt_data = (sg_seg_q == SEG_RDDATA) || (sg_seg_q == SEG_RDDATA_C) || (sg_seg_q == SEG_PROG);
   assign rt_cnt_m1 = sg_par[1:0] - 2'd1;
   assign rc_push = sg_emit && sg_need_rc;
 

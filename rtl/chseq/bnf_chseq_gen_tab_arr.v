@@ -1,5 +1,5 @@
 // bnf_chseq_gen_tab_arr: micro-program table of the channel sequencer, array segments
-// (read command, read data and feature data, program, erase).
+// (read command, read data and feature data, cache read, program, erase).
 //
 // Function: one row per (segment, step) of the segments of this family (specification:
 //   "Channel sequencer", "Segments and the micro-program table"): the step's action (ACT_*), its
@@ -101,7 +101,9 @@ module bnf_chseq_gen_tab_arr (
           end
         endcase
       end
-      SEG_RDDATA, SEG_FEATDATA: begin
+      // The cache data-out (SEG_RDDATA_C) always changes the column (05h-E0h): data from the
+      // cache register would start at column 0; the row cycles belong to 06h-E0h only.
+      SEG_RDDATA, SEG_FEATDATA, SEG_RDDATA_C: begin
         case (tb_step)
           5'd0: begin
             tb_act  = ACT_CMD;
@@ -110,57 +112,103 @@ module bnf_chseq_gen_tab_arr (
           end
           5'd1: begin
             tb_act  = ACT_CMD;
-            tb_par  = NAND_RAND_OUT_EN;
-            tb_cond = COND_CC;
+            tb_par  = (tb_seg == SEG_RDDATA_C) ? NAND_RAND_OUT0 : NAND_RAND_OUT_EN;
+            tb_cond = (tb_seg == SEG_RDDATA_C) ? COND_ALWAYS : COND_CC;
           end
           5'd2: begin
             tb_act  = ACT_ADDR;
             tb_par  = ASEL_COL0;
-            tb_cond = COND_CC;
+            tb_cond = (tb_seg == SEG_RDDATA_C) ? COND_ALWAYS : COND_CC;
           end
           5'd3: begin
             tb_act  = ACT_ADDR;
             tb_par  = ASEL_COL1;
-            tb_cond = COND_CC;
+            tb_cond = (tb_seg == SEG_RDDATA_C) ? COND_ALWAYS : COND_CC;
           end
           5'd4: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_RDDATA_C) ? ACT_NONE : ACT_ADDR;
             tb_par  = ASEL_ROW0;
             tb_cond = COND_CC;
           end
           5'd5: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_RDDATA_C) ? ACT_NONE : ACT_ADDR;
             tb_par  = ASEL_ROW1;
             tb_cond = COND_CC;
           end
           5'd6: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_RDDATA_C) ? ACT_NONE : ACT_ADDR;
             tb_par  = ASEL_ROW2;
             tb_cond = COND_CC;
           end
           5'd7: begin
             tb_act  = ACT_CMD;
             tb_par  = NAND_RAND_OUT1;
-            tb_cond = COND_CC;
+            tb_cond = (tb_seg == SEG_RDDATA_C) ? COND_ALWAYS : COND_CC;
           end
           5'd8: begin
             tb_act  = ACT_WAIT;
             tb_par  = TSEL_CCS;
-            tb_cond = COND_CC;
+            tb_cond = (tb_seg == SEG_RDDATA_C) ? COND_ALWAYS : COND_CC;
           end
           5'd9: begin
-            tb_act  = ACT_WAIT;
+            tb_act  = (tb_seg == SEG_RDDATA_C) ? ACT_NONE : ACT_WAIT;
             tb_par  = TSEL_RR;
             tb_cond = COND_NCC;
           end
           5'd10: begin
-            tb_act = (tb_seg == SEG_RDDATA) ? ACT_DOUT_SLOT : ACT_DOUT_ST;
+            tb_act = (tb_seg == SEG_FEATDATA) ? ACT_DOUT_ST : ACT_DOUT_SLOT;
             tb_par = 8'd4;
           end
           5'd11: begin
             tb_act  = ACT_WAIT;
             tb_par  = TSEL_RHW;
             tb_last = (tb_seg == SEG_FEATDATA);
+          end
+          default: begin
+            tb_act  = ACT_SYNC;
+            tb_last = 1'b1;
+          end
+        endcase
+      end
+      SEG_CACHE, SEG_CACHE_END: begin
+        case (tb_step)
+          5'd0: begin
+            tb_act  = ACT_CMD;
+            tb_par  = NAND_READ0;
+            tb_cond = COND_CC;
+          end
+          5'd1: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_COL0;
+            tb_cond = COND_CC;
+          end
+          5'd2: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_COL1;
+            tb_cond = COND_CC;
+          end
+          5'd3: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_ROW0;
+            tb_cond = COND_CC;
+          end
+          5'd4: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_ROW1;
+            tb_cond = COND_CC;
+          end
+          5'd5: begin
+            tb_act  = ACT_ADDR;
+            tb_par  = ASEL_ROW2;
+            tb_cond = COND_CC;
+          end
+          5'd6: begin
+            tb_act = ACT_CMD;
+            tb_par = (tb_seg == SEG_CACHE) ? NAND_CACHE_SEQ : NAND_CACHE_END;
+          end
+          5'd7: begin
+            tb_act = ACT_WAIT;
+            tb_par = TSEL_WB;
           end
           default: begin
             tb_act  = ACT_SYNC;

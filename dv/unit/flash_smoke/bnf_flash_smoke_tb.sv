@@ -460,7 +460,8 @@ module bnf_flash_smoke_tb;
                          input int nreads = 1, input int rctx = 0, input bit rctx_vld = 0,
                          input int faddr = 0, input bit [31:0] fdata = 0, input int slots[] = '{},
                          input bit mp = 0, input int tag2 = 0, input int row2 = 0,
-                         input int cws2 = 0, input int cnt2 = 0, input int slots2[] = '{});
+                         input int cws2 = 0, input int cnt2 = 0, input int slots2[] = '{},
+                         input int cache = CACHE_NONE);
     logic [8*SLOT_W-1:0] sl;
     logic [8*SLOT_W-1:0] sl2;
     sl  = '0;
@@ -482,6 +483,7 @@ module bnf_flash_smoke_tb;
     sd_op_faddr     <= 8'(faddr);
     sd_op_fdata     <= fdata;
     sd_op_slots     <= sl;
+    sd_op_cache     <= 2'(cache);
     sd_op_mp        <= mp;
     sd_op_tag2      <= TAG_W'(tag2 % NUM_TAGS);
     sd_op_row2      <= 20'(row2);
@@ -617,6 +619,7 @@ module bnf_flash_smoke_tb;
   `include "bnf_flash_smoke_hold.svh"
   `include "bnf_flash_smoke_susp.svh"
   `include "bnf_flash_smoke_mp.svh"
+  `include "bnf_flash_smoke_cache.svh"
   `include "bnf_flash_smoke_test.svh"
 
 endmodule

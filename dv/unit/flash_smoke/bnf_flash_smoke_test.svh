@@ -417,6 +417,7 @@ initial begin : test_main
   expect_eq("multi-plane read: mp", d.mp, 1);
   tag += 2;
   mp_tests(tag);
+  cache_tests(tag);
 
   // ------------------------------------------------------------ interleaved read throughput
   // Every die reads two codewords per operation, tR = 5,000 PHY cycles; the scheduler's rule is

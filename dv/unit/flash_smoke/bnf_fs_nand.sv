@@ -8,7 +8,10 @@
 // tRHW and tCCS. Two planes per die (plane = row bit 8): multi-plane program (80h-11h, then
 // 80h-10h), erase (60h-D1h, then 60h-D0h) and read (00h-32h, then 00h-30h, data-out per plane
 // after 06h-E0h), with a short busy (t_dbsy) after each first-plane command, and read status
-// enhanced (78h) with the fail bit of the addressed plane.
+// enhanced (78h) with the fail bit of the addressed plane. Cache reads: 31h moves the page
+// register to the cache register and starts the array on the next page (00h, address, 31h: on
+// that page), 3Fh moves the last page without a new array read; status bit 6 is the cache
+// register ready (and ready/busy), bit 5 the array ready; data-out then comes from the cache.
 // Faults: stuck busy for the next n array commands or the next n feature commands (until a
 // reset), program fail, erase fail (whole die or one plane).
 class bnf_fs_nand #(
@@ -17,7 +20,8 @@ class bnf_fs_nand #(
 
   localparam int PAGE = 18432;
   localparam int K_NONE = 0, K_READ = 1, K_PROG = 2, K_ERASE = 3, K_RESET = 4;
-  localparam int K_FGET = 5, K_FSET = 6, K_SUSP = 7, K_DBSY = 8;
+  localparam int K_FGET = 5, K_FSET = 6, K_SUSP = 7, K_DBSY = 8, K_CACHE = 9;
+  localparam int B_WAIT_ARRAY = -2;  // busy: a cache transfer waits for the array
   localparam int M_STATUS = 0, M_DATA = 1, M_ID = 2, M_FEAT = 3;
   localparam int I_NONE = 0, I_PROG = 1, I_FEAT = 2;
 
@@ -31,6 +35,7 @@ class bnf_fs_nand #(
   int t_feat = 10;
   int t_susp = 5;
   int t_dbsy = 3;
+  int t_rcbsy = 4;
   int latency = 4;
   // timing minimums checked, PHY cycles
   int t_adl = 0;
@@ -62,6 +67,12 @@ class bnf_fs_nand #(
   int st_plane[D];  // plane of a 78h status read, -1 for 70h
   longint last_e0[D];
   bit ccs_pend[D];
+  // cache read state: the cache register, the array read in the background, its page
+  bit [7:0] creg[D][PAGE];
+  int abusy[D];  // remaining array cycles of a cache read-ahead, -1 stuck until reset
+  int a_row[D];
+  int c_next[D];  // page the array reads after the pending transfer, -1 none (3Fh)
+  bit cmode[D];  // data-out from the cache register
   int out_mode[D];
   int out_ret[D];  // output that 00h returns to after a status command (ONFI)
   int out_idx[D];
@@ -125,6 +136,8 @@ class bnf_fs_nand #(
       out_p1[d]     = 0;
       st_plane[d]   = -1;
       ccs_pend[d]   = 0;
+      abusy[d]      = 0;
+      cmode[d]      = 0;
       for (int p = 0; p < 2; p++) begin
         pfail[d][p]         = 0;
         fail_prog_pl[d][p]  = 0;
@@ -145,7 +158,8 @@ class bnf_fs_nand #(
   function bit [7:0] status(int d);
     bit [7:0] s;
     s = 8'h80;
-    if (busy[d] == 0) s |= 8'h60;
+    if (busy[d] == 0) s |= 8'h40;
+    if (busy[d] == 0 && abusy[d] == 0) s |= 8'h20;
     if (susp[d] && busy[d] == 0) s |= 8'h04;
     if (st_plane[d] >= 0 ? pfail[d][st_plane[d]] : fail[d]) s |= 8'h01;
     return s;
@@ -275,6 +289,9 @@ class bnf_fs_nand #(
     if (busy[d] != 0 && !(b inside {8'h70, 8'h78, 8'hFF, 8'h84})) begin
       err($sformatf("die %0d: command %02h while busy", d, b));
     end
+    if (abusy[d] != 0 && !(b inside {8'h70, 8'h78, 8'hFF, 8'h00, 8'h31, 8'h3F, 8'h05, 8'hE0})) begin
+      err($sformatf("die %0d: command %02h while the array reads ahead", d, b));
+    end
     if (cyc - last_ren[d] < t_rhw) begin
       err($sformatf(
           "die %0d: command %02h %0d cycles after data-out (tRHW %0d)",
@@ -286,6 +303,8 @@ class bnf_fs_nand #(
     end
     case (b)
       8'hFF: begin
+        abusy[d]   = 0;
+        cmode[d]   = 0;
         susp[d]    = 0;
         mp_kind[d] = K_NONE;
         mp_pair[d] = 0;
@@ -320,21 +339,44 @@ class bnf_fs_nand #(
       8'h30, 8'h32: begin
         if (cmd[d] != 8'h00 || addr[d].size() != 5) err($sformatf("die %0d: bad %02h", d, b));
         else begin
-          col[d] = {addr[d][1], addr[d][0]};
-          row[d] = {addr[d][4][3:0], addr[d][3], addr[d][2]};
+          col[d]   = {addr[d][1], addr[d][0]};
+          row[d]   = {addr[d][4][3:0], addr[d][3], addr[d][2]};
+          cmode[d] = 0;
+          if (abusy[d] != 0) err($sformatf("die %0d: page read while the array reads ahead", d));
           if (b == 8'h32) first_plane(d, K_READ);
           else begin
             second_plane(d, K_READ);
             start_busy(d, t_r, K_READ);
           end
         end
+        // A following 31h is the sequential form (no address of its own).
+        cmd[d] = b;
+      end
+      8'h31, 8'h3F: begin
+        if (b == 8'h3F) c_next[d] = -1;
+        else if (cmd[d] == 8'h00 && addr[d].size() == 5) begin
+          c_next[d] = {addr[d][4][3:0], addr[d][3], addr[d][2]};
+        end else c_next[d] = row[d] + 1;
+        kind[d] = K_CACHE;
+        busy[d] = B_WAIT_ARRAY;
+        cmd[d]  = b;
       end
       8'h06: begin
         cmd[d] = b;
         addr[d].delete();
       end
+      8'h05: begin
+        cmd[d] = b;
+        addr[d].delete();
+      end
       8'hE0: begin
-        if (cmd[d] != 8'h06 || addr[d].size() != 5) err($sformatf("die %0d: bad E0h", d));
+        if (cmd[d] == 8'h05 && addr[d].size() == 2) begin
+          col[d]      = {addr[d][1], addr[d][0]};
+          out_mode[d] = M_DATA;
+          out_ret[d]  = M_DATA;
+          last_e0[d]  = cyc;
+          ccs_pend[d] = 1;
+        end else if (cmd[d] != 8'h06 || addr[d].size() != 5) err($sformatf("die %0d: bad E0h", d));
         else begin
           int r;
           r      = {addr[d][4][3:0], addr[d][3], addr[d][2]};
@@ -498,6 +540,7 @@ class bnf_fs_nand #(
       end
       default: begin
         if (col[d] + 1 >= PAGE) w = 16'hFFFF;
+        else if (cmode[d]) w = {creg[d][col[d]+1], creg[d][col[d]]};
         else if (out_p1[d]) w = {preg1[d][col[d]+1], preg1[d][col[d]]};
         else w = {preg[d][col[d]+1], preg[d][col[d]]};
         col[d] += 2;
@@ -521,9 +564,32 @@ class bnf_fs_nand #(
     end else begin
       vif.din_valid <= 1'b0;
     end
-    // array operations
+    // array operations; a cache transfer once the array has its page
     for (int d = 0; d < D; d++) begin
-      if (busy[d] > 0) begin
+      if (abusy[d] > 0) begin
+        abusy[d]--;
+        if (abusy[d] == 0) begin
+          longint k;
+          k = pkey(d, a_row[d]);
+          for (int i = 0; i < PAGE; i++) preg[d][i] = pages.exists(k) ? pages[k][i] : 8'hFF;
+          row[d] = a_row[d];
+        end
+      end
+      if (busy[d] == B_WAIT_ARRAY && abusy[d] == 0) begin
+        for (int i = 0; i < PAGE; i++) creg[d][i] = preg[d][i];
+        cmode[d]    = 1;
+        col[d]      = 0;
+        out_mode[d] = M_DATA;
+        out_ret[d]  = M_DATA;
+        if (c_next[d] >= 0) begin
+          a_row[d] = c_next[d];
+          if (stuck_ops[d] > 0) begin
+            stuck_ops[d]--;
+            abusy[d] = -1;
+          end else abusy[d] = t_r;
+        end
+        busy[d] = t_rcbsy;
+      end else if (busy[d] > 0) begin
         busy[d]--;
         if (busy[d] == 0) complete(d);
       end
