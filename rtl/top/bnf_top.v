@@ -449,6 +449,9 @@ module bnf_top #(
   wire [            NUM_CH-1:0] cs_done_offline;
   wire [            NUM_CH-1:0] cs_done_susp_done;
 
+  // Die state of every channel's sequencer: channel c die ce in [(c*DIES_PER_CH+ce)*16 +: 16].
+  wire [           NDIE*16-1:0] cs_die_state;
+
   // Per-channel buffer ports of the PHY adapters and the sequencers' slot reservations
   wire [            NUM_CH-1:0] ph_rreq_valid;
   wire [            NUM_CH-1:0] ph_rreq_ready;
@@ -625,18 +628,15 @@ module bnf_top #(
   wire                          sd_free_ready;
   wire [            SLOT_W-1:0] sd_free_slot;
 
-  // Suspend events of the die scheduler and die state of the channel sequencers, read by the
-  // register file (DIE_SUSP, DIE_STATE). Held at zero here until the scheduler and the
-  // sequencers drive them.
+  // Suspend events of the die scheduler, read by the register file (DIE_SUSP). Held at zero
+  // here until the scheduler drives them.
   wire                          sd_perf_susp_valid;
   wire [             DIE_W-1:0] sd_perf_susp_die;
   wire                          sd_perf_susp_cross;
-  wire [           NDIE*16-1:0] cs_die_state;
 
   assign sd_perf_susp_valid = 1'b0;
   assign sd_perf_susp_die   = {DIE_W{1'b0}};
   assign sd_perf_susp_cross = 1'b0;
-  assign cs_die_state       = {(NDIE * 16) {1'b0}};
 
   // ============================================================================================
   // Register file
@@ -1142,6 +1142,7 @@ module bnf_top #(
           .sd_op_cw_cnt2       (sd_op_cw_cnt2[c*4+:4]),
           .sd_op_slots2        (sd_op_slots2[c*8*SLOT_W+:8*SLOT_W]),
           .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
+          .cs_die_state        (cs_die_state[c*DIES_PER_CH*16+:DIES_PER_CH*16]),
           .cs_done_valid       (cs_done_valid[c]),
           .cs_done_ready       (cs_done_ready[c]),
           .cs_done_ce          (cs_done_ce[c*CE_W+:CE_W]),
