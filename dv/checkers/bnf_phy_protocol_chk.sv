@@ -9,8 +9,13 @@
 // strobe; tWHR from 70h, the last address of 78h or 90h to the die's first data-out; tADL from
 // the last address of 80h or EFh to the first data-in; tRR from ready/busy rising to the die's
 // first data-out (unless its last command was a status or ID read); tRHW from a data-out to the
-// channel's next command, address or data-in cycle. Checking stops while the channel's
-// phy_rst_n is low and restarts with the sequence state cleared.
+// channel's next command, address or data-in cycle. Suspend and resume (the vendor opcodes
+// and status bit of VENDOR_OPC): at most one suspend per program or erase (from its confirm
+// to the next one or a reset); no suspend without a program or erase in progress; no program
+// or erase set-up (80h, 60h) on a die whose suspend is unresolved or that is suspended (its
+// status after the suspend showed the suspend bit); a resume only for a suspended die. The
+// status bytes come back on phy_din. Checking stops while the channel's phy_rst_n is low and
+// restarts with the sequence state cleared.
 module bnf_phy_protocol_chk #(
     parameter int NUM_CH      = 8,
     parameter int DIES_PER_CH = 4
@@ -34,6 +39,8 @@ module bnf_phy_protocol_chk #(
     input logic [            NUM_CH-1:0] phy_wen,
     input logic [            NUM_CH-1:0] phy_ren,
     input logic [         NUM_CH*16-1:0] phy_dout,
+    input logic [         NUM_CH*16-1:0] phy_din,
+    input logic [            NUM_CH-1:0] phy_dvld,
     input logic [NUM_CH*DIES_PER_CH-1:0] phy_ce_n,
     input logic [NUM_CH*DIES_PER_CH-1:0] phy_rb_n
 );
@@ -67,6 +74,20 @@ module bnf_phy_protocol_chk #(
         if (paddr == 16'h1004 + 16'(c * 16'h40)) timing1[c] <= merge(timing1[c], pwdata, pstrb);
       end
       if (paddr == 16'h040C && pstrb[1]) opc_resume <= pwdata[15:8];
+    end
+  end
+
+  // Vendor suspend settings as programmed (VENDOR_OPC; reset values from the Registers page)
+  logic [7:0] opc_suspend;
+  logic [2:0] stat_susp_bit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opc_suspend   <= 8'h84;
+      stat_susp_bit <= 3'd2;
+    end else if (psel && penable && pready && pwrite && !pslverr && paddr == 16'h040C) begin
+      if (pstrb[0]) opc_suspend <= pwdata[7:0];
+      if (pstrb[3]) stat_susp_bit <= pwdata[26:24];
     end
   end
 
@@ -257,6 +278,130 @@ module bnf_phy_protocol_chk #(
     end
   end
 
+
+  // ------------------------------------------------------------------------------------------
+  // Suspend and resume, per channel and die
+  // ------------------------------------------------------------------------------------------
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_susp
+    logic                   s_prst_n;
+    logic                   s_seen_reset;
+    logic [DIES_PER_CH-1:0] s_ce_n;
+    logic [            7:0] s_dq;
+    logic                   s_cle;
+    logic                   s_ren;
+    logic                   s_dvld;
+    logic [            7:0] s_din;
+
+    assign s_prst_n = phy_rst_n[c];
+    assign s_ce_n   = phy_ce_n[c*DIES_PER_CH+:DIES_PER_CH];
+    assign s_dq     = phy_dout[c*16+:8];
+    assign s_cle    = phy_cle[c];
+    assign s_ren    = phy_ren[c];
+    assign s_dvld   = phy_dvld[c];
+    assign s_din    = phy_din[c*16+:8];
+
+    initial s_seen_reset = 1'b0;
+    always @(posedge phy_clk[c] or negedge s_prst_n) begin
+      if (!s_prst_n) s_seen_reset <= 1'b1;
+    end
+
+    logic [7:0] s_last_cmd[DIES_PER_CH];
+    logic [7:0] s_setup[DIES_PER_CH];  // 80h or 60h of the sequence in progress
+    bit s_pe_open[DIES_PER_CH];  // a program or erase confirmed and not seen to end
+    int s_susp_cnt[DIES_PER_CH];  // suspends since its confirm
+    bit s_unres[DIES_PER_CH];  // suspend sent, no ready status since
+    bit s_held[DIES_PER_CH];  // status showed the suspend bit, no resume or reset since
+    int s_ret_q[$];  // die of each outstanding data-out, -1 when not a status byte
+
+    function automatic int s_sel(logic [DIES_PER_CH-1:0] ce);
+      for (int d = 0; d < DIES_PER_CH; d++) if (ce[d] === 1'b0) return d;
+      return -1;
+    endfunction
+
+    always @(posedge phy_clk[c] or negedge s_prst_n) begin
+      if (!s_prst_n) begin
+        for (int d = 0; d < DIES_PER_CH; d++) begin
+          s_last_cmd[d] = 8'h00;
+          s_setup[d] = 8'h00;
+          s_pe_open[d] = 1'b0;
+          s_susp_cnt[d] = 0;
+          s_unres[d] = 1'b0;
+          s_held[d] = 1'b0;
+        end
+        s_ret_q.delete();
+      end else if (s_seen_reset) begin
+        int d;
+        d = s_sel(s_ce_n);
+        // Status bytes of earlier data-out cycles (returned in order)
+        if (s_dvld === 1'b1 && s_ret_q.size() != 0) begin
+          int sd;
+          sd = s_ret_q.pop_front();
+          if (sd >= 0 && s_din[6] === 1'b1) begin
+            if (s_din[stat_susp_bit] === 1'b1) begin
+              if (!s_pe_open[sd])
+                chk_fail($sformatf("%m: die %0d reads suspended with no program or erase", sd));
+              s_held[sd] = 1'b1;
+            end else begin
+              // ready and not suspended: the program or erase has ended
+              s_pe_open[sd] = 1'b0;
+              s_held[sd] = 1'b0;
+            end
+            s_unres[sd] = 1'b0;
+          end
+        end
+        if (s_cle === 1'b1 && d >= 0) begin
+          logic [7:0] b;
+          b = s_dq;
+          if (b == opc_suspend) begin
+            if (!s_pe_open[d])
+              chk_fail($sformatf("%m: suspend %02hh to die %0d with no program or erase", b, d));
+            s_susp_cnt[d]++;
+            if (s_susp_cnt[d] > 1)
+              chk_fail($sformatf(
+                       "%m: die %0d: suspend number %0d of one program or erase", d, s_susp_cnt[d]
+                       ));
+            s_unres[d] = 1'b1;
+          end else if (b == opc_resume) begin
+            if (!s_held[d])
+              chk_fail($sformatf(
+                       "%m: resume %02hh to die %0d, which is not suspended (%s)",
+                       b,
+                       d,
+                       s_unres[d] ? "suspend unresolved" : "no suspended operation"
+                       ));
+            s_held[d]  = 1'b0;
+            s_unres[d] = 1'b0;
+          end else if (b == 8'h80 || b == 8'h60) begin
+            if (s_held[d] || s_unres[d])
+              chk_fail($sformatf(
+                       "%m: %02hh on die %0d while a program or erase is %s",
+                       b,
+                       d,
+                       s_held[d] ? "suspended" : "being suspended"
+                       ));
+            s_setup[d] = b;
+          end else if ((b == 8'h10 && s_setup[d] == 8'h80) ||
+                       (b == 8'hD0 && s_setup[d] == 8'h60)) begin
+            s_pe_open[d]  = 1'b1;
+            s_susp_cnt[d] = 0;
+            s_setup[d]    = 8'h00;
+          end else if (b == 8'hFF) begin
+            s_pe_open[d]  = 1'b0;
+            s_susp_cnt[d] = 0;
+            s_unres[d]    = 1'b0;
+            s_held[d]     = 1'b0;
+            s_setup[d]    = 8'h00;
+          end
+          if (b != opc_suspend) s_last_cmd[d] = b;
+          else s_last_cmd[d] = 8'h00;
+        end
+        if (s_ren === 1'b1 && d >= 0) begin
+          s_ret_q.push_back((s_last_cmd[d] == 8'h70 || s_last_cmd[d] == 8'h78) ? d : -1);
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind bnf_top bnf_phy_protocol_chk #(
@@ -280,6 +425,8 @@ bind bnf_top bnf_phy_protocol_chk #(
     .phy_wen  (phy_wen),
     .phy_ren  (phy_ren),
     .phy_dout (phy_dout),
+    .phy_din  (phy_din),
+    .phy_dvld (phy_din_valid),
     .phy_ce_n (phy_ce_n),
     .phy_rb_n (phy_rb_n)
 );

@@ -2,7 +2,9 @@
 //
 // Sampled by the environment: descriptor opcodes by ring, completion status, die states, decoder
 // outcomes (tier and iteration bucket, from the reference model's prediction that the
-// completion then confirmed), AXI responses by direction, PHY command bytes. The values are
+// completion then confirmed), AXI responses by direction, PHY command bytes, suspend events
+// (program or erase suspended, crossing its completion, resumed by count, by time or drained,
+// re-read, soft read and die reset while suspended). The values are
 // read from the coverage database (verilator_coverage), not from get_coverage().
 class bnf_cov;
 
@@ -101,7 +103,24 @@ class bnf_cov;
     }
   endgroup
 
+  // Suspend and resume, from the die model: operation kind crossed with the event
+  covergroup cg_susp with function sample (int kind, int ev);
+    cp_kind: coverpoint kind {bins prog = {DS_PROGRAM}; bins erase = {DS_ERASE};}
+    cp_ev: coverpoint ev {
+      bins held = {SE_HELD};
+      bins cross_cpl = {SE_CROSS};
+      bins by_count = {SE_BY_COUNT};
+      bins by_time = {SE_BY_TIME};
+      bins drained = {SE_DRAINED};
+      bins reread = {SE_REREAD};
+      bins soft_read = {SE_SOFT};
+      bins reset = {SE_RESET};
+    }
+    x_kind_ev: cross cp_kind, cp_ev;
+  endgroup
+
   function new();
+    cg_susp = new();
     cg_desc = new();
     cg_cpl  = new();
     cg_die  = new();

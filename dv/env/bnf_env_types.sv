@@ -21,3 +21,16 @@ typedef enum int {
   ERR_RELIAB = 1,  // per-bit reliability against an offset-dependent threshold
   ERR_FIXED  = 2   // exactly n errors per codeword region at the offsets given
 } bnf_err_mode_e;
+
+// Suspend events reported to the coverage class by the NAND die model (with the operation
+// kind, DS_PROGRAM or DS_ERASE, or DS_IDLE for a suspend that found nothing running)
+typedef enum int {
+  SE_HELD     = 0,  // the die reached the suspended state
+  SE_CROSS    = 1,  // the suspend crossed the operation's completion
+  SE_BY_COUNT = 2,  // resume after SUSP_LIMIT reads
+  SE_BY_TIME  = 3,  // resume after the SUSP_LIMIT time
+  SE_DRAINED  = 4,  // resume before either limit (no read left to serve)
+  SE_REREAD   = 5,  // a read at a non-default offset while suspended
+  SE_SOFT     = 6,  // three reads of one page at three offsets while suspended
+  SE_RESET    = 7   // a die reset (time-out) while suspended
+} bnf_susp_event_e;

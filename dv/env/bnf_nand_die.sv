@@ -7,7 +7,9 @@
 // 06h-E0h or 05h-E0h column changes), page program (80h-10h) and multi-plane program
 // (80h-11h, 80h-10h), block erase (60h-D0h), vendor suspend and resume (opc_suspend,
 // opc_resume; status bit stat_susp_bit reads 1 while suspended; a suspend after the operation
-// has finished leaves it finished). A page and a cache register per plane, a program buffer
+// has finished leaves it finished; the knob susp_cross_at ends the operation inside the
+// suspend window instead; suspends, resumes, reads while suspended and program or erase ends
+// are recorded with their times). A page and a cache register per plane, a program buffer
 // per plane, programmable array times in PHY cycles, ready/busy falling t_rb cycles after the
 // busy-making cycle (within tWB), status bits FAIL (0), ARDY (5), RDY (6), WP# (7, always 1).
 // Pages of PAGE_BYTES are stored sparsely (an associative array by row); erased pages read all
@@ -142,6 +144,28 @@ class bnf_nand_die;
   busy_e susp_kind;
   int unsigned susp_left;
   int op_susp_count;
+  // Suspend records and knobs (the suspend tests and the coverage): times are simulation
+  // times; susp_cross_at >= 0 makes a suspended program or erase end that many PHY cycles
+  // after the suspend command instead of suspending (the suspend crosses its completion).
+  int susp_cross_at;
+  int susp_reads_cfg;  // SUSP_LIMIT as programmed: reads and time (units of 64 core cycles)
+  int susp_time_cfg;
+  realtime susp_cmd_t[$];  // every suspend command
+  int susp_cmd_kind[$];  // DS_PROGRAM, DS_ERASE, or DS_IDLE (nothing to suspend)
+  realtime susp_held_t[$];  // the die reached the suspended state
+  realtime resume_t[$];
+  realtime pe_end_t[$];  // every program or erase that ended (success or fail)
+  int pe_end_kind[$];
+  int unsigned n_susp_reads;  // array reads while suspended
+  int unsigned n_susp_feat;  // set features while suspended
+  int unsigned n_susp_reset;  // die resets that ended a suspended program or erase
+  int unsigned n_cross_forced;
+  int susp_rd_offset[$];  // read offset of each array read while suspended
+  int susp_rd_row[$];
+  int cur_susp_reads;
+  longint unsigned cur_susp_cycle;
+  realtime read_cmd_t[$];  // every array read command (30h), with its row
+  int read_cmd_row[$];
 
   // Log and statistics
   longint unsigned cycle;
@@ -177,6 +201,9 @@ class bnf_nand_die;
     opc_resume = 8'hD2;
     feat_read_offset = 8'h89;
     stat_susp_bit = 2;
+    susp_cross_at = -1;
+    susp_reads_cfg = 8;
+    susp_time_cfg = 1024;
     stuck_busy_n = 0;
     prog_fail_n = 0;
     erase_fail_n = 0;
@@ -542,6 +569,9 @@ class bnf_nand_die;
           out_mode = OM_DATA;
           start_busy(BK_READ, t_r);
           maybe_stick();
+          if (suspended) susp_note_read(row);
+          read_cmd_t.push_back($realtime);
+          read_cmd_row.push_back(row);
         end else if (b == NAND_MP_READ) begin
           mp_read_pend[p] = 1'b1;
           mp_read_row[p]  = row;
@@ -643,6 +673,7 @@ class bnf_nand_die;
         feat_cnt++;
         if (feat_cnt == 4) begin
           seq = SQ_IDLE;
+          if (suspended) n_susp_feat++;
           start_busy(BK_FEAT_SET, t_feat);
         end
       end
@@ -697,6 +728,7 @@ class bnf_nand_die;
   // ------------------------------------------------------------------------------------------
   function void do_reset();
     n_resets++;
+    if (suspended || susp_req) susp_note_reset();
     clear_sequence();
     out_mode = OM_NONE;
     bg_left = 0;
@@ -712,10 +744,15 @@ class bnf_nand_die;
 
   function void do_suspend();
     if (!seq_closable()) fail("suspend inside an open command sequence");
+    susp_note_cmd();
     if (busy_left != 0 && !stuck && (busy_kind == BK_PROG || busy_kind == BK_ERASE)) begin
       op_susp_count++;
       if (op_susp_count > 1) fail("program or erase suspended a second time");
-      if (!susp_req) begin
+      if (susp_cross_at >= 0) begin
+        // Knob: the operation ends inside the suspend window instead of suspending.
+        if (busy_left > susp_cross_at + 1) busy_left = susp_cross_at + 1;
+        n_cross_forced++;
+      end else if (!susp_req) begin
         susp_req  = 1'b1;
         susp_wait = (t_susp == 0) ? 1 : t_susp;
       end
@@ -734,6 +771,7 @@ class bnf_nand_die;
     end
     suspended = 1'b0;
     n_resumes++;
+    susp_note_resume();
     start_busy(susp_kind, susp_left + t_resume);
   endfunction
 
@@ -744,7 +782,12 @@ class bnf_nand_die;
     busy_e k;
     k = busy_kind;
     busy_kind = BK_NONE;
+    if (susp_req && cov != null) cov.cg_susp.sample(susp_kind_of(k), SE_CROSS);
     susp_req = 1'b0;
+    if (k == BK_PROG || k == BK_ERASE) begin
+      pe_end_t.push_back($realtime);
+      pe_end_kind.push_back((k == BK_PROG) ? DS_PROGRAM : DS_ERASE);
+    end
     case (k)
       BK_READ: begin
         for (int q = 0; q < 2; q++) begin
@@ -825,6 +868,7 @@ class bnf_nand_die;
           susp_left = busy_left;
           busy_kind = BK_NONE;
           busy_left = 0;
+          susp_note_held();
         end
       end
     end
@@ -843,6 +887,68 @@ class bnf_nand_die;
       last_state = int'(state());
       cov.cg_die.sample(last_state);
     end
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Suspend records and coverage
+  // ------------------------------------------------------------------------------------------
+  function int susp_kind_of(busy_e k);
+    return (k == BK_ERASE) ? DS_ERASE : DS_PROGRAM;
+  endfunction
+
+  function void susp_note_cmd();
+    int k;
+    k = DS_IDLE;
+    if (busy_left != 0 && !stuck && busy_kind == BK_PROG) k = DS_PROGRAM;
+    if (busy_left != 0 && !stuck && busy_kind == BK_ERASE) k = DS_ERASE;
+    susp_cmd_t.push_back($realtime);
+    susp_cmd_kind.push_back(k);
+    // A suspend that finds nothing running: the operation had already ended (crossing).
+    if (k == DS_IDLE && cov != null && !suspended && pe_end_kind.size() != 0)
+      cov.cg_susp.sample(pe_end_kind[$], SE_CROSS);
+    if (k != DS_IDLE && susp_cross_at >= 0 && cov != null) cov.cg_susp.sample(k, SE_CROSS);
+  endfunction
+
+  function void susp_note_held();
+    susp_held_t.push_back($realtime);
+    cur_susp_reads = 0;
+    cur_susp_cycle = cycle;
+    if (cov != null) cov.cg_susp.sample(susp_kind_of(susp_kind), SE_HELD);
+  endfunction
+
+  function void susp_note_read(int row);
+    int n;
+    int offs[int];
+    n_susp_reads++;
+    cur_susp_reads++;
+    susp_rd_offset.push_back(read_offset());
+    susp_rd_row.push_back(row);
+    if (cov == null) return;
+    if (read_offset() != 0) cov.cg_susp.sample(susp_kind_of(susp_kind), SE_REREAD);
+    // A soft read: three reads of one row at three different offsets in a row.
+    n = susp_rd_row.size();
+    if (n >= 3 && susp_rd_row[n-1] == row && susp_rd_row[n-2] == row && susp_rd_row[n-3] == row)
+    begin
+      for (int i = n - 3; i < n; i++) offs[susp_rd_offset[i]] = 1'b1;
+      if (offs.num() == 3) cov.cg_susp.sample(susp_kind_of(susp_kind), SE_SOFT);
+    end
+  endfunction
+
+  function void susp_note_resume();
+    longint unsigned t_lim;
+    resume_t.push_back($realtime);
+    if (cov == null) return;
+    // SUSP_LIMIT time in PHY cycles: 64 core cycles per unit, 2 ns core and 5 ns PHY clocks
+    t_lim = longint'(susp_time_cfg) * 64 * 2 / 5;
+    if (cur_susp_reads >= susp_reads_cfg) cov.cg_susp.sample(susp_kind_of(susp_kind), SE_BY_COUNT);
+    else if (cycle - cur_susp_cycle + 64 >= t_lim)
+      cov.cg_susp.sample(susp_kind_of(susp_kind), SE_BY_TIME);
+    else cov.cg_susp.sample(susp_kind_of(susp_kind), SE_DRAINED);
+  endfunction
+
+  function void susp_note_reset();
+    n_susp_reset++;
+    if (cov != null) cov.cg_susp.sample(susp_kind_of(suspended ? susp_kind : busy_kind), SE_RESET);
   endfunction
 
   // ------------------------------------------------------------------------------------------
