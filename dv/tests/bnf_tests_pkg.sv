@@ -12,6 +12,7 @@ package bnf_tests_pkg;
   `include "bnf_test_reset_traffic.sv"
   `include "bnf_test_read_latency.sv"
   `include "bnf_tests_directed.svh"
+  `include "bnf_tests_suspend.svh"
 
   // The test named name, or null.
   function automatic bnf_test_base bnf_test_create(string name, bnf_env env);
@@ -40,7 +41,11 @@ package bnf_tests_pkg;
         bnf_test_read_latency t = new(env);
         return t;
       end
-      default: return bnf_test_create_directed(name, env);
+      default: begin
+        bnf_test_base t = bnf_test_create_suspend(name, env);
+        if (t != null) return t;
+        return bnf_test_create_directed(name, env);
+      end
     endcase
   endfunction
 

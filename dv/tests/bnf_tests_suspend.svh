@@ -1,0 +1,36 @@
+// bnf_tests_suspend: the top-level tests of program and erase suspend and resume, one per file,
+// and their selection by name (+TEST=); included into bnf_tests_pkg after the directed tests.
+
+`include "bnf_test_suspend_base.sv"
+`include "bnf_test_suspend_latency.sv"
+`include "bnf_test_suspend_read.sv"
+`include "bnf_test_suspend_cross.sv"
+`include "bnf_test_suspend_bound.sv"
+`include "bnf_test_suspend_soft.sv"
+
+// The suspend test named name, or null.
+function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env env);
+  case (name)
+    "suspend_latency": begin
+      bnf_test_suspend_latency t = new(env);
+      return t;
+    end
+    "suspend_read": begin
+      bnf_test_suspend_read t = new(env);
+      return t;
+    end
+    "suspend_cross": begin
+      bnf_test_suspend_cross t = new(env);
+      return t;
+    end
+    "suspend_bound": begin
+      bnf_test_suspend_bound t = new(env);
+      return t;
+    end
+    "suspend_soft": begin
+      bnf_test_suspend_soft t = new(env);
+      return t;
+    end
+    default: return null;
+  endcase
+endfunction
