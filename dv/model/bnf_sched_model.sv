@@ -12,6 +12,15 @@
 // model cannot observe (a head that leaves without an operation is only seen by its report;
 // the age of an entry is counted in 64-cycle units from an unknown phase) makes a flag
 // uncertain, and the candidate is then any of the outcomes the uncertain flags allow.
+// Suspend and resume (Die scheduler page, "Extensions"; Channel sequencer page, "Suspend and
+// resume"), checked when sp_on is set: an OPK_SUSPEND only with cfg_susp_en, for a die busy
+// with a program or erase not suspended before, while a read is queued for it; reads go to
+// the die only between the suspend and the resume, at most cfg_susp_reads of them and one at
+// a time, each the head of its queue (host before background); a resume only after a
+// suspend that held the operation (susp_done = 0) and once no read is on the die, within the
+// time limit once the reads are served; none after a crossing (susp_done = 1); after the
+// resume, no read before the operation's done. A die busy with an unsuspended program or
+// erase while an eligible read waits must get its suspend within SP_LAT cycles.
 // The encodings (OPK_*, ST_*, RING_*, OSET_DEFAULT) come from the including package.
 class bnf_sched_model;
 
@@ -186,6 +195,7 @@ class bnf_sched_model;
 
   // Reset of the unit: every entry, queue, die state and expected report is gone.
   function void reset();
+    sp_reset();
     for (int x = 0; x < MAX_E; x++) e[x].valid = 1'b0;
     for (int k = 0; k < MAX_DIE * NCLS; k++) q[k].delete();
     for (int d = 0; d < MAX_DIE; d++) begin
@@ -605,8 +615,9 @@ class bnf_sched_model;
     bit en_ok;
     string nx;
     string cs;
-    d  = ch * dies_per_ch + ce;
-    x  = -1;
+    d = ch * dies_per_ch + ce;
+    x = -1;
+    if (sp_on && sp_op(ch, kind, ce, tag, rctx, rctx_vld)) return;
     cs = set_str(cand_h[(now-1)%HIST][d]);
     tr($sformatf(
        "op ch %0d ce %0d kind %0d tag %0d rctx %0d/%0d; candidates %s",
@@ -1146,4 +1157,330 @@ class bnf_sched_model;
     );
   endfunction
 
+
+  // ------------------------------------------------------------------------------------------
+  // Suspend and resume
+  // ------------------------------------------------------------------------------------------
+  localparam int SP_NONE = 0;  // no suspend in progress on the die
+  localparam int SP_ISSUED = 1;  // OPK_SUSPEND sent, its done not yet seen
+  localparam int SP_HELD = 2;  // the operation is suspended (susp_done = 0)
+  localparam int SP_CROSSED = 3;  // the suspend found the operation finished (susp_done = 1)
+  localparam int SP_RESUMING = 4;  // OPK_RESUME sent, its done not yet seen
+  localparam int SP_AFTER = 5;  // resumed: reads wait for the operation's done
+  localparam int SP_LAT = 64;  // cycles from an eligible read to the suspend (checked bound)
+
+  bit sp_on;
+  int sp_reads;  // cfg_susp_reads
+  int sp_time;  // cfg_susp_time (units of 64 cycles)
+  int sp_state[MAX_DIE];
+  int sp_entry[MAX_DIE];  // the suspended program or erase
+  int sp_rd[MAX_DIE];  // read on the die while suspended, -1 when none
+  int sp_nrd[MAX_DIE];  // reads issued during this suspend
+  longint sp_held_t[MAX_DIE];
+  longint sp_idle_t[MAX_DIE];  // since when the suspended die has had no read to serve
+  longint sp_pe_end_t[MAX_DIE];  // done of the die's last program or erase
+  longint sp_wait_t[MAX_DIE];  // since when a suspend is due (-1: none due)
+  bit sp_once[MAX_E];  // the program or erase entry has been suspended
+  // statistics
+  int n_susp;
+  int n_susp_held;
+  int n_susp_cross;
+  int n_susp_late;  // suspends that found the die's operation already done
+  int n_resume;
+  int n_susp_rd;
+  int n_susp_rd_hrd;
+  int n_susp_rd_brd;
+  int n_susp_rd_rr;
+  int n_susp_by_count;
+  int max_susp_rd;
+
+  function void sp_reset();
+    for (int d = 0; d < MAX_DIE; d++) begin
+      sp_state[d] = SP_NONE;
+      sp_entry[d] = -1;
+      sp_rd[d] = -1;
+      sp_nrd[d] = 0;
+      sp_held_t[d] = -1;
+      sp_idle_t[d] = -1;
+      sp_pe_end_t[d] = -1000;
+      sp_wait_t[d] = -1;
+    end
+    for (int x = 0; x < MAX_E; x++) sp_once[x] = 1'b0;
+  endfunction
+
+  function void sp_cfg(bit on, int reads, int time_units);
+    sp_on = on;
+    sp_reads = reads;
+    sp_time = time_units;
+  endfunction
+
+  function bit sp_is_pe(int x);
+    return x >= 0 && !e[x].is_rr && (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE);
+  endfunction
+
+  // The head of the die's host or background read queue that is eligible now (-1: none).
+  function int sp_read_head(int d, bit host_only);
+    for (int c = C_HRD; c <= (host_only ? C_HRD : C_BRD); c++) begin
+      if (q[qidx(d, c)].size() != 0) begin
+        int x;
+        x = q[qidx(d, c)][0];
+        if (!must_leave(x) && elig3(x) == YES && now - e[x].t_ins >= INS_LAT) return x;
+      end
+    end
+    return -1;
+  endfunction
+
+  function bit sp_read_queued(int d);
+    for (int c = C_HRD; c <= C_BRD; c++) begin
+      foreach (q[qidx(d, c)][k]) if (!must_leave(q[qidx(d, c)][k])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // An operation on sd_op_* of channel ch: suspend, resume, or a read to a die with a suspend
+  // in progress, checked here (true); anything else goes to the rules of ev_op (false).
+  function bit sp_op(int ch, int kind, int ce, int tag, int rctx, bit rctx_vld);
+    int d;
+    int x;
+    d = ch * dies_per_ch + ce;
+    if (kind == OPK_SUSPEND) begin
+      n_susp++;
+      tr($sformatf("suspend die %0d (%s, state %0d)", d, ename(d_entry[d]), sp_state[d]));
+      if (sp_state[d] != SP_NONE) begin
+        fail("Extensions (suspend)", $sformatf(
+             "second suspend on die %0d while a suspend is in progress (state %0d)", d, sp_state[d]
+             ));
+        return 1'b1;
+      end
+      if (!busy[d] || !sp_is_pe(d_entry[d])) begin
+        // The operation may have ended in the last cycles (its done raced the decision).
+        if (now - sp_pe_end_t[d] > RACE)
+          fail("Extensions (suspend)", $sformatf(
+               "suspend on die %0d, which is busy with %s",
+               d,
+               busy[d] ? ename(
+                   d_entry[d]
+               ) : "nothing"
+               ));
+        n_susp_late++;
+        sp_state[d] = SP_ISSUED;
+        sp_entry[d] = -1;
+        sp_nrd[d]   = 0;
+        return 1'b1;
+      end
+      x = d_entry[d];
+      if (sp_once[x])
+        fail("Extensions (suspend)", $sformatf("%s suspended a second time on die %0d", ename(x), d
+             ));
+      if (!sp_read_queued(d))
+        fail("Extensions (suspend)", $sformatf("suspend on die %0d with no read queued for it", d));
+      sp_once[x]   = 1'b1;
+      sp_state[d]  = SP_ISSUED;
+      sp_entry[d]  = x;
+      sp_nrd[d]    = 0;
+      sp_wait_t[d] = -1;
+      return 1'b1;
+    end
+    if (kind == OPK_RESUME) begin
+      n_resume++;
+      tr($sformatf("resume die %0d (state %0d, %0d reads)", d, sp_state[d], sp_nrd[d]));
+      if (sp_state[d] != SP_HELD)
+        fail("Extensions (resume)", $sformatf(
+             "resume on die %0d whose operation is not suspended (state %0d)", d, sp_state[d]));
+      else if (sp_rd[d] >= 0)
+        fail("Extensions (resume)", $sformatf(
+             "resume on die %0d while its read %s is still on the die", d, ename(sp_rd[d])));
+      if (sp_nrd[d] >= sp_reads) n_susp_by_count++;
+      sp_state[d] = SP_RESUMING;
+      return 1'b1;
+    end
+    if (sp_state[d] == SP_NONE || kind != OPK_READ) return 1'b0;
+    // a read while a suspend is in progress
+    x = -1;
+    if (rctx_vld) begin
+      for (int y = num_tags; y < num_tags + n_rr_pool; y++)
+      if (e[y].valid && e[y].is_rr && !e[y].on_die && e[y].ctx == rctx && e[y].die == d) x = y;
+    end else if (tag < num_tags && e[tag].valid && !e[tag].on_die) begin
+      x = tag;
+    end
+    if (x < 0) begin
+      fail("Extensions (suspend)", $sformatf("read to suspended die %0d with no queued entry", d));
+      return 1'b1;
+    end
+    if (sp_state[d] == SP_RESUMING || sp_state[d] == SP_AFTER || sp_state[d] == SP_CROSSED) begin
+      // after the resume (or a crossing) reads wait for the operation's done
+      if (busy[d])
+        fail("Extensions (suspend)", $sformatf(
+             "%s issued to die %0d after its resume, before the end of %s",
+             ename(
+                 x
+             ),
+             d,
+             ename(
+                 d_entry[d]
+             )
+             ));
+      return 1'b0;
+    end
+    if (sp_rd[d] >= 0)
+      fail("Extensions (suspend)", $sformatf(
+           "%s issued to suspended die %0d while %s is on it", ename(x), d, ename(sp_rd[d])));
+    if (find_in_queue(x) != 0) begin
+      bit ahead;
+      ahead = 1'b0;
+      for (int k = 0; k < find_in_queue(x); k++)
+      if (!maybe_gone(q[qidx(d, e[x].cls)][k])) ahead = 1'b1;
+      if (ahead)
+        fail("Extensions (suspend)", $sformatf(
+             "%s issued from behind the head of its queue", ename(x)));
+    end
+    if (e[x].pred >= 0 && !maybe_gone(e[x].pred))
+      fail("Extensions (suspend)", $sformatf("%s issued before its predecessor's end", ename(x)));
+    if (e[x].cls == C_BRD && sp_read_head(
+            d, 1'b1
+        ) >= 0 && now - e[sp_read_head(
+            d, 1'b1
+        )].t_ins > WIN)
+      fail("Extensions (suspend)", $sformatf(
+           "background %s issued while host read %s waited", ename(x), ename(sp_read_head(d, 1'b1))
+           ));
+    sp_nrd[d]++;
+    if (sp_nrd[d] > sp_reads)
+      fail("Extensions (suspend)", $sformatf(
+           "read %0d on die %0d in one suspend, limit %0d", sp_nrd[d], d, sp_reads));
+    if (sp_nrd[d] > max_susp_rd) max_susp_rd = sp_nrd[d];
+    n_susp_rd++;
+    if (e[x].is_rr) n_susp_rd_rr++;
+    else if (e[x].cls == C_HRD) n_susp_rd_hrd++;
+    else n_susp_rd_brd++;
+    n_ops++;
+    n_ops_cls[e[x].cls]++;
+    if (e[x].is_rr) n_rr_ops++;
+    remove_from_queue(x);
+    e[x].ghost  = 1'b0;
+    e[x].on_die = 1'b1;
+    sp_rd[d]    = x;
+    sp_idle_t[d] = -1;
+    return 1'b1;
+  endfunction
+
+  // A done of channel ch, die ce was accepted, with its kind and susp_done: suspend, resume and
+  // the reads served while suspended are handled here (true); the rest by ev_done (false).
+  function bit sp_done(int ch, int ce, int kind, int status, bit [31:0] data, bit off,
+                       bit susp_done);
+    int d;
+    d = ch * dies_per_ch + ce;
+    if (kind == OPK_SUSPEND) begin
+      tr($sformatf("suspend done die %0d susp_done %0d", d, susp_done));
+      if (sp_state[d] != SP_ISSUED) begin
+        fail("Extensions (suspend)", $sformatf("suspend done on die %0d with no suspend", d));
+        return 1'b1;
+      end
+      if (susp_done || sp_entry[d] < 0) begin
+        n_susp_cross++;
+        sp_state[d] = (sp_entry[d] >= 0 && busy[d] && d_entry[d] == sp_entry[d]) ? SP_CROSSED :
+            SP_NONE;
+      end else begin
+        n_susp_held++;
+        sp_state[d]  = SP_HELD;
+        sp_held_t[d] = now;
+        sp_idle_t[d] = -1;
+      end
+      return 1'b1;
+    end
+    if (kind == OPK_RESUME) begin
+      tr($sformatf("resume done die %0d", d));
+      if (sp_state[d] == SP_RESUMING) sp_state[d] = SP_AFTER;
+      else if (sp_state[d] != SP_NONE)
+        fail("Extensions (resume)", $sformatf("resume done on die %0d in state %0d", d, sp_state[d]
+             ));
+      return 1'b1;
+    end
+    if (sp_rd[d] >= 0 && !busy[d]) begin
+      fail("testbench", $sformatf("die %0d has a read on it but no suspended operation", d));
+      return 1'b0;
+    end
+    if (sp_rd[d] >= 0 && kind == OPK_READ) begin
+      // the read served while suspended: rule 9 for it, the program or erase stays on the die
+      int keep;
+      keep = d_entry[d];
+      d_entry[d] = sp_rd[d];
+      sp_rd[d] = -1;
+      ev_done(ch, ce, status, data, off);
+      busy[d] = 1'b1;
+      d_entry[d] = keep;
+      sp_idle_t[d] = now;
+      return 1'b1;
+    end
+    if (busy[d] && sp_is_pe(d_entry[d])) begin
+      // the program's or erase's own done
+      if (sp_state[d] == SP_HELD)
+        fail("Extensions (suspend)", $sformatf(
+             "%s completed on die %0d while suspended, with no resume", ename(d_entry[d]), d));
+      if (sp_state[d] == SP_ISSUED) sp_entry[d] = -1;  // its suspend done follows (crossing)
+      else sp_state[d] = SP_NONE;
+      sp_once[d_entry[d]] = 1'b0;
+      sp_pe_end_t[d] = now;
+      if (sp_rd[d] >= 0) begin
+        // a read sent after a suspend that crossed: it stays on the die alone
+        ev_done(ch, ce, status, data, off);
+        busy[d] = 1'b1;
+        d_entry[d] = sp_rd[d];
+        sp_rd[d] = -1;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Per cycle: a suspend due (an eligible read for a die busy with an unsuspended program or
+  // erase) comes within SP_LAT cycles; a suspended die with no read left to serve, or past
+  // its limits, is resumed within SP_LAT cycles.
+  function void sp_end_cycle(bit [63:0] op_busy);
+    if (!sp_on) return;
+    for (int d = 0; d < ndie; d++) begin
+      int ch;
+      ch = d / dies_per_ch;
+      if (busy[d] && sp_is_pe(
+              d_entry[d]
+          ) && !sp_once[d_entry[d]] && sp_state[d] == SP_NONE && !offline[d] && sp_read_head(
+              d, 1'b0
+          ) >= 0) begin
+        if (sp_wait_t[d] < 0) sp_wait_t[d] = now;
+        if (op_busy[ch]) sp_wait_t[d]++;  // the channel's operation register is taken
+        if (now - sp_wait_t[d] > SP_LAT) begin
+          fail("Extensions (suspend)", $sformatf(
+               "die %0d busy with %s: no suspend %0d cycles after read %s became eligible",
+               d,
+               ename(
+                   d_entry[d]
+               ),
+               now - sp_wait_t[d],
+               ename(
+                   sp_read_head(d, 1'b0)
+               )
+               ));
+          sp_wait_t[d] = now;
+        end
+      end else begin
+        sp_wait_t[d] = -1;
+      end
+      if (sp_state[d] == SP_HELD && sp_rd[d] < 0) begin
+        bit due;
+        due = (sp_read_head(d, 1'b0) < 0) || (sp_nrd[d] >= sp_reads) ||
+            (now - sp_held_t[d] > 64 * longint'(sp_time));
+        if (!due || sp_idle_t[d] < 0) sp_idle_t[d] = now;
+        if (op_busy[ch]) sp_idle_t[d]++;
+        if (now - sp_idle_t[d] > SP_LAT) begin
+          fail("Extensions (resume)", $sformatf(
+               "die %0d suspended with nothing left to serve for %0d cycles (%0d reads)",
+               d,
+               now - sp_idle_t[d],
+               sp_nrd[d]
+               ));
+          sp_idle_t[d] = now;
+        end
+      end
+    end
+  endfunction
 endclass

@@ -37,6 +37,12 @@ class bnf_sched_knobs;
   int ctx_tail_max   = 3;  // context still busy after a done
   int spont_pct      = 0;  // chance per cycle that an idle context turns busy
   int spont_max      = 20;
+  // suspend and resume (cfg_susp_en, cfg_susp_reads, cfg_susp_time; sequencer behaviour)
+  int sp_en          = 0;
+  int sp_reads       = 8;
+  int sp_time        = 1024;  // units of 64 cycles
+  int sp_cross_pct   = 0;  // suspends that find the operation finishing (susp_done 1)
+  int sp_lat_max     = 20;  // cycles from a suspend or resume to its done
   // report sinks
   int done_ready_pct = 70;
   int drop_ready_pct = 70;

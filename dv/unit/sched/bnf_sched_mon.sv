@@ -126,7 +126,9 @@ class bnf_sched_mon;
                     int'(vif.sd_op_nreads[c*2+:2]), int'(vif.sd_op_rctx[c*CTX_W+:CTX_W]),
                     vif.sd_op_rctx_vld[c], vif.sd_op_faddr[c*8+:8], vif.sd_op_fdata[c*32+:32],
                     op_slots(c), SLOT_W, int'(vif.sd_op_cache[c*2+:2]), vif.sd_op_mp[c]);
-        if (!vif.sd_op_rctx_vld[c]) tags.issued[vif.sd_op_tag[c*TAG_W+:TAG_W]] = 1'b1;
+        if (!vif.sd_op_rctx_vld[c] && vif.sd_op_kind[c*4+:4] != OPK_SUSPEND &&
+            vif.sd_op_kind[c*4+:4] != OPK_RESUME)
+          tags.issued[vif.sd_op_tag[c*TAG_W+:TAG_W]] = 1'b1;
       end else if ($isunknown(vif.sd_op_valid[c])) begin
         fail("sd_op", $sformatf("channel %0d valid is unknown after reset", c));
       end
@@ -205,8 +207,18 @@ class bnf_sched_mon;
     if (n_done_acc > 1) fail("rule 9", $sformatf("%0d dones accepted in one cycle", n_done_acc));
     for (int c = 0; c < NUM_CH; c++) begin
       if (done_fire[c]) begin
-        model.ev_done(c, int'(vif.cs_done_ce[c*CE_W+:CE_W]), int'(vif.cs_done_status[c*8+:8]),
-                      vif.cs_done_data[c*32+:32], vif.cs_done_offline[c]);
+        // suspend, resume and the reads served while suspended go to the model's suspend rules
+        if (!(model.sp_on && model.sp_done(
+                c,
+                int'(vif.cs_done_ce[c*CE_W+:CE_W]),
+                int'(vif.cs_done_kind[c*4+:4]),
+                int'(vif.cs_done_status[c*8+:8]),
+                vif.cs_done_data[c*32+:32],
+                vif.cs_done_offline[c],
+                vif.cs_done_susp_done[c]
+            )))
+          model.ev_done(c, int'(vif.cs_done_ce[c*CE_W+:CE_W]), int'(vif.cs_done_status[c*8+:8]),
+                        vif.cs_done_data[c*32+:32], vif.cs_done_offline[c]);
         done_passed[c]  = 0;
         done_drained[c] = 0;
       end else if (vif.cs_done_valid[c] && n_done_acc > 0) begin

@@ -1,9 +1,10 @@
 // bnf_sched_tb: unit testbench top of the die scheduler bnf_sched, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_offline,
-// sched_random, sched_reset. The common cells inside the unit carry their bound checkers. The
-// result is one line, TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends with
-// $fatal. A watchdog on simulated time stops a hung run.
+// sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit. The common cells
+// inside the unit carry their bound checkers. The result is one line, TEST PASSED: <name> or
+// TEST FAILED: <name>: <reason>; a failure ends with $fatal. A watchdog on simulated time stops
+// a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
 
@@ -175,6 +176,21 @@ module bnf_sched_tb;
       end
       "sched_reset": begin
         bnf_sched_test_reset t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_susp": begin
+        bnf_sched_test_susp t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_susp_cross": begin
+        bnf_sched_test_susp_cross t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_susp_limit": begin
+        bnf_sched_test_susp_limit t;
         t = new(tname, sif);
         test = t;
       end

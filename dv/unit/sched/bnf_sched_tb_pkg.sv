@@ -44,5 +44,8 @@ package bnf_sched_tb_pkg;
   `include "bnf_sched_test_offline.sv"
   `include "bnf_sched_test_random.sv"
   `include "bnf_sched_test_reset.sv"
+  `include "bnf_sched_test_susp.sv"
+  `include "bnf_sched_test_susp_cross.sv"
+  `include "bnf_sched_test_susp_limit.sv"
 
 endpackage
