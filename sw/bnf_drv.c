@@ -84,6 +84,28 @@ void bnf_enable(struct bnf_dev *d, int on) {
   wr(d, BNF_CTRL, on ? (v | BNF_CTRL_ENABLE) : (v & ~BNF_CTRL_ENABLE));
 }
 
+int bnf_set_suspend(struct bnf_dev *d, int on, unsigned reads, unsigned time_units) {
+  uint32_t v;
+  if (reads == 0 || reads > 255 || time_units > 0xFFFFu) return BNF_E_INVAL;
+  v = rd(d, BNF_SCHED_CTRL);
+  wr(d, BNF_SUSP_LIMIT, ((uint32_t)time_units << BNF_SUSP_LIMIT_TIME_SHIFT) |
+                            ((uint32_t)reads & BNF_SUSP_LIMIT_READS_MASK));
+  wr(d, BNF_SCHED_CTRL, on ? (v | BNF_SCHED_CTRL_SUSP_EN) : (v & ~BNF_SCHED_CTRL_SUSP_EN));
+  return BNF_OK;
+}
+
+int bnf_set_vendor_suspend(struct bnf_dev *d, uint8_t opc_suspend, uint8_t opc_resume,
+                           unsigned stat_susp_bit) {
+  uint32_t v;
+  if (stat_susp_bit > 7 || opc_suspend == opc_resume) return BNF_E_INVAL;
+  v = rd(d, BNF_VENDOR_OPC) & BNF_VENDOR_OPC_ROFF_MASK;
+  v |= (uint32_t)opc_suspend;
+  v |= (uint32_t)opc_resume << BNF_VENDOR_OPC_RESUME_SHIFT;
+  v |= ((uint32_t)stat_susp_bit << BNF_VENDOR_OPC_SBIT_SHIFT) & BNF_VENDOR_OPC_SBIT_MASK;
+  wr(d, BNF_VENDOR_OPC, v);
+  return BNF_OK;
+}
+
 static void desc_clear(struct bnf_desc *x) {
   unsigned i;
   for (i = 0; i < 16; i++) x->w[i] = 0;

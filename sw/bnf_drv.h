@@ -89,6 +89,13 @@ int bnf_cq_setup(struct bnf_dev *d, volatile uint32_t *va, uint64_t pa, uint16_t
                  uint8_t coal_count, uint16_t coal_timeout);
 void bnf_enable(struct bnf_dev *d, int on);
 
+/* Program and erase suspend for reads: on/off (SCHED_CTRL susp_en), reads served per suspend
+ * (1 to 255) and the time limit in units of 64 core cycles (SUSP_LIMIT); the vendor suspend
+ * and resume opcodes and the status bit that reads 1 while suspended (VENDOR_OPC). */
+int bnf_set_suspend(struct bnf_dev *d, int on, unsigned reads, unsigned time_units);
+int bnf_set_vendor_suspend(struct bnf_dev *d, uint8_t opc_suspend, uint8_t opc_resume,
+                           unsigned stat_susp_bit);
+
 void bnf_desc_read(struct bnf_desc *x, uint16_t cid, uint8_t die, uint32_t row,
                    unsigned cw_start, unsigned cw_count, unsigned code, uint64_t data_pa,
                    uint64_t meta_pa);
