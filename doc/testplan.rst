@@ -206,3 +206,88 @@ and are not part of this table.
 Not yet covered at the top level by this page's tests: suspend and resume, the retry ladder and
 soft reads, abort, interrupt coalescing, and the throughput targets of the requirements (PHY
 data-cycle use at queue depth 64, suspend latency, sequential multi-plane programs).
+
+Suspend and resume
+------------------
+
+The tests of program and erase suspend (requirements, targets and corner cases; page "Die
+scheduler", "Extensions"; page "Channel sequencer", "Suspend and resume"). They run on the
+environment above with these parts:
+
+- ``bnf_nand_die`` records every suspend command (with the operation it met), every entry into
+  the suspended state, every resume, every program or erase end and every array read (with the
+  read offset of those served while suspended), all with their simulation times. The knob
+  ``susp_cross_at`` makes a program or erase that is being suspended end that many PHY cycles
+  after the suspend command instead, inside the suspend window (the sequencer's tSUSP wait, then
+  its status read) or just after it.
+- ``bnf_phy_protocol_chk``, per die: at most one suspend command per program or erase (from its
+  confirm to the next one or a die reset); no suspend without a program or erase in progress; no
+  program or erase set-up (80h, 60h) while a suspend is unresolved or the die is suspended (its
+  status byte, returned on ``phy_din``, shows the suspend bit of VENDOR_OPC); a resume only for a
+  suspended die, so none after a suspend that crossed the operation's completion.
+- ``cg_susp``: operation kind (program, erase) crossed with the suspend event: held, crossing
+  the completion, resume after the read count, after the time limit, or before either (nothing
+  left to serve), a re-read at a non-default offset, a soft read (three offsets of one page) and
+  a die reset while suspended.
+
+The tests measure from the AXI read beat that completes a read's descriptor (a monitor of the
+read channel in ``bnf_test_suspend_base``) and from the completion entry's write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (seed)
+     - what it does
+   * - ``suspend_latency`` (30)
+     - a long program, then a long erase, on an otherwise idle die and channel; a host read of
+       the die while each runs, AXI memory of fixed 8-cycle latency: prints ``MEASURE
+       suspend_latency_program_core_cycles <n> target <= 600`` and the same for the erase, from
+       the descriptor's fetch to the suspend command on the PHY bus; above 600 fails at
+       enterprise-8ch (boot-2ch prints its figure only). The read is served while suspended, one
+       resume, the operation ends once; the programmed page reads back correct
+   * - ``suspend_read`` (31)
+     - two dies on different channels: reads (host and background rings) during a program,
+       during an erase, during a program and an erase on the two dies at once, and with
+       SUSP_LIMIT at two reads four reads during a program (two served while suspended, the
+       other two array reads after the program's end); per round one suspend, one suspended
+       state, one resume, the reads served while suspended, one end of the operation; then a
+       read served while a program is suspended sticks busy: its time-out's die reset ends the
+       suspended program, which completes once with TIMEOUT and gets no resume, and the retried
+       read is correct; every completion checked by the scoreboard and the programmed pages
+       read back correct
+   * - ``suspend_cross`` (32)
+     - ``susp_cross_at`` swept over 0, 60, 150, 250, 330, 399, 420 and 700 PHY cycles
+       (alternating programs and erases), then two reads submitted when the operation has 100 or
+       300 PHY cycles left: at most one suspend (exactly one at the knob points), never the
+       suspended state, no resume, one end and one successful completion of the operation, the
+       read correct; the scoreboard fails a lost or duplicated completion
+   * - ``suspend_bound`` (33)
+     - four dies (two at boot-2ch), programs and erases kept two deep per die, random host and
+       background reads, AGE_LIMIT of 16 units so that queued programs and erases pass reads;
+       for each read, the programs and erases that ended on its die between its fetch and its
+       completion: prints ``MEASURE suspend_bound_max_pe_per_read <n> target <= 1`` and fails a
+       read with more than one; the pages programmed by the stream read back correct
+   * - ``suspend_soft`` (34)
+     - a one-codeword read whose codeword (cell noise chosen with the reference model's ladder)
+       needs the whole retry ladder and then soft decoding, during a long erase of the same die,
+       SUSP_LIMIT at its maximum: one suspend; the first read, one re-read per retry step and the
+       three soft reads (eight array reads at the retry and soft offsets) and the read-offset
+       set-features all while the erase is suspended; then one resume and the erase's one end
+       and successful completion; status, decode summary and data checked by the scoreboard
+
+Scheduler unit testbench (``make test-sched_susp``, both configurations): the ordering model
+(``dv/model/bnf_sched_model.sv``) checks the suspend rules on top of the page's others: an
+``OPK_SUSPEND`` only with ``cfg_susp_en`` for a die busy with a program or erase not suspended
+before while a read is queued for it, and within 64 cycles (plus cycles with the channel's
+operation register taken) of a read becoming eligible; reads sent only between the suspend and
+the resume, one at a time, at most ``cfg_susp_reads``, each the head of its queue, host before
+background; a resume only for a held operation, once no read is on the die, within 64 cycles of
+the die having nothing left to serve or reaching a limit; none after a crossing; after the
+resume no read before the operation's done; each operation's done reported once. The sequencer
+agent answers ``OPK_SUSPEND`` with ``susp_done`` 0 (the operation held, its time stopped) or 1
+(finished in the window, or already finished: the suspend's done then follows the operation's
+own), runs the reads served while suspended in a second context, and answers ``OPK_RESUME``
+once that context is idle. Tests: ``sched_susp`` (seeds 1, 2: reads, re-reads and long
+programs and erases on four dies, every suspend held), ``sched_susp_cross`` (half of the
+suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phase at
+``cfg_susp_time`` = 1).

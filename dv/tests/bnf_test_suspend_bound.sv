@@ -1,8 +1,9 @@
 // suspend_bound: no read waits behind more than one program or erase.
 //
-// Four dies (two per channel on the first two channels; all four at boot-2ch) hold programmed
-// pages in block 10. Then a stream runs on the same dies: per die a queue of programs (block
-// 20) and erases (blocks 30 and up) is kept two deep, while host and background reads of block
+// Four dies (two per channel on the first two channels; at boot-2ch, with its 8 tags, one die
+// per channel) hold programmed pages in block 10. Then a stream runs on the same dies: per die
+// a queue of programs (block 20) and erases (blocks 30 and up) is kept two deep, while host and
+// background reads of block
 // 10 arrive at random times, with a short AGE_LIMIT so that queued programs and erases pass
 // the reads. For every read, the programs and erases that ended on its die
 // between its descriptor fetch (the AXI beat that completes it) and the write of its
@@ -18,7 +19,7 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
   endfunction
 
   virtual task body();
-    int dies[4];
+    int dies[$];
     bnf_desc l[$];
     bnf_desc reads[$];
     realtime t_sub[$];
@@ -40,8 +41,9 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
     init_env();
     if (failed()) return;
     start_mon();
+    // commands outstanding stay below the tag count, so that a fetched read never waits for a tag
     if (NUM_DIES >= 8) dies = '{0, 1, DIES_PER_CH, DIES_PER_CH + 1};
-    else dies = '{0, 1, 2, 3};
+    else dies = '{0, DIES_PER_CH};
     foreach (dies[i]) begin
       for (int pg = 0; pg < 2; pg++)
       l.push_back(env.new_program(RING_HOST_WR, dies[i], env.make_row(10, pg)));
@@ -68,8 +70,14 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
         while (pe_q[i].size() < 2 && k < n_reads - 4) begin
           bnf_desc d;
           if (env.rng.chance(60)) begin
-            d = env.new_program(env.rng.chance(50) ? RING_HOST_WR : RING_BG, dies[i],
-                                env.make_row(20, next_pg[i]));
+            d = env.new_program(
+                (NUM_TAGS >= 64 && env.rng.chance(
+                    50
+                )) ? RING_BG : RING_HOST_WR,
+                dies[i],
+                env.make_row(
+                    20, next_pg[i])
+            );
             next_pg[i]++;
             progs.push_back(d);
           end else begin
@@ -83,10 +91,11 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
       end
       wait_n = env.rng.range(200, 1500);
       env.wait_cycles(wait_n);
+      while (env.sb.pend.size() >= NUM_TAGS - 1) env.wait_cycles(16);
       begin
         int i;
         bnf_desc r;
-        i = env.rng.range(0, 3);
+        i = env.rng.range(0, dies.size() - 1);
         r = env.new_read(
             env.rng.chance(
                 70

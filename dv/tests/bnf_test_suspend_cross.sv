@@ -29,13 +29,13 @@ class bnf_test_suspend_cross extends bnf_test_suspend_base;
     int forced0;
     int nsusp;
     string what;
-    what = $sformatf(
-        "point %0d (%s, %s %0d)",
-        k,
-        is_erase ? "erase" : "program",
-        knob >= 0 ? "cross at" : "read with cycles left",
-        knob >= 0 ? knob : -knob
-    );
+    string op;
+    string how;
+    op  = "program";
+    how = "cross at";
+    if (is_erase) op = "erase";
+    if (knob < 0) how = "read with cycles left";
+    what = $sformatf("point %0d (%s, %s %0d)", k, op, how, (knob >= 0) ? knob : -knob);
     row = is_erase ? env.make_row(60 + k, 0) : env.make_row(40, k);
     t0 = $realtime;
     forced0 = env.dies[die].n_cross_forced;
@@ -58,7 +58,7 @@ class bnf_test_suspend_cross extends bnf_test_suspend_base;
     env.wait_cid(r.cid, 1_000_000, ok);
     if (!ok) fail($sformatf("%s: no completion of the read", what));
     env.wait_cid(pe.cid, 1_000_000, ok);
-    if (!ok) fail($sformatf("%s: no completion of the %s", what, is_erase ? "erase" : "program"));
+    if (!ok) fail($sformatf("%s: no completion of the %s", what, op));
     env.dies[die].susp_cross_at = -1;
     if (failed()) return;
     nsusp = susp_cmds(die, t0, $realtime);

@@ -27,7 +27,8 @@ class bnf_test_suspend_latency extends bnf_test_suspend_base;
     int reads0;
     int cycles;
     string what;
-    what = is_erase ? "erase" : "program";
+    what = "program";
+    if (is_erase) what = "erase";
     start_pe(is_erase, die, row_pe, pe, ok);
     if (!ok) return;
     // well inside the array time, the sequencer in its busy wait

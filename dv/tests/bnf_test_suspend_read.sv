@@ -8,7 +8,10 @@
 // reached the suspended state once, the reads ran while it was suspended (in round 4 exactly
 // two; the other two array reads come after the program's end, as a read that arrives after
 // the resume waits for the operation's end), one resume, and the program or erase ended once
-// and completed with success. Finally the programmed pages read back correct. The PHY
+// and completed with success. (5) A read served while a program is suspended sticks busy:
+// the time-out's die reset ends the suspended program, which completes once with TIMEOUT
+// (Channel sequencer page, "Suspend and resume") and gets no resume; the read is retried and
+// correct. Finally the programmed pages read back correct. The PHY
 // protocol checker fails a second suspend of one operation and a program or erase started on
 // a suspended die; the die model fails both too.
 class bnf_test_suspend_read extends bnf_test_suspend_base;
@@ -175,6 +178,50 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     end
     l.delete();
     set_susp_limit(8, 1024);
+    // (5) a read served while suspended times out: the die reset ends the suspended program,
+    // which completes with TIMEOUT and gets no resume; the read is retried and correct
+    begin
+      int rst0;
+      int srst0;
+      env.fw.wr(R_TO_READ_PROG, {env.fw.to_prog[15:0], 16'd3});
+      env.wait_cycles(500);
+      t0 = $realtime;
+      rst0 = env.dies[db].n_resets;
+      srst0 = env.dies[db].n_susp_reset;
+      env.model.expect_die_fail(db, ST_TIMEOUT);
+      start_pe(1'b0, db, env.make_row(20, 2), pe, ok);
+      if (!ok) return;
+      env.wait_cycles(500);
+      env.dies[db].stuck_busy_n = 1;
+      l.push_back(env.new_read(RING_HOST_RD, db, env.make_row(10, 0), 0, 2));
+      env.submit(l[0]);
+      l.push_back(pe);
+      wait_list(l, "round 5");
+      if (failed()) return;
+      env.model.img.delete(env.model.key(db, int'(pe.row)));
+      if (susp_cmds(db, t0, $realtime) != 1 || helds_after(db, t0) != 1)
+        fail($sformatf(
+             "round 5: %0d suspends, %0d suspended states, expected 1 and 1",
+             susp_cmds(
+                 db, t0, $realtime
+             ),
+             helds_after(
+                 db, t0
+             )
+             ));
+      if (env.dies[db].n_resets - rst0 != 1 || env.dies[db].n_susp_reset - srst0 != 1)
+        fail($sformatf(
+             "round 5: %0d die resets (%0d while suspended), expected 1",
+             env.dies[db].n_resets - rst0,
+             env.dies[db].n_susp_reset - srst0
+             ));
+      if (resumes_after(db, t0) != 0)
+        fail($sformatf("round 5: %0d resumes after the die reset", resumes_after(db, t0)));
+      if (env.dies[db].is_programmed(int'(pe.row)))
+        fail("round 5: the program lost by the die reset holds data on the die");
+      env.fw.wr(R_TO_READ_PROG, {env.fw.to_prog[15:0], env.fw.to_read[15:0]});
+      l.delete();
+    end
     // the programmed pages read back correct
     env.set_array_times(500, 1500, 2000);
     l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(20, 0), 0, 8));
