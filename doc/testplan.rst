@@ -281,8 +281,8 @@ Scheduler unit testbench (``make test-sched_susp``, both configurations): the or
 before while a read is queued for it, and within 64 cycles (plus cycles with the channel's
 operation register taken) of a read becoming eligible; reads sent only between the suspend and
 the resume, one at a time, at most ``cfg_susp_reads``, each the head of its queue, host before
-background; a resume only for a held operation, once no read is on the die, within 64 cycles of
-the die having nothing left to serve or reaching a limit; none after a crossing; after the
+background; a resume only for a held operation, within 64 cycles of the die reaching its read
+count or time limit with no read on it (earlier is allowed); none after a crossing; after the
 resume no read before the operation's done; each operation's done reported once. The sequencer
 agent answers ``OPK_SUSPEND`` with ``susp_done`` 0 (the operation held, its time stopped) or 1
 (finished in the window, or already finished: the suspend's done then follows the operation's

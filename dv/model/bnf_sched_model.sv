@@ -17,8 +17,9 @@
 // with a program or erase not suspended before, while a read is queued for it; reads go to
 // the die only between the suspend and the resume, at most cfg_susp_reads of them and one at
 // a time, each the head of its queue (host before background); a resume only after a
-// suspend that held the operation (susp_done = 0) and once no read is on the die, within the
-// time limit once the reads are served; none after a crossing (susp_done = 1); after the
+// suspend that held the operation (susp_done = 0), due within SP_LAT cycles once the read
+// count or the time limit is reached and no read is on the die (an earlier resume is allowed);
+// none after a crossing (susp_done = 1); after the
 // resume, no read before the operation's done. A die busy with an unsuspended program or
 // erase while an eligible read waits must get its suspend within SP_LAT cycles.
 // The encodings (OPK_*, ST_*, RING_*, OSET_DEFAULT) come from the including package.
@@ -1284,12 +1285,10 @@ class bnf_sched_model;
     if (kind == OPK_RESUME) begin
       n_resume++;
       tr($sformatf("resume die %0d (state %0d, %0d reads)", d, sp_state[d], sp_nrd[d]));
+      // (a read still on the die is allowed: the sequencer holds the resume until it is done)
       if (sp_state[d] != SP_HELD)
         fail("Extensions (resume)", $sformatf(
              "resume on die %0d whose operation is not suspended (state %0d)", d, sp_state[d]));
-      else if (sp_rd[d] >= 0)
-        fail("Extensions (resume)", $sformatf(
-             "resume on die %0d while its read %s is still on the die", d, ename(sp_rd[d])));
       if (sp_nrd[d] >= sp_reads) n_susp_by_count++;
       sp_state[d] = SP_RESUMING;
       return 1'b1;
@@ -1434,8 +1433,8 @@ class bnf_sched_model;
   endfunction
 
   // Per cycle: a suspend due (an eligible read for a die busy with an unsuspended program or
-  // erase) comes within SP_LAT cycles; a suspended die with no read left to serve, or past
-  // its limits, is resumed within SP_LAT cycles.
+  // erase) comes within SP_LAT cycles; a suspended die past its read count or time limit, with
+  // no read on it, is resumed within SP_LAT cycles.
   function void sp_end_cycle(bit [63:0] op_busy);
     if (!sp_on) return;
     for (int d = 0; d < ndie; d++) begin
@@ -1467,13 +1466,12 @@ class bnf_sched_model;
       end
       if (sp_state[d] == SP_HELD && sp_rd[d] < 0) begin
         bit due;
-        due = (sp_read_head(d, 1'b0) < 0) || (sp_nrd[d] >= sp_reads) ||
-            (now - sp_held_t[d] > 64 * longint'(sp_time));
+        due = (sp_nrd[d] >= sp_reads) || (now - sp_held_t[d] > 64 * longint'(sp_time));
         if (!due || sp_idle_t[d] < 0) sp_idle_t[d] = now;
         if (op_busy[ch]) sp_idle_t[d]++;
         if (now - sp_idle_t[d] > SP_LAT) begin
           fail("Extensions (resume)", $sformatf(
-               "die %0d suspended with nothing left to serve for %0d cycles (%0d reads)",
+               "die %0d still suspended %0d cycles after its limit (%0d reads)",
                d,
                now - sp_idle_t[d],
                sp_nrd[d]

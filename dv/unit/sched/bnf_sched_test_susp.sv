@@ -4,8 +4,8 @@
 // rules (Die scheduler page, "Extensions"): a suspend only for a die busy with a program or
 // erase not suspended before and with a read queued, and within its latency bound once a read
 // is eligible; reads only while suspended, one at a time, at most cfg_susp_reads, host before
-// background; a resume once nothing is left to serve and none after it before the operation's
-// done; on top of every other rule of the page.
+// background; a resume at the latest once the read count or the time limit is reached, and no
+// read after it before the operation's done; on top of every other rule of the page.
 class bnf_sched_test_susp extends bnf_sched_test_base;
   function new(string name, sched_vif_t vif);
     super.new(name, vif);
@@ -29,7 +29,7 @@ class bnf_sched_test_susp extends bnf_sched_test_base;
     kn.fail_pct = 5;
     kn.sp_en = 1;
     kn.sp_reads = 8;
-    kn.sp_time = 1024;
+    kn.sp_time = 16;  // 1,024 cycles
     kn.sp_cross_pct = 0;
   endfunction
 
