@@ -91,6 +91,8 @@ class bnf_sched_cs_agent;
 
   // The tag of the done offered now, -1 if none or a re-read.
   function int offered_tag();
+    if (presenting && pres_src != 0)
+      return (pres_src == 1 && !r2_rctx_vld[pres_ce]) ? r2_tag[pres_ce] : -1;
     if (!presenting || rctx_vld[pres_ce]) return -1;
     return tag[pres_ce];
   endfunction
