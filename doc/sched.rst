@@ -117,12 +117,39 @@ Extensions
 Implementation
 --------------
 
-``rtl/sched/bnf_sched.v`` holds the entries, the queues, the insertion pipeline, the done and
-leave reports and the operation registers; ``rtl/sched/bnf_sched_pick.v`` the three arbitration
-stages (die candidate, channel round robin, one channel per cycle). A channel that was given an
-operation is held for three cycles so that its candidates are recomputed from the popped queue:
-a channel issues at most one operation every five cycles, far above the rate of die operations.
-``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
+The scheduler is split by function into modules connected by name in ``bnf_sched``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+   * - ``bnf_sched_ins``
+     - insertion: accepts a command or a re-read (rule 1), picks the lowest free re-read entry,
+       decodes the class, and runs the block compare (rule 2) into a registered one-hot match
+   * - ``bnf_sched_ent``
+     - the entries in flops: state bits, payload, tag and re-read fields; the insertion update,
+       the releases with the successor release (rule 3), staging (rule 4), abort marks (rule 8),
+       the age bits and the eligibility flags of every entry
+   * - ``bnf_sched_queue``
+     - the queues (head, tail, non-empty per die and class; next pointers through the entries)
+       and the die state (busy, offline, the entry on the die)
+   * - ``bnf_sched_pick``
+     - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
+   * - ``bnf_sched_rpt``
+     - the done arbiter over the channels, the ``sd_done`` and ``sd_rd_drop`` FIFOs, the leave
+       status (rule 7) and the slot-free register (``sd_free``)
+   * - ``bnf_sched_opreg``
+     - the operation register of each channel (``sd_op``)
+
+The entry fields cross between the modules as flattened vectors (entry ``e`` in
+``[e*W +: W]``). The bound checker ``bnf_sched_chk`` checks the ``sd_op`` and ``sd_free``
+handshakes, the one-hot done grant, and that an issue goes only to an empty operation register,
+a die that is not busy and a free sequencer context.
+
+A channel that was given an operation is held for three cycles so that its candidates are
+recomputed from the popped queue: a channel issues at most one operation every five cycles, far
+above the rate of die operations. ``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
 
 Not yet in RTL: the extensions (multi-plane pairing, cache-read chaining, suspend and resume);
 their ``sd_op_*`` fields are driven inactive.

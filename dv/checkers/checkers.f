@@ -1,5 +1,6 @@
 -F common_chk.f
 -F host_chk.f
+-F sched_chk.f
 -F flash_chk.f
 -F bufrcv_chk.f
 -F codec_chk.f

@@ -1,3 +1,8 @@
 +incdir+.
+bnf_sched_ins.v
+bnf_sched_ent.v
+bnf_sched_queue.v
 bnf_sched_pick.v
+bnf_sched_rpt.v
+bnf_sched_opreg.v
 bnf_sched.v

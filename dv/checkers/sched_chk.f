@@ -1,0 +1,1 @@
+bnf_sched_chk.sv

@@ -1,0 +1,356 @@
+// bnf_sched_ent: the die scheduler's entries (the Die scheduler page, "Entries", rules 2-4, 8).
+//
+// Function: holds the NE = NUM_TAGS + NRR entries in flops: state bits (valid, predecessor
+//   wait, latest for its block, successor link, aborted, aged), the payload written at insertion,
+//   the per-tag fields (feature address and data, staged slots and count, staging error, ring)
+//   and the per-re-read fields (tag, context, offset set, soft flag, free list). Applies the
+//   insertion update, the releases (a done and a leaving head, with the successor release), the
+//   staging reports and the abort marks, and derives each entry's eligibility flags.
+// Latency: every update lands at the end of its cycle; e_aged is registered (one cycle behind the
+//   time base); the flags are combinational from the registers.
+// Handshakes: none (dh_stg and qm_abort are always accepted by the scheduler).
+`include "bnf_assert.vh"
+
+module bnf_sched_ent #(
+    parameter integer NDIE      = 32,
+    parameter integer NUM_TAGS  = 64,
+    parameter integer NRR       = 16,
+    parameter integer BUF_SLOTS = 128
+) (
+    // clock and reset
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    // configuration
+    input  wire [                            15:0] cfg_age_limit,
+    // accepted inputs and the insertion update stage (bnf_sched_ins)
+    input  wire                                    qm_cmd_valid,
+    input  wire [            $clog2(NUM_TAGS)-1:0] qm_cmd_tag,
+    input  wire [                             1:0] qm_cmd_ring,
+    input  wire [                             7:0] qm_cmd_faddr,
+    input  wire [                            31:0] qm_cmd_fdata,
+    input  wire                                    acc_cmd,
+    input  wire                                    acc_rr,
+    input  wire [                 $clog2(NRR)-1:0] rr_pick_i,
+    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] rr_pick_e,
+    input  wire [            $clog2(NUM_TAGS)-1:0] rc_rd_tag,
+    input  wire [           $clog2(BUF_SLOTS)-1:0] rc_rd_ctx,
+    input  wire [                             3:0] rc_rd_oset,
+    input  wire                                    rc_rd_soft,
+    input  wire                                    ins_v_q,
+    input  wire                                    ins_upd_q,
+    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] ins_e_q,
+    input  wire                                    ins_rr_q,
+    input  wire [                $clog2(NDIE)-1:0] ins_die_q,
+    input  wire [                             3:0] ins_kind_q,
+    input  wire [                            19:0] ins_row_q,
+    input  wire [                             2:0] ins_cws_q,
+    input  wire [                             3:0] ins_cwc_q,
+    input  wire [                             1:0] ins_code_q,
+    input  wire                                    ins_blk_q,
+    input  wire [                NUM_TAGS+NRR-1:0] ins_match_q,
+    // releases: the accepted done's entry, the leaving head
+    input  wire                                    dn_acc,
+    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
+    input  wire                                    ex_leave,
+    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] ex_entry,
+    // staged program codewords from the DMA
+    input  wire                                    dh_stg_valid,
+    input  wire [            $clog2(NUM_TAGS)-1:0] dh_stg_tag,
+    input  wire [                             2:0] dh_stg_cw,
+    input  wire [           $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
+    input  wire                                    dh_stg_err,
+    // abort broadcast
+    input  wire                                    qm_abort_valid,
+    input  wire [            $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // entry state, entry e in [e*W +: W]
+    output wire [                NUM_TAGS+NRR-1:0] e_valid,
+    output wire [                NUM_TAGS+NRR-1:0] e_latest,
+    output wire [                NUM_TAGS+NRR-1:0] e_abort,
+    output wire [                NUM_TAGS+NRR-1:0] e_aged,
+    output wire [ (NUM_TAGS+NRR)*$clog2(NDIE)-1:0] e_die,
+    output wire [            (NUM_TAGS+NRR)*4-1:0] e_kind,
+    output wire [           (NUM_TAGS+NRR)*20-1:0] e_row,
+    output wire [           (NUM_TAGS+NRR)*12-1:0] e_block,
+    output wire [            (NUM_TAGS+NRR)*3-1:0] e_cws,
+    output wire [            (NUM_TAGS+NRR)*4-1:0] e_cwc,
+    output wire [            (NUM_TAGS+NRR)*2-1:0] e_code,
+    // per-entry flags for the arbitration
+    output wire [                NUM_TAGS+NRR-1:0] f_elig,
+    output wire [                NUM_TAGS+NRR-1:0] f_drain,
+    output wire [                NUM_TAGS+NRR-1:0] f_free,
+    output wire [                NUM_TAGS+NRR-1:0] f_reset,
+    // tag fields, tag t in [t*W +: W]
+    output wire [                  NUM_TAGS*8-1:0] t_faddr,
+    output wire [                 NUM_TAGS*32-1:0] t_fdata,
+    output wire [NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
+    output wire [                  NUM_TAGS*8-1:0] t_stg_mask,
+    output wire [                    NUM_TAGS-1:0] t_stg_err,
+    output wire [                    NUM_TAGS-1:0] t_bg,
+    // re-read fields, re-read entry r in [r*W +: W]
+    output wire [        NRR*$clog2(NUM_TAGS)-1:0] r_tag,
+    output wire [       NRR*$clog2(BUF_SLOTS)-1:0] r_ctx,
+    output wire [                       NRR*4-1:0] r_oset,
+    output wire [                         NRR-1:0] r_soft,
+    output wire [                         NRR-1:0] r_free
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bnf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NE = NUM_TAGS + NRR;
+  localparam integer EW = $clog2(NE);
+  localparam integer TAG_W = $clog2(NUM_TAGS);
+  localparam integer SLOT_W = $clog2(BUF_SLOTS);
+  localparam integer CTX_W = SLOT_W;
+  localparam integer DIE_W = $clog2(NDIE);
+  localparam [EW-1:0] NT_E = NUM_TAGS[EW-1:0];  // first re-read entry
+
+  `BNF_ELAB_CHECK(g_chk_nrr, NRR >= 2)
+
+  integer i;
+
+  // ============================================================================================
+  // Entry state (flops). Entries below NUM_TAGS are tags; the others are re-reads.
+  // ============================================================================================
+  reg [NE-1:0] e_valid_q;
+  reg [NE-1:0] e_predw_q;  // waits for its predecessor's array operation
+  reg [NE-1:0] e_latest_q;  // youngest outstanding command to its block
+  reg [NE-1:0] e_succ_v_q;  // has a successor waiting on it
+  reg [NE-1:0] e_abort_q;
+  reg [NE-1:0] e_aged_q;
+  reg [DIE_W-1:0] e_die_q[0:NE-1];
+  reg [3:0] e_kind_q[0:NE-1];
+  reg [19:0] e_row_q[0:NE-1];
+  reg [2:0] e_cws_q[0:NE-1];
+  reg [3:0] e_cwc_q[0:NE-1];
+  reg [1:0] e_code_q[0:NE-1];
+  reg [15:0] e_ts_q[0:NE-1];
+  reg [EW-1:0] e_succ_q[0:NE-1];
+  // Tag entries only
+  reg [7:0] t_faddr_q[0:NUM_TAGS-1];
+  reg [31:0] t_fdata_q[0:NUM_TAGS-1];
+  reg [8*SLOT_W-1:0] t_slots_q[0:NUM_TAGS-1];
+  reg [3:0] t_stg_cnt_q[0:NUM_TAGS-1];
+  reg [7:0] t_stg_mask_q[0:NUM_TAGS-1];  // codewords staged (by index within the page)
+  reg [NUM_TAGS-1:0] t_stg_err_q;
+  reg [NUM_TAGS-1:0] t_bg_q;  // command of the background ring (class of its re-reads)
+  // Re-read entries only
+  reg [TAG_W-1:0] r_tag_q[0:NRR-1];
+  reg [CTX_W-1:0] r_ctx_q[0:NRR-1];
+  reg [3:0] r_oset_q[0:NRR-1];
+  reg [NRR-1:0] r_soft_q;
+  reg [NRR-1:0] r_free_q;  // free re-read entries
+
+  // Age time base: one tick every 64 cycles
+  reg [5:0] ts_pre_q;
+  reg [15:0] ts_now_q;
+
+  // ============================================================================================
+  // Releases and the insertion's predecessor
+  // ============================================================================================
+  wire [NE-1:0] rel_dn = dn_acc ? ({{(NE - 1) {1'b0}}, 1'b1} << dn_entry) : {NE{1'b0}};
+  wire [NE-1:0] rel_lv = ex_leave ? ({{(NE - 1) {1'b0}}, 1'b1} << ex_entry) : {NE{1'b0}};
+  wire [NE-1:0] rel = rel_dn | rel_lv;
+  reg [NE-1:0] succ_release;  // successors whose predecessor leaves this cycle
+  reg [NE-1:0] ins_match_live;
+  wire ins_pred_v;
+  reg [EW-1:0] ins_pred_e;
+
+  always @(*) begin
+    succ_release = {NE{1'b0}};
+    for (i = 0; i < NE; i = i + 1) begin
+      if (rel[i] && e_succ_v_q[i]) succ_release[e_succ_q[i]] = 1'b1;
+    end
+    ins_match_live = ins_match_q & e_valid_q & e_latest_q & ~rel;
+    ins_pred_e = {EW{1'b0}};
+    for (i = 0; i < NE; i = i + 1) begin
+      if (ins_match_live[i]) ins_pred_e = i[EW-1:0];
+    end
+  end
+  assign ins_pred_v = |ins_match_live;
+
+  // Abort: the tag's own entry (outstanding or about to be inserted) and its re-reads.
+  wire [EW-1:0] abort_e = {{(EW - TAG_W) {1'b0}}, qm_abort_tag};
+  // An entry released in the abort cycle has ended (its done or its leave already reports it):
+  // marking it would leave the bit set for the tag's next command.
+  wire abort_tag_live = qm_abort_valid && !rel[abort_e] &&
+      (e_valid_q[abort_e] || ((ins_v_q || ins_upd_q) && !ins_rr_q && ins_e_q == abort_e) ||
+       (qm_cmd_valid && qm_cmd_tag == qm_abort_tag));
+
+  // Staging reports count only for a program that is still held (valid or being inserted) and
+  // not released in this cycle: the late reports of a program that has left (aborted, offline)
+  // must not count for the next command on its tag. A program reaches the scheduler behind at
+  // most NUM_TAGS - 1 commands (two cycles each), while its first staging report follows the
+  // host read of a whole codeword and its encode, so a report never precedes its acceptance.
+  wire [EW-1:0] stg_e = {{(EW - TAG_W) {1'b0}}, dh_stg_tag};
+  wire stg_live = dh_stg_valid && !rel[stg_e] &&
+      (e_valid_q[stg_e] || ((ins_v_q || ins_upd_q) && !ins_rr_q && ins_e_q == stg_e));
+
+  // ============================================================================================
+  // Entry next state: insertion update, releases, staging, abort
+  // ============================================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_valid_q   <= {NE{1'b0}};
+      e_predw_q   <= {NE{1'b0}};
+      e_latest_q  <= {NE{1'b0}};
+      e_succ_v_q  <= {NE{1'b0}};
+      e_abort_q   <= {NE{1'b0}};
+      t_stg_err_q <= {NUM_TAGS{1'b0}};
+      r_free_q    <= {NRR{1'b1}};
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        t_stg_cnt_q[i]  <= 4'd0;
+        t_stg_mask_q[i] <= 8'd0;
+      end
+    end else begin
+      // Releases free the entry, end its block chain link and clear its per-tag records.
+      for (i = 0; i < NE; i = i + 1) begin
+        if (rel[i]) begin
+          e_valid_q[i]  <= 1'b0;
+          e_latest_q[i] <= 1'b0;
+          e_succ_v_q[i] <= 1'b0;
+          e_abort_q[i]  <= 1'b0;
+          if (i < NUM_TAGS) begin
+            t_stg_err_q[i]  <= 1'b0;
+            t_stg_cnt_q[i]  <= 4'd0;
+            t_stg_mask_q[i] <= 8'd0;
+          end else begin
+            r_free_q[i-NUM_TAGS] <= 1'b1;
+          end
+        end
+        if (succ_release[i]) e_predw_q[i] <= 1'b0;
+      end
+      // The picked entry is free, so it is never the one a release frees in the same cycle.
+      if (acc_rr) r_free_q[rr_pick_i] <= 1'b0;
+      // Insertion update
+      if (ins_upd_q) begin
+        e_valid_q[ins_e_q]  <= 1'b1;
+        e_predw_q[ins_e_q]  <= ins_pred_v;
+        e_latest_q[ins_e_q] <= ins_blk_q;
+        e_succ_v_q[ins_e_q] <= 1'b0;
+        if (ins_pred_v) begin
+          e_succ_v_q[ins_pred_e] <= 1'b1;
+          e_latest_q[ins_pred_e] <= 1'b0;
+        end
+      end
+      // Staging reports
+      if (stg_live) begin
+        if (dh_stg_err) t_stg_err_q[dh_stg_tag] <= 1'b1;
+        else begin
+          t_stg_cnt_q[dh_stg_tag] <= t_stg_cnt_q[dh_stg_tag] + 4'd1;
+          t_stg_mask_q[dh_stg_tag][dh_stg_cw] <= 1'b1;
+        end
+      end
+      // Abort marks
+      if (abort_tag_live) e_abort_q[abort_e] <= 1'b1;
+      for (i = 0; i < NRR; i = i + 1) begin
+        if (qm_abort_valid && r_tag_q[i] == qm_abort_tag && !rel[NUM_TAGS+i] &&
+            (e_valid_q[NUM_TAGS+i] || ((ins_v_q || ins_upd_q) && ins_rr_q &&
+                                        ins_e_q == NT_E + i[EW-1:0]))) begin
+          e_abort_q[NUM_TAGS+i] <= 1'b1;
+        end
+      end
+      // A re-read accepted in the abort cycle of its tag (the recovery controller cannot withdraw
+      // a valid request) is marked too; its r_tag_q is written only at the cycle's end.
+      if (qm_abort_valid && acc_rr && rc_rd_tag == qm_abort_tag) e_abort_q[rr_pick_e] <= 1'b1;
+    end
+  end
+
+  // Entry payload (datapath, written at insertion or acceptance)
+  always @(posedge clk) begin
+    if (ins_upd_q) begin
+      e_die_q[ins_e_q]  <= ins_die_q;
+      e_kind_q[ins_e_q] <= ins_kind_q;
+      e_row_q[ins_e_q]  <= ins_row_q;
+      e_cws_q[ins_e_q]  <= ins_cws_q;
+      e_cwc_q[ins_e_q]  <= ins_cwc_q;
+      e_code_q[ins_e_q] <= ins_code_q;
+      e_ts_q[ins_e_q]   <= ts_now_q;
+    end
+    if (ins_upd_q && ins_pred_v) begin
+      e_succ_q[ins_pred_e] <= ins_e_q;
+    end
+    if (acc_cmd) begin
+      t_faddr_q[qm_cmd_tag] <= qm_cmd_faddr;
+      t_fdata_q[qm_cmd_tag] <= qm_cmd_fdata;
+      t_bg_q[qm_cmd_tag]    <= (qm_cmd_ring == RING_BG);
+    end
+    if (acc_rr) begin
+      r_tag_q[rr_pick_i]  <= rc_rd_tag;
+      r_ctx_q[rr_pick_i]  <= rc_rd_ctx;
+      r_oset_q[rr_pick_i] <= rc_rd_oset;
+      r_soft_q[rr_pick_i] <= rc_rd_soft;
+    end
+    if (stg_live && !dh_stg_err) begin
+      t_slots_q[dh_stg_tag][dh_stg_cw*SLOT_W+:SLOT_W] <= dh_stg_slot;
+    end
+    for (i = 0; i < NE; i = i + 1) begin
+      // An entry written by the insertion in this cycle has no age yet (its e_ts_q is written at
+      // the same edge): without the first term it would inherit the previous occupant's age.
+      e_aged_q[i] <= !(ins_upd_q && ins_e_q == i[EW-1:0]) &&
+          ((ts_now_q - e_ts_q[i]) > cfg_age_limit);
+    end
+  end
+
+  // Time base (control state)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_pre_q <= 6'd0;
+      ts_now_q <= 16'd0;
+    end else begin
+      ts_pre_q <= ts_pre_q + 6'd1;
+      if (ts_pre_q == 6'd63) ts_now_q <= ts_now_q + 16'd1;
+    end
+  end
+
+  // ============================================================================================
+  // Flags and flattened views
+  // ============================================================================================
+  genvar g;
+  generate
+    for (g = 0; g < NE; g = g + 1) begin : g_flags
+      assign e_die[g*DIE_W+:DIE_W] = e_die_q[g];
+      assign e_kind[g*4+:4]        = e_kind_q[g];
+      assign e_row[g*20+:20]       = e_row_q[g];
+      assign e_block[g*12+:12]     = e_row_q[g][19:8];
+      assign e_cws[g*3+:3]         = e_cws_q[g];
+      assign e_cwc[g*4+:4]         = e_cwc_q[g];
+      assign e_code[g*2+:2]        = e_code_q[g];
+      if (g < NUM_TAGS) begin : g_tag
+        assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] &&
+                           (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]);
+        assign f_drain[g] = e_valid_q[g] && (e_abort_q[g] || t_stg_err_q[g]);
+        // A program leaves only once its staging has settled (all codewords staged, or the
+        // DMA's error report, after which the DMA has freed its slots), so that its slots are
+        // freed exactly once: by the scheduler in the first case, by the DMA in the second.
+        assign f_free[g] = e_valid_q[g] && !e_predw_q[g] &&
+                           (e_kind_q[g] != OPK_PROGRAM || t_stg_err_q[g] ||
+                            t_stg_cnt_q[g] == e_cwc_q[g]);
+        assign f_reset[g] = (e_kind_q[g] == OPK_RESET);
+        assign t_faddr[g*8+:8] = t_faddr_q[g];
+        assign t_fdata[g*32+:32] = t_fdata_q[g];
+        assign t_slots[g*8*SLOT_W+:8*SLOT_W] = t_slots_q[g];
+        assign t_stg_mask[g*8+:8] = t_stg_mask_q[g];
+      end else begin : g_rr
+        assign f_elig[g] = e_valid_q[g] && !e_predw_q[g];
+        assign f_drain[g] = e_valid_q[g] && e_abort_q[g];
+        assign f_free[g] = e_valid_q[g] && !e_predw_q[g];
+        assign f_reset[g] = 1'b0;
+        assign r_tag[(g-NUM_TAGS)*TAG_W+:TAG_W] = r_tag_q[g-NUM_TAGS];
+        assign r_ctx[(g-NUM_TAGS)*CTX_W+:CTX_W] = r_ctx_q[g-NUM_TAGS];
+        assign r_oset[(g-NUM_TAGS)*4+:4] = r_oset_q[g-NUM_TAGS];
+      end
+    end
+  endgenerate
+
+  assign e_valid   = e_valid_q;
+  assign e_latest  = e_latest_q;
+  assign e_abort   = e_abort_q;
+  assign e_aged    = e_aged_q;
+  assign t_stg_err = t_stg_err_q;
+  assign t_bg      = t_bg_q;
+  assign r_soft    = r_soft_q;
+  assign r_free    = r_free_q;
+
+endmodule

@@ -1,0 +1,122 @@
+// bnf_sched_queue: the die scheduler's queues and die state (the Die scheduler page, "Rules"
+// 1, 5, 6 and 9).
+//
+// Function: one linked-list queue per die and class (head, tail, non-empty; the next pointers
+//   through the entries) with a push at the insertion's update stage and a pop at a decision;
+//   per die the busy bit (from an issue to its done), the entry on the die, and the offline bit
+//   (set by a done with offline, cleared by a die reset's done with status OK).
+// Latency: updates land at the end of the cycle of the push, pop, issue or done.
+// Handshakes: none.
+`include "bnf_assert.vh"
+
+module bnf_sched_queue #(
+    parameter integer NDIE = 32,
+    parameter integer NE   = 80
+) (
+    // clock and reset
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // push: the insertion's update stage
+    input  wire                         ins_upd_q,
+    input  wire [     $clog2(NDIE)-1:0] ins_die_q,
+    input  wire [                  1:0] ins_cls_q,
+    input  wire [       $clog2(NE)-1:0] ins_e_q,
+    // pop: a decision (issue or leave) on queue {ex_die, ex_cls}
+    input  wire                         ex_valid,
+    input  wire                         ex_issue,
+    input  wire [     $clog2(NDIE)-1:0] ex_die,
+    input  wire [                  1:0] ex_cls,
+    input  wire [       $clog2(NE)-1:0] ex_entry,
+    // an accepted done
+    input  wire                         dn_acc,
+    input  wire [     $clog2(NDIE)-1:0] dn_die,
+    input  wire                         dn_offline,
+    input  wire                         dn_online,
+    // queues (q = die * 4 + class) and dies
+    output reg  [           NDIE*4-1:0] q_ne_q,
+    output reg  [NDIE*4*$clog2(NE)-1:0] q_head_q,
+    output reg  [             NDIE-1:0] d_busy_q,
+    output reg  [             NDIE-1:0] d_offline_q,
+    output wire [  NDIE*$clog2(NE)-1:0] d_entry
+);
+
+  localparam integer EW = $clog2(NE);
+  localparam integer NQ = NDIE * 4;
+  localparam integer QW = $clog2(NQ);
+
+  `BNF_ELAB_CHECK(g_chk_dies, NDIE >= 2 && (NDIE & (NDIE - 1)) == 0)
+
+  reg  [NQ*EW-1:0] q_tail_q;
+  reg  [   EW-1:0] e_next_q                        [  0:NE-1];
+  reg  [   EW-1:0] d_entry_q                       [0:NDIE-1];
+
+  wire [   QW-1:0] push_q = {ins_die_q, ins_cls_q};
+  wire [   QW-1:0] ex_q = {ex_die, ex_cls};
+
+  // ============================================================================================
+  // Queues: push at insertion (tail), pop at a decision (head); both may hit one queue
+  // ============================================================================================
+  genvar gq;
+  generate
+    for (gq = 0; gq < NQ; gq = gq + 1) begin : g_queue
+      wire pop = ex_valid && (ex_q == gq[QW-1:0]);
+      wire push = ins_upd_q && (push_q == gq[QW-1:0]);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          q_ne_q[gq]          <= 1'b0;
+          q_head_q[gq*EW+:EW] <= {EW{1'b0}};
+          q_tail_q[gq*EW+:EW] <= {EW{1'b0}};
+        end else if (pop && push) begin
+          // Pop and push together: the new entry becomes the head if it was the only one.
+          if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_head_q[gq*EW+:EW] <= ins_e_q;
+          else q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
+          q_tail_q[gq*EW+:EW] <= ins_e_q;
+          q_ne_q[gq] <= 1'b1;
+        end else if (pop) begin
+          if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_ne_q[gq] <= 1'b0;
+          else q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
+        end else if (push) begin
+          if (!q_ne_q[gq]) q_head_q[gq*EW+:EW] <= ins_e_q;
+          q_tail_q[gq*EW+:EW] <= ins_e_q;
+          q_ne_q[gq] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Link pointer of the old tail (datapath)
+  always @(posedge clk) begin
+    if (ins_upd_q && q_ne_q[push_q]) begin
+      e_next_q[q_tail_q[push_q*EW+:EW]] <= ins_e_q;
+    end
+  end
+
+  // ============================================================================================
+  // Dies: busy from an issue to its done; offline from a done with the offline flag
+  // ============================================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_busy_q    <= {NDIE{1'b0}};
+      d_offline_q <= {NDIE{1'b0}};
+    end else begin
+      if (dn_acc) begin
+        d_busy_q[dn_die] <= 1'b0;
+        if (dn_offline) d_offline_q[dn_die] <= 1'b1;
+        else if (dn_online) d_offline_q[dn_die] <= 1'b0;
+      end
+      if (ex_issue) d_busy_q[ex_die] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex_issue) d_entry_q[ex_die] <= ex_entry;
+  end
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_die
+      assign d_entry[gd*EW+:EW] = d_entry_q[gd];
+    end
+  endgenerate
+
+endmodule
