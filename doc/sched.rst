@@ -109,10 +109,96 @@ Extensions
   and neither has no-pair set and ``cfg_mp_en``, they leave together as one ``mp`` operation.
 - Cache-read chaining: while further eligible reads of the die are queued and ``cfg_cache_en``,
   consecutive reads are chained with ``CACHE_FIRST`` / ``CACHE_NEXT`` / ``CACHE_LAST``.
-- Suspend: with ``cfg_susp_en``, a read that becomes a candidate for a die busy with a program or
-  erase that has not been suspended sends ``OPK_SUSPEND``; the die then serves up to
-  ``cfg_susp_reads`` reads (or ``cfg_susp_time``), then ``OPK_RESUME``; an operation is suspended
-  at most once; ``susp_done`` on the suspend's done means the operation had already finished.
+- Suspend and resume: see the next section. A cache-read chain (when it exists) is ended
+  before its die is suspended; a pairing or chaining stage sits beside the suspend controller
+  and feeds the same candidate inputs of the pick stages.
+
+Suspend and resume
+------------------
+
+``bnf_sched_susp`` keeps, for every die, the state of a program or erase that the die is
+executing, and asks the pick stages for ``OPK_SUSPEND`` and ``OPK_RESUME`` operations. The
+sequencer's side is the Channel sequencer page, "Suspend and resume".
+
+Per-die state: ``pe`` (a program or erase was issued and its done has not come), ``used`` (it
+has been suspended; an operation is suspended at most once), ``held`` (its entry is held by the
+suspend controller, not by the die), ``swait`` (the suspend's done has not come), ``susp`` (the
+suspend's done came with ``susp_done = 0``: the operation is held by the sequencer and needs a
+resume), ``rwait`` (the resume's done has not come), the reads issued since the suspend and the
+time since the suspend (ticks of 64 cycles), and ``rdfirst`` (below).
+
+S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase that is not
+    ``used``, and that has an eligible read at the head of its host-read or background-read
+    queue (re-reads and soft reads of the recovery controller included: they are entries of
+    those queues), requests ``OPK_SUSPEND``. The request is a register computed from the
+    candidate stage's per-die "read waiting" register, so the suspend is decided three cycles
+    after the read reaches its queue head. In the channel stage a die's suspend or resume
+    request goes before the channel's other candidates (fixed priority among the channel's
+    dies), without the context-busy check; in the last stage it competes in the round robin over
+    channels like any pick, so it waits at most ``NUM_CH - 1`` cycles there and never behind a
+    data transfer. The sequencer gives the suspend segment its high bus class.
+S2. When the suspend is issued, the operation's entry moves from the die to the controller
+    (``held``), ``used``, ``swait`` are set, and the die is no longer busy: its reads become
+    candidates as soon as the sequencer's context is free (the sequencer's other engine), host
+    reads first, then background reads (rule 5, without aging). The sequencer holds them until
+    the suspend is resolved.
+S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write or the erase and
+    maintenance class (no program, erase, die reset or other maintenance) and no second suspend;
+    heads that must leave without an operation still leave (rule 7).
+S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK_RESUME`` when
+    ``cfg_susp_reads`` reads have been issued since the suspend, or ``cfg_susp_time`` ticks have
+    passed since it, or no eligible read is waiting at its read queue heads, or the die is
+    offline. The resume goes to an offline die too (the sequencer runs it), so a suspended
+    operation never stays without its done. When the resume is issued, the entry moves back to
+    the die, which is busy again, ``held`` and ``susp`` clear and ``rwait`` is set; reads that
+    arrive meanwhile wait for the operation's end.
+S5. Dones. A done of kind ``OPK_SUSPEND`` or ``OPK_RESUME`` ends no entry and reports nothing to
+    the queue manager: it clears ``swait`` (and sets ``susp`` when ``susp_done = 0``) or
+    ``rwait``. A done of kind program or erase for a die with ``held`` belongs to the held entry
+    (the die's busy bit belongs to the read on the die); otherwise to the die's entry. The
+    program's or erase's done clears ``pe``, ``used``, ``held`` and ``susp``.
+S6. Suspend crossing completion. When the operation finishes before the suspend takes effect,
+    the sequencer returns the suspend's done with ``susp_done = 1`` and the operation's own
+    done, in either order (the suspend's done first when the engine saw the suspend before it
+    finished; the operation's done first when the suspend found no program or erase in the
+    engine). The operation completes once, with its own status, through S5; ``susp`` is never
+    set, so no resume is sent; the reads run meanwhile (S2). A new program or erase waits for the
+    second of the two dones (``swait`` or ``held``, S3).
+S7. Time-out, die reset, offline. If the die is reset while the operation is suspended (a
+    time-out of a read served meanwhile), the sequencer completes the suspended operation with
+    TIMEOUT when it receives the resume, after the resume's done and without a resume command;
+    the scheduler sends the resume as in S4 (an offline die included), so the operation
+    completes exactly once.
+S8. Abort. An aborted program or erase that is on the die (suspended or not) is not affected:
+    it completes once it has resumed, with its own status.
+S9. Bound on the wait of a read. A read waits behind at most one program or erase:
+
+    - a program or erase is started on a die with an eligible read waiting only by aging
+      (rule 5); with ``cfg_susp_en`` that read then suspends it at once (S1), so the read waits
+      for the suspend, not for the operation;
+    - a read that arrives while the operation is suspended is served before the resume, unless
+      the read or time limit is reached; a read that is not served waits for that one
+      operation's end;
+    - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
+      any program or erase: aging is off on that die until no eligible read is waiting at its
+      read queue heads. So a read that waited behind a resumed operation is not overtaken by a
+      second, aged one.
+
+    With ``cfg_susp_en = 0`` there is no suspend, and a read can wait behind the operation on
+    the die and an aged one.
+S10. Events. Every accepted done of kind ``OPK_SUSPEND`` gives one pulse on
+    ``sd_perf_susp_valid`` with the die on ``sd_perf_susp_die`` and ``sd_perf_susp_cross =
+    susp_done``, one cycle after the done is accepted.
+
+The operation register carries ``OPK_SUSPEND`` and ``OPK_RESUME`` with the die and the held
+operation's tag (the sequencer returns it on their dones); their other fields are the held
+entry's and are not used.
+
+The bound checker ``bnf_sched_susp_chk`` follows the ``sd_op`` and ``cs_done`` ports and
+checks: a suspend goes only to a die that has a program or erase issued and not done, at most
+once per operation; no program or erase (and no other operation than a read) is issued to a die
+whose operation is suspended; a resume goes only to a die whose suspend came back with
+``susp_done = 0`` and that has not been resumed; every program or erase gets exactly one done.
 
 Implementation
 --------------

@@ -1,1 +1,2 @@
 bnf_sched_chk.sv
+bnf_sched_susp_chk.sv

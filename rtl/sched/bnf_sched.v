@@ -4,16 +4,17 @@
 //   chains same-block commands in submission order, waits for program staging, and hands die
 //   operations to the channel sequencers; reports each command's end to the queue manager.
 //   Parts: bnf_sched_ins (insertion and block compare), bnf_sched_ent (entries), bnf_sched_queue
-//   (queues and die state), bnf_sched_pick (arbitration), bnf_sched_rpt (done and leave
-//   reports, slot free), bnf_sched_opreg (operation registers).
+//   (queues and die state), bnf_sched_pick (arbitration), bnf_sched_susp (suspend and resume),
+//   bnf_sched_rpt (done and leave reports, slot free), bnf_sched_opreg (operation registers).
 // Pipeline: insertion takes two cycles (block compare, then update) and accepts every other
 //   cycle at most; arbitration is bnf_sched_pick (three registered stages); its decision is
 //   acted on in the next cycle (queue pop, die busy, op register load or drain report).
 // Handshakes: qm_cmd, rc_rd, cs_done, sd_op (one register per channel), sd_done and sd_rd_drop
 //   (FIFO outputs), sd_free (from a register: the staged slots of a program that leaves without
-//   an operation, one per cycle); dh_stg and qm_abort are always accepted.
-// Not implemented yet: multi-plane pairing, cache-read chaining, suspend and resume (the
-//   sd_op fields exist and are driven inactive).
+//   an operation, one per cycle); dh_stg and qm_abort are always accepted; sd_perf_susp is a
+//   pulse.
+// Not implemented yet: multi-plane pairing and cache-read chaining (the sd_op fields exist and
+//   are driven inactive).
 `include "bnf_assert.vh"
 
 module bnf_sched #(
@@ -119,7 +120,11 @@ module bnf_sched #(
     input  wire [                                            NUM_CH*8-1:0] cs_done_status,
     input  wire [                                           NUM_CH*32-1:0] cs_done_data,
     input  wire [                                              NUM_CH-1:0] cs_done_offline,
-    input  wire [                                              NUM_CH-1:0] cs_done_susp_done
+    input  wire [                                              NUM_CH-1:0] cs_done_susp_done,
+    // suspend events to the register file
+    output wire                                                            sd_perf_susp_valid,
+    output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] sd_perf_susp_die,
+    output wire                                                            sd_perf_susp_cross
 );
 
 
@@ -208,17 +213,38 @@ module bnf_sched #(
   wire [1:0] ex_cls;
   wire ex_drain;
   wire [EW-1:0] ex_entry;
+  wire ex_aux_q;
+  wire ex_aux_res;
   wire [DIE_W-1:0] ex_die = {ex_ch, ex_ce};
-  wire ex_issue = ex_valid && !ex_drain;
-  wire ex_leave = ex_valid && ex_drain;
+  wire ex_aux = ex_valid && ex_aux_q;
+  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q;
+  wire ex_leave = ex_valid && ex_drain && !ex_aux_q;
+  wire ex_pop = ex_issue || ex_leave;
+  wire sp_go;  // the suspend or resume decision is confirmed
+  wire ex_res = sp_go && ex_aux_res;
+  wire [3:0] ex_kind = e_kind[ex_entry*4+:4];
   // dones and reports
   wire dn_acc;
+  wire dn_rel;
+  wire dn_busy_clr;
+  wire [3:0] dn_kind;
+  wire dn_susp_done;
   wire [DIE_W-1:0] dn_die;
   wire [EW-1:0] dn_entry;
   wire dn_offline;
   wire dn_online;
   wire rep_room;
   wire [NUM_CH-1:0] op_free;
+  // suspend controller
+  wire [NDIE-1:0] rd_wait;
+  wire [NDIE-1:0] sp_req;
+  wire [NDIE-1:0] sp_res;
+  wire [NDIE*EW-1:0] sp_entry;
+  wire [NDIE-1:0] sp_no_pe;
+  wire [NDIE-1:0] sp_no_age;
+  wire sp_busy_clr;
+  wire [NDIE-1:0] s_held;
+  wire [NDIE*EW-1:0] s_entry;
 
   // ============================================================================================
   // Insertion (rules 1, 2)
@@ -309,7 +335,7 @@ module bnf_sched #(
       .ins_code_q    (ins_code_q),
       .ins_blk_q     (ins_blk_q),
       .ins_match_q   (ins_match_q),
-      .dn_acc        (dn_acc),
+      .dn_rel        (dn_rel),
       .dn_entry      (dn_entry),
       .ex_leave      (ex_leave),
       .ex_entry      (ex_entry),
@@ -363,12 +389,15 @@ module bnf_sched #(
       .ins_die_q  (ins_die_q),
       .ins_cls_q  (ins_cls_q),
       .ins_e_q    (ins_e_q),
-      .ex_valid   (ex_valid),
+      .ex_pop     (ex_pop),
       .ex_issue   (ex_issue),
+      .ex_res     (ex_res),
+      .sp_busy_clr(sp_busy_clr),
       .ex_die     (ex_die),
       .ex_cls     (ex_cls),
       .ex_entry   (ex_entry),
-      .dn_acc     (dn_acc),
+      .dn_rel     (dn_rel),
+      .dn_busy_clr(dn_busy_clr),
       .dn_die     (dn_die),
       .dn_offline (dn_offline),
       .dn_online  (dn_online),
@@ -403,12 +432,59 @@ module bnf_sched #(
       .op_free    (op_free),
       .rep_room   (rep_room),
       .cfg_enable (cfg_enable),
+      .sp_req     (sp_req),
+      .sp_res     (sp_res),
+      .sp_entry   (sp_entry),
+      .sp_no_pe   (sp_no_pe),
+      .sp_no_age  (sp_no_age),
+      .rd_wait_q  (rd_wait),
       .ex_valid   (ex_valid),
       .ex_ch      (ex_ch),
       .ex_ce      (ex_ce),
       .ex_cls     (ex_cls),
       .ex_drain   (ex_drain),
+      .ex_aux     (ex_aux_q),
+      .ex_aux_res (ex_aux_res),
       .ex_entry   (ex_entry)
+  );
+
+  // ============================================================================================
+  // Suspend and resume
+  // ============================================================================================
+  bnf_sched_susp #(
+      .NDIE(NDIE),
+      .NE  (NE)
+  ) u_susp (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_susp_en       (cfg_susp_en),
+      .cfg_susp_reads    (cfg_susp_reads),
+      .cfg_susp_time     (cfg_susp_time),
+      .d_busy            (d_busy),
+      .d_offline         (d_offline),
+      .d_entry           (d_entry),
+      .rd_wait           (rd_wait),
+      .ex_issue          (ex_issue),
+      .ex_aux            (ex_aux),
+      .ex_aux_res        (ex_aux_res),
+      .ex_die            (ex_die),
+      .ex_kind           (ex_kind),
+      .dn_acc            (dn_acc),
+      .dn_die            (dn_die),
+      .dn_kind           (dn_kind),
+      .dn_susp_done      (dn_susp_done),
+      .sp_req            (sp_req),
+      .sp_res            (sp_res),
+      .sp_entry          (sp_entry),
+      .sp_no_pe          (sp_no_pe),
+      .sp_no_age         (sp_no_age),
+      .sp_go             (sp_go),
+      .sp_busy_clr       (sp_busy_clr),
+      .s_held            (s_held),
+      .s_entry           (s_entry),
+      .sd_perf_susp_valid(sd_perf_susp_valid),
+      .sd_perf_susp_die  (sd_perf_susp_die),
+      .sd_perf_susp_cross(sd_perf_susp_cross)
   );
 
   // ============================================================================================
@@ -421,42 +497,50 @@ module bnf_sched #(
       .NRR        (NRR),
       .BUF_SLOTS  (BUF_SLOTS)
   ) u_rpt (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cs_done_valid   (cs_done_valid),
-      .cs_done_ready   (cs_done_ready),
-      .cs_done_ce      (cs_done_ce),
-      .cs_done_status  (cs_done_status),
-      .cs_done_data    (cs_done_data),
-      .cs_done_offline (cs_done_offline),
-      .dn_acc          (dn_acc),
-      .dn_die          (dn_die),
-      .dn_entry        (dn_entry),
-      .dn_offline      (dn_offline),
-      .dn_online       (dn_online),
-      .ex_leave        (ex_leave),
-      .ex_entry        (ex_entry),
-      .ex_die          (ex_die),
-      .rep_room        (rep_room),
-      .d_entry         (d_entry),
-      .d_offline       (d_offline),
-      .e_abort         (e_abort),
-      .e_kind          (e_kind),
-      .t_stg_err       (t_stg_err),
-      .t_stg_mask      (t_stg_mask),
-      .t_slots         (t_slots),
-      .r_ctx           (r_ctx),
-      .sd_done_valid   (sd_done_valid),
-      .sd_done_ready   (sd_done_ready),
-      .sd_done_tag     (sd_done_tag),
-      .sd_done_status  (sd_done_status),
-      .sd_done_data    (sd_done_data),
-      .sd_rd_drop_valid(sd_rd_drop_valid),
-      .sd_rd_drop_ready(sd_rd_drop_ready),
-      .sd_rd_drop_ctx  (sd_rd_drop_ctx),
-      .sd_free_valid   (sd_free_valid),
-      .sd_free_ready   (sd_free_ready),
-      .sd_free_slot    (sd_free_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cs_done_valid    (cs_done_valid),
+      .cs_done_ready    (cs_done_ready),
+      .cs_done_ce       (cs_done_ce),
+      .cs_done_status   (cs_done_status),
+      .cs_done_data     (cs_done_data),
+      .cs_done_offline  (cs_done_offline),
+      .cs_done_kind     (cs_done_kind),
+      .cs_done_susp_done(cs_done_susp_done),
+      .s_held           (s_held),
+      .s_entry          (s_entry),
+      .dn_acc           (dn_acc),
+      .dn_rel           (dn_rel),
+      .dn_busy_clr      (dn_busy_clr),
+      .dn_kind          (dn_kind),
+      .dn_susp_done     (dn_susp_done),
+      .dn_die           (dn_die),
+      .dn_entry         (dn_entry),
+      .dn_offline       (dn_offline),
+      .dn_online        (dn_online),
+      .ex_leave         (ex_leave),
+      .ex_entry         (ex_entry),
+      .ex_die           (ex_die),
+      .rep_room         (rep_room),
+      .d_entry          (d_entry),
+      .d_offline        (d_offline),
+      .e_abort          (e_abort),
+      .e_kind           (e_kind),
+      .t_stg_err        (t_stg_err),
+      .t_stg_mask       (t_stg_mask),
+      .t_slots          (t_slots),
+      .r_ctx            (r_ctx),
+      .sd_done_valid    (sd_done_valid),
+      .sd_done_ready    (sd_done_ready),
+      .sd_done_tag      (sd_done_tag),
+      .sd_done_status   (sd_done_status),
+      .sd_done_data     (sd_done_data),
+      .sd_rd_drop_valid (sd_rd_drop_valid),
+      .sd_rd_drop_ready (sd_rd_drop_ready),
+      .sd_rd_drop_ctx   (sd_rd_drop_ctx),
+      .sd_free_valid    (sd_free_valid),
+      .sd_free_ready    (sd_free_ready),
+      .sd_free_slot     (sd_free_slot)
   );
 
   // ============================================================================================
@@ -472,6 +556,8 @@ module bnf_sched #(
       .clk           (clk),
       .rst_n         (rst_n),
       .ex_issue      (ex_issue),
+      .ex_aux        (sp_go),
+      .ex_aux_res    (ex_aux_res),
       .ex_ch         (ex_ch),
       .ex_ce         (ex_ce),
       .ex_entry      (ex_entry),
@@ -514,12 +600,11 @@ module bnf_sched #(
   assign sd_op_cw_cnt2   = {(NUM_CH * 4) {1'b0}};
   assign sd_op_slots2    = {(NUM_CH * 8 * SLOT_W) {1'b0}};
 
-  // Inputs of the extensions not implemented yet (pairing, cache chaining, suspend) and fields
-  // that the scheduler does not need.
+  // Inputs of the extensions not implemented yet (pairing, cache chaining) and fields that the
+  // scheduler does not need.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_row, cfg_mp_en, cfg_cache_en, cfg_susp_en, cfg_susp_reads,
-                     cfg_susp_time, qm_cmd_nopair, qm_cmd_nocache, cs_done_kind, cs_done_tag,
-                     cs_done_tag2, cs_done_mp, cs_done_susp_done};
+  wire unused_ok = &{1'b0, e_row, cfg_mp_en, cfg_cache_en, qm_cmd_nopair, qm_cmd_nocache,
+                     cs_done_tag, cs_done_tag2, cs_done_mp};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

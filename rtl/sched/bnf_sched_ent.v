@@ -49,7 +49,7 @@ module bnf_sched_ent #(
     input  wire                                    ins_blk_q,
     input  wire [                NUM_TAGS+NRR-1:0] ins_match_q,
     // releases: the accepted done's entry, the leaving head
-    input  wire                                    dn_acc,
+    input  wire                                    dn_rel,
     input  wire [        $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
     input  wire                                    ex_leave,
     input  wire [        $clog2(NUM_TAGS+NRR)-1:0] ex_entry,
@@ -149,7 +149,7 @@ module bnf_sched_ent #(
   // ============================================================================================
   // Releases and the insertion's predecessor
   // ============================================================================================
-  wire [NE-1:0] rel_dn = dn_acc ? ({{(NE - 1) {1'b0}}, 1'b1} << dn_entry) : {NE{1'b0}};
+  wire [NE-1:0] rel_dn = dn_rel ? ({{(NE - 1) {1'b0}}, 1'b1} << dn_entry) : {NE{1'b0}};
   wire [NE-1:0] rel_lv = ex_leave ? ({{(NE - 1) {1'b0}}, 1'b1} << ex_entry) : {NE{1'b0}};
   wire [NE-1:0] rel = rel_dn | rel_lv;
   reg [NE-1:0] succ_release;  // successors whose predecessor leaves this cycle

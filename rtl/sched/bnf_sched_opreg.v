@@ -3,7 +3,8 @@
 //
 // Function: an issue decision loads the chosen entry's operation (the entry payload, the
 //   re-read fields or the tag fields) into its channel's register, which drives sd_op_* until
-//   the sequencer accepts it.
+//   the sequencer accepts it; a suspend or resume decision loads OPK_SUSPEND or OPK_RESUME with
+//   the fields of the held program's or erase's entry (the sequencer uses its die and tag).
 // Latency: the operation is on sd_op_* in the cycle after the issue decision.
 // Handshakes: sd_op valid/ready per channel; op_free tells the arbitration that a channel's
 //   register is empty (an issue is decided only for an empty register).
@@ -19,8 +20,10 @@ module bnf_sched_opreg #(
     // clock and reset
     input  wire                                                            clk,
     input  wire                                                            rst_n,
-    // the issue decision
+    // the decision: an issue, or a suspend or resume (ex_aux, ex_aux_res) of the held entry
     input  wire                                                            ex_issue,
+    input  wire                                                            ex_aux,
+    input  wire                                                            ex_aux_res,
     input  wire [                 ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
     input  wire [       ((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ex_ce,
     input  wire [                                $clog2(NUM_TAGS+NRR)-1:0] ex_entry,
@@ -74,14 +77,16 @@ module bnf_sched_opreg #(
 
   `BNF_ELAB_CHECK(g_chk_ch, NUM_CH >= 2)
 
-  integer              j;
+  integer j;
 
-  reg     [NUM_CH-1:0] op_v_q;
+  reg [NUM_CH-1:0] op_v_q;
+  wire ex_load = ex_issue || ex_aux;
+  wire [3:0] ex_kind = !ex_aux ? e_kind[ex_entry*4+:4] : ex_aux_res ? OPK_RESUME : OPK_SUSPEND;
 
-  wire                 ex_is_rr = (ex_entry >= NT_E);
-  wire    [    EW-1:0] ex_rr_full = ex_entry - NT_E;
-  wire    [   RRW-1:0] ex_rr_idx = ex_rr_full[RRW-1:0];
-  wire    [ TAG_W-1:0] ex_tag = ex_is_rr ? r_tag[ex_rr_idx*TAG_W+:TAG_W] : ex_entry[TAG_W-1:0];
+  wire ex_is_rr = (ex_entry >= NT_E);
+  wire [EW-1:0] ex_rr_full = ex_entry - NT_E;
+  wire [RRW-1:0] ex_rr_idx = ex_rr_full[RRW-1:0];
+  wire [TAG_W-1:0] ex_tag = ex_is_rr ? r_tag[ex_rr_idx*TAG_W+:TAG_W] : ex_entry[TAG_W-1:0];
 
   genvar gch;
   generate
@@ -89,7 +94,7 @@ module bnf_sched_opreg #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           op_v_q[gch] <= 1'b0;
-        end else if (ex_issue && ex_ch == gch[CHW-1:0]) begin
+        end else if (ex_load && ex_ch == gch[CHW-1:0]) begin
           op_v_q[gch] <= 1'b1;
         end else if (sd_op_ready[gch]) begin
           op_v_q[gch] <= 1'b0;
@@ -100,8 +105,8 @@ module bnf_sched_opreg #(
 
   always @(posedge clk) begin
     for (j = 0; j < NUM_CH; j = j + 1) begin
-      if (ex_issue && ex_ch == j[CHW-1:0]) begin
-        sd_op_kind[j*4+:4]                <= e_kind[ex_entry*4+:4];
+      if (ex_load && ex_ch == j[CHW-1:0]) begin
+        sd_op_kind[j*4+:4]                <= ex_kind;
         sd_op_ce[j*CEW+:CEW]              <= ex_ce;
         sd_op_tag[j*TAG_W+:TAG_W]         <= ex_tag;
         sd_op_row[j*20+:20]               <= e_row[ex_entry*20+:20];

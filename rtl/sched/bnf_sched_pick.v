@@ -2,9 +2,12 @@
 // per-die candidates, the channel round robin, heads that leave without an operation).
 //
 // Function: stage 1 registers one candidate per die (a head that must leave without an
-//   operation, else an aged write or erase, else host read, background read, write, erase);
-//   stage 2 registers one pick per channel (round robin over its dies); stage 3 chooses one
-//   channel per cycle (round robin over channels) and registers the decision on ex_*.
+//   operation, else an aged write or erase, else host read, background read, write, erase;
+//   no write or erase class while the suspend controller blocks them, no aging while it says
+//   reads first) and the die's "read waiting" bit for the suspend controller; stage 2 registers
+//   one pick per channel: a die's suspend or resume request first (lowest die), else the round
+//   robin over its dies; stage 3 chooses one channel per cycle (round robin over channels) and
+//   registers the decision on ex_* (ex_aux for a suspend or resume).
 // Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
 //   its pick have been recomputed from the state after the pop, so a stale candidate is never
 //   executed. The sequencer's context-busy flag and the op register are checked at stage 3.
@@ -37,12 +40,21 @@ module bnf_sched_pick #(
     input  wire [                                       NUM_CH-1:0] op_free,
     input  wire                                                     rep_room,
     input  wire                                                     cfg_enable,
+    // suspend controller: requests (sp_res: a resume), their entries, blocks; read waiting
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_req,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_res,
+    input  wire [                NUM_CH*DIES_PER_CH*$clog2(NE)-1:0] sp_entry,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_pe,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_age,
+    output reg  [                           NUM_CH*DIES_PER_CH-1:0] rd_wait_q,
     // decision
     output reg                                                      ex_valid,
     output reg  [          ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
     output reg  [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ex_ce,
     output reg  [                                              1:0] ex_cls,
     output reg                                                      ex_drain,
+    output reg                                                      ex_aux,
+    output reg                                                      ex_aux_res,
     output reg  [                                   $clog2(NE)-1:0] ex_entry
 );
 
@@ -88,6 +100,7 @@ module bnf_sched_pick #(
   reg [NDIE-1:0] cand_drain_d;
   reg [NDIE*2-1:0] cand_cls_d;
   reg [NDIE*EW-1:0] cand_entry_d;
+  reg [NDIE-1:0] rd_wait_d;
 
   integer d;
   integer c;
@@ -95,6 +108,7 @@ module bnf_sched_pick #(
   reg [NQ_PER_DIE-1:0] c_drain;
   reg [NQ_PER_DIE-1:0] c_elig;
   reg [NQ_PER_DIE-1:0] c_aged;
+  reg [NQ_PER_DIE-1:0] c_ok;  // classes the die may start now
   reg [1:0] sel_cls;
   reg sel_v;
   reg sel_drain;
@@ -104,17 +118,23 @@ module bnf_sched_pick #(
     cand_drain_d = {NDIE{1'b0}};
     cand_cls_d   = {(NDIE * 2) {1'b0}};
     cand_entry_d = {(NDIE * EW) {1'b0}};
+    rd_wait_d    = {NDIE{1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
+      // A die whose program or erase is suspended starts only reads.
+      c_ok         = {NQ_PER_DIE{1'b1}};
+      c_ok[CLS_WR] = !sp_no_pe[d];
+      c_ok[CLS_ER] = !sp_no_pe[d];
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
         h[c] = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
         c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] &&
             (f_drain[h[c]] || (d_offline[d] && !f_reset[h[c]]));
-        c_elig[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
-        c_aged[c] = c_elig[c] && f_aged[h[c]];
+        c_elig[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]] && c_ok[c];
+        c_aged[c] = c_elig[c] && f_aged[h[c]] && !sp_no_age[d];
       end
-      sel_v     = 1'b0;
-      sel_drain = 1'b0;
-      sel_cls   = CLS_HRD;
+      rd_wait_d[d] = c_elig[CLS_HRD] || c_elig[CLS_BRD];
+      sel_v        = 1'b0;
+      sel_drain    = 1'b0;
+      sel_cls      = CLS_HRD;
       if (|c_drain) begin
         sel_v = 1'b1;
         sel_drain = 1'b1;
@@ -143,9 +163,11 @@ module bnf_sched_pick #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_v_q <= {NDIE{1'b0}};
+      cand_v_q  <= {NDIE{1'b0}};
+      rd_wait_q <= {NDIE{1'b0}};
     end else begin
-      cand_v_q <= cand_v_d;
+      cand_v_q  <= cand_v_d;
+      rd_wait_q <= rd_wait_d;
     end
   end
 
@@ -158,6 +180,8 @@ module bnf_sched_pick #(
   // ------------------------------------------------------------------ stage 2: channel picks
   reg [NUM_CH-1:0] pick_v_q;
   reg [NUM_CH-1:0] pick_drain_q;
+  reg [NUM_CH-1:0] pick_aux_q;
+  reg [NUM_CH-1:0] pick_res_q;
   reg [NUM_CH*CEW-1:0] pick_ce_q;
   reg [NUM_CH*2-1:0] pick_cls_q;
   reg [NUM_CH*EW-1:0] pick_entry_q;
@@ -166,15 +190,28 @@ module bnf_sched_pick #(
 
   reg [NUM_CH-1:0] pick_v_d;
   reg [NUM_CH*CEW-1:0] pick_ce_d;
+  reg [NUM_CH-1:0] pick_aux_d;
+  reg [CEW-1:0] aux_ce;
+  reg aux_v;
   reg [7:0] rr_die;
   reg [7:0] die_req;
   reg [2:0] ptr3;
   integer k;
 
   always @(*) begin
-    pick_v_d  = {NUM_CH{1'b0}};
-    pick_ce_d = {(NUM_CH * CEW) {1'b0}};
+    pick_v_d   = {NUM_CH{1'b0}};
+    pick_ce_d  = {(NUM_CH * CEW) {1'b0}};
+    pick_aux_d = {NUM_CH{1'b0}};
     for (c = 0; c < NUM_CH; c = c + 1) begin
+      // A suspend or resume request goes first (lowest die of the channel).
+      aux_v  = 1'b0;
+      aux_ce = {CEW{1'b0}};
+      for (k = DIES_PER_CH - 1; k >= 0; k = k - 1) begin
+        if (sp_req[c*DIES_PER_CH+k] && (cfg_enable || sp_res[c*DIES_PER_CH+k])) begin
+          aux_v  = 1'b1;
+          aux_ce = k[CEW-1:0];
+        end
+      end
       die_req = 8'd0;
       // A die whose sequencer context is busy takes no part, so that it cannot hold the
       // channel's pick while another die could go (stage 3 re-checks the context anyway).
@@ -185,8 +222,9 @@ module bnf_sched_pick #(
       ptr3 = 3'd0;
       ptr3[CEW-1:0] = die_ptr_q[c*CEW+:CEW];
       rr_die = f_rr_pick(die_req, ptr3, DIES_PER_CH);
-      pick_v_d[c] = rr_die[7] && (hold_q[c*2+:2] == 2'd0);
-      pick_ce_d[c*CEW+:CEW] = rr_die[CEW-1:0];
+      pick_v_d[c] = (aux_v || rr_die[7]) && (hold_q[c*2+:2] == 2'd0);
+      pick_aux_d[c] = aux_v;
+      pick_ce_d[c*CEW+:CEW] = aux_v ? aux_ce : rr_die[CEW-1:0];
     end
   end
 
@@ -201,11 +239,14 @@ module bnf_sched_pick #(
   always @(posedge clk) begin
     for (c = 0; c < NUM_CH; c = c + 1) begin
       pick_ce_q[c*CEW+:CEW] <= pick_ce_d[c*CEW+:CEW];
+      pick_aux_q[c] <= pick_aux_d[c];
       for (k = 0; k < DIES_PER_CH; k = k + 1) begin
         if (pick_ce_d[c*CEW+:CEW] == k[CEW-1:0]) begin
-          pick_drain_q[c] <= cand_drain_q[c*DIES_PER_CH+k];
+          pick_drain_q[c] <= cand_drain_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
+          pick_res_q[c] <= sp_res[c*DIES_PER_CH+k];
           pick_cls_q[c*2+:2] <= cand_cls_q[(c*DIES_PER_CH+k)*2+:2];
-          pick_entry_q[c*EW+:EW] <= cand_entry_q[(c*DIES_PER_CH+k)*EW+:EW];
+          pick_entry_q[c*EW+:EW] <= pick_aux_d[c] ? sp_entry[(c*DIES_PER_CH+k)*EW+:EW] :
+                                                    cand_entry_q[(c*DIES_PER_CH+k)*EW+:EW];
         end
       end
     end
@@ -224,7 +265,11 @@ module bnf_sched_pick #(
     ch_req = 8'd0;
     for (c = 0; c < NUM_CH; c = c + 1) begin
       ch_ok[c] = rep_room;
-      if (!pick_drain_q[c]) begin
+      if (pick_aux_q[c]) begin
+        // A suspend or resume needs only the operation register (a resume even while the
+        // scheduler is disabled, so that a suspended operation is never left without its end).
+        ch_ok[c] = op_free[c] && (cfg_enable || pick_res_q[c]);
+      end else if (!pick_drain_q[c]) begin
         ch_ok[c] = 1'b0;
         for (k = 0; k < DIES_PER_CH; k = k + 1) begin
           if (pick_ce_q[c*CEW+:CEW] == k[CEW-1:0]) begin
@@ -252,6 +297,9 @@ module bnf_sched_pick #(
       ex_valid <= win_v;
       if (win_v) begin
         ch_ptr_q <= win_ch + 1'b1;
+      end
+      // The die round robin moves only past a die given a queued operation.
+      if (win_v && !pick_aux_q[win_ch]) begin
         die_ptr_q[win_ch*CEW+:CEW] <= pick_ce_q[win_ch*CEW+:CEW] + 1'b1;
       end
     end
@@ -278,6 +326,8 @@ module bnf_sched_pick #(
       ex_ce    <= pick_ce_q[win_ch*CEW+:CEW];
       ex_cls   <= pick_cls_q[win_ch*2+:2];
       ex_drain <= pick_drain_q[win_ch];
+      ex_aux <= pick_aux_q[win_ch];
+      ex_aux_res <= pick_res_q[win_ch];
       ex_entry <= pick_entry_q[win_ch*EW+:EW];
     end
   end

@@ -3,8 +3,9 @@
 //
 // Function: one linked-list queue per die and class (head, tail, non-empty; the next pointers
 //   through the entries) with a push at the insertion's update stage and a pop at a decision;
-//   per die the busy bit (from an issue to its done), the entry on the die, and the offline bit
-//   (set by a done with offline, cleared by a die reset's done with status OK).
+//   per die the busy bit (from an issue to its done; cleared by a suspend, set again by the
+//   resume), the entry on the die, and the offline bit (set by a done with offline, cleared by
+//   a die reset's done with status OK).
 // Latency: updates land at the end of the cycle of the push, pop, issue or done.
 // Handshakes: none.
 `include "bnf_assert.vh"
@@ -21,14 +22,18 @@ module bnf_sched_queue #(
     input  wire [     $clog2(NDIE)-1:0] ins_die_q,
     input  wire [                  1:0] ins_cls_q,
     input  wire [       $clog2(NE)-1:0] ins_e_q,
-    // pop: a decision (issue or leave) on queue {ex_die, ex_cls}
-    input  wire                         ex_valid,
+    // pop: a decision (issue or leave) on queue {ex_die, ex_cls}; a resume (the die becomes
+    // busy with the held entry again) and a suspend (the die is free for reads)
+    input  wire                         ex_pop,
     input  wire                         ex_issue,
+    input  wire                         ex_res,
+    input  wire                         sp_busy_clr,
     input  wire [     $clog2(NDIE)-1:0] ex_die,
     input  wire [                  1:0] ex_cls,
     input  wire [       $clog2(NE)-1:0] ex_entry,
-    // an accepted done
-    input  wire                         dn_acc,
+    // an accepted done: of an entry (dn_rel), of the operation on the die (dn_busy_clr)
+    input  wire                         dn_rel,
+    input  wire                         dn_busy_clr,
     input  wire [     $clog2(NDIE)-1:0] dn_die,
     input  wire                         dn_offline,
     input  wire                         dn_online,
@@ -59,7 +64,7 @@ module bnf_sched_queue #(
   genvar gq;
   generate
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_queue
-      wire pop = ex_valid && (ex_q == gq[QW-1:0]);
+      wire pop = ex_pop && (ex_q == gq[QW-1:0]);
       wire push = ins_upd_q && (push_q == gq[QW-1:0]);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -99,17 +104,18 @@ module bnf_sched_queue #(
       d_busy_q    <= {NDIE{1'b0}};
       d_offline_q <= {NDIE{1'b0}};
     end else begin
-      if (dn_acc) begin
-        d_busy_q[dn_die] <= 1'b0;
+      if (dn_busy_clr) d_busy_q[dn_die] <= 1'b0;
+      if (dn_rel) begin
         if (dn_offline) d_offline_q[dn_die] <= 1'b1;
         else if (dn_online) d_offline_q[dn_die] <= 1'b0;
       end
-      if (ex_issue) d_busy_q[ex_die] <= 1'b1;
+      if (sp_busy_clr) d_busy_q[ex_die] <= 1'b0;
+      if (ex_issue || ex_res) d_busy_q[ex_die] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (ex_issue) d_entry_q[ex_die] <= ex_entry;
+    if (ex_issue || ex_res) d_entry_q[ex_die] <= ex_entry;
   end
 
   genvar gd;

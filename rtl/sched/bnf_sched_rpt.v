@@ -2,7 +2,8 @@
 // 7, 9 and 10).
 //
 // Function: accepts the sequencers' dones one channel per cycle (round robin) and decodes the
-//   die's entry; writes the sd_done FIFO (a tag entry's done or leave) and the sd_rd_drop FIFO
+//   entry (the die's, or the suspend controller's held program or erase; a suspend's or
+//   resume's done has none); writes the sd_done FIFO (a tag entry's done or leave) and the sd_rd_drop FIFO
 //   (a re-read's failed done or leave); loads the slot-free register with the staged slots of a
 //   program that leaves without an operation and returns them on sd_free, one per cycle.
 // Latency: a done is accepted in the cycle it is granted and written to its FIFO at the end of
@@ -29,8 +30,17 @@ module bnf_sched_rpt #(
     input  wire [                                            NUM_CH*8-1:0] cs_done_status,
     input  wire [                                           NUM_CH*32-1:0] cs_done_data,
     input  wire [                                              NUM_CH-1:0] cs_done_offline,
-    // the accepted done
+    input  wire [                                            NUM_CH*4-1:0] cs_done_kind,
+    input  wire [                                              NUM_CH-1:0] cs_done_susp_done,
+    // the held program or erase of each die (bnf_sched_susp)
+    input  wire [                                  NUM_CH*DIES_PER_CH-1:0] s_held,
+    input  wire [             NUM_CH*DIES_PER_CH*$clog2(NUM_TAGS+NRR)-1:0] s_entry,
+    // the accepted done: any (dn_acc), of an entry (dn_rel), of the operation on the die
     output wire                                                            dn_acc,
+    output wire                                                            dn_rel,
+    output wire                                                            dn_busy_clr,
+    output wire [                                                     3:0] dn_kind,
+    output wire                                                            dn_susp_done,
     output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] dn_die,
     output wire [                                $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
     output wire                                                            dn_offline,
@@ -86,25 +96,35 @@ module bnf_sched_rpt #(
   // Dones from the sequencers: one channel per cycle, round robin
   // ============================================================================================
   wire [NUM_CH-1:0] dn_gnt;
-  wire [   CHW-1:0] dn_ch;
-  wire              done_fifo_ready;
-  wire [       2:0] done_fifo_count;
-  wire              drop_fifo_ready;
-  wire [       2:0] drop_fifo_count;
-  wire              fr_busy;
-  wire              dn_room = done_fifo_ready && drop_fifo_ready && !ex_leave;
-  wire [   CEW-1:0] dn_ce = cs_done_ce[dn_ch*CEW+:CEW];
-  wire              dn_is_rr = (dn_entry >= NT_E);
-  wire [    EW-1:0] dn_rr_full = dn_entry - NT_E;
-  wire [   RRW-1:0] dn_rr_idx = dn_rr_full[RRW-1:0];
-  wire [       7:0] dn_status = cs_done_status[dn_ch*8+:8];
+  wire [CHW-1:0] dn_ch;
+  wire done_fifo_ready;
+  wire [2:0] done_fifo_count;
+  wire drop_fifo_ready;
+  wire [2:0] drop_fifo_count;
+  wire fr_busy;
+  wire dn_room = done_fifo_ready && drop_fifo_ready && !ex_leave;
+  wire [CEW-1:0] dn_ce = cs_done_ce[dn_ch*CEW+:CEW];
+  wire dn_is_rr = (dn_entry >= NT_E);
+  wire [EW-1:0] dn_rr_full = dn_entry - NT_E;
+  wire [RRW-1:0] dn_rr_idx = dn_rr_full[RRW-1:0];
+  wire [7:0] dn_status = cs_done_status[dn_ch*8+:8];
 
-  assign dn_acc     = (|cs_done_valid) && dn_room;
-  assign dn_die     = {dn_ch, dn_ce};
-  assign dn_entry   = d_entry[dn_die*EW+:EW];
-  assign dn_offline = cs_done_offline[dn_ch];
+  // A suspend's or resume's done ends no entry. A program's or erase's done for a die whose
+  // operation is held by the suspend controller belongs to the held entry; the die's busy bit
+  // then belongs to the read on the die.
+  wire dn_aux = (dn_kind == OPK_SUSPEND) || (dn_kind == OPK_RESUME);
+  wire dn_held = ((dn_kind == OPK_PROGRAM) || (dn_kind == OPK_ERASE)) && s_held[dn_die];
+
+  assign dn_acc       = (|cs_done_valid) && dn_room;
+  assign dn_rel       = dn_acc && !dn_aux;
+  assign dn_busy_clr  = dn_rel && !dn_held;
+  assign dn_kind      = cs_done_kind[dn_ch*4+:4];
+  assign dn_susp_done = cs_done_susp_done[dn_ch];
+  assign dn_die       = {dn_ch, dn_ce};
+  assign dn_entry     = dn_held ? s_entry[dn_die*EW+:EW] : d_entry[dn_die*EW+:EW];
+  assign dn_offline   = cs_done_offline[dn_ch];
   // A die reset that ends with OK brings its die back online.
-  assign dn_online  = !dn_is_rr && e_kind[dn_entry*4+:4] == OPK_RESET && dn_status == ST_OK;
+  assign dn_online    = !dn_is_rr && e_kind[dn_entry*4+:4] == OPK_RESET && dn_status == ST_OK;
 
   bnf_arb_rr #(
       .N(NUM_CH)
@@ -140,9 +160,9 @@ module bnf_sched_rpt #(
     else lv_status = ST_DIE_OFFLINE;
   end
 
-  wire done_wr_dn = dn_acc && !dn_is_rr;
+  wire done_wr_dn = dn_rel && !dn_is_rr;
   wire done_wr_lv = ex_leave && !ex_is_rr;
-  wire drop_wr_dn = dn_acc && dn_is_rr && (dn_status != ST_OK);
+  wire drop_wr_dn = dn_rel && dn_is_rr && (dn_status != ST_OK);
   wire drop_wr_lv = ex_leave && ex_is_rr;
   wire [DONE_W-1:0] done_wdata = done_wr_dn ?
       {dn_entry[TAG_W-1:0], dn_status, cs_done_data[dn_ch*32+:32]} :
