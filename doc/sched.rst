@@ -222,6 +222,8 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        and the die state (busy, offline, the entry on the die)
    * - ``bnf_sched_pick``
      - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
+   * - ``bnf_sched_susp``
+     - the suspend controller, one state per die (section "Suspend and resume")
    * - ``bnf_sched_rpt``
      - the done arbiter over the channels, the ``sd_done`` and ``sd_rd_drop`` FIFOs, the leave
        status (rule 7) and the slot-free register (``sd_free``)
@@ -237,5 +239,5 @@ A channel that was given an operation is held for three cycles so that its candi
 recomputed from the popped queue: a channel issues at most one operation every five cycles, far
 above the rate of die operations. ``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
 
-Not yet in RTL: the extensions (multi-plane pairing, cache-read chaining, suspend and resume);
-their ``sd_op_*`` fields are driven inactive.
+Not yet in RTL: multi-plane pairing and cache-read chaining; their ``sd_op_*`` fields are driven
+inactive.
