@@ -1293,7 +1293,8 @@ class bnf_sched_model;
       sp_state[d] = SP_RESUMING;
       return 1'b1;
     end
-    if (sp_state[d] == SP_NONE || kind != OPK_READ) return 1'b0;
+    // (a die whose operation has ended while its suspend's done is due is idle: rule 6)
+    if (sp_state[d] == SP_NONE || kind != OPK_READ || !busy[d]) return 1'b0;
     // a read while a suspend is in progress
     x = -1;
     if (rctx_vld) begin
@@ -1355,6 +1356,7 @@ class bnf_sched_model;
     n_ops++;
     n_ops_cls[e[x].cls]++;
     if (e[x].is_rr) n_rr_ops++;
+    tr($sformatf("read %s to suspended die %0d (read %0d of the suspend)", ename(x), d, sp_nrd[d]));
     remove_from_queue(x);
     e[x].ghost  = 1'b0;
     e[x].on_die = 1'b1;

@@ -214,7 +214,9 @@ class bnf_sched_cs_agent;
       end
       return 1'b1;
     end
-    if (sp_state[ce] != 0 || sp_after_pe[ce]) begin
+    // (also a read after a suspend that crossed, while the operation's done is still to come)
+    if (sp_state[ce] != 0 || sp_after_pe[ce] ||
+        (k == OPK_READ && active[ce] && (kind[ce] == OPK_PROGRAM || kind[ce] == OPK_ERASE))) begin
       if (k != OPK_READ || r2_active[ce]) begin
         mon.fail("cs agent", $sformatf(
                  "operation kind %0d for die %0d during a suspend", k, ch * DIES_PER_CH + ce));
