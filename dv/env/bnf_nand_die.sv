@@ -143,6 +143,8 @@ class bnf_nand_die;
   bit suspended;
   busy_e susp_kind;
   int unsigned susp_left;
+  int susp_row[2];  // rows and planes of the suspended operation (reads reuse busy_row)
+  bit susp_plane[2];
   int op_susp_count;
   // Suspend records and knobs (the suspend tests and the coverage): times are simulation
   // times; susp_cross_at >= 0 makes a suspended program or erase end that many PHY cycles
@@ -772,6 +774,10 @@ class bnf_nand_die;
     suspended = 1'b0;
     n_resumes++;
     susp_note_resume();
+    for (int q = 0; q < 2; q++) begin
+      busy_row[q]   = susp_row[q];
+      busy_plane[q] = susp_plane[q];
+    end
     start_busy(susp_kind, susp_left + t_resume);
   endfunction
 
@@ -866,6 +872,10 @@ class bnf_nand_die;
           suspended = 1'b1;
           susp_kind = busy_kind;
           susp_left = busy_left;
+          for (int q = 0; q < 2; q++) begin
+            susp_row[q]   = busy_row[q];
+            susp_plane[q] = busy_plane[q];
+          end
           busy_kind = BK_NONE;
           busy_left = 0;
           susp_note_held();

@@ -20,7 +20,8 @@
 // suspend that held the operation (susp_done = 0), due within SP_LAT cycles once the read
 // count or the time limit is reached and no read is on the die (an earlier resume is allowed);
 // none after a crossing (susp_done = 1); after the
-// resume, no read before the operation's done. A die busy with an unsuspended program or
+// resume, no read before the operation's done (after a crossing, reads may run before it). A
+// die busy with an unsuspended program or
 // erase while an eligible read waits must get its suspend within SP_LAT cycles.
 // The encodings (OPK_*, ST_*, RING_*, OSET_DEFAULT) come from the including package.
 class bnf_sched_model;
@@ -1181,6 +1182,7 @@ class bnf_sched_model;
   longint sp_idle_t[MAX_DIE];  // since when the suspended die has had no read to serve
   longint sp_pe_end_t[MAX_DIE];  // done of the die's last program or erase
   longint sp_wait_t[MAX_DIE];  // since when a suspend is due (-1: none due)
+  longint sp_hrd_t[MAX_DIE];  // since when a host read has been eligible at its head (-1)
   bit sp_once[MAX_E];  // the program or erase entry has been suspended
   // statistics
   int n_susp;
@@ -1205,6 +1207,7 @@ class bnf_sched_model;
       sp_idle_t[d] = -1;
       sp_pe_end_t[d] = -1000;
       sp_wait_t[d] = -1;
+      sp_hrd_t[d] = -1;
     end
     for (int x = 0; x < MAX_E; x++) sp_once[x] = 1'b0;
   endfunction
@@ -1293,8 +1296,12 @@ class bnf_sched_model;
       sp_state[d] = SP_RESUMING;
       return 1'b1;
     end
-    // (a die whose operation has ended while its suspend's done is due is idle: rule 6)
-    if (sp_state[d] == SP_NONE || kind != OPK_READ || !busy[d]) return 1'b0;
+    // A die whose operation has ended while its suspend's done is due: a read picked while it
+    // was suspended may still come (the decision predates the done), checked here; later ones
+    // follow rule 6.
+    if (sp_state[d] == SP_NONE || kind != OPK_READ) return 1'b0;
+    if (!busy[d] && now - sp_pe_end_t[d] > WIN) return 1'b0;
+    if (busy[d] && !sp_is_pe(d_entry[d])) return 1'b0;
     // a read while a suspend is in progress
     x = -1;
     if (rctx_vld) begin
@@ -1307,8 +1314,9 @@ class bnf_sched_model;
       fail("Extensions (suspend)", $sformatf("read to suspended die %0d with no queued entry", d));
       return 1'b1;
     end
-    if (sp_state[d] == SP_RESUMING || sp_state[d] == SP_AFTER || sp_state[d] == SP_CROSSED) begin
-      // after the resume (or a crossing) reads wait for the operation's done
+    if (sp_state[d] == SP_RESUMING || sp_state[d] == SP_AFTER) begin
+      // after the resume reads wait for the operation's done (after a crossing they run while
+      // the operation's done is still due, as while suspended)
       if (busy[d])
         fail("Extensions (suspend)", $sformatf(
              "%s issued to die %0d after its resume, before the end of %s",
@@ -1338,9 +1346,7 @@ class bnf_sched_model;
       fail("Extensions (suspend)", $sformatf("%s issued before its predecessor's end", ename(x)));
     if (e[x].cls == C_BRD && sp_read_head(
             d, 1'b1
-        ) >= 0 && now - e[sp_read_head(
-            d, 1'b1
-        )].t_ins > WIN)
+        ) >= 0 && sp_hrd_t[d] >= 0 && now - sp_hrd_t[d] > WIN)
       fail("Extensions (suspend)", $sformatf(
            "background %s issued while host read %s waited", ename(x), ename(sp_read_head(d, 1'b1))
            ));
@@ -1358,10 +1364,16 @@ class bnf_sched_model;
     if (e[x].is_rr) n_rr_ops++;
     tr($sformatf("read %s to suspended die %0d (read %0d of the suspend)", ename(x), d, sp_nrd[d]));
     remove_from_queue(x);
-    e[x].ghost  = 1'b0;
-    e[x].on_die = 1'b1;
-    sp_rd[d]    = x;
+    e[x].ghost   = 1'b0;
+    e[x].on_die  = 1'b1;
     sp_idle_t[d] = -1;
+    if (!busy[d]) begin
+      // the operation has ended: the read is alone on the die
+      busy[d] = 1'b1;
+      d_entry[d] = x;
+    end else begin
+      sp_rd[d] = x;
+    end
     return 1'b1;
   endfunction
 
@@ -1442,6 +1454,8 @@ class bnf_sched_model;
     for (int d = 0; d < ndie; d++) begin
       int ch;
       ch = d / dies_per_ch;
+      if (sp_read_head(d, 1'b1) < 0) sp_hrd_t[d] = -1;
+      else if (sp_hrd_t[d] < 0) sp_hrd_t[d] = now;
       if (busy[d] && sp_is_pe(
               d_entry[d]
           ) && !sp_once[d_entry[d]] && sp_state[d] == SP_NONE && !offline[d] && sp_read_head(
