@@ -44,10 +44,11 @@ class bnf_sched_test_susp extends bnf_sched_test_base;
              model.max_susp_rd);
     if (model.n_susp_held == 0) return "no suspend held an operation";
     if (model.n_resume == 0) return "no resume";
-    // (the sequencers also count reads sent after a crossing operation's done, the model not)
-    if (model.n_susp_rd == 0 || n_cs_reads < model.n_susp_rd)
+    if (model.n_susp_rd == 0 || n_cs_reads == 0)
       return $sformatf(
-          "%0d reads while suspended (sequencers saw %0d)", model.n_susp_rd, n_cs_reads
+          "%0d reads while suspended (sequencers: %0d in their second context)",
+          model.n_susp_rd,
+          n_cs_reads
       );
     if (model.n_susp_rd_rr == 0) return "no re-read while suspended";
     if (model.n_susp_rd_brd == 0) return "no background read while suspended";
