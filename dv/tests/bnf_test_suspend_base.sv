@@ -160,6 +160,38 @@ virtual class bnf_test_suspend_base extends bnf_test_base;
     return n;
   endfunction
 
+  // The die's suspend, resume, array read and program or erase end times in [t0, t1], in
+  // microseconds, for a failure message.
+  function string die_story(int die, realtime t0, realtime t1);
+    string s;
+    s = "";
+    foreach (env.dies[die].susp_cmd_t[i])
+    if (env.dies[die].susp_cmd_t[i] >= t0 && env.dies[die].susp_cmd_t[i] <= t1)
+      s = {s, $sformatf(" suspend@%0.1f", env.dies[die].susp_cmd_t[i] / 1000.0)};
+    foreach (env.dies[die].resume_t[i])
+    if (env.dies[die].resume_t[i] >= t0 && env.dies[die].resume_t[i] <= t1)
+      s = {s, $sformatf(" resume@%0.1f", env.dies[die].resume_t[i] / 1000.0)};
+    foreach (env.dies[die].read_cmd_t[i])
+    if (env.dies[die].read_cmd_t[i] >= t0 && env.dies[die].read_cmd_t[i] <= t1)
+      s = {
+        s,
+        $sformatf(
+            " read(%05h)@%0.1f", env.dies[die].read_cmd_row[i], env.dies[die].read_cmd_t[i] / 1000.0
+        )
+      };
+    foreach (env.dies[die].pe_end_t[i])
+    if (env.dies[die].pe_end_t[i] >= t0 && env.dies[die].pe_end_t[i] <= t1)
+      s = {
+        s,
+        $sformatf(
+            " %s-end@%0.1f",
+            (env.dies[die].pe_end_kind[i] == DS_ERASE) ? "E" : "P",
+            env.dies[die].pe_end_t[i] / 1000.0
+        )
+      };
+    return s;
+  endfunction
+
   // A die on channel ch other than the one given (-1 when the channel has one die).
   function int other_die(int die);
     int ch;

@@ -138,11 +138,14 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
       if (n == 0) n_zero++;
       if (n > 1)
         fail($sformatf(
-             "%s waited behind %0d programs or erases (fetch %0t, completion %0t)",
+             "%s waited behind %0d programs or erases (fetch %0t, completion %0t); die:%s",
              reads[i].sprint(),
              n,
              tf,
-             tc
+             tc,
+             die_story(
+                 reads[i].die, tf - 60_000, tc
+             )
              ));
     end
     $display("MEASURE suspend_bound_max_pe_per_read %0d target <= 1", worst);

@@ -1,19 +1,21 @@
 // suspend_read: reads to dies under program and under erase.
 //
-// Two dies on different channels hold programmed pages. Rounds: (1) a program on die A and
-// three reads of A (host and background rings) submitted while it runs; (2) an erase on die
-// B and two reads of B; (3) a program on B and an erase on A at once, reads to both; (4) with
-// SUSP_LIMIT at two reads, a program on A and four reads of A. Every read is checked by the
-// scoreboard against the model. Per round: each busy die got exactly one suspend command and
-// reached the suspended state once, the reads ran while it was suspended (in round 4 exactly
-// two; the other two array reads come after the program's end, as a read that arrives after
-// the resume waits for the operation's end), one resume, and the program or erase ended once
-// and completed with success. (5) A read served while a program is suspended sticks busy:
-// the time-out's die reset ends the suspended program, which completes once with TIMEOUT
+// Two dies on different channels hold programmed pages in blocks 10 to 12. Rounds: (1) a
+// program on die A and three reads of A (host and background rings) submitted while it runs;
+// (2) an erase on die B and two reads of B; (3) a program on B and an erase on A at once,
+// reads to both; (4) with SUSP_LIMIT at two reads, a program on A and four reads of A; the
+// reads of one round go to different blocks. Per round: each busy die got exactly one suspend
+// command and reached the suspended state once, the reads ran while it was suspended (in round
+// 4 exactly two; the other two array reads come after the program's end, as a read that
+// arrives after the resume waits for the operation's end), one resume, and the program or erase
+// ended once and completed with success. (5) A read served while a program is suspended sticks
+// busy: the time-out's die reset ends the suspended program, which completes once with TIMEOUT
 // (Channel sequencer page, "Suspend and resume") and gets no resume; the read is retried and
-// correct. Finally the programmed pages read back correct. The PHY
-// protocol checker fails a second suspend of one operation and a program or erase started on
-// a suspended die; the die model fails both too.
+// correct. (6) Three reads of one block during a program (each waits for the one before it,
+// same-block order): all three served while suspended. Every read is checked by the scoreboard
+// against the model, and the programmed pages read back correct at the end. The PHY protocol
+// checker fails a second suspend of one operation and a program or erase started on a
+// suspended die; the die model fails both too.
 class bnf_test_suspend_read extends bnf_test_suspend_base;
 
   function new(bnf_env env);
@@ -90,8 +92,9 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     for (int k = 0; k < 2; k++) begin
       int d;
       d = (k == 0) ? da : db;
+      for (int b = 10; b < 13; b++)
       for (int pg = 0; pg < 2; pg++)
-      l.push_back(env.new_program(RING_HOST_WR, d, env.make_row(10, pg)));
+      l.push_back(env.new_program(RING_HOST_WR, d, env.make_row(b, pg)));
     end
     foreach (l[i]) env.submit(l[i]);
     wait_all(2_000_000);
@@ -105,8 +108,8 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     if (!ok) return;
     env.wait_cycles(500);
     l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, 0), 0, 2));
-    l.push_back(env.new_read(RING_BG, da, env.make_row(10, 1), 2, 2));
-    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, 0), 4, 4));
+    l.push_back(env.new_read(RING_BG, da, env.make_row(11, 1), 2, 2));
+    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(12, 0), 4, 4));
     foreach (l[i]) env.submit(l[i]);
     l.push_back(pe);
     wait_list(l, "round 1");
@@ -121,7 +124,7 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     if (!ok) return;
     env.wait_cycles(500);
     l.push_back(env.new_read(RING_HOST_RD, db, env.make_row(10, 1), 0, 2));
-    l.push_back(env.new_read(RING_BG, db, env.make_row(10, 0), 6, 2));
+    l.push_back(env.new_read(RING_BG, db, env.make_row(11, 0), 6, 2));
     foreach (l[i]) env.submit(l[i]);
     l.push_back(pe);
     wait_list(l, "round 2");
@@ -138,9 +141,9 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     start_pe(1'b1, da, env.make_row(40, 0), pe2, ok);
     if (!ok) return;
     env.wait_cycles(500);
-    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, 1), 0, 4));
+    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(12, 1), 0, 4));
     l.push_back(env.new_read(RING_HOST_RD, db, env.make_row(10, 0), 2, 2));
-    l.push_back(env.new_read(RING_BG, db, env.make_row(10, 1), 4, 2));
+    l.push_back(env.new_read(RING_BG, db, env.make_row(12, 1), 4, 2));
     foreach (l[i]) env.submit(l[i]);
     l.push_back(pe);
     l.push_back(pe2);
@@ -158,7 +161,7 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     if (!ok) return;
     env.wait_cycles(500);
     for (int k = 0; k < 4; k++)
-      l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, k % 2), 2 * k, 2));
+      l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10 + k % 3, k / 3), 2 * k, 2));
     foreach (l[i]) env.submit(l[i]);
     l.push_back(pe);
     wait_list(l, "round 4");
@@ -222,10 +225,28 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
       env.fw.wr(R_TO_READ_PROG, {env.fw.to_prog[15:0], env.fw.to_read[15:0]});
       l.delete();
     end
+    // (6) three reads of one block: each waits for the one before it (same-block order), and
+    // all are served while the program is suspended (the die serves its queued reads)
+    env.wait_cycles(500);
+    t0 = $realtime;
+    ra = env.dies[da].n_susp_reads;
+    start_pe(1'b0, da, env.make_row(20, 3), pe, ok);
+    if (!ok) return;
+    env.wait_cycles(500);
+    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, 0), 0, 2));
+    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, 1), 2, 2));
+    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(10, 0), 4, 2));
+    foreach (l[i]) env.submit(l[i]);
+    l.push_back(pe);
+    wait_list(l, "round 6");
+    if (failed()) return;
+    check_round("round 6 (reads of one block)", da, t0, ra, 3);
+    l.delete();
     // the programmed pages read back correct
     env.set_array_times(500, 1500, 2000);
     l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(20, 0), 0, 8));
     l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(20, 1), 0, 8));
+    l.push_back(env.new_read(RING_HOST_RD, da, env.make_row(20, 3), 0, 8));
     l.push_back(env.new_read(RING_HOST_RD, db, env.make_row(20, 0), 0, 8));
     foreach (l[i]) env.submit(l[i]);
     wait_all(2_000_000);
