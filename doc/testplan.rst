@@ -197,8 +197,8 @@ Cover points not hit by these tests: cache reads (31h, 3Fh), multi-plane reads a
 (32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, the
 decoder tiers above bit-flip, and the failure statuses other than FETCH_ERR, HOST_RD_ERR and
 HOST_WR_ERR. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
-chain cache reads, but multi-plane pairing, cache-read chaining and suspend are not yet in the
-RTL (page "Die scheduler", "Extensions"). The environment supports them (die model, PHY checker,
+chain cache reads, but multi-plane pairing and cache-read chaining are not yet in the RTL
+(page "Die scheduler", "Extensions"; suspend is, section "Suspend and resume" below). The environment supports them (die model, PHY checker,
 cover points). The directed top-level tests that run on the same environment (time-outs,
 program and erase failures, invalid descriptors and others) are listed with their own files
 and are not part of this table.
@@ -291,3 +291,46 @@ once that context is idle. Tests: ``sched_susp`` (seeds 1, 2: reads, re-reads an
 programs and erases on four dies, every suspend held), ``sched_susp_cross`` (half of the
 suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phase at
 ``cfg_susp_time`` = 1).
+
+Status of the suspend tests, run on the fixed seeds above from random initial state with
+assertions on (the RTL of 19 December 2026 with the scheduler's suspend and resume):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - enterprise-8ch
+     - boot-2ch
+   * - ``suspend_latency``
+     - passes: ``MEASURE suspend_latency_program_core_cycles 38 target <= 600``, erase 36
+     - passes: 39 core cycles (program), 40 (erase); no target at boot-2ch
+   * - ``suspend_read``
+     - ENT_READ
+     - fails in round 5: after the die reset of the read's time-out ends the suspended
+       program, the sequencer engine is idle with its busy-timer flag set (the channel
+       sequencer's context checker, ``a_timer_busy``); rounds 1 to 4 pass (30 completions
+       checked)
+   * - ``suspend_cross``
+     - not run
+     - fails at the first point (crossing 0 PHY cycles after the suspend): the engine whose
+       suspend found the program finished is idle with its busy-timer flag set
+       (``a_timer_busy``)
+   * - ``suspend_bound``
+     - not run
+     - fails: ``MEASURE suspend_bound_max_pe_per_read 2 target <= 1``; a background read waited
+       on a same-block read, so an aged erase passed it, and the erase's suspend resumed in the
+       cycle in which the read before it finished
+   * - ``suspend_soft``
+     - not run
+     - fails: the read is correct (soft tier, eight array reads), but only its first array read
+       ran while the erase was suspended; the scheduler resumed once no read was waiting, and
+       the re-reads and soft reads waited for the erase's end
+
+Scheduler unit tests (``make test-sched_susp``): ``sched_susp`` (seeds 1 and 2),
+``sched_susp_cross`` and ``sched_susp_limit`` pass in both configurations (boot-2ch seed 2 of
+``sched_susp``: 62 suspends, 59 held, 3 crossed, 108 reads while suspended, at most 8 in one
+suspend; ``sched_susp_cross``: 26 of 53 suspends crossed; ``sched_susp_limit``: 12 resumes at
+the read limit of two, 43 in the time-limit phase). The failing top-level tests are listed in
+the known failures; cover points of ``cg_susp`` are hit by the runs above but not collected.
+``mixed_random`` at boot-2ch, run again with the scheduler's suspend, fails on the same
+``a_timer_busy`` check (its traffic now suspends programs and erases).
