@@ -305,13 +305,13 @@ assertions on (the RTL of 19 December 2026 with the scheduler's suspend and resu
      - passes: ``MEASURE suspend_latency_program_core_cycles 38 target <= 600``, erase 36
      - passes: 39 core cycles (program), 40 (erase); no target at boot-2ch
    * - ``suspend_read``
-     - ENT_READ
+     - fails as at boot-2ch (rounds 1 to 4 pass, 30 completions checked)
      - fails in round 5: after the die reset of the read's time-out ends the suspended
        program, the sequencer engine is idle with its busy-timer flag set (the channel
        sequencer's context checker, ``a_timer_busy``); rounds 1 to 4 pass (30 completions
        checked)
    * - ``suspend_cross``
-     - not run
+     - fails as at boot-2ch
      - fails at the first point (crossing 0 PHY cycles after the suspend): the engine whose
        suspend found the program finished is idle with its busy-timer flag set
        (``a_timer_busy``)
