@@ -258,7 +258,7 @@ read channel in ``bnf_test_suspend_base``) and from the completion entry's write
    * - ``suspend_cross`` (32)
      - ``susp_cross_at`` swept over 0, 60, 150, 250, 330, 399, 420 and 700 PHY cycles
        (alternating programs and erases), then two reads submitted when the operation has 100 or
-       300 PHY cycles left: at most one suspend (exactly one at the knob points), never the
+       40 PHY cycles left (less than the die model's suspend latency): at most one suspend (exactly one at the knob points), never the
        suspended state, no resume, one end and one successful completion of the operation, the
        read correct; the scoreboard fails a lost or duplicated completion
    * - ``suspend_bound`` (33)

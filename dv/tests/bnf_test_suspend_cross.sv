@@ -4,8 +4,9 @@
 // many PHY cycles after the suspend command, inside the suspend window (the suspend wait
 // tSUSP, 400 PHY cycles, then the status read) or just after it (the status read then finds
 // the die busy and is repeated). The knob is swept over the window, alternating programs and
-// erases, on a die of channel 0; two more points submit the read just before the operation
-// ends by itself (the suspend then finds it finished, or is not needed). Each point: a read
+// erases, on a die of channel 0; two more points submit the read when the operation has 100
+// or 40 PHY cycles left, less than the die's suspend latency, so that it ends by itself (the
+// suspend then finds it finished, or is not needed). Each point: a read
 // of a programmed page of the same die is submitted while the operation runs. Expected (the
 // Channel sequencer page, "Suspend and resume"): at most one suspend command, exactly one for
 // the knob points; the die never reaches the suspended state and gets no resume; the
@@ -97,7 +98,7 @@ class bnf_test_suspend_cross extends bnf_test_suspend_base;
     env.set_array_times(500, 10_000, 10_000);
     // knob points across the window (tSUSP 400, status read about 30 PHY cycles later), then
     // two natural crossings
-    knobs = '{0, 60, 150, 250, 330, 399, 420, 700, -100, -300};
+    knobs = '{0, 60, 150, 250, 330, 399, 420, 700, -100, -40};
     foreach (knobs[k]) begin
       one_point(k, knobs[k], die, k % 2 == 1, progs);
       if (failed()) return;
