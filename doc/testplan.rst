@@ -333,4 +333,7 @@ suspend; ``sched_susp_cross``: 26 of 53 suspends crossed; ``sched_susp_limit``: 
 the read limit of two, 43 in the time-limit phase). The failing top-level tests are listed in
 the known failures; cover points of ``cg_susp`` are hit by the runs above but not collected.
 ``mixed_random`` at boot-2ch, run again with the scheduler's suspend, fails on the same
-``a_timer_busy`` check (its traffic now suspends programs and erases).
+``a_timer_busy`` check (its traffic now suspends programs and erases). Run by hand, not part of
+the suite: with the sequencer engine's busy-timer flag also cleared when a suspend finds its
+operation finished, ``suspend_cross`` (27 completions) and ``mixed_random`` pass at boot-2ch;
+``suspend_read`` then still fails in round 5 and ``suspend_bound`` as above.
