@@ -14,6 +14,7 @@ TOP_LIST  := program_read:1 basic_cmds:2 mixed_random:3 axi_errors:4 reset_traff
              phy_pause:27
 # the recovery ladder and CRC miscorrection
 TOP_LIST  += recovery_tiers:31 crc_miscorrect:32
+TOP_LIST  += suspend_latency:30 suspend_read:31 suspend_cross:32 suspend_bound:33 suspend_soft:34
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
 
 TOP_RTL_F      ?= rtl/bnf.f

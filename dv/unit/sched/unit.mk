@@ -9,7 +9,7 @@ SCHED_TESTS := sched_ordering:1 sched_chains:1 sched_aging:1 sched_aging:2 sched
                sched_fairness:1 sched_staging:1 sched_reread:1 sched_offline:1 sched_offline:2 \
                sched_random:1 sched_random:2 sched_random:3 sched_reset:1
 SCHED_RTL   := -F rtl/common/common.f -F rtl/sched/sched.f
-SCHED_CHK   := -F dv/checkers/common_chk.f
+SCHED_CHK   := -F dv/checkers/common_chk.f -F dv/checkers/sched_chk.f
 
 SCHED_BIN    = $(BUILD)/unit/sched/$(1)/Vbnf_sched_tb
 PREBUILD    += $(call SCHED_BIN,enterprise) $(call SCHED_BIN,boot)
@@ -29,3 +29,15 @@ $(foreach c,enterprise boot,$(foreach t,$(SCHED_TESTS),\
 test-sched: test-sched-enterprise test-sched-boot
 test-sched-enterprise: $(foreach t,$(SCHED_TESTS),test-sched-enterprise-$(subst :,-,$(t)))
 test-sched-boot: $(foreach t,$(SCHED_TESTS),test-sched-boot-$(subst :,-,$(t)))
+
+# Suspend and resume tests of the scheduler (the Die scheduler page, "Suspend and resume"), run
+# from the same model under their own names so that their state is reported apart:
+#   make test-sched_susp         both configurations
+SCHED_SUSP_TESTS := sched_susp:1 sched_susp:2 sched_susp_cross:1 sched_susp_limit:1
+$(foreach c,enterprise boot,$(foreach t,$(SCHED_SUSP_TESTS),\
+  $(eval $(call UNIT_RUN_RULE,sched_susp,$(c),$(call SCHED_BIN,$(c)),\
+    $(RUN_FLAGS) +verilator+error+limit+1000,$(t)))))
+
+.PHONY: test-sched_susp
+test-sched_susp: $(foreach c,enterprise boot,\
+  $(foreach t,$(SCHED_SUSP_TESTS),test-sched_susp-$(c)-$(subst :,-,$(t))))
