@@ -101,6 +101,26 @@ class bnf_cov;
     }
   endgroup
 
+  // Error log fill level when the error_log test reads it, and whether records were dropped.
+  covergroup cg_log with function sample (int fill, bit dropped);
+    cp_fill: coverpoint fill {bins empty = {0}; bins partial = {[1 : 15]}; bins full = {16};}
+    cp_drop: coverpoint dropped {bins none = {0}; bins dropped = {1};}
+  endgroup
+
+  // Where a command was aborted (the stages of bnf_tlm_abort) and its completion status.
+  covergroup cg_abort with function sample (int stage, int status);
+    cp_stage: coverpoint stage {
+      bins ring = {0};
+      bins predecessor = {1};
+      bins queued = {2};
+      bins data_out = {3};
+      bins staging = {4};
+      bins reread = {5};
+      bins completed = {6};
+    }
+    cp_status: coverpoint status {bins ok = {8'h00}; bins aborted = {8'h0A};}
+  endgroup
+
   function new();
     cg_desc = new();
     cg_cpl  = new();
@@ -108,6 +128,11 @@ class bnf_cov;
     cg_dec  = new();
     cg_axi  = new();
     cg_phy  = new();
+    // the groups of the error-log and abort tests
+    begin : g_err_groups
+      cg_log   = new();
+      cg_abort = new();
+    end
   endfunction
 
 endclass

@@ -12,6 +12,7 @@ class bnf_apb_driver;
   int unsigned       n_writes;
   int unsigned       n_reads;
   int unsigned       n_slverr;
+  realtime           last_end_ns;  // time of the edge that ended the last transfer
 
   function new(virtual bnf_apb_if vif);
     this.vif = vif;
@@ -69,6 +70,7 @@ class bnf_apb_driver;
     if (wr) n_writes++;
     else n_reads++;
     if (slverr) n_slverr++;
+    last_end_ns = $realtime;
     lock.put();
   endtask
 

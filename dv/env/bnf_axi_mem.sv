@@ -32,7 +32,17 @@ class bnf_axi_mem;
     logic [3:0]      id;
     logic [1:0]      resp;
     longint unsigned due;
+    longint unsigned addr;
   } b_t;
+
+  // A write response handed to the master (record_b): its burst's address, the response and
+  // the time of the BVALID/BREADY edge.
+  typedef struct {
+    longint unsigned addr;
+    logic [3:0]      id;
+    logic [1:0]      resp;
+    realtime         time_ns;
+  } b_rec_t;
 
   typedef struct {
     longint unsigned lo;        // first byte
@@ -67,6 +77,7 @@ class bnf_axi_mem;
   int                wr_lat_max;
   bit                rd_interleave;
   bit                record_writes;
+  bit                record_b;  // log every write response handshake in b_log
 
   // State
   longint unsigned   cycle;
@@ -92,6 +103,7 @@ class bnf_axi_mem;
   int unsigned       n_rd_err_beats;
   int unsigned       n_wr_err_bursts;
   wr_rec_t           wr_log                                                        [ $];
+  b_rec_t            b_log                                                         [ $];
 
   function new(virtual bnf_axi_if vif, longint unsigned seed);
     this.vif      = vif;
@@ -105,6 +117,7 @@ class bnf_axi_mem;
     wr_lat_max    = 2;
     rd_interleave = 1'b0;
     record_writes = 1'b0;
+    record_b      = 1'b0;
     cycle         = 0;
   endfunction
 
@@ -251,6 +264,7 @@ class bnf_axi_mem;
     end
     b.id   = aw.id;
     b.resp = resp;
+    b.addr = aw.addr;
     b.due  = cycle + lat(wr_lat_min, wr_lat_max);
     bq[aw.id].push_back(b);
   endfunction
@@ -334,6 +348,14 @@ class bnf_axi_mem;
         commit_write(aw_q.pop_front(), w_done_q.pop_front());
       end
       if (b_vld_q && vif.cb.bready === 1'b1) begin
+        if (record_b) begin
+          b_rec_t br;
+          br.addr    = bq[b_id_q][0].addr;
+          br.id      = bq[b_id_q][0].id;
+          br.resp    = bq[b_id_q][0].resp;
+          br.time_ns = $realtime;
+          b_log.push_back(br);
+        end
         void'(bq[b_id_q].pop_front());
         b_vld_q = 1'b0;
       end
@@ -389,6 +411,29 @@ class bnf_axi_mem;
       end
     end
   endtask
+
+  // Time of the last recorded write (record_writes) that touches bytes [lo, hi), or -1.
+  function realtime last_write_ns(longint unsigned lo, longint unsigned hi);
+    realtime t;
+    t = -1.0;
+    foreach (wr_log[i]) begin
+      if (wr_log[i].addr < hi && wr_log[i].addr + wr_log[i].nbytes > lo) t = wr_log[i].time_ns;
+    end
+    return t;
+  endfunction
+
+  // Time of the first recorded write response (record_b) of a burst at address a given at or
+  // after time t0, or -1; resp returns its response.
+  function realtime b_time_at(longint unsigned a, realtime t0, output logic [1:0] resp);
+    resp = 2'b00;
+    foreach (b_log[i]) begin
+      if (b_log[i].addr == a && b_log[i].time_ns >= t0) begin
+        resp = b_log[i].resp;
+        return b_log[i].time_ns;
+      end
+    end
+    return -1.0;
+  endfunction
 
   // Bursts or responses still owed to the master.
   function int pending();

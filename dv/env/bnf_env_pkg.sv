@@ -18,6 +18,8 @@ package bnf_env_pkg;
   `include "bnf_firmware.sv"
   `include "bnf_tlm_pred.sv"
   `include "bnf_tlm_model.sv"
+  `include "bnf_tlm_errlog.sv"
+  `include "bnf_tlm_abort.sv"
   `include "bnf_scoreboard.sv"
   `include "bnf_env.sv"
 

@@ -511,4 +511,70 @@ class bnf_firmware;
     end
   endtask
 
+  // Reads the oldest record without removing it (LOG_DATA0 .. LOG_DATA2 only) and its last
+  // word; only a read of LOG_DATA3 removes it (pop = 1). The Registers page, section Error log.
+  task read_log_entry(bit pop, output logic [127:0] r);
+    for (int k = 0; k < 3; k++) begin
+      logic [31:0] v;
+      rd(R_LOG_DATA0 + 16'(4 * k), v);
+      r[32*k+:32] = v;
+    end
+    if (pop) begin
+      logic [31:0] v;
+      rd(R_LOG_DATA0 + 16'(12), v);
+      r[127:96] = v;
+    end else begin
+      r[127:96] = 32'h0;
+    end
+  endtask
+
+  // Entries held in the log (LOG_COUNT).
+  task log_count(output int n);
+    logic [31:0] v;
+    rd(R_LOG_COUNT, v);
+    n = int'(v[4:0]);
+  endtask
+
+  // Steps the consumer over a completion entry that the block lost to a completion-write
+  // error (CQ_TAIL.sts_cq_lost counted it; its phase bit was never written), so the entries
+  // after it are read. The caller knows the entry at the head is the lost one. The slot gets
+  // the phase of this pass, so that it reads as old when the ring comes round again.
+  task skip_lost_entry();
+    longint unsigned a;
+    logic [31:0] w0;
+    a = cq_base + 16 * cq_head;
+    w0 = mem.rd32(a);
+    w0[24] = cq_phase;
+    mem.wr32(a, w0);
+    cq_head = (cq_head + 1) % cq_size;
+    if (cq_head == 0) cq_phase = ~cq_phase;
+    wr(R_CQ_HEAD, cq_head);
+  endtask
+
+  // CQ_TAIL.sts_cq_lost: completion entries lost to completion-write errors.
+  task cq_lost(output int n);
+    logic [31:0] v;
+    rd(R_CQ_TAIL, v);
+    n = int'(v[31:17]);
+  endtask
+
+  // CYCLES_LO, the core cycle count the error log time-stamps its records with.
+  task cycles_lo(output logic [31:0] v);
+    rd(R_CYCLES_LO, v);
+  endtask
+
+  // Requests the abort of command cid (ABORT) and waits until the request has left the
+  // queue manager's pipeline (ABORT_STATUS.sts_abort_busy low); found returns
+  // ABORT_STATUS.sts_abort_found.
+  task abort_cmd(logic [15:0] cid, output bit found);
+    logic [31:0] v;
+    wr(R_ABORT, {16'h0, cid});
+    for (int i = 0; i < 64; i++) begin
+      rd(R_ABORT_STATUS, v);
+      if (v[0] === 1'b0) break;
+    end
+    if (v[0] !== 1'b0) bnf_report::error("fw", "ABORT_STATUS busy 64 reads after an abort");
+    found = v[1];
+  endtask
+
 endclass

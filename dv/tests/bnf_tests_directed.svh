@@ -20,6 +20,9 @@
 `include "bnf_test_pe_fail.sv"
 `include "bnf_test_wcrc_err.sv"
 `include "bnf_test_read_throughput.sv"
+`include "bnf_test_error_log.sv"
+`include "bnf_test_irq_coalesce.sv"
+`include "bnf_test_abort.sv"
 
 // The directed test named name, or null.
 function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env env);
@@ -82,6 +85,18 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "read_throughput": begin
       bnf_test_read_throughput t = new(env);
+      return t;
+    end
+    "error_log": begin
+      bnf_test_error_log t = new(env);
+      return t;
+    end
+    "irq_coalesce": begin
+      bnf_test_irq_coalesce t = new(env);
+      return t;
+    end
+    "abort": begin
+      bnf_test_abort t = new(env);
       return t;
     end
     default: return null;

@@ -10,7 +10,8 @@ TOP_LIST  := program_read:1 basic_cmds:2 mixed_random:3 axi_errors:4 reset_traff
              read_latency:6 \
              invalid_desc:11 ring_wrap:13 cq_full:12 prefetch_depth:14 tag_reserve:15 \
              fetch_err:16 host_err:17 slot_pool:25 die_interleave:19 onfi_cmds:20 \
-             timing_regs:21 busy_timeout:22 pe_fail:23 wcrc_err:24 read_throughput:26
+             timing_regs:21 busy_timeout:22 pe_fail:23 wcrc_err:24 read_throughput:26 \
+             error_log:27 irq_coalesce:28 abort:29
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
 
 TOP_RTL_F      ?= rtl/bnf.f
