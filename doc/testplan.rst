@@ -35,7 +35,8 @@ are plain SystemVerilog classes (no UVM):
    * - ``bnf_axi_mem``
      - AXI4 slave memory: random ready on AR, AW and W, random latency per burst, out-of-order
        service across IDs and in order within an ID, optional beat-by-beat interleaving of R,
-       gaps in RVALID and BVALID, SLVERR or DECERR by address range and direction
+       gaps in RVALID and BVALID, SLVERR or DECERR by address range and direction; optional
+       records of every write burst's commit time and every write response's handshake time
    * - ``bnf_phy_model``
      - the PHY of one channel: decodes each PHY clock's strobe for the die whose chip enable is
        low, returns data-out words a fixed latency later, drives ready/busy from the dies;
@@ -58,6 +59,12 @@ are plain SystemVerilog classes (no UVM):
        faults and the error pattern; keeps its own image of every page it predicts programmed
        (CRC-32 inserted, encoded and randomized through the codec model's DPI-C package) and
        runs every read codeword through the ladder of "Recovery controller"
+   * - ``bnf_tlm_errlog``
+     - the reference model's error log (16 records, dropped records, ERR_STATUS bits) and
+       per-die error counters, fed in completion order with the matched predictions and the
+       lost completion entries; compares a record read out field by field
+   * - ``bnf_tlm_abort``
+     - the reference model's prediction of an aborted command by the stage it was aborted at
    * - ``bnf_scoreboard``
      - matches each completion entry to its prediction and checks it (below)
    * - ``bnf_cov``
@@ -107,7 +114,12 @@ Cover points
   feature, stuck, multi-plane wait);
 - ``cg_dec``: decoder outcome of each checked codeword, tier crossed with iteration bucket;
 - ``cg_axi``: AXI response by direction (OKAY, SLVERR, DECERR);
-- ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume.
+- ``cg_phy``: PHY command bytes, every opcode of the subset including suspend and resume;
+- ``cg_log``: the error log's fill level when read (empty, partial, full) and whether records
+  were dropped (``error_log``);
+- ``cg_abort``: the stage a command was aborted at (in its ring, behind a same-block
+  predecessor, queued at a busy die, during data-out, during program staging, with a retry
+  re-read queued, already completed) and whether it was found (``abort``).
 
 Top-level tests
 ---------------
@@ -186,6 +198,35 @@ machine; the RTL of 19 December 2026):
      - passes: ``MEASURE read_latency_core_cycles 350 target <= 1000`` (50 to 77 s)
      - passes: 2,542 core cycles (the requirements set no target at boot-2ch; its bit-flip
        decoder takes one circulant per cycle over 576 block columns and its AXI is 64 bits)
+   * - ``error_log`` (27)
+     - one failure at a time: invalid descriptor; SLVERR and DECERR on descriptor fetch, program
+       host data read, read host data write and completion write (lost entry, the lost bit,
+       ``sts_cq_lost``); program and erase status fail; a read stuck busy on every attempt
+       (TIMEOUT, then DIE_OFFLINE, then a reset); a read uncorrectable after the ladder; a
+       write-path CRC mismatch. Every record compared field by field with the model's (id,
+       status, tag, row, die, ring, failed-codeword mask, tier, retry steps, iterations, CRC
+       flag, lost bit, time stamp window); peek and pop rules; ERR_STATUS, every DIE_ERR and
+       ``irq_err`` under masks and W1C against the model; 258 failing erases: the first 16
+       records kept, the rest dropped with ERR_STATUS[10], the erase-fail count saturated at
+       255; PERF_CTRL clears the counters
+   * - ``irq_coalesce`` (28)
+     - ``irq_cmpl`` against the write-response times of the completion entries: count 1 and 4
+       (rise 1 to 4 cycles after the response of the entry that reaches the count, never
+       before), entries while pending not counted, the clear restarts the count; time-out 20
+       and 40 (rise 16 * timeout to 16 * timeout + 4 cycles after the first entry's response,
+       later entries not restarting it); both triggers off; ``irq_err`` rise before the failed
+       command's entry, W1C, mask and unmask within 1 to 4 cycles of the register write; every
+       figure printed as ``MEASURE irq_coalesce``
+   * - ``abort`` (29)
+     - pairing, cache chaining and suspend off. Abort of a read in its ring (fetch disabled:
+       not found, completes OK), behind a same-block predecessor (leaves after the program,
+       no array read), queued at a busy die (ABORTED before the program ends), during its
+       data-out, of a program during staging (never programmed), and of a read whose
+       codewords sit in the decoders while its re-read is queued on a die held by a long erase
+       (the re-read never runs, ABORTED before the erase ends); a completed command is not
+       found. Each completes once, as ``bnf_tlm_abort`` predicts; no host write after its
+       completion entry; its log record matches the model; slots all free when idle; then
+       NUM_TAGS reads held outstanding together use every tag
 
 Run by hand, not part of the suite: ``program_read`` at boot-2ch with ``+ERRORS=40`` (40 errors
 in every codeword: bit-flip gives up after 12 passes, hard min-sum corrects; word 1 matched the
@@ -204,5 +245,8 @@ program and erase failures, invalid descriptors and others) are listed with thei
 and are not part of this table.
 
 Not yet covered at the top level by this page's tests: suspend and resume, the retry ladder and
-soft reads, abort, interrupt coalescing, and the throughput targets of the requirements (PHY
+soft reads (``error_log`` and ``abort`` run the ladder only to its end or to the first re-read),
+abort of a command offered to the scheduler in the cycle of its broadcast, the saturation of
+the program-fail, uncorrectable and time-out counts (only the erase-fail count is driven to 255),
+and the throughput targets of the requirements (PHY
 data-cycle use at queue depth 64, suspend latency, sequential multi-plane programs).

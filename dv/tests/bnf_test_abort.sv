@@ -5,20 +5,19 @@
 // not found (ABORT_STATUS.sts_abort_found 0) and runs normally; a read waiting in the tag table
 // for its same-block predecessor (a long program) is removed once the program's array operation
 // ends (Die scheduler page, rule 7) and a read queued at that busy die at once, both without an
-// array read, while a read queued beside them completes OK; a read aborted during its data-out
-// on the PHY; a program aborted while its host data is read (long AXI read latency) is never
-// programmed; and the corner case of the
-// requirements: a read whose codewords no decoder can correct sits in the decoders while the
-// recovery controller's re-read for it is queued on its die, which a long erase holds busy
-// (suspend off): the re-read is removed (the die never reads the page again) and the read
-// completes ABORTED before the erase ends. A command already completed is not found. Each
-// aborted command completes exactly once (the scoreboard rejects a second completion), with
-// ABORTED and the reference model's prediction for its stage (bnf_tlm_abort); no write of its
-// data or records reaches host memory after its completion entry (the AXI memory model's write
-// record); its error-log record matches the model; once idle every buffer slot is free
-// (POOL.sts_pool_free), and afterwards NUM_TAGS reads held outstanding together complete with
-// every tag of the table. Pairing, cache chaining and suspend are off (SCHED_CTRL), so that
-// queued operations stay queued.
+// array read, while a read queued beside them completes OK; a read aborted early and late in
+// its data-out on the PHY; a program aborted while its host data is read (long AXI read
+// latency) is never programmed; and the corner case of the requirements: a read whose codewords
+// no decoder can correct sits in the decoders while the recovery controller's re-read for it is
+// queued on its die, which a long erase holds busy (suspend off): the re-read is removed (the
+// die never reads the page again) and the read completes ABORTED before the erase ends. A
+// command already completed is not found. Each aborted command completes exactly once (the
+// scoreboard rejects a second completion), with ABORTED and the reference model's prediction
+// for its stage (bnf_tlm_abort); no write of its data or records reaches host memory after its
+// completion entry (the AXI memory model's write record); its error-log record matches the
+// model; once idle every buffer slot is free (POOL.sts_pool_free), and afterwards NUM_TAGS reads
+// held outstanding together complete with every tag of the table. Pairing, cache chaining and
+// suspend are off (SCHED_CTRL), so that queued operations stay queued.
 class bnf_test_abort extends bnf_test_base;
 
   localparam int CW_WORDS = CW_BYTES_MAX / 2;  // PHY words of the longest codeword
@@ -168,13 +167,14 @@ class bnf_test_abort extends bnf_test_base;
     idle_check("after the ring-stage abort");
   endtask
 
-  // During the read's data-out on the PHY.
-  task stage_data_out();
+  // During the read's data-out on the PHY, after n data-out words: early (codeword 1 on the
+  // bus) or late (codeword 3 on the bus, the first ones decoded and on their way to the host).
+  task stage_data_out(int n);
     bnf_desc d;
     bit ok;
     d = env.new_read(RING_HOST_RD, die_b, row0, 0, 4);
     env.submit(d);
-    wait_dout_words(die_b, CW_WORDS + CW_WORDS / 2, ok);
+    wait_dout_words(die_b, n, ok);
     if (!ok) begin
       fail("the read's data-out never started");
       return;
@@ -390,7 +390,9 @@ class bnf_test_abort extends bnf_test_base;
     if (failed()) return;
     stage_ring();
     if (failed()) return;
-    stage_data_out();
+    stage_data_out(CW_WORDS + CW_WORDS / 2);
+    if (failed()) return;
+    stage_data_out(3 * CW_WORDS + CW_WORDS / 2);
     if (failed()) return;
     stage_staging();
     if (failed()) return;

@@ -6,15 +6,17 @@
 // completion write (a lost entry: CQ_TAIL.sts_cq_lost, a record with the lost bit, after the
 // failed command's own record); program and erase status fail; a read stuck busy on every
 // attempt (TIMEOUT, the die offline, the next command DIE_OFFLINE, a reset brings it back);
-// a read uncorrectable after the whole ladder (decode history in the record). Every record read
-// out is compared field by field with the reference model's record (bnf_tlm_errlog), its time
-// stamp against the command's submission and completion; LOG_DATA0 .. LOG_DATA2 reads do not
-// remove a record, a LOG_DATA3 read does, and an empty log reads zero (Registers page, Error
-// log). ERR_STATUS and every DIE_ERR are compared with the model, irq_err follows
-// ERR_STATUS & ~ERR_MASK under several masks and the write-one-to-clear. Then 258 erases of one
-// die fail their status: the log keeps the first 16 records, the rest are dropped with
-// ERR_STATUS[10], the erase-fail count saturates at 255, and once read out the log takes records
-// again; PERF_CTRL clears the counters. The write-path CRC failure is covered by wcrc_err.
+// a read uncorrectable after the whole ladder (decode history in the record); a write-path CRC
+// mismatch (INT_DATA_ERR), caused as in wcrc_err (one bit of a staged codeword flipped in the
+// codeword buffer through a backdoor). Every record read out is compared field by field with
+// the reference model's record (bnf_tlm_errlog), its time stamp against the command's
+// submission and completion; LOG_DATA0 .. LOG_DATA2 reads do not remove a record, a LOG_DATA3
+// read does, and an empty log reads zero (Registers page, Error log). ERR_STATUS and every
+// DIE_ERR are compared with the model, irq_err follows ERR_STATUS & ~ERR_MASK under several
+// masks and the write-one-to-clear. Then 258 erases of one die fail their status: the log keeps
+// the first 16 records, the rest are dropped with ERR_STATUS[10], the erase-fail count
+// saturates at 255, and once read out the log takes records again; PERF_CTRL clears the
+// counters.
 class bnf_test_error_log extends bnf_test_base;
 
   localparam int N_OVF = 258;  // failing erases of the overflow and saturation phase
@@ -236,6 +238,65 @@ class bnf_test_error_log extends bnf_test_base;
     run_wait(d, 4_000_000);
     env.err.mode = ERR_ZERO;
     env.err.fixed_n.delete();
+    if (failed()) return;
+    phase_wcrc();
+  endtask
+
+  // Write-path CRC: one data bit of a staged codeword is flipped in the codeword buffer (the
+  // backdoor of wcrc_err, whose slot search this reuses) while an erase holds the die busy.
+  task phase_wcrc();
+    bnf_test_wcrc_err w;
+    bnf_desc er;
+    bnf_desc p;
+    bnf_tlm_pred pp;
+    int row;
+    int slot;
+    int a;
+    logic [AXI_DW-1:0] v;
+    w = new(env);
+    row = env.make_row(206, 0);
+    // the erase's busy time-out above its 40,000 core cycles while it holds the die
+    env.fw.to_erase = 64;
+    env.fw.wr(R_TO_ERASE_OTHER, {env.fw.to_other[15:0], env.fw.to_erase[15:0]});
+    env.dies[die_a].t_bers = 16000;
+    er = env.new_erase(RING_MAINT, die_a, env.make_row(208, 0));
+    env.submit(er);
+    env.wait_cycles(500);
+    p = env.new_program(RING_HOST_WR, die_a, row);
+    env.submit(p);
+    pp = find_pred(p);
+    pp.status = ST_INT_DATA_ERR;
+    env.model.img.delete(env.model.key(die_a, row));
+    slot = -1;
+    for (int t = 0; t < 400 && slot < 0; t++) begin
+      env.wait_cycles(50);
+      slot = w.find_slot(p);
+    end
+    if (slot < 0) begin
+      fail("the program's first codeword never appeared in the codeword buffer");
+      return;
+    end
+    env.wait_cycles(2000);
+    if (env.completed.exists(int'(er.cid))) begin
+      fail("the erase ended before the codeword was corrupted; the test lost its window");
+      return;
+    end
+    a = slot * bnf_test_wcrc_err::WPB + w.word0(slot) / BUF_BANKS;
+    v = bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a];
+    v[0] = ~v[0];
+    bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a] = v;
+    if (bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model.exists(a))
+      bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model[a] = v;
+    if (bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow.exists(
+            slot * bnf_test_wcrc_err::WPS + w.word0(slot)
+        ))
+      bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow[slot*bnf_test_wcrc_err::WPS+w.word0(slot)] = v;
+    wait_all(2_000_000);
+    lm.sync(env.sb.done_q, env.sb.done_cpl);
+    env.dies[die_a].t_bers = 1500;
+    env.fw.to_erase = 6;
+    env.fw.wr(R_TO_ERASE_OTHER, {env.fw.to_other[15:0], env.fw.to_erase[15:0]});
+    if (env.dies[die_a].is_programmed(row)) fail("the corrupted page was programmed");
   endtask
 
   // irq_err under masks and the write-one-to-clear, bit by bit.

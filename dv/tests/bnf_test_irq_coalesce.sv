@@ -74,24 +74,27 @@ class bnf_test_irq_coalesce extends bnf_test_base;
       fail($sformatf("%s: %0d cycles, outside [%0d, %0d]", what, got, lo, hi));
   endfunction
 
-  // The response time of the phase-carrying write of each completion of cmds (in the order
-  // given), found from the completion entries the firmware read.
-  function void resp_times(const ref bnf_desc cmds[$], ref realtime t[$]);
+  // The response time of the phase-carrying write of each completion of cmds, sorted, found
+  // from the completion entries the firmware read (it may see an entry before its write
+  // response: this waits for the responses, then LAT_MAX + 2 cycles more).
+  task resp_times(const ref bnf_desc cmds[$], ref realtime t[$]);
     t.delete();
     foreach (cmds[k]) begin
       bnf_cpl c;
       logic [1:0] rsp;
       realtime tb;
+      realtime t0;
       if (!env.cpl_of.exists(int'(cmds[k].cid))) begin
         fail($sformatf("no completion for %s", cmds[k].sprint()));
         return;
       end
-      c = env.cpl_of[int'(cmds[k].cid)];
-      tb = env.mem.b_time_at(
-          env.fw.cq_base + 16 * c.cq_index,
-          $realtime - CLK_PERIOD_NS * real'(env.ctl_vif.cycle - cmds[k].submit_cycle),
-          rsp
-      );
+      c  = env.cpl_of[int'(cmds[k].cid)];
+      t0 = $realtime - CLK_PERIOD_NS * real'(env.ctl_vif.cycle - cmds[k].submit_cycle);
+      tb = env.mem.b_time_at(env.fw.cq_base + 16 * c.cq_index, t0, rsp);
+      for (int w = 0; w < 1000 && tb < 0; w++) begin
+        env.wait_cycles(1);
+        tb = env.mem.b_time_at(env.fw.cq_base + 16 * c.cq_index, t0, rsp);
+      end
       if (tb < 0 || rsp != AXI_RESP_OKAY) begin
         fail($sformatf("no OKAY write response recorded for the entry of %s", cmds[k].sprint()));
         return;
@@ -99,7 +102,8 @@ class bnf_test_irq_coalesce extends bnf_test_base;
       t.push_back(tb);
     end
     t.sort();
-  endfunction
+    env.wait_cycles(LAT_MAX + 2);
+  endtask
 
   task set_coal(int count, int timeout);
     env.fw.coal_count   = count;
