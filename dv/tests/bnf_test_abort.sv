@@ -25,6 +25,7 @@ class bnf_test_abort extends bnf_test_base;
   typedef struct {
     bnf_desc d;
     int      stage;
+    realtime t_abort;
   } ab_t;
 
   ab_t           aborted[$];
@@ -47,7 +48,9 @@ class bnf_test_abort extends bnf_test_base;
   task abort_at(bnf_desc d, int stage, bit found_exp, bit on_die);
     bit found;
     bnf_tlm_pred p;
-    p = find_pred(d);
+    realtime t0;
+    p  = find_pred(d);
+    t0 = $realtime;
     env.fw.abort_cmd(d.cid, found);
     bnf_report::info(1, name, $sformatf(
                      "abort of %s at stage %0d: found %0b at core cycle %0d",
@@ -73,7 +76,7 @@ class bnf_test_abort extends bnf_test_base;
       return;
     end
     bnf_tlm_abort::expect_aborted(env.model, p, on_die);
-    aborted.push_back('{d, stage});
+    aborted.push_back('{d, stage, t0});
   endtask
 
   // Counts the PHY data-out words of die until n have passed (or a time-out).
@@ -289,13 +292,20 @@ class bnf_test_abort extends bnf_test_base;
       bnf_desc d;
       realtime tc;
       realtime tw;
-      d = aborted[i].d;
-      if (d.opc != DOP_READ) continue;
+      int n;
+      d  = aborted[i].d;
       tc = cpl_write_ns(d);
       if (tc < 0) begin
         fail($sformatf("no completion entry write recorded for %s", d.sprint()));
         continue;
       end
+      // Informative: the specification sets no bound on the abort's drain time.
+      n = int'((tc - aborted[i].t_abort) / CLK_PERIOD_NS);
+      bnf_report::info(
+          0, name, $sformatf(
+          "MEASURE abort stage %0d: ABORT write to completion entry %0d cycles", aborted[i].stage, n
+          ));
+      if (d.opc != DOP_READ) continue;
       tw = env.mem.last_write_ns(d.daddr, d.daddr + SECTOR_DATA_BYTES * d.cw_count);
       if (env.mem.last_write_ns(d.maddr, d.maddr + META_REC_BYTES * d.cw_count) > tw)
         tw = env.mem.last_write_ns(d.maddr, d.maddr + META_REC_BYTES * d.cw_count);
