@@ -222,12 +222,14 @@ class bnf_test_abort extends bnf_test_base;
     bnf_desc e;
     bit ok;
     int reads0;
+    int erases0;
     int t;
     v = env.new_read(RING_HOST_RD, die_a, env.make_row(402, 0), 0, 2);
     e = env.new_erase(RING_MAINT, die_a, env.make_row(420, 0));
     env.dies[die_a].t_bers = 60000;
     env.err.mode = ERR_FIXED;
     for (int o = -8; o <= 8; o++) env.err.fixed_n[o] = 600;
+    erases0 = env.dies[die_a].n_erases;
     env.submit(v);
     env.submit(e);
     // the first re-read request accepted by the scheduler
@@ -237,6 +239,13 @@ class bnf_test_abort extends bnf_test_base;
       @(env.ctl_vif.cb);
       t++;
     end
+    bnf_report::info(1, name, $sformatf(
+                     "re-read accepted %0d cycles after the read: die state %0d, %s%0d",
+                     env.ctl_vif.cycle - v.submit_cycle,
+                     env.dies[die_a].state(),
+                     "erases done ",
+                     env.dies[die_a].n_erases - erases0
+                     ));
     env.wait_cycles(20);
     if (t >= 2_000_000) begin
       fail("no re-read was requested for the uncorrectable read");
@@ -244,9 +253,11 @@ class bnf_test_abort extends bnf_test_base;
     end
     if (env.dies[die_a].state() != DS_ERASE) begin
       fail($sformatf(
-           "the die is in state %0d, not erasing, when the re-read is queued %s",
+           "the die is in state %0d, not erasing, when the re-read is queued %0d cycles %s%0d",
            env.dies[die_a].state(),
-           "(the test lost its window)"
+           env.ctl_vif.cycle - v.submit_cycle,
+           "after the read (the test lost its window); erases done: ",
+           env.dies[die_a].n_erases - erases0
            ));
       return;
     end
@@ -256,7 +267,7 @@ class bnf_test_abort extends bnf_test_base;
     end
     reads0 = env.dies[die_a].n_reads;
     abort_at(v, bnf_tlm_abort::STG_REREAD, 1'b1, 1'b1);
-    env.wait_cid(v.cid, 100_000, ok);
+    env.wait_cid(v.cid, 400_000, ok);
     if (!ok) fail("the read with a queued re-read did not complete on its abort");
     if (env.completed.exists(int'(e.cid)))
       fail("the erase holding the die completed before the aborted read");
@@ -387,6 +398,13 @@ class bnf_test_abort extends bnf_test_base;
     env.fw.mp_en = 1'b0;
     env.fw.cache_en = 1'b0;
     env.fw.susp_en = 1'b0;
+    // At enterprise-8ch the decoders give up on a codeword within the data-out of the next one
+    // at the default iteration limits, so the re-read of the corner case would reach the die
+    // before the erase that is to hold it: the limits are raised (every other read is clean).
+    if (NUM_TAGS >= 64) begin
+      env.fw.bf_max_iter = 63;
+      env.fw.ms_max_iter = 63;
+    end
     init_env();
     if (failed()) return;
     die_a = 0;
