@@ -228,6 +228,23 @@ machine; the RTL of 19 December 2026):
        completion entry; its log record matches the model; slots all free when idle; then
        NUM_TAGS reads held outstanding together use every tag
 
+   * - ``error_log``
+     - passes (276 completions, 33 records compared field by field, 242 dropped; 252 s)
+     - passes (276 completions, 33 records compared, 242 dropped; 60 s)
+   * - ``irq_coalesce``
+     - passes: count trigger 3 cycles after the entry's response, time-out 20 and 40 at 323 and
+       643 cycles (bounds 320 to 324, 640 to 644), clears 1 cycle, ``irq_err`` W1C, mask and
+       unmask 2 cycles (37 s)
+     - passes, the same figures (9 s)
+   * - ``abort``
+     - fails (known issue): every stage before the corner case passes (the checks after it do
+       not run); the first re-read of the
+       uncorrectable read is taken about 47,000 cycles after the erase holding its die ends, so
+       the abort never meets a queued re-read (the test reports it lost its window)
+     - passes (6 aborts found, 2 not found, 8 tags used afterwards; ABORT write to completion
+       entry: 98,651 cycles behind the predecessor, 54 queued, 9,483 and 3,718 in data-out,
+       5,867 in staging, 26,560 with the re-read queued; 88 s)
+
 Run by hand, not part of the suite: ``program_read`` at boot-2ch with ``+ERRORS=40`` (40 errors
 in every codeword: bit-flip gives up after 12 passes, hard min-sum corrects; word 1 matched the
 model bit for bit: most iterations 12, highest tier 1, 328 flips) and with ``+ERRORS=150``

@@ -226,7 +226,9 @@ class bnf_test_abort extends bnf_test_base;
     int t;
     v = env.new_read(RING_HOST_RD, die_a, env.make_row(402, 0), 0, 2);
     e = env.new_erase(RING_MAINT, die_a, env.make_row(420, 0));
-    env.dies[die_a].t_bers = 60000;
+    // Long enough to cover the decoders' two tiers of the first codeword at both
+    // configurations (about 200,000 core cycles at enterprise-8ch with the raised limits).
+    env.dies[die_a].t_bers = 120000;
     env.err.mode = ERR_FIXED;
     for (int o = -8; o <= 8; o++) env.err.fixed_n[o] = 600;
     erases0 = env.dies[die_a].n_erases;
@@ -243,7 +245,7 @@ class bnf_test_abort extends bnf_test_base;
                      "re-read accepted %0d cycles after the read: die state %0d, %s%0d",
                      env.ctl_vif.cycle - v.submit_cycle,
                      env.dies[die_a].state(),
-                     "erases done ",
+                     "erases started ",
                      env.dies[die_a].n_erases - erases0
                      ));
     env.wait_cycles(20);
@@ -256,7 +258,7 @@ class bnf_test_abort extends bnf_test_base;
            "the die is in state %0d, not erasing, when the re-read is queued %0d cycles %s%0d",
            env.dies[die_a].state(),
            env.ctl_vif.cycle - v.submit_cycle,
-           "after the read (the test lost its window); erases done: ",
+           "after the read (the test lost its window); erases started: ",
            env.dies[die_a].n_erases - erases0
            ));
       return;
