@@ -238,9 +238,9 @@ machine; the RTL of 19 December 2026):
      - passes, the same figures (9 s)
    * - ``abort``
      - fails (known issue): every stage before the corner case passes (the checks after it do
-       not run); the first re-read of the
-       uncorrectable read is taken about 47,000 cycles after the erase holding its die ends, so
-       the abort never meets a queued re-read (the test reports it lost its window)
+       not run); the first re-read of the uncorrectable read is taken about 47,000 cycles after
+       the erase holding its die ends, so the abort never meets a queued re-read (the test
+       reports it lost its window)
      - passes (6 aborts found, 2 not found, 8 tags used afterwards; ABORT write to completion
        entry: 98,651 cycles behind the predecessor, 54 queued, 9,483 and 3,718 in data-out,
        5,867 in staging, 26,560 with the re-read queued; 88 s)
