@@ -23,6 +23,9 @@
 `include "bnf_test_rcv_base.sv"
 `include "bnf_test_recovery_tiers.sv"
 `include "bnf_test_crc_miscorrect.sv"
+`include "bnf_test_error_log.sv"
+`include "bnf_test_irq_coalesce.sv"
+`include "bnf_test_abort.sv"
 
 // The directed test named name, or null.
 function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env env);
@@ -93,6 +96,18 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "crc_miscorrect": begin
       bnf_test_crc_miscorrect t = new(env);
+      return t;
+    end
+    "error_log": begin
+      bnf_test_error_log t = new(env);
+      return t;
+    end
+    "irq_coalesce": begin
+      bnf_test_irq_coalesce t = new(env);
+      return t;
+    end
+    "abort": begin
+      bnf_test_abort t = new(env);
       return t;
     end
     default: return null;
