@@ -64,24 +64,32 @@ Rules
    channel stage, so a stale candidate is never issued.
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
    any entry of an offline die other than a die reset leave their queue once they are at its
-   head and their predecessor-wait bit is clear, one per queue per cycle, regardless of the other conditions of
-   eligibility, and report ``sd_done`` with the first of ABORTED, DIE_OFFLINE, HOST_RD_ERR that
-   applies (the precedence of the Interfaces page); a re-read entry instead reports
-   ``sd_rd_drop_*`` with its context. A program leaves only once its staging has settled (all
-   codewords staged, or the DMA's error report); when all were staged, its slots go back to the
-   buffer pool on ``sd_free_*``, one per cycle, and no other leave is decided until they have.
-   Waiting for the predecessor keeps a same-block chain
-   unwinding in submission order: with A, B, C to one block and B aborted, C stays behind B,
-   and B behind A, until A's array operation ends.
+   head and their predecessor-wait bit is clear, one per queue per cycle, regardless of the
+   other conditions of eligibility, and report ``sd_done`` with the first of ABORTED,
+   DIE_OFFLINE, HOST_RD_ERR that applies (the precedence of the Interfaces page); a re-read
+   entry instead reports ``sd_rd_drop_*`` with its context and ``status`` ABORTED or
+   DIE_OFFLINE. A program leaves only once its staging has settled (all codewords staged, or the
+   DMA's error report); when all were staged, its slots go back to the buffer pool on
+   ``sd_free_*``, one per cycle, and no other leave is decided until they have. Waiting for the
+   predecessor keeps a same-block chain unwinding in submission order: with A, B, C to one block
+   and B aborted, C stays behind B, and B behind A, until A's array operation ends.
 8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry (also of a command offered on
    ``qm_cmd_*`` or in the insertion pipeline) and of every re-read entry of that tag, including a
    re-read accepted in the abort cycle. An entry released in the abort cycle is not marked (its
-   done or leave already reports it). An operation already on the die is not affected.
+   done or leave already reports it). An operation already on the die is not affected. The
+   arbitration stages decide from registered state, so a decision taken before an abort's
+   marks can still be in flight for three cycles: every issue decided in the abort cycle or in
+   the three cycles after it is dropped (the entry stays at its queue head and is decided again:
+   an aborted one then leaves with ABORTED). So a command aborted at any time before its
+   operation is issued (offered on ``qm_cmd_*`` and accepted after the abort, in either
+   insertion stage, queued, or already chosen by the arbitration stages) never reaches its
+   die.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
    successor (rule 2) is released; an entry that is still latest for its block clears that bit;
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
-   status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise; the
-   entry is freed (a re-read entry returns to its free list). ``offline = 1`` marks the die
+   status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise, with
+   the die's status (TIMEOUT, DIE_OFFLINE); the entry is freed (a re-read entry returns to its
+   free list). ``offline = 1`` marks the die
    offline (rule 7). An offline die takes no candidate but a die reset at the head of its
    ``C_ER`` queue; that reset's done with status OK brings the die back online (the Channel
    sequencer page: the reset clears the die's offline state when it becomes ready).
@@ -125,7 +133,8 @@ has been suspended; an operation is suspended at most once), ``held`` (its entry
 suspend controller, not by the die), ``swait`` (the suspend's done has not come), ``susp`` (the
 suspend's done came with ``susp_done = 0``: the operation is held by the sequencer and needs a
 resume), ``rwait`` (the resume's done has not come), the reads issued since the suspend and the
-time since the suspend (ticks of 64 cycles), and ``rdfirst`` (below).
+time since the suspend (ticks of 64 cycles), ``fin`` (the suspend found the operation
+finishing, S6) and ``rdfirst`` (below).
 
 S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase that is not
     ``used``, and that has an eligible read at the head of its host-read or background-read
@@ -138,17 +147,24 @@ S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase th
     channels like any pick, so it waits at most ``NUM_CH - 1`` cycles there and never behind a
     data transfer. The sequencer gives the suspend segment its high bus class.
 S2. When the suspend is issued, the operation's entry moves from the die to the controller
-    (``held``), ``used``, ``swait`` are set, and the die is no longer busy: its reads become
-    candidates as soon as the sequencer's context is free (the sequencer's other engine), host
-    reads first, then background reads (rule 5, without aging). The sequencer holds them until
-    the suspend is resolved.
+    (``held``), ``used`` and ``swait`` are set, and the die is no longer busy. It takes no
+    operation until the suspend's done (S3); when that done comes with ``susp_done = 0`` (the
+    sequencer holds the operation: the sequencer's context of the die is free again), its reads
+    become candidates, host reads first, then background reads (rule 5, without aging). Reads
+    are therefore never in flight when a suspend turns out to cross the operation's end (S6).
 S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write or the erase and
-    maintenance class (no program, erase, die reset or other maintenance) and no second suspend;
-    heads that must leave without an operation still leave (rule 7).
+    maintenance class (no program, erase, die reset or other maintenance) and no second suspend.
+    A die takes no candidate at all while ``swait`` is set (from the suspend to its done) or
+    while ``fin`` is set (the suspend's done said ``susp_done = 1`` while the operation's own
+    done is still due): the reads that waited start once both dones are in.
+    Heads that must leave without an operation still leave (rule 7).
 S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK_RESUME`` when
     ``cfg_susp_reads`` reads have been issued since the suspend, or ``cfg_susp_time`` ticks have
-    passed since it, or no eligible read is waiting at its read queue heads, or the die is
-    offline. The resume goes to an offline die too (the sequencer runs it), so a suspended
+    passed since it, or no eligible read is waiting at its read queue heads and no read
+    codeword of the die is in recovery, or the die is offline. A read command's codewords are
+    in recovery from its done with OK until the recovery controller's report of each on
+    ``rc_cw_*`` (which the scheduler observes; ``bnf_sched_rtrk`` counts them per tag and die),
+    so the die stays suspended for the retry and soft re-reads of its codewords. The resume goes to an offline die too (the sequencer runs it), so a suspended
     operation never stays without its done. When the resume is issued, the entry moves back to
     the die, which is busy again, ``held`` and ``susp`` clear and ``rwait`` is set; reads that
     arrive meanwhile wait for the operation's end.
@@ -156,14 +172,15 @@ S5. Dones. A done of kind ``OPK_SUSPEND`` or ``OPK_RESUME`` ends no entry and re
     the queue manager: it clears ``swait`` (and sets ``susp`` when ``susp_done = 0``) or
     ``rwait``. A done of kind program or erase for a die with ``held`` belongs to the held entry
     (the die's busy bit belongs to the read on the die); otherwise to the die's entry. The
-    program's or erase's done clears ``pe``, ``used``, ``held`` and ``susp``.
+    program's or erase's done clears ``pe``, ``used``, ``held``, ``susp`` and ``fin``.
 S6. Suspend crossing completion. When the operation finishes before the suspend takes effect,
     the sequencer returns the suspend's done with ``susp_done = 1`` and the operation's own
     done, in either order (the suspend's done first when the engine saw the suspend before it
     finished; the operation's done first when the suspend found no program or erase in the
     engine). The operation completes once, with its own status, through S5; ``susp`` is never
-    set, so no resume is sent; the reads run meanwhile (S2). A new program or erase waits for the
-    second of the two dones (``swait`` or ``held``, S3).
+    set, so no resume is sent. No read is issued between the suspend and its done (S2); the die
+    starts nothing until the second of the two dones has come (S3), and the waiting reads go
+    first after it (``rdfirst``, S9).
 S7. Time-out, die reset, offline. If the die is reset while the operation is suspended (a
     time-out of a read served meanwhile), the sequencer completes the suspended operation with
     TIMEOUT when it receives the resume, after the resume's done and without a resume command;
@@ -224,6 +241,8 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
    * - ``bnf_sched_susp``
      - the suspend controller, one state per die (section "Suspend and resume")
+   * - ``bnf_sched_rtrk``
+     - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4)
    * - ``bnf_sched_rpt``
      - the done arbiter over the channels, the ``sd_done`` and ``sd_rd_drop`` FIFOs, the leave
        status (rule 7) and the slot-free register (``sd_free``)

@@ -81,6 +81,7 @@ module bnf_sched #(
     output wire                                                            sd_rd_drop_valid,
     input  wire                                                            sd_rd_drop_ready,
     output wire [                                   $clog2(BUF_SLOTS)-1:0] sd_rd_drop_ctx,
+    output wire [                                                     7:0] sd_rd_drop_status,
     // abort broadcast
     input  wire                                                            qm_abort_valid,
     input  wire [                                    $clog2(NUM_TAGS)-1:0] qm_abort_tag,
@@ -121,6 +122,10 @@ module bnf_sched #(
     input  wire [                                           NUM_CH*32-1:0] cs_done_data,
     input  wire [                                              NUM_CH-1:0] cs_done_offline,
     input  wire [                                              NUM_CH-1:0] cs_done_susp_done,
+    // codeword reports of the recovery controller to the queue manager (observed)
+    input  wire                                                            rc_cw_valid,
+    input  wire                                                            rc_cw_ready,
+    input  wire [                                    $clog2(NUM_TAGS)-1:0] rc_cw_tag,
     // suspend events to the register file
     output wire                                                            sd_perf_susp_valid,
     output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] sd_perf_susp_die,
@@ -217,7 +222,11 @@ module bnf_sched #(
   wire ex_aux_res;
   wire [DIE_W-1:0] ex_die = {ex_ch, ex_ce};
   wire ex_aux = ex_valid && ex_aux_q;
-  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q;
+  wire ab_recent;
+  // An issue decided from the state before an abort's marks is dropped (the entry stays at its
+  // head; an aborted one leaves later with ABORTED), so that an aborted command never reaches its
+  // die, in whatever cycle of the insertion or arbitration pipeline the abort met it.
+  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent;
   wire ex_leave = ex_valid && ex_drain && !ex_aux_q;
   wire ex_pop = ex_issue || ex_leave;
   wire sp_go;  // the suspend or resume decision is confirmed
@@ -229,6 +238,8 @@ module bnf_sched #(
   wire dn_busy_clr;
   wire [3:0] dn_kind;
   wire dn_susp_done;
+  wire dn_rd_ok;
+  wire [NDIE-1:0] rd_rcv;
   wire [DIE_W-1:0] dn_die;
   wire [EW-1:0] dn_entry;
   wire dn_offline;
@@ -242,6 +253,7 @@ module bnf_sched #(
   wire [NDIE*EW-1:0] sp_entry;
   wire [NDIE-1:0] sp_no_pe;
   wire [NDIE-1:0] sp_no_age;
+  wire [NDIE-1:0] sp_no_op;
   wire sp_busy_clr;
   wire [NDIE-1:0] s_held;
   wire [NDIE*EW-1:0] s_entry;
@@ -371,7 +383,8 @@ module bnf_sched #(
       .r_ctx         (r_ctx),
       .r_oset        (r_oset),
       .r_soft        (r_soft),
-      .r_free        (r_free)
+      .r_free        (r_free),
+      .ab_recent     (ab_recent)
   );
 
   assign dh_stg_ready = 1'b1;
@@ -437,6 +450,7 @@ module bnf_sched #(
       .sp_entry   (sp_entry),
       .sp_no_pe   (sp_no_pe),
       .sp_no_age  (sp_no_age),
+      .sp_no_op   (sp_no_op),
       .rd_wait_q  (rd_wait),
       .ex_valid   (ex_valid),
       .ex_ch      (ex_ch),
@@ -464,6 +478,7 @@ module bnf_sched #(
       .d_offline         (d_offline),
       .d_entry           (d_entry),
       .rd_wait           (rd_wait),
+      .rd_rcv            (rd_rcv),
       .ex_issue          (ex_issue),
       .ex_aux            (ex_aux),
       .ex_aux_res        (ex_aux_res),
@@ -478,6 +493,7 @@ module bnf_sched #(
       .sp_entry          (sp_entry),
       .sp_no_pe          (sp_no_pe),
       .sp_no_age         (sp_no_age),
+      .sp_no_op          (sp_no_op),
       .sp_go             (sp_go),
       .sp_busy_clr       (sp_busy_clr),
       .s_held            (s_held),
@@ -485,6 +501,23 @@ module bnf_sched #(
       .sd_perf_susp_valid(sd_perf_susp_valid),
       .sd_perf_susp_die  (sd_perf_susp_die),
       .sd_perf_susp_cross(sd_perf_susp_cross)
+  );
+
+  // Reads whose codewords are in recovery (a suspended die waits for their re-reads)
+  bnf_sched_rtrk #(
+      .NDIE    (NDIE),
+      .NUM_TAGS(NUM_TAGS)
+  ) u_rtrk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dn_rd_ok   (dn_rd_ok),
+      .dn_tag     (dn_entry[TAG_W-1:0]),
+      .dn_die     (dn_die),
+      .dn_cwc     (e_cwc[dn_entry*4+:4]),
+      .rc_cw_valid(rc_cw_valid),
+      .rc_cw_ready(rc_cw_ready),
+      .rc_cw_tag  (rc_cw_tag),
+      .rd_rcv     (rd_rcv)
   );
 
   // ============================================================================================
@@ -514,6 +547,7 @@ module bnf_sched #(
       .dn_busy_clr      (dn_busy_clr),
       .dn_kind          (dn_kind),
       .dn_susp_done     (dn_susp_done),
+      .dn_rd_ok         (dn_rd_ok),
       .dn_die           (dn_die),
       .dn_entry         (dn_entry),
       .dn_offline       (dn_offline),
@@ -538,6 +572,7 @@ module bnf_sched #(
       .sd_rd_drop_valid (sd_rd_drop_valid),
       .sd_rd_drop_ready (sd_rd_drop_ready),
       .sd_rd_drop_ctx   (sd_rd_drop_ctx),
+      .sd_rd_drop_status(sd_rd_drop_status),
       .sd_free_valid    (sd_free_valid),
       .sd_free_ready    (sd_free_ready),
       .sd_free_slot     (sd_free_slot)

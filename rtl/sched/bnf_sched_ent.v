@@ -86,6 +86,9 @@ module bnf_sched_ent #(
     output wire [                  NUM_TAGS*8-1:0] t_stg_mask,
     output wire [                    NUM_TAGS-1:0] t_stg_err,
     output wire [                    NUM_TAGS-1:0] t_bg,
+    // an abort broadcast in this cycle or one of the last three (the arbitration stages may hold
+    // a decision taken before its marks)
+    output wire                                    ab_recent,
     // re-read fields, re-read entry r in [r*W +: W]
     output wire [        NRR*$clog2(NUM_TAGS)-1:0] r_tag,
     output wire [       NRR*$clog2(BUF_SLOTS)-1:0] r_ctx,
@@ -141,6 +144,9 @@ module bnf_sched_ent #(
   reg [3:0] r_oset_q[0:NRR-1];
   reg [NRR-1:0] r_soft_q;
   reg [NRR-1:0] r_free_q;  // free re-read entries
+
+  // Abort broadcasts of the last three cycles
+  reg [2:0] ab_dly_q;
 
   // Age time base: one tick every 64 cycles
   reg [5:0] ts_pre_q;
@@ -293,12 +299,14 @@ module bnf_sched_ent #(
     end
   end
 
-  // Time base (control state)
+  // Time base and abort history (control state)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ts_pre_q <= 6'd0;
       ts_now_q <= 16'd0;
+      ab_dly_q <= 3'd0;
     end else begin
+      ab_dly_q <= {ab_dly_q[1:0], qm_abort_valid};
       ts_pre_q <= ts_pre_q + 6'd1;
       if (ts_pre_q == 6'd63) ts_now_q <= ts_now_q + 16'd1;
     end
@@ -352,5 +360,6 @@ module bnf_sched_ent #(
   assign t_bg      = t_bg_q;
   assign r_soft    = r_soft_q;
   assign r_free    = r_free_q;
+  assign ab_recent = qm_abort_valid || (|ab_dly_q);
 
 endmodule

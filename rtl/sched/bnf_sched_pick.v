@@ -46,6 +46,7 @@ module bnf_sched_pick #(
     input  wire [                NUM_CH*DIES_PER_CH*$clog2(NE)-1:0] sp_entry,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_pe,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_age,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_op,
     output reg  [                           NUM_CH*DIES_PER_CH-1:0] rd_wait_q,
     // decision
     output reg                                                      ex_valid,
@@ -109,6 +110,7 @@ module bnf_sched_pick #(
   reg [NQ_PER_DIE-1:0] c_elig;
   reg [NQ_PER_DIE-1:0] c_aged;
   reg [NQ_PER_DIE-1:0] c_ok;  // classes the die may start now
+  reg [NQ_PER_DIE-1:0] c_rdy;  // eligible heads, whatever the suspend state
   reg [1:0] sel_cls;
   reg sel_v;
   reg sel_drain;
@@ -121,17 +123,18 @@ module bnf_sched_pick #(
     rd_wait_d    = {NDIE{1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       // A die whose program or erase is suspended starts only reads.
-      c_ok         = {NQ_PER_DIE{1'b1}};
-      c_ok[CLS_WR] = !sp_no_pe[d];
-      c_ok[CLS_ER] = !sp_no_pe[d];
+      c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
+      c_ok[CLS_WR] = !sp_no_pe[d] && !sp_no_op[d];
+      c_ok[CLS_ER] = !sp_no_pe[d] && !sp_no_op[d];
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
         h[c] = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
         c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] &&
             (f_drain[h[c]] || (d_offline[d] && !f_reset[h[c]]));
-        c_elig[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]] && c_ok[c];
+        c_rdy[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
+        c_elig[c] = c_rdy[c] && c_ok[c];
         c_aged[c] = c_elig[c] && f_aged[h[c]] && !sp_no_age[d];
       end
-      rd_wait_d[d] = c_elig[CLS_HRD] || c_elig[CLS_BRD];
+      rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
       sel_v        = 1'b0;
       sel_drain    = 1'b0;
       sel_cls      = CLS_HRD;

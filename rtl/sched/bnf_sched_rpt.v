@@ -3,9 +3,10 @@
 //
 // Function: accepts the sequencers' dones one channel per cycle (round robin) and decodes the
 //   entry (the die's, or the suspend controller's held program or erase; a suspend's or
-//   resume's done has none); writes the sd_done FIFO (a tag entry's done or leave) and the sd_rd_drop FIFO
-//   (a re-read's failed done or leave); loads the slot-free register with the staged slots of a
-//   program that leaves without an operation and returns them on sd_free, one per cycle.
+//   resume's done has none); writes the sd_done FIFO (a tag entry's done or leave) and the
+//   sd_rd_drop FIFO (a re-read's failed done or leave, with its status); loads the slot-free
+//   register with the staged slots of a program that leaves without an operation and returns
+//   them on sd_free, one per cycle.
 // Latency: a done is accepted in the cycle it is granted and written to its FIFO at the end of
 //   that cycle; a leave is written in its decision cycle. rep_room allows a leave decision only
 //   while both FIFOs keep room for the one in flight and the slot-free register is empty.
@@ -41,6 +42,7 @@ module bnf_sched_rpt #(
     output wire                                                            dn_busy_clr,
     output wire [                                                     3:0] dn_kind,
     output wire                                                            dn_susp_done,
+    output wire                                                            dn_rd_ok,
     output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] dn_die,
     output wire [                                $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
     output wire                                                            dn_offline,
@@ -69,6 +71,7 @@ module bnf_sched_rpt #(
     output wire                                                            sd_rd_drop_valid,
     input  wire                                                            sd_rd_drop_ready,
     output wire [                                   $clog2(BUF_SLOTS)-1:0] sd_rd_drop_ctx,
+    output wire [                                                     7:0] sd_rd_drop_status,
     // slots of a program that leaves without an operation, to the buffer pool
     output wire                                                            sd_free_valid,
     input  wire                                                            sd_free_ready,
@@ -103,6 +106,7 @@ module bnf_sched_rpt #(
   wire [2:0] drop_fifo_count;
   wire fr_busy;
   wire dn_room = done_fifo_ready && drop_fifo_ready && !ex_leave;
+
   wire [CEW-1:0] dn_ce = cs_done_ce[dn_ch*CEW+:CEW];
   wire dn_is_rr = (dn_entry >= NT_E);
   wire [EW-1:0] dn_rr_full = dn_entry - NT_E;
@@ -151,10 +155,11 @@ module bnf_sched_rpt #(
   reg  [    7:0] lv_status;
 
   always @(*) begin
-    // The completion precedence of the Interfaces page: ABORTED, DIE_OFFLINE, HOST_RD_ERR.
-    // An entry that leaves neither aborted nor with a staging error left because its die was
-    // offline at the decision, even if a die reset has brought the die back since.
-    if (!ex_is_rr && e_abort[ex_entry]) lv_status = ST_ABORTED;
+    // The completion precedence of the Interfaces page: ABORTED, DIE_OFFLINE, HOST_RD_ERR (a
+    // re-read leaves aborted or on an offline die). An entry that leaves neither aborted nor with
+    // a staging error left because its die was offline at the decision, even if a die reset has
+    // brought the die back since.
+    if (e_abort[ex_entry]) lv_status = ST_ABORTED;
     else if (d_offline[ex_die]) lv_status = ST_DIE_OFFLINE;
     else if (!ex_is_rr && t_stg_err[ex_entry[TAG_W-1:0]]) lv_status = ST_HOST_RD_ERR;
     else lv_status = ST_DIE_OFFLINE;
@@ -163,12 +168,17 @@ module bnf_sched_rpt #(
   wire done_wr_dn = dn_rel && !dn_is_rr;
   wire done_wr_lv = ex_leave && !ex_is_rr;
   wire drop_wr_dn = dn_rel && dn_is_rr && (dn_status != ST_OK);
+  // A read command's done with OK: its codewords are with the recovery controller.
+  assign dn_rd_ok = dn_rel && !dn_is_rr && (e_kind[dn_entry*4+:4] == OPK_READ) &&
+                    (dn_status == ST_OK);
   wire drop_wr_lv = ex_leave && ex_is_rr;
   wire [DONE_W-1:0] done_wdata = done_wr_dn ?
       {dn_entry[TAG_W-1:0], dn_status, cs_done_data[dn_ch*32+:32]} :
       {ex_entry[TAG_W-1:0], lv_status, 32'd0};
-  wire [CTX_W-1:0] drop_wdata = drop_wr_dn ? r_ctx[dn_rr_idx*CTX_W+:CTX_W] :
-                                             r_ctx[ex_rr_idx*CTX_W+:CTX_W];
+  // A dropped re-read carries the die's status (TIMEOUT, DIE_OFFLINE) or the leave's.
+  wire [CTX_W+8-1:0] drop_wdata = drop_wr_dn ? {r_ctx[dn_rr_idx*CTX_W+:CTX_W], dn_status} :
+                                               {r_ctx[ex_rr_idx*CTX_W+:CTX_W], lv_status};
+  wire [CTX_W+8-1:0] drop_rdata;
   wire [DONE_W-1:0] done_rdata;
 
   bnf_fifo_sync #(
@@ -186,12 +196,14 @@ module bnf_sched_rpt #(
       .count   (done_fifo_count)
   );
 
-  assign sd_done_tag    = done_rdata[DONE_W-1-:TAG_W];
+  assign sd_rd_drop_ctx    = drop_rdata[CTX_W+8-1-:CTX_W];
+  assign sd_rd_drop_status = drop_rdata[7:0];
+  assign sd_done_tag = done_rdata[DONE_W-1-:TAG_W];
   assign sd_done_status = done_rdata[39:32];
   assign sd_done_data   = done_rdata[31:0];
 
   bnf_fifo_sync #(
-      .WIDTH(CTX_W),
+      .WIDTH(CTX_W + 8),
       .DEPTH(4)
   ) u_drop_fifo (
       .clk     (clk),
@@ -201,7 +213,7 @@ module bnf_sched_rpt #(
       .wr_data (drop_wdata),
       .rd_valid(sd_rd_drop_valid),
       .rd_ready(sd_rd_drop_ready),
-      .rd_data (sd_rd_drop_ctx),
+      .rd_data (drop_rdata),
       .count   (drop_fifo_count)
   );
 

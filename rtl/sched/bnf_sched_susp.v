@@ -32,6 +32,7 @@ module bnf_sched_susp #(
     input  wire [           NDIE-1:0] d_offline,
     input  wire [NDIE*$clog2(NE)-1:0] d_entry,
     input  wire [           NDIE-1:0] rd_wait,
+    input  wire [           NDIE-1:0] rd_rcv,
     // the decision: an issue (with the entry's kind) or a suspend or resume
     input  wire                       ex_issue,
     input  wire                       ex_aux,
@@ -49,6 +50,7 @@ module bnf_sched_susp #(
     output wire [NDIE*$clog2(NE)-1:0] sp_entry,
     output wire [           NDIE-1:0] sp_no_pe,
     output wire [           NDIE-1:0] sp_no_age,
+    output wire [           NDIE-1:0] sp_no_op,
     output wire                       sp_go,
     output wire                       sp_busy_clr,
     // the held operation, for the done routing
@@ -87,15 +89,17 @@ module bnf_sched_susp #(
     end
   end
 
-  reg [NDIE-1:0] pe_q;  // a program or erase is issued and its done has not come
-  reg [NDIE-1:0] used_q;  // it has been suspended (at most once)
-  reg [NDIE-1:0] held_q;  // its entry is held here, not by the die
-  reg [NDIE-1:0] swait_q;  // the suspend's done has not come
-  reg [NDIE-1:0] susp_q;  // held by the sequencer: needs a resume
-  reg [NDIE-1:0] rwait_q;  // the resume's done has not come
-  reg [NDIE-1:0] rdfirst_q;  // a suspended operation ended: reads first, no aging
-  reg [NDIE-1:0] req_q;
-  reg [NDIE-1:0] res_q;
+  reg  [NDIE-1:0] pe_q;  // a program or erase is issued and its done has not come
+  reg  [NDIE-1:0] used_q;  // it has been suspended (at most once)
+  reg  [NDIE-1:0] held_q;  // its entry is held here, not by the die
+  reg  [NDIE-1:0] swait_q;  // the suspend's done has not come
+  reg  [NDIE-1:0] susp_q;  // held by the sequencer: needs a resume
+  reg  [NDIE-1:0] rwait_q;  // the resume's done has not come
+  reg  [NDIE-1:0] rdfirst_q;  // a suspended operation ended: reads first, no aging
+  reg  [NDIE-1:0] fin_q;  // the suspend found the operation finishing: its done is due
+  reg  [NDIE-1:0] req_q;
+  reg  [NDIE-1:0] res_q;
+  wire [NDIE-1:0] res_now;  // a resume is due now (the request's condition, unregistered)
 
   genvar gd;
   generate
@@ -125,6 +129,7 @@ module bnf_sched_susp #(
           susp_q[gd]    <= 1'b0;
           rwait_q[gd]   <= 1'b0;
           rdfirst_q[gd] <= 1'b0;
+          fin_q[gd]     <= 1'b0;
           nrd_q         <= 8'd0;
           tmr_q         <= 16'd0;
         end else begin
@@ -149,6 +154,7 @@ module bnf_sched_susp #(
           if (dn_me && dn_is_susp) begin
             swait_q[gd] <= 1'b0;
             if (!dn_susp_done && held_q[gd]) susp_q[gd] <= 1'b1;
+            if (dn_susp_done && held_q[gd]) fin_q[gd] <= 1'b1;
           end
           if (dn_me && dn_is_res) rwait_q[gd] <= 1'b0;
           if (dn_me && dn_is_pe) begin
@@ -156,6 +162,7 @@ module bnf_sched_susp #(
             used_q[gd] <= 1'b0;
             held_q[gd] <= 1'b0;
             susp_q[gd] <= 1'b0;
+            fin_q[gd]  <= 1'b0;
           end
           if (dn_me && dn_is_pe && used_q[gd]) rdfirst_q[gd] <= 1'b1;
           else if (!rd_wait[gd]) rdfirst_q[gd] <= 1'b0;
@@ -171,7 +178,7 @@ module bnf_sched_susp #(
       assign want_susp = cfg_susp_en && pe_q[gd] && !used_q[gd] && d_busy[gd] &&
                          !swait_q[gd] && !rwait_q[gd] && rd_wait[gd] && !d_offline[gd];
       assign want_res = susp_q[gd] && held_q[gd] && !swait_q[gd] && !rwait_q[gd] &&
-                        !d_busy[gd] && (at_limit || !rd_wait[gd] || d_offline[gd]);
+                        !d_busy[gd] && (at_limit || (!rd_wait[gd] && !rd_rcv[gd]) || d_offline[gd]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -183,8 +190,9 @@ module bnf_sched_susp #(
         end
       end
 
+      assign res_now[gd] = want_res;
       assign sp_entry[gd*EW+:EW] = res_q[gd] ? s_entry_q : d_entry[gd*EW+:EW];
-      assign s_entry[gd*EW+:EW]  = s_entry_q;
+      assign s_entry[gd*EW+:EW] = s_entry_q;
     end
   endgenerate
 
@@ -192,12 +200,19 @@ module bnf_sched_susp #(
   assign sp_res      = res_q;
   assign sp_no_pe    = held_q | swait_q | rwait_q;
   assign sp_no_age   = rdfirst_q;
+  // No operation at all from the suspend to its done (the reads start once the sequencer holds
+  // the operation, so none is in flight when the suspend turns out to cross the operation's
+  // end), nor after a crossing until the operation's own done: the reads that waited start once
+  // both dones are in.
+  assign sp_no_op    = fin_q | swait_q;
   assign s_held      = held_q;
-  // A decision taken on a request that a done of the last cycles has made stale is dropped: a
-  // suspend whose operation has ended (its done accepted before the decision), a resume for a
-  // die that is no longer suspended or has a read on it. A suspend decided in the cycle of the
-  // operation's own done goes out; the sequencer answers it with susp_done = 1.
-  assign sp_go       = ex_aux && (ex_aux_res ? (susp_q[ex_die] && !d_busy[ex_die]) : pe_q[ex_die]);
+  // A decision taken on a request that the last cycles have made stale is dropped: a suspend
+  // whose operation has ended (its done accepted before the decision); a resume whose condition
+  // no longer holds (a read on the die, or a read that has become eligible since: a read's
+  // done releases a same-block successor one cycle after it frees the die). A suspend decided
+  // in the cycle of the operation's own done goes out; the sequencer answers it with
+  // susp_done = 1.
+  assign sp_go       = ex_aux && (ex_aux_res ? res_now[ex_die] : pe_q[ex_die]);
   assign sp_busy_clr = sp_go && !ex_aux_res;
 
   // Suspend events

@@ -392,6 +392,7 @@ module bnf_top #(
   wire                          sd_rd_drop_valid;
   wire                          sd_rd_drop_ready;
   wire [             CTX_W-1:0] sd_rd_drop_ctx;
+  wire [                   7:0] sd_rd_drop_status;
   wire                          sd_perf_susp_valid;
   wire [             DIE_W-1:0] sd_perf_susp_die;
   wire                          sd_perf_susp_cross;
@@ -1013,6 +1014,7 @@ module bnf_top #(
       .sd_rd_drop_valid  (sd_rd_drop_valid),
       .sd_rd_drop_ready  (sd_rd_drop_ready),
       .sd_rd_drop_ctx    (sd_rd_drop_ctx),
+      .sd_rd_drop_status (sd_rd_drop_status),
       .qm_abort_valid    (qm_abort_valid),
       .qm_abort_tag      (qm_abort_tag),
       .sd_op_valid       (sd_op_valid),
@@ -1050,14 +1052,19 @@ module bnf_top #(
       .cs_done_data      (cs_done_data),
       .cs_done_offline   (cs_done_offline),
       .cs_done_susp_done (cs_done_susp_done),
+      .rc_cw_valid       (rc_cw_valid),
+      .rc_cw_ready       (rc_cw_ready),
+      .rc_cw_tag         (rc_cw_tag),
       .sd_perf_susp_valid(sd_perf_susp_valid),
       .sd_perf_susp_die  (sd_perf_susp_die),
       .sd_perf_susp_cross(sd_perf_susp_cross)
   );
 
-  // The scheduler's suspend events are not counted yet (Registers page, DIE_SUSP).
+  // The scheduler's suspend events are not counted yet (Registers page, DIE_SUSP), and the
+  // recovery controller does not take the re-read drop status yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_sd_ok = &{1'b0, sd_perf_susp_valid, sd_perf_susp_die, sd_perf_susp_cross};
+  wire unused_sd_ok = &{1'b0, sd_perf_susp_valid, sd_perf_susp_die, sd_perf_susp_cross,
+                        sd_rd_drop_status};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ============================================================================================

@@ -124,7 +124,11 @@ module bnf_sched_tb;
       .cs_done_status   (sif.cs_done_status),
       .cs_done_data     (sif.cs_done_data),
       .cs_done_offline  (sif.cs_done_offline),
-      .cs_done_susp_done(sif.cs_done_susp_done)
+      .cs_done_susp_done(sif.cs_done_susp_done),
+      // codeword reports of the recovery controller: none in this testbench
+      .rc_cw_valid      (1'b0),
+      .rc_cw_ready      (1'b0),
+      .rc_cw_tag        ('0)
   );
 
   initial begin
