@@ -161,7 +161,10 @@ S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write 
 S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK_RESUME`` when
     ``cfg_susp_reads`` reads have been issued since the suspend, or ``cfg_susp_time`` ticks have
     passed since it, or no eligible read is waiting at its read queue heads and no read
-    codeword of the die is in recovery, or the die is offline. A read command's codewords are
+    codeword of the die is in recovery, or the die is offline. "No read waiting" is trusted only
+    on a die that has not been busy for two cycles: a read's done releases its same-block
+    successor one cycle after it frees the die, and the read-waiting register follows a cycle
+    later; the resume decision is checked again against the current state when it is taken. A read command's codewords are
     in recovery from its done with OK until the recovery controller's report of each on
     ``rc_cw_*`` (which the scheduler observes; ``bnf_sched_rtrk`` counts them per tag and die),
     so the die stays suspended for the retry and soft re-reads of its codewords. The resume goes to an offline die too (the sequencer runs it), so a suspended
@@ -198,7 +201,7 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
       operation's end;
     - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
       any program or erase: aging is off on that die until no eligible read is waiting at its
-      read queue heads. So a read that waited behind a resumed operation is not overtaken by a
+      read queue heads (on a die idle for two cycles, as in S4). So a read that waited behind a resumed operation is not overtaken by a
       second, aged one.
 
     With ``cfg_susp_en = 0`` there is no suspend, and a read can wait behind the operation on

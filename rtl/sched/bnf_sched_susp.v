@@ -97,6 +97,10 @@ module bnf_sched_susp #(
   reg  [NDIE-1:0] rwait_q;  // the resume's done has not come
   reg  [NDIE-1:0] rdfirst_q;  // a suspended operation ended: reads first, no aging
   reg  [NDIE-1:0] fin_q;  // the suspend found the operation finishing: its done is due
+  // The die has not been busy in the last cycle either: a read's done releases its same-block
+  // successor one cycle after it frees the die, and the read-waiting register follows one
+  // cycle later, so "no read waiting" is trusted only on a die that has been idle two cycles.
+  reg  [NDIE-1:0] quiet_q;
   reg  [NDIE-1:0] req_q;
   reg  [NDIE-1:0] res_q;
   wire [NDIE-1:0] res_now;  // a resume is due now (the request's condition, unregistered)
@@ -130,6 +134,7 @@ module bnf_sched_susp #(
           rwait_q[gd]   <= 1'b0;
           rdfirst_q[gd] <= 1'b0;
           fin_q[gd]     <= 1'b0;
+          quiet_q[gd]   <= 1'b0;
           nrd_q         <= 8'd0;
           tmr_q         <= 16'd0;
         end else begin
@@ -165,7 +170,8 @@ module bnf_sched_susp #(
             fin_q[gd]  <= 1'b0;
           end
           if (dn_me && dn_is_pe && used_q[gd]) rdfirst_q[gd] <= 1'b1;
-          else if (!rd_wait[gd]) rdfirst_q[gd] <= 1'b0;
+          else if (!rd_wait[gd] && quiet_q[gd] && !d_busy[gd]) rdfirst_q[gd] <= 1'b0;
+          quiet_q[gd] <= !d_busy[gd];
         end
       end
 
@@ -178,7 +184,8 @@ module bnf_sched_susp #(
       assign want_susp = cfg_susp_en && pe_q[gd] && !used_q[gd] && d_busy[gd] &&
                          !swait_q[gd] && !rwait_q[gd] && rd_wait[gd] && !d_offline[gd];
       assign want_res = susp_q[gd] && held_q[gd] && !swait_q[gd] && !rwait_q[gd] &&
-                        !d_busy[gd] && (at_limit || (!rd_wait[gd] && !rd_rcv[gd]) || d_offline[gd]);
+                        !d_busy[gd] && (at_limit || (!rd_wait[gd] && !rd_rcv[gd] && quiet_q[gd]) ||
+                        d_offline[gd]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
