@@ -123,10 +123,6 @@ module bnf_top #(
   // --------------------------------------------------------------------------------------------
   // Derived widths
   // --------------------------------------------------------------------------------------------
-  // The shared encodings are included whole; the top level uses the status codes.
-  /* verilator lint_off UNUSEDPARAM */
-  `include "bnf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
   localparam integer NDIE = NUM_CH * DIES_PER_CH;
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
@@ -1035,6 +1031,7 @@ module bnf_top #(
       .sd_rd_drop_valid  (sd_rd_drop_valid),
       .sd_rd_drop_ready  (sd_rd_drop_ready),
       .sd_rd_drop_ctx    (sd_rd_drop_ctx),
+      .sd_rd_drop_status (sd_rd_drop_status),
       .qm_abort_valid    (qm_abort_valid),
       .qm_abort_tag      (qm_abort_tag),
       .sd_op_valid       (sd_op_valid),
@@ -1072,6 +1069,9 @@ module bnf_top #(
       .cs_done_data      (cs_done_data),
       .cs_done_offline   (cs_done_offline),
       .cs_done_susp_done (cs_done_susp_done),
+      .rc_cw_valid       (rc_cw_valid),
+      .rc_cw_ready       (rc_cw_ready),
+      .rc_cw_tag         (rc_cw_tag),
       .sd_perf_susp_valid(sd_perf_susp_valid),
       .sd_perf_susp_die  (sd_perf_susp_die),
       .sd_perf_susp_cross(sd_perf_susp_cross)
@@ -1527,10 +1527,6 @@ module bnf_top #(
   // ============================================================================================
   // Recovery controller
   // ============================================================================================
-  // The die scheduler drives the reason of a dropped re-read; until it does, every drop that is
-  // not an abort reports UNCORR.
-  assign sd_rd_drop_status = ST_UNCORR;
-
   bnf_rcv #(
       .NUM_CH     (NUM_CH),
       .DIES_PER_CH(DIES_PER_CH),
