@@ -61,7 +61,8 @@ Block diagram
                                                              |     access register
                                                              |          |
                                                              +---- bnf_ram_1p (W x depth)
-   cs/dh alloc --> fit check --> rr --> free list FIFO (BUF_SLOTS) --> agnt register
+   cs/dh alloc --> fit check (reserve) --> hold mask --> rr --> free list FIFO (BUF_SLOTS)
+                                                                --> agnt register
    ph/dh/ds/rc/sd free --> rr --> free stage (barrier) --> free list FIFO
 
 Pipeline of an access
@@ -121,36 +122,95 @@ Slot credits (bnf_buf_pool)
 - Free list: a ``bnf_fifo_sync`` of ``BUF_SLOTS`` entries of ``SLOT_W`` bits. After reset an
   initialization counter pushes slots ``0 .. BUF_SLOTS - 1``, one per cycle; allocation and free
   wait until it has finished (``BUF_SLOTS`` cycles).
-- Allocation: an allocator's request (pool, n) fits when ``free >= n`` (read pool) or
-  ``free >= n + cfg_pool_read_min`` (write pool), ``free`` being the free-list occupancy. The
-  fitting requests go through a round-robin arbiter (``bnf_arb_rr``, only fitting requests
-  take part, so a write-pool request that does not fit never blocks a read). The winner is
-  accepted when no grant sequence is running; its ``n`` slots are popped in the acceptance cycle
-  and the ``n - 1`` following cycles and appear on ``agnt`` one cycle after each pop, so the
-  first slot comes the cycle after acceptance. All or none: acceptance happens only when all
-  ``n`` fit, and nobody else pops the free list meanwhile.
+- Allocation: an allocator's request (pool, n, progress) fits when ``free >= n + keep``,
+  ``free`` being the free-list occupancy and ``keep`` what the request must leave free: 0 for a
+  progress request, ``PROG_MAX`` for another read-pool request and ``max(cfg_pool_read_min,
+  PROG_MAX)`` for a write-pool request (section "Progress reserve and freedom from deadlock").
+  The fitting requests go through a round-robin arbiter (``bnf_arb_rr``, only fitting requests
+  take part, so a request that does not fit never blocks another). The winner is accepted when
+  no grant sequence is running; its ``n`` slots are popped in the acceptance cycle and the
+  ``n - 1`` following cycles and appear on ``agnt`` one cycle after each pop, so the first slot
+  comes the cycle after acceptance. All or none: acceptance happens only when all ``n`` fit,
+  and nobody else pops the free list meanwhile.
+- Progress requests (``alloc_prog``): an allocation that lets a live recovery context make
+  progress, that is the data-out of a re-read or of a soft read (the channel sequencer raises
+  ``cs_alloc_prog`` for an operation with ``rctx_vld``). It is a read-pool request of at most
+  ``PROG_MAX`` slots (``PROG_MAX = 3`` in ``bnf_buf``, a soft read's three sub-reads); the DMA
+  never makes one.
 - Aging (parameter ``AGE_LIMIT``, 64 in ``bnf_buf``; checked from 1 to 255): each allocator has
   a saturating wait counter, cleared while it presents no request and when its request is
   accepted, incremented in every other cycle. A request whose counter has reached
   ``AGE_LIMIT`` is old. One old request at a time holds the allocation: it is picked round robin
-  among the old requests, read-pool requests before write-pool ones, in a cycle in which no
-  request of the old request's pool is accepted (so the pick does not depend on that cycle's
-  acceptance). While a read-pool request holds, only it can be accepted; while a write-pool
-  request holds, no other write-pool request is accepted (reads go first, and the read minimum
-  already keeps writes away from the read slots), and it yields as soon as a read-pool request
-  is old. The holder is accepted as soon as it fits and the hold ends. So a request is passed by
-  at most ``AGE_LIMIT + NA - 1`` allocations (a write-pool request by that many write-pool
-  allocations): at most one per cycle before it is old, then one per other old request, each
-  picked at most once before it. A large request (a soft read's three slots, a data-out of
-  several codewords) can therefore wait for frees but not behind an endless stream of small
-  requests. The hold relies on slots being freed without new allocations (DMA transfers,
-  programs, decodes); a codeword whose context waits for a re-read keeps its slot, so if every
-  read slot were held by such codewords while fewer slots are free than the holder needs, the
-  hold would wait for a free that depends on the allocations it holds back (the read minimum
-  and the buffer sizing keep this far away; it is not proven).
+  among the old requests of the highest class present, progress requests first, then other
+  read-pool requests, then write-pool requests, in a cycle in which no request of its class or
+  a lower one is accepted (so the pick does not depend on that cycle's acceptance). What a
+  holder admits besides itself: a progress holder nothing; another read-pool holder the
+  progress requests; a write-pool holder every read-pool request (reads go first, and the read
+  minimum already keeps writes away from the read slots). A holder yields as soon as an old
+  request of a higher class exists. The holder is accepted as soon as it fits and the hold
+  ends. So a request is passed by at most ``AGE_LIMIT + NA - 1`` allocations of the requests
+  it is aged against: a progress request against every allocation, another read-pool request
+  against those that are not progress requests, a write-pool request against the write-pool
+  ones. Each counts at most one per cycle before it is old, then one per other old request of
+  its class, each picked at most once before it; higher classes cannot pass it once it is old
+  except by holding, and a holder of a higher class is accepted once. A large request (a soft
+  read's three slots, a data-out of several codewords) can therefore wait for frees but not
+  behind an endless stream of small requests.
 - Free: the free ports go through a round-robin arbiter into a one-entry free stage, which waits
   for its barrier and then pushes the slot into the free list. One free per cycle.
 - ``sts_pool_free``: free-list occupancy minus the slots of the running grant sequence.
+
+Progress reserve and freedom from deadlock
+------------------------------------------
+
+A hold waits for frees, and most slots are freed without any new allocation: a codeword in a
+decoder, in the DMA or waiting for its report, a codeword on its way from the die into slots
+already reserved, a program's staged codewords. The exception is a recovery context that waits
+for a re-read ("Recovery controller", section "Contexts"): it keeps its slot until the re-read
+arrives, and the re-read needs an allocation. Without a rule for these, every read slot in use
+could belong to such contexts while fewer slots are free than an old request needs; the hold
+would then wait for frees that only the allocations it holds back can bring, and the read path
+would stop. Two rules exclude this.
+
+1. Reserve. A request that is not a progress request is accepted only if it leaves at least
+   ``PROG_MAX`` slots free; progress requests may use the reserve. Let ``F`` be the free-list
+   occupancy (with the slots in the free path) and ``X`` the slots that return to the free list
+   without any allocation and were taken out of the reserve by progress requests: the slots of
+   a progress grant until its data has arrived, the old slot of an arrived re-read until it is
+   freed, and the three slots of a soft-read context (a soft decode is the last tier: the
+   context then reports and frees them). Then ``F + X >= PROG_MAX`` always: it holds after
+   reset; another request leaves ``F >= PROG_MAX`` by rule 1; a progress grant moves ``n``
+   slots from ``F`` to ``X``; a hard re-read's arrival moves its new slot out of ``X`` and the
+   old slot (a waiting slot) into the free path, a soft read's third arrival frees the old slot
+   as well; frees only add to ``F``.
+2. Classes of the hold, as above: a hold of a request that is not a progress request never
+   holds back a progress request, and a progress holder holds back everything.
+
+Progress requests complete: a progress request becomes old after ``AGE_LIMIT`` cycles and holds
+after at most ``NA - 1`` other progress holders, each of which completes by the same argument.
+While a progress request holds, no allocation is accepted, so ``X`` drains into ``F`` without
+any allocation, ``F`` reaches ``PROG_MAX >= n`` and the holder is accepted. The sizing condition
+is therefore ``PROG_MAX >=`` the largest progress request (the checker enforces ``n <=
+PROG_MAX`` on every progress request), and ``BUF_SLOTS >= PROG_MAX + 8`` so that the largest
+other request fits once every slot outside the reserve is free; both are checked at
+elaboration (``PROG_MAX`` from 1 to 8).
+
+Other requests complete: while an old read-pool request that is not a progress request holds,
+no context is opened (first reads and write staging are held back), progress requests still
+go ahead, and each context ends after a bounded number of re-reads (the retry ladder, then one
+soft read), so the contexts' slots drain, together with the slots that need no allocation,
+until the holder fits. A write-pool holder needs ``n + max(cfg_pool_read_min, PROG_MAX)`` free
+slots; program staging only fills the write pool, and staged codewords leave with their
+program.
+
+What the pool cannot see: it assumes that a progress request is presented while it waits. The
+channel sequencer presents one request at a time on its ``cs_alloc`` port and holds it until it
+is accepted ("Channel sequencer", "Slot reservation"), so a first read of one die that does not
+fit keeps the re-reads of the channel's other dies from reaching the pool. If every slot in use
+belonged to contexts whose re-reads wait behind such a request of the same channel, that
+request would wait for ever; the reserve keeps ``PROG_MAX`` slots free for other channels'
+re-reads but cannot free the channel's own. This needs a separate progress request lane in the
+sequencer (listed under "Not implemented").
 
 Bank bandwidth
 --------------
@@ -193,16 +253,25 @@ The buffer has no error responses: the agents' protocol is checked by the bound 
   FIFO occupancy, and no write FIFO is popped while empty.
 - ``bnf_buf_pool_chk``: a shadow bit per slot: no slot granted twice, no free of a slot that is
   not granted, no grant without an accepted allocation, no allocation accepted during a grant
-  sequence; allocation and free requests held until taken; ``n`` from 1 to 8; one allocation and
-  one free accepted per cycle; no push into a full free list; no handshake before the free list
-  is filled; ``sts_pool_free`` at most ``BUF_SLOTS``; bounded passing: a waiting request is
-  passed by at most ``AGE_LIMIT + NA - 1`` allocations (of its pool for a write-pool request),
-  and while a hold runs no other request of the holder's pool (of any pool for a read-pool
-  holder) is accepted.
-- ``make test-buf_pool``: the pool alone (three allocators, 16 slots, ``AGE_LIMIT`` 16) with a
-  6-slot request among one- and two-slot requests that keep fitting, in the read pool and then
-  the write pool; it checks the grants, the slot shadow and the passing bound independently of
-  the checker and prints the large request's longest wait.
+  sequence; an accepted allocation fits and leaves its ``keep`` (the progress reserve, the read
+  minimum); allocation and free requests held until taken (pool, ``n`` and progress flag
+  stable); ``n`` from 1 to 8; a progress request is a read-pool request of at most ``PROG_MAX``
+  slots; one allocation and one free accepted per cycle; no push into a full free list; no
+  handshake before the free list is filled; ``sts_pool_free`` at most ``BUF_SLOTS``; bounded
+  passing: a waiting request is passed by at most ``AGE_LIMIT + NA - 1`` allocations of the
+  requests it is aged against; while a hold runs only what the holder's class admits is
+  accepted; a progress request that fits is served in that cycle unless a grant sequence runs
+  or a progress request holds or is old.
+- ``make test-buf_pool``: the pool alone (three allocators, 16 slots, ``AGE_LIMIT`` 16,
+  ``PROG_MAX`` 3). Test ``aging``: a 6-slot request among one- and two-slot requests that keep
+  fitting, in the read pool and then the write pool; it checks the grants, the slot shadow and
+  the passing bound independently of the checker and prints the large request's longest wait.
+  Test ``deadlock``: first reads fill the pool (exactly ``BUF_SLOTS - PROG_MAX`` are accepted)
+  and every filled slot becomes a context waiting for a one-slot re-read; an old three-slot
+  first read then holds while the re-reads (some contexts need two) are presented, and every
+  request must complete within a bound. A second phase fills the pool again, lets one re-read
+  take a reserve slot and arrive late, and checks that an old soft read (three-slot progress
+  request) is served before a re-read presented after it had grown old.
 - The FIFOs and credit counters are common cells with their own bound checkers.
 
 Not implemented
@@ -211,3 +280,6 @@ Not implemented
 - No reorder buffer: one agent's reads are issued strictly in order.
 - Write-pool requests are aged only against the write pool: a steady stream of read
   allocations can still delay a write allocation (reads go first).
+- The channel sequencer has one allocation port and no separate lane for progress requests:
+  a first read that does not fit holds back the re-reads of the same channel (section "Progress
+  reserve and freedom from deadlock").

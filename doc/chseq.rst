@@ -45,7 +45,8 @@ Ports
      - ``ph_st_valid``, ``ph_st_data[15:0]``, ``ph_sync_valid``, ``ph_sync_ce``,
        ``ph_crc_valid``, ``ph_crc_ok``, ``ph_rb_n[DIES_PER_CH-1:0]``
    * - buffer allocation
-     - ``cs_alloc_valid``, ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``;
+     - ``cs_alloc_valid``, ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``,
+       ``cs_alloc_prog`` (the operation's ``rctx_vld``: a re-read of a recovery context);
        ``cs_agnt_valid``, ``cs_agnt_slot``
    * - code table
      - ``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]``, ``ctab_wr_data[31:0]``;

@@ -425,7 +425,8 @@ Word ``w`` of a slot is bits ``w*W .. w*W + W - 1`` of its codeword (``doc/codec
    * - allocate
      - agent to buf
      - ``<a>_alloc_valid``, ``<a>_alloc_ready``, ``<a>_alloc_pool`` (0 read, 1 write),
-       ``<a>_alloc_n[3:0]`` (1 to 8); then ``<a>_agnt_valid``, ``<a>_agnt_slot`` (no ready)
+       ``<a>_alloc_n[3:0]`` (1 to 8), ``cs_alloc_prog`` (sequencers only: a re-read of a live
+       recovery context, at most 3 slots); then ``<a>_agnt_valid``, ``<a>_agnt_slot`` (no ready)
      - all or none: the request is accepted only when ``n`` slots can be given from the pool;
        the ``n`` slots follow on ``agnt`` one per cycle, starting the cycle after acceptance
    * - free
@@ -433,15 +434,17 @@ Word ``w`` of a slot is bits ``w*W .. w*W + W - 1`` of its codeword (``doc/codec
      - ``<a>_free_valid``, ``<a>_free_ready``, ``<a>_free_slot``
      - returns one slot to the free list
 
-Only the agents that need a handshake have it: the PHY adapter and the DMA have all five;
-decoders and the encoder read and write; the combiner's ports only read; the min-sum decoder
-only writes. Pools: ``POOL_READ_MIN`` (register) slots are kept for reads; a write-pool
-allocation is accepted only if ``free - n >= POOL_READ_MIN``. Slots are allocated by the channel
-sequencer through its PHY adapter's port (reads) and by the DMA (program staging); they are freed
-by the DMA (after the last write response of a read sector, or on a staging failure), by the PHY
-adapter (a program codeword once it has gone to the die), by the recovery controller (a read
-codeword that is dropped or re-read) and by the die scheduler (``sd_free_*``: the staged slots of
-a program that leaves without an array operation, aborted or on an offline die).
+Only the agents that need a handshake have it: the PHY adapter and the DMA have all five; decoders
+and the encoder read and write; the combiner's ports only read; the min-sum decoder only writes.
+Pools: ``POOL_READ_MIN`` (register) slots are kept for reads; a write-pool allocation is accepted
+only if ``free - n >= POOL_READ_MIN``. Three slots (a soft read's) are kept for re-reads of live
+recovery contexts: any other allocation is accepted only if it leaves them free ("Buffer manager",
+section "Progress reserve and freedom from deadlock"). Slots are allocated by the channel sequencer
+through its PHY adapter's port (reads) and by the DMA (program staging); they are freed by the DMA
+(after the last write response of a read sector, or on a staging failure), by the PHY adapter (a
+program codeword once it has gone to the die), by the recovery controller (a read codeword that is
+dropped or re-read) and by the die scheduler (``sd_free_*``: the staged slots of a program that
+leaves without an array operation, aborted or on an offline die).
 
 Bank mapping: word ``w`` of slot ``s`` lives in bank ``(s + w) mod BUF_BANKS`` at bank address
 ``s * (WPS / BUF_BANKS) + w / BUF_BANKS``, ``WPS = BC_MAX * Z_MAX / W`` words per slot (powers of

@@ -2,20 +2,22 @@
 //
 // Keeps a shadow bit per slot (granted or free) and fails on granting a granted slot, on
 // freeing a free slot and on a free list pushed while full. Checks that an allocation is
-// accepted only when it fits its pool (all or none), that exactly n slots follow on the
-// allocator's agnt starting the cycle after acceptance, the allocate and free handshakes (valid
-// and payload held until ready, n from 1 to 8), one-hot grants and the status bound. Aging:
-// counts the allocations accepted while a request waits (for a write-pool request only
-// write-pool ones) and fails when more than AGE_LIMIT + NA - 1 pass it; while an old request
-// holds the allocation no other request of its pool (of any pool for a read-pool holder) is
-// accepted.
+// accepted only when it fits its pool and leaves the progress reserve (all or none), that
+// exactly n slots follow on the allocator's agnt starting the cycle after acceptance, the
+// allocate and free handshakes (valid and payload held until ready, n from 1 to 8, a progress
+// request in the read pool with n <= PROG_MAX), one-hot grants and the status bound. Aging:
+// counts the allocations that pass a waiting request (any for a progress request, those that
+// are not progress requests for another read request, write-pool ones for a write-pool
+// request) and fails past AGE_LIMIT + NA - 1; the holder admits only what its class allows;
+// a progress request that fits is never held back while no progress request holds or is old.
 module bnf_buf_pool_chk #(
     parameter int NA        = 9,
     parameter int NF        = 11,
     parameter int BUF_SLOTS = 128,
     parameter int NWR       = 13,
     parameter int PW        = 3,
-    parameter int AGE_LIMIT = 64
+    parameter int AGE_LIMIT = 64,
+    parameter int PROG_MAX  = 3
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -23,6 +25,7 @@ module bnf_buf_pool_chk #(
     input logic [                  NA-1:0] alloc_ready,
     input logic [                  NA-1:0] alloc_pool,
     input logic [                NA*4-1:0] alloc_n,
+    input logic [                  NA-1:0] alloc_prog,
     input logic [                  NA-1:0] agnt_valid,
     input logic [   $clog2(BUF_SLOTS)-1:0] agnt_slot,
     input logic [                  NF-1:0] free_valid,
@@ -35,7 +38,8 @@ module bnf_buf_pool_chk #(
     input logic                            pl_fl_wr_ready,
     input logic                            pl_init_done,
     input logic                            pl_hold_live,
-    input logic [                  NA-1:0] pl_hold_q
+    input logic [                  NA-1:0] pl_hold_q,
+    input logic [                  NA-1:0] pl_old
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -83,7 +87,9 @@ module bnf_buf_pool_chk #(
           int n;
           int need;
           n = int'(alloc_n[a*4+:4]);
-          need = n + (alloc_pool[a] ? int'(cfg_pool_read_min) : 0);
+          if (alloc_pool[a])
+            need = n + ((int'(cfg_pool_read_min) > PROG_MAX) ? int'(cfg_pool_read_min) : PROG_MAX);
+          else need = n + (alloc_prog[a] ? 0 : PROG_MAX);
           if (int'(pl_fl_count) < need)
             chk_fail($sformatf(
                      "%m: allocation of %0d (pool %0d) accepted with %0d free",
@@ -112,7 +118,7 @@ module bnf_buf_pool_chk #(
     assert property (@(posedge clk) disable iff (chk_off)
         alloc_valid[a] && !alloc_ready[a] |=> alloc_valid[a]
         && $stable(
-        {alloc_pool[a], alloc_n[a*4+:4]}
+        {alloc_pool[a], alloc_prog[a], alloc_n[a*4+:4]}
     ))
     else chk_fail($sformatf("%m: allocation request %0d dropped or changed before ready", a));
 
@@ -120,6 +126,13 @@ module bnf_buf_pool_chk #(
     assert property (@(posedge clk) disable iff (chk_off)
         alloc_valid[a] |-> alloc_n[a*4+:4] >= 1 && alloc_n[a*4+:4] <= 8)
     else chk_fail($sformatf("%m: allocation of %0d slots", alloc_n[a*4+:4]));
+
+    a_prog_req :
+    assert property (@(posedge clk) disable iff (chk_off)
+        alloc_valid[a] && alloc_prog[a] |-> !alloc_pool[a] && alloc_n[a*4+:4] <= PROG_MAX)
+    else
+      chk_fail($sformatf(
+               "%m: progress request %0d: pool %0d, n %0d", a, alloc_pool[a], alloc_n[a*4+:4]));
   end
 
   for (genvar f = 0; f < NF; f++) begin : g_free
@@ -144,7 +157,21 @@ module bnf_buf_pool_chk #(
       ((alloc_ready & ~alloc_valid) == '0) && ((free_ready & ~free_valid) == '0))
   else chk_fail($sformatf("%m: ready without valid"));
 
-  // Bounded passing: allocations accepted while a request waits.
+  // Bounded passing: allocations accepted while a request waits. A progress request counts
+  // every other allocation, another read request those that are not progress requests, a
+  // write-pool request the write-pool ones.
+  logic [NA-1:0] prog_rd;
+  logic [NA-1:0] counted [NA];
+  assign prog_rd = alloc_prog & ~alloc_pool;
+  always_comb begin
+    for (int a = 0; a < NA; a++) begin
+      if (alloc_pool[a]) counted[a] = alloc_ready & alloc_pool;
+      else if (prog_rd[a]) counted[a] = alloc_ready;
+      else counted[a] = alloc_ready & ~prog_rd;
+      counted[a][a] = 1'b0;
+    end
+  end
+
   int passed[NA];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,13 +180,13 @@ module bnf_buf_pool_chk #(
       for (int a = 0; a < NA; a++) begin
         if (!alloc_valid[a] || alloc_ready[a]) begin
           passed[a] <= 0;
-        end else if ((alloc_ready & ~(NA'(1) << a)) != '0 &&
-                     (!alloc_pool[a] || (alloc_ready & alloc_pool) != '0)) begin
+        end else if (counted[a] != '0) begin
           if (passed[a] + 1 > AGE_LIMIT + NA - 1)
             chk_fail($sformatf(
-                     "%m: request %0d (pool %0d, n %0d) passed by %0d allocations",
+                     "%m: request %0d (pool %0d, progress %0d, n %0d) passed by %0d allocations",
                      a,
                      alloc_pool[a],
+                     alloc_prog[a],
                      alloc_n[a*4+:4],
                      passed[a] + 1
                      ));
@@ -169,11 +196,33 @@ module bnf_buf_pool_chk #(
     end
   end
 
+  // What the live holder admits besides itself, by its class.
+  logic [NA-1:0] hold_adm;
+  assign hold_adm = ((pl_hold_q & prog_rd) != '0) ? '0 :
+      (((pl_hold_q & alloc_pool) != '0) ? ~alloc_pool : prog_rd);
+
   a_hold_excl :
   assert property (@(posedge clk) disable iff (chk_off) pl_hold_live && (alloc_ready != '0) |->
-      (alloc_ready == pl_hold_q) || ((pl_hold_q & alloc_pool) != '0
-      && (alloc_ready & alloc_pool) == '0))
+      (alloc_ready == pl_hold_q) || ((alloc_ready & ~hold_adm) == '0))
   else chk_fail($sformatf("%m: allocation %b accepted past the holder %b", alloc_ready, pl_hold_q));
+
+  // A progress request that fits is served at once unless a progress request holds or is old
+  // (then one of those goes first) or a grant sequence runs: a hold of any other request never
+  // holds it back.
+  logic prog_fits;
+  always_comb begin
+    prog_fits = 1'b0;
+    for (int a = 0; a < NA; a++) begin
+      if (alloc_valid[a] && prog_rd[a] && int'(pl_fl_count) >= int'(alloc_n[a*4+:4]))
+        prog_fits = 1'b1;
+    end
+  end
+
+  a_prog_not_blocked :
+  assert property (@(posedge clk) disable iff (chk_off) pl_init_done && (left <= 1) && prog_fits
+      && ((pl_old & prog_rd) == '0) && !(pl_hold_live && ((pl_hold_q & prog_rd) != '0)) |->
+      alloc_ready != '0)
+  else chk_fail($sformatf("%m: a fitting progress request was held back (hold %b)", pl_hold_q));
 
   a_list_room :
   assert property (@(posedge clk) disable iff (chk_off) pl_fl_wr_valid |-> pl_fl_wr_ready)
@@ -196,7 +245,8 @@ bind bnf_buf_pool bnf_buf_pool_chk #(
     .BUF_SLOTS(BUF_SLOTS),
     .NWR      (NWR),
     .PW       (PW),
-    .AGE_LIMIT(AGE_LIMIT)
+    .AGE_LIMIT(AGE_LIMIT),
+    .PROG_MAX (PROG_MAX)
 ) u_bnf_buf_pool_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -204,6 +254,7 @@ bind bnf_buf_pool bnf_buf_pool_chk #(
     .alloc_ready      (alloc_ready),
     .alloc_pool       (alloc_pool),
     .alloc_n          (alloc_n),
+    .alloc_prog       (alloc_prog),
     .agnt_valid       (agnt_valid),
     .agnt_slot        (agnt_slot),
     .free_valid       (free_valid),
@@ -216,5 +267,6 @@ bind bnf_buf_pool bnf_buf_pool_chk #(
     .pl_fl_wr_ready   (pl_fl_wr_ready),
     .pl_init_done     (pl_init_done),
     .pl_hold_live     (pl_hold_live),
-    .pl_hold_q        (pl_hold_q)
+    .pl_hold_q        (pl_hold_q),
+    .pl_old           (pl_old)
 );

@@ -46,6 +46,7 @@ module bnf_buf #(
     output wire [                            NUM_CH-1:0] cs_alloc_ready,
     input  wire [                            NUM_CH-1:0] cs_alloc_pool,
     input  wire [                          NUM_CH*4-1:0] cs_alloc_n,
+    input  wire [                            NUM_CH-1:0] cs_alloc_prog,
     output wire [                            NUM_CH-1:0] cs_agnt_valid,
     output wire [          NUM_CH*$clog2(BUF_SLOTS)-1:0] cs_agnt_slot,
     // encoder: read request, read data, write
@@ -164,6 +165,9 @@ module bnf_buf #(
   localparam integer NWR = NUM_CH + NUM_BF + 3;
   localparam integer NA = NUM_CH + 1;
   localparam integer NF = NUM_CH + 4;
+  // Largest progress allocation (a soft read's three sub-reads): the pool keeps this many slots
+  // for the re-reads of live recovery contexts.
+  localparam integer BU_PROG_MAX = 3;
   localparam integer WR_DEPTH = 4;
   localparam integer PW = $clog2(WR_DEPTH) + 1;
   localparam integer OW = $clog2(NRD);
@@ -215,6 +219,7 @@ module bnf_buf #(
   wire [        NA-1:0] bu_al_valid;
   wire [        NA-1:0] bu_al_ready;
   wire [        NA-1:0] bu_al_pool;
+  wire [        NA-1:0] bu_al_prog;
   wire [      NA*4-1:0] bu_al_n;
   wire [        NA-1:0] bu_ag_valid;
   wire [    SLOT_W-1:0] bu_ag_slot;
@@ -448,6 +453,7 @@ module bnf_buf #(
   assign bu_al_valid = {dh_alloc_valid, cs_alloc_valid};
   assign bu_al_pool  = {dh_alloc_pool, cs_alloc_pool};
   assign bu_al_n     = {dh_alloc_n, cs_alloc_n};
+  assign bu_al_prog  = {1'b0, cs_alloc_prog};
   assign bu_fr_valid = {sd_free_valid, rc_free_valid, ds_free_valid, dh_free_valid, ph_free_valid};
   assign bu_fr_slot  = {sd_free_slot, rc_free_slot, ds_free_slot, dh_free_slot, ph_free_slot};
 
@@ -456,7 +462,8 @@ module bnf_buf #(
       .NF       (NF),
       .BUF_SLOTS(BUF_SLOTS),
       .NWR      (NWR),
-      .PW       (PW)
+      .PW       (PW),
+      .PROG_MAX (BU_PROG_MAX)
   ) u_pool (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -464,6 +471,7 @@ module bnf_buf #(
       .alloc_ready      (bu_al_ready),
       .alloc_pool       (bu_al_pool),
       .alloc_n          (bu_al_n),
+      .alloc_prog       (bu_al_prog),
       .agnt_valid       (bu_ag_valid),
       .agnt_slot        (bu_ag_slot),
       .free_valid       (bu_fr_valid),

@@ -1,15 +1,16 @@
 // bnf_buf_pool: slot credits of the codeword buffer (free list, two pools).
 //
 // Function: a free list (bnf_fifo_sync of BUF_SLOTS entries) filled with every slot after reset,
-//   one per cycle. Allocation: a request (pool, n) fits when free >= n (read pool) or
-//   free >= n + cfg_pool_read_min (write pool); fitting requests are arbitrated round robin and
-//   the winner is accepted when no grant sequence runs. Its n slots are popped in the
-//   acceptance cycle and the n - 1 cycles after it, each shown on agnt one cycle after its pop,
-//   so the first slot comes the cycle after acceptance (all or none).
-// Aging: a request that has waited AGE_LIMIT cycles is old; one old request at a time (round
-//   robin over the old ones, read pool first) holds the allocation: only it may be accepted (a
-//   write-pool holder holds back only writes), so smaller requests cannot keep passing it. At
-//   most AGE_LIMIT + NA - 1 allocations (of a write request: write allocations) pass a request.
+//   one per cycle. A progress request (alloc_prog: a re-read or soft read of a live recovery
+//   context, read pool, n <= PROG_MAX) fits when free >= n; any other request leaves PROG_MAX
+//   slots: free >= n + PROG_MAX (read pool), free >= n + max(cfg_pool_read_min, PROG_MAX)
+//   (write pool). Fitting requests are arbitrated round robin and the winner is accepted when
+//   no grant sequence runs; its n slots are popped in the acceptance cycle and the n - 1 cycles
+//   after it, each shown on agnt the cycle after its pop (all or none).
+// Aging: a request that has waited AGE_LIMIT cycles is old; one old request at a time holds
+//   (round robin; progress, then other read, then write requests first). A progress holder
+//   admits only itself, another read holder itself and progress requests, a write holder every
+//   read request. Other requests pass a request at most AGE_LIMIT + NA - 1 times.
 // Free: the free ports are arbitrated round robin into a one-entry free stage, which waits for
 //   its write barrier (every write queued when it entered has been granted) before the slot
 //   enters the free list, so a re-allocated slot never receives a stale write.
@@ -22,7 +23,8 @@ module bnf_buf_pool #(
     parameter integer BUF_SLOTS = 128,
     parameter integer NWR       = 13,
     parameter integer PW        = 3,
-    parameter integer AGE_LIMIT = 64
+    parameter integer AGE_LIMIT = 64,
+    parameter integer PROG_MAX  = 3
 ) (
     // clock and reset
     input  wire                            clk,
@@ -32,6 +34,7 @@ module bnf_buf_pool #(
     output wire [                  NA-1:0] alloc_ready,
     input  wire [                  NA-1:0] alloc_pool,
     input  wire [                NA*4-1:0] alloc_n,
+    input  wire [                  NA-1:0] alloc_prog,
     output wire [                  NA-1:0] agnt_valid,
     output wire [   $clog2(BUF_SLOTS)-1:0] agnt_slot,
     // free ports
@@ -52,10 +55,15 @@ module bnf_buf_pool #(
   localparam [CW-1:0] CNT_ONE = 1;
   localparam [3:0] N_ONE = 4'd1;
   localparam [3:0] N_ZERO = 4'd0;
+  localparam integer N_MAX = 8;
+  localparam [FW-1:0] PROG_RES = PROG_MAX[FW-1:0];
   `BNF_ELAB_CHECK(g_chk_na, NA >= 2)
   `BNF_ELAB_CHECK(g_chk_nf, NF >= 2)
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 8 && (1 << SW) == BUF_SLOTS && BUF_SLOTS <= 256)
   `BNF_ELAB_CHECK(g_chk_age, AGE_LIMIT >= 1 && AGE_LIMIT <= 255)
+  // The reserve must cover the largest progress request and still let the largest other
+  // request (8 slots) fit once every slot outside the reserve is free.
+  `BNF_ELAB_CHECK(g_chk_prog, PROG_MAX >= 1 && PROG_MAX <= 8 && BUF_SLOTS >= PROG_MAX + N_MAX)
   localparam integer AW = 8;
   localparam [AW-1:0] AGE_OLD = AGE_LIMIT[AW-1:0];
   localparam [AW-1:0] AGE_ONE = 1;
@@ -79,6 +87,11 @@ module bnf_buf_pool #(
   reg  [        NA-1:0] pl_hold_q;
   wire                  pl_hold_live;
   wire                  pl_hold_wr;
+  wire                  pl_hold_pg;
+  wire                  pl_hold_yield;
+  wire [        NA-1:0] pl_hold_adm;
+  wire [        NA-1:0] pl_pick_adm;
+  wire                  pl_old_pg;
   wire                  pl_old_rd;
   wire                  pl_old_any;
   wire [        NA-1:0] pl_old_req;
@@ -88,6 +101,10 @@ module bnf_buf_pool #(
   wire                  pl_hold_pick;
   wire                  pl_hold_done;
   // Allocation
+  wire [        NA-1:0] pl_prog;
+  wire [        FW-1:0] pl_cfg_min;
+  wire [        FW-1:0] pl_keep_wr;
+  reg  [     NA*FW-1:0] pl_keep;
   reg  [        NA-1:0] pl_fit_raw;
   wire [        NA-1:0] pl_fit;
   wire [        NA-1:0] pl_al_gnt;
@@ -145,28 +162,43 @@ module bnf_buf_pool #(
 
   // ---------------------------------------------------------------- allocation
   // Fit check per allocator against the registered occupancy (nobody else pops the list while
-  // a grant sequence runs, and no sequence runs at acceptance).
+  // a grant sequence runs, and no sequence runs at acceptance). A request that is not a
+  // progress request leaves PROG_MAX slots (the progress reserve), a write-pool request at
+  // least the read minimum.
+  assign pl_prog    = alloc_prog & ~alloc_pool;
+  assign pl_cfg_min = {{(FW - 8) {1'b0}}, cfg_pool_read_min};
+  assign pl_keep_wr = (pl_cfg_min > PROG_RES) ? pl_cfg_min : PROG_RES;
+
   integer a;
   always @* begin
     for (a = 0; a < NA; a = a + 1) begin
+      pl_keep[a*FW+:FW] = alloc_pool[a] ? pl_keep_wr : (pl_prog[a] ? {FW{1'b0}} : PROG_RES);
       pl_fit_raw[a] = alloc_valid[a]
           && ({{(FW - CW) {1'b0}}, pl_fl_count} >= ({{(FW - 4) {1'b0}}, alloc_n[a*4+:4]}
-          + (alloc_pool[a] ? {{(FW - 8) {1'b0}}, cfg_pool_read_min} : {FW{1'b0}})));
+          + pl_keep[a*FW+:FW]));
     end
   end
 
-  // While an old request holds the allocation, only it takes part. A write-pool holder holds
-  // back only write-pool requests (reads go first, and the read minimum keeps writes from
-  // taking their slots) and yields to an old read-pool request. In the cycle a holder is picked
-  // nothing is accepted (nothing of the old request's pool), so the pick does not depend on
+  // Hold classes, highest first: progress, other read, write. A holder yields to an old
+  // request of a higher class. A progress holder admits only itself; another read holder
+  // admits itself and progress requests (a progress request is never held back by a request
+  // that is not one); a write holder admits itself and every read request (reads go first,
+  // and the read minimum keeps writes from taking their slots). In the cycle a holder is
+  // picked no request of its class or a lower one is accepted, so the pick does not depend on
   // this cycle's acceptance.
+  assign pl_hold_pg = |(pl_hold_q & pl_prog);
   assign pl_hold_wr = |(pl_hold_q & alloc_pool);
+  assign pl_old_pg = |(pl_old & pl_prog);
   assign pl_old_rd = |(pl_old & ~alloc_pool);
   assign pl_old_any = |pl_old;
-  assign pl_old_req = pl_old_rd ? (pl_old & ~alloc_pool) : pl_old;
-  assign pl_hold_live = pl_hold_v_q && (|(alloc_valid & pl_hold_q)) && !(pl_hold_wr && pl_old_rd);
-  assign pl_fit_mask  = pl_hold_live ? (pl_hold_q | (pl_hold_wr ? ~alloc_pool : {NA{1'b0}}))
-      : (pl_old_rd ? {NA{1'b0}} : (pl_old_any ? ~alloc_pool : {NA{1'b1}}));
+  assign pl_old_req    = pl_old_pg ? (pl_old & pl_prog) : (pl_old_rd ? (pl_old & ~alloc_pool)
+      : pl_old);
+  assign pl_hold_yield = pl_hold_wr ? pl_old_rd : (!pl_hold_pg && pl_old_pg);
+  assign pl_hold_live = pl_hold_v_q && (|(alloc_valid & pl_hold_q)) && !pl_hold_yield;
+  assign pl_hold_adm = pl_hold_pg ? {NA{1'b0}} : (pl_hold_wr ? ~alloc_pool : pl_prog);
+  assign pl_pick_adm = pl_old_pg ? {NA{1'b0}} : (pl_old_rd ? pl_prog : ~alloc_pool);
+  assign pl_fit_mask   = pl_hold_live ? (pl_hold_q | pl_hold_adm)
+      : (pl_old_any ? pl_pick_adm : {NA{1'b1}});
   assign pl_fit = pl_fit_raw & pl_fit_mask;
 
   // ---------------------------------------------------------------- aging

@@ -90,6 +90,7 @@ module bnf_chseq #(
     input  wire                                                     cs_alloc_ready,
     output wire                                                     cs_alloc_pool,
     output wire [                                              3:0] cs_alloc_n,
+    output wire                                                     cs_alloc_prog,
     input  wire                                                     cs_agnt_valid,
     input  wire [                            $clog2(BUF_SLOTS)-1:0] cs_agnt_slot,
     // code-table broadcast
@@ -346,6 +347,7 @@ module bnf_chseq #(
   reg al_vld_q;
   reg [EW-1:0] al_eng_q;
   reg [3:0] al_n_q;
+  reg al_prog_q;
   reg [3:0] al_left_q;
   wire [NENG-1:0] fr_gnt;
   wire [EW-1:0] fr_gnt_idx;
@@ -971,12 +973,14 @@ module bnf_chseq #(
       al_vld_q  <= 1'b0;
       al_eng_q  <= {EW{1'b0}};
       al_n_q    <= 4'd0;
+      al_prog_q <= 1'b0;
       al_left_q <= 4'd0;
     end else begin
       if (al_load) begin
         al_vld_q <= 1'b1;
         al_eng_q <= al_gnt_idx;
-        al_n_q   <= e_al_n[4*al_gnt_idx+:4];
+        al_n_q <= e_al_n[4*al_gnt_idx+:4];
+        al_prog_q <= e_rctx_vld[al_gnt_idx];
       end else if (al_vld_q && cs_alloc_ready) begin
         al_vld_q <= 1'b0;
       end
@@ -998,6 +1002,8 @@ module bnf_chseq #(
   assign cs_alloc_valid = al_vld_q;
   assign cs_alloc_pool  = 1'b0;
   assign cs_alloc_n     = al_n_q;
+  // a re-read of a live recovery context: the buffer's progress reserve serves it
+  assign cs_alloc_prog  = al_prog_q;
 
   // ================================================================ slot release
   assign fr_load        = !fr_vld_q && (|e_fr_req);

@@ -471,6 +471,7 @@ module bnf_top #(
   wire [            NUM_CH-1:0] cs_alloc_ready;
   wire [            NUM_CH-1:0] cs_alloc_pool;
   wire [          NUM_CH*4-1:0] cs_alloc_n;
+  wire [            NUM_CH-1:0] cs_alloc_prog;
   wire [            NUM_CH-1:0] cs_agnt_valid;
   wire [     NUM_CH*SLOT_W-1:0] cs_agnt_slot;
 
@@ -1161,6 +1162,7 @@ module bnf_top #(
           .cs_alloc_ready      (cs_alloc_ready[c]),
           .cs_alloc_pool       (cs_alloc_pool[c]),
           .cs_alloc_n          (cs_alloc_n[c*4+:4]),
+          .cs_alloc_prog       (cs_alloc_prog[c]),
           .cs_agnt_valid       (cs_agnt_valid[c]),
           .cs_agnt_slot        (cs_agnt_slot[c*SLOT_W+:SLOT_W]),
           .ctab_wr_valid       (ctab_wr_valid),
@@ -1307,6 +1309,7 @@ module bnf_top #(
       .cs_alloc_ready   (cs_alloc_ready),
       .cs_alloc_pool    (cs_alloc_pool),
       .cs_alloc_n       (cs_alloc_n),
+      .cs_alloc_prog    (cs_alloc_prog),
       .cs_agnt_valid    (cs_agnt_valid),
       .cs_agnt_slot     (cs_agnt_slot),
       .enc_rreq_valid   (enc_rreq_valid),

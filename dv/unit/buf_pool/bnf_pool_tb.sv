@@ -1,6 +1,7 @@
 // Unit testbench of the slot-credit pool bnf_buf_pool: three allocators, two free ports, 16
-// slots, no pending writes (the free barrier clears at once), AGE_LIMIT 16; the pool's bound
-// checker is bound. The test is bnf_pool_test.
+// slots, no pending writes (the free barrier clears at once), AGE_LIMIT 16, a progress reserve
+// of 3; the pool's bound checker is bound. +test=deadlock runs bnf_pool_test_deadlock, else
+// bnf_pool_test runs.
 module bnf_pool_tb;
   localparam int NA = 3;
   localparam int NF = 2;
@@ -8,6 +9,7 @@ module bnf_pool_tb;
   localparam int NWR = 2;
   localparam int PW = 3;
   localparam int AGE_LIMIT = 16;
+  localparam int PROG_MAX = 3;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -26,7 +28,8 @@ module bnf_pool_tb;
       .BUF_SLOTS(BUF_SLOTS),
       .NWR      (NWR),
       .PW       (PW),
-      .AGE_LIMIT(AGE_LIMIT)
+      .AGE_LIMIT(AGE_LIMIT),
+      .PROG_MAX (PROG_MAX)
   ) u_dut (
       .clk              (clk),
       .rst_n            (vif.rst_n),
@@ -34,6 +37,7 @@ module bnf_pool_tb;
       .alloc_ready      (vif.alloc_ready),
       .alloc_pool       (vif.alloc_pool),
       .alloc_n          (vif.alloc_n),
+      .alloc_prog       (vif.alloc_prog),
       .agnt_valid       (vif.agnt_valid),
       .agnt_slot        (vif.agnt_slot),
       .free_valid       (vif.free_valid),
@@ -46,8 +50,16 @@ module bnf_pool_tb;
   );
 
   initial begin : main
-    bnf_pool_test t;
-    t = new(vif, AGE_LIMIT);
-    t.run();
+    string name;
+    if (!$value$plusargs("test=%s", name)) name = "aging";
+    if (name == "deadlock") begin
+      bnf_pool_test_deadlock t;
+      t = new(vif, AGE_LIMIT, PROG_MAX);
+      t.run();
+    end else begin
+      bnf_pool_test t;
+      t = new(vif, AGE_LIMIT);
+      t.run();
+    end
   end
 endmodule

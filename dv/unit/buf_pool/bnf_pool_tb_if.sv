@@ -11,6 +11,7 @@ interface bnf_pool_tb_if #(
   logic [                  NA-1:0] alloc_ready;
   logic [                  NA-1:0] alloc_pool;
   logic [                NA*4-1:0] alloc_n;
+  logic [                  NA-1:0] alloc_prog;
   logic [                  NA-1:0] agnt_valid;
   logic [   $clog2(BUF_SLOTS)-1:0] agnt_slot;
   logic [                  NF-1:0] free_valid;

@@ -5,8 +5,8 @@
 // on a random free port. Phase 1 runs everything in the read pool; phase 2 puts allocator 0 and
 // allocator 1 in the write pool (read minimum 2) and allocator 2 in the read pool. Checks, from
 // the specification's rules only (reads go first: a write-pool request is aged against the
-// write pool only, so allocator 2's reads come with gaps in phase 2): every accepted allocation gets exactly its n slots on its own
-// grant output, one per cycle from the next cycle, no slot is granted twice or freed while
+// write pool only, so allocator 2's reads come with gaps in phase 2): every accepted allocation
+// gets exactly its n slots on its own grant output, one per cycle from the next cycle, no slot is granted twice or freed while
 // free; a request is passed by at most AGE_LIMIT + NA - 1 allocations (a write-pool request by
 // write-pool allocations); the large request is served at least 20 times per phase; every slot
 // is free again at the end. MEASURE lines give the large request's longest wait.
@@ -76,6 +76,7 @@ class bnf_pool_test;
     for (int a = 0; a < NA; a++) begin
       vif.alloc_valid[a]  = req_on[a];
       vif.alloc_pool[a]   = req_pool[a];
+      vif.alloc_prog[a]   = 1'b0;
       vif.alloc_n[a*4+:4] = 4'(req_on[a] ? req_n[a] : 1);
     end
     for (int f = 0; f < NF; f++) begin

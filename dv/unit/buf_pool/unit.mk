@@ -1,5 +1,6 @@
-# Slot-credit pool unit test: aging of allocation requests (a large request among small ones
-# that keep fitting), with the pool's bound checker (boot-2ch sized pool, one build).
+# Slot-credit pool unit tests: aging of allocation requests (a large request among small ones
+# that keep fitting) and the hold against re-reads of waiting recovery contexts (+test=deadlock),
+# with the pool's bound checker (boot-2ch sized pool, one build).
 UNIT_TESTS += buf_pool
 
 BUF_POOL_DIR = $(BUILD)/unit/buf_pool
@@ -13,9 +14,9 @@ test-buf_pool:
 	  dv/checkers/bnf_buf_pool_chk.sv -F dv/unit/buf_pool/tb.f \
 	  > $(BUF_POOL_DIR)/build.log 2>&1 || { cat $(BUF_POOL_DIR)/build.log; \
 	  echo "TEST FAILED: buf_pool: build failed"; exit 1; }
-	@fail=0; for seed in 1 2; do \
-	  $(BUF_POOL_DIR)/Vbnf_pool_tb $(RUN_FLAGS) +verilator+seed+$$seed \
-	    +verilator+error+limit+100 > $(BUF_POOL_DIR)/run_$$seed.log 2>&1 || fail=1; \
-	  grep -E '^(TEST|MEASURE)' $(BUF_POOL_DIR)/run_$$seed.log || \
-	    { echo "TEST FAILED: buf_pool seed $$seed: no result line"; fail=1; }; \
-	done; exit $$fail
+	@fail=0; for t in aging deadlock; do for seed in 1 2; do \
+	  $(BUF_POOL_DIR)/Vbnf_pool_tb $(RUN_FLAGS) +verilator+seed+$$seed +test=$$t \
+	    +verilator+error+limit+100 > $(BUF_POOL_DIR)/run_$${t}_$$seed.log 2>&1 || fail=1; \
+	  grep -E '^(TEST|MEASURE)' $(BUF_POOL_DIR)/run_$${t}_$$seed.log || \
+	    { echo "TEST FAILED: buf_pool $$t seed $$seed: no result line"; fail=1; }; \
+	done; done; exit $$fail

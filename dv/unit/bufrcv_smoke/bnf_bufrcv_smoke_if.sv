@@ -38,6 +38,7 @@ interface bnf_bufrcv_smoke_if;
   logic [       NUM_CH-1:0] cs_alloc_ready;
   logic [       NUM_CH-1:0] cs_alloc_pool;
   logic [     NUM_CH*4-1:0] cs_alloc_n;
+  logic [       NUM_CH-1:0] cs_alloc_prog;
   logic [       NUM_CH-1:0] cs_agnt_valid;
   logic [NUM_CH*SLOT_W-1:0] cs_agnt_slot;
   logic [       NUM_CH-1:0] ph_cw_valid;

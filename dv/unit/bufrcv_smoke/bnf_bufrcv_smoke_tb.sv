@@ -102,6 +102,7 @@ module bnf_bufrcv_smoke_tb;
       .cs_alloc_ready   (vif.cs_alloc_ready),
       .cs_alloc_pool    (vif.cs_alloc_pool),
       .cs_alloc_n       (vif.cs_alloc_n),
+      .cs_alloc_prog    (vif.cs_alloc_prog),
       .cs_agnt_valid    (vif.cs_agnt_valid),
       .cs_agnt_slot     (vif.cs_agnt_slot),
       .enc_rreq_valid   (vif.enc_rreq_valid),

@@ -75,6 +75,7 @@ class bnf_sm_phy extends bnf_sm_agent;
         st.vif.cs_alloc_valid[ch]  = 1'b1;
         st.vif.cs_alloc_pool[ch]   = 1'b0;
         st.vif.cs_alloc_n[ch*4+:4] = 4'(job.reads.size());
+        st.vif.cs_alloc_prog[ch]   = job.rctx_vld;
       end
       P_WRITE: begin
         if (wr_shown || chance(100 - gap_pct)) begin
