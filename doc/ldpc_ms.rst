@@ -224,6 +224,10 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
   counters restart. A job whose code was not usable at acceptance (rejected, section "Code-table
   checks") goes ``LOAD -> RES`` instead, with ``ok = 0`` and ``iter = 0``: its LLR stream is
   taken as usual (the combiner must finish its job), nothing is decoded or written.
+- ``IDLE -> RES``: a job on a code whose table entry was never loaded (``n_b = 0``, the state
+  after reset) takes no LLR stream (the loader is not started) and ends at once with ``ok = 0``
+  and ``iter = 0``; nothing is written. The combiner must stream nothing for such a job; it
+  does not check for a code not loaded yet (section "Not implemented"). Test ``ms_unloaded``.
 - Abort: each context registers the bit of ``ms_abort_map`` that its job's context selects (a
   ``BUF_SLOTS``:1 select and a flop). A job whose bit is set ends at its next boundary: at the
   end of its load (``LOAD -> RES``, ``iter = 0``; the LLR stream is still taken in full), or at
@@ -488,7 +492,9 @@ Not implemented
 Codes whose layer holds one block column twice, or whose iteration has four pairs or fewer, are
 not supported: the code-table copy rejects them (section "Code-table checks") and jobs on them
 end with ``ok = 0`` without a decode. A job for a code whose header was never written (``n_b =
-0``) is outside the specification (the checker reports it).
+0``) ends at once with ``ok = 0`` (section "Codeword contexts"); the combiner
+(``bnf_ldpc_soft``) does not yet skip such a job's stream, so in the block the pair would still
+stall the combiner.
 
 An abort does not cut a load or an iteration short: the job ends at the end of its load or at
 its next iteration decision.

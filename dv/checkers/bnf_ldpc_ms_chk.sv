@@ -1,8 +1,8 @@
 // bnf_ldpc_ms_chk: bound checker of bnf_ldpc_ms (port protocol and cross-unit rules).
 //
 // Checks the valid/ready rules on every port (source holds valid and payload until ready), no
-// unknown control output after reset, that a job names a code whose header is written (usable
-// or rejected by the code-table copy), that sc_llr_last marks exactly column N_b - 1 of the
+// unknown control output after reset, that a job names a resident code and takes no LLR stream
+// when the code's header was never written, that sc_llr_last marks exactly column N_b - 1 of the
 // load, that ms_code_busy covers the code of every context in use,
 // that a context leaves DRAIN with none of its pending-write bits set, that the edge counters
 // keep used <= offered, and that a failed decode writes nothing (no write-back while no context
@@ -130,9 +130,14 @@ module bnf_ldpc_ms_chk #(
 
   a_job_code :
   assert property (@(posedge clk) disable iff (chk_off)
-      ms_job_valid && ms_job_ready |-> (int'(ms_job_code) < NUM_CODES) &&
-      hd_usable[int'(ms_job_code)%NUM_CODES])
-  else chk_fail($sformatf("%m: job for code %0d, which is not loaded", ms_job_code));
+      ms_job_valid && ms_job_ready |-> (int'(ms_job_code) < NUM_CODES))
+  else chk_fail($sformatf("%m: job for code %0d, beyond the resident codes", ms_job_code));
+
+  // A job on a code whose header was never written takes no LLR stream.
+  a_job_unloaded :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ms_job_valid && ms_job_ready && !hd_usable[int'(ms_job_code)%NUM_CODES] |=> !ld_act)
+  else chk_fail($sformatf("%m: a load started for code %0d, which is not loaded", ms_job_code));
 
   // The LLR stream: last on column N_b - 1 only, and no beat while no load is running.
   a_llr_last :

@@ -11,7 +11,8 @@
 //   decided). After the decision the context is squashed (no bank writes) and leaves DRAIN when
 //   every layer it started has passed W3. The write-back engine serves one context at a time.
 //   A job for a code that is not usable (rejected by the code table) is loaded (its LLR stream
-//   is taken) and then goes from LOAD to RES with ok = 0, iter = 0, without decoding. Abort
+//   is taken) and then goes from LOAD to RES with ok = 0, iter = 0, without decoding; a job for
+//   a code never loaded (n_b = 0) takes no LLR stream and goes from IDLE to RES at once. Abort
 //   (ab_map[ctx], a level) ends a job at its next boundary: the end of its load (LOAD -> RES,
 //   iter = 0) or an iteration decision (DEC -> DRAIN, no write-back); the result then carries
 //   ms_res_abort with ok = 0.
@@ -150,6 +151,7 @@ module bnf_ldpc_ms_ctx #(
   wire              cx_job_sel;
   wire [ CODEW-1:0] cx_jcode;
   wire [      11:0] cx_j_n_row;
+  wire              cx_j_empty;
 
   assign cx_idle      = {cx_st_q[1] == ST_IDLE, cx_st_q[0] == ST_IDLE};
   assign cx_loading   = (cx_st_q[0] == ST_LOAD) || (cx_st_q[1] == ST_LOAD);
@@ -164,7 +166,9 @@ module bnf_ldpc_ms_ctx #(
   wire cx_unused;
   assign cx_unused  = ^{f_iter[5:1], cx_j_n_row, ms_job_code};
 
-  assign ld_go      = cx_job_fire;
+  // A code whose header was never written has n_b = 0: there is no LLR stream to take.
+  assign cx_j_empty = (hd_n_b[cx_jcode*10+:10] == 10'd0);
+  assign ld_go      = cx_job_fire && !cx_j_empty;
   assign ld_go_ctx  = cx_job_sel;
   assign ld_go_soft = ms_job_soft;
   assign ld_go_n_b  = hd_n_b[cx_jcode*10+:10];
@@ -268,7 +272,7 @@ module bnf_ldpc_ms_ctx #(
           cx_st_q[c] <= ST_IDLE;
         end else begin
           case (cx_st_q[c])
-            ST_IDLE: if (cx_take) cx_st_q[c] <= ST_LOAD;
+            ST_IDLE: if (cx_take) cx_st_q[c] <= cx_j_empty ? ST_RES : ST_LOAD;
             ST_LOAD: if (cx_loaded) cx_st_q[c] <= cx_skip ? ST_RES : ST_DEC;
             ST_DEC: if (cx_decide && (cx_success || cx_limit || cx_ab_q[c])) cx_st_q[c] <= ST_DRAIN;
             ST_DRAIN: begin
@@ -343,7 +347,9 @@ module bnf_ldpc_ms_ctx #(
           cx_rab_q[c]  <= 1'b0;
           cx_iter_q[c] <= {ITW{1'b0}};
         end else if (cx_take) begin
-          cx_rab_q[c] <= 1'b0;
+          cx_ok_q[c]   <= 1'b0;
+          cx_rab_q[c]  <= 1'b0;
+          cx_iter_q[c] <= {ITW{1'b0}};
         end else if (cx_loaded && cx_skip) begin
           cx_ok_q[c]   <= 1'b0;
           cx_rab_q[c]  <= cx_ab_q[c];

@@ -1,8 +1,8 @@
 // Unit testbench top of the layered min-sum decoder bnf_ldpc_ms, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: ms_hard, ms_soft,
 // ms_shared_column_early_term, ms_first_iter_and_limit, ms_back_to_back, ms_edge_rate, ms_reset,
-// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort. Expected values come from the
-// reference model (dv/model, DPI-C).
+// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort, ms_unloaded. Expected values come
+// from the reference model (dv/model, DPI-C).
 module bnf_ldpc_ms_tb;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_ms_tb_pkg::*;
@@ -143,6 +143,7 @@ module bnf_ldpc_ms_tb;
     bnf_ms_test_stress t_stress;
     bnf_ms_test_reject t_reject;
     bnf_ms_test_abort t_abort;
+    bnf_ms_test_unloaded t_unloaded;
     // power-up: the reset is asserted with an edge before the first clock edge, so that every
     // asynchronously reset flop (the checkers' included) leaves its random initial state
     ctl.rst_n = 1'b1;
@@ -197,6 +198,10 @@ module bnf_ldpc_ms_tb;
       "ms_reject": begin
         t_reject = new(ctl, ctab, bufp, job, res, llr);
         t = t_reject;
+      end
+      "ms_unloaded": begin
+        t_unloaded = new(ctl, ctab, bufp, job, res, llr);
+        t = t_unloaded;
       end
       default: begin
         $display("TEST FAILED: %s: no such test", test_name);

@@ -36,4 +36,5 @@ package bnf_ms_tb_pkg;
   `include "bnf_ms_test_stress.sv"
   `include "bnf_ms_test_reject.sv"
   `include "bnf_ms_test_abort.sv"
+  `include "bnf_ms_test_unloaded.sv"
 endpackage

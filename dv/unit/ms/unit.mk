@@ -8,7 +8,7 @@ UNIT_TESTS += ms
 MS_TESTS_BOTH := ms_hard:1 ms_soft:1 ms_shared_column_early_term:1 \
                  ms_first_iter_and_limit:1 ms_back_to_back:1 ms_reset:1 \
                  ms_settings:1 ms_ctab_busy:1 ms_stress:1 ms_reject:1 \
-                 ms_abort:1 ms_abort:2
+                 ms_abort:1 ms_abort:2 ms_unloaded:1
 MS_TESTS_enterprise := $(MS_TESTS_BOTH) ms_edge_rate:1
 MS_TESTS_boot := $(MS_TESTS_BOTH)
 MS_CHK   := $(CODEC_TB_CHK) $(wildcard dv/checkers/bnf_ldpc_ms*_chk.sv)
