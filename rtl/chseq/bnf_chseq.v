@@ -93,6 +93,7 @@ module bnf_chseq #(
     input  wire                                                     cs_alloc_ready,
     output wire                                                     cs_alloc_pool,
     output wire [                                              3:0] cs_alloc_n,
+    output wire                                                     cs_alloc_prog,
     input  wire                                                     cs_agnt_valid,
     input  wire [                            $clog2(BUF_SLOTS)-1:0] cs_agnt_slot,
     // code-table broadcast
@@ -697,6 +698,7 @@ module bnf_chseq #(
       .rst_n         (rst_n),
       .e_al_req      (e_al_req),
       .e_al_n        (e_al_n),
+      .e_al_prog     (e_rctx_vld),
       .e_al_acc      (e_al_acc),
       .e_agnt        (e_agnt),
       .e_fr_req      (e_fr_req),
@@ -706,6 +708,7 @@ module bnf_chseq #(
       .cs_alloc_ready(cs_alloc_ready),
       .cs_alloc_pool (cs_alloc_pool),
       .cs_alloc_n    (cs_alloc_n),
+      .cs_alloc_prog (cs_alloc_prog),
       .cs_agnt_valid (cs_agnt_valid),
       .cs_free_valid (cs_free_valid),
       .cs_free_ready (cs_free_ready),

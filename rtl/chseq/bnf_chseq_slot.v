@@ -22,6 +22,7 @@ module bnf_chseq_slot #(
     // engine reservations
     input  wire [                  NENG-1:0] e_al_req,
     input  wire [                4*NENG-1:0] e_al_n,
+    input  wire [                  NENG-1:0] e_al_prog,
     output wire [                  NENG-1:0] e_al_acc,
     output wire [                  NENG-1:0] e_agnt,
     // engine releases
@@ -33,6 +34,7 @@ module bnf_chseq_slot #(
     input  wire                              cs_alloc_ready,
     output wire                              cs_alloc_pool,
     output wire [                       3:0] cs_alloc_n,
+    output wire                              cs_alloc_prog,
     input  wire                              cs_agnt_valid,
     // return of reserved slots that will not be filled
     output wire                              cs_free_valid,
@@ -52,6 +54,7 @@ module bnf_chseq_slot #(
   reg               al_vld_q;
   reg  [    EW-1:0] al_eng_q;
   reg  [       3:0] al_n_q;
+  reg               al_prog_q;  // a re-read of a live recovery context (progress request)
   reg  [       3:0] al_left_q;  // grants still to come for the accepted reservation
   wire [  NENG-1:0] fr_gnt;
   wire [    EW-1:0] fr_gnt_idx;
@@ -81,11 +84,13 @@ module bnf_chseq_slot #(
     if (!rst_n) begin
       al_vld_q <= 1'b0;
       al_eng_q <= {EW{1'b0}};
-      al_n_q   <= 4'd0;
+      al_n_q <= 4'd0;
+      al_prog_q <= 1'b0;
     end else if (al_load) begin
       al_vld_q <= 1'b1;
       al_eng_q <= al_gnt_idx;
-      al_n_q   <= e_al_n[4*al_gnt_idx+:4];
+      al_n_q <= e_al_n[4*al_gnt_idx+:4];
+      al_prog_q <= e_al_prog[al_gnt_idx];
     end else if (al_vld_q && cs_alloc_ready) begin
       al_vld_q <= 1'b0;
     end
@@ -111,6 +116,8 @@ module bnf_chseq_slot #(
 
   assign cs_alloc_valid = al_vld_q;
   assign cs_alloc_pool  = 1'b0;
+  // a re-read of a live recovery context: the buffer's progress reserve serves it
+  assign cs_alloc_prog  = al_prog_q;
   assign cs_alloc_n     = al_n_q;
 
   // ================================================================ slot release

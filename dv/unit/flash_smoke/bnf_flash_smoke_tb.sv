@@ -230,6 +230,7 @@ module bnf_flash_smoke_tb;
       .cs_alloc_ready      (buf_if.alloc_ready),
       .cs_alloc_pool       (buf_if.alloc_pool),
       .cs_alloc_n          (buf_if.alloc_n),
+      .cs_alloc_prog       (),
       .cs_agnt_valid       (buf_if.agnt_valid),
       .cs_agnt_slot        (buf_if.agnt_slot),
       .ctab_wr_valid       (ctab_wr_valid),
