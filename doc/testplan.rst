@@ -198,6 +198,18 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
        host memory as the model predicts and the CRC-mismatch bit in its error-log record;
        the decode counters
+   * - ``ctab_reject`` (41)
+     - three code images that the min-sum decoder's code-table copy must reject (page "Layered
+       min-sum decoder", "Code-table checks"), each made from the last code's image in the
+       test cases: a layer's valid entry given the block column of an earlier valid entry of
+       its layer and lane, header word 2 with four pairs per iteration, a block column at
+       ``BC_MAX``; each loaded through CTAB_SEL and CTAB_DATA into the last code, which carries
+       no other traffic: CTAB_STATUS must show that code rejected and no other, every code
+       loaded, none busy; a program and a read on each other code; the good image loaded
+       again: the reject flag clear; then a program and a read on every code. Bit-flip
+       iteration limit 1 and 24 errors in every codeword region, so the min-sum decoder
+       corrects codewords of every code (counted from the model's predictions); per-codeword
+       checks on
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets
@@ -352,6 +364,20 @@ read channel in ``bnf_test_suspend_base``) and from the completion entry's write
        three soft reads (eight array reads at the retry and soft offsets) and the read-offset
        set-features all while the erase is suspended; then one resume and the erase's one end
        and successful completion; status, decode summary and data checked by the scoreboard
+   * - ``die_susp_regs`` (40)
+     - the suspend counters and the die state over APB (page "Registers", DIE_SUSP and
+       DIE_STATE), default SUSP_LIMIT, two codewords per page, long programs and erases: on each
+       of four dies (every die at boot-2ch) a program or an erase and a read of the die, the
+       die model's read time long enough that the read served while suspended keeps the die
+       busy (no resume, rule S4); then DIE_STATE of that die must read the read in the active
+       engine (``[0]``, kind ``OPK_READ``) and the suspended program or erase in the other
+       (``[5]``, ``[9:6]``), no resume pending, online, and every other die 0; programs on
+       eight dies (four at boot-2ch) at once, two reads each, one held suspend per die;
+       DIE_SUSP of every die after each round against the die model's records (``[15:0]``
+       suspend commands that brought the die to the suspended state, ``[31:16]`` the others);
+       a PERF_CTRL clear zeroes every DIE_SUSP, a held suspend after it counts from zero;
+       suspends that cross the operation's end (``susp_cross_at`` 60 and 250 PHY cycles) count
+       in ``[31:16]``; every DIE_STATE 0 at the end; the programmed pages read back correct
 
 Scheduler unit testbench (``make test-sched_susp``, both configurations): the ordering model
 (``dv/model/bnf_sched_model.sv``) checks the suspend rules on top of the page's others: an

@@ -353,21 +353,32 @@ class bnf_firmware;
     for (int k = 0; k < 8; k++) wr(R_RETRY_SET + 16'(4 * k), retry_set[k]);
   endtask
 
+  // Reads the code image at path into img (words the file does not give are zero).
+  function void read_code_image(string path, ref logic [31:0] img[CTAB_WORDS]);
+    foreach (img[i]) img[i] = 32'h0;
+    $readmemh(path, img);
+  endfunction
+
   // Loads code c from its image: headers 1 and 2, the column-major and row-major entries, and
   // header word 0 last (a code becomes usable when word 0 is written after its entries).
   task load_code(int c, string path);
     logic [31:0] img[CTAB_WORDS];
-    logic [31:0] st;
-    int n_col;
-    int n_row;
-    foreach (img[i]) img[i] = 32'h0;
-    $readmemh(path, img);
-    n_col = int'(img[1][27:16]);
-    n_row = int'(img[2][11:0]);
-    if (img[0][25:16] == 0 || n_col == 0 || n_row == 0) begin
+    read_code_image(path, img);
+    if (img[0][25:16] == 0 || img[1][27:16] == 0 || img[2][11:0] == 0) begin
       bnf_report::error("fw", $sformatf("code image %s: empty header", path));
       return;
     end
+    load_code_image(c, img);
+  endtask
+
+  // Writes image img into code c in the order of load_code (n_col and n_row from its headers)
+  // and checks the loaded flag (CTAB_STATUS[11:8]).
+  task load_code_image(int c, const ref logic [31:0] img[CTAB_WORDS]);
+    logic [31:0] st;
+    int n_col;
+    int n_row;
+    n_col = int'(img[1][27:16]);
+    n_row = int'(img[2][11:0]);
     wr(R_CTAB_SEL, {3'd0, 13'd1, 14'd0, c[1:0]});
     wr(R_CTAB_DATA, img[1]);
     wr(R_CTAB_DATA, img[2]);

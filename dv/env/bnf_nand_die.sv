@@ -1000,4 +1000,22 @@ class bnf_nand_die;
     return rdy() && bg_left == 0 && !suspended && !susp_req;
   endfunction
 
+  // Outcomes of the suspend commands received after t0 (a time at which no suspend is being
+  // resolved): one that brought the die to the suspended state held its operation; any other
+  // found the operation finished, or saw it finish before the suspend took effect (it crossed
+  // the operation's completion).
+  function int n_susp_held_after(realtime t0);
+    int n;
+    n = 0;
+    foreach (susp_held_t[i]) if (susp_held_t[i] > t0) n++;
+    return n;
+  endfunction
+
+  function int n_susp_cross_after(realtime t0);
+    int n;
+    n = 0;
+    foreach (susp_cmd_t[i]) if (susp_cmd_t[i] > t0) n++;
+    return n - n_susp_held_after(t0);
+  endfunction
+
 endclass

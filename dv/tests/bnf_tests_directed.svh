@@ -23,6 +23,7 @@
 `include "bnf_test_rcv_base.sv"
 `include "bnf_test_recovery_tiers.sv"
 `include "bnf_test_crc_miscorrect.sv"
+`include "bnf_test_ctab_reject.sv"
 
 // The directed test named name, or null.
 function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env env);
@@ -93,6 +94,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "crc_miscorrect": begin
       bnf_test_crc_miscorrect t = new(env);
+      return t;
+    end
+    "ctab_reject": begin
+      bnf_test_ctab_reject t = new(env);
       return t;
     end
     default: return null;

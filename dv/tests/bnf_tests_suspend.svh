@@ -7,6 +7,7 @@
 `include "bnf_test_suspend_cross.sv"
 `include "bnf_test_suspend_bound.sv"
 `include "bnf_test_suspend_soft.sv"
+`include "bnf_test_die_susp_regs.sv"
 
 // The suspend test named name, or null.
 function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env env);
@@ -29,6 +30,10 @@ function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env en
     end
     "suspend_soft": begin
       bnf_test_suspend_soft t = new(env);
+      return t;
+    end
+    "die_susp_regs": begin
+      bnf_test_die_susp_regs t = new(env);
       return t;
     end
     default: return null;
