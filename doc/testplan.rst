@@ -262,6 +262,10 @@ machine; the RTL of 19 December 2026):
      - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
        3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
      - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
+   * - ``ctab_reject``
+     - passes (10 CTAB_STATUS reads checked; 26 completions; codewords corrected by min-sum per
+       code 31, 29, 31, 8; 7.0 min)
+     - passes (10 CTAB_STATUS reads; 10 completions; min-sum codewords 27, 7; 1.3 min)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
@@ -429,6 +433,10 @@ assertions on (the RTL of 19 December 2026 with the scheduler's suspend and resu
      - fails: the read is correct (soft tier, eight array reads), but only its first array read
        ran while the erase was suspended; the scheduler resumed once no read was waiting, and
        the re-reads and soft reads waited for the erase's end
+   * - ``die_susp_regs``
+     - passes (288 DIE_SUSP and 224 DIE_STATE reads checked; 13 held and 4 crossed suspends;
+       119 completions; 5.4 min)
+     - passes (36 DIE_SUSP and 28 DIE_STATE reads; 9 held, 4 crossed; 47 completions; 1.0 min)
 
 Scheduler unit tests (``make test-sched_susp``): ``sched_susp`` (seeds 1 and 2),
 ``sched_susp_cross`` and ``sched_susp_limit`` pass in both configurations (boot-2ch seed 2 of
