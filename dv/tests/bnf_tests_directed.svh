@@ -26,6 +26,7 @@
 `include "bnf_test_error_log.sv"
 `include "bnf_test_irq_coalesce.sv"
 `include "bnf_test_abort.sv"
+`include "bnf_test_ctab_reject.sv"
 
 // The directed test named name, or null.
 function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env env);
@@ -108,6 +109,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "abort": begin
       bnf_test_abort t = new(env);
+      return t;
+    end
+    "ctab_reject": begin
+      bnf_test_ctab_reject t = new(env);
       return t;
     end
     default: return null;
