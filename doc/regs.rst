@@ -145,9 +145,10 @@ only after writes of their registers. The top-level test ``phy_pause`` provokes 
 pauses on one channel (a PHY read latency of 40 PHY cycles) and checks PHY_PAUSE[c] of every
 channel against a count made from the PHY bus alone, and its clear.
 
-In this release nothing drives ``sd_perf_susp_*`` and ``cs_die_state`` (suspend and resume are
-not in the die scheduler and the sequencer yet): the top level holds them at zero, so DIE_SUSP
-and DIE_STATE read 0; no test checks them with traffic.
+The die scheduler drives ``sd_perf_susp_*`` and the channel sequencers ``cs_die_state``. The
+top-level test ``die_susp_regs`` compares DIE_SUSP of every die with the die model's own count
+of suspends that held and that crossed, reads DIE_STATE while a die holds a suspended program
+or erase, and checks the PERF_CTRL clear; ``ctab_reject`` reads the CTAB_STATUS reject bits.
 
 Not implemented
 ---------------
