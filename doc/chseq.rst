@@ -10,9 +10,7 @@ data-out, and reports one done per operation. Ports follow the page "Interfaces"
 "Unit-to-unit interfaces"; operation kinds, micro-op types and status codes are the shared
 encodings named there.
 
-Modules: ``bnf_chseq`` (operation intake, die state, arbitration, return routing, done and
-allocation ports), ``bnf_chseq_ctx`` (one engine), ``bnf_chseq_gen`` (micro-op generator and
-micro-program table); each has a bound checker ``bnf_<module>_chk``.
+The modules and their functions are listed in "Implementation" below.
 
 Parameters
 ----------
@@ -47,6 +45,8 @@ Ports
    * - buffer allocation
      - ``cs_alloc_valid``, ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``;
        ``cs_agnt_valid``, ``cs_agnt_slot``
+   * - die state out
+     - ``cs_die_state[DIES_PER_CH*16-1:0]``, see "Die state output"
    * - code table
      - ``ctab_wr_valid``, ``ctab_wr_code[1:0]``, ``ctab_wr_addr[12:0]``, ``ctab_wr_data[31:0]``;
        ``cs_code_busy[NUM_CODES-1:0]`` out (an engine holds a read or program of that code)
@@ -150,20 +150,21 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
      - class
    * - ``SEG_RDCMD``
      - [ofs: EFh, ``cfg_feat_read_offset``, WAIT tADL, DIN P1..P4 (the offset set), WAIT tFEAT]
-       00h, column (2 cycles, low byte first), row (3 cycles, low byte first), 30h, WAIT tWB,
-       SYNC
+       00h, column (2 cycles, low byte first), row (3 cycles, low byte first), 30h (32h in the
+       multi-plane form), WAIT tWB, SYNC
      - high
    * - ``SEG_RDDATA``
      - [poll: 00h], WAIT tRR, DOUT of each codeword (one micro-op per codeword, with its slot),
-       WAIT tRHW, SYNC
+       WAIT tRHW, SYNC; in the multi-plane form 06h, column (2), row (3), E0h, WAIT tCCS replace
+       the [poll: 00h] and WAIT tRR
      - low
    * - ``SEG_PROG``
      - 80h, column 0 (2 cycles), row (3), WAIT tADL, DIN of each codeword from its slot, then,
-       once every CRC verdict of the page is in: 10h, WAIT tWB (all good) or FFh, WAIT tRST (a
-       mismatch); SYNC
+       once every CRC verdict of the page is in: 10h (11h in the multi-plane form), WAIT tWB
+       (all good) or FFh, WAIT tRST (a mismatch); SYNC
      - low
    * - ``SEG_ERASE``
-     - 60h, row (3), D0h, WAIT tWB, SYNC
+     - 60h, row (3), D0h (D1h in the multi-plane form), WAIT tWB, SYNC
      - low
    * - ``SEG_RESET``
      - FFh, WAIT tRST, SYNC
@@ -193,6 +194,15 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
    * - ``SEG_RESUME``
      - ``cfg_opc_resume``, WAIT tWB, SYNC
      - high
+   * - ``SEG_CACHE``
+     - [random form: 00h, column (2), row (3)] 31h, WAIT tWB, SYNC
+     - high
+   * - ``SEG_CACHE_END``
+     - 3Fh, WAIT tWB, SYNC
+     - high
+   * - ``SEG_RDDATA_C``
+     - [poll: 00h], 05h, column (2), E0h, WAIT tCCS, DOUT of each codeword, WAIT tRHW, SYNC
+     - low
 
 The program confirm waits inside its segment: the generator stalls at the confirm step until the
 engine has every verdict. The PHY adapter gives a verdict before the codeword's last word enters
@@ -240,10 +250,119 @@ Operation sequences
    * - ``OPK_RESUME``
      - see "Suspend and resume"
 
-A multi-plane operation (``mp = 1``) runs as two single-plane operations in the same engine, plane
-one (``tag``, ``row``, ``cw_start``, ``cw_cnt``, ``slots``) then plane two (``tag2``,
-``row2``, ...), with one done carrying ``mp``, ``tag`` and ``tag2`` and the first failure.
-The ``cache`` field is accepted and the read runs as a plain page read (00h-30h).
+Multi-plane operations (``mp = 1``) of a program, erase or read are true multi-plane commands:
+the two planes (``row`` with ``tag``, ``cw_start``, ``cw_cnt``, ``slots``; ``row2`` with
+``tag2``, ...; the scheduler pairs rows of the same die and page on different planes, plane =
+``block[0]`` = ``row[8]``, page "Interfaces") share one array time. See "Multi-plane commands".
+A read with ``cache != CACHE_NONE`` is a read of a cache-read chain: see "Cache reads".
+
+Multi-plane commands
+--------------------
+
+The engine runs plane one with its segment in the multi-plane form (the segment's owner field
+``mpf``, copied into the generator with the other fields), waits for the die to take it (the
+short tDBSY busy: ready/busy after the guard, or 78h polls in poll mode, under the operation's
+time-out limit), then runs plane two with the ordinary segment, whose confirm starts the array
+operation of both planes. The multi-plane form changes one table step: the confirm 30h becomes
+32h, 10h becomes 11h, D0h becomes D1h; in ``SEG_RDDATA`` it adds the column change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - sequence
+   * - ``OPK_PROGRAM``
+     - ``SEG_PROG`` in the multi-plane form (80h, column 0, ``row``, tADL, DIN of plane one's
+       codewords, once every verdict is in: 11h, tWB; or FFh, tRST on a mismatch), busy wait
+       (tDBSY), then ``SEG_PROG``
+       for ``row2`` (80h ... 10h), busy wait (tPROG), then the status of each plane by read
+       status enhanced: ``SEG_POLL`` for ``row`` (plane one's byte), ``SEG_POLL`` for ``row2``
+       (plane two's byte); each plane's fail bit gives that plane's ``PROG_FAIL``
+   * - ``OPK_ERASE``
+     - ``SEG_ERASE`` in the multi-plane form (60h, ``row`` (3), D1h, tWB, SYNC), busy wait
+       (tDBSY), ``SEG_ERASE`` for
+       ``row2`` (60h, 3 row cycles, D0h), busy wait (tBERS), then the two ``SEG_POLL`` status
+       reads as for a program; each plane's fail bit gives that plane's ``ERASE_FAIL``
+   * - ``OPK_READ``
+     - ``SEG_RDCMD`` in the multi-plane form ([ofs part] 00h, column, ``row``, 32h, tWB, SYNC),
+       busy wait (tDBSY),
+       ``SEG_RDCMD`` for ``row2`` (00h ... 30h; no offset part: the die's set is already right),
+       busy wait (tR), one slot reservation of ``cw_cnt + cw_cnt2`` slots (plane one's in list
+       entries ``0 .. cw_cnt - 1``, plane two's after them), then per plane ``SEG_RDDATA`` in the
+       multi-plane form:
+       06h, column (2), row (3), E0h, WAIT tCCS, DOUT of each of the plane's codewords, WAIT
+       tRHW, SYNC (plane one, then plane two, each its own data segment). The die is in data
+       output after E0h in poll mode as well, so no 00h is sent. ``cw_cnt + cw_cnt2`` is at most 8.
+
+The first-plane confirm bytes (11h, D1h, 32h) and the column change (06h-E0h) are the ONFI
+multi-plane and change-read-column-enhanced commands; the plane two segment is the single-plane
+one. Errors of a multi-plane operation:
+
+- a CRC mismatch in plane one: FFh instead of 11h, busy wait; plane one ends with
+  ``INT_DATA_ERR`` and plane two runs as a single-plane program (``SEG_PROG``, status by 70h);
+- a CRC mismatch in plane two: FFh instead of 10h; the reset also drops the plane-one page the
+  die holds since 11h, and plane one's slots are already released (page "PHY adapter"), so both
+  planes end with ``INT_DATA_ERR``;
+- a busy time-out in the tDBSY wait or the array time: the die is reset; a program ends with
+  ``TIMEOUT`` in both planes, an erase or read is retried from plane one (up to
+  ``cfg_retry_max``), then both planes end with ``TIMEOUT`` and the die is offline;
+- a die already offline: both planes ``DIE_OFFLINE``.
+
+Done of a multi-plane operation: one done with ``mp = 1``, ``tag`` and ``tag2``;
+``cs_done_data[7:0]`` is plane one's status code (for ``tag``), ``cs_done_data[15:8]`` plane
+two's (for ``tag2``), ``cs_done_data[31:16]`` zero; ``cs_done_status`` is the higher-precedence
+failure of the two (page "Interfaces", "Status codes"), so a receiver that reads only
+``status`` fails both commands. For ``mp = 0`` the data field is as before.
+
+Cache reads
+-----------
+
+A read with ``cache != CACHE_NONE`` (and ``mp = 0``, ``nreads = 1``) is a read of a cache-read
+chain. The sequencer keeps per die a chain-open flag and the row the array reads ahead
+(``bnf_chseq_die``). Status bits: ONFI status bit 6 (``NSTAT_RDY``) is the cache register ready
+(data output allowed), bit 5 (``NSTAT_ARDY``) the array ready; ready/busy follows bit 6, and the
+busy waits below wait for it (ready/busy after the guard, or 78h polls in poll mode).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cache``, chain
+     - sequence
+   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain closed
+     - ``SEG_RDCMD`` (00h-30h), busy wait (tR), ``SEG_CACHE`` (31h, tWB, SYNC: the page goes to
+       the cache register and the array starts reading ``row + 1``), busy wait, slot
+       reservation, ``SEG_RDDATA_C``; the chain is open with read-ahead row ``row + 1``
+   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain open, ``row`` is the read-ahead row
+     - ``SEG_CACHE`` (31h), busy wait, slot reservation, ``SEG_RDDATA_C``; read-ahead row
+       ``row + 1``
+   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain open, another row
+     - ``SEG_CACHE`` in the random form (00h, column (2), row (3), 31h: the read-ahead page is
+       dropped and the array reads ``row``), busy wait, then as the row above
+   * - ``CACHE_LAST``, chain open
+     - as ``CACHE_NEXT`` with ``SEG_CACHE_END`` (3Fh, tWB, SYNC: no further array read) in place
+       of the final ``SEG_CACHE``; the chain closes
+   * - ``CACHE_LAST``, chain closed
+     - a plain page read
+
+``SEG_RDDATA_C`` is the data-out from the cache register: [poll: 00h], 05h, column (2 cycles),
+E0h, WAIT tCCS (data from the cache register would start at column 0), DOUT of each codeword,
+WAIT tRHW, SYNC. Every chained read reserves its slots after its last busy wait and before its
+data-out, so the slot rule holds for every chained read, and the data-out of one page overlaps
+the array read of the next.
+
+A ready/busy time-out in a chained read (the next page may already be in the cache register, or
+the array's read-ahead is stuck): the die is reset (which closes the chain), then the read is
+retried from its start with the chain closed (00h-30h, 31h; a plain read for ``CACHE_LAST``),
+within ``cfg_retry_max``. The read-ahead page is dropped; the next read of the chain then finds
+the chain open again on the row after the retried one (or closed). Each read completes once and
+reserves its slots once: the reservation comes after the busy waits, so a read that times out
+has reserved none.
+
+The chain state is cleared by a die reset and by the load of any operation that is not a read
+of a chain, without a command: the scheduler ends every chain with ``CACHE_LAST`` (which leaves
+the array idle), so another operation finds the die idle. A chained read uses the die's offset
+set as it is (the chain's segments carry no offset part): the scheduler chains reads of the
+same offset set.
 
 Busy wait, polling and time-outs
 --------------------------------
@@ -296,34 +415,79 @@ Suspend and resume
 ``OPK_SUSPEND`` for a die whose active engine holds a program or erase marks that engine and makes
 the other engine of the die active; the new active engine's segments are held back until the
 suspend is resolved. The marked engine acts when it is in its main busy wait (not in a time-out
-reset): ``SEG_SUSPEND`` (high class), then:
+reset): ``SEG_SUSPEND`` (high class) sends the vendor suspend opcode ``cfg_opc_suspend``, waits
+the suspend latency ``cfg_t_susp`` and reads the status byte (70h), then:
 
 - status bit ``cfg_stat_susp_bit`` set: done for the suspend op (``susp_done = 0``), the engine
   holds the operation in ``CX_SUSP``, its busy timer stopped;
-- ready and the suspend bit clear: the operation had finished; the status byte is its result:
-  done for the suspend op with ``susp_done = 1``, then the operation's own done;
-- not ready: ``SEG_STATUS`` again until ready.
+- ready (status bit 6) and the suspend bit clear: the operation had finished (the suspend
+  crossed its completion); the status byte is its result: done for the suspend op with
+  ``susp_done = 1``, then the operation's own done; no resume is needed;
+- neither: ``SEG_STATUS`` again until one of the two. The busy timer keeps running over these
+  status reads, so a die that neither suspends nor becomes ready times out under the operation's
+  limit and takes the time-out path (die reset; a program ends with ``TIMEOUT``, an erase is
+  retried and the suspend is tried again on the retry).
 
-If the operation finishes before the engine reaches its busy wait, the suspend op completes with
-``susp_done = 1`` after the operation's own processing. ``OPK_RESUME`` sets resume-pending; once
-the die's active engine is idle, the suspended engine issues ``SEG_RESUME`` (done for the resume
-op), becomes the active engine again and returns to its busy wait with the timer continuing. If
-the die was reset while the operation was suspended (a time-out of a read served meanwhile), the
-suspended operation is lost: at resume it completes with ``TIMEOUT`` without a resume command.
+If the operation finishes before the engine reaches its busy wait (or ends in a time-out), the
+suspend op completes with ``susp_done = 1`` after the operation's own processing, before the
+operation's done. ``OPK_RESUME`` sets resume-pending; once the die's active engine is idle, the
+suspended engine issues ``SEG_RESUME`` (``cfg_opc_resume``; done for the resume op), becomes the
+active engine again and returns to its busy wait.
+
+Time-out budget across a suspend: the busy timer is not restarted by the suspend or the resume;
+it continues at the resume with the time already used. The budget is the operation's whole busy
+time, from the end of its busy-making segment to ready, less the time the engine holds it in
+``CX_SUSP`` (from the suspend op's done being accepted to the resume's start); the suspend
+segment, its status reads and the resume segment count.
+
+Reset while suspended: a die reset while the operation is suspended (an ``OPK_RESET``, or the
+time-out reset of a read served meanwhile) loses the suspended operation. At ``OPK_RESUME`` the
+engine sends no resume command: the resume op completes (``ST_OK``), then the suspended operation
+completes once with ``TIMEOUT``, its busy timer cleared, and both engines of the die are idle.
+Without an ``OPK_RESUME`` the lost operation stays held (the die state shows it).
+
+Die state output
+----------------
+
+``cs_die_state[DIES_PER_CH*16-1:0]`` (page "Interfaces", "Channel sequencer c to register file:
+die state") is a register, loaded every cycle, die ``d`` in ``[16d +: 16]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - meaning
+   * - ``[0]``
+     - the die's active engine holds an operation
+   * - ``[4:1]``
+     - that operation's kind (``OPK_*``; zero when ``[0]`` is 0)
+   * - ``[5]``
+     - the other engine holds an operation: a suspended program or erase, or one whose suspend is
+       being resolved or whose done is pending after the suspend
+   * - ``[9:6]``
+     - that operation's kind (zero when ``[5]`` is 0)
+   * - ``[10]``
+     - the die is offline
+   * - ``[11]``
+     - a resume is pending
+   * - ``[15:12]``
+     - zero
+
+It lags the engines by one cycle.
 
 Arbitration and interleaving
 ----------------------------
 
 An engine requests the bus only for a segment it can run now; engines in a busy wait, waiting for
 slots, SYNCs or status bytes do not hold the bus. The arbiter grants when the generator is free:
-high class first (read command phases, suspend, resume), round robin within each class
-(``bnf_arb_prio`` over the two ``bnf_arb_rr`` results). At most one data segment
-(``SEG_RDDATA`` or ``SEG_PROG``) is outstanding: the next one is granted only after the previous
-one's closing SYNC has come back. Command, status and poll segments are still granted
-meanwhile, so a read command phase that becomes ready waits behind at most the one data
-transfer already on the bus instead of every transfer the micro-op FIFOs could hold. The grant
-is registered; the next cycle copies the owner's fields into the generator, so a segment starts
-three cycles after its request when the bus is free.
+high class first (read command phases including the cache commands, suspend, resume), round robin
+within each class (``bnf_arb_prio`` over the two ``bnf_arb_rr`` results). At most one data segment
+(``SEG_RDDATA``, ``SEG_RDDATA_C`` or ``SEG_PROG``) is outstanding: the next one is granted only
+after the previous one's closing SYNC has come back. Command, status and poll segments are still
+granted meanwhile, so a read command phase that becomes ready waits behind at most the one data
+transfer already on the bus instead of every transfer the micro-op FIFOs could hold. The grant is
+registered; the next cycle copies the owner's fields into the generator, so a segment starts three
+cycles after its request when the bus is free.
 
 Slot reservation: engines that need slots are served round robin on the one ``cs_alloc`` port;
 a request is held until accepted (all or none), its slots arrive on ``cs_agnt`` one per cycle,
@@ -362,19 +526,75 @@ Errors
 - write-path CRC mismatch: no confirm, FFh, busy wait, ``INT_DATA_ERR``;
 - offline die: ``DIE_OFFLINE``.
 
-Not yet in RTL
+Implementation
 --------------
 
-These belong to a later step of the first release:
+The sequencer is split by function into these modules, connected by name; a module with
+handshakes or one-hot selects has a bound checker ``<module>_chk``.
 
-- True multi-plane commands (80h-11h / 80h-10h, 00h-32h / 00h-30h with 06h-E0h column changes):
-  a multi-plane operation runs as two single-plane operations in its engine (correct, but the
-  planes do not overlap their array times). The engine's plane bit and the table leave room for
-  the 11h/32h segments.
-- Cache reads (31h/3Fh): a read with ``cache != CACHE_NONE`` runs as a plain page read.
-- ``cfg_t_ccs`` is an input but unused until the column-change segments exist.
+.. list-table::
+   :header-rows: 1
 
-Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers) and the
-read-offset set-features before a read are in this unit's RTL and run in the unit's
-smoke test; the scheduler side that issues suspend and resume is not yet in RTL (page "Die
+   * - module
+     - function
+     - checker
+   * - ``bnf_chseq``
+     - operation register, engine array, owner-field select for the generator, code-table
+       ``CW_BYTES`` registers, busy-timer prescaler, ``cs_code_busy``
+     - yes (port handshakes, per-engine one-hot selects, one running engine per die)
+   * - ``bnf_chseq_die``
+     - dispatch of the operation register, die state (active engine, offset set, offline,
+       resume pending, cache-read chain), resume start, immediate done, ``cs_ctx_busy``,
+       ``cs_die_state``
+     - yes
+   * - ``bnf_chseq_bus``
+     - bus arbiter: class priority, round robin per class, one data segment outstanding,
+       registered grant
+     - yes
+   * - ``bnf_chseq_ret``
+     - read-return and CRC route FIFOs, per-engine return events
+     - yes
+   * - ``bnf_chseq_done``
+     - done arbiter and ``cs_done`` register
+     - yes
+   * - ``bnf_chseq_slot``
+     - reservation (``cs_alloc``, ``cs_agnt``) and release (``cs_free``) ports
+     - yes
+   * - ``bnf_chseq_ctx``
+     - one engine: flow decisions, state, operation registers, column address, done fields
+     - yes
+   * - ``bnf_chseq_ctx_busy``
+     - an engine's busy timer and limit, ready/busy guard, poll interval
+     - no (no handshake; covered by the engine's checker)
+   * - ``bnf_chseq_ctx_slot``
+     - an engine's slot lists, grant count, release walk
+     - no (covered by the engine's checker)
+   * - ``bnf_chseq_ctx_susp``
+     - an engine's suspend bookkeeping and aux-done fields
+     - no (covered by the engine's checker)
+   * - ``bnf_chseq_ctx_rpt``
+     - an engine's result status per plane (failure precedence), offline flag,
+       status/ID/feature bytes
+     - no (covered by the engine's checker)
+   * - ``bnf_chseq_gen``
+     - micro-op generator: segment and step registers, step conditions and stalls, micro-op
+       payload, micro-op FIFO
+     - yes
+   * - ``bnf_chseq_gen_tab_arr``
+     - micro-program table rows of the array segments (``SEG_RDCMD``, ``SEG_RDDATA``,
+       ``SEG_RDDATA_C``, ``SEG_FEATDATA``, ``SEG_CACHE``, ``SEG_CACHE_END``, ``SEG_PROG``,
+       ``SEG_ERASE``)
+     - no (combinational table)
+   * - ``bnf_chseq_gen_tab_ctl``
+     - micro-program table rows of the control segments (reset, read ID, status, suspend,
+       poll, features, resume)
+     - no (combinational table)
+
+Not yet at the top level
+------------------------
+
+Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers), the
+read-offset set-features before a read, the multi-plane commands and the cache reads are in
+this unit's RTL and run in the unit's smoke test; the scheduler side that issues suspend and
+resume, pairs multi-plane operations and chains cache reads is not yet in RTL (page "Die
 scheduler", section "Extensions"), so they do not yet run at the top level.

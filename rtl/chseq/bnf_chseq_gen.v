@@ -1,11 +1,11 @@
 // bnf_chseq_gen: micro-op generator of the channel sequencer.
 //
 // Function: runs one segment at a time for the engine that owns the bus. sg_start copies the
-//   owner's segment fields; then each cycle the micro-program table (a case on the registered
-//   segment and step) gives the step's action, which is turned into one micro-op and written
-//   into the micro-op FIFO (cs_uop_*). Repeated data steps emit one micro-op per codeword.
-//   Steps whose condition is false (offset part, poll-mode 00h) are skipped. sg_end pulses with
-//   the owner's engine index after the segment's last micro-op.
+//   owner's segment fields; then each cycle the micro-program table (bnf_chseq_gen_tab_arr,
+//   bnf_chseq_gen_tab_ctl: a case on the registered segment and step) gives the step's action,
+//   which is turned into one micro-op and written into the micro-op FIFO (cs_uop_*). Repeated
+//   data steps emit one micro-op per codeword. Steps whose condition is false (offset part,
+//   poll-mode 00h) are skipped. sg_end pulses with the owner's index after the last micro-op.
 // Stalls: a full micro-op FIFO, a full route FIFO for a micro-op that returns something (SYNC,
 //   DOUT to the sequencer, DIN of a codeword), and the program confirm step until the owner has
 //   every CRC verdict (sg_crc_cnt == codeword count).
@@ -29,6 +29,7 @@ module bnf_chseq_gen #(
     input  wire [                                              3:0] sg_seg,
     input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] sg_ce,
     input  wire                                                     sg_ofs,
+    input  wire                                                     sg_mpf,
     input  wire [                                              3:0] sg_ofs_idx,
     input  wire [                                             19:0] sg_row,
     input  wire [                                             15:0] sg_col,
@@ -63,6 +64,7 @@ module bnf_chseq_gen #(
     input  wire [                                              7:0] cfg_t_wb,
     input  wire [                                              7:0] cfg_t_whr,
     input  wire [                                              7:0] cfg_t_adl,
+    input  wire [                                              7:0] cfg_t_ccs,
     input  wire [                                              7:0] cfg_t_rhw,
     input  wire [                                              7:0] cfg_t_rr,
     input  wire [                                             15:0] cfg_t_feat,
@@ -106,6 +108,17 @@ module bnf_chseq_gen #(
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 2)
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 2)
 
+  // First-plane form of a confirm byte of a multi-plane operation.
+  function [7:0] f_mp_byte(input [7:0] b);
+    begin
+      case (b)
+        NAND_READ1:  f_mp_byte = NAND_MP_READ;
+        NAND_ERASE1: f_mp_byte = NAND_MP_ERASE;
+        default:     f_mp_byte = b;
+      endcase
+    end
+  endfunction
+
   // ---------------------------------------------------------------- segment registers
   reg                        sg_busy_q;
   reg  [                3:0] sg_seg_q;
@@ -115,6 +128,7 @@ module bnf_chseq_gen #(
   // datapath copies of the owner's fields
   reg  [           CE_W-1:0] sg_ce_q;
   reg                        sg_ofs_q;
+  reg                        sg_mpf_q;  // multi-plane form of the segment
   reg  [                3:0] sg_ofs_idx_q;
   reg  [               19:0] sg_row_q;
   reg  [               15:0] sg_col_q;
@@ -134,8 +148,19 @@ module bnf_chseq_gen #(
   // ---------------------------------------------------------------- table outputs
   reg  [                3:0] sg_act;
   reg  [                7:0] sg_par;
-  reg  [                1:0] sg_cond;
+  reg  [                2:0] sg_cond;
   reg                        sg_last;
+
+  wire                       ta_hit;
+  wire [                3:0] ta_act;
+  wire [                7:0] ta_par;
+  wire [                2:0] ta_cond;
+  wire                       ta_last;
+  wire                       tc_hit;
+  wire [                3:0] tc_act;
+  wire [                7:0] tc_par;
+  wire [                2:0] tc_cond;
+  wire                       tc_last;
 
   // ---------------------------------------------------------------- step decode
   wire                       sg_cond_ok;
@@ -164,359 +189,50 @@ module bnf_chseq_gen #(
 
   // ---------------------------------------------------------------- micro-program table
   // One row per (segment, step): action, parameter (command byte, address or timer select,
-  // byte index), condition, last step of the segment.
+  // byte index), condition, last step of the segment; one table per segment family.
+  bnf_chseq_gen_tab_arr u_tab_arr (
+      .tb_seg (sg_seg_q),
+      .tb_step(sg_step_q),
+      .tb_hit (ta_hit),
+      .tb_act (ta_act),
+      .tb_par (ta_par),
+      .tb_cond(ta_cond),
+      .tb_last(ta_last)
+  );
+
+  bnf_chseq_gen_tab_ctl u_tab_ctl (
+      .tb_seg (sg_seg_q),
+      .tb_step(sg_step_q),
+      .tb_hit (tc_hit),
+      .tb_act (tc_act),
+      .tb_par (tc_par),
+      .tb_cond(tc_cond),
+      .tb_last(tc_last)
+  );
+
   always @* begin
-    sg_act  = ACT_NONE;
-    sg_par  = 8'h00;
-    sg_cond = COND_ALWAYS;
-    sg_last = 1'b0;
-    case (sg_seg_q)
-      SEG_RDCMD: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act  = ACT_CMD;
-            sg_par  = NAND_SET_FEAT;
-            sg_cond = COND_OFS;
-          end
-          5'd1: begin
-            sg_act  = ACT_ADDR;
-            sg_par  = ASEL_FEAT_OFS;
-            sg_cond = COND_OFS;
-          end
-          5'd2: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_ADL;
-            sg_cond = COND_OFS;
-          end
-          5'd3, 5'd4, 5'd5, 5'd6: begin
-            sg_act  = ACT_DIN_BYTE;
-            sg_par  = BSEL_OFS;
-            sg_cond = COND_OFS;
-          end
-          5'd7: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_FEAT;
-            sg_cond = COND_OFS;
-          end
-          5'd8: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_READ0;
-          end
-          5'd9: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_COL0;
-          end
-          5'd10: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_COL1;
-          end
-          5'd11: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd12: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd13: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd14: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_READ1;
-          end
-          5'd15: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_RDDATA, SEG_FEATDATA: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act  = ACT_CMD;
-            sg_par  = NAND_READ0;
-            sg_cond = COND_POLL;
-          end
-          5'd1: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_RR;
-          end
-          5'd2: begin
-            sg_act = (sg_seg_q == SEG_RDDATA) ? ACT_DOUT_SLOT : ACT_DOUT_ST;
-            sg_par = 8'd4;
-          end
-          5'd3: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = (sg_seg_q == SEG_FEATDATA);
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_PROG: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_PROG0;
-          end
-          5'd1, 5'd2: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ZERO;
-          end
-          5'd3: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd4: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd5: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd6: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_ADL;
-          end
-          5'd7: begin
-            sg_act = ACT_DIN_SLOT;
-          end
-          5'd8: begin
-            sg_act = ACT_CONFIRM;
-          end
-          5'd9: begin
-            sg_act = ACT_WAIT_CONFIRM;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_ERASE: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_ERASE0;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd2: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd3: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd4: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_ERASE1;
-          end
-          5'd5: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_RESET: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_RESET;
-          end
-          5'd1: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_RST;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_READID: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_READ_ID;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_FADDR;
-          end
-          5'd2: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WHR;
-          end
-          5'd3: begin
-            sg_act = ACT_DOUT_ST;
-            sg_par = 8'd4;
-          end
-          default: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_STATUS, SEG_SUSPEND: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act  = ACT_CMD_CFG;
-            sg_par  = CSEL_OPC_SUSP;
-            sg_cond = COND_SUSP;
-          end
-          5'd1: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_SUSP;
-            sg_cond = COND_SUSP;
-          end
-          5'd2: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_STATUS;
-          end
-          5'd3: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WHR;
-          end
-          5'd4: begin
-            sg_act = ACT_DOUT_ST;
-            sg_par = 8'd1;
-          end
-          default: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_POLL: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_STATUS_ENH;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW0;
-          end
-          5'd2: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW1;
-          end
-          5'd3: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_ROW2;
-          end
-          5'd4: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WHR;
-          end
-          5'd5: begin
-            sg_act = ACT_DOUT_ST;
-            sg_par = 8'd1;
-          end
-          default: begin
-            sg_act  = ACT_WAIT;
-            sg_par  = TSEL_RHW;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_GETFEAT: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_GET_FEAT;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_FADDR;
-          end
-          5'd2: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_SETFEAT: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD;
-            sg_par = NAND_SET_FEAT;
-          end
-          5'd1: begin
-            sg_act = ACT_ADDR;
-            sg_par = ASEL_FADDR;
-          end
-          5'd2: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_ADL;
-          end
-          5'd3, 5'd4, 5'd5, 5'd6: begin
-            sg_act = ACT_DIN_BYTE;
-            sg_par = BSEL_FDATA;
-          end
-          5'd7: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      SEG_RESUME: begin
-        case (sg_step_q)
-          5'd0: begin
-            sg_act = ACT_CMD_CFG;
-            sg_par = CSEL_OPC_RES;
-          end
-          5'd1: begin
-            sg_act = ACT_WAIT;
-            sg_par = TSEL_WB;
-          end
-          default: begin
-            sg_act  = ACT_SYNC;
-            sg_last = 1'b1;
-          end
-        endcase
-      end
-      default: begin
-        sg_act  = ACT_NONE;
-        sg_last = 1'b1;
-      end
-    endcase
+    if (ta_hit) begin
+      sg_act  = ta_act;
+      sg_par  = ta_par;
+      sg_cond = ta_cond;
+      sg_last = ta_last;
+    end else begin
+      sg_act  = tc_act;
+      sg_par  = tc_par;
+      sg_cond = tc_cond;
+      sg_last = tc_last;
+    end
   end
 
   // ---------------------------------------------------------------- step conditions
   // The suspend command and its wait belong to SEG_SUSPEND only; SEG_STATUS shares the rest.
+  // The column change of a multi-plane data-out replaces the poll-mode 00h and tRR.
   assign sg_cond_ok = (sg_cond == COND_ALWAYS) ||
                       ((sg_cond == COND_OFS) && sg_ofs_q) ||
-                      ((sg_cond == COND_POLL) && sg_poll_q) ||
-                      ((sg_cond == COND_SUSP) && (sg_seg_q == SEG_SUSPEND));
+                      ((sg_cond == COND_POLL) && sg_poll_q && !sg_mpf_q) ||
+                      ((sg_cond == COND_SUSP) && (sg_seg_q == SEG_SUSPEND)) ||
+                      ((sg_cond == COND_CC) && sg_mpf_q) ||
+                      ((sg_cond == COND_NCC) && !sg_mpf_q);
 
   assign sg_repeat = (sg_act == ACT_DOUT_SLOT) || (sg_act == ACT_DIN_SLOT);
   assign sg_cwi_last = ({1'b0, sg_cwi_q} + 4'd1 >= sg_cw_n_q);
@@ -553,13 +269,17 @@ module bnf_chseq_gen #(
         sg_u_type = UOP_CMD;
         sg_u_arg  = {8'h00, sg_par};
       end
+      ACT_CMD_MP: begin
+        sg_u_type = UOP_CMD;
+        sg_u_arg  = {8'h00, sg_mpf_q ? f_mp_byte(sg_par) : sg_par};
+      end
       ACT_CMD_CFG: begin
         sg_u_type = UOP_CMD;
         sg_u_arg  = {8'h00, (sg_par == CSEL_OPC_SUSP) ? cfg_opc_suspend : cfg_opc_resume};
       end
       ACT_CONFIRM: begin
         sg_u_type = UOP_CMD;
-        sg_u_arg  = {8'h00, sg_crc_bad ? NAND_RESET : NAND_PROG1};
+        sg_u_arg  = {8'h00, sg_crc_bad ? NAND_RESET : (sg_mpf_q ? NAND_MP_PROG : NAND_PROG1)};
       end
       ACT_ADDR: begin
         sg_u_type = UOP_ADDR;
@@ -584,6 +304,7 @@ module bnf_chseq_gen #(
           TSEL_RR:   sg_u_arg = {8'h00, cfg_t_rr};
           TSEL_FEAT: sg_u_arg = cfg_t_feat;
           TSEL_RST:  sg_u_arg = cfg_t_rst;
+          TSEL_CCS:  sg_u_arg = {8'h00, cfg_t_ccs};
           default:   sg_u_arg = cfg_t_susp;
         endcase
       end
@@ -655,6 +376,7 @@ module bnf_chseq_gen #(
     if (sg_start && !sg_busy_q) begin
       sg_ce_q        <= sg_ce;
       sg_ofs_q       <= sg_ofs;
+      sg_mpf_q       <= sg_mpf;
       sg_ofs_idx_q   <= sg_ofs_idx;
       sg_row_q       <= sg_row;
       sg_col_q       <= sg_col;
@@ -674,7 +396,7 @@ module bnf_chseq_gen #(
   end
 
   // The FIFO occupancy is not needed (wr_ready gives the room).
-  wire unused_ok = &{1'b0, fifo_count};
+  wire unused_ok = &{1'b0, fifo_count, tc_hit};
 
   // ---------------------------------------------------------------- outputs
   assign sg_busy = sg_busy_q;
@@ -684,7 +406,7 @@ module bnf_chseq_gen #(
   assign rt_push = sg_emit && sg_need_rt;
   assign rt_sync = (sg_act == ACT_SYNC);
   // The closing SYNC of a data segment: its return frees the bus for the next data segment.
-  assign rt_data = (sg_seg_q == SEG_RDDATA) || (sg_seg_q == SEG_PROG);
+  assign rt_data = (sg_seg_q == SEG_RDDATA) || (sg_seg_q == SEG_RDDATA_C) || (sg_seg_q == SEG_PROG);
   assign rt_cnt_m1 = sg_par[1:0] - 2'd1;
   assign rc_push = sg_emit && sg_need_rc;
 
