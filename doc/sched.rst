@@ -112,14 +112,107 @@ Pipeline and timing
 Extensions
 ----------
 
-- Multi-plane pairing: when the chosen head is a program (or read) and the next entry of the
-  same queue is to the other plane (``block[0]`` differs) of the same die and page, both eligible
-  and neither has no-pair set and ``cfg_mp_en``, they leave together as one ``mp`` operation.
-- Cache-read chaining: while further eligible reads of the die are queued and ``cfg_cache_en``,
-  consecutive reads are chained with ``CACHE_FIRST`` / ``CACHE_NEXT`` / ``CACHE_LAST``.
+- Multi-plane pairing (``cfg_mp_en``): section "Multi-plane pairing".
+- Cache-read chaining (``cfg_cache_en``): section "Cache-read chaining".
 - Suspend and resume: see the next section. A cache-read chain (when it exists) is ended
   before its die is suspended; a pairing or chaining stage sits beside the suspend controller
   and feeds the same candidate inputs of the pick stages.
+
+Multi-plane pairing
+-------------------
+
+``bnf_sched_pair`` finds, for the head of each queue, a partner in the same queue, so that the
+two leave as one multi-plane operation (``sd_op_mp = 1``; the Channel sequencer page,
+"Multi-plane commands"). Plane = ``block[0]`` = ``row[8]``; page = ``row[7:0]``.
+
+P1. Window. For every queue the scheduler holds in flops the entries at positions 1 to
+    ``PAIR_WIN - 1`` behind the head (``PAIR_WIN = 4``), each built from the one before it by
+    one read of its next pointer per cycle; a position is valid only while the entry it was
+    built from is still the one before it (so after a pop the window is rebuilt, one position
+    per cycle). The fields of the head and of the window entries are registered, then compared
+    in the next stage; the result (partner, its position and the entry before it) is kept per
+    queue with the head it was computed for.
+P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
+    flag, and they are on opposite planes of the die (the queue is the die's) with the same
+    code:
+
+    - two programs (``C_WR``): the same page;
+    - two reads (``C_HRD`` or ``C_BRD``, one queue): the same page, ``cw_cnt + cw_cnt2 <= 8``
+      (one slot reservation holds both), and both with the default offset set and one read
+      (which holds for every tag entry);
+    - two erases (``C_ER``; no other maintenance kind pairs): any page.
+
+P3. Eligibility. The partner must be eligible (rule 3: its predecessor-wait bit is clear and, for
+    a program, all its codewords are staged) when the pair is decided: the candidate stage
+    re-checks its eligibility flag and that the queue head is still the one the pair was found
+    for. The first matching position wins. The partner may be behind older entries of its
+    queue that are not to its block (an older same-block entry would hold its predecessor-wait
+    bit), so the same-block order of rule 2 is kept.
+P4. Issue. A head that is chosen (rule 6) with a valid partner leaves with it: the head is popped
+    and the partner unlinked from its queue in the same cycle (the entry before it takes the
+    partner's next pointer; a partner at the tail makes that entry the tail). The pair is not
+    formed (the head leaves alone) when the same queue takes an insertion in that cycle, when
+    the die is suspended (``held``, ``swait``, ``rwait``) or has an open cache-read chain, and
+    for heads that leave without an operation (rule 7). ``tag2``, ``row2``, ``cw_start2``,
+    ``cw_cnt2`` and ``slots2`` are the partner's. The die's entry is the head; the partner's
+    entry is named by the done's ``tag2`` (a tag entry is its tag).
+P5. Done. A done with ``mp = 1`` is taken as two dones: first the partner's (entry ``tag2``,
+    status ``data[15:8]``), which does not end the die's busy state and is not seen by the
+    suspend controller, then the head's (status ``data[7:0]``), which does. Each reports its
+    own ``sd_done`` (``data`` zero), releases its own same-block successor (rule 9) and frees
+    its entry; the sequencer's ``cs_done_ready`` is given with the second. An offline flag is
+    applied with both.
+P6. A suspend of a paired program or erase (rule S1) holds the head's entry; the partner's done
+    arrives with the operation's, as in P5.
+
+Cache-read chaining
+-------------------
+
+``bnf_sched_chain`` keeps per die whether a cache-read chain is open and on which plane, and
+sets ``sd_op_cache`` of every read (the Channel sequencer page, "Cache reads").
+
+C1. Chainable read: a tag entry of kind read without the no-cache flag (so ``mp = 0``,
+    ``nreads = 1`` and the default offset set). Re-reads (with an offset set or soft) never
+    chain. A chain stays on one plane (the cache register of a plane: a cache read that
+    continues on the other plane is refused by the die).
+C2. Successor. For the head of a read queue, a successor is an eligible chainable read on the
+    same plane that is the entry behind it in its queue (window position 1) or the head of the
+    die's other read queue.
+C3. Opening. With ``cfg_cache_en``, a chainable read that is not paired, on a die that is not
+    suspended (``held``, ``swait``, ``rwait``), goes as ``CACHE_FIRST`` when it has a successor
+    and no write or erase head of the die is eligible and aged; the chain is then open on its
+    plane. Otherwise it goes as ``CACHE_NONE``.
+C4. While a chain is open the die takes only a chainable read on the chain's plane that is at
+    the head of a read queue (host read first), and no other candidate (no write, erase,
+    maintenance, re-read, read of the other plane, pair, and no aging). It goes as
+    ``CACHE_NEXT`` when it has a successor and no write or erase head is eligible and aged,
+    else as ``CACHE_LAST``, which closes the chain. So a chain is ``CACHE_FIRST``,
+    ``CACHE_NEXT`` any number of times, ``CACHE_LAST``, with no other operation of the die in
+    between, and it ends when the die's read queues hold no further chainable read or a
+    program or erase is due by aging. The first ``CACHE_LAST`` after ``cfg_cache_en`` is
+    cleared still closes an open chain.
+C5. A successor can only disappear by an abort (it leaves its queue head, rule 7) or when the
+    die goes offline. An offline die closes the scheduler's chain (the sequencer's die reset
+    closed the die's). With an aborted successor and no other chainable read on the plane, C4
+    would stop the die; the die then takes its next candidate as usual (the sequencer clears
+    its chain state when it loads an operation outside the chain) and the chain is closed:
+    that operation can find the array still reading ahead.
+C6. Suspend. A die with an open chain runs no program or erase (C4), so it is never suspended
+    with a chain open; a suspended die serves its reads unchained (C3).
+C7. Slots and contexts. A chained read is sent like any read: only when the die is not busy
+    (its previous operation's done has come) and the sequencer's context is free
+    (``cs_ctx_busy`` low). The sequencer reserves the slots of each chained read after its last
+    busy wait and before its data-out; the scheduler reserves none. The overlap of a page's
+    data-out with the next array read comes from the sequencer's read-ahead (31h after a page
+    read starts the array on the next page), so it holds for sequential pages; a chained read of
+    another page starts it with the random form.
+
+The bound checker ``bnf_sched_pair_chk`` checks at ``sd_op``: a pair goes to one die, opposite
+planes, ``tag`` and ``tag2`` differ, the same page for programs and reads, at most 8 codewords
+for reads, ``cache = CACHE_NONE``, and both entries were valid and eligible when decided; and
+per die that chained reads form ``CACHE_FIRST``, ``CACHE_NEXT``..., ``CACHE_LAST`` with no other
+operation of the die between them (a suspend or resume included), all on one plane, with
+``mp = 0``, ``nreads = 1`` and no re-read context.
 
 Suspend and resume
 ------------------
@@ -241,6 +334,12 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
    * - ``bnf_sched_susp``
      - the suspend controller, one state per die (section "Suspend and resume")
+   * - ``bnf_sched_pair``
+     - multi-plane pairing: the queue windows, the partner compare, the second-plane fields of
+       the operation register, the split of a multi-plane done (section "Multi-plane pairing")
+   * - ``bnf_sched_chain``
+     - cache-read chaining: chain state per die, the chain candidate restriction, the
+       ``sd_op_cache`` field (section "Cache-read chaining")
    * - ``bnf_sched_rtrk``
      - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4)
    * - ``bnf_sched_rpt``
@@ -258,5 +357,5 @@ A channel that was given an operation is held for three cycles so that its candi
 recomputed from the popped queue: a channel issues at most one operation every five cycles, far
 above the rate of die operations. ``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
 
-Not yet in RTL: multi-plane pairing and cache-read chaining; their ``sd_op_*`` fields are driven
-inactive.
+A chosen pair unlinks its partner from the middle of its queue; the queues module takes the
+partner, its position and the entry before it with the pop.

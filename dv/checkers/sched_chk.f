@@ -1,2 +1,3 @@
 bnf_sched_chk.sv
 bnf_sched_susp_chk.sv
+bnf_sched_pair_chk.sv

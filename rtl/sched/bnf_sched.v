@@ -5,7 +5,8 @@
 //   operations to the channel sequencers; reports each command's end to the queue manager.
 //   Parts: bnf_sched_ins (insertion and block compare), bnf_sched_ent (entries), bnf_sched_queue
 //   (queues and die state), bnf_sched_pick (arbitration), bnf_sched_susp (suspend and resume),
-//   bnf_sched_rpt (done and leave reports, slot free), bnf_sched_opreg (operation registers).
+//   bnf_sched_rpt (done and leave reports, slot free), bnf_sched_opreg (operation registers),
+//   bnf_sched_pair (multi-plane pairing), bnf_sched_chain (cache-read chaining).
 // Pipeline: insertion takes two cycles (block compare, then update) and accepts every other
 //   cycle at most; arbitration is bnf_sched_pick (three registered stages); its decision is
 //   acted on in the next cycle (queue pop, die busy, op register load or drain report).
@@ -13,8 +14,6 @@
 //   (FIFO outputs), sd_free (from a register: the staged slots of a program that leaves without
 //   an operation, one per cycle); dh_stg and qm_abort are always accepted; sd_perf_susp is a
 //   pulse.
-// Not implemented yet: multi-plane pairing and cache-read chaining (the sd_op fields exist and
-//   are driven inactive).
 `include "bnf_assert.vh"
 
 module bnf_sched #(
@@ -257,6 +256,34 @@ module bnf_sched #(
   wire sp_busy_clr;
   wire [NDIE-1:0] s_held;
   wire [NDIE*EW-1:0] s_entry;
+  // pairing and chaining
+  wire [NDIE*4*EW-1:0] q_tail;
+  wire [NE*EW-1:0] e_next;
+  wire [NDIE*4-1:0] pr_ok;
+  wire [NDIE*4*EW-1:0] pr_e2;
+  wire [NDIE*4*2-1:0] pr_pos;
+  wire [NDIE*4*EW-1:0] pr_prev;
+  wire [NDIE*4-1:0] w1_v;
+  wire [NDIE*4*EW-1:0] w1_e;
+  wire [NDIE-1:0] ch_open;
+  wire [NDIE-1:0] ch_only;
+  wire [NDIE*4-1:0] ch_cls_ok;
+  wire ex_pair_q;
+  wire [EW-1:0] ex_e2;
+  wire [1:0] ex_pos;
+  wire [EW-1:0] ex_prev;
+  // A pair is not formed when its queue takes an insertion in the same cycle (the partner may
+  // be the tail that the insertion links to).
+  wire ex_push_hit = ins_upd_q && ({ins_die_q, ins_cls_q} == {ex_die, ex_cls});
+  wire ex_pair = ex_issue && ex_pair_q && !ex_push_hit;
+  wire ex_load = ex_issue || sp_go;
+  wire [NDIE-1:0] no_pair = sp_no_pe | ch_open;
+  wire dn_sub;
+  wire [NUM_CH-1:0] pr_sub;
+  wire [NUM_CH*EW-1:0] pr_sub_entry;
+  wire [NUM_CH-1:0] pd_ready;
+  wire [NUM_CH*8-1:0] pd_status;
+  wire [NUM_CH*32-1:0] pd_data;
 
   // ============================================================================================
   // Insertion (rules 1, 2)
@@ -409,6 +436,10 @@ module bnf_sched #(
       .ex_die     (ex_die),
       .ex_cls     (ex_cls),
       .ex_entry   (ex_entry),
+      .ex_unl     (ex_pair),
+      .ex_unl_pos (ex_pos),
+      .ex_unl_e   (ex_e2),
+      .ex_unl_prev(ex_prev),
       .dn_rel     (dn_rel),
       .dn_busy_clr(dn_busy_clr),
       .dn_die     (dn_die),
@@ -416,6 +447,8 @@ module bnf_sched #(
       .dn_online  (dn_online),
       .q_ne_q     (q_ne),
       .q_head_q   (q_head),
+      .q_tail     (q_tail),
+      .e_next     (e_next),
       .d_busy_q   (d_busy),
       .d_offline_q(d_offline),
       .d_entry    (d_entry)
@@ -452,6 +485,12 @@ module bnf_sched #(
       .sp_no_age  (sp_no_age),
       .sp_no_op   (sp_no_op),
       .rd_wait_q  (rd_wait),
+      .pr_ok      (pr_ok),
+      .pr_e2      (pr_e2),
+      .pr_pos     (pr_pos),
+      .pr_prev    (pr_prev),
+      .ch_only    (ch_only),
+      .ch_cls_ok  (ch_cls_ok),
       .ex_valid   (ex_valid),
       .ex_ch      (ex_ch),
       .ex_ce      (ex_ce),
@@ -459,7 +498,11 @@ module bnf_sched #(
       .ex_drain   (ex_drain),
       .ex_aux     (ex_aux_q),
       .ex_aux_res (ex_aux_res),
-      .ex_entry   (ex_entry)
+      .ex_entry   (ex_entry),
+      .ex_pair    (ex_pair_q),
+      .ex_e2      (ex_e2),
+      .ex_pos     (ex_pos),
+      .ex_prev    (ex_prev)
   );
 
   // ============================================================================================
@@ -484,7 +527,7 @@ module bnf_sched #(
       .ex_aux_res        (ex_aux_res),
       .ex_die            (ex_die),
       .ex_kind           (ex_kind),
-      .dn_acc            (dn_acc),
+      .dn_acc            (dn_acc && !dn_sub),
       .dn_die            (dn_die),
       .dn_kind           (dn_kind),
       .dn_susp_done      (dn_susp_done),
@@ -533,15 +576,18 @@ module bnf_sched #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cs_done_valid    (cs_done_valid),
-      .cs_done_ready    (cs_done_ready),
+      .cs_done_ready    (pd_ready),
       .cs_done_ce       (cs_done_ce),
-      .cs_done_status   (cs_done_status),
-      .cs_done_data     (cs_done_data),
+      .cs_done_status   (pd_status),
+      .cs_done_data     (pd_data),
       .cs_done_offline  (cs_done_offline),
       .cs_done_kind     (cs_done_kind),
       .cs_done_susp_done(cs_done_susp_done),
       .s_held           (s_held),
       .s_entry          (s_entry),
+      .pr_sub           (pr_sub),
+      .pr_sub_entry     (pr_sub_entry),
+      .dn_sub           (dn_sub),
       .dn_acc           (dn_acc),
       .dn_rel           (dn_rel),
       .dn_busy_clr      (dn_busy_clr),
@@ -627,19 +673,105 @@ module bnf_sched #(
       .sd_op_slots   (sd_op_slots)
   );
 
-  assign sd_op_cache     = {(NUM_CH * 2) {1'b0}};
-  assign sd_op_mp        = {NUM_CH{1'b0}};
-  assign sd_op_tag2      = {(NUM_CH * TAG_W) {1'b0}};
-  assign sd_op_row2      = {(NUM_CH * 20) {1'b0}};
-  assign sd_op_cw_start2 = {(NUM_CH * 3) {1'b0}};
-  assign sd_op_cw_cnt2   = {(NUM_CH * 4) {1'b0}};
-  assign sd_op_slots2    = {(NUM_CH * 8 * SLOT_W) {1'b0}};
+  // ============================================================================================
+  // Multi-plane pairing and cache-read chaining
+  // ============================================================================================
+  bnf_sched_pair #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .NRR        (NRR),
+      .BUF_SLOTS  (BUF_SLOTS),
+      .PAIR_WIN   (4)
+  ) u_pair (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_mp_en      (cfg_mp_en),
+      .acc_cmd        (acc_cmd),
+      .qm_cmd_tag     (qm_cmd_tag),
+      .qm_cmd_nopair  (qm_cmd_nopair),
+      .q_ne           (q_ne),
+      .q_head         (q_head),
+      .q_tail         (q_tail),
+      .e_next         (e_next),
+      .e_valid        (e_valid),
+      .e_kind         (e_kind),
+      .e_row          (e_row),
+      .e_cws          (e_cws),
+      .e_cwc          (e_cwc),
+      .e_code         (e_code),
+      .f_elig         (f_elig),
+      .t_slots        (t_slots),
+      .no_pair        (no_pair),
+      .pr_ok          (pr_ok),
+      .pr_e2          (pr_e2),
+      .pr_pos         (pr_pos),
+      .pr_prev        (pr_prev),
+      .w1_v           (w1_v),
+      .w1_e           (w1_e),
+      .ex_load        (ex_load),
+      .ex_pair        (ex_pair),
+      .ex_ch          (ex_ch),
+      .ex_e2          (ex_e2),
+      .sd_op_mp       (sd_op_mp),
+      .sd_op_tag2     (sd_op_tag2),
+      .sd_op_row2     (sd_op_row2),
+      .sd_op_cw_start2(sd_op_cw_start2),
+      .sd_op_cw_cnt2  (sd_op_cw_cnt2),
+      .sd_op_slots2   (sd_op_slots2),
+      .cs_done_valid  (cs_done_valid),
+      .cs_done_ready  (cs_done_ready),
+      .cs_done_mp     (cs_done_mp),
+      .cs_done_tag2   (cs_done_tag2),
+      .cs_done_status (cs_done_status),
+      .cs_done_data   (cs_done_data),
+      .dn_ready       (pd_ready),
+      .dn_status      (pd_status),
+      .dn_data        (pd_data),
+      .pr_sub         (pr_sub),
+      .pr_sub_entry   (pr_sub_entry)
+  );
 
-  // Inputs of the extensions not implemented yet (pairing, cache chaining) and fields that the
-  // scheduler does not need.
+  bnf_sched_chain #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .NRR        (NRR)
+  ) u_chain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_cache_en  (cfg_cache_en),
+      .acc_cmd       (acc_cmd),
+      .qm_cmd_tag    (qm_cmd_tag),
+      .qm_cmd_nocache(qm_cmd_nocache),
+      .q_ne          (q_ne),
+      .q_head        (q_head),
+      .w1_v          (w1_v),
+      .w1_e          (w1_e),
+      .e_valid       (e_valid),
+      .e_kind        (e_kind),
+      .e_row         (e_row),
+      .f_elig        (f_elig),
+      .e_aged        (e_aged),
+      .sp_no_pe      (sp_no_pe),
+      .sp_no_age     (sp_no_age),
+      .d_offline     (d_offline),
+      .ch_open       (ch_open),
+      .ch_only       (ch_only),
+      .ch_cls_ok     (ch_cls_ok),
+      .ex_issue      (ex_issue),
+      .ex_load       (ex_load),
+      .ex_pair       (ex_pair),
+      .ex_ch         (ex_ch),
+      .ex_die        (ex_die),
+      .ex_cls        (ex_cls),
+      .ex_entry      (ex_entry),
+      .sd_op_cache   (sd_op_cache)
+  );
+
+  // Fields that the scheduler does not need (a done names its entry by its die).
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_row, cfg_mp_en, cfg_cache_en, qm_cmd_nopair, qm_cmd_nocache,
-                     cs_done_tag, cs_done_tag2, cs_done_mp};
+  wire unused_ok = &{1'b0, cs_done_tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

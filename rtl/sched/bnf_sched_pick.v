@@ -48,6 +48,13 @@ module bnf_sched_pick #(
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_age,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_op,
     output reg  [                           NUM_CH*DIES_PER_CH-1:0] rd_wait_q,
+    // pairing: the partner of each queue's head; chaining: dies restricted to chain reads
+    input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] pr_ok,
+    input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] pr_e2,
+    input  wire [              NUM_CH*DIES_PER_CH*NQ_PER_DIE*2-1:0] pr_pos,
+    input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] pr_prev,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] ch_only,
+    input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] ch_cls_ok,
     // decision
     output reg                                                      ex_valid,
     output reg  [          ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
@@ -56,7 +63,11 @@ module bnf_sched_pick #(
     output reg                                                      ex_drain,
     output reg                                                      ex_aux,
     output reg                                                      ex_aux_res,
-    output reg  [                                   $clog2(NE)-1:0] ex_entry
+    output reg  [                                   $clog2(NE)-1:0] ex_entry,
+    output reg                                                      ex_pair,
+    output reg  [                                   $clog2(NE)-1:0] ex_e2,
+    output reg  [                                              1:0] ex_pos,
+    output reg  [                                   $clog2(NE)-1:0] ex_prev
 );
 
   `include "bnf_sched_defs.vh"
@@ -102,6 +113,12 @@ module bnf_sched_pick #(
   reg [NDIE*2-1:0] cand_cls_d;
   reg [NDIE*EW-1:0] cand_entry_d;
   reg [NDIE-1:0] rd_wait_d;
+  // pairing fields of the candidate: partner, its position, the entry before it
+  reg [NDIE-1:0] cand_pair_q;
+  reg [NDIE*EW-1:0] cand_e2_q;
+  reg [NDIE*2-1:0] cand_pos_q;
+  reg [NDIE*EW-1:0] cand_prev_q;
+  reg [NDIE-1:0] cand_pair_d;
 
   integer d;
   integer c;
@@ -121,11 +138,14 @@ module bnf_sched_pick #(
     cand_cls_d   = {(NDIE * 2) {1'b0}};
     cand_entry_d = {(NDIE * EW) {1'b0}};
     rd_wait_d    = {NDIE{1'b0}};
+    cand_pair_d  = {NDIE{1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       // A die whose program or erase is suspended starts only reads.
       c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
       c_ok[CLS_WR] = !sp_no_pe[d] && !sp_no_op[d];
       c_ok[CLS_ER] = !sp_no_pe[d] && !sp_no_op[d];
+      // A die with an open cache-read chain takes only its chain reads.
+      if (ch_only[d]) c_ok = c_ok & ch_cls_ok[d*NQ_PER_DIE+:NQ_PER_DIE];
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
         h[c] = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
         c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] &&
@@ -161,16 +181,19 @@ module bnf_sched_pick #(
       cand_drain_d[d]        = sel_drain;
       cand_cls_d[d*2+:2]     = sel_cls;
       cand_entry_d[d*EW+:EW] = h[sel_cls];
+      cand_pair_d[d]         = sel_v && !sel_drain && pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_v_q  <= {NDIE{1'b0}};
-      rd_wait_q <= {NDIE{1'b0}};
+      cand_v_q    <= {NDIE{1'b0}};
+      rd_wait_q   <= {NDIE{1'b0}};
+      cand_pair_q <= {NDIE{1'b0}};
     end else begin
-      cand_v_q  <= cand_v_d;
-      rd_wait_q <= rd_wait_d;
+      cand_v_q    <= cand_v_d;
+      rd_wait_q   <= rd_wait_d;
+      cand_pair_q <= cand_pair_d;
     end
   end
 
@@ -178,6 +201,11 @@ module bnf_sched_pick #(
     cand_drain_q <= cand_drain_d;
     cand_cls_q   <= cand_cls_d;
     cand_entry_q <= cand_entry_d;
+    for (d = 0; d < NDIE; d = d + 1) begin
+      cand_e2_q[d*EW+:EW]   <= pr_e2[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*EW+:EW];
+      cand_pos_q[d*2+:2]    <= pr_pos[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*2+:2];
+      cand_prev_q[d*EW+:EW] <= pr_prev[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*EW+:EW];
+    end
   end
 
   // ------------------------------------------------------------------ stage 2: channel picks
@@ -190,6 +218,10 @@ module bnf_sched_pick #(
   reg [NUM_CH*EW-1:0] pick_entry_q;
   reg [NUM_CH*CEW-1:0] die_ptr_q;
   reg [NUM_CH*2-1:0] hold_q;
+  reg [NUM_CH-1:0] pick_pair_q;
+  reg [NUM_CH*EW-1:0] pick_e2_q;
+  reg [NUM_CH*2-1:0] pick_pos_q;
+  reg [NUM_CH*EW-1:0] pick_prev_q;
 
   reg [NUM_CH-1:0] pick_v_d;
   reg [NUM_CH*CEW-1:0] pick_ce_d;
@@ -250,6 +282,10 @@ module bnf_sched_pick #(
           pick_cls_q[c*2+:2] <= cand_cls_q[(c*DIES_PER_CH+k)*2+:2];
           pick_entry_q[c*EW+:EW] <= pick_aux_d[c] ? sp_entry[(c*DIES_PER_CH+k)*EW+:EW] :
                                                     cand_entry_q[(c*DIES_PER_CH+k)*EW+:EW];
+          pick_pair_q[c] <= cand_pair_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
+          pick_e2_q[c*EW+:EW] <= cand_e2_q[(c*DIES_PER_CH+k)*EW+:EW];
+          pick_pos_q[c*2+:2] <= cand_pos_q[(c*DIES_PER_CH+k)*2+:2];
+          pick_prev_q[c*EW+:EW] <= cand_prev_q[(c*DIES_PER_CH+k)*EW+:EW];
         end
       end
     end
@@ -332,6 +368,10 @@ module bnf_sched_pick #(
       ex_aux <= pick_aux_q[win_ch];
       ex_aux_res <= pick_res_q[win_ch];
       ex_entry <= pick_entry_q[win_ch*EW+:EW];
+      ex_pair <= pick_pair_q[win_ch] && !pick_drain_q[win_ch];
+      ex_e2 <= pick_e2_q[win_ch*EW+:EW];
+      ex_pos <= pick_pos_q[win_ch*2+:2];
+      ex_prev <= pick_prev_q[win_ch*EW+:EW];
     end
   end
 

@@ -5,7 +5,7 @@
 //   through the entries) with a push at the insertion's update stage and a pop at a decision;
 //   per die the busy bit (from an issue to its done; cleared by a suspend, set again by the
 //   resume), the entry on the die, and the offline bit (set by a done with offline, cleared by
-//   a die reset's done with status OK).
+//   a die reset's done with status OK); a pair's partner is unlinked with the pop of its head.
 // Latency: updates land at the end of the cycle of the push, pop, issue or done.
 // Handshakes: none.
 `include "bnf_assert.vh"
@@ -31,6 +31,11 @@ module bnf_sched_queue #(
     input  wire [     $clog2(NDIE)-1:0] ex_die,
     input  wire [                  1:0] ex_cls,
     input  wire [       $clog2(NE)-1:0] ex_entry,
+    // a pair leaves with the pop: its partner (position 1 to 3 behind the head) is unlinked
+    input  wire                         ex_unl,
+    input  wire [                  1:0] ex_unl_pos,
+    input  wire [       $clog2(NE)-1:0] ex_unl_e,
+    input  wire [       $clog2(NE)-1:0] ex_unl_prev,
     // an accepted done: of an entry (dn_rel), of the operation on the die (dn_busy_clr)
     input  wire                         dn_rel,
     input  wire                         dn_busy_clr,
@@ -40,6 +45,8 @@ module bnf_sched_queue #(
     // queues (q = die * 4 + class) and dies
     output reg  [           NDIE*4-1:0] q_ne_q,
     output reg  [NDIE*4*$clog2(NE)-1:0] q_head_q,
+    output wire [NDIE*4*$clog2(NE)-1:0] q_tail,
+    output wire [    NE*$clog2(NE)-1:0] e_next,
     output reg  [             NDIE-1:0] d_busy_q,
     output reg  [             NDIE-1:0] d_offline_q,
     output wire [  NDIE*$clog2(NE)-1:0] d_entry
@@ -66,6 +73,11 @@ module bnf_sched_queue #(
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_queue
       wire pop = ex_pop && (ex_q == gq[QW-1:0]);
       wire push = ins_upd_q && (push_q == gq[QW-1:0]);
+      // A partner unlinked with the pop (never with a push to the same queue): right behind
+      // the head, the head moves past both; further back, a partner at the tail makes the
+      // entry before it the tail.
+      wire unl = pop && ex_unl;
+      wire unl_tail = unl && (ex_unl_e == q_tail_q[gq*EW+:EW]);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           q_ne_q[gq]          <= 1'b0;
@@ -77,9 +89,13 @@ module bnf_sched_queue #(
           else q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
           q_tail_q[gq*EW+:EW] <= ins_e_q;
           q_ne_q[gq] <= 1'b1;
+        end else if (unl && ex_unl_pos == 2'd1) begin
+          if (unl_tail) q_ne_q[gq] <= 1'b0;
+          else q_head_q[gq*EW+:EW] <= e_next_q[ex_unl_e];
         end else if (pop) begin
           if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_ne_q[gq] <= 1'b0;
           else q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
+          if (unl_tail) q_tail_q[gq*EW+:EW] <= ex_unl_prev;
         end else if (push) begin
           if (!q_ne_q[gq]) q_head_q[gq*EW+:EW] <= ins_e_q;
           q_tail_q[gq*EW+:EW] <= ins_e_q;
@@ -94,7 +110,19 @@ module bnf_sched_queue #(
     if (ins_upd_q && q_ne_q[push_q]) begin
       e_next_q[q_tail_q[push_q*EW+:EW]] <= ins_e_q;
     end
+    if (ex_pop && ex_unl && ex_unl_pos != 2'd1) begin
+      e_next_q[ex_unl_prev] <= e_next_q[ex_unl_e];
+    end
   end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < NE; ge = ge + 1) begin : g_next
+      assign e_next[ge*EW+:EW] = e_next_q[ge];
+    end
+  endgenerate
+
+  assign q_tail = q_tail_q;
 
   // ============================================================================================
   // Dies: busy from an issue to its done; offline from a done with the offline flag

@@ -36,6 +36,10 @@ module bnf_sched_rpt #(
     // the held program or erase of each die (bnf_sched_susp)
     input  wire [                                  NUM_CH*DIES_PER_CH-1:0] s_held,
     input  wire [             NUM_CH*DIES_PER_CH*$clog2(NUM_TAGS+NRR)-1:0] s_entry,
+    // the partner's half of a multi-plane done (bnf_sched_pair): its entry
+    input  wire [                                              NUM_CH-1:0] pr_sub,
+    input  wire [                         NUM_CH*$clog2(NUM_TAGS+NRR)-1:0] pr_sub_entry,
+    output wire                                                            dn_sub,
     // the accepted done: any (dn_acc), of an entry (dn_rel), of the operation on the die
     output wire                                                            dn_acc,
     output wire                                                            dn_rel,
@@ -119,16 +123,19 @@ module bnf_sched_rpt #(
   wire dn_aux = (dn_kind == OPK_SUSPEND) || (dn_kind == OPK_RESUME);
   wire dn_held = ((dn_kind == OPK_PROGRAM) || (dn_kind == OPK_ERASE)) && s_held[dn_die];
 
-  assign dn_acc       = (|cs_done_valid) && dn_room;
-  assign dn_rel       = dn_acc && !dn_aux;
-  assign dn_busy_clr  = dn_rel && !dn_held;
-  assign dn_kind      = cs_done_kind[dn_ch*4+:4];
+  assign dn_acc = (|cs_done_valid) && dn_room;
+  assign dn_rel = dn_acc && !dn_aux;
+  // The partner's half of a multi-plane done ends its entry, not the die's busy state.
+  assign dn_sub = pr_sub[dn_ch];
+  assign dn_busy_clr = dn_rel && !dn_held && !dn_sub;
+  assign dn_kind = cs_done_kind[dn_ch*4+:4];
   assign dn_susp_done = cs_done_susp_done[dn_ch];
-  assign dn_die       = {dn_ch, dn_ce};
-  assign dn_entry     = dn_held ? s_entry[dn_die*EW+:EW] : d_entry[dn_die*EW+:EW];
-  assign dn_offline   = cs_done_offline[dn_ch];
+  assign dn_die = {dn_ch, dn_ce};
+  assign dn_entry     = dn_sub ? pr_sub_entry[dn_ch*EW+:EW] :
+                        dn_held ? s_entry[dn_die*EW+:EW] : d_entry[dn_die*EW+:EW];
+  assign dn_offline = cs_done_offline[dn_ch];
   // A die reset that ends with OK brings its die back online.
-  assign dn_online    = !dn_is_rr && e_kind[dn_entry*4+:4] == OPK_RESET && dn_status == ST_OK;
+  assign dn_online = !dn_is_rr && e_kind[dn_entry*4+:4] == OPK_RESET && dn_status == ST_OK;
 
   bnf_arb_rr #(
       .N(NUM_CH)

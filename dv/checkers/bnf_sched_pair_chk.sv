@@ -1,0 +1,197 @@
+// bnf_sched_pair_chk: bound checker of the die scheduler's multi-plane pairing and cache-read
+// chaining (bnf_sched).
+//
+// Checks, at each pair decision, that both entries are valid and eligible tag entries of one die
+// and one kind (read, program or erase) on opposite planes, the same page for reads and
+// programs, with at most 8 codewords for a read pair; at each accepted operation with mp = 1,
+// that tag and tag2 differ, the planes differ, reads and programs name one page, and cache is
+// CACHE_NONE; and per die, from the sd_op handshakes, that chained reads form CACHE_FIRST, any
+// number of CACHE_NEXT, then CACHE_LAST, all reads (mp = 0, nreads = 1, no re-read context) on
+// one plane, with no other operation of the die between them. An operation outside the chain
+// is allowed only after an abort since the chain opened (the chain's successor may have been
+// aborted) or on a die that went offline (the sequencer's die reset closed the chain).
+module bnf_sched_pair_chk #(
+    parameter int NUM_CH      = 8,
+    parameter int DIES_PER_CH = 4,
+    parameter int CEW         = 2,
+    parameter int NUM_TAGS    = 64,
+    parameter int NE          = 80,
+    parameter int EW          = 7,
+    parameter int DIE_W       = 5
+) (
+    input logic                               clk,
+    input logic                               rst_n,
+    // pair decisions
+    input logic                               ex_pair,
+    input logic [                     EW-1:0] ex_entry,
+    input logic [                     EW-1:0] ex_e2,
+    input logic [                     NE-1:0] e_valid,
+    input logic [                     NE-1:0] f_elig,
+    input logic [               NE*DIE_W-1:0] e_die,
+    input logic [                   NE*4-1:0] e_kind,
+    input logic [                  NE*20-1:0] e_row,
+    input logic [                   NE*4-1:0] e_cwc,
+    // operations to the sequencers
+    input logic [                 NUM_CH-1:0] sd_op_valid,
+    input logic [                 NUM_CH-1:0] sd_op_ready,
+    input logic [               NUM_CH*4-1:0] sd_op_kind,
+    input logic [             NUM_CH*CEW-1:0] sd_op_ce,
+    input logic [NUM_CH*$clog2(NUM_TAGS)-1:0] sd_op_tag,
+    input logic [NUM_CH*$clog2(NUM_TAGS)-1:0] sd_op_tag2,
+    input logic [              NUM_CH*20-1:0] sd_op_row,
+    input logic [              NUM_CH*20-1:0] sd_op_row2,
+    input logic [               NUM_CH*2-1:0] sd_op_nreads,
+    input logic [                 NUM_CH-1:0] sd_op_rctx_vld,
+    input logic [               NUM_CH*2-1:0] sd_op_cache,
+    input logic [                 NUM_CH-1:0] sd_op_mp,
+    // dones (offline) and aborts
+    input logic [                 NUM_CH-1:0] cs_done_valid,
+    input logic [                 NUM_CH-1:0] cs_done_ready,
+    input logic [             NUM_CH*CEW-1:0] cs_done_ce,
+    input logic [                 NUM_CH-1:0] cs_done_offline,
+    input logic                               qm_abort_valid
+);
+
+  import bnf_chk_pkg::chk_fail;
+
+  localparam int NDIE = NUM_CH * DIES_PER_CH;
+  localparam int TAG_W = $clog2(NUM_TAGS);
+  // Operation kinds and cache fields (the Interfaces page, OPK_* and CACHE_*)
+  localparam logic [3:0] K_READ = 4'd0;
+  localparam logic [3:0] K_PROGRAM = 4'd1;
+  localparam logic [3:0] K_ERASE = 4'd2;
+  localparam logic [1:0] C_NONE = 2'd0;
+  localparam logic [1:0] C_FIRST = 2'd1;
+  localparam logic [1:0] C_NEXT = 2'd2;
+  localparam logic [1:0] C_LAST = 2'd3;
+
+  // ------------------------------------------------------------------ pair decisions
+  always @(posedge clk) begin
+    if (rst_n && ex_pair) begin
+      logic [ 3:0] k1;
+      logic [ 3:0] k2;
+      logic [19:0] r1;
+      logic [19:0] r2;
+      k1 = e_kind[int'(ex_entry)*4+:4];
+      k2 = e_kind[int'(ex_e2)*4+:4];
+      r1 = e_row[int'(ex_entry)*20+:20];
+      r2 = e_row[int'(ex_e2)*20+:20];
+      if (int'(ex_entry) >= NUM_TAGS || int'(ex_e2) >= NUM_TAGS || ex_entry == ex_e2)
+        chk_fail($sformatf("%m: pair of entries %0d and %0d", ex_entry, ex_e2));
+      if (!e_valid[ex_entry] || !e_valid[ex_e2] || !f_elig[ex_entry] || !f_elig[ex_e2])
+        chk_fail($sformatf(
+                 "%m: pair %0d, %0d with an entry not valid or not eligible", ex_entry, ex_e2));
+      if (e_die[int'(ex_entry)*DIE_W+:DIE_W] != e_die[int'(ex_e2)*DIE_W+:DIE_W])
+        chk_fail($sformatf("%m: pair %0d, %0d to two dies", ex_entry, ex_e2));
+      if (k1 != k2 || !(k1 == K_READ || k1 == K_PROGRAM || k1 == K_ERASE))
+        chk_fail($sformatf("%m: pair %0d, %0d of kinds %0d and %0d", ex_entry, ex_e2, k1, k2));
+      if (r1[8] == r2[8]) chk_fail($sformatf("%m: pair %0d, %0d on one plane", ex_entry, ex_e2));
+      if (k1 != K_ERASE && r1[7:0] != r2[7:0])
+        chk_fail($sformatf("%m: pair %0d, %0d of two pages", ex_entry, ex_e2));
+      if (k1 == K_READ && (int'(e_cwc[int'(ex_entry)*4+:4]) + int'(e_cwc[int'(ex_e2)*4+:4])) > 8)
+        chk_fail($sformatf("%m: read pair %0d, %0d of more than 8 codewords", ex_entry, ex_e2));
+    end
+  end
+
+  // ------------------------------------------------------------------ operations and chains
+  logic [NDIE-1:0] open;  // a chain is open (FIRST or NEXT sent, LAST not yet)
+  logic [NDIE-1:0] plane;
+  logic [NDIE-1:0] loose;  // an abort or offline since the chain opened
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open  <= '0;
+      loose <= '0;
+    end else begin
+      if (qm_abort_valid) loose <= '1;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (cs_done_valid[c] && cs_done_ready[c] && cs_done_offline[c])
+          loose[c*DIES_PER_CH+int'(cs_done_ce[c*CEW+:CEW])] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sd_op_valid[c] && sd_op_ready[c]) begin
+          int d;
+          logic [3:0] k;
+          logic [1:0] ca;
+          logic [19:0] r;
+          logic chain_rd;
+          d = c * DIES_PER_CH + int'(sd_op_ce[c*CEW+:CEW]);
+          k = sd_op_kind[c*4+:4];
+          ca = sd_op_cache[c*2+:2];
+          r = sd_op_row[c*20+:20];
+          chain_rd = k == K_READ && !sd_op_mp[c] && sd_op_nreads[c*2+:2] == 2'd1 &&
+              !sd_op_rctx_vld[c];
+          if (sd_op_mp[c]) begin
+            logic [19:0] r2;
+            r2 = sd_op_row2[c*20+:20];
+            if (ca != C_NONE) chk_fail($sformatf("%m: multi-plane operation with cache %0d", ca));
+            if (sd_op_tag[c*TAG_W+:TAG_W] == sd_op_tag2[c*TAG_W+:TAG_W])
+              chk_fail($sformatf("%m: multi-plane operation with tag2 = tag"));
+            if (r[8] == r2[8]) chk_fail($sformatf("%m: multi-plane operation on one plane"));
+            if (k != K_ERASE && r[7:0] != r2[7:0])
+              chk_fail($sformatf("%m: multi-plane operation of two pages"));
+            if (!(k == K_READ || k == K_PROGRAM || k == K_ERASE))
+              chk_fail($sformatf("%m: multi-plane operation of kind %0d", k));
+          end
+          if (ca != C_NONE && !chain_rd)
+            chk_fail($sformatf("%m: cache %0d on an operation that cannot chain (die %0d)", ca, d));
+          if (open[d]) begin
+            if (!(ca == C_NEXT || ca == C_LAST)) begin
+              if (!loose[d])
+                chk_fail($sformatf("%m: kind %0d cache %0d to die %0d inside a chain", k, ca, d));
+            end else if (r[8] != plane[d]) begin
+              chk_fail($sformatf("%m: chained read to die %0d on the other plane", d));
+            end
+          end else if (ca == C_NEXT || ca == C_LAST) begin
+            chk_fail($sformatf("%m: cache %0d to die %0d without an open chain", ca, d));
+          end
+          open[d] <= (ca == C_FIRST) || (ca == C_NEXT);
+          if (ca == C_FIRST) begin
+            plane[d] <= r[8];
+            loose[d] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind bnf_sched bnf_sched_pair_chk #(
+    .NUM_CH     (NUM_CH),
+    .DIES_PER_CH(DIES_PER_CH),
+    .CEW        (CEW),
+    .NUM_TAGS   (NUM_TAGS),
+    .NE         (NE),
+    .EW         (EW),
+    .DIE_W      (DIE_W)
+) u_bnf_sched_pair_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ex_pair        (ex_pair),
+    .ex_entry       (ex_entry),
+    .ex_e2          (ex_e2),
+    .e_valid        (e_valid),
+    .f_elig         (f_elig),
+    .e_die          (e_die),
+    .e_kind         (e_kind),
+    .e_row          (e_row),
+    .e_cwc          (e_cwc),
+    .sd_op_valid    (sd_op_valid),
+    .sd_op_ready    (sd_op_ready),
+    .sd_op_kind     (sd_op_kind),
+    .sd_op_ce       (sd_op_ce),
+    .sd_op_tag      (sd_op_tag),
+    .sd_op_tag2     (sd_op_tag2),
+    .sd_op_row      (sd_op_row),
+    .sd_op_row2     (sd_op_row2),
+    .sd_op_nreads   (sd_op_nreads),
+    .sd_op_rctx_vld (sd_op_rctx_vld),
+    .sd_op_cache    (sd_op_cache),
+    .sd_op_mp       (sd_op_mp),
+    .cs_done_valid  (cs_done_valid),
+    .cs_done_ready  (cs_done_ready),
+    .cs_done_ce     (cs_done_ce),
+    .cs_done_offline(cs_done_offline),
+    .qm_abort_valid (qm_abort_valid)
+);
