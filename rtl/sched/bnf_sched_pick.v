@@ -4,9 +4,10 @@
 // Function: stage 1 registers one candidate per die (a head that must leave without an
 //   operation, else an aged write or erase, else host read, background read, write, erase;
 //   no write or erase class while the suspend controller blocks them, no aging while it says
-//   reads first) and the die's "read waiting" bit for the suspend controller; stage 2 registers
-//   one pick per channel: a die's suspend or resume request first (lowest die), else the round
-//   robin over its dies; stage 3 chooses one channel per cycle (round robin over channels) and
+//   reads first; only chain reads on a die with an open cache-read chain; the queue's partner
+//   when the head pairs) and the die's "read waiting" bit for the suspend controller; stage 2
+//   registers one pick per channel: a die's suspend or resume request first (lowest die), else
+//   the round robin over its dies; stage 3 chooses one channel per cycle (round robin over channels) and
 //   registers the decision on ex_* (ex_aux for a suspend or resume).
 // Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
 //   its pick have been recomputed from the state after the pop, so a stale candidate is never

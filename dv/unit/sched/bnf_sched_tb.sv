@@ -1,10 +1,10 @@
 // bnf_sched_tb: unit testbench top of the die scheduler bnf_sched, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_offline,
-// sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit. The common cells
-// inside the unit carry their bound checkers. The result is one line, TEST PASSED: <name> or
-// TEST FAILED: <name>: <reason>; a failure ends with $fatal. A watchdog on simulated time stops
-// a hung run.
+// sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit, sched_pair. The
+// common cells inside the unit carry their bound checkers. The result is one line,
+// TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends with $fatal. A watchdog on
+// simulated time stops a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
 
@@ -134,6 +134,7 @@ module bnf_sched_tb;
   initial begin
     string tname;
     bnf_sched_test_base test;
+    bnf_sched_test_pair test_pair;
     bit passed;
     sif.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", tname)) tname = "sched_random";
@@ -198,17 +199,23 @@ module bnf_sched_tb;
         t = new(tname, sif);
         test = t;
       end
+      "sched_pair": begin
+        // pairing and chaining: a directed test with its own sequencer (no ordering model)
+        test_pair = new(tname, sif);
+      end
       default: begin
         $display("TEST FAILED: %s: unknown test", tname);
         $fatal(1, "unknown test %s", tname);
       end
     endcase
-    test.run(passed);
+    if (test_pair != null) test_pair.run(passed);
+    else test.run(passed);
     if (passed) begin
       $display("TEST PASSED: %s", tname);
       $finish;
     end else begin
-      $display("TEST FAILED: %s: %s", tname, test.fail_reason);
+      $display("TEST FAILED: %s: %s", tname,
+               (test_pair != null) ? test_pair.fail_reason : test.fail_reason);
       $fatal(1, "%s failed", tname);
     end
   end
