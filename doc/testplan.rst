@@ -197,8 +197,9 @@ Cover points not hit by these tests: cache reads (31h, 3Fh), multi-plane reads a
 (32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, the
 decoder tiers above bit-flip, and the failure statuses other than FETCH_ERR, HOST_RD_ERR and
 HOST_WR_ERR. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
-chain cache reads, but multi-plane pairing, cache-read chaining and suspend are not yet in the
-RTL (page "Die scheduler", "Extensions"). The environment supports them (die model, PHY checker,
+chain cache reads; the list above was taken before the scheduler paired and chained them
+(page "Die scheduler", "Multi-plane pairing", "Cache-read chaining") and has not been measured
+again since. The environment supports them (die model, PHY checker,
 cover points). The directed top-level tests that run on the same environment (time-outs,
 program and erase failures, invalid descriptors and others) are listed with their own files
 and are not part of this table.
@@ -291,3 +292,14 @@ once that context is idle. Tests: ``sched_susp`` (seeds 1, 2: reads, re-reads an
 programs and erases on four dies, every suspend held), ``sched_susp_cross`` (half of the
 suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phase at
 ``cfg_susp_time`` = 1).
+
+Scheduler unit test ``sched_pair`` (in ``make test-sched``, both configurations): multi-plane
+pairing and cache-read chaining with ``cfg_mp_en`` and ``cfg_cache_en`` on. The ordering model
+predicts single-plane operations only, so this directed test drives the unit itself with a
+sequencer of its own and compares each die's operations, in order, with the list the page's
+rules give: a program pair found at window position 2, a same-block successor of the partner
+released by the multi-plane done, a pair of programs whose partner has the no-pair flag not
+formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache flag, an erase
+pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
+(plane two failing in the program and erase pairs). The other scheduler unit tests run with
+``cfg_mp_en`` and ``cfg_cache_en`` off.
