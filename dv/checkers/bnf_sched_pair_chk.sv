@@ -9,7 +9,8 @@
 // number of CACHE_NEXT, then CACHE_LAST, all reads (mp = 0, nreads = 1, no re-read context) on
 // one plane, with no other operation of the die between them. An operation outside the chain
 // is allowed only after an abort since the chain opened (the chain's successor may have been
-// aborted) or on a die that went offline (the sequencer's die reset closed the chain).
+// aborted) or on a die that went offline (the sequencer's die reset closed the chain). At the end
+// of the simulation it prints the number of multi-plane operations and chained reads.
 module bnf_sched_pair_chk #(
     parameter int NUM_CH      = 8,
     parameter int DIES_PER_CH = 4,
@@ -97,12 +98,20 @@ module bnf_sched_pair_chk #(
   logic [NDIE-1:0] open;  // a chain is open (FIRST or NEXT sent, LAST not yet)
   logic [NDIE-1:0] plane;
   logic [NDIE-1:0] loose;  // an abort or offline since the chain opened
+  int unsigned n_mp_ops;  // accepted operations with mp = 1
+  int unsigned n_chain_ops;  // accepted reads with cache != CACHE_NONE
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open  <= '0;
       loose <= '0;
     end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (sd_op_valid[c] && sd_op_ready[c]) begin
+          if (sd_op_mp[c]) n_mp_ops++;
+          if (sd_op_cache[c*2+:2] != C_NONE) n_chain_ops++;
+        end
+      end
       if (qm_abort_valid) loose <= '1;
       for (int c = 0; c < NUM_CH; c++) begin
         if (cs_done_valid[c] && cs_done_ready[c] && cs_done_offline[c])
@@ -154,6 +163,13 @@ module bnf_sched_pair_chk #(
       end
     end
   end
+
+  initial begin
+    n_mp_ops = 0;
+    n_chain_ops = 0;
+  end
+
+  final $display("%m: %0d multi-plane operations, %0d chained reads", n_mp_ops, n_chain_ops);
 
 endmodule
 
