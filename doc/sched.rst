@@ -131,7 +131,8 @@ P1. Window. For every queue the scheduler holds in flops the entries at position
     built from is still the one before it (so after a pop the window is rebuilt, one position
     per cycle). The fields of the head and of the window entries are registered, then compared
     in the next stage; the result (partner, its position and the entry before it) is kept per
-    queue with the head it was computed for.
+    queue with the head it was computed for. A partner at position k is found k + 2 cycles
+    after it is linked into the queue; a head issued before that leaves alone.
 P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
     flag, and they are on opposite planes of the die (the queue is the die's) with the same
     code:
