@@ -242,11 +242,11 @@ times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,00
        not found, completes OK), behind a same-block predecessor (leaves after the program,
        no array read), queued at a busy die (ABORTED before the program ends), during its
        data-out, of a program during staging (never programmed), and of a read whose
-       codewords sit in the decoders while its re-read is queued on a die held by a long erase
-       (the re-read never runs, ABORTED before the erase ends); a completed command is not
-       found. Each completes once, as ``bnf_tlm_abort`` predicts; no host write after its
-       completion entry; its log record matches the model; slots all free when idle; then
-       NUM_TAGS reads held outstanding together use every tag
+       codewords sit in the decoders while its re-read is queued on a die held by a long erase,
+       submitted once the read is on the die (the re-read never runs, ABORTED before the erase
+       ends); a completed command is not found. Each completes once, as ``bnf_tlm_abort``
+       predicts; no host write after its completion entry; its log record matches the model;
+       slots all free when idle; then NUM_TAGS reads held outstanding together use every tag
 
 Status
 ------
@@ -300,13 +300,14 @@ machine; the RTL of 19 December 2026):
        unmask 2 cycles (37 s)
      - passes, the same figures (9 s)
    * - ``abort``
-     - fails (known issue): every stage before the corner case passes (the checks after it do
-       not run); the first re-read of the uncorrectable read is taken about 47,000 cycles after
-       the erase holding its die ends, so the abort never meets a queued re-read (the test
-       reports it lost its window)
-     - passes (6 aborts found, 2 not found, 8 tags used afterwards; ABORT write to completion
-       entry: 98,651 cycles behind the predecessor, 54 queued, 9,483 and 3,718 in data-out,
-       5,867 in staging, 26,560 with the re-read queued; 88 s)
+     - passes (6 aborts found, 2 not found, 64 tags used afterwards; re-read taken 47,235
+       cycles after the read, during the erase; ABORT write to completion entry: 98,607 cycles
+       behind the predecessor, 20 queued, 7,409 and 1,648 in data-out, 5,839 in staging, 79
+       with the re-read queued; 350 s)
+     - passes (6 aborts found, 2 not found, 8 tags used afterwards; re-read taken 94,786
+       cycles after the read, during the erase; ABORT write to completion entry: 98,651 cycles
+       behind the predecessor, 54 queued, 9,482 and 3,707 in data-out, 5,863 in staging, 238
+       with the re-read queued; 102 s)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell

@@ -9,15 +9,16 @@
 // its data-out on the PHY; a program aborted while its host data is read (long AXI read
 // latency) is never programmed; and the corner case of the requirements: a read whose codewords
 // no decoder can correct sits in the decoders while the recovery controller's re-read for it is
-// queued on its die, which a long erase holds busy (suspend off): the re-read is removed (the
-// die never reads the page again) and the read completes ABORTED before the erase ends. A
-// command already completed is not found. Each aborted command completes exactly once (the
-// scoreboard rejects a second completion), with ABORTED and the reference model's prediction
-// for its stage (bnf_tlm_abort); no write of its data or records reaches host memory after its
-// completion entry (the AXI memory model's write record); its error-log record matches the
-// model; once idle every buffer slot is free (POOL.sts_pool_free), and afterwards NUM_TAGS reads
-// held outstanding together complete with every tag of the table. Pairing, cache chaining and
-// suspend are off (SCHED_CTRL), so that queued operations stay queued.
+// queued on its die, which a long erase submitted once the read is on the die holds busy
+// (suspend off): the re-read is removed (the die never reads the page again) and the read
+// completes ABORTED before the erase ends. A command already completed is not found. Each
+// aborted command completes exactly once (the scoreboard rejects a second completion), with
+// ABORTED and the reference model's prediction for its stage (bnf_tlm_abort); no write of its
+// data or records reaches host memory after its completion entry (the AXI memory model's write
+// record); its error-log record matches the model; once idle every buffer slot is free
+// (POOL.sts_pool_free), and afterwards NUM_TAGS reads held outstanding together complete with
+// every tag of the table. Pairing, cache chaining and suspend are off (SCHED_CTRL), so that
+// queued operations stay queued.
 class bnf_test_abort extends bnf_test_base;
 
   localparam int CW_WORDS = CW_BYTES_MAX / 2;  // PHY words of the longest codeword
@@ -227,12 +228,28 @@ class bnf_test_abort extends bnf_test_base;
     v = env.new_read(RING_HOST_RD, die_a, env.make_row(402, 0), 0, 2);
     e = env.new_erase(RING_MAINT, die_a, env.make_row(420, 0));
     // Long enough to cover the decoders' two tiers of the first codeword at both
-    // configurations (about 200,000 core cycles at enterprise-8ch with the raised limits).
+    // configurations (about 47,000 core cycles from the read's submission at enterprise-8ch
+    // with the raised limits, 95,000 at boot-2ch).
     env.dies[die_a].t_bers = 120000;
     env.err.mode = ERR_FIXED;
     for (int o = -8; o <= 8; o++) env.err.fixed_n[o] = 600;
     erases0 = env.dies[die_a].n_erases;
+    reads0  = env.dies[die_a].n_reads;
     env.submit(v);
+    // The erase is submitted once the read is on the die. Submitted together, the two commands
+    // of different rings reach the scheduler in the order of the ring arbitration (a round's
+    // credit may go to the erase ring first), and an erase that finds the die idle starts at
+    // once, so the read would run only after it (suspend is off) and its re-read would find an
+    // idle die.
+    for (t = 0; t < 400_000 && env.dies[die_a].n_reads == reads0; t++) @(env.ctl_vif.cb);
+    if (env.dies[die_a].n_reads == reads0) begin
+      fail("the uncorrectable read never reached its die");
+      return;
+    end
+    bnf_report::info(1, name, $sformatf(
+                     "array read on the die %0d cycles after the read's submission",
+                     env.ctl_vif.cycle - v.submit_cycle
+                     ));
     env.submit(e);
     // the first re-read request accepted by the scheduler
     t = 0;

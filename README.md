@@ -144,12 +144,6 @@ figure at 500 MHz and 200 MHz yet.
 - The CI time of about 10 minutes is an estimate (see the measured results); it needs eight
   cores, and the builds are done before the first runs start, so the longest enterprise-8ch
   runs end the CI.
-- `make test-top-abort-enterprise` fails its corner case: the first retry re-read of a read no
-  decoder can correct is taken by the scheduler only about 47,000 core cycles after the erase that
-  holds its die ends (197,000 and 347,000 cycles after the read with 150,000- and 300,000-cycle
-  erases), so the abort never meets a re-read queued on the die; at boot-2ch the re-read is
-  queued while the die erases, and the test passes. Why the recovery waits for the erase is not
-  found yet.
 - A command offered to the scheduler before its abort broadcast but accepted after it still
   executes (it completes ABORTED).
 - At a 128-bit AXI the completion phase bit relies on the interconnect writing a 16-byte beat in
