@@ -50,6 +50,9 @@ class bnf_test_prefetch_depth extends bnf_test_base;
     env.mem.rd_lat_min = 4;
     env.mem.rd_lat_max = 40;
     env.fw.cw_per_page = 2;
+    // The erases must hold their dies while the reads queue behind them, so the reads may not
+    // suspend them (SCHED_CTRL susp_en off; the suspend tests cover suspend).
+    env.fw.susp_en = 1'b0;
     init_env();
     if (failed()) return;
     n_rd_dies = (NUM_DIES < 4) ? NUM_DIES : 4;
