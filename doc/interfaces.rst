@@ -253,13 +253,21 @@ Die scheduler to channel sequencer ``c``: die operation (``sd_op_*``)
   ``cache[1:0]`` (``CACHE_*``), ``mp`` (multi-plane: the second plane's ``tag2``, ``row2``,
   ``cw_start2``, ``cw_cnt2``, ``slots2`` are valid). The scheduler sends an operation to a die only
   when the sequencer's context for it is free (``cs_ctx_busy[DIES_PER_CH-1:0]``), except
-  ``OPK_SUSPEND`` and ``OPK_RESUME`` and the reads served while suspended.
+  ``OPK_SUSPEND`` and ``OPK_RESUME`` and the reads served while suspended. A cache-read chain on
+  a die is ``CACHE_FIRST``, any number of ``CACHE_NEXT``, then ``CACHE_LAST``, with no other
+  operation of the die in between; its reads have ``mp = 0``, ``nreads = 1`` and one offset set
+  (page "Channel sequencer", "Cache reads").
 
 Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)
   ``valid``, ``ready``, ``ce``, ``kind[3:0]``, ``tag``, ``tag2``, ``mp``, ``status[7:0]``,
   ``data[31:0]``, ``offline`` (the die went offline), ``susp_done`` (a suspended operation had
   already finished: no resume needed). For a read, done means the array read ended and every
-  codeword was handed to the recovery controller.
+  codeword was handed to the recovery controller. A multi-plane operation (``mp = 1``: a program,
+  erase or read of ``row`` and ``row2`` on the two planes of one die) has one done: ``tag`` and
+  ``tag2``, ``data[7:0]`` the status code of plane one (``tag``), ``data[15:8]`` that of plane
+  two (``tag2``), ``data[31:16]`` zero, and ``status`` the higher-precedence failure of the two
+  (page "Channel sequencer", "Multi-plane commands"). A plane's program or erase fail bit, read
+  by read status enhanced (78h), fails only its own command.
 
 Channel sequencer to PHY adapter: micro-op (``cs_uop_*``)
   ``valid``, ``ready``, ``type[2:0]`` (``UOP_*``), ``ce[CE_W-1:0]``, ``arg[15:0]`` (byte, wait
@@ -311,7 +319,9 @@ Recovery controller to queue manager: codeword report (``rc_cw_*``)
   whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK (time-out, offline
   die, or a leave from the scheduler without an operation) handed no codeword to the recovery
   controller and gets no report: the queue manager completes it on ``sd_done`` with every
-  codeword failed.
+  codeword failed. The die scheduler observes this handshake (``rc_cw_valid``, ``rc_cw_ready``,
+  ``rc_cw_tag`` are inputs of ``bnf_sched``; it drives nothing on it) to know which dies have
+  read codewords still in recovery (the Die scheduler page, "Suspend and resume").
 
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /
@@ -368,9 +378,11 @@ Die scheduler to register file: suspend events (``sd_perf_susp_*``, pulse)
 
 Channel sequencer ``c`` to register file: die state (``cs_die_state``, level)
   ``cs_die_state[DIES_PER_CH*16-1:0]``, a register, die ``ce`` in ``[ce*16 +: 16]``: ``[0]``
-  the active engine holds an operation, ``[4:1]`` its kind (``OPK_*``), ``[5]`` the other engine
-  holds a suspended program or erase, ``[9:6]`` its kind, ``[10]`` the die is offline, ``[11]``
-  a resume is pending, ``[15:12]`` zero. Read by software as ``DIE_STATE`` (the Registers page).
+  the active engine holds an operation, ``[4:1]`` its kind (``OPK_*``, zero when idle), ``[5]``
+  the other engine holds an operation (a suspended program or erase, or one whose suspend is
+  being resolved or whose done is pending), ``[9:6]`` its kind (zero when idle), ``[10]`` the die
+  is offline, ``[11]`` a resume is pending, ``[15:12]`` zero. Read by software as ``DIE_STATE``
+  (the Registers page).
 
 PHY adapter ``c`` to register file: data-phase pauses
   ``ph_pause`` of each channel (a pulse per pause of a data phase on an empty or full FIFO) is

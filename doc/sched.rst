@@ -64,24 +64,32 @@ Rules
    channel stage, so a stale candidate is never issued.
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
    any entry of an offline die other than a die reset leave their queue once they are at its
-   head and their predecessor-wait bit is clear, one per queue per cycle, regardless of the other conditions of
-   eligibility, and report ``sd_done`` with the first of ABORTED, DIE_OFFLINE, HOST_RD_ERR that
-   applies (the precedence of the Interfaces page); a re-read entry instead reports
-   ``sd_rd_drop_*`` with its context. A program leaves only once its staging has settled (all
-   codewords staged, or the DMA's error report); when all were staged, its slots go back to the
-   buffer pool on ``sd_free_*``, one per cycle, and no other leave is decided until they have.
-   Waiting for the predecessor keeps a same-block chain
-   unwinding in submission order: with A, B, C to one block and B aborted, C stays behind B,
-   and B behind A, until A's array operation ends.
+   head and their predecessor-wait bit is clear, one per queue per cycle, regardless of the
+   other conditions of eligibility, and report ``sd_done`` with the first of ABORTED,
+   DIE_OFFLINE, HOST_RD_ERR that applies (the precedence of the Interfaces page); a re-read
+   entry instead reports ``sd_rd_drop_*`` with its context and ``status`` ABORTED or
+   DIE_OFFLINE. A program leaves only once its staging has settled (all codewords staged, or the
+   DMA's error report); when all were staged, its slots go back to the buffer pool on
+   ``sd_free_*``, one per cycle, and no other leave is decided until they have. Waiting for the
+   predecessor keeps a same-block chain unwinding in submission order: with A, B, C to one block
+   and B aborted, C stays behind B, and B behind A, until A's array operation ends.
 8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry (also of a command offered on
    ``qm_cmd_*`` or in the insertion pipeline) and of every re-read entry of that tag, including a
    re-read accepted in the abort cycle. An entry released in the abort cycle is not marked (its
-   done or leave already reports it). An operation already on the die is not affected.
+   done or leave already reports it). An operation already on the die is not affected. The
+   arbitration stages decide from registered state, so a decision taken before an abort's
+   marks can still be in flight for three cycles: every issue decided in the abort cycle or in
+   the three cycles after it is dropped (the entry stays at its queue head and is decided again:
+   an aborted one then leaves with ABORTED). So a command aborted at any time before its
+   operation is issued (offered on ``qm_cmd_*`` and accepted after the abort, in either
+   insertion stage, queued, or already chosen by the arbitration stages) never reaches its
+   die.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
    successor (rule 2) is released; an entry that is still latest for its block clears that bit;
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
-   status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise; the
-   entry is freed (a re-read entry returns to its free list). ``offline = 1`` marks the die
+   status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise, with
+   the die's status (TIMEOUT, DIE_OFFLINE); the entry is freed (a re-read entry returns to its
+   free list). ``offline = 1`` marks the die
    offline (rule 7). An offline die takes no candidate but a die reset at the head of its
    ``C_ER`` queue; that reset's done with status OK brings the die back online (the Channel
    sequencer page: the reset clears the die's offline state when it becomes ready).
@@ -104,25 +112,250 @@ Pipeline and timing
 Extensions
 ----------
 
-- Multi-plane pairing: when the chosen head is a program (or read) and the next entry of the
-  same queue is to the other plane (``block[0]`` differs) of the same die and page, both eligible
-  and neither has no-pair set and ``cfg_mp_en``, they leave together as one ``mp`` operation.
-- Cache-read chaining: while further eligible reads of the die are queued and ``cfg_cache_en``,
-  consecutive reads are chained with ``CACHE_FIRST`` / ``CACHE_NEXT`` / ``CACHE_LAST``.
-- Suspend: with ``cfg_susp_en``, a read that becomes a candidate for a die busy with a program or
-  erase that has not been suspended sends ``OPK_SUSPEND``; the die then serves up to
-  ``cfg_susp_reads`` reads (or ``cfg_susp_time``), then ``OPK_RESUME``; an operation is suspended
-  at most once; ``susp_done`` on the suspend's done means the operation had already finished.
+- Multi-plane pairing (``cfg_mp_en``): section "Multi-plane pairing".
+- Cache-read chaining (``cfg_cache_en``): section "Cache-read chaining".
+- Suspend and resume: see the next section. A cache-read chain (when it exists) is ended
+  before its die is suspended; a pairing or chaining stage sits beside the suspend controller
+  and feeds the same candidate inputs of the pick stages.
+
+Multi-plane pairing
+-------------------
+
+``bnf_sched_pair`` finds, for the head of each queue, a partner in the same queue, so that the
+two leave as one multi-plane operation (``sd_op_mp = 1``; the Channel sequencer page,
+"Multi-plane commands"). Plane = ``block[0]`` = ``row[8]``; page = ``row[7:0]``.
+
+P1. Window. For every queue the scheduler holds in flops the entries at positions 1 to
+    ``PAIR_WIN - 1`` behind the head (``PAIR_WIN = 4``), each built from the one before it by
+    one read of its next pointer per cycle; a position is valid only while the entry it was
+    built from is still the one before it (so after a pop the window is rebuilt, one position
+    per cycle). The fields of the head and of the window entries are registered, then compared
+    in the next stage; the result (partner, its position and the entry before it) is kept per
+    queue with the head it was computed for.
+P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
+    flag, and they are on opposite planes of the die (the queue is the die's) with the same
+    code:
+
+    - two programs (``C_WR``): the same page;
+    - two reads (``C_HRD`` or ``C_BRD``, one queue): the same page, ``cw_cnt + cw_cnt2 <= 8``
+      (one slot reservation holds both), and both with the default offset set and one read
+      (which holds for every tag entry);
+    - two erases (``C_ER``; no other maintenance kind pairs): any page.
+
+P3. Eligibility. The partner must be eligible (rule 3: its predecessor-wait bit is clear and, for
+    a program, all its codewords are staged) when the pair is decided: the candidate stage
+    re-checks its eligibility flag and that the queue head is still the one the pair was found
+    for. The first matching position wins. The partner may be behind older entries of its
+    queue that are not to its block (an older same-block entry would hold its predecessor-wait
+    bit), so the same-block order of rule 2 is kept.
+P4. Issue. A head that is chosen (rule 6) with a valid partner leaves with it: the head is popped
+    and the partner unlinked from its queue in the same cycle (the entry before it takes the
+    partner's next pointer; a partner at the tail makes that entry the tail). The pair is not
+    formed (the head leaves alone) when the same queue takes an insertion in that cycle, when
+    the die is suspended (``held``, ``swait``, ``rwait``) or has an open cache-read chain, and
+    for heads that leave without an operation (rule 7). ``tag2``, ``row2``, ``cw_start2``,
+    ``cw_cnt2`` and ``slots2`` are the partner's. The die's entry is the head; the partner's
+    entry is named by the done's ``tag2`` (a tag entry is its tag).
+P5. Done. A done with ``mp = 1`` is taken as two dones: first the partner's (entry ``tag2``,
+    status ``data[15:8]``), which does not end the die's busy state and is not seen by the
+    suspend controller, then the head's (status ``data[7:0]``), which does. Each reports its
+    own ``sd_done`` (``data`` zero), releases its own same-block successor (rule 9) and frees
+    its entry; the sequencer's ``cs_done_ready`` is given with the second. An offline flag is
+    applied with both.
+P6. A suspend of a paired program or erase (rule S1) holds the head's entry; the partner's done
+    arrives with the operation's, as in P5.
+
+Cache-read chaining
+-------------------
+
+``bnf_sched_chain`` keeps per die whether a cache-read chain is open and on which plane, and
+sets ``sd_op_cache`` of every read (the Channel sequencer page, "Cache reads").
+
+C1. Chainable read: a tag entry of kind read without the no-cache flag (so ``mp = 0``,
+    ``nreads = 1`` and the default offset set). Re-reads (with an offset set or soft) never
+    chain. A chain stays on one plane (the cache register of a plane: a cache read that
+    continues on the other plane is refused by the die).
+C2. Successor. For the head of a read queue, a successor is an eligible chainable read on the
+    same plane that is the entry behind it in its queue (window position 1) or the head of the
+    die's other read queue.
+C3. Opening. With ``cfg_cache_en``, a chainable read that is not paired, on a die that is not
+    suspended (``held``, ``swait``, ``rwait``), goes as ``CACHE_FIRST`` when it has a successor
+    and no write or erase head of the die is eligible and aged; the chain is then open on its
+    plane. Otherwise it goes as ``CACHE_NONE``.
+C4. While a chain is open the die takes only a chainable read on the chain's plane that is at
+    the head of a read queue (host read first), and no other candidate (no write, erase,
+    maintenance, re-read, read of the other plane, pair, and no aging). It goes as
+    ``CACHE_NEXT`` when it has a successor and no write or erase head is eligible and aged,
+    else as ``CACHE_LAST``, which closes the chain. So a chain is ``CACHE_FIRST``,
+    ``CACHE_NEXT`` any number of times, ``CACHE_LAST``, with no other operation of the die in
+    between, and it ends when the die's read queues hold no further chainable read or a
+    program or erase is due by aging. The first ``CACHE_LAST`` after ``cfg_cache_en`` is
+    cleared still closes an open chain.
+C5. A successor can only disappear by an abort (it leaves its queue head, rule 7) or when the
+    die goes offline. An offline die closes the scheduler's chain (the sequencer's die reset
+    closed the die's). With an aborted successor and no other chainable read on the plane, C4
+    would stop the die; the die then takes its next candidate as usual (the sequencer clears
+    its chain state when it loads an operation outside the chain) and the chain is closed:
+    that operation can find the array still reading ahead.
+C6. Suspend. A die with an open chain runs no program or erase (C4), so it is never suspended
+    with a chain open; a suspended die serves its reads unchained (C3).
+C7. Slots and contexts. A chained read is sent like any read: only when the die is not busy
+    (its previous operation's done has come) and the sequencer's context is free
+    (``cs_ctx_busy`` low). The sequencer reserves the slots of each chained read after its last
+    busy wait and before its data-out; the scheduler reserves none. The overlap of a page's
+    data-out with the next array read comes from the sequencer's read-ahead (31h after a page
+    read starts the array on the next page), so it holds for sequential pages; a chained read of
+    another page starts it with the random form.
+
+The bound checker ``bnf_sched_pair_chk`` checks at ``sd_op``: a pair goes to one die, opposite
+planes, ``tag`` and ``tag2`` differ, the same page for programs and reads, at most 8 codewords
+for reads, ``cache = CACHE_NONE``, and both entries were valid and eligible when decided; and
+per die that chained reads form ``CACHE_FIRST``, ``CACHE_NEXT``..., ``CACHE_LAST`` with no other
+operation of the die between them (a suspend or resume included), all on one plane, with
+``mp = 0``, ``nreads = 1`` and no re-read context.
+
+Suspend and resume
+------------------
+
+``bnf_sched_susp`` keeps, for every die, the state of a program or erase that the die is
+executing, and asks the pick stages for ``OPK_SUSPEND`` and ``OPK_RESUME`` operations. The
+sequencer's side is the Channel sequencer page, "Suspend and resume".
+
+Per-die state: ``pe`` (a program or erase was issued and its done has not come), ``used`` (it
+has been suspended; an operation is suspended at most once), ``held`` (its entry is held by the
+suspend controller, not by the die), ``swait`` (the suspend's done has not come), ``susp`` (the
+suspend's done came with ``susp_done = 0``: the operation is held by the sequencer and needs a
+resume), ``rwait`` (the resume's done has not come), the reads issued since the suspend and the
+time since the suspend (ticks of 64 cycles), ``fin`` (the suspend found the operation
+finishing, S6) and ``rdfirst`` (below).
+
+S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase that is not
+    ``used``, and that has an eligible read at the head of its host-read or background-read
+    queue (re-reads and soft reads of the recovery controller included: they are entries of
+    those queues), requests ``OPK_SUSPEND``. The request is a register computed from the
+    candidate stage's per-die "read waiting" register, so the suspend is decided three cycles
+    after the read reaches its queue head. In the channel stage a die's suspend or resume
+    request goes before the channel's other candidates (fixed priority among the channel's
+    dies), without the context-busy check; in the last stage it competes in the round robin over
+    channels like any pick, so it waits at most ``NUM_CH - 1`` cycles there and never behind a
+    data transfer. The sequencer gives the suspend segment its high bus class.
+S2. When the suspend is issued, the operation's entry moves from the die to the controller
+    (``held``), ``used`` and ``swait`` are set, and the die is no longer busy. It takes no
+    operation until the suspend's done (S3); when that done comes with ``susp_done = 0`` (the
+    sequencer holds the operation: the sequencer's context of the die is free again), its reads
+    become candidates, host reads first, then background reads (rule 5, without aging). Reads
+    are therefore never in flight when a suspend turns out to cross the operation's end (S6).
+S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write or the erase and
+    maintenance class (no program, erase, die reset or other maintenance) and no second suspend.
+    A die takes no candidate at all while ``swait`` is set (from the suspend to its done) or
+    while ``fin`` is set (the suspend's done said ``susp_done = 1`` while the operation's own
+    done is still due): the reads that waited start once both dones are in.
+    Heads that must leave without an operation still leave (rule 7).
+S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK_RESUME`` when
+    ``cfg_susp_reads`` reads have been issued since the suspend, or ``cfg_susp_time`` ticks have
+    passed since it, or no eligible read is waiting at its read queue heads and no read
+    codeword of the die is in recovery, or the die is offline. A read command's codewords are
+    in recovery from its done with OK until the recovery controller's report of each on
+    ``rc_cw_*`` (which the scheduler observes; ``bnf_sched_rtrk`` counts them per tag and die),
+    so the die stays suspended for the retry and soft re-reads of its codewords. The resume goes to an offline die too (the sequencer runs it), so a suspended
+    operation never stays without its done. When the resume is issued, the entry moves back to
+    the die, which is busy again, ``held`` and ``susp`` clear and ``rwait`` is set; reads that
+    arrive meanwhile wait for the operation's end.
+S5. Dones. A done of kind ``OPK_SUSPEND`` or ``OPK_RESUME`` ends no entry and reports nothing to
+    the queue manager: it clears ``swait`` (and sets ``susp`` when ``susp_done = 0``) or
+    ``rwait``. A done of kind program or erase for a die with ``held`` belongs to the held entry
+    (the die's busy bit belongs to the read on the die); otherwise to the die's entry. The
+    program's or erase's done clears ``pe``, ``used``, ``held``, ``susp`` and ``fin``.
+S6. Suspend crossing completion. When the operation finishes before the suspend takes effect,
+    the sequencer returns the suspend's done with ``susp_done = 1`` and the operation's own
+    done, in either order (the suspend's done first when the engine saw the suspend before it
+    finished; the operation's done first when the suspend found no program or erase in the
+    engine). The operation completes once, with its own status, through S5; ``susp`` is never
+    set, so no resume is sent. No read is issued between the suspend and its done (S2); the die
+    starts nothing until the second of the two dones has come (S3), and the waiting reads go
+    first after it (``rdfirst``, S9).
+S7. Time-out, die reset, offline. If the die is reset while the operation is suspended (a
+    time-out of a read served meanwhile), the sequencer completes the suspended operation with
+    TIMEOUT when it receives the resume, after the resume's done and without a resume command;
+    the scheduler sends the resume as in S4 (an offline die included), so the operation
+    completes exactly once.
+S8. Abort. An aborted program or erase that is on the die (suspended or not) is not affected:
+    it completes once it has resumed, with its own status.
+S9. Bound on the wait of a read. A read waits behind at most one program or erase:
+
+    - a program or erase is started on a die with an eligible read waiting only by aging
+      (rule 5); with ``cfg_susp_en`` that read then suspends it at once (S1), so the read waits
+      for the suspend, not for the operation;
+    - a read that arrives while the operation is suspended is served before the resume, unless
+      the read or time limit is reached; a read that is not served waits for that one
+      operation's end;
+    - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
+      any program or erase: aging is off on that die until no eligible read is waiting at its
+      read queue heads. So a read that waited behind a resumed operation is not overtaken by a
+      second, aged one.
+
+    With ``cfg_susp_en = 0`` there is no suspend, and a read can wait behind the operation on
+    the die and an aged one.
+S10. Events. Every accepted done of kind ``OPK_SUSPEND`` gives one pulse on
+    ``sd_perf_susp_valid`` with the die on ``sd_perf_susp_die`` and ``sd_perf_susp_cross =
+    susp_done``, one cycle after the done is accepted.
+
+The operation register carries ``OPK_SUSPEND`` and ``OPK_RESUME`` with the die and the held
+operation's tag (the sequencer returns it on their dones); their other fields are the held
+entry's and are not used.
+
+The bound checker ``bnf_sched_susp_chk`` follows the ``sd_op`` and ``cs_done`` ports and
+checks: a suspend goes only to a die that has a program or erase issued and not done, at most
+once per operation; no program or erase (and no other operation than a read) is issued to a die
+whose operation is suspended; a resume goes only to a die whose suspend came back with
+``susp_done = 0`` and that has not been resumed; every program or erase gets exactly one done.
 
 Implementation
 --------------
 
-``rtl/sched/bnf_sched.v`` holds the entries, the queues, the insertion pipeline, the done and
-leave reports and the operation registers; ``rtl/sched/bnf_sched_pick.v`` the three arbitration
-stages (die candidate, channel round robin, one channel per cycle). A channel that was given an
-operation is held for three cycles so that its candidates are recomputed from the popped queue:
-a channel issues at most one operation every five cycles, far above the rate of die operations.
-``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
+The scheduler is split by function into modules connected by name in ``bnf_sched``:
 
-Not yet in RTL: the extensions (multi-plane pairing, cache-read chaining, suspend and resume);
-their ``sd_op_*`` fields are driven inactive.
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - function
+   * - ``bnf_sched_ins``
+     - insertion: accepts a command or a re-read (rule 1), picks the lowest free re-read entry,
+       decodes the class, and runs the block compare (rule 2) into a registered one-hot match
+   * - ``bnf_sched_ent``
+     - the entries in flops: state bits, payload, tag and re-read fields; the insertion update,
+       the releases with the successor release (rule 3), staging (rule 4), abort marks (rule 8),
+       the age bits and the eligibility flags of every entry
+   * - ``bnf_sched_queue``
+     - the queues (head, tail, non-empty per die and class; next pointers through the entries)
+       and the die state (busy, offline, the entry on the die)
+   * - ``bnf_sched_pick``
+     - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
+   * - ``bnf_sched_susp``
+     - the suspend controller, one state per die (section "Suspend and resume")
+   * - ``bnf_sched_pair``
+     - multi-plane pairing: the queue windows, the partner compare, the second-plane fields of
+       the operation register, the split of a multi-plane done (section "Multi-plane pairing")
+   * - ``bnf_sched_chain``
+     - cache-read chaining: chain state per die, the chain candidate restriction, the
+       ``sd_op_cache`` field (section "Cache-read chaining")
+   * - ``bnf_sched_rtrk``
+     - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4)
+   * - ``bnf_sched_rpt``
+     - the done arbiter over the channels, the ``sd_done`` and ``sd_rd_drop`` FIFOs, the leave
+       status (rule 7) and the slot-free register (``sd_free``)
+   * - ``bnf_sched_opreg``
+     - the operation register of each channel (``sd_op``)
+
+The entry fields cross between the modules as flattened vectors (entry ``e`` in
+``[e*W +: W]``). The bound checker ``bnf_sched_chk`` checks the ``sd_op`` and ``sd_free``
+handshakes, the one-hot done grant, and that an issue goes only to an empty operation register,
+a die that is not busy and a free sequencer context.
+
+A channel that was given an operation is held for three cycles so that its candidates are
+recomputed from the popped queue: a channel issues at most one operation every five cycles, far
+above the rate of die operations. ``NRR = max(2, NUM_TAGS / 4)`` re-read entries.
+
+A chosen pair unlinks its partner from the middle of its queue; the queues module takes the
+partner, its position and the entry before it with the pop.

@@ -392,6 +392,10 @@ module bnf_top #(
   wire                          sd_rd_drop_valid;
   wire                          sd_rd_drop_ready;
   wire [             CTX_W-1:0] sd_rd_drop_ctx;
+  wire [                   7:0] sd_rd_drop_status;
+  wire                          sd_perf_susp_valid;
+  wire [             DIE_W-1:0] sd_perf_susp_die;
+  wire                          sd_perf_susp_cross;
   wire                          rc_s2h_valid;
   wire                          rc_s2h_ready;
   wire [             TAG_W-1:0] rc_s2h_tag;
@@ -439,6 +443,9 @@ module bnf_top #(
   wire [         NUM_CH*32-1:0] cs_done_data;
   wire [            NUM_CH-1:0] cs_done_offline;
   wire [            NUM_CH-1:0] cs_done_susp_done;
+
+  // Die state of every channel's sequencer: channel c die ce in [(c*DIES_PER_CH+ce)*16 +: 16].
+  wire [           NDIE*16-1:0] cs_die_state;
 
   // Per-channel buffer ports of the PHY adapters and the sequencers' slot reservations
   wire [            NUM_CH-1:0] ph_rreq_valid;
@@ -960,94 +967,108 @@ module bnf_top #(
       .NUM_TAGS   (NUM_TAGS),
       .BUF_SLOTS  (BUF_SLOTS)
   ) u_sched (
-      .clk              (clk),
-      .rst_n            (rst_n_sync),
-      .cfg_enable       (cfg_enable),
-      .cfg_mp_en        (cfg_mp_en),
-      .cfg_cache_en     (cfg_cache_en),
-      .cfg_susp_en      (cfg_susp_en),
-      .cfg_age_limit    (cfg_age_limit),
-      .cfg_susp_reads   (cfg_susp_reads),
-      .cfg_susp_time    (cfg_susp_time),
-      .qm_cmd_valid     (qm_cmd_valid),
-      .qm_cmd_ready     (qm_cmd_ready),
-      .qm_cmd_tag       (qm_cmd_tag),
-      .qm_cmd_ring      (qm_cmd_ring),
-      .qm_cmd_kind      (qm_cmd_kind),
-      .qm_cmd_die       (qm_cmd_die),
-      .qm_cmd_row       (qm_cmd_row),
-      .qm_cmd_cw_start  (qm_cmd_cw_start),
-      .qm_cmd_cw_cnt    (qm_cmd_cw_cnt),
-      .qm_cmd_code      (qm_cmd_code),
-      .qm_cmd_faddr     (qm_cmd_faddr),
-      .qm_cmd_fdata     (qm_cmd_fdata),
-      .qm_cmd_nopair    (qm_cmd_nopair),
-      .qm_cmd_nocache   (qm_cmd_nocache),
-      .sd_done_valid    (sd_done_valid),
-      .sd_done_ready    (sd_done_ready),
-      .sd_done_tag      (sd_done_tag),
-      .sd_done_status   (sd_done_status),
-      .sd_done_data     (sd_done_data),
-      .dh_stg_valid     (dh_stg_valid),
-      .dh_stg_ready     (dh_stg_ready),
-      .dh_stg_tag       (dh_stg_tag),
-      .dh_stg_cw        (dh_stg_cw),
-      .dh_stg_slot      (dh_stg_slot),
-      .dh_stg_err       (dh_stg_err),
-      .sd_free_valid    (sd_free_valid),
-      .sd_free_ready    (sd_free_ready),
-      .sd_free_slot     (sd_free_slot),
-      .rc_rd_valid      (rc_rd_valid),
-      .rc_rd_ready      (rc_rd_ready),
-      .rc_rd_tag        (rc_rd_tag),
-      .rc_rd_ctx        (rc_rd_ctx),
-      .rc_rd_die        (rc_rd_die),
-      .rc_rd_row        (rc_rd_row),
-      .rc_rd_cw         (rc_rd_cw),
-      .rc_rd_code       (rc_rd_code),
-      .rc_rd_oset       (rc_rd_oset),
-      .rc_rd_soft       (rc_rd_soft),
-      .sd_rd_drop_valid (sd_rd_drop_valid),
-      .sd_rd_drop_ready (sd_rd_drop_ready),
-      .sd_rd_drop_ctx   (sd_rd_drop_ctx),
-      .qm_abort_valid   (qm_abort_valid),
-      .qm_abort_tag     (qm_abort_tag),
-      .sd_op_valid      (sd_op_valid),
-      .sd_op_ready      (sd_op_ready),
-      .sd_op_kind       (sd_op_kind),
-      .sd_op_ce         (sd_op_ce),
-      .sd_op_tag        (sd_op_tag),
-      .sd_op_row        (sd_op_row),
-      .sd_op_cw_start   (sd_op_cw_start),
-      .sd_op_cw_cnt     (sd_op_cw_cnt),
-      .sd_op_code       (sd_op_code),
-      .sd_op_oset       (sd_op_oset),
-      .sd_op_nreads     (sd_op_nreads),
-      .sd_op_rctx       (sd_op_rctx),
-      .sd_op_rctx_vld   (sd_op_rctx_vld),
-      .sd_op_faddr      (sd_op_faddr),
-      .sd_op_fdata      (sd_op_fdata),
-      .sd_op_slots      (sd_op_slots),
-      .sd_op_cache      (sd_op_cache),
-      .sd_op_mp         (sd_op_mp),
-      .sd_op_tag2       (sd_op_tag2),
-      .sd_op_row2       (sd_op_row2),
-      .sd_op_cw_start2  (sd_op_cw_start2),
-      .sd_op_cw_cnt2    (sd_op_cw_cnt2),
-      .sd_op_slots2     (sd_op_slots2),
-      .cs_ctx_busy      (cs_ctx_busy),
-      .cs_done_valid    (cs_done_valid),
-      .cs_done_ready    (cs_done_ready),
-      .cs_done_ce       (cs_done_ce),
-      .cs_done_kind     (cs_done_kind),
-      .cs_done_tag      (cs_done_tag),
-      .cs_done_tag2     (cs_done_tag2),
-      .cs_done_mp       (cs_done_mp),
-      .cs_done_status   (cs_done_status),
-      .cs_done_data     (cs_done_data),
-      .cs_done_offline  (cs_done_offline),
-      .cs_done_susp_done(cs_done_susp_done)
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .cfg_enable        (cfg_enable),
+      .cfg_mp_en         (cfg_mp_en),
+      .cfg_cache_en      (cfg_cache_en),
+      .cfg_susp_en       (cfg_susp_en),
+      .cfg_age_limit     (cfg_age_limit),
+      .cfg_susp_reads    (cfg_susp_reads),
+      .cfg_susp_time     (cfg_susp_time),
+      .qm_cmd_valid      (qm_cmd_valid),
+      .qm_cmd_ready      (qm_cmd_ready),
+      .qm_cmd_tag        (qm_cmd_tag),
+      .qm_cmd_ring       (qm_cmd_ring),
+      .qm_cmd_kind       (qm_cmd_kind),
+      .qm_cmd_die        (qm_cmd_die),
+      .qm_cmd_row        (qm_cmd_row),
+      .qm_cmd_cw_start   (qm_cmd_cw_start),
+      .qm_cmd_cw_cnt     (qm_cmd_cw_cnt),
+      .qm_cmd_code       (qm_cmd_code),
+      .qm_cmd_faddr      (qm_cmd_faddr),
+      .qm_cmd_fdata      (qm_cmd_fdata),
+      .qm_cmd_nopair     (qm_cmd_nopair),
+      .qm_cmd_nocache    (qm_cmd_nocache),
+      .sd_done_valid     (sd_done_valid),
+      .sd_done_ready     (sd_done_ready),
+      .sd_done_tag       (sd_done_tag),
+      .sd_done_status    (sd_done_status),
+      .sd_done_data      (sd_done_data),
+      .dh_stg_valid      (dh_stg_valid),
+      .dh_stg_ready      (dh_stg_ready),
+      .dh_stg_tag        (dh_stg_tag),
+      .dh_stg_cw         (dh_stg_cw),
+      .dh_stg_slot       (dh_stg_slot),
+      .dh_stg_err        (dh_stg_err),
+      .sd_free_valid     (sd_free_valid),
+      .sd_free_ready     (sd_free_ready),
+      .sd_free_slot      (sd_free_slot),
+      .rc_rd_valid       (rc_rd_valid),
+      .rc_rd_ready       (rc_rd_ready),
+      .rc_rd_tag         (rc_rd_tag),
+      .rc_rd_ctx         (rc_rd_ctx),
+      .rc_rd_die         (rc_rd_die),
+      .rc_rd_row         (rc_rd_row),
+      .rc_rd_cw          (rc_rd_cw),
+      .rc_rd_code        (rc_rd_code),
+      .rc_rd_oset        (rc_rd_oset),
+      .rc_rd_soft        (rc_rd_soft),
+      .sd_rd_drop_valid  (sd_rd_drop_valid),
+      .sd_rd_drop_ready  (sd_rd_drop_ready),
+      .sd_rd_drop_ctx    (sd_rd_drop_ctx),
+      .sd_rd_drop_status (sd_rd_drop_status),
+      .qm_abort_valid    (qm_abort_valid),
+      .qm_abort_tag      (qm_abort_tag),
+      .sd_op_valid       (sd_op_valid),
+      .sd_op_ready       (sd_op_ready),
+      .sd_op_kind        (sd_op_kind),
+      .sd_op_ce          (sd_op_ce),
+      .sd_op_tag         (sd_op_tag),
+      .sd_op_row         (sd_op_row),
+      .sd_op_cw_start    (sd_op_cw_start),
+      .sd_op_cw_cnt      (sd_op_cw_cnt),
+      .sd_op_code        (sd_op_code),
+      .sd_op_oset        (sd_op_oset),
+      .sd_op_nreads      (sd_op_nreads),
+      .sd_op_rctx        (sd_op_rctx),
+      .sd_op_rctx_vld    (sd_op_rctx_vld),
+      .sd_op_faddr       (sd_op_faddr),
+      .sd_op_fdata       (sd_op_fdata),
+      .sd_op_slots       (sd_op_slots),
+      .sd_op_cache       (sd_op_cache),
+      .sd_op_mp          (sd_op_mp),
+      .sd_op_tag2        (sd_op_tag2),
+      .sd_op_row2        (sd_op_row2),
+      .sd_op_cw_start2   (sd_op_cw_start2),
+      .sd_op_cw_cnt2     (sd_op_cw_cnt2),
+      .sd_op_slots2      (sd_op_slots2),
+      .cs_ctx_busy       (cs_ctx_busy),
+      .cs_done_valid     (cs_done_valid),
+      .cs_done_ready     (cs_done_ready),
+      .cs_done_ce        (cs_done_ce),
+      .cs_done_kind      (cs_done_kind),
+      .cs_done_tag       (cs_done_tag),
+      .cs_done_tag2      (cs_done_tag2),
+      .cs_done_mp        (cs_done_mp),
+      .cs_done_status    (cs_done_status),
+      .cs_done_data      (cs_done_data),
+      .cs_done_offline   (cs_done_offline),
+      .cs_done_susp_done (cs_done_susp_done),
+      .rc_cw_valid       (rc_cw_valid),
+      .rc_cw_ready       (rc_cw_ready),
+      .rc_cw_tag         (rc_cw_tag),
+      .sd_perf_susp_valid(sd_perf_susp_valid),
+      .sd_perf_susp_die  (sd_perf_susp_die),
+      .sd_perf_susp_cross(sd_perf_susp_cross)
   );
+
+  // The scheduler's suspend events are not counted yet (Registers page, DIE_SUSP), and the
+  // recovery controller does not take the re-read drop status yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_sd_ok = &{1'b0, sd_perf_susp_valid, sd_perf_susp_die, sd_perf_susp_cross,
+                        sd_rd_drop_status};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ============================================================================================
   // Channels: sequencer and PHY adapter per channel
@@ -1111,6 +1132,7 @@ module bnf_top #(
           .sd_op_cw_cnt2       (sd_op_cw_cnt2[c*4+:4]),
           .sd_op_slots2        (sd_op_slots2[c*8*SLOT_W+:8*SLOT_W]),
           .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
+          .cs_die_state        (cs_die_state[c*DIES_PER_CH*16+:DIES_PER_CH*16]),
           .cs_done_valid       (cs_done_valid[c]),
           .cs_done_ready       (cs_done_ready[c]),
           .cs_done_ce          (cs_done_ce[c*CE_W+:CE_W]),
@@ -1786,9 +1808,10 @@ module bnf_top #(
   );
 
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
-  // needed; the bus engine's pause events are observed by the testbench's coverage only.
+  // needed; the bus engine's pause events are observed by the testbench's coverage only; the
+  // sequencers' die state is not yet read by the register file.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause};
+  wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db, ph_pause, cs_die_state};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

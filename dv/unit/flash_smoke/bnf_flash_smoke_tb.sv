@@ -71,6 +71,7 @@ module bnf_flash_smoke_tb;
   logic [          3:0] sd_op_cw_cnt2;
   logic [ 8*SLOT_W-1:0] sd_op_slots2;
   logic [        D-1:0] cs_ctx_busy;
+  logic [     16*D-1:0] cs_die_state;
   logic                 cs_done_valid;
   logic                 cs_done_ready;
   logic [     CE_W-1:0] cs_done_ce;
@@ -190,6 +191,7 @@ module bnf_flash_smoke_tb;
       .sd_op_cw_cnt2       (sd_op_cw_cnt2),
       .sd_op_slots2        (sd_op_slots2),
       .cs_ctx_busy         (cs_ctx_busy),
+      .cs_die_state        (cs_die_state),
       .cs_done_valid       (cs_done_valid),
       .cs_done_ready       (cs_done_ready),
       .cs_done_ce          (cs_done_ce),
@@ -458,7 +460,8 @@ module bnf_flash_smoke_tb;
                          input int nreads = 1, input int rctx = 0, input bit rctx_vld = 0,
                          input int faddr = 0, input bit [31:0] fdata = 0, input int slots[] = '{},
                          input bit mp = 0, input int tag2 = 0, input int row2 = 0,
-                         input int cws2 = 0, input int cnt2 = 0, input int slots2[] = '{});
+                         input int cws2 = 0, input int cnt2 = 0, input int slots2[] = '{},
+                         input int cache = CACHE_NONE);
     logic [8*SLOT_W-1:0] sl;
     logic [8*SLOT_W-1:0] sl2;
     sl  = '0;
@@ -480,6 +483,7 @@ module bnf_flash_smoke_tb;
     sd_op_faddr     <= 8'(faddr);
     sd_op_fdata     <= fdata;
     sd_op_slots     <= sl;
+    sd_op_cache     <= 2'(cache);
     sd_op_mp        <= mp;
     sd_op_tag2      <= TAG_W'(tag2 % NUM_TAGS);
     sd_op_row2      <= 20'(row2);
@@ -613,6 +617,9 @@ module bnf_flash_smoke_tb;
 
   // ---------------------------------------------------------------- the test
   `include "bnf_flash_smoke_hold.svh"
+  `include "bnf_flash_smoke_susp.svh"
+  `include "bnf_flash_smoke_mp.svh"
+  `include "bnf_flash_smoke_cache.svh"
   `include "bnf_flash_smoke_test.svh"
 
 endmodule
