@@ -4,7 +4,8 @@
 // outcomes (tier and iteration bucket, from the reference model's prediction that the
 // completion then confirmed), AXI responses by direction, PHY command bytes, suspend events
 // (program or erase suspended, crossing its completion, resumed by count, by time or drained,
-// re-read, soft read and die reset while suspended). The values are
+// re-read, soft read and die reset while suspended), multi-plane operations with a plane
+// failure, cache-read commands, chain ends and time-outs with a chain open. The values are
 // read from the coverage database (verilator_coverage), not from get_coverage().
 class bnf_cov;
 
@@ -153,6 +154,48 @@ class bnf_cov;
     x_kind_ev: cross cp_kind, cp_ev;
   endgroup
 
+  // Multi-plane operations, from the die model (read, program, erase) and the multi-plane
+  // tests (a read plane that needed the recovery ladder): kind crossed with a plane failure
+  covergroup cg_mp with function sample (int kind, bit plane_fail);
+    cp_kind: coverpoint kind {
+      bins prog = {MK_PROG}; bins read = {MK_READ}; bins erase = {MK_ERASE};
+    }
+    cp_fail: coverpoint plane_fail {bins none = {0}; bins one_plane = {1};}
+    x_kind_fail: cross cp_kind, cp_fail;
+  endgroup
+
+  // Cache-read commands, from the die model
+  covergroup cg_cache with function sample (int form);
+    cp_form: coverpoint form {
+      bins first = {CF_FIRST};
+      bins next = {CF_NEXT};
+      bins random = {CF_RANDOM};
+      bins last = {CF_LAST};
+    }
+  endgroup
+
+  // What ended a cache-read chain (the cache-read test)
+  covergroup cg_cache_brk with function sample (int cause);
+    cp_cause: coverpoint cause {
+      bins by_program = {CB_PROGRAM}; bins by_suspend = {CB_SUSPEND}; bins by_abort = {CB_ABORT};
+    }
+  endgroup
+
+  // A die reset (after a ready/busy time-out) with a cache-read chain open, from the die model:
+  // whether the next page was in the cache register and whether the array was still reading
+  covergroup cg_cache_to with function sample (bit in_cache, bit array_busy);
+    cp_in_cache: coverpoint in_cache {bins empty = {0}; bins next_page = {1};}
+    cp_array: coverpoint array_busy {bins idle = {0}; bins reading = {1};}
+  endgroup
+
+  // The multi-plane and cache-read groups.
+  function void new_mp_groups();
+    cg_mp = new();
+    cg_cache = new();
+    cg_cache_brk = new();
+    cg_cache_to = new();
+  endfunction
+
   function new();
     cg_susp = new();
     cg_desc = new();
@@ -162,6 +205,7 @@ class bnf_cov;
     cg_axi  = new();
     cg_phy  = new();
     new_rcv_groups();
+    new_mp_groups();
   endfunction
 
 endclass

@@ -34,3 +34,25 @@ typedef enum int {
   SE_SOFT     = 6,  // three reads of one page at three offsets while suspended
   SE_RESET    = 7   // a die reset (time-out) while suspended
 } bnf_susp_event_e;
+
+// Cache-read commands seen by the NAND die model (coverage)
+typedef enum int {
+  CF_FIRST  = 0,  // 31h after a page read: the chain opens
+  CF_NEXT   = 1,  // 31h with the chain open (sequential)
+  CF_RANDOM = 2,  // 00h-address-31h (random)
+  CF_LAST   = 3   // 3Fh: the chain closes
+} bnf_cache_form_e;
+
+// Multi-plane operation kinds (coverage)
+typedef enum int {
+  MK_PROG  = 0,
+  MK_READ  = 1,
+  MK_ERASE = 2
+} bnf_mp_kind_e;
+
+// What ended a cache-read chain in a test (coverage)
+typedef enum int {
+  CB_PROGRAM = 0,  // a program to the die became due
+  CB_SUSPEND = 1,  // a read that suspended a program of the die followed the chain
+  CB_ABORT   = 2   // the chain's successor was aborted
+} bnf_chain_break_e;

@@ -15,7 +15,9 @@
 // Pages of PAGE_BYTES are stored sparsely (an associative array by row); erased pages read all
 // 0xFF. Each array read applies the read-error pattern (bnf_nand_err) at the current offset.
 // Faults: stuck busy (the next n array operations hold R/B low until a reset), program fail,
-// erase fail (the next n). Protocol violations are reported as errors (bnf_report).
+// erase fail (the next n), and per plane a program fail of given rows and an erase fail of
+// given blocks (the FAIL bit of 78h for that plane only). Multi-plane erase (60h-D1h, 60h-D0h).
+// Protocol violations are reported as errors (bnf_report).
 class bnf_nand_die;
 
   typedef enum int {
@@ -85,6 +87,15 @@ class bnf_nand_die;
   int stuck_busy_n;
   int prog_fail_n;
   int erase_fail_n;
+  // Per-plane faults: the program of a row in prog_fail_row (or the erase of a block in
+  // erase_fail_block) fails on its plane only, once; 78h with that plane's row shows the FAIL
+  // bit, 70h shows the FAIL bit of either plane.
+  bit prog_fail_row[int];
+  bit erase_fail_block[int];
+  // The next n cache commands (31h, 3Fh) copy the page to the cache register, then hold R/B
+  // low until a reset (a ready/busy time-out during a cache read, the next page already in the
+  // cache register).
+  int cache_stuck_n;
 
   // Storage
   byte unsigned pages[int][];  // row -> page, programmed since the last erase
@@ -104,6 +115,26 @@ class bnf_nand_die;
   int mp_read_col[2];
   bit mp_prog_pend[2];
   int mp_prog_row[2];
+  bit mp_erase_pend[2];
+  int mp_erase_row[2];
+  bit fail_plane[2];  // FAIL bit of each plane's last program or erase
+  int stat_plane;  // plane addressed by the last 78h, -1 after 70h
+  int unsigned n_mp_prog;
+  int unsigned n_mp_erase;
+  int unsigned n_mp_read;
+  int unsigned n_plane_fail;
+  // Cache reads: chain open since a 31h (no 3Fh, page read, program, erase or reset since)
+  bit chain_open;
+  bit cache_stick;
+  bit stuck_in_cache;  // held busy by cache_stuck_n
+  int unsigned n_cache_first;  // 31h after a page read (chain opened)
+  int unsigned n_cache_next;  // 31h with the chain open
+  int unsigned n_cache_rand;  // 00h-address-31h
+  int unsigned n_cache_last;  // 3Fh
+  int unsigned n_cache_stuck;
+  int unsigned n_cache_reset;  // die resets with a chain open
+  int plane_rd_row[$];  // every page read (30h), per plane read: its row
+  bit plane_rd_mp[$];  // and whether it was part of a multi-plane read
 
   // Command decoder
   seq_e seq;
@@ -150,6 +181,8 @@ class bnf_nand_die;
   bit suspended;
   busy_e susp_kind;
   int unsigned susp_left;
+  int susp_row[2];  // rows and planes of the suspended program or erase
+  bit susp_plane[2];
   int op_susp_count;
   // Suspend records and knobs (the suspend tests and the coverage): times are simulation
   // times; susp_cross_at >= 0 makes a suspended program or erase end that many PHY cycles
@@ -213,6 +246,7 @@ class bnf_nand_die;
     susp_reads_cfg = 8;
     susp_time_cfg = 1024;
     stuck_busy_n = 0;
+    cache_stuck_n = 0;
     prog_fail_n = 0;
     erase_fail_n = 0;
     power_on();
@@ -239,11 +273,16 @@ class bnf_nand_die;
     bg_left = 0;
     fail_bit = 1'b0;
     failc_bit = 1'b0;
+    fail_plane[0] = 1'b0;
+    fail_plane[1] = 1'b0;
+    stat_plane = -1;
     rb_pin = 1'b1;
     rb_hold = 0;
     susp_req = 1'b0;
     suspended = 1'b0;
     op_susp_count = 0;
+    chain_open = 1'b0;
+    cache_stick = 1'b0;
     last_state = -1;
   endfunction
 
@@ -252,9 +291,18 @@ class bnf_nand_die;
     addr_cnt = 0;
     addr_need = 0;
     for (int p = 0; p < 2; p++) begin
-      mp_read_pend[p] = 1'b0;
-      mp_prog_pend[p] = 1'b0;
+      mp_read_pend[p]  = 1'b0;
+      mp_prog_pend[p]  = 1'b0;
+      mp_erase_pend[p] = 1'b0;
     end
+  endfunction
+
+  // A status command (70h, 78h) closes the open sequence but keeps the first plane of a
+  // multi-plane command: the tDBSY busy wait may poll with 78h.
+  function void clear_for_status();
+    seq = SQ_IDLE;
+    addr_cnt = 0;
+    addr_need = 0;
   endfunction
 
   function void fail(string msg);
@@ -294,7 +342,9 @@ class bnf_nand_die;
     s[6] = rdy();
     s[5] = ardy();
     s[1] = failc_bit;
-    s[0] = fail_bit;
+    // 78h shows the addressed plane's FAIL bit, 70h either plane's
+    s[0] = fail_bit || ((stat_plane >= 0) ? fail_plane[stat_plane] : (fail_plane[0] ||
+                                                                      fail_plane[1]));
     if (suspended) s[stat_susp_bit] = 1'b1;
     return s;
   endfunction
@@ -408,7 +458,8 @@ class bnf_nand_die;
     end
     if (b == NAND_STATUS) begin
       if (!seq_closable()) fail($sformatf("70h inside an open %02hh sequence", cmd));
-      clear_sequence();
+      clear_for_status();
+      stat_plane = -1;
       enter_status();
       return;
     end
@@ -416,7 +467,7 @@ class bnf_nand_die;
     // address cycles too (addr_in).
     if (b == NAND_STATUS_ENH) begin
       if (!seq_closable()) fail($sformatf("78h inside an open %02hh sequence", cmd));
-      clear_sequence();
+      clear_for_status();
       cmd = b;
       addr_cnt = 0;
       seq = SQ_ADDR;
@@ -538,6 +589,7 @@ class bnf_nand_die;
         seq = SQ_IDLE;
       end
       NAND_STATUS_ENH: begin
+        stat_plane = plane_of(addr_row());
         enter_status();
         seq = SQ_IDLE;
       end
@@ -569,6 +621,7 @@ class bnf_nand_die;
     case (cmd)
       NAND_READ0: begin
         if (b == NAND_READ1) begin
+          chain_open = 1'b0;
           fail_bit = 1'b0;
           busy_row[p] = row;
           for (int q = 0; q < 2; q++) busy_plane[q] = (q == p) || mp_read_pend[q];
@@ -578,7 +631,17 @@ class bnf_nand_die;
               fail("multi-plane read of different pages");
             if (mp_read_pend[q] && q != p) busy_row[q] = mp_read_row[q];
           end
-          if (mp_read_pend[0] || mp_read_pend[1]) n_mp++;
+          for (int q = 0; q < 2; q++) begin
+            if (busy_plane[q]) begin
+              plane_rd_row.push_back(busy_row[q]);
+              plane_rd_mp.push_back(mp_read_pend[0] || mp_read_pend[1]);
+            end
+          end
+          if (mp_read_pend[0] || mp_read_pend[1]) begin
+            n_mp++;
+            n_mp_read++;
+            if (cov != null) cov.cg_mp.sample(MK_READ, 0);
+          end
           busy_col = c;
           busy_plane_out = p;
           for (int q = 0; q < 2; q++) mp_read_pend[q] = 1'b0;
@@ -613,11 +676,25 @@ class bnf_nand_die;
           fail($sformatf("06h selects row %05h, plane %0d holds row %05h", row, p, page_row[p]));
       end
       NAND_ERASE0: begin
-        if (b != NAND_ERASE1) begin
-          fail($sformatf("command %02hh after 60h and address (D0h expected)", b));
+        if (b == NAND_MP_ERASE) begin
+          if (NUM_PLANES < 2) fail("multi-plane erase on a one-plane die");
+          mp_erase_pend[p] = 1'b1;
+          mp_erase_row[p]  = row;
+          start_busy(BK_DBSY, t_dbsy);
+        end else if (b != NAND_ERASE1) begin
+          fail($sformatf("command %02hh after 60h and address (D0h or D1h expected)", b));
         end else begin
-          fail_bit = 1'b0;
-          busy_row[0] = row;
+          fail_bit   = 1'b0;
+          chain_open = 1'b0;
+          for (int q = 0; q < 2; q++) fail_plane[q] = 1'b0;
+          if (mp_erase_pend[p]) fail("multi-plane erase addresses one plane twice");
+          busy_row[p] = row;
+          for (int q = 0; q < 2; q++) begin
+            busy_plane[q] = (q == p) || mp_erase_pend[q];
+            if (q != p && mp_erase_pend[q]) busy_row[q] = mp_erase_row[q];
+          end
+          if (mp_erase_pend[1-p]) n_mp_erase++;
+          for (int q = 0; q < 2; q++) mp_erase_pend[q] = 1'b0;
           start_busy(BK_ERASE, t_bers);
           maybe_stick();
           op_susp_count = 0;
@@ -639,6 +716,7 @@ class bnf_nand_die;
     end
     if (mp_prog_pend[0] && mp_prog_pend[1]) begin
       n_mp++;
+      n_mp_prog++;
       if ((mp_prog_row[0] & 8'hFF) != (mp_prog_row[1] & 8'hFF))
         fail("multi-plane program of different pages");
     end
@@ -647,7 +725,9 @@ class bnf_nand_die;
       busy_row[q] = mp_prog_row[q];
       mp_prog_pend[q] = 1'b0;
     end
-    fail_bit = 1'b0;
+    fail_bit   = 1'b0;
+    chain_open = 1'b0;
+    for (int q = 0; q < 2; q++) fail_plane[q] = 1'b0;
     out_mode = OM_NONE;
     start_busy(BK_PROG, t_prog);
     maybe_stick();
@@ -664,6 +744,25 @@ class bnf_nand_die;
       return;
     end
     n_cache++;
+    if (b == NAND_CACHE_END) begin
+      if (!chain_open) fail("3Fh without an open cache read");
+      n_cache_last++;
+      if (cov != null) cov.cg_cache.sample(CF_LAST);
+    end else if (random) begin
+      n_cache_rand++;
+      if (cov != null) cov.cg_cache.sample(CF_RANDOM);
+    end else if (chain_open) begin
+      n_cache_next++;
+      if (cov != null) cov.cg_cache.sample(CF_NEXT);
+    end else begin
+      n_cache_first++;
+      if (cov != null) cov.cg_cache.sample(CF_FIRST);
+    end
+    chain_open = (b == NAND_CACHE_SEQ);
+    if (cache_stuck_n > 0) begin
+      cache_stuck_n--;
+      cache_stick = 1'b1;
+    end
     cache_next = (b == NAND_CACHE_SEQ);
     cache_row  = random ? row : page_row[p] + 1;
     cache_col  = random ? c : 0;
@@ -744,6 +843,13 @@ class bnf_nand_die;
   // ------------------------------------------------------------------------------------------
   function void do_reset();
     n_resets++;
+    if (chain_open || stuck_in_cache) begin
+      n_cache_reset++;
+      if (cov != null) cov.cg_cache_to.sample(cache_out[out_plane], bg_left != 0);
+    end
+    chain_open     = 1'b0;
+    cache_stick    = 1'b0;
+    stuck_in_cache = 1'b0;
     if (suspended || susp_req) susp_note_reset();
     clear_sequence();
     out_mode = OM_NONE;
@@ -753,7 +859,10 @@ class bnf_nand_die;
     suspended = 1'b0;
     fail_bit = 1'b0;
     failc_bit = 1'b0;
-    for (int p = 0; p < 2; p++) cache_out[p] = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      cache_out[p]  = 1'b0;
+      fail_plane[p] = 1'b0;
+    end
     if (features.exists(int'(feat_read_offset))) features.delete(int'(feat_read_offset));
     start_busy(BK_RESET, t_rst);
   endfunction
@@ -788,6 +897,10 @@ class bnf_nand_die;
     suspended = 1'b0;
     n_resumes++;
     susp_note_resume();
+    for (int q = 0; q < 2; q++) begin
+      busy_row[q]   = susp_row[q];
+      busy_plane[q] = susp_plane[q];
+    end
     start_busy(susp_kind, susp_left + t_resume);
   endfunction
 
@@ -829,6 +942,13 @@ class bnf_nand_die;
           bg_col   = cache_col;
           bg_left  = t_r;
         end
+        if (cache_stick) begin
+          cache_stick = 1'b0;
+          stuck = 1'b1;
+          stuck_in_cache = 1'b1;
+          n_cache_stuck++;
+          bnf_report::info(2, name, "cache read stuck busy (fault injection)");
+        end
       end
       BK_PROG: begin
         for (int q = 0; q < 2; q++) begin
@@ -836,6 +956,10 @@ class bnf_nand_die;
             if (prog_fail_n > 0) begin
               prog_fail_n--;
               fail_bit = 1'b1;
+            end else if (prog_fail_row.exists(busy_row[q])) begin
+              prog_fail_row.delete(busy_row[q]);
+              fail_plane[q] = 1'b1;
+              n_plane_fail++;
             end else begin
               if (pages.exists(busy_row[q]))
                 fail($sformatf("program of row %05h, which is not erased", busy_row[q]));
@@ -849,11 +973,28 @@ class bnf_nand_die;
           erase_fail_n--;
           fail_bit = 1'b1;
         end else begin
-          int rows[$];
-          foreach (pages[r]) if ((r >> 8) == (busy_row[0] >> 8)) rows.push_back(r);
-          foreach (rows[i]) pages.delete(rows[i]);
+          for (int q = 0; q < 2; q++) begin
+            if (busy_plane[q]) begin
+              int blk;
+              blk = busy_row[q] >> 8;
+              if (erase_fail_block.exists(blk)) begin
+                erase_fail_block.delete(blk);
+                fail_plane[q] = 1'b1;
+                n_plane_fail++;
+              end else begin
+                int rows[$];
+                foreach (pages[r]) if ((r >> 8) == blk) rows.push_back(r);
+                foreach (rows[i]) pages.delete(rows[i]);
+              end
+            end
+          end
         end
       end
+      default: ;
+    endcase
+    if ((k == BK_PROG || k == BK_ERASE) && busy_plane[0] && busy_plane[1] && cov != null)
+      cov.cg_mp.sample((k == BK_PROG) ? MK_PROG : MK_ERASE, fail_plane[0] || fail_plane[1]);
+    case (k)
       BK_FEAT_GET: begin
         out_bytes = features.exists(int'(feat_addr)) ? features[int'(feat_addr)] : 32'h0;
         out_idx   = 0;
@@ -889,6 +1030,11 @@ class bnf_nand_die;
           suspended = 1'b1;
           susp_kind = busy_kind;
           susp_left = busy_left;
+          // The reads served while suspended use busy_row and busy_plane: keep the operation's.
+          for (int q = 0; q < 2; q++) begin
+            susp_row[q]   = busy_row[q];
+            susp_plane[q] = busy_plane[q];
+          end
           busy_kind = BK_NONE;
           busy_left = 0;
           susp_note_held();

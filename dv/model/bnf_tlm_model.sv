@@ -46,6 +46,10 @@ class bnf_tlm_model;
   bit last_fail[int];
   int prog_fail_n[int];
   int erase_fail_n[int];
+  // Per-plane faults, as given to the die model: the program of a row (key(die, row)) or the
+  // erase of a block (key(die, block << 8)) fails once, and only that command.
+  bit prog_fail_key[longint];
+  bit erase_fail_key[longint];
   logic [7:0] die_fail_q[int][$];  // die -> statuses of its next array operations
   bit offline[int];  // die -> offline (after exhausted time-out retries)
 
@@ -547,6 +551,11 @@ class bnf_tlm_model;
                 d.maddr, META_REC_BYTES * d.cw_count, 1'b0
             )) begin
           p.status = ST_HOST_RD_ERR;
+        end else if (prog_fail_key.exists(k)) begin
+          prog_fail_key.delete(k);
+          p.status = ST_PROG_FAIL;
+          unknown[k] = 1'b1;
+          last_fail[d.die] = 1'b1;
         end else if (prog_fail_n.exists(d.die) && prog_fail_n[d.die] > 0) begin
           prog_fail_n[d.die]--;
           p.status = ST_PROG_FAIL;
@@ -560,7 +569,11 @@ class bnf_tlm_model;
         end
       end
       DOP_ERASE: begin
-        if (erase_fail_n.exists(d.die) && erase_fail_n[d.die] > 0) begin
+        if (erase_fail_key.exists(k & ~longint'(8'hFF))) begin
+          erase_fail_key.delete(k & ~longint'(8'hFF));
+          p.status = ST_ERASE_FAIL;
+          last_fail[d.die] = 1'b1;
+        end else if (erase_fail_n.exists(d.die) && erase_fail_n[d.die] > 0) begin
           erase_fail_n[d.die]--;
           p.status = ST_ERASE_FAIL;
           last_fail[d.die] = 1'b1;

@@ -7,10 +7,10 @@
 // reference model encodes them, so the run spends its time on reads; the scoreboard checks every
 // sector. PHY data-busy per channel comes from the register file's PHY_WORDS counters over a
 // window from the QD-th completion to the last issue, in PHY cycles of that channel. The test
-// prints `MEASURE phy_data_busy_pct <min over channels> target >= 90` and the average (a miss of
-// the target is reported, not failed), and fails on any data-phase pause of a bus engine
-// (ph_pause), which must never happen in the throughput tests. +READS=<n> sets the number of
-// reads. At boot-2ch (8 tags, 4 dies) the same run is shorter and has no target.
+// prints `MEASURE phy_data_busy_pct <min over channels> target >= 90` and the average, FAILS
+// when any channel is below 90% at enterprise-8ch, and fails on any data-phase pause of a bus
+// engine (ph_pause), which must never happen in the throughput tests. +READS=<n> sets the number
+// of reads. At boot-2ch (8 tags, 4 dies) the same run is shorter and has no target.
 class bnf_test_read_throughput extends bnf_test_base;
 
   localparam int T_R = 5000;
@@ -149,7 +149,7 @@ class bnf_test_read_throughput extends bnf_test_base;
       );
     $display("MEASURE phy_data_busy_pct_avg %.1f (%s)", pct_sum / NUM_CH, env.cfg_name);
     if (NUM_DIES >= 32 && pct_min < 90.0)
-      bnf_report::info(0, name, $sformatf("target missed: PHY data-busy %.1f%% < 90%%", pct_min));
+      fail($sformatf("target missed: PHY data-busy %.1f%% < 90%% on a channel", pct_min));
     if (n_pause != 0)
       fail($sformatf("%0d core cycles with a bus engine data-phase pause (ph_pause)", n_pause));
     if (env.sb.n_sectors_checked != 2 * n_reads)

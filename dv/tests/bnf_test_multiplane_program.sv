@@ -1,0 +1,110 @@
+// multiplane_program: programs to both planes of a die leave as one multi-plane program.
+//
+// Die scheduler, "Multi-plane pairing" (P2: two programs of one die's queue, opposite planes,
+// the same page and code; P3: both staged) and Channel sequencer, "Multi-plane commands"
+// (80h-address-data-11h, then 80h-address-data-10h; the status of each plane by 78h). Per die a
+// blocker program keeps the die busy while plane pairs (same page, blocks 2b and 2b + 1) queue
+// behind it. Expected: the die model counts multi-plane programs on every die (at least one per
+// die, and at least half of the pairs in all), the PHY checker sees only well-formed
+// multi-plane sequences, and every page reads back as programmed (scoreboard). Then a plane
+// failure (the die model's per-plane program-fail knob, given to the reference model as well):
+// in a multi-plane program one plane's page fails, first on plane 1, then on plane 0; only that
+// command completes with PROG_FAIL, the other plane's page is programmed and reads back.
+class bnf_test_multiplane_program extends bnf_test_mp_base;
+
+  function new(bnf_env env);
+    super.new("multiplane_program", env);
+  endfunction
+
+  virtual task body();
+    int pairs;
+    int mp0[NUM_DIES];
+    int n_mp;
+    bnf_desc progs[$];
+    bnf_desc d;
+    env.set_array_times(400, 3000, 2000);
+    env.err.mode = ERR_ZERO;
+    pairs = (NUM_DIES >= 32) ? 2 : 4;
+    // Both programs of a pair must be staged at once: at boot-2ch (16 buffer slots, 4 kept for
+    // reads) a page is four codewords.
+    env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
+    init_env();
+    if (failed()) return;
+    foreach (mp0[k]) mp0[k] = env.dies[k].n_mp_prog;
+    for (int k = 0; k < NUM_DIES; k++) begin
+      d = env.new_program(RING_HOST_WR, k, env.make_row(40, 0));
+      env.submit(d);
+      for (int j = 0; j < pairs; j++) begin
+        int pg;
+        pg = env.rng.range(0, 255);
+        for (int pl = 0; pl < 2; pl++) begin
+          d = env.new_program(RING_HOST_WR, k, prow(100 + j, pl, pg));
+          env.submit(d);
+          progs.push_back(d);
+        end
+      end
+    end
+    wait_all(3_000_000);
+    if (failed()) return;
+    n_mp = 0;
+    for (int k = 0; k < NUM_DIES; k++) begin
+      int n;
+      n = env.dies[k].n_mp_prog - mp0[k];
+      n_mp += n;
+      if (n < 1) fail($sformatf("die %0d: no multi-plane program of %0d plane pairs", k, pairs));
+    end
+    bnf_report::info(1, name, $sformatf(
+                     "%0d multi-plane programs of %0d plane pairs", n_mp, pairs * NUM_DIES));
+    if (2 * n_mp < pairs * NUM_DIES)
+      fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, pairs * NUM_DIES));
+    foreach (progs[i]) begin
+      d = env.new_read(RING_HOST_RD, progs[i].die, int'(progs[i].row), 0, env.fw.cw_per_page);
+      env.submit(d);
+    end
+    wait_all(3_000_000);
+    if (failed()) return;
+    plane_fail(NUM_DIES - 1, 1);
+    if (failed()) return;
+    plane_fail(0, 0);
+  endtask
+
+  // A multi-plane program on die k whose plane bad fails.
+  task plane_fail(int k, int bad);
+    bnf_desc p[2];
+    bnf_desc d;
+    int mp0;
+    int pf0;
+    int pg;
+    pg  = env.rng.range(0, 255);
+    mp0 = env.dies[k].n_mp_prog;
+    pf0 = env.dies[k].n_plane_fail;
+    d   = env.new_program(RING_HOST_WR, k, env.make_row(42 + bad, 0));
+    env.submit(d);
+    for (int pl = 0; pl < 2; pl++) begin
+      p[pl] = env.new_program(RING_HOST_WR, k, prow(120 + bad, pl, pg));
+      if (pl == bad) begin
+        env.dies[k].prog_fail_row[int'(p[pl].row)] = 1'b1;
+        env.model.prog_fail_key[env.model.key(k, int'(p[pl].row))] = 1'b1;
+      end
+    end
+    env.submit(p[0]);
+    env.submit(p[1]);
+    wait_all(2_000_000);
+    if (failed()) return;
+    if (env.dies[k].n_mp_prog == mp0)
+      fail($sformatf("die %0d: the plane-failure pair did not leave as a multi-plane program", k));
+    if (env.dies[k].n_plane_fail != pf0 + 1)
+      fail($sformatf("die %0d: %0d plane failures, expected 1", k, env.dies[k].n_plane_fail - pf0));
+    if (env.dies[k].is_programmed(int'(p[bad].row)))
+      fail($sformatf("die %0d: the failed plane's page %05h holds data", k, p[bad].row));
+    if (!env.dies[k].is_programmed(int'(p[1-bad].row)))
+      fail($sformatf("die %0d: the good plane's page %05h was not programmed", k, p[1-bad].row));
+    if (env.completed.exists(
+            int'(p[bad].cid)
+        ) && env.cpl_of[int'(p[bad].cid)].status() != ST_PROG_FAIL)
+      fail("the failed plane's command did not complete with PROG_FAIL");
+    d = env.new_read(RING_HOST_RD, k, int'(p[1-bad].row), 0, env.fw.cw_per_page);
+    run_one(d, 1_000_000);
+  endtask
+
+endclass

@@ -1,0 +1,154 @@
+// program_throughput: sequential multi-plane programs; PHY data-busy per channel.
+//
+// The requirements' last target: sequential multi-plane programs keep at least 90% of PHY data
+// cycles busy at enterprise-8ch. Settings of this test: full pages of eight codewords per plane,
+// every program paired with the same page of the other plane's block (Die scheduler,
+// "Multi-plane pairing"), pages in order on every die, die-model program time 50,000 PHY cycles
+// (ten times the requirements' tR of 5,000), no AXI backpressure beyond the memory model's
+// default latency, the queue kept full (64 commands, or NUM_TAGS at boot-2ch). PHY data-busy
+// is measured as in read_throughput: the register file's PHY_WORDS counters over a window from
+// the QD-th completion to the last issue, in PHY cycles of each channel. The test prints
+// `MEASURE prog_phy_data_busy_pct <min over channels> target >= 90` and the average, and FAILS
+// when any channel is below 90% at enterprise-8ch; it fails on any data-phase pause of a bus
+// engine (ph_pause) and when fewer than half of the programs left as multi-plane programs.
+// +PAGES=<n> sets the pages per plane and die. At boot-2ch the run is shorter and has no
+// target. The scoreboard checks every programmed page image on the die.
+class bnf_test_program_throughput extends bnf_test_base;
+
+  localparam int T_PROG = 50000;
+  localparam int T_R = 5000;
+
+  int unsigned n_pause;
+  bit mon_on;
+
+  function new(bnf_env env);
+    super.new("program_throughput", env);
+  endfunction
+
+  task pause_monitor();
+    forever begin
+      @(env.ctl_vif.cb);
+      if (mon_on && bnf_tb.u_dut.ph_pause != '0) n_pause++;
+    end
+  endtask
+
+  task read_words(ref logic [31:0] w[NUM_CH], ref longint unsigned pc[NUM_CH]);
+    for (int c = 0; c < NUM_CH; c++) begin
+      env.fw.rd(R_PHY_WORDS + 16'(4 * c), w[c]);
+      pc[c] = env.phys[c].cycle;
+    end
+  endtask
+
+  virtual task body();
+    int qd;
+    int pages;
+    int n_progs;
+    int n_sub;
+    int mp0;
+    int n_mp;
+    int next_pg[NUM_DIES];
+    int next_pl[NUM_DIES];
+    logic [31:0] w0[NUM_CH];
+    logic [31:0] w1[NUM_CH];
+    longint unsigned pc0[NUM_CH];
+    longint unsigned pc1[NUM_CH];
+    bit win_open;
+    bit target;
+    real pct_min;
+    real pct_sum;
+    env.set_array_times(T_R, T_PROG, 20000);
+    env.err.mode = ERR_ZERO;
+    env.misalign = 1'b0;
+    target = NUM_DIES >= 32;
+    qd = (NUM_TAGS < 64) ? NUM_TAGS : 64;
+    pages = plusarg_int("PAGES", target ? 4 : 6);
+    // At boot-2ch (16 buffer slots, 4 kept for reads) a page is four codewords, so that both
+    // programs of a pair can be staged at once.
+    env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
+    n_progs = NUM_DIES * 2 * pages;
+    init_env();
+    if (failed()) return;
+    mp0 = 0;
+    foreach (env.dies[k]) mp0 += env.dies[k].n_mp_prog;
+    foreach (next_pg[k]) begin
+      next_pg[k] = 0;
+      next_pl[k] = 0;
+    end
+    n_pause = 0;
+    mon_on  = 1'b1;
+    fork
+      pause_monitor();
+    join_none
+    n_sub = 0;
+    win_open = 1'b0;
+    // Round robin over the dies, each die's pages in order, plane 0 then plane 1 of a page.
+    while (n_sub < n_progs && !failed()) begin
+      if (!win_open && env.sb.n_cpl >= qd) begin
+        read_words(w0, pc0);
+        win_open = 1'b1;
+      end
+      if (env.sb.pend.size() < qd) begin
+        bnf_desc d;
+        int k;
+        k = (n_sub / 2) % NUM_DIES;
+        d = env.new_program(RING_HOST_WR, k, env.make_row(2 * 20 + next_pl[k], next_pg[k]));
+        env.submit(d);
+        if (next_pl[k] == 1) next_pg[k]++;
+        next_pl[k] = 1 - next_pl[k];
+        n_sub++;
+      end else begin
+        env.wait_cycles(8);
+      end
+    end
+    if (!win_open) begin
+      fail($sformatf("the last program was issued before the %0d-th completion: no window", qd));
+      return;
+    end
+    read_words(w1, pc1);
+    wait_all(6_000_000);
+    if (failed()) return;
+    n_mp = -mp0;
+    foreach (env.dies[k]) n_mp += env.dies[k].n_mp_prog;
+    bnf_report::info(1, name, $sformatf("%0d programs, %0d multi-plane programs", n_progs, n_mp));
+    pct_min = 100.0;
+    pct_sum = 0.0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      real pct;
+      pct = 100.0 * real'(w1[c] - w0[c]) / real'(pc1[c] - pc0[c]);
+      bnf_report::info(1, name, $sformatf(
+                       "channel %0d: %0d data words in %0d PHY cycles, %.1f%%",
+                       c,
+                       w1[c] - w0[c],
+                       pc1[c] - pc0[c],
+                       pct
+                       ));
+      if (pct < pct_min) pct_min = pct;
+      pct_sum += pct;
+    end
+    if (target)
+      $display(
+          "MEASURE prog_phy_data_busy_pct %.1f target >= 90 (%s, minimum over %0d channels)",
+          pct_min,
+          env.cfg_name,
+          NUM_CH
+      );
+    else
+      $display(
+          "MEASURE prog_phy_data_busy_pct %.1f (%s, minimum over %0d channels; no target)",
+          pct_min,
+          env.cfg_name,
+          NUM_CH
+      );
+    $display("MEASURE prog_phy_data_busy_pct_avg %.1f (%s)", pct_sum / NUM_CH, env.cfg_name);
+    $display("MEASURE prog_multiplane_pct %.1f (%s)", 200.0 * n_mp / n_progs, env.cfg_name);
+    if (target && pct_min < 90.0)
+      fail($sformatf("target missed: PHY data-busy %.1f%% < 90%% on a channel", pct_min));
+    if (n_pause != 0)
+      fail($sformatf("%0d core cycles with a bus engine data-phase pause (ph_pause)", n_pause));
+    if (4 * n_mp < n_progs)
+      fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, n_progs / 2));
+    if (env.sb.n_pages_checked != n_progs)
+      fail($sformatf("%0d pages checked, expected %0d", env.sb.n_pages_checked, n_progs));
+  endtask
+
+endclass
