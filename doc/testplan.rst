@@ -361,3 +361,84 @@ once that context is idle. Tests: ``sched_susp`` (seeds 1, 2: reads, re-reads an
 programs and erases on four dies, every suspend held), ``sched_susp_cross`` (half of the
 suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phase at
 ``cfg_susp_time`` = 1).
+
+Multi-plane operations and cache reads
+--------------------------------------
+
+The tests of multi-plane pairing and cache-read chaining (page "Die scheduler", "Multi-plane
+pairing" and "Cache-read chaining"; page "Channel sequencer", "Multi-plane commands" and
+"Cache reads") and of the requirements' last target (sequential multi-plane programs, at
+least 90% of PHY data cycles busy). A blocker command keeps a die busy while the commands to
+pair or chain queue behind it, since the scheduler pairs and chains only what sits in a die's
+queue window. The environment parts they use:
+
+- die model: a per-plane program fail of given rows and erase fail of given blocks (78h
+  returns the addressed plane's FAIL bit, 70h either plane's), multi-plane erase (60h-D1h,
+  60h-D0h), the first plane of a multi-plane command kept through 70h and 78h polls, the
+  program or erase's rows kept across the reads served while it is suspended, a cache-read
+  fault (the chosen cache command copies its page to the cache register, then holds
+  ready/busy low until a reset), counts of multi-plane operations, of each cache-read form
+  and of die resets with a chain open, and a log of every page read per plane with its
+  multi-plane flag;
+- reference model: the same per-plane faults, keyed by die and row (or block);
+- ``bnf_phy_protocol_chk``: the multi-plane sequences (after 11h, D1h or 32h only status polls
+  and the matching second plane, on the other plane, the same page for programs and reads; both
+  planes' 78h status after a multi-plane program or erase, both planes' 06h-E0h before the next
+  array command after a multi-plane read, no data-out of it without a column change), the
+  cache-read sequences (31h only after a page read or 31h, random 00h-address-31h and 3Fh only
+  with the chain open and on its plane, no other array command in an open chain until a 3Fh, a
+  reset or an array-ready status; cache-register data-out only after 05h-E0h), tWB after D1h,
+  and, in the core clock, that every slot write of a channel's PHY adapter goes to a slot its
+  sequencer was granted and that was not freed or granted elsewhere since (the slot reserved
+  before the die's data reached it);
+- cover points: ``cg_mp`` (program, read, erase, crossed with a plane failure), ``cg_cache``
+  (31h first, 31h next, 00h-address-31h, 3Fh), ``cg_cache_brk`` (chain ended by a program, by a
+  suspend, by an abort), ``cg_cache_to`` (die reset with a chain open: next page in the cache
+  register, array still reading).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (seed)
+     - what it does
+   * - ``multiplane_program`` (41)
+     - per die a blocker program, then plane pairs (same page of blocks 2b and 2b + 1; four
+       codewords per page at boot-2ch, whose 12 write slots hold no two eight-codeword pages):
+       at least one multi-plane program per die and at least half of all pairs; every page read
+       back; then a pair whose plane-1 page fails (die model's per-plane knob, and the model's),
+       and one whose plane-0 page fails: only that command completes PROG_FAIL, the other page
+       is programmed and reads back
+   * - ``multiplane_read`` (42)
+     - the recovery ladder of ``recovery_tiers``, two codewords per page; per die a blocker read
+       and a plane pair of reads: a multi-plane read on every die, data and each codeword's
+       decode history checked; then a pair whose plane-1 page only ladder step 0 corrects: the
+       pair is read once as a multi-plane read, the failing plane's re-reads are single-plane
+       reads, the good plane is not read again
+   * - ``multiplane_erase`` (43)
+     - per die a blocker erase and two block pairs holding pages: a multi-plane erase on every
+       die, blocks erased; then a pair whose plane-0 (then plane-1) block fails: only that
+       command completes ERASE_FAIL and its block keeps its page (read back)
+   * - ``cache_read`` (44)
+     - chains of six two-codeword reads on one plane behind a blocker read: pages of six
+       blocks (31h, 00h-address-31h, 3Fh); a chain ended by a program aged at once (AGE_LIMIT 1),
+       followed by reads that suspend the program; a chain with two reads aborted while it runs
+       (ABORTED, the rest with their data); last, six pages of one block (31h first, 31h next,
+       3Fh)
+   * - ``cache_read_timeout`` (45)
+     - short busy time-outs; a chain of reads of pages in different blocks of one plane; the
+       second read's 00h-address-31h stuck after the copy to the cache register (then, on
+       another die, the last read's 3Fh): one die reset with the chain open, the stuck read
+       read again from its start (00h-30h), each read completed once with its data, and the
+       pool's free count back at its start
+   * - ``program_throughput`` (46)
+     - sequential multi-plane programs: full pages of eight codewords per plane (four at
+       boot-2ch), die-model program time 50,000 PHY cycles (ten times tR = 5,000), pages in
+       order on every die, plane 0 then plane 1 of each page, the queue kept full (64 commands;
+       8 at boot-2ch), no AXI backpressure beyond the memory model's latency; PHY data-busy from
+       ``PHY_WORDS`` over the window from the 64-th completion to the last issue, as
+       ``read_throughput``: prints ``MEASURE prog_phy_data_busy_pct <min> target >= 90`` and
+       fails below 90% on any channel at enterprise-8ch (no target at boot-2ch); fails on a
+       data-phase pause and when fewer than half of the programs paired
+
+``read_throughput`` now fails when any channel is below 90% PHY data-busy at enterprise-8ch
+(it printed the figure only before).
