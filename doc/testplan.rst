@@ -266,9 +266,11 @@ Cover points not hit by these tests: cache reads (31h, 3Fh), multi-plane reads a
 (32h, 11h, column changes), suspend and resume, read status enhanced (78h), stuck busy, and the
 failure statuses other than FETCH_ERR, HOST_RD_ERR, HOST_WR_ERR and UNCORR. ``recovery_tiers``
 and ``crc_miscorrect`` hit every tier of ``cg_dec`` and ``cg_rcv``, every step of
-``cg_ladder`` and every entry of ``cg_soft_llr``. ``mixed_random`` submits the traffic that lets the scheduler pair programs and
-chain cache reads, but multi-plane pairing, cache-read chaining and suspend are not yet in the
-RTL (page "Die scheduler", "Extensions"). The environment supports them (die model, PHY checker,
+``cg_ladder`` and every entry of ``cg_soft_llr``. ``mixed_random`` submits the traffic that lets
+the scheduler pair programs and chain cache reads; the list above was taken before the
+scheduler paired and chained them (page "Die scheduler", "Multi-plane pairing", "Cache-read
+chaining") and has not been measured again since; the tests of section "Multi-plane operations
+and cache reads" below aim at those points. The environment supports them (die model, PHY checker,
 cover points). The directed top-level tests that run on the same environment (time-outs,
 program and erase failures, invalid descriptors and others) are listed with their own files
 and are not part of this table.
@@ -442,3 +444,14 @@ queue window. The environment parts they use:
 
 ``read_throughput`` now fails when any channel is below 90% PHY data-busy at enterprise-8ch
 (it printed the figure only before).
+
+Scheduler unit test ``sched_pair`` (in ``make test-sched``, both configurations): multi-plane
+pairing and cache-read chaining with ``cfg_mp_en`` and ``cfg_cache_en`` on. The ordering model
+predicts single-plane operations only, so this directed test drives the unit itself with a
+sequencer of its own and compares each die's operations, in order, with the list the page's
+rules give: a program pair found at window position 2, a same-block successor of the partner
+released by the multi-plane done, a pair of programs whose partner has the no-pair flag not
+formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache flag, an erase
+pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
+(plane two failing in the program and erase pairs). The other scheduler unit tests run with
+``cfg_mp_en`` and ``cfg_cache_en`` off.
