@@ -364,6 +364,17 @@ programs and erases on four dies, every suspend held), ``sched_susp_cross`` (hal
 suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phase at
 ``cfg_susp_time`` = 1).
 
+Scheduler unit test ``sched_pair`` (in ``make test-sched``, both configurations): multi-plane
+pairing and cache-read chaining with ``cfg_mp_en`` and ``cfg_cache_en`` on. The ordering model
+predicts single-plane operations only, so this directed test drives the unit itself with a
+sequencer of its own and compares each die's operations, in order, with the list the page's
+rules give: a program pair found at window position 2, a same-block successor of the partner
+released by the multi-plane done, a pair of programs whose partner has the no-pair flag not
+formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache flag, an erase
+pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
+(plane two failing in the program and erase pairs). The other scheduler unit tests run with
+``cfg_mp_en`` and ``cfg_cache_en`` off.
+
 Multi-plane operations and cache reads
 --------------------------------------
 
@@ -444,14 +455,3 @@ queue window. The environment parts they use:
 
 ``read_throughput`` now fails when any channel is below 90% PHY data-busy at enterprise-8ch
 (it printed the figure only before).
-
-Scheduler unit test ``sched_pair`` (in ``make test-sched``, both configurations): multi-plane
-pairing and cache-read chaining with ``cfg_mp_en`` and ``cfg_cache_en`` on. The ordering model
-predicts single-plane operations only, so this directed test drives the unit itself with a
-sequencer of its own and compares each die's operations, in order, with the list the page's
-rules give: a program pair found at window position 2, a same-block successor of the partner
-released by the multi-plane done, a pair of programs whose partner has the no-pair flag not
-formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache flag, an erase
-pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
-(plane two failing in the program and erase pairs). The other scheduler unit tests run with
-``cfg_mp_en`` and ``cfg_cache_en`` off.

@@ -4,7 +4,9 @@
 // page, cw_cnt + cw_cnt2 <= 8) and Channel sequencer, "Multi-plane commands" (00h-address-32h,
 // 00h-address-30h, one slot reservation for both, then per plane 06h-address-E0h and its
 // data-out). With the recovery ladder of bnf_test_rcv_base (reliability mode, two codewords per
-// page), per die a blocker read keeps the die busy while a plane pair queues. Expected: every
+// page), per die a blocker read keeps the die busy while a plane pair queues (the blocker on
+// plane 1 and the pair's head on plane 0, so that the blocker has no cache-read successor: a
+// die with an open chain takes no pair). Expected: every
 // die reads a multi-plane pair, the data is correct (scoreboard, per codeword). Then on one die
 // the plane-1 page is set (search_page) so that the first read fails both hard decoders and
 // step 0 of the retry ladder corrects it: that plane's command goes up the ladder alone (its
@@ -40,12 +42,12 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
         rows[d][pl] = prow(60, pl, pg);
         program_page(d, rows[d][pl]);
       end
-      program_page(d, env.make_row(70, 0));
+      program_page(d, env.make_row(71, 0));
       if (failed()) return;
     end
     foreach (mp0[d]) mp0[d] = env.dies[d].n_mp_read;
     for (int d = 0; d < NUM_DIES; d++) begin
-      submit_read(d, env.make_row(70, 0), 0, 2);
+      submit_read(d, env.make_row(71, 0), 0, 2);
       submit_read(d, rows[d][0], 0, 2);
       submit_read(d, rows[d][1], 0, 2);
     end
@@ -65,7 +67,7 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
     cand = '{'{0.35, OFFS[0]}, '{0.30, OFFS[0]}, '{0.33, OFFS[0]}, '{0.37, OFFS[0]}};
     if (!search_page("plane 1", k, rows[k][1], 0, cand, TIER_RETRY, 1, 1'b1, 1'b0)) return;
     n0 = env.dies[k].plane_rd_row.size();
-    submit_read(k, env.make_row(70, 0), 0, 2);
+    submit_read(k, env.make_row(71, 0), 0, 2);
     submit_read(k, rows[k][0], 0, 2);
     submit_read(k, rows[k][1], 0, 2);
     wait_all(2_000_000);

@@ -10,7 +10,8 @@
 // the QD-th completion to the last issue, in PHY cycles of each channel. The test prints
 // `MEASURE prog_phy_data_busy_pct <min over channels> target >= 90` and the average, and FAILS
 // when any channel is below 90% at enterprise-8ch; it fails on any data-phase pause of a bus
-// engine (ph_pause) and when fewer than half of the programs left as multi-plane programs.
+// engine (ph_pause) and, at enterprise-8ch, when fewer than half of the programs left as
+// multi-plane programs.
 // +PAGES=<n> sets the pages per plane and die. At boot-2ch the run is shorter and has no
 // target. The scoreboard checks every programmed page image on the die.
 class bnf_test_program_throughput extends bnf_test_base;
@@ -145,7 +146,8 @@ class bnf_test_program_throughput extends bnf_test_base;
       fail($sformatf("target missed: PHY data-busy %.1f%% < 90%% on a channel", pct_min));
     if (n_pause != 0)
       fail($sformatf("%0d core cycles with a bus engine data-phase pause (ph_pause)", n_pause));
-    if (4 * n_mp < n_progs)
+    // At boot-2ch eight tags over four dies leave no pair queued behind a die's program.
+    if (target && 4 * n_mp < n_progs)
       fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, n_progs / 2));
     if (env.sb.n_pages_checked != n_progs)
       fail($sformatf("%0d pages checked, expected %0d", env.sb.n_pages_checked, n_progs));
