@@ -46,10 +46,13 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
       if (failed()) return;
     end
     foreach (mp0[d]) mp0[d] = env.dies[d].n_mp_read;
+    // Three commands per die; with fewer tags (boot-2ch: 8 for 4 dies) one die at a time, so
+    // that both reads of a pair are queued while the blocker runs.
     for (int d = 0; d < NUM_DIES; d++) begin
       submit_read(d, env.make_row(71, 0), 0, 2);
       submit_read(d, rows[d][0], 0, 2);
       submit_read(d, rows[d][1], 0, 2);
+      if (NUM_TAGS < 3 * NUM_DIES) wait_all(1_000_000);
     end
     wait_all(2_000_000);
     if (failed()) return;
