@@ -451,7 +451,50 @@ queue window. The environment parts they use:
        ``PHY_WORDS`` over the window from the 64-th completion to the last issue, as
        ``read_throughput``: prints ``MEASURE prog_phy_data_busy_pct <min> target >= 90`` and
        fails below 90% on any channel at enterprise-8ch (no target at boot-2ch); fails on a
-       data-phase pause and when fewer than half of the programs paired
+       data-phase pause and, at enterprise-8ch, when fewer than half of the programs paired (at
+       boot-2ch eight tags over four dies leave no pair queued behind a die's program)
 
 ``read_throughput`` now fails when any channel is below 90% PHY data-busy at enterprise-8ch
 (it printed the figure only before).
+
+Runs of these tests on their fixed seeds (``make test-top-<name>-<cfg>``, or the built binary
+with the same arguments; the RTL of the scheduler's pairing and chaining and the sequencer's
+multi-plane and cache-read commands of 19 December 2026):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - enterprise-8ch
+     - boot-2ch
+   * - ``multiplane_program``
+     - not finished when this table was written
+     - passes (15 of 16 pairs multi-plane, both plane failures; 76 completions, 136 sectors
+       and 40 pages checked)
+   * - ``multiplane_read``
+     - not run
+     - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
+       single-plane re-reads, the good plane read once)
+   * - ``multiplane_erase``
+     - not run
+     - passes (8 of 8 pairs multi-plane, both plane failures)
+   * - ``cache_read``
+     - not run
+     - fails at its last case, as expected: the random chain (31h first 1, 00h-address-31h 5,
+       31h next 4, 3Fh 1), the chain ended by a program (then one suspend) and the chain with
+       two aborted reads pass; the sequential chain of one block never forms (no 31h at all):
+       reads of one block wait for their predecessor (Die scheduler, rule 2), while a chain
+       needs an eligible successor (C2)
+   * - ``cache_read_timeout``
+     - not run
+     - passes (both stuck cache commands: one die reset with the chain open each, the stuck read
+       read again from its start, pool free count back at its start)
+   * - ``program_throughput``
+     - fails: ``MEASURE prog_phy_data_busy_pct 33.9 target >= 90``, average 34.0, no program
+       paired (``prog_multiplane_pct 0.0``); 256 pages checked. With 64 tags over 32 dies a die
+       holds one pair at most, and its head is issued once staged, before its partner is
+       staged (pairing rules P3, P4), so no pair ever waits behind a busy die
+     - passes, no target: 16.8% (no program paired: 8 tags over 4 dies)
+   * - ``read_throughput``
+     - fails: ``MEASURE phy_data_busy_pct 69.7 target >= 90``, average 76.0
+     - not run
