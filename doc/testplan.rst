@@ -345,13 +345,14 @@ model bit for bit: most iterations 12, highest tier 1, 328 flips) and with ``+ER
 corrects) both pass.
 
 Cover points not hit by these tests: cache reads (31h, 3Fh), multi-plane reads and programs
-(32h, 11h, column changes), read status enhanced (78h), stuck busy, and the failure statuses
-other than FETCH_ERR, HOST_RD_ERR, HOST_WR_ERR and UNCORR. ``recovery_tiers`` and
-``crc_miscorrect`` hit every tier of ``cg_dec`` and ``cg_rcv``, every step of ``cg_ladder`` and
-every entry of ``cg_soft_llr``. ``mixed_random`` submits the traffic that lets the scheduler
-pair programs and chain cache reads; the list above was taken before the scheduler paired and
-chained them (page "Die scheduler", "Multi-plane pairing", "Cache-read chaining") and has not
-been measured again since. The environment supports them (die model, PHY checker,
+(32h, 11h, column changes), read status enhanced (78h), stuck busy, and the
+failure statuses other than FETCH_ERR, HOST_RD_ERR, HOST_WR_ERR and UNCORR. ``recovery_tiers``
+and ``crc_miscorrect`` hit every tier of ``cg_dec`` and ``cg_rcv``, every step of
+``cg_ladder`` and every entry of ``cg_soft_llr``. ``mixed_random`` submits the traffic that lets
+the scheduler pair programs and chain cache reads; the list above was taken before the
+scheduler paired and chained them (page "Die scheduler", "Multi-plane pairing", "Cache-read
+chaining") and has not been measured again since; the tests of section "Multi-plane operations
+and cache reads" below aim at those points. The environment supports them (die model, PHY checker,
 cover points). The directed top-level tests that run on the same environment (time-outs,
 program and erase failures, invalid descriptors and others) are listed with their own files
 and are not part of this table.
@@ -520,3 +521,127 @@ formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache
 pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
 (plane two failing in the program and erase pairs). The other scheduler unit tests run with
 ``cfg_mp_en`` and ``cfg_cache_en`` off.
+
+Multi-plane operations and cache reads
+--------------------------------------
+
+The tests of multi-plane pairing and cache-read chaining (page "Die scheduler", "Multi-plane
+pairing" and "Cache-read chaining"; page "Channel sequencer", "Multi-plane commands" and
+"Cache reads") and of the requirements' last target (sequential multi-plane programs, at
+least 90% of PHY data cycles busy). A blocker command keeps a die busy while the commands to
+pair or chain queue behind it, since the scheduler pairs and chains only what sits in a die's
+queue window. The environment parts they use:
+
+- die model: a per-plane program fail of given rows and erase fail of given blocks (78h
+  returns the addressed plane's FAIL bit, 70h either plane's), multi-plane erase (60h-D1h,
+  60h-D0h), the first plane of a multi-plane command kept through 70h and 78h polls, the
+  program or erase's rows kept across the reads served while it is suspended, a cache-read
+  fault (the chosen cache command copies its page to the cache register, then holds
+  ready/busy low until a reset), counts of multi-plane operations, of each cache-read form
+  and of die resets with a chain open, and a log of every page read per plane with its
+  multi-plane flag;
+- reference model: the same per-plane faults, keyed by die and row (or block);
+- ``bnf_phy_protocol_chk``: the multi-plane sequences (after 11h, D1h or 32h only status polls
+  and the matching second plane, on the other plane, the same page for programs and reads; both
+  planes' 78h status after a multi-plane program or erase, both planes' 06h-E0h before the next
+  array command after a multi-plane read, no data-out of it without a column change), the
+  cache-read sequences (31h only after a page read or 31h, random 00h-address-31h and 3Fh only
+  with the chain open and on its plane, no other array command in an open chain until a 3Fh, a
+  reset or an array-ready status; cache-register data-out only after 05h-E0h), tWB after D1h,
+  and, in the core clock, that every slot write of a channel's PHY adapter goes to a slot its
+  sequencer was granted and that was not freed or granted elsewhere since (the slot reserved
+  before the die's data reached it);
+- cover points: ``cg_mp`` (program, read, erase, crossed with a plane failure), ``cg_cache``
+  (31h first, 31h next, 00h-address-31h, 3Fh), ``cg_cache_brk`` (chain ended by a program, by a
+  suspend, by an abort), ``cg_cache_to`` (die reset with a chain open: next page in the cache
+  register, array still reading).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (seed)
+     - what it does
+   * - ``multiplane_program`` (41)
+     - per die a blocker program, then plane pairs (same page of blocks 2b and 2b + 1; four
+       codewords per page at boot-2ch, whose 12 write slots hold no two eight-codeword pages):
+       at least one multi-plane program per die and at least half of all pairs; every page read
+       back; then a pair whose plane-1 page fails (die model's per-plane knob, and the model's),
+       and one whose plane-0 page fails: only that command completes PROG_FAIL, the other page
+       is programmed and reads back
+   * - ``multiplane_read`` (42)
+     - the recovery ladder of ``recovery_tiers``, two codewords per page; per die a blocker read
+       and a plane pair of reads: a multi-plane read on every die, data and each codeword's
+       decode history checked; then a pair whose plane-1 page only ladder step 0 corrects: the
+       pair is read once as a multi-plane read, the failing plane's re-reads are single-plane
+       reads, the good plane is not read again
+   * - ``multiplane_erase`` (43)
+     - per die a blocker erase and two block pairs holding pages: a multi-plane erase on every
+       die, blocks erased; then a pair whose plane-0 (then plane-1) block fails: only that
+       command completes ERASE_FAIL and its block keeps its page (read back)
+   * - ``cache_read`` (44)
+     - chains of six two-codeword reads on one plane behind a blocker read: pages of six
+       blocks (31h, 00h-address-31h, 3Fh); a chain ended by a program aged at once (AGE_LIMIT 1),
+       followed by reads that suspend the program; a chain with two reads aborted while it runs
+       (ABORTED, the rest with their data); last, six pages of one block (31h first, 31h next,
+       3Fh)
+   * - ``cache_read_timeout`` (45)
+     - short busy time-outs; a chain of reads of pages in different blocks of one plane; the
+       second read's 00h-address-31h stuck after the copy to the cache register (then, on
+       another die, the last read's 3Fh): one die reset with the chain open, the stuck read
+       read again from its start (00h-30h), each read completed once with its data, and the
+       pool's free count back at its start
+   * - ``program_throughput`` (46)
+     - sequential multi-plane programs: full pages of eight codewords per plane (four at
+       boot-2ch), die-model program time 50,000 PHY cycles (ten times tR = 5,000), pages in
+       order on every die, plane 0 then plane 1 of each page, the queue kept full (64 commands;
+       8 at boot-2ch), no AXI backpressure beyond the memory model's latency; PHY data-busy from
+       ``PHY_WORDS`` over the window from the 64-th completion to the last issue, as
+       ``read_throughput``: prints ``MEASURE prog_phy_data_busy_pct <min> target >= 90`` and
+       fails below 90% on any channel at enterprise-8ch (no target at boot-2ch); fails on a
+       data-phase pause and, at enterprise-8ch, when fewer than half of the programs paired (at
+       boot-2ch eight tags over four dies leave no pair queued behind a die's program)
+
+``read_throughput`` now fails when any channel is below 90% PHY data-busy at enterprise-8ch
+(it printed the figure only before).
+
+Runs of these tests on their fixed seeds (``make test-top-<name>-<cfg>``, or the built binary
+with the same arguments; the RTL of the scheduler's pairing and chaining and the sequencer's
+multi-plane and cache-read commands of 19 December 2026):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - enterprise-8ch
+     - boot-2ch
+   * - ``multiplane_program``
+     - not finished when this table was written
+     - passes (15 of 16 pairs multi-plane, both plane failures; 76 completions, 136 sectors
+       and 40 pages checked)
+   * - ``multiplane_read``
+     - not run
+     - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
+       single-plane re-reads, the good plane read once)
+   * - ``multiplane_erase``
+     - not run
+     - passes (8 of 8 pairs multi-plane, both plane failures)
+   * - ``cache_read``
+     - not run
+     - fails at its last case, as expected: the random chain (31h first 1, 00h-address-31h 5,
+       31h next 4, 3Fh 1), the chain ended by a program (then one suspend) and the chain with
+       two aborted reads pass; the sequential chain of one block never forms (no 31h at all):
+       reads of one block wait for their predecessor (Die scheduler, rule 2), while a chain
+       needs an eligible successor (C2)
+   * - ``cache_read_timeout``
+     - not run
+     - passes (both stuck cache commands: one die reset with the chain open each, the stuck read
+       read again from its start, pool free count back at its start)
+   * - ``program_throughput``
+     - fails: ``MEASURE prog_phy_data_busy_pct 33.9 target >= 90``, average 34.0, no program
+       paired (``prog_multiplane_pct 0.0``); 256 pages checked. With 64 tags over 32 dies a die
+       holds one pair at most, and its head is issued once staged, before its partner is
+       staged (pairing rules P3, P4), so no pair ever waits behind a busy die
+     - passes, no target: 16.8% (no program paired: 8 tags over 4 dies)
+   * - ``read_throughput``
+     - fails: ``MEASURE phy_data_busy_pct 69.7 target >= 90``, average 76.0
+     - not run

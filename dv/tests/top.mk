@@ -17,6 +17,9 @@ TOP_LIST  += recovery_tiers:31 crc_miscorrect:32
 TOP_LIST  += suspend_latency:30 suspend_read:31 suspend_cross:32 suspend_bound:33 suspend_soft:34
 # the register read-outs of suspends, die states and code-table rejects
 TOP_LIST  += die_susp_regs:40 ctab_reject:41
+# multi-plane operations, cache-read chains, program throughput
+TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_read:44 \
+             cache_read_timeout:45 program_throughput:46
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
 
 TOP_RTL_F      ?= rtl/bnf.f
