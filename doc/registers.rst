@@ -304,7 +304,9 @@ Codec (0x0600)
        was written, and no other word of the code since), ``[15:12]`` ``sts_code_reject`` (the
        min-sum decoder's code-table copy rejected the code: a layer names a block column twice
        or outside ``BC_MAX``, or an iteration has four pairs or fewer; such a code is not decoded
-       by the min-sum decoder; from ``ms_code_reject``)
+       by the min-sum decoder; from ``ms_code_reject``; a write of the code's header word 2
+       that does not itself reject the code clears it, so a reload of a good image clears it:
+       the Layered min-sum decoder page, "Code-table checks")
 
 Error log (0x0800)
 ------------------

@@ -77,24 +77,32 @@ overrides of `bnf_top`.
 - Die scheduler: die state table, per-die class queues (host read, background read, write,
   erase/maintenance), same-block submission order, reads first with aging of writes and erases,
   two-level pipelined arbitration, program staging, re-read entries for the recovery controller,
-  offline dies and die reset.
+  offline dies and die reset; program and erase suspend for reads (one suspend per operation,
+  resume by read count, time or no read waiting, retry and soft re-reads served while
+  suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
+  four-entry window of each queue; cache-read chaining (first, next, last) per die; a command
+  aborted while it is being issued never reaches its die.
 - Channel sequencer and PHY adapter per channel: micro-programs for reset, read ID, read status
-  (70h, 78h), get/set features, page read, page program, block erase; register-held timing
-  parameters; ready/busy watching or status polling; busy time-out with die reset and retry;
+  (70h, 78h), get/set features, page read, page program, block erase, multi-plane program, read
+  and erase (11h, 32h, D1h, 06h-E0h column changes, per-plane status by 78h), cache reads (31h,
+  00h-address-31h, 3Fh), vendor suspend and resume; register-held timing parameters;
+  ready/busy watching or status polling; busy time-out with die reset and retry (also during a
+  cache read and while an operation is suspended); per-die state of both engines for software;
   asynchronous FIFOs to the PHY clock, randomizer, gearbox, write-path CRC-32 check.
 - Buffer manager and DMA: banked one-port slot RAMs with per-bank arbiters, slot credits with a
-  read pool, host-to-slot with CRC-32 insertion, slot-to-host with CRC-32 check, in any order.
+  read pool, aging of allocation requests and a reserve for the re-reads of waiting recovery
+  contexts (so a large request is not starved and the hold cannot deadlock the pool),
+  host-to-slot with CRC-32 insertion, slot-to-host with CRC-32 check, in any order.
 - Codec: code-table copies written by broadcast, encoder (two circulants per cycle at
   enterprise), bit-flip decoders, layered offset min-sum decoder with two codewords in flight and
   hazard forwarding, soft-read combiner, recovery controller (bit-flip, hard min-sum, retry
-  ladder, soft decode).
-- Register file: the register map of the Registers page, 16-entry error log, per-die error
-  counters, completion interrupt with count and time-out coalescing, error interrupt,
-  performance counters (PHY data words per channel, decoder tiers, min-sum edge updates).
-
-Not yet in RTL (the specification marks them): multi-plane pairing, cache-read chaining, and
-suspend and resume in the die scheduler (the sequencer has the suspend and resume micro-programs;
-nothing issues them yet); true multi-plane and cache-read commands in the sequencer.
+  ladder, soft decode); both decoders drop an aborted codeword's job at their next boundary; the
+  min-sum decoder's code-table copy rejects a code it cannot decode (CTAB_STATUS), and a job on
+  a rejected or never-loaded code ends at once.
+- Register file: the register map of the Registers page, 16-entry error log, per-die error and
+  suspend counters, per-die sequencer state, completion interrupt with count and time-out
+  coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
+  channel, decoder tiers, min-sum edge updates).
 
 ## Measured results
 
@@ -103,63 +111,36 @@ seeds. Targets are the requirements' (enterprise-8ch).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 350 core cycles | `make test-top-read_latency-enterprise` |
-| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% | 61.5% (lowest channel), 76.9% (average of 8 channels): missed | `make test-top-read_throughput-enterprise` |
-| min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise` |
-| encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise` |
-| 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
-| read to a programming or erasing die: suspend on the bus after fetch | within 600 core cycles | not measured (suspend not in RTL) | none |
-| sequential multi-plane programs: PHY data cycles busy | at least 90% | not measured (multi-plane pairing not in RTL) | none |
+| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | @RL@ core cycles | `make test-top-read_latency-enterprise` |
+| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | @RT@: missed | `make test-top-read_throughput-enterprise` |
+| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | @SL@ | `make test-top-suspend_latency-enterprise` |
+| no read waits behind more than one program or erase | at most one | @SB@ | `make test-top-suspend_bound-enterprise` |
+| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | @PT@: missed | `make test-top-program_throughput-enterprise` |
+| min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | @MS@ of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
+| encoder cycles per codeword, back to back | at most 330 | @ENC@ | `make test-enc-enterprise-enc_cycles-1` |
+| 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | @CS@ | `make test-codec_stats` |
 
-Other figures: boot-2ch clean read latency 2,542 core cycles (`make test-top-read_latency-boot`,
+Synthesis and static timing (`make synth`, enterprise-8ch, ASAP7, stock OpenROAD flow
+synthesis, unit by unit: the units add up to about 1.5 million cells, far past one run on this
+machine; each repeated unit once; timed before placement on data pins after the flow's
+electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clocks 200 MHz):
+
+| figure | measured | make target |
+|---|---|---|
+| setup, slow corner (WC), core clock | no failing endpoint in any unit; least slack 113 ps (`bnf_ldpc_ms`), 234 ps (`bnf_buf`), @SCHED_WC@ | `make synth` |
+| setup, slow corner, PHY clock | no failing endpoint; least slack 1,276 ps (`bnf_phy_adapter`) | `make synth` |
+| setup, fast corner (BC) | no failing endpoint | `make synth` |
+| hold, slow corner | no failing endpoint | `make synth` |
+| hold, fast corner, core clock | fails: -2.0 ps at 3,290 endpoints (`bnf_ldpc_ms` 2,988, `bnf_qm` 302), each a flop straight into a macro data pin | `make synth` |
+| cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched`, @SCHED_CELLS@; 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
+
+Other figures: boot-2ch clean read latency @RLB@ core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
-dies in the sequencer and PHY adapter smoke test, 96.5% PHY data cycles busy (`make
-test-flash_smoke`). Last full run of `make -k lint test elab` (`.ci/run` on a fresh clone),
-before the builds and runs shared one make: lint and elab passed on both configurations, tests
-59 passed, 0 failed, in 34 minutes on eight cores. With every build and run in one make of one
-job slot per core (and every unit-testbench run, and each resident code of `codec_stats`, a
-test of its own) the CI is estimated at 9 to 11 minutes on eight cores, from single-job CPU
-times on a shared, loaded machine (not yet run end to end): simulation builds about 2,000 CPU
-seconds (the enterprise-8ch top-level testbench 448 s, boot-2ch 194 s, peak 1.4 GB per compile
-job), top-level runs about 2,600 s (the longest, `read_throughput` at enterprise-8ch, 213 s),
-the other runs about 700 s, lint 48 s, elaboration under a minute. Synthesis and layout (`make synth`, `make pnr`) have not been run: there is no timing
-figure at 500 MHz and 200 MHz yet.
+dies in the sequencer and PHY adapter smoke test, 96.4% PHY data cycles busy (`make
+test-flash_smoke-enterprise`). Last full run of the CI command (`.ci/run` on a fresh clone of
+the committed tree, eight cores, while one synthesis run shared the machine): @CI@.
+`make pnr` (layout) does not exist yet and has not been run.
 
 ## Known issues
 
-- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 61.5% on the
-  lowest channel, 76.9% on average (`make test-top-read_throughput-enterprise`). A die takes its
-  next read only after the previous read's data-out (no cache-read chaining yet), so one die keeps
-  the bus at most 31.5% busy and a channel reaches 90% only while all four of its dies have queued
-  reads; a channel model of the test's random die choice gives about 83% average at best.
-- Multi-plane pairing, cache-read chaining, suspend and resume are not in the die scheduler, and
-  true multi-plane and cache-read commands are not in the sequencer: these features of the
-  requirements are missing, and the suspend-latency and multi-plane-program targets are not
-  measured.
-- The coverage (90% of lines and branches) and mutant targets are not written; `make formal`
-  exists but is not in the CI command; no cover point of cache reads, multi-plane, suspend or the
-  soft tier is hit.
-- Synthesis and layout have not been run (`make synth`, `make pnr` do not exist yet), so the
-  500 MHz and 200 MHz clocks are not shown; the SDC's crossing constraints are untried.
-- The CI time of about 10 minutes is an estimate (see the measured results); it needs eight
-  cores, and the builds are done before the first runs start, so the longest enterprise-8ch
-  runs end the CI.
-- A command offered to the scheduler before its abort broadcast but accepted after it still
-  executes (it completes ABORTED).
-- At a 128-bit AXI the completion phase bit relies on the interconnect writing a 16-byte beat in
-  one piece (at 64 bits the phase half is written last, after the other half's response).
-- A codeword whose re-read the scheduler drops (time-out, offline die) reports UNCORR, not the
-  die's status: the drop report carries no status.
-- The scheduler's staging count relies on an ordering of the queue manager and the DMA (no
-  staging report precedes its program's acceptance; Die scheduler page, rule 4).
-- The bit-flip decoder has no abort input: an aborted codeword's job runs to its end.
-- Buffer allocation has no aging: a large allocation can wait while smaller ones keep fitting.
-- The min-sum decoder would hang on a code whose layer holds one block column twice or whose
-  iteration has four layer pairs or fewer; no resident code is such (its checkers report it).
-- Several modules are past about 600 lines of logic and not yet split: `bnf_chseq`,
-  `bnf_chseq_ctx`, `bnf_chseq_gen`, `bnf_regs`, `bnf_rcv`, `bnf_rcv_evt`, `bnf_dma_h2s`,
-  `bnf_sched` (and `bnf_top`, which is wiring).
-- The write-path CRC test reaches the buffer RAM through hierarchical names: renaming those
-  instances breaks the test.
-- Testbench sources are formatted and elaborated by slang but not linted with Verilator `-Wall`
-  (the scheduler testbench gives about 300 warnings, the protocol checkers 44 BLKSEQ).
+@KI@
