@@ -591,11 +591,11 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
        poll, features, resume)
      - no (combinational table)
 
-Not yet at the top level
-------------------------
+At the top level
+----------------
 
 Suspend and resume (``OPK_SUSPEND``, ``OPK_RESUME``, the vendor opcodes from registers), the
-read-offset set-features before a read, the multi-plane commands and the cache reads are in
-this unit's RTL and run in the unit's smoke test; the scheduler side that issues suspend and
-resume, pairs multi-plane operations and chains cache reads is not yet in RTL (page "Die
-scheduler", section "Extensions"), so they do not yet run at the top level.
+read-offset set-features before a read, the multi-plane commands and the cache reads run in
+this unit's smoke test and, issued by the die scheduler (page "Die scheduler", sections
+"Suspend and resume", "Multi-plane pairing", "Cache-read chaining"), in the top-level tests of
+the Test plan page (``suspend_*``, ``multiplane_*``, ``cache_read*``).

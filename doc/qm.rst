@@ -161,7 +161,7 @@ again from the read command), an offline die or a scheduler leave issues no oper
 and an abort does not touch an operation already on the die (its ``sd_done`` then carries the
 die's status, OK, and the recovery controller reports every codeword with ABORTED). The
 checker asserts that a failing ``sd_done`` never follows a codeword report of the same command.
-A multi-plane read (not yet in RTL) must keep this per plane: each tag's ``sd_done`` status is
+A multi-plane read keeps this per plane: each tag's ``sd_done`` status is
 that of its own plane.
 
 - The status keeps the report whose code ranks highest in the precedence of the Interfaces
