@@ -468,7 +468,8 @@ multi-plane and cache-read commands of 19 December 2026):
      - enterprise-8ch
      - boot-2ch
    * - ``multiplane_program``
-     - not finished when this table was written
+     - passes (64 of 64 pairs multi-plane, both plane failures; 296 completions, 1,040
+       sectors and 164 pages checked; 2,967,399 core cycles)
      - passes (15 of 16 pairs multi-plane, both plane failures; 76 completions, 136 sectors
        and 40 pages checked)
    * - ``multiplane_read``
@@ -476,7 +477,7 @@ multi-plane and cache-read commands of 19 December 2026):
      - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
        single-plane re-reads, the good plane read once)
    * - ``multiplane_erase``
-     - not run
+     - passes (64 of 64 pairs multi-plane, both plane failures)
      - passes (8 of 8 pairs multi-plane, both plane failures)
    * - ``cache_read``
      - not run
@@ -486,7 +487,7 @@ multi-plane and cache-read commands of 19 December 2026):
        reads of one block wait for their predecessor (Die scheduler, rule 2), while a chain
        needs an eligible successor (C2)
    * - ``cache_read_timeout``
-     - not run
+     - passes (as at boot-2ch)
      - passes (both stuck cache commands: one die reset with the chain open each, the stuck read
        read again from its start, pool free count back at its start)
    * - ``program_throughput``
