@@ -83,6 +83,11 @@ class bnf_test_suspend_read extends bnf_test_suspend_base;
     env.err.mode = ERR_FIXED;
     env.err.fixed_n[0] = 4;
     env.mem.ready_pct = plusarg_int("READY_PCT", 80);
+    // The rounds count the die's array read commands, one per read: multi-plane pairing (two
+    // reads in one command) and cache-read chaining are off here (SCHED_CTRL); the multi-plane
+    // and cache-read tests cover them, with a chain broken by a suspend.
+    env.fw.mp_en = 1'b0;
+    env.fw.cache_en = 1'b0;
     init_env();
     if (failed()) return;
     start_mon();
