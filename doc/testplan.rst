@@ -462,7 +462,9 @@ suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phas
 ``cfg_susp_time`` = 1).
 
 Status of the suspend tests, run on the fixed seeds above from random initial state with
-assertions on (the RTL of 19 December 2026 with the scheduler's suspend and resume):
+assertions on, in the CI command's run of the whole suite (``.ci/run`` on a fresh clone, the RTL
+of 19 December 2026 with the scheduler's suspend, pairing and chaining; ``suspend_read`` after
+its pairing and chaining were turned off, run again by ``make test-top-suspend_read-<cfg>``):
 
 .. list-table::
    :header-rows: 1
@@ -472,44 +474,30 @@ assertions on (the RTL of 19 December 2026 with the scheduler's suspend and resu
      - boot-2ch
    * - ``suspend_latency``
      - passes: ``MEASURE suspend_latency_program_core_cycles 38 target <= 600``, erase 36
-     - passes: 39 core cycles (program), 40 (erase); no target at boot-2ch
+     - passes: 39 core cycles (program), 38 (erase); no target at boot-2ch
    * - ``suspend_read``
-     - fails as at boot-2ch (rounds 1 to 4 pass, 30 completions checked)
-     - fails in round 5: after the die reset of the read's time-out ends the suspended
-       program, the sequencer engine is idle with its busy-timer flag set (the channel
-       sequencer's context checker, ``a_timer_busy``); rounds 1 to 4 pass (30 completions
-       checked)
+     - passes
+     - passes
    * - ``suspend_cross``
-     - fails as at boot-2ch
-     - fails at the first point (crossing 0 PHY cycles after the suspend): the engine whose
-       suspend found the program finished is idle with its busy-timer flag set
-       (``a_timer_busy``)
+     - passes
+     - passes
    * - ``suspend_bound``
-     - not run
-     - fails: ``MEASURE suspend_bound_max_pe_per_read 2 target <= 1``; a background read waited
-       on a same-block read, so an aged erase passed it, and the erase's suspend resumed in the
-       cycle in which the read before it finished
+     - passes: ``MEASURE suspend_bound_max_pe_per_read 1 target <= 1``
+     - passes: at most one
    * - ``suspend_soft``
-     - not run
-     - fails: the read is correct (soft tier, eight array reads), but only its first array read
-       ran while the erase was suspended; the scheduler resumed once no read was waiting, and
-       the re-reads and soft reads waited for the erase's end
+     - passes
+     - passes
    * - ``die_susp_regs``
      - passes (288 DIE_SUSP and 224 DIE_STATE reads checked; 13 held and 4 crossed suspends;
-       119 completions; 5.4 min)
-     - passes (36 DIE_SUSP and 28 DIE_STATE reads; 9 held, 4 crossed; 47 completions; 1.0 min)
+       119 completions)
+     - passes (36 DIE_SUSP and 28 DIE_STATE reads; 9 held, 4 crossed; 47 completions)
 
 Scheduler unit tests (``make test-sched_susp``): ``sched_susp`` (seeds 1 and 2),
 ``sched_susp_cross`` and ``sched_susp_limit`` pass in both configurations (boot-2ch seed 2 of
 ``sched_susp``: 62 suspends, 59 held, 3 crossed, 108 reads while suspended, at most 8 in one
 suspend; ``sched_susp_cross``: 26 of 53 suspends crossed; ``sched_susp_limit``: 12 resumes at
-the read limit of two, 43 in the time-limit phase). The failing top-level tests are listed in
-the known failures; cover points of ``cg_susp`` are hit by the runs above but not collected.
-``mixed_random`` at boot-2ch, run again with the scheduler's suspend, fails on the same
-``a_timer_busy`` check (its traffic now suspends programs and erases). Run by hand, not part of
-the suite: with the sequencer engine's busy-timer flag also cleared when a suspend finds its
-operation finished, ``suspend_cross`` (27 completions) and ``mixed_random`` pass at boot-2ch;
-``suspend_read`` then still fails in round 5 and ``suspend_bound`` as above.
+the read limit of two, 43 in the time-limit phase). Cover points of ``cg_susp`` are sampled by
+the runs above but have not been read from the coverage database.
 
 Scheduler unit test ``sched_pair`` (in ``make test-sched``, both configurations): multi-plane
 pairing and cache-read chaining with ``cfg_mp_en`` and ``cfg_cache_en`` on. The ordering model

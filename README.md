@@ -111,14 +111,14 @@ seeds. Targets are the requirements' (enterprise-8ch).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | @RL@ core cycles | `make test-top-read_latency-enterprise` |
-| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | @RT@: missed | `make test-top-read_throughput-enterprise` |
-| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | @SL@ | `make test-top-suspend_latency-enterprise` |
-| no read waits behind more than one program or erase | at most one | @SB@ | `make test-top-suspend_bound-enterprise` |
-| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | @PT@: missed | `make test-top-program_throughput-enterprise` |
-| min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | @MS@ of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
-| encoder cycles per codeword, back to back | at most 330 | @ENC@ | `make test-enc-enterprise-enc_cycles-1` |
-| 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | @CS@ | `make test-codec_stats` |
+| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 350 core cycles | `make test-top-read_latency-enterprise` |
+| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | 69.7% (lowest channel), 76.0% (average of 8 channels): missed | `make test-top-read_throughput-enterprise` |
+| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 38 core cycles (program), 36 (erase) | `make test-top-suspend_latency-enterprise` |
+| no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
+| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | 33.9% (lowest channel), 34.0% (average), no program paired: missed | `make test-top-program_throughput-enterprise` |
+| min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
+| encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
+| 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
 
 Synthesis and static timing (`make synth`, enterprise-8ch, ASAP7, stock OpenROAD flow
 synthesis, unit by unit: the units add up to about 1.5 million cells, far past one run on this
@@ -134,7 +134,7 @@ electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clo
 | hold, fast corner, core clock | fails: -2.0 ps at 3,290 endpoints (`bnf_ldpc_ms` 2,988, `bnf_qm` 302), each a flop straight into a macro data pin | `make synth` |
 | cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched`, @SCHED_CELLS@; 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
 
-Other figures: boot-2ch clean read latency @RLB@ core cycles (`make test-top-read_latency-boot`,
+Other figures: boot-2ch clean read latency 2,542 core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
 dies in the sequencer and PHY adapter smoke test, 96.4% PHY data cycles busy (`make
 test-flash_smoke-enterprise`). Last full run of the CI command (`.ci/run` on a fresh clone of
@@ -143,4 +143,57 @@ the committed tree, eight cores, while one synthesis run shared the machine): @C
 
 ## Known issues
 
-@KI@
+- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 69.7% on the
+  lowest channel, 76.0% on average (`make test-top-read_throughput-enterprise`, listed in
+  `dv/known_failures.txt`). Measured twice, before cache-read chaining (61.5% lowest) and with
+  it: a chained read of another page uses the random form (00h-address-31h), for which the
+  sequencer drops the read-ahead, so only sequential pages overlap; and a read of a block waits
+  for the previous command of that block (same-block order), so pages of one block never chain.
+- Sequential multi-plane programs miss the 90% PHY data-busy target: 33.9% on the lowest
+  channel, no program paired (`make test-top-program_throughput-enterprise`, listed): a
+  program head leaves as soon as its own codewords are staged, before its plane partner's are,
+  and with 64 tags over 32 dies no pair waits behind a busy die; the 96 write slots hold about
+  12 full pages. Measured once.
+- `cache_read` fails its sequential-chain case at both configurations (listed): reads of one
+  block wait for their predecessor (Die scheduler page, rule 2) while a chain needs an eligible
+  successor (rule C2), so no 31h is sent; random chains and chains broken by a program, a
+  suspend and an abort pass.
+- Hold at the fast corner before clock-tree synthesis misses by 2.0 ps at 3,290 endpoints
+  (`bnf_ldpc_ms`, `bnf_qm`; `make synth`): flops wired straight into macro data pins whose hold
+  time (50 ps) is above a flop's fastest clock-to-output with ideal clocks; hold repair after
+  clock-tree synthesis is the layout flow's, and no layout has been run.
+- `make pnr` (layout of the smallest configuration, gate-level test) is not written; the
+  coverage (90% of lines and branches) and mutant targets are not written; `make formal` exists
+  but is not in the CI command; the covergroups are sampled but the cover points of the new
+  tests have not been read from the coverage database.
+- A chain broken by an abort is not closed with 3Fh: the die's next operation may reach the
+  array while it still reads ahead (the pairing checker allows this only after an abort or an
+  offline die).
+- A channel presents one slot request at a time: a first read that does not fit holds that
+  channel's re-reads back, so if every slot in use belonged to contexts whose re-reads queue
+  behind it on the same channel the channel would wait for ever (the pool's progress reserve
+  serves the other channels; Buffer manager page, "Not implemented").
+- The soft-read combiner has no check for a code that was never loaded: a soft job on such a
+  code streams about 1,024 beats (the min-sum and bit-flip decoders end such jobs at once).
+- An abort does not cut a decoder's ingest or load short: an aborted job ends at its next pass,
+  load or iteration boundary.
+- A write-path CRC mismatch in plane two of a multi-plane program fails both planes with
+  INT_DATA_ERR (the die reset drops plane one, whose slots were already released).
+- A read aborted behind a same-block predecessor completes only after the predecessor's array
+  operation ends (Die scheduler page, rule 7), later than "queued operations removed" suggests.
+- At a 128-bit AXI the completion phase bit relies on the interconnect writing a 16-byte beat in
+  one piece (at 64 bits the phase half is written last, after the other half's response); a
+  completion entry whose write failed is left without a phase bit, so software steps over it.
+- The scheduler's staging count relies on an ordering of the queue manager and the DMA (no
+  staging report precedes its program's acceptance; Die scheduler page, rule 4).
+- With the randomizer on, the default soft-read table gives half of the weak bits the least
+  reliable magnitude (entries 2 and 3 are used by weak bits, entries 1 and 6 never in the
+  default read order; Test plan page); every predicted soft decode still succeeds.
+- The per-codeword decode checks of the scoreboard run only in `recovery_tiers` and
+  `crc_miscorrect` (they need one outstanding command per page).
+- `bnf_chseq_ctx` has about 870 lines without comments (about 560 of logic, the rest
+  declarations and instance wiring), near the 600-line limit; `bnf_top` is wiring, grouped by
+  unit.
+- The write-path CRC test reaches the buffer RAM through hierarchical names: renaming those
+  instances breaks the test.
+- Testbench sources are formatted and elaborated by slang but not linted with Verilator `-Wall`.
