@@ -89,7 +89,10 @@ test:
 
 # run-<name>: test-<name> with its output in $(BUILD)/logs/<name>.log, ending with its exit
 # status and time; stopped after TEST_TIMEOUT seconds.
-TEST_TIMEOUT ?= 1800
+# The limit is wall-clock only (a test's own cycle watchdog is its hang check): the longest
+# enterprise-8ch top-level tests (the multi-plane and program-throughput tests) simulate 25 to 30
+# minutes on a loaded eight-core machine.
+TEST_TIMEOUT ?= 3600
 define RUN_RULE
 .PHONY: run-$(1)
 run-$(1): $(TEST_BIN_$(1))

@@ -88,7 +88,8 @@ def main():
     ap.add_argument('--build', default='build')
     ap.add_argument('--jobs', type=int, default=os.cpu_count() or 2,
                     help='job slots when not run under make -j')
-    ap.add_argument('--timeout', type=int, default=1800, help='seconds per test')
+    ap.add_argument('--timeout', type=int, default=3600,
+                    help='wall-clock seconds per test (the Makefile explains the figure)')
     ap.add_argument('tests', nargs='*')
     args = ap.parse_args()
     make = args.make.split()[0]

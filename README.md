@@ -36,6 +36,9 @@ completion ring. Registers sit behind APB4. The specification is in `doc/` (star
   combinational loops, undriven and multiply driven nets (`syn/elab.ys`).
 - `make formal`: SymbiYosys proofs of the synchronous FIFO, the round-robin arbiter and the
   credit counter (not yet part of the CI command).
+- `make synth`: the OpenROAD flow's synthesis on ASAP7 of each unit of enterprise-8ch and static
+  timing at the slow and fast corners before placement (`syn/`, the Integration page, "Synthesis
+  and timing"); `FLOW_HOME` names the flow. Not part of the CI command.
 - `make test-<name>` runs one test; `make list-tests` lists them.
 
 Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys, g++, Python 3 with
@@ -47,7 +50,8 @@ NumPy and galois.
 `rtl/common` common cells, `rtl/bnf.f` the file list), `dv/` (`tb` and `env` top-level
 environment, `model` reference models, `tests` top-level tests and generated code tables in
 `tests/cases`, `checkers` bound SVA checkers, `unit` unit testbenches, `formal`), `doc/`
-(specification), `syn/` (SDC, elaboration script), `lint/`, `sw/` (register header and driver).
+(specification), `syn/` (SDC, elaboration script, the flow's design configuration, synthesis
+and timing scripts), `lint/`, `sw/` (register header and driver).
 
 ## Configurations
 
@@ -127,18 +131,25 @@ electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clo
 
 | figure | measured | make target |
 |---|---|---|
-| setup, slow corner (WC), core clock | no failing endpoint in any unit; least slack 113 ps (`bnf_ldpc_ms`), 234 ps (`bnf_buf`), @SCHED_WC@ | `make synth` |
+| setup, slow corner (WC), core clock | no failing endpoint in any unit; least slack 113 ps (`bnf_ldpc_ms`), 234 ps (`bnf_buf`), and 156 ps at 27 levels in `bnf_sched` as it was before the suspend, pairing and chaining logic (the run of the current scheduler did not finish in time: see the known issues) | `make synth` |
 | setup, slow corner, PHY clock | no failing endpoint; least slack 1,276 ps (`bnf_phy_adapter`) | `make synth` |
 | setup, fast corner (BC) | no failing endpoint | `make synth` |
 | hold, slow corner | no failing endpoint | `make synth` |
 | hold, fast corner, core clock | fails: -2.0 ps at 3,290 endpoints (`bnf_ldpc_ms` 2,988, `bnf_qm` 302), each a flop straight into a macro data pin | `make synth` |
-| cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched`, @SCHED_CELLS@; 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
+| cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched`, plus about 206,000 cells of the scheduler as it was before that logic; 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
 
 Other figures: boot-2ch clean read latency 2,542 core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
 dies in the sequencer and PHY adapter smoke test, 96.4% PHY data cycles busy (`make
 test-flash_smoke-enterprise`). Last full run of the CI command (`.ci/run` on a fresh clone of
-the committed tree, eight cores, while one synthesis run shared the machine): @CI@.
+the committed tree, eight cores, while one synthesis run shared the machine): lint and elab passed on both configurations; of 215 tests 208 passed and the 4 listed known
+failures failed as listed; `suspend_read` failed at both configurations (its round 4 counted
+one array read command per read while the scheduler paired two reads into one multi-plane
+command: the test now turns pairing and chaining off and passes at both, `make
+test-top-suspend_read-<cfg>`), and `multiplane_program` at enterprise-8ch was stopped by the
+harness's wall-clock limit of 30 minutes (now 60; its own cycle watchdog had not fired); 51
+minutes in all, the enterprise-8ch multi-plane and program-throughput tests (about 25 minutes
+each) starting last because their durations were not yet recorded (they now start first).
 `make pnr` (layout) does not exist yet and has not been run.
 
 ## Known issues
@@ -162,6 +173,13 @@ the committed tree, eight cores, while one synthesis run shared the machine): @C
   (`bnf_ldpc_ms`, `bnf_qm`; `make synth`): flops wired straight into macro data pins whose hold
   time (50 ps) is above a flop's fastest clock-to-output with ideal clocks; hold repair after
   clock-tree synthesis is the layout flow's, and no layout has been run.
+- The scheduler with the suspend, pairing and chaining logic has not been timed: its synthesis
+  (`make synth-unit-bnf_sched`) had not finished after 50 minutes when this release was cut; the
+  scheduler figures above are of the scheduler before that logic. The pairing window (per die
+  and class, the fields of four of the 80 entries) is the likely large and slow part.
+- CI took 51 minutes on eight cores, over the ten-minute aim: the enterprise-8ch
+  multi-plane and program-throughput tests simulate about 25 minutes each (the builds take
+  about 10).
 - `make pnr` (layout of the smallest configuration, gate-level test) is not written; the
   coverage (90% of lines and branches) and mutant targets are not written; `make formal` exists
   but is not in the CI command; the covergroups are sampled but the cover points of the new
