@@ -165,11 +165,11 @@ each) starting last because their durations were not yet recorded (they now star
   program head leaves as soon as its own codewords are staged, before its plane partner's are,
   and with 64 tags over 32 dies no pair waits behind a busy die; the 96 write slots hold about
   12 full pages. Measured once.
-- `multiplane_program` at enterprise-8ch is listed in `dv/known_failures.txt` as not confirmed:
-  in the last CI run it was stopped by the harness's wall-clock limit (then 30 minutes, now 60)
-  while the machine was loaded, and a run alone had not ended after 25 minutes when this release
-  was cut; it passed at both configurations before the last merges (slot-pool reserve, test
-  changes), and passes at boot-2ch in the CI run.
+- `multiplane_program` at enterprise-8ch passes (alone on the final tree: 28.6 minutes, 2.97
+  million of its watchdog's 4 million core cycles, 296 completions checked) but stays in
+  `dv/known_failures.txt`: in the CI run on a loaded machine it ran past the harness's
+  wall-clock limit of then 30 minutes (now 60), and its time under the full CI load with the new
+  limit has not been measured.
 - `cache_read` fails its sequential-chain case at both configurations (listed): reads of one
   block wait for their predecessor (Die scheduler page, rule 2) while a chain needs an eligible
   successor (rule C2), so no 31h is sent; random chains and chains broken by a program, a
