@@ -14,31 +14,14 @@
 // multi-plane programs.
 // +PAGES=<n> sets the pages per plane and die. At boot-2ch the run is shorter and has no
 // target. The scoreboard checks every programmed page image on the die.
-class bnf_test_program_throughput extends bnf_test_base;
+class bnf_test_program_throughput extends bnf_test_phy_busy_base;
 
   localparam int T_PROG = 50000;
   localparam int T_R = 5000;
 
-  int unsigned n_pause;
-  bit mon_on;
-
   function new(bnf_env env);
     super.new("program_throughput", env);
   endfunction
-
-  task pause_monitor();
-    forever begin
-      @(env.ctl_vif.cb);
-      if (mon_on && bnf_tb.u_dut.ph_pause != '0) n_pause++;
-    end
-  endtask
-
-  task read_words(ref logic [31:0] w[NUM_CH], ref longint unsigned pc[NUM_CH]);
-    for (int c = 0; c < NUM_CH; c++) begin
-      env.fw.rd(R_PHY_WORDS + 16'(4 * c), w[c]);
-      pc[c] = env.phys[c].cycle;
-    end
-  endtask
 
   virtual task body();
     int qd;
@@ -55,8 +38,6 @@ class bnf_test_program_throughput extends bnf_test_base;
     longint unsigned pc1[NUM_CH];
     bit win_open;
     bit target;
-    real pct_min;
-    real pct_sum;
     env.set_array_times(T_R, T_PROG, 20000);
     env.err.mode = ERR_ZERO;
     env.misalign = 1'b0;
@@ -111,41 +92,9 @@ class bnf_test_program_throughput extends bnf_test_base;
     n_mp = -mp0;
     foreach (env.dies[k]) n_mp += env.dies[k].n_mp_prog;
     bnf_report::info(1, name, $sformatf("%0d programs, %0d multi-plane programs", n_progs, n_mp));
-    pct_min = 100.0;
-    pct_sum = 0.0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      real pct;
-      pct = 100.0 * real'(w1[c] - w0[c]) / real'(pc1[c] - pc0[c]);
-      bnf_report::info(1, name, $sformatf(
-                       "channel %0d: %0d data words in %0d PHY cycles, %.1f%%",
-                       c,
-                       w1[c] - w0[c],
-                       pc1[c] - pc0[c],
-                       pct
-                       ));
-      if (pct < pct_min) pct_min = pct;
-      pct_sum += pct;
-    end
-    if (target)
-      $display(
-          "MEASURE prog_phy_data_busy_pct %.1f target >= 90 (%s, minimum over %0d channels)",
-          pct_min,
-          env.cfg_name,
-          NUM_CH
-      );
-    else
-      $display(
-          "MEASURE prog_phy_data_busy_pct %.1f (%s, minimum over %0d channels; no target)",
-          pct_min,
-          env.cfg_name,
-          NUM_CH
-      );
-    $display("MEASURE prog_phy_data_busy_pct_avg %.1f (%s)", pct_sum / NUM_CH, env.cfg_name);
+    report_busy("prog_phy_data_busy_pct", w0, w1, pc0, pc1, target);
     $display("MEASURE prog_multiplane_pct %.1f (%s)", 200.0 * n_mp / n_progs, env.cfg_name);
-    if (target && pct_min < 90.0)
-      fail($sformatf("target missed: PHY data-busy %.1f%% < 90%% on a channel", pct_min));
-    if (n_pause != 0)
-      fail($sformatf("%0d core cycles with a bus engine data-phase pause (ph_pause)", n_pause));
+    report_pause();
     // At boot-2ch eight tags over four dies leave no pair queued behind a die's program.
     if (target && 4 * n_mp < n_progs)
       fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, n_progs / 2));

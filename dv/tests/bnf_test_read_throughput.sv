@@ -11,24 +11,14 @@
 // when any channel is below 90% at enterprise-8ch, and fails on any data-phase pause of a bus
 // engine (ph_pause), which must never happen in the throughput tests. +READS=<n> sets the number
 // of reads. At boot-2ch (8 tags, 4 dies) the same run is shorter and has no target.
-class bnf_test_read_throughput extends bnf_test_base;
+class bnf_test_read_throughput extends bnf_test_phy_busy_base;
 
   localparam int T_R = 5000;
   localparam int PAGES_PER_DIE = 4;
 
-  int unsigned n_pause;
-  bit mon_on;
-
   function new(bnf_env env);
     super.new("read_throughput", env);
   endfunction
-
-  task pause_monitor();
-    forever begin
-      @(env.ctl_vif.cb);
-      if (mon_on && bnf_tb.u_dut.ph_pause != '0) n_pause++;
-    end
-  endtask
 
   // A page written as the block would program it, through the die model's backdoor.
   function void preload(int die, int row);
@@ -46,13 +36,6 @@ class bnf_test_read_throughput extends bnf_test_base;
     env.dies[die].pages[row] = img;
   endfunction
 
-  task read_words(ref logic [31:0] w[NUM_CH], ref longint unsigned pc[NUM_CH]);
-    for (int c = 0; c < NUM_CH; c++) begin
-      env.fw.rd(R_PHY_WORDS + 16'(4 * c), w[c]);
-      pc[c] = env.phys[c].cycle;
-    end
-  endtask
-
   virtual task body();
     int qd;
     int n_reads;
@@ -63,8 +46,6 @@ class bnf_test_read_throughput extends bnf_test_base;
     longint unsigned pc0[NUM_CH];
     longint unsigned pc1[NUM_CH];
     bit win_open;
-    real pct_min;
-    real pct_sum;
     env.set_array_times(T_R, 1500, 2500);
     env.err.mode = ERR_FIXED;
     env.err.fixed_n[0] = plusarg_int("ERRORS", 4);
@@ -118,40 +99,8 @@ class bnf_test_read_throughput extends bnf_test_base;
     read_words(w1, pc1);
     wait_all(2_000_000);
     if (failed()) return;
-    pct_min = 100.0;
-    pct_sum = 0.0;
-    for (int c = 0; c < NUM_CH; c++) begin
-      real pct;
-      pct = 100.0 * real'(w1[c] - w0[c]) / real'(pc1[c] - pc0[c]);
-      bnf_report::info(1, name, $sformatf(
-                       "channel %0d: %0d data words in %0d PHY cycles, %.1f%%",
-                       c,
-                       w1[c] - w0[c],
-                       pc1[c] - pc0[c],
-                       pct
-                       ));
-      if (pct < pct_min) pct_min = pct;
-      pct_sum += pct;
-    end
-    if (NUM_DIES >= 32)
-      $display(
-          "MEASURE phy_data_busy_pct %.1f target >= 90 (%s, minimum over %0d channels)",
-          pct_min,
-          env.cfg_name,
-          NUM_CH
-      );
-    else
-      $display(
-          "MEASURE phy_data_busy_pct %.1f (%s, minimum over %0d channels; no target)",
-          pct_min,
-          env.cfg_name,
-          NUM_CH
-      );
-    $display("MEASURE phy_data_busy_pct_avg %.1f (%s)", pct_sum / NUM_CH, env.cfg_name);
-    if (NUM_DIES >= 32 && pct_min < 90.0)
-      fail($sformatf("target missed: PHY data-busy %.1f%% < 90%% on a channel", pct_min));
-    if (n_pause != 0)
-      fail($sformatf("%0d core cycles with a bus engine data-phase pause (ph_pause)", n_pause));
+    report_busy("phy_data_busy_pct", w0, w1, pc0, pc1, NUM_DIES >= 32);
+    report_pause();
     if (env.sb.n_sectors_checked != 2 * n_reads)
       fail($sformatf("%0d sectors checked, expected %0d", env.sb.n_sectors_checked, 2 * n_reads));
   endtask

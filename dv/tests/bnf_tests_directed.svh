@@ -19,6 +19,7 @@
 `include "bnf_test_busy_timeout.sv"
 `include "bnf_test_pe_fail.sv"
 `include "bnf_test_wcrc_err.sv"
+`include "bnf_test_phy_busy_base.sv"
 `include "bnf_test_read_throughput.sv"
 `include "bnf_test_rcv_base.sv"
 `include "bnf_test_recovery_tiers.sv"
