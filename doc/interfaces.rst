@@ -332,10 +332,11 @@ Recovery controller to decoders: aborted contexts (``rc_cx_aborted``, level)
   ``rc_cx_aborted[BUF_SLOTS-1:0]``, one bit per recovery context, set while the context is live
   and marked aborted (from the abort broadcast until the context closes after its report);
   every bit-flip decoder takes it as ``bf_abort_map``, the min-sum decoder as
-  ``ms_abort_map``. A decoder ends a held job whose context bit is set at its next boundary (bit
-  flip: end of ingest, waiting, or a pass boundary; min-sum: end of load or an iteration
-  decision) and reports it with ``bf_res_abort`` / ``ms_res_abort``; nothing is written back
-  after that.
+  ``ms_abort_map``. A decoder ends a held job whose context bit is set early (bit flip: an
+  ingest stops its reads and drains the words requested, a waiting job at once, a decode at a
+  pass boundary; min-sum: a load at once, the rest of its stream dropped, a decode at an
+  iteration decision) and reports it with ``bf_res_abort`` / ``ms_res_abort``; nothing is written
+  back after that.
 
 Abort broadcast (``qm_abort_*``, pulse)
   ``qm_abort_valid``, ``qm_abort_tag``. The scheduler removes the tag's queued operations

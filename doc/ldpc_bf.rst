@@ -54,8 +54,9 @@ Ports
        ended by abort (then ``ok = 0``)
    * - buffer read request, read data, write
      - ``bf_rreq_*``, ``bf_rdat_*``, ``bf_wr_*``
-     - the Interfaces page, section "Buffer agent port": one read of the ``N_b * Z / W`` words per
-       job; on success with flips, the ``K_b * Z / W`` information words written from word 0
+     - the Interfaces page, section "Buffer agent port": the ``N_b * Z / W`` words of the slot
+       read in requests of ``BF_RQ_WORDS = 16`` words from word 0 up (section "Ingest"); on
+       success with flips, the ``K_b * Z / W`` information words written from word 0
 
 Structure
 ---------
@@ -82,8 +83,14 @@ the decode engine (passes and write-back) the other.
 Ingest
 ------
 
-The read request asks for all ``N_b * Z / W`` words of the slot. ``bnf_ldpc_col_unpack`` turns
-words into block columns. For column ``j``, the ingest table copy gives the circulants; the
+The ingest reads the ``N_b * Z / W`` words of the slot in consecutive requests of
+``BF_RQ_WORDS = 16`` words (the last one shorter when the count is not a multiple of 16): request
+``r`` asks for words ``16 r .. min(16 r + 15, N_b * Z / W - 1)``, 9 requests at enterprise-8ch and
+18 at boot-2ch for the rate-0.903 codes. At most ``BF_RQ_OUT = 2`` requests are outstanding (a
+request counts from the cycle it is presented until its last word, ``rdat_last``, is taken), so
+the next request waits in the buffer's request FIFO while the current one streams and the
+ingest runs at one word per cycle; the requests exist so that an abort can stop the reads
+(section "Abort"). ``bnf_ldpc_col_unpack`` turns words into block columns. For column ``j``, the ingest table copy gives the circulants; the
 column is written to the hard-bit RAM at address ``j`` and sent with its circulants through
 ``LANES`` rotators (``LANES`` circulants per cycle, as the encoder does with ``CPC``): each
 rotated column ``rot(c_j, s)`` is XORed into its block row of the syndrome one cycle later.
@@ -154,11 +161,18 @@ Abort
 -----
 
 Each buffer registers the bit of ``bf_abort_map`` that its job's context selects (a
-``BUF_SLOTS``:1 multiplexer and a flop, one cycle). A held job whose bit is set ends at its next
-boundary:
+``BUF_SLOTS``:1 multiplexer and a flop, one cycle). A held job whose bit is set ends as follows:
 
-- during its ingest: the ingest runs to its end (the read request's words are all taken), then
-  the buffer goes from the zero check to its result, whatever the syndrome;
+- during its ingest: from the cycle after the registered bit is set, the ingest presents no new
+  read request (a request already presented stays presented until the buffer accepts it, as the
+  handshake requires), so at most ``BF_RQ_OUT`` requests, ``2 x 16`` words, are still to come.
+  It drains them: ``rdat_ready`` stays high and every word of them is taken and dropped (the
+  buffer serves one agent's requests in order, so these words must leave its return FIFO before
+  a later job's), the column pipeline stops (no new column enters the issue register, the column
+  unpacker is emptied, the columns in it are dropped), and once the last requested word is taken
+  and the pipeline is empty the ingest ends. The buffer then goes from the zero check to its
+  result, whatever the syndrome. Nothing is written to the slot (an ingest never writes), and
+  the syndrome and hard bits of the dropped job are cleared when the buffer takes its next job;
 - while it waits for the decode engine: the buffer goes to its result the next cycle and the
   engine never takes it;
 - while it is decoded: at the next pass boundary, that is when the syndrome weight before the
@@ -168,8 +182,18 @@ boundary:
 The result then has ``bf_res_abort = 1``, ``ok = 0``, ``iter`` the passes run and ``flips`` the
 bits flipped so far; nothing is written to the slot after the abort took effect, and the buffer
 is free once the result has been taken. The recovery controller reports such a codeword ABORTED
-(it does so for every decoder result of an aborted context). From the abort to the result: at
-most the rest of an ingest plus one pass and the weight, zero detect and result stages.
+(it does so for every decoder result of an aborted context).
+
+From the abort to the result. During an ingest: at most ``2 x 16`` words are read after the
+abort bit is set (beyond those already taken), and the result is presented on ``bf_res_*`` at
+most 16 cycles after the later of the abort and the last of those words (unpacker, pipeline,
+zero detect, result register), or, when the result register holds the other buffer's result,
+the cycle after that result is taken. At full buffer rate that is about 50 cycles instead of
+the rest of the ingest (up to 144 words at enterprise-8ch, 288 at boot-2ch, where the ingest
+runs at one circulant per cycle: about 2,200 cycles). While it waits: the next cycle. While it
+is decoded: at most the rest of one pass plus the weight, zero detect and result stages. Test
+``bf_abort`` (aborts in the ingest, while waiting and in passes, with the read and result
+bounds above checked from the buffer model's own record).
 
 Latency and throughput
 ----------------------
@@ -221,7 +245,10 @@ Checks
 
 ``dv/checkers/bnf_ldpc_bf_chk.sv``: stability of every handshake (job, result, read request,
 read data, write); at most two jobs held; results only for held contexts; ``bf_code_busy`` set
-for every held job's code; one read request per job of ``N_b * Z / W`` words; writes only in a
+for every held job's code; the read requests of a job consecutive, of ``BF_RQ_WORDS`` words
+(the last shorter), from word 0, covering the ``N_b * Z / W`` words, at most ``BF_RQ_OUT``
+outstanding, fewer only when the job is aborted, and no request presented for the first time
+in the second cycle after the job's abort bit is set or later; writes only in a
 successful decode's write-back, at most ``K_b * Z / W`` of them, in order from word 0; the
 staging FIFO (one circulant per cycle) never empty at a commit and never full at a push, with
 the committed column equal to the expected one; buffer states legal; no unknown value on control
@@ -234,5 +261,4 @@ owner, a known zero detect after reset.
 Not implemented
 ---------------
 
-- An ingest is not cut short by an abort (its words are read to the end; about ``N_b * Z / W``
-  cycles at most).
+- A pass is not cut short by an abort: a decoding job ends at the next pass boundary.

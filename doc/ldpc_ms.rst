@@ -82,7 +82,8 @@ Ports
    * - job
      - ``ms_job_valid``, ``ms_job_ready``, ``ms_job_soft``, ``ms_job_wb_slot[SLOT_W-1:0]``,
        ``ms_job_code[1:0]``, ``ms_job_ctx[CTX_W-1:0]``
-     - accepted when the LLR loader is idle and a codeword context is free
+     - accepted when the LLR loader is idle (no load and no drain, section "Codeword
+       contexts") and a codeword context is free
    * - LLR stream
      - ``sc_llr_valid``, ``sc_llr_ready``, ``sc_llr_data[Z_MAX*3-1:0]``, ``sc_llr_last``
      - the accepted job's ``N_b`` block columns in order, one per beat; ``ready`` is high while
@@ -90,8 +91,8 @@ Ports
    * - abort
      - ``ms_abort_map[BUF_SLOTS-1:0]``
      - level, from the recovery controller (``rc_cx_aborted``): bit ``c`` set while context
-       ``c`` is aborted; the job of that context ends at its next boundary (section "Codeword
-       contexts")
+       ``c`` is aborted; the job of that context ends during its load or at its next iteration
+       decision (section "Codeword contexts")
    * - result
      - ``ms_res_valid``, ``ms_res_ready``, ``ms_res_ctx``, ``ms_res_ok``, ``ms_res_iter[5:0]``,
        ``ms_res_abort``
@@ -226,14 +227,31 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
   taken as usual (the combiner must finish its job), nothing is decoded or written.
 - ``IDLE -> RES``: a job on a code whose table entry was never loaded (``n_b = 0``, the state
   after reset) takes no LLR stream (the loader is not started) and ends at once with ``ok = 0``
-  and ``iter = 0``; nothing is written. The combiner must stream nothing for such a job; it
-  does not check for a code not loaded yet (section "Not implemented"). Test ``ms_unloaded``.
+  and ``iter = 0``; nothing is written. The combiner streams nothing for such a job: it decides
+  from its own copy of ``n_b`` by the same rule ("Soft-read combiner (bnf_ldpc_soft)", section
+  "Code never loaded"). Tests ``ms_unloaded`` (LLR stream from the testbench) and
+  ``ms_sc_unloaded`` (through the combiner).
 - Abort: each context registers the bit of ``ms_abort_map`` that its job's context selects (a
-  ``BUF_SLOTS``:1 select and a flop). A job whose bit is set ends at its next boundary: at the
-  end of its load (``LOAD -> RES``, ``iter = 0``; the LLR stream is still taken in full), or at
-  its next iteration decision (``DEC -> DRAIN`` as for the limit, ``iter`` the iterations
-  decided, no write-back). The result has ``ms_res_abort = 1`` and ``ok = 0``. A write-back that
-  has started completes.
+  ``BUF_SLOTS``:1 select and a flop). A job whose bit is set ends as follows:
+
+  - during its load: the context goes ``LOAD -> RES`` in the cycle after the registered bit is
+    set, with ``iter = 0``, without waiting for the rest of the LLR stream. The loader drops the
+    rest of that job's stream: it keeps ``sc_llr_ready`` high and takes every remaining beat up
+    to column ``N_b - 1`` (the beats that the combiner has already read from the buffer or will
+    read for that job), writes no bank, and accepts no new job until that last beat (the
+    "drain"), so no other job sees a beat of the aborted one. The stream's reads belong to the
+    combiner, which has no abort input and streams its job to the end at one column per cycle;
+    the recovery controller may free the job's slots once the result is taken, while the
+    combiner still reads them: a read does not change a slot, and the beats are dropped;
+  - at its next iteration decision (``DEC -> DRAIN`` as for the limit, ``iter`` the iterations
+    decided, no write-back).
+
+  The result has ``ms_res_abort = 1`` and ``ok = 0``. A write-back that has started completes;
+  none starts after the abort took effect. From the cycle the abort bit is set to the cycle the
+  result is presented on ``ms_res_*``: at most 4 cycles during a load (the registered bit, the
+  state change, the result register), or when the result register holds the other context's
+  result, the cycle after that result is taken; in ``DEC``, the next iteration decision, then
+  ``DRAIN`` until the layers in flight have passed W3. Test ``ms_abort``.
 - ``DEC -> DRAIN`` on the termination decision (success, or the iteration limit).
 - ``DRAIN -> OUTW`` (success) or ``RES`` (failure) once every layer the context has started has
   left the write pipeline (squashed layers included, see "Early termination").
@@ -492,9 +510,11 @@ Not implemented
 Codes whose layer holds one block column twice, or whose iteration has four pairs or fewer, are
 not supported: the code-table copy rejects them (section "Code-table checks") and jobs on them
 end with ``ok = 0`` without a decode. A job for a code whose header was never written (``n_b =
-0``) ends at once with ``ok = 0`` (section "Codeword contexts"); the combiner
-(``bnf_ldpc_soft``) does not yet skip such a job's stream, so in the block the pair would still
-stall the combiner.
+0``) ends at once with ``ok = 0`` (section "Codeword contexts"), and the combiner streams nothing
+for it; the window in which the two units could decide differently is listed on the Soft-read
+combiner page ("Not implemented").
 
-An abort does not cut a load or an iteration short: the job ends at the end of its load or at
-its next iteration decision.
+An abort does not cut an iteration short: a decoding job ends at its next iteration decision.
+An abort during a load ends the job at once, but the combiner still reads and streams the rest
+of that job's codeword, which the loader drops (section "Codeword contexts"): the next job waits
+for it.

@@ -154,6 +154,22 @@ Escalation (stage C)
 Every decode updates the history: most iterations (maximum), flips (sum of the bit-flip
 decodes). Tier 2 covers both decoders on re-read data, tier 3 the soft min-sum.
 
+A code that is not loaded when a decoder takes the job (the queue manager validates a read's code
+at submission, but software may rewrite the code table while the read's codewords are in
+recovery; nothing refuses such a write while no decoder holds a job of the code) gives an
+ordinary failed result: the bit-flip decoder ends the job at once with ``ok = 0``, ``iter = 0``,
+``flips = 0`` when its copy's ``loaded`` flag is clear; the min-sum decoder, with the combiner in
+front of it streaming nothing, ends it at once with ``ok = 0``, ``iter = 0`` when ``n_b`` is zero
+(the Bit-flip decoder, Layered min-sum decoder and Soft-read combiner pages). The recovery
+controller does not tell these results from failed decodes and escalates as the table says: hard
+min-sum, each re-read of the ladder (bit-flip, then hard min-sum), the soft read (combiner and
+soft min-sum), then UNCORR, with tier 3 and zero iterations in the history. The re-reads are
+still sent to the scheduler; the sequencer sizes their data-out from its own copy of the header
+(the Channel sequencer page). A code whose header was written with ``n_b = 0`` (or never) gives such results in
+every decoder; a code being rewritten (``loaded`` clear, ``n_b`` still that of the old header)
+ends at once only in the bit-flip decoder, and the min-sum decoder decodes with the table as
+it is.
+
 Dispatchers (bnf_rcv_disp)
 --------------------------
 
@@ -186,8 +202,12 @@ Abort
 
 ``qm_abort_valid`` marks, in one cycle, every live context whose tag matches (a parallel compare
 over the tag fields in flops). ``rc_cx_aborted`` (the marks of the live contexts) goes to the
-decoders, which end an aborted context's job at its next boundary (a bit-flip pass, a min-sum
-load or iteration). The marked
+decoders, which end an aborted context's job early: a bit-flip ingest stops its reads and drains
+the words already requested, a min-sum load ends at once and the loader drops the rest of the
+stream, a bit-flip pass or min-sum iteration runs to its boundary (the decoder pages, "Abort"
+and "Codeword contexts"). An aborted min-sum result can therefore come while the combiner still
+reads the job's slots; the context then frees them, which is safe because a read does not
+change a slot and the combiner's beats of that job go to the decoder's drain. The marked
 contexts leave at their next boundary: a queue pop (dispatcher drop), a decoder result
 (discarded), a re-read arrival (its slot freed), a re-read
 drop from the scheduler, or the DMA's ``ds_done`` (the DMA stops at a burst boundary and
