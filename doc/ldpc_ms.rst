@@ -227,7 +227,9 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
   taken as usual (the combiner must finish its job), nothing is decoded or written.
 - ``IDLE -> RES``: a job on a code whose table entry was never loaded (``n_b = 0``, the state
   after reset) takes no LLR stream (the loader is not started) and ends at once with ``ok = 0``
-  and ``iter = 0``; nothing is written. The combiner streams nothing for such a job: it decides
+  and ``iter = 0``: its result is presented within two cycles of the acceptance (or the cycle
+  after the result register is freed of the other context's result); nothing is written. The
+  combiner streams nothing for such a job: it decides
   from its own copy of ``n_b`` by the same rule ("Soft-read combiner (bnf_ldpc_soft)", section
   "Code never loaded"). Tests ``ms_unloaded`` (LLR stream from the testbench) and
   ``ms_sc_unloaded`` (through the combiner).
@@ -411,7 +413,8 @@ Bound checkers, one per module with handshakes, FIFOs, credits or selects:
 
 - ``bnf_ldpc_ms_chk``: valid/ready rules of the job, LLR, result and write ports (valid and
   payload held until ready); no unknown control output after reset; a job names a loaded code;
-  ``sc_llr_last`` exactly on column ``N_b - 1``; ``ms_code_busy`` covers every context in use; a
+  ``sc_llr_last`` exactly on column ``N_b - 1``; no job accepted while the loader takes a stream
+  (an aborted job's rest included); ``ms_code_busy`` covers every context in use; a
   context leaves ``DRAIN`` with none of its pending-write bits set; writes to the buffer only
   while a context writes back (a failed decode writes nothing); ``used <= offered``.
 - ``bnf_ldpc_ms_issue_chk``: a reference set of pending writes (set at I1, cleared at W2): the

@@ -2,13 +2,16 @@
 //
 // Checks the handshake rules on the job, result, read request, read data and write ports, at
 // most two jobs held and a result only for a held context, bf_code_busy equal to the codes of
-// the held jobs, one read request per ingest of the specification's word count, no read data
-// without a request and rdat_last on the last word of each request, writes only during a
-// write-back, in order from word 0, at most K_b * Z / W of them and all of them before the
-// result, buffer states legal and the ingest and decode buffers in their states, the
-// write-back FIFO never written full, and known control outputs after reset. Abort: no
-// write-back starts for an aborted decode, an aborted waiting buffer goes to its result the next
-// cycle, and a result with abort has ok = 0 and names a context of the abort map.
+// the held jobs, the read requests of each ingest consecutive from word 0 in requests of
+// RQ_WORDS words (the last shorter) covering the specification's word count, fewer only when
+// the ingest is aborted, at most RQ_OUT outstanding and none presented anew once the ingest's
+// abort is registered, no read data without a request and rdat_last on the last word of each
+// request, writes only during a write-back, in order from word 0, at most K_b * Z / W of them
+// and all of them before the result, buffer states legal and the ingest and decode buffers in
+// their states, the write-back FIFO never written full, and known control outputs after reset.
+// Abort: no write-back starts for an aborted decode, an aborted waiting buffer goes to its
+// result the next cycle, and a result with abort has ok = 0 and names a context of the abort
+// map.
 module bnf_ldpc_bf_chk #(
     parameter int Z_MAX          = 128,
     parameter int BC_MAX         = 144,
@@ -74,6 +77,9 @@ module bnf_ldpc_bf_chk #(
   import bnf_chk_pkg::chk_fail;
 
   localparam int LOG2_W = $clog2(AXI_DW);
+  // Read requests of an ingest ("Bit-flip decoder (bnf_ldpc_bf)", "Ingest").
+  localparam int RQ_WORDS = 16;
+  localparam int RQ_OUT = 2;
   localparam logic [2:0] BS_FREE = 3'd0;
   localparam logic [2:0] BS_INGEST = 3'd1;
   localparam logic [2:0] BS_WAIT = 3'd3;
@@ -95,6 +101,9 @@ module bnf_ldpc_bf_chk #(
   // Held jobs by context; words expected from the read requests; write-back words.
   int unsigned held_ctx[$];
   int unsigned rreq_expect[$];  // words of each accepted loaded job, in order
+  int unsigned rq_next;  // first word of the head job's next request
+  logic ig_busy_prev;
+  logic ig_ab;
   int unsigned req_left[$];
   int unsigned wb_words;
   int unsigned wb_kb_words[2];
@@ -106,9 +115,25 @@ module bnf_ldpc_bf_chk #(
       held_ctx.delete();
       rreq_expect.delete();
       req_left.delete();
+      rq_next = 0;
+      ig_busy_prev <= 1'b0;
       n_wr    <= 0;
       wb_open <= 1'b0;
     end else begin
+      ig_busy_prev <= ig_busy;
+      if (req_left.size() + (bf_rreq_valid ? 1 : 0) > RQ_OUT)
+        chk_fail($sformatf("%m: %0d read requests outstanding and one presented", req_left.size()));
+      // An ingest that ended with requests still due must have been aborted.
+      if (ig_busy_prev && !ig_busy && rreq_expect.size() != 0) begin
+        if (!(ig_buf ? ab1 : ab0))
+          chk_fail($sformatf(
+                   "%m: ingest ended after %0d of %0d words requested, not aborted",
+                   rq_next,
+                   rreq_expect[0]
+                   ));
+        void'(rreq_expect.pop_front());
+        rq_next = 0;
+      end
       if (job_fire) begin
         if (held_ctx.size() >= 2) chk_fail($sformatf("%m: a third job accepted"));
         held_ctx.push_back(int'(bf_job_ctx));
@@ -126,14 +151,22 @@ module bnf_ldpc_bf_chk #(
         if (rreq_expect.size() == 0) begin
           chk_fail($sformatf("%m: read request without an ingest"));
         end else begin
-          if (bf_rreq_word != 0 || int'(bf_rreq_len) + 1 != rreq_expect[0])
+          int unsigned n;
+          n = rreq_expect[0] - rq_next;
+          if (n > RQ_WORDS) n = RQ_WORDS;
+          if (int'(bf_rreq_word) != rq_next || int'(bf_rreq_len) + 1 != n)
             chk_fail($sformatf(
-                     "%m: read request word %0d len %0d, expected 0 %0d",
+                     "%m: read request word %0d len %0d, expected %0d %0d",
                      bf_rreq_word,
                      bf_rreq_len,
-                     rreq_expect[0] - 1
+                     rq_next,
+                     n - 1
                      ));
-          void'(rreq_expect.pop_front());
+          rq_next += n;
+          if (rq_next >= rreq_expect[0]) begin
+            void'(rreq_expect.pop_front());
+            rq_next = 0;
+          end
         end
         req_left.push_back(int'(bf_rreq_len) + 1);
       end
@@ -203,6 +236,13 @@ module bnf_ldpc_bf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) bf_res_valid |->
       (bs0 == BS_RESULT || bs1 == BS_RESULT))
   else chk_fail($sformatf("%m: result valid with no buffer holding a result"));
+
+  // A request is presented anew only while the running ingest's abort is not registered.
+  assign ig_ab = ig_busy && (ig_buf ? ab1 : ab0);
+
+  a_abort_no_rreq :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(bf_rreq_valid) |-> !$past(ig_ab))
+  else chk_fail($sformatf("%m: read request presented after the ingest's abort"));
 
   a_abort_no_wb :
   assert property (@(posedge clk) disable iff (!rst_n) wb_start |-> !(dc_buf ? ab1 : ab0))

@@ -3,7 +3,8 @@
 // Checks the valid/ready rules on every port (source holds valid and payload until ready), no
 // unknown control output after reset, that a job names a resident code and takes no LLR stream
 // when the code's header was never written, that sc_llr_last marks exactly column N_b - 1 of the
-// load, that ms_code_busy covers the code of every context in use,
+// load, that no job is accepted while the loader still takes a stream (an aborted job's rest
+// included), that ms_code_busy covers the code of every context in use,
 // that a context leaves DRAIN with none of its pending-write bits set, that the edge counters
 // keep used <= offered, and that a failed decode writes nothing (no write-back while no context
 // is in the write-back state).
@@ -144,6 +145,11 @@ module bnf_ldpc_ms_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       sc_llr_valid && sc_llr_ready |-> sc_llr_last == (ld_col == ld_last_col))
   else chk_fail($sformatf("%m: sc_llr_last %0b on column %0d", sc_llr_last, ld_col));
+
+  // The next job waits for the loader: an aborted job's remaining beats are taken first.
+  a_job_loader_idle :
+  assert property (@(posedge clk) disable iff (chk_off) ms_job_valid && ms_job_ready |-> !ld_act)
+  else chk_fail($sformatf("%m: job accepted while the loader takes a stream"));
 
   a_llr_ready_load :
   assert property (@(posedge clk) disable iff (chk_off) sc_llr_ready |-> ld_act)

@@ -5,7 +5,8 @@
 // job's three ports (their words end together), that each job streams exactly n_b beats with
 // sc_llr_last on the last one (n_b from the checker's own copy of the code headers, taken from
 // the code-table broadcast), no beat without a job, zero LLR lanes at and above Z, and that a
-// streaming job's code is marked busy.
+// streaming job's code is marked busy. A job on a code never loaded (n_b = 0 in that copy) makes
+// no read request and streams nothing, and the combiner is ready again two cycles after it.
 module bnf_ldpc_soft_chk #(
     parameter int Z_MAX     = 128,
     parameter int BC_MAX    = 144,
@@ -73,19 +74,58 @@ module bnf_ldpc_soft_chk #(
     for (int k = 0; k < Z_MAX; k++) lane_mask3[3*k+:3] = {3{st_mask_q[k]}};
   end
 
+  // Beats per job: n_b of each accepted job, in job order, against the beats taken. A job on a
+  // code with n_b = 0 (never loaded) is empty: no request, no beat.
+  int hdr_nb[4];
+  logic job_fire;
+  logic job_empty;
+
+  assign job_fire  = sc_job_valid && sc_job_ready;
+  assign job_empty = (hdr_nb[sc_job_code] == 0);
+
   int jobs;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jobs <= 0;
     end else if (seen_reset) begin
-      jobs <= jobs + ((sc_job_valid && sc_job_ready) ? 1 : 0)
+      jobs <= jobs + ((job_fire && !job_empty) ? 1 : 0)
           - ((sc_llr_valid && sc_llr_ready && sc_llr_last) ? 1 : 0);
     end
   end
 
-  // Beats per job: n_b of each accepted job, in job order, against the beats taken.
-  int hdr_nb[4];
+  // Read requests owed per port by the accepted jobs: one on port 0 per job that streams, one on
+  // ports 1 and 2 per soft job that streams; an empty job owes none.
+  int owed[3];
+  logic [2:0] rq_fire;
+
+  assign rq_fire = {
+    sc2_rreq_valid && sc2_rreq_ready,
+    sc1_rreq_valid && sc1_rreq_ready,
+    sc0_rreq_valid && sc0_rreq_ready
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed = '{0, 0, 0};
+    end else if (seen_reset) begin
+      if (job_fire && !job_empty) begin
+        owed[0]++;
+        if (sc_job_soft) begin
+          owed[1]++;
+          owed[2]++;
+        end
+      end
+      for (int p = 0; p < 3; p++) begin
+        if (rq_fire[p]) begin
+          if (owed[p] == 0)
+            chk_fail($sformatf("%m: read request on port %0d that no streaming job owes", p));
+          else owed[p]--;
+        end
+      end
+    end
+  end
+
   int job_nb[$];
   int beats;
 
@@ -93,6 +133,8 @@ module bnf_ldpc_soft_chk #(
     if (!rst_n) begin
       job_nb.delete();
       beats = 0;
+      // n_b of every code is zero after reset, as in the combiner
+      hdr_nb <= '{0, 0, 0, 0};
     end else if (seen_reset) begin
       if (sc_llr_valid && sc_llr_ready) begin
         if (job_nb.size() == 0) begin
@@ -112,9 +154,10 @@ module bnf_ldpc_soft_chk #(
           end
         end
       end
-      if (sc_job_valid && sc_job_ready) job_nb.push_back(hdr_nb[sc_job_code]);
+      if (job_fire && !job_empty) job_nb.push_back(hdr_nb[sc_job_code]);
     end
-    if (ctab_wr_valid && ctab_wr_addr == 13'd0) hdr_nb[ctab_wr_code] = int'(ctab_wr_data[25:16]);
+    if (rst_n && ctab_wr_valid && ctab_wr_addr == 13'd0)
+      hdr_nb[ctab_wr_code] <= int'(ctab_wr_data[25:16]);
   end
 
   a_job_source :
@@ -124,6 +167,10 @@ module bnf_ldpc_soft_chk #(
       {sc_job_soft, sc_job_slot0, sc_job_slot1, sc_job_slot2, sc_job_code}
   ))
   else chk_fail($sformatf("%m: combiner job dropped or changed before ready"));
+
+  a_empty_ready :
+  assert property (@(posedge clk) disable iff (chk_off) job_fire && job_empty |-> ##2 sc_job_ready)
+  else chk_fail($sformatf("%m: not ready two cycles after a job on a code never loaded"));
 
   a_rreq0_hold :
   assert property (@(posedge clk) disable iff (chk_off)

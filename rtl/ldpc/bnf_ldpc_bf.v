@@ -11,9 +11,9 @@
 // Handshakes: bf_job (ready when a buffer is free and no ingest runs), bf_res (registered,
 //   valid until ready; results may leave in another order than their jobs), buffer agent port
 //   rreq/rdat/wr. bf_code_busy marks the code of each held job until its result transfer.
-// Abort: bf_abort_map[ctx] (a level from the recovery controller) ends a held job at its next
-//   boundary: the end of its ingest, while it waits, or a pass boundary of its decode; its
-//   result has bf_res_abort = 1 and ok = 0, and nothing is written back.
+// Abort: bf_abort_map[ctx] (a level from the recovery controller) ends a held job early: its
+//   ingest stops requesting and drains the words already requested, a waiting job ends at once,
+//   a decode at a pass boundary; the result has bf_res_abort = 1 and ok = 0, nothing written.
 // Buffer states: free -> ingest -> zero check -> (result | wait -> decode -> result) -> free.
 `include "bnf_assert.vh"
 
@@ -367,10 +367,6 @@ module bnf_ldpc_bf #(
   wire                   bf_ig_wr_en;
   wire [      COL_W-1:0] bf_ig_wr_addr;
   wire [      Z_MAX-1:0] bf_ig_wr_data;
-  wire                   bf_rdat_last_unused;
-
-  assign bf_rdat_last_unused = bf_rdat_last;
-
   bnf_ldpc_bf_ingest #(
       .Z_MAX    (Z_MAX),
       .BC_MAX   (BC_MAX),
@@ -388,6 +384,7 @@ module bnf_ldpc_bf #(
       .start_n_b   (bf_hdr_nb),
       .busy        (bf_ig_busy),
       .done        (bf_ig_done),
+      .abort       (bf_ab_q[bf_ig_buf_q]),
       .ct_rd_en    (bf_cta_rd_en),
       .ct_rd_code  (bf_cta_rd_code),
       .ct_rd_col   (bf_cta_rd_col),
@@ -402,6 +399,7 @@ module bnf_ldpc_bf #(
       .rdat_valid  (bf_rdat_valid),
       .rdat_ready  (bf_rdat_ready),
       .rdat_data   (bf_rdat_data),
+      .rdat_last   (bf_rdat_last),
       .cm_valid    (bf_ig_cm_valid),
       .cm_row      (bf_ig_cm_row),
       .cm_vec      (bf_ig_cm_vec),

@@ -8,8 +8,8 @@
 //   free; its LLR stream follows on sc_llr_* (one block column per beat, ready high while
 //   loading). On success the K_b * Z / AXI_DW information words go to ms_wr_* (slot wb_slot)
 //   before the result; ms_res_* carries ctx, ok, iter in completion order (match by ctx).
-// Abort: ms_abort_map[ctx] ends a job at the end of its load or at its next iteration decision
-//   (ok = 0, ms_res_abort = 1, nothing written).
+// Abort: ms_abort_map[ctx] ends a loading job at once (the rest of its stream is dropped) and a
+//   decoding job at its next iteration decision (ok = 0, ms_res_abort = 1, nothing written).
 // Code table: captured from the ctab_wr_* broadcast (row-major view); ms_code_busy[k] from a
 //   job's acceptance through its result.
 // Settings: cfg_ms_* are sampled when a job is accepted; later register writes reach later jobs.
@@ -200,6 +200,8 @@ module bnf_ldpc_ms #(
   wire [     Z_MAX*8-1:0] ms_ld_data;
   wire                    ms_ld_done;
   wire                    ms_ld_done_ctx;
+  wire                    ms_ld_busy;
+  wire                    ms_ld_cut;
   wire                    ms_out_busy;
   wire                    ms_out_go;
   wire                    ms_out_go_ctx;
@@ -287,6 +289,8 @@ module bnf_ldpc_ms #(
       .ld_go_n_b     (ms_ld_go_n_b),
       .ld_done       (ms_ld_done),
       .ld_done_ctx   (ms_ld_done_ctx),
+      .ld_busy       (ms_ld_busy),
+      .ld_cut        (ms_ld_cut),
       .lay_start     (ms_lay_start),
       .lay_start_ctx (ms_lay_start_ctx),
       .f_v           (ms_f_v),
@@ -518,6 +522,8 @@ module bnf_ldpc_ms #(
       .ld_go_ctx      (ms_ld_go_ctx),
       .ld_go_soft     (ms_ld_go_soft),
       .ld_go_n_b      (ms_ld_go_n_b),
+      .ld_cut         (ms_ld_cut),
+      .ld_busy        (ms_ld_busy),
       .sc_llr_valid   (sc_llr_valid),
       .sc_llr_ready   (sc_llr_ready),
       .sc_llr_data    (sc_llr_data),

@@ -1,21 +1,17 @@
 // bnf_ldpc_ms_ctx: codeword contexts, termination decision and result port of the decoder.
 //
 // Function: two contexts, each IDLE -> LOAD -> DEC -> DRAIN -> OUTW -> OUT -> RES -> IDLE (a
-//   failed decode goes DRAIN -> RES). A job is accepted (ms_job_ready) while no context is loading
-//   and one is idle; it takes the lowest idle context and latches the code's header fields,
-//   the iteration limit and the offset (later register writes do not reach a running job).
-//   ld_done moves it to DEC (cx_start restarts the read side). Each layer's parity result (f_*)
-//   sets the parity-fail flag of its iteration (two flags, by iteration parity); every pair at
-//   W3 adds its sign change to the change flag; at W3 of the last pair of an iteration's last
-//   layer the context decides: success, iteration limit, or continue (dec_cnt = iterations
-//   decided). After the decision the context is squashed (no bank writes) and leaves DRAIN when
-//   every layer it started has passed W3. The write-back engine serves one context at a time.
-//   A job for a code that is not usable (rejected by the code table) is loaded (its LLR stream
-//   is taken) and then goes from LOAD to RES with ok = 0, iter = 0, without decoding; a job for
-//   a code never loaded (n_b = 0) takes no LLR stream and goes from IDLE to RES at once. Abort
-//   (ab_map[ctx], a level) ends a job at its next boundary: the end of its load (LOAD -> RES,
-//   iter = 0) or an iteration decision (DEC -> DRAIN, no write-back); the result then carries
-//   ms_res_abort with ok = 0.
+//   failed decode goes DRAIN -> RES). A job is accepted while no context loads, the loader is
+//   idle and a context is idle; it takes the lowest idle context and latches the code's header
+//   fields, the iteration limit and the offset. ld_done moves it to DEC (cx_start restarts the
+//   read side). Layer parity results (f_*) set the parity-fail flag of their iteration (two
+//   flags, by iteration parity); each pair at W3 adds its sign change to the change flag; at
+//   W3 of an iteration's last pair the context decides: success, limit, or continue. After the
+//   decision the context is squashed and leaves DRAIN when its layers have passed W3. A job on
+//   a rejected code is loaded, then LOAD -> RES (ok = 0, iter = 0); on a code never loaded
+//   (n_b = 0) IDLE -> RES without a stream. Abort (ab_map[ctx], a level): a loading job goes
+//   LOAD -> RES at once (iter = 0) and ld_cut makes the loader drop the rest of its stream; a
+//   decoding job ends at its iteration decision (DEC -> DRAIN, no write-back); ms_res_abort.
 // Handshakes: ms_job_* and ms_res_* valid/ready; the result register holds ctx, ok and iter
 //   stable while ms_res_valid is high.
 // Latency: result register loaded the cycle after the context reaches RES.
@@ -67,6 +63,8 @@ module bnf_ldpc_ms_ctx #(
     output wire [                                            9:0] ld_go_n_b,
     input  wire                                                   ld_done,
     input  wire                                                   ld_done_ctx,
+    input  wire                                                   ld_busy,
+    output wire                                                   ld_cut,
     // read side, node and write pipeline events
     input  wire                                                   lay_start,
     input  wire                                                   lay_start_ctx,
@@ -152,10 +150,12 @@ module bnf_ldpc_ms_ctx #(
   wire [ CODEW-1:0] cx_jcode;
   wire [      11:0] cx_j_n_row;
   wire              cx_j_empty;
+  wire [       1:0] cx_cut;
 
   assign cx_idle      = {cx_st_q[1] == ST_IDLE, cx_st_q[0] == ST_IDLE};
   assign cx_loading   = (cx_st_q[0] == ST_LOAD) || (cx_st_q[1] == ST_LOAD);
-  assign ms_job_ready = !cx_loading && (|cx_idle);
+  // The loader may still drop an aborted job's stream after its context has left LOAD.
+  assign ms_job_ready = !cx_loading && !ld_busy && (|cx_idle);
   assign cx_job_fire  = ms_job_valid && ms_job_ready;
   assign cx_job_sel   = !cx_idle[0];
   assign cx_jcode     = ms_job_code[CODEW-1:0];
@@ -172,6 +172,8 @@ module bnf_ldpc_ms_ctx #(
   assign ld_go_ctx  = cx_job_sel;
   assign ld_go_soft = ms_job_soft;
   assign ld_go_n_b  = hd_n_b[cx_jcode*10+:10];
+  // Only one context loads at a time: the cut is that context's.
+  assign ld_cut     = |cx_cut;
 
   // ---------------------------------------------------------------------------------------------
   // Write-back and result selection
@@ -242,7 +244,7 @@ module bnf_ldpc_ms_ctx #(
       wire           cx_lay_dec;
       wire           cx_par_set;
       wire [ITW-1:0] cx_ev_iter;
-      wire           cx_skip;
+      wire           cx_to_res;
 
       assign cx_take      = cx_job_fire && (cx_job_sel == c);
       assign cx_loaded    = (cx_st_q[c] == ST_LOAD) && ld_done && (ld_done_ctx == c);
@@ -255,8 +257,10 @@ module bnf_ldpc_ms_ctx #(
       assign cx_lay_inc   = lay_start && (lay_start_ctx == c);
       assign cx_lay_dec   = w3_ev_v && (w3_ev_ctx == c) && w3_ev_lastp;
       assign cx_par_set   = f_v && (f_ctx == c) && !f_lay_ok;
-      // A job that is not decoded: its code is not usable, or it was aborted while loading.
-      assign cx_skip      = cx_bad_q[c] || cx_ab_q[c];
+      // A job that is not decoded: its code is not usable, or it was aborted while loading;
+      // an abort does not wait for the end of the load.
+      assign cx_to_res    = (cx_st_q[c] == ST_LOAD) && (cx_ab_q[c] || (cx_loaded && cx_bad_q[c]));
+      assign cx_cut[c]    = (cx_st_q[c] == ST_LOAD) && cx_ab_q[c] && !cx_loaded;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -273,7 +277,13 @@ module bnf_ldpc_ms_ctx #(
         end else begin
           case (cx_st_q[c])
             ST_IDLE: if (cx_take) cx_st_q[c] <= cx_j_empty ? ST_RES : ST_LOAD;
-            ST_LOAD: if (cx_loaded) cx_st_q[c] <= cx_skip ? ST_RES : ST_DEC;
+            ST_LOAD: begin
+              if (cx_to_res) begin
+                cx_st_q[c] <= ST_RES;
+              end else if (cx_loaded) begin
+                cx_st_q[c] <= ST_DEC;
+              end
+            end
             ST_DEC: if (cx_decide && (cx_success || cx_limit || cx_ab_q[c])) cx_st_q[c] <= ST_DRAIN;
             ST_DRAIN: begin
               if (cx_lay_q[c] == {LCW{1'b0}}) begin
@@ -350,7 +360,7 @@ module bnf_ldpc_ms_ctx #(
           cx_ok_q[c]   <= 1'b0;
           cx_rab_q[c]  <= 1'b0;
           cx_iter_q[c] <= {ITW{1'b0}};
-        end else if (cx_loaded && cx_skip) begin
+        end else if (cx_to_res) begin
           cx_ok_q[c]   <= 1'b0;
           cx_rab_q[c]  <= cx_ab_q[c];
           cx_iter_q[c] <= {ITW{1'b0}};

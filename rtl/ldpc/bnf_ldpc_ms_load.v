@@ -9,6 +9,9 @@
 // Handshake: sc_llr_ready is high while loading (the bank write port is the loader's alone then,
 //   so it never stalls); the beat of column N_b - 1 ends the load (sc_llr_last is expected there,
 //   checked by the bound checker). ld_done pulses with the last column's bank write.
+// Abort: ld_cut (the loading job was aborted) turns the rest of the load into a drain: beats
+//   are still taken up to column N_b - 1, so that the next job never sees them, but no bank is
+//   written and no ld_done is given; ld_busy stays high until the last beat's write stage.
 // Latency: beat in t, bank write in t + 1.
 `include "bnf_assert.vh"
 
@@ -25,6 +28,9 @@ module bnf_ldpc_ms_load #(
     input  wire                            ld_go_ctx,
     input  wire                            ld_go_soft,
     input  wire [                     9:0] ld_go_n_b,
+    // abort of the loading job, and loader activity
+    input  wire                            ld_cut,
+    output wire                            ld_busy,
     // LLR stream
     input  wire                            sc_llr_valid,
     output wire                            sc_llr_ready,
@@ -50,6 +56,7 @@ module bnf_ldpc_ms_load #(
   `BNF_ELAB_CHECK(g_chk_cpc, CPC == 1 || CPC == 2)
 
   reg                 ld_act_q;
+  reg                 ld_drop_q;
   reg                 ld_ctx_q;
   // Magnitude table of the job: the four soft magnitudes, or the hard magnitude four times.
   reg  [  4*MAGW-1:0] ld_mag_tab_q;
@@ -77,6 +84,17 @@ module bnf_ldpc_ms_load #(
     end else if (ld_beat) begin
       ld_act_q <= !ld_beat_last;
       ld_col_q <= ld_col_q + 1'b1;
+    end
+  end
+
+  // Drain of an aborted job: set by the cut, cleared by the next job's start.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_drop_q <= 1'b0;
+    end else if (ld_go) begin
+      ld_drop_q <= 1'b0;
+    end else if (ld_cut) begin
+      ld_drop_q <= 1'b1;
     end
   end
 
@@ -121,12 +139,13 @@ module bnf_ldpc_ms_load #(
     end
   end
 
-  assign ld_en       = ld_w_v_q;
+  assign ld_en       = ld_w_v_q && !ld_drop_q;
   assign ld_ctx      = ld_ctx_q;
   assign ld_lane     = (CPC > 1) ? ld_w_col_q[0] : 1'b0;
   assign ld_addr     = ld_w_col_q[COLW-1:CPC-1];
   assign ld_data     = ld_w_data_q;
-  assign ld_done     = ld_w_v_q && ld_w_last_q;
+  assign ld_done     = ld_w_v_q && ld_w_last_q && !ld_drop_q;
+  assign ld_busy     = ld_act_q || ld_w_v_q;
   assign ld_done_ctx = ld_ctx_q;
 
   // sc_llr_last is checked against the column count by the bound checker.

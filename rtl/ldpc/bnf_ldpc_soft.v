@@ -9,7 +9,10 @@
 // Structure: issue stage (read requests, one per port used), 2-entry stream job FIFO,
 //   streamer with the column select and LLR map into the output register. The next job's
 //   requests go out while the current job streams.
-// Code header: z_log2 and n_b per code, captured from code-table writes of image word 0.
+// Code header: z_log2 and n_b per code, captured from code-table writes of image word 0; n_b is
+//   reset. A job on a code with n_b = 0 (never loaded) is empty: it leaves the issue stage the
+//   cycle after acceptance with no read request and no stream, as the min-sum decoder takes no
+//   stream for it.
 // Handshakes: valid/ready; sc_llr from a register.
 // Latency: job to first beat about 6 cycles; one column per cycle while the ports deliver.
 `include "bnf_assert.vh"
@@ -101,6 +104,7 @@ module bnf_ldpc_soft #(
   reg     [     NB_W-1:0] hd_nb_q      [      0:NHD-1];
   // Issue stage
   reg                     is_valid_q;
+  reg                     is_empty_q;
   reg                     is_soft_q;
   reg     [   SLOT_W-1:0] is_slot_q    [          0:2];
   reg     [          1:0] is_code_q;
@@ -112,7 +116,10 @@ module bnf_ldpc_soft #(
   wire    [          2:0] is_fire;
   wire    [          2:0] is_sent_now;
   wire                    is_move;
+  wire                    is_drop;
+  wire                    is_leave;
   wire                    is_accept;
+  wire                    is_hd_empty;
   wire    [       TW-1:0] is_bits;
   wire    [       TW-1:0] is_words;
   wire    [          3:0] is_hd_zl;
@@ -155,12 +162,27 @@ module bnf_ldpc_soft #(
   reg     [NUM_CODES-1:0] bc_busy;
 
   // ---------------------------------------------------------------- code headers
+  // n_b is control state: zero after reset marks a code never loaded, as in the min-sum
+  // decoder's copy, which captures the same broadcast word in the same cycle.
   integer                 h;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (h = 0; h < NHD; h = h + 1) begin
+        hd_nb_q[h] <= {NB_W{1'b0}};
+      end
+    end else begin
+      for (h = 0; h < NHD; h = h + 1) begin
+        if (ctab_wr_valid && (ctab_wr_addr == 13'd0) && (ctab_wr_code == h[1:0])) begin
+          hd_nb_q[h] <= ctab_wr_data[25:16];
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     for (h = 0; h < NHD; h = h + 1) begin
       if (ctab_wr_valid && (ctab_wr_addr == 13'd0) && (ctab_wr_code == h[1:0])) begin
         hd_zl_q[h] <= ctab_wr_data[3:0];
-        hd_nb_q[h] <= ctab_wr_data[25:16];
       end
     end
   end
@@ -173,14 +195,18 @@ module bnf_ldpc_soft #(
   assign is_words = (is_bits + W[TW-1:0] - {{(TW - 1) {1'b0}}, 1'b1}) >> LW2;
   assign sc_job_ready = !is_valid_q;
   assign is_accept = sc_job_valid && sc_job_ready;
-  assign is_need = is_soft_q ? 3'b111 : 3'b001;
+  assign is_hd_empty = (is_hd_nb == {NB_W{1'b0}});
+  // An empty job needs no port and does not enter the stream job FIFO.
+  assign is_need = is_empty_q ? 3'b000 : (is_soft_q ? 3'b111 : 3'b001);
   assign is_fire = {
     sc2_rreq_valid && sc2_rreq_ready,
     sc1_rreq_valid && sc1_rreq_ready,
     sc0_rreq_valid && sc0_rreq_ready
   };
   assign is_sent_now = is_sent_q | is_fire;
-  assign is_move = is_valid_q && ((is_sent_now & is_need) == is_need) && sj_ready;
+  assign is_move = is_valid_q && !is_empty_q && ((is_sent_now & is_need) == is_need) && sj_ready;
+  assign is_drop = is_valid_q && is_empty_q;
+  assign is_leave = is_move || is_drop;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,11 +215,19 @@ module bnf_ldpc_soft #(
     end else if (is_accept) begin
       is_valid_q <= 1'b1;
       is_sent_q  <= 3'b000;
-    end else if (is_move) begin
+    end else if (is_leave) begin
       is_valid_q <= 1'b0;
       is_sent_q  <= 3'b000;
     end else begin
       is_sent_q <= is_sent_now;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      is_empty_q <= 1'b0;
+    end else if (is_accept) begin
+      is_empty_q <= is_hd_empty;
     end
   end
 
@@ -326,7 +360,8 @@ module bnf_ldpc_soft #(
   assign sc_llr_last  = o_last_q;
 
   // ---------------------------------------------------------------- code use
-  // Jobs of a code accepted and not yet streamed to their last column.
+  // Jobs of a code accepted and not yet streamed to their last column; an empty job until it
+  // leaves the issue stage (a stream end and a drop in one cycle both count).
   integer c;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,7 +371,8 @@ module bnf_ldpc_soft #(
     end else begin
       for (c = 0; c < NUM_CODES; c = c + 1) begin
         bc_cnt_q[c] <= bc_cnt_q[c] + ((is_accept && (sc_job_code == c[1:0])) ? BC_ONE : BC_ZERO)
-            - ((st_end && (st_code_q == c[1:0])) ? BC_ONE : BC_ZERO);
+            - ((st_end && (st_code_q == c[1:0])) ? BC_ONE : BC_ZERO)
+            - ((is_drop && (is_code_q == c[1:0])) ? BC_ONE : BC_ZERO);
       end
     end
   end

@@ -5,8 +5,8 @@
 // result must carry the job's ctx and the model's ok, iter and flips; on success with flips > 0
 // the information words of the slot must hold the model's decoded bits, each written once; on
 // failure or with flips = 0 nothing may be written. The decoder must read the N_b * Z / W words
-// of the slot in one request from word 0 (none for a code that is not loaded). A job that the
-// test does not abort must not report abort.
+// of the slot from word 0 in consecutive requests of BF_RQ_WORDS words, the last shorter (none
+// for a code that is not loaded). A job that the test does not abort must not report abort.
 virtual class bnf_bf_test_base extends bnf_tb_unit_test;
   localparam int WS_INFO = 0;
   localparam int WS_CW = 1;
@@ -15,11 +15,14 @@ virtual class bnf_bf_test_base extends bnf_tb_unit_test;
 
   int unsigned n_wb;  // jobs with an expected write-back
   int unsigned n_limit;  // jobs that fail at the iteration limit
+  // words per read request ("Bit-flip decoder (bnf_ldpc_bf)", "Ingest")
+  localparam int BF_RQ_WORDS = 16;
 
   function new(string name, virtual bnf_tb_ctl_if ctl, virtual bnf_tb_ctab_if ctab_vif,
                virtual bnf_tb_buf_if buf_vif, virtual bnf_tb_hs_if job_vif,
                virtual bnf_tb_hs_if res_vif);
     super.new(name, ctl, ctab_vif, buf_vif, job_vif, res_vif, "bf", res_mask(), 1 << CTX_W);
+    rreq_chunk = BF_RQ_WORDS;
   endfunction
 
   static function bit [63:0] res_mask();

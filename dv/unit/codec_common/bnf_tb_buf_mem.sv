@@ -13,6 +13,7 @@ class bnf_tb_buf_mem;
   typedef struct {
     word_t data;
     bit last;
+    int slot;
     longint unsigned due;
   } rword_t;
 
@@ -30,6 +31,8 @@ class bnf_tb_buf_mem;
   bit slot_open[BUF_SLOTS];
   int unsigned slot_rreq_word[BUF_SLOTS][$];  // read requests of each open slot since opening
   int unsigned slot_rreq_len[BUF_SLOTS][$];
+  int unsigned slot_rwords[BUF_SLOTS];  // words of the slot taken by the unit since opening
+  longint unsigned slot_last_rdat[BUF_SLOTS];  // cycle of the last of them
   rword_t rq[$];
   int unsigned req_words[$];  // words left per outstanding request
   bit rdat_on;
@@ -109,6 +112,8 @@ class bnf_tb_buf_mem;
     slot_open[slot] = 1'b1;
     slot_rreq_word[slot].delete();
     slot_rreq_len[slot].delete();
+    slot_rwords[slot] = 0;
+    slot_last_rdat[slot] = 0;
     for (int w = 0; w < WPS; w++) wr_count[slot*WPS+w] = 0;
   endfunction
 
@@ -171,6 +176,7 @@ class bnf_tb_buf_mem;
       rword_t r;
       r.data = mem[slot*WPS+word+i];
       r.last = (i == len);
+      r.slot = slot;
       r.due  = due + 64'(i);
       rq.push_back(r);
     end
@@ -228,6 +234,8 @@ class bnf_tb_buf_mem;
     if (vif.rdat_valid && vif.rdat_ready) begin
       n_rwords++;
       rdat_on = 0;
+      slot_rwords[rq[0].slot]++;
+      slot_last_rdat[rq[0].slot] = vif.cycle;
       void'(rq.pop_front());
       if (req_words.size() != 0) begin
         req_words[0]--;

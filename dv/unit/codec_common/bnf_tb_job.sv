@@ -19,9 +19,12 @@ class bnf_tb_job;
   word_t orig[WPS];
   word_t exp[WPS];
   bit exp_wr[WPS];
-  int exp_rreq_len;  // the one read request expected (word 0, len + 1 words); -1: none
+  int exp_rreq_len;  // words expected to be read from word 0, minus one; -1: none
+  bit rreq_may_stop;  // the reads may end early (an aborted job): a prefix of the requests
   longint accept_cycle;
   longint done_cycle;
+  longint valid_cycle;  // first cycle of the result's valid
+  longint prev_done_cycle;  // the handshake of the unit's previous result, -1 for none
 
   function new(int unsigned idx, int unsigned code, int unsigned slot, int unsigned id);
     this.idx = idx;
@@ -32,6 +35,8 @@ class bnf_tb_job;
     exp_rreq_len = -1;
     accept_cycle = -1;
     done_cycle = -1;
+    valid_cycle = -1;
+    prev_done_cycle = -1;
   endfunction
 
   // Records the slot as it is now; expects it unchanged until told otherwise.

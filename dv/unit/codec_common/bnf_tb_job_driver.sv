@@ -1,6 +1,7 @@
 // Job driver: sends queued payloads on a valid/ready handshake with random gaps before each job
 // (valid low for a random burst); valid and payload stay stable until ready. Records the cycle
-// of every accepted job.
+// of every accepted job. With a partner driver, job k is presented only once the partner has
+// sent its jobs 0 .. k - 1 (the recovery controller's pairing of combiner and min-sum jobs).
 class bnf_tb_job_driver;
   string name;
   virtual bnf_tb_hs_if vif;
@@ -9,6 +10,7 @@ class bnf_tb_job_driver;
   longint unsigned accept_cycle[$];
   int unsigned n_sent;
   bit on;
+  bnf_tb_job_driver partner;
 
   function new(string name, virtual bnf_tb_hs_if vif);
     this.name = name;
@@ -30,7 +32,9 @@ class bnf_tb_job_driver;
   endfunction
 
   function void drive();
-    if (!on && q.size() != 0 && vif.rst_n && !gap.tick()) on = 1;
+    if (!on && q.size() != 0 && vif.rst_n && (partner == null || partner.n_sent >= n_sent) &&
+        !gap.tick())
+      on = 1;
     vif.valid   = on;
     vif.payload = on ? q[0] : {$urandom(), $urandom()};
   endfunction

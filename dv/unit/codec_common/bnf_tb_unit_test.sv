@@ -4,8 +4,10 @@
 // expectations), packs their payloads and checks the result fields; this class runs them with
 // at most `window` jobs outstanding, matches each result to its job by tag or ctx, and checks
 // the slot: every word the model expects written holds the model's value and was written
-// exactly once, every other word is untouched, and the job made the one read request of the
-// specification (or none), all by the time of the result; a read of or a write to a slot that no
+// exactly once, every other word is untouched, and the job made the read requests of the
+// specification (one, or consecutive requests of rreq_chunk words when the unit's page reads in
+// requests; none for a job that reads nothing), all by the time of the result; a read of or a
+// write to a slot that no
 // job owns is an error. <unit>_code_busy must be high for a job's code from the cycle
 // after its acceptance through its result, and low once the unit is idle.
 virtual class bnf_tb_unit_test extends bnf_tb_test;
@@ -39,6 +41,7 @@ virtual class bnf_tb_unit_test extends bnf_tb_test;
   int unsigned n_dropped;  // jobs lost to a reset under traffic
   bit skip_load[NUM_CODES];  // codes that start() and a reset do not load
   bit loaded[NUM_CODES];  // codes loaded into the unit since its last reset
+  int unsigned rreq_chunk;  // words per read request of the unit's specification; 0: one request
 
   function new(string name, virtual bnf_tb_ctl_if ctl, virtual bnf_tb_ctab_if ctab_vif,
                virtual bnf_tb_buf_if buf_vif, virtual bnf_tb_hs_if job_vif,
@@ -202,6 +205,8 @@ virtual class bnf_tb_unit_test extends bnf_tb_test;
         fail($sformatf(
              "%s: %0d read requests, none expected", j.describe(), mem.slot_rreq_len[j.slot].size()
              ));
+    end else if (rreq_chunk != 0) begin
+      check_chunks(j);
     end else if (mem.slot_rreq_len[j.slot].size() != 1 || mem.slot_rreq_word[j.slot][0] != 0 ||
                  mem.slot_rreq_len[j.slot][0] != 32'(j.exp_rreq_len))
       fail($sformatf(
@@ -214,6 +219,36 @@ virtual class bnf_tb_unit_test extends bnf_tb_test;
            ));
   endfunction
 
+  // Read requests in rreq_chunk-word pieces: request i asks for words i * rreq_chunk on, all
+  // rreq_chunk words but the last; together they cover words 0 .. exp_rreq_len, or, for a job
+  // whose reads may stop early, a prefix of them.
+  function void check_chunks(bnf_tb_job j);
+    int unsigned total = 32'(j.exp_rreq_len) + 1;
+    int unsigned next = 0;
+    int unsigned nreq = mem.slot_rreq_len[j.slot].size();
+    for (int unsigned i = 0; i < nreq; i++) begin
+      int unsigned w = mem.slot_rreq_word[j.slot][i];
+      int unsigned n = mem.slot_rreq_len[j.slot][i] + 1;
+      int unsigned exp_n = (total - next > rreq_chunk) ? rreq_chunk : total - next;
+      if (next >= total || w != next || n != exp_n) begin
+        fail($sformatf(
+             "%s: read request %0d is word %0d len %0d, expected word %0d len %0d of %0d words",
+             j.describe(),
+             i,
+             w,
+             n - 1,
+             next,
+             exp_n - 1,
+             total
+             ));
+        return;
+      end
+      next += n;
+    end
+    if (next != total && !j.rreq_may_stop)
+      fail($sformatf("%s: %0d of %0d words requested", j.describe(), next, total));
+  endfunction
+
   function void on_result(bit [63:0] p, longint unsigned cyc);
     int unsigned id = result_id(p);
     bnf_tb_job   j;
@@ -223,6 +258,8 @@ virtual class bnf_tb_unit_test extends bnf_tb_test;
     end
     j = by_id[id];
     j.done_cycle = cyc;
+    j.valid_cycle = longint'(rmon.got_valid_cycle[n_seen_res]);
+    j.prev_done_cycle = (n_seen_res == 0) ? -1 : longint'(rmon.got_cycle[n_seen_res-1]);
     if (verbose != 0)
       $display(
           "INFO: %s: %s accepted in cycle %0d, result %h in cycle %0d",

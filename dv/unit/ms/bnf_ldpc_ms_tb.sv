@@ -1,8 +1,12 @@
 // Unit testbench top of the layered min-sum decoder bnf_ldpc_ms, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: ms_hard, ms_soft,
 // ms_shared_column_early_term, ms_first_iter_and_limit, ms_back_to_back, ms_edge_rate, ms_reset,
-// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort, ms_unloaded. Expected values come
-// from the reference model (dv/model, DPI-C).
+// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort, ms_unloaded, ms_sc_unloaded.
+// Expected values come from the reference model (dv/model, DPI-C). The soft-read combiner
+// bnf_ldpc_soft sits in front of the decoder as in the block: its port 0 reads the decoder's
+// write-back slots (the buffer model of the unit test), ports 1 and 2 two more buffer models;
+// ms_sc_unloaded feeds the decoder from it, every other test from the LLR stream driver (the
+// combiner then gets no job).
 module bnf_ldpc_ms_tb;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_ms_tb_pkg::*;
@@ -31,9 +35,28 @@ module bnf_ldpc_ms_tb;
       .clk  (clk),
       .rst_n(ctl.rst_n)
   );
+  // combiner: job port, read ports 1 and 2, and its LLR output as seen by the decoder
+  bnf_tb_hs_if scj (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_buf_if sc1p (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_buf_if sc2p (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bnf_tb_llr_if scl (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
+  bit sc_path = 1'b0;  // the decoder takes the combiner's stream
 
   logic [NUM_CODES-1:0] ms_code_busy;
   logic [NUM_CODES-1:0] ms_code_reject;
+  logic [NUM_CODES-1:0] sc_code_busy;
 
   // Register file: the code-table port as firmware uses it (CTAB_SEL, CTAB_DATA, CTAB_STATUS,
   // ERR_STATUS), with the unit's code-busy outputs. The unit's broadcast input takes the
@@ -51,7 +74,7 @@ module bnf_ldpc_ms_tb;
       .rst_n    (ctl.rst_n),
       .apb      (apb),
       .rg_ctab  (rg_ctab),
-      .code_busy(ms_code_busy)
+      .code_busy(ms_code_busy | sc_code_busy)
   );
   logic               ut_ctab_valid;
   logic [ CODE_W-1:0] ut_ctab_code;
@@ -61,15 +84,33 @@ module bnf_ldpc_ms_tb;
   assign ut_ctab_code = rg_ctab.wr_valid ? rg_ctab.wr_code : ctab.wr_code;
   assign ut_ctab_addr = rg_ctab.wr_valid ? rg_ctab.wr_addr : ctab.wr_addr;
   assign ut_ctab_data = rg_ctab.wr_valid ? rg_ctab.wr_data : ctab.wr_data;
-  assign ctl.code_busy = 4'(ms_code_busy);
+  assign ctl.code_busy = 4'(ms_code_busy | sc_code_busy);
   assign ctl.code_reject = 4'(ms_code_reject);
   assign res.payload[63:MS_RES_END] = '0;
-  // the decoder has only the write handshake of the buffer agent port
-  assign bufp.rreq_valid = 1'b0;
-  assign bufp.rreq_slot = '0;
-  assign bufp.rreq_word = '0;
-  assign bufp.rreq_len = '0;
-  assign bufp.rdat_ready = 1'b0;
+  // The decoder has only the write handshake of the buffer agent port; the read handshakes of
+  // the same buffer model serve the combiner's port 0, as slot 0 of a soft job is the decoder's
+  // write-back slot in the block. Outside the combiner test the combiner gets no job and its
+  // ports 1 and 2 no data.
+  logic               ms_llr_valid;
+  logic               ms_llr_ready;
+  logic [Z_MAX*3-1:0] ms_llr_data;
+  logic               ms_llr_last;
+  logic               sc_llr_ready;
+  assign ms_llr_valid = sc_path ? scl.valid : llr.valid;
+  assign ms_llr_data  = sc_path ? scl.data : llr.data;
+  assign ms_llr_last  = sc_path ? scl.last : llr.last;
+  assign llr.ready    = !sc_path && ms_llr_ready;
+  assign sc_llr_ready = sc_path && ms_llr_ready;
+  assign scl.ready    = sc_llr_ready;
+  assign sc1p.wr_valid = 1'b0;
+  assign sc1p.wr_slot = '0;
+  assign sc1p.wr_word = '0;
+  assign sc1p.wr_data = '0;
+  assign sc2p.wr_valid = 1'b0;
+  assign sc2p.wr_slot = '0;
+  assign sc2p.wr_word = '0;
+  assign sc2p.wr_data = '0;
+  assign scj.payload[63:SC_JOB_END] = '0;
 
   bnf_ldpc_ms #(
       .Z_MAX    (Z_MAX),
@@ -105,10 +146,10 @@ module bnf_ldpc_ms_tb;
       // abort
       .ms_abort_map    (ctl.abort_map[BUF_SLOTS-1:0]),
       // LLR stream
-      .sc_llr_valid    (llr.valid),
-      .sc_llr_ready    (llr.ready),
-      .sc_llr_data     (llr.data),
-      .sc_llr_last     (llr.last),
+      .sc_llr_valid    (ms_llr_valid),
+      .sc_llr_ready    (ms_llr_ready),
+      .sc_llr_data     (ms_llr_data),
+      .sc_llr_last     (ms_llr_last),
       // result
       .ms_res_valid    (res.valid),
       .ms_res_ready    (res.ready),
@@ -128,6 +169,69 @@ module bnf_ldpc_ms_tb;
       .ms_edges_offered(ctl.perf_offered)
   );
 
+  bnf_ldpc_soft #(
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .NUM_CODES(NUM_CODES),
+      .AXI_DW   (AXI_DW),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_soft (
+      // clock and reset
+      .clk           (clk),
+      .rst_n         (ctl.rst_n),
+      // code-table broadcast and code use
+      .ctab_wr_valid (ut_ctab_valid),
+      .ctab_wr_code  (ut_ctab_code),
+      .ctab_wr_addr  (ut_ctab_addr),
+      .ctab_wr_data  (ut_ctab_data),
+      .sc_code_busy  (sc_code_busy),
+      // job
+      .sc_job_valid  (sc_path && scj.valid),
+      .sc_job_ready  (scj.ready),
+      .sc_job_soft   (scj.payload[SC_JOB_SOFT_LSB]),
+      .sc_job_slot0  (scj.payload[SC_JOB_SLOT0_LSB+:SLOT_W]),
+      .sc_job_slot1  (scj.payload[SC_JOB_SLOT1_LSB+:SLOT_W]),
+      .sc_job_slot2  (scj.payload[SC_JOB_SLOT2_LSB+:SLOT_W]),
+      .sc_job_code   (scj.payload[SC_JOB_CODE_LSB+:CODE_W]),
+      // buffer read port sc0
+      .sc0_rreq_valid(bufp.rreq_valid),
+      .sc0_rreq_ready(bufp.rreq_ready),
+      .sc0_rreq_slot (bufp.rreq_slot),
+      .sc0_rreq_word (bufp.rreq_word),
+      .sc0_rreq_len  (bufp.rreq_len),
+      .sc0_rdat_valid(sc_path && bufp.rdat_valid),
+      .sc0_rdat_ready(bufp.rdat_ready),
+      .sc0_rdat_data (bufp.rdat_data),
+      .sc0_rdat_last (bufp.rdat_last),
+      // buffer read port sc1
+      .sc1_rreq_valid(sc1p.rreq_valid),
+      .sc1_rreq_ready(sc1p.rreq_ready),
+      .sc1_rreq_slot (sc1p.rreq_slot),
+      .sc1_rreq_word (sc1p.rreq_word),
+      .sc1_rreq_len  (sc1p.rreq_len),
+      .sc1_rdat_valid(sc_path && sc1p.rdat_valid),
+      .sc1_rdat_ready(sc1p.rdat_ready),
+      .sc1_rdat_data (sc1p.rdat_data),
+      .sc1_rdat_last (sc1p.rdat_last),
+      // buffer read port sc2
+      .sc2_rreq_valid(sc2p.rreq_valid),
+      .sc2_rreq_ready(sc2p.rreq_ready),
+      .sc2_rreq_slot (sc2p.rreq_slot),
+      .sc2_rreq_word (sc2p.rreq_word),
+      .sc2_rreq_len  (sc2p.rreq_len),
+      .sc2_rdat_valid(sc_path && sc2p.rdat_valid),
+      .sc2_rdat_ready(sc2p.rdat_ready),
+      .sc2_rdat_data (sc2p.rdat_data),
+      .sc2_rdat_last (sc2p.rdat_last),
+      // LLR stream to the decoder
+      .sc_llr_valid  (scl.valid),
+      .sc_llr_ready  (sc_llr_ready),
+      .sc_llr_data   (scl.data),
+      .sc_llr_last   (scl.last),
+      // configuration
+      .cfg_soft_llr  (ctl.cfg[MS_CFG_SOFT_LLR_LSB+:24])
+  );
+
   initial begin : main
     string test_name;
     bnf_ms_test_base t;
@@ -144,6 +248,7 @@ module bnf_ldpc_ms_tb;
     bnf_ms_test_reject t_reject;
     bnf_ms_test_abort t_abort;
     bnf_ms_test_unloaded t_unloaded;
+    bnf_ms_test_sc_unloaded t_sc_unloaded;
     // power-up: the reset is asserted with an edge before the first clock edge, so that every
     // asynchronously reset flop (the checkers' included) leaves its random initial state
     ctl.rst_n = 1'b1;
@@ -202,6 +307,12 @@ module bnf_ldpc_ms_tb;
       "ms_unloaded": begin
         t_unloaded = new(ctl, ctab, bufp, job, res, llr);
         t = t_unloaded;
+      end
+      "ms_sc_unloaded": begin
+        sc_path = 1'b1;
+        t_sc_unloaded = new(ctl, ctab, bufp, job, res, llr);
+        t_sc_unloaded.attach_sc(scj, sc1p, sc2p, scl);
+        t = t_sc_unloaded;
       end
       default: begin
         $display("TEST FAILED: %s: no such test", test_name);

@@ -1,5 +1,5 @@
-// Min-sum decoder unit testbench: payload field offsets of the job and result handshakes,
-// configuration-vector offsets of cfg_ms_*, and the tests.
+// Min-sum decoder unit testbench: payload field offsets of the job and result handshakes and of
+// the combiner's job, configuration-vector offsets of cfg_ms_* and cfg_soft_llr, and the tests.
 package bnf_ms_tb_pkg;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_model_pkg::*;
@@ -16,12 +16,20 @@ package bnf_ms_tb_pkg;
   localparam int MS_RES_ITER_LSB = MS_RES_OK_LSB + 1;
   localparam int MS_RES_ABORT_LSB = MS_RES_ITER_LSB + 6;
   localparam int MS_RES_END = MS_RES_ABORT_LSB + 1;
+  // sc_job payload (the combiner in front of the decoder): soft, slot0, slot1, slot2, code
+  localparam int SC_JOB_SOFT_LSB = 0;
+  localparam int SC_JOB_SLOT0_LSB = 1;
+  localparam int SC_JOB_SLOT1_LSB = SC_JOB_SLOT0_LSB + SLOT_W;
+  localparam int SC_JOB_SLOT2_LSB = SC_JOB_SLOT1_LSB + SLOT_W;
+  localparam int SC_JOB_CODE_LSB = SC_JOB_SLOT2_LSB + SLOT_W;
+  localparam int SC_JOB_END = SC_JOB_CODE_LSB + CODE_W;
   // ctl.cfg: cfg_ms_max_iter[5:0], cfg_ms_offset[2:0], cfg_ms_hard_mag[6:0],
-  // cfg_ms_soft_mag[27:0]
+  // cfg_ms_soft_mag[27:0], the combiner's cfg_soft_llr[23:0]
   localparam int MS_CFG_MAX_ITER_LSB = 0;
   localparam int MS_CFG_OFFSET_LSB = 6;
   localparam int MS_CFG_HARD_MAG_LSB = 9;
   localparam int MS_CFG_SOFT_MAG_LSB = 16;
+  localparam int MS_CFG_SOFT_LLR_LSB = 44;
 
   `include "bnf_ms_test_base.sv"
   `include "bnf_ms_test_hard.sv"
@@ -37,4 +45,5 @@ package bnf_ms_tb_pkg;
   `include "bnf_ms_test_reject.sv"
   `include "bnf_ms_test_abort.sv"
   `include "bnf_ms_test_unloaded.sv"
+  `include "bnf_ms_test_sc_unloaded.sv"
 endpackage

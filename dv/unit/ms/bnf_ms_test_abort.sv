@@ -7,13 +7,23 @@
 // margin (bounds from the code's size: N_b columns and n_row / CPC pairs per iteration, doubled
 // for the other codeword's layers; a decoder that ignores the abort runs 40 iterations and fails
 // the bound). Sparse jobs aborted at their acceptance (during their load) must end aborted with
-// 0 iterations and nothing written. Between them run sparse jobs that are not aborted; they must
-// match the reference model, so the decoder is free and decodes correctly after each abort.
-// Random stalls everywhere.
+// 0 iterations and nothing written; other sparse jobs are aborted at a random cycle of their
+// load and may end either way once their load is over. Every abort that finds the job's LLR
+// stream not yet taken in full must end the load at once ("Codeword contexts", abort): abort = 1
+// with 0 iterations, the result's valid at most ABORT_LOAD_RES cycles after the abort (or the
+// cycle after the unit's previous result was taken), without waiting for the rest of the stream.
+// No job may be accepted before the previous job's stream has been taken to its last beat (the
+// loader drops the rest of an aborted job's stream); between the aborted jobs run sparse jobs
+// that are not aborted and must match the reference model, so the dropped beats reach no other
+// job. Random stalls everywhere.
 class bnf_ms_test_abort extends bnf_ms_test_base;
   localparam int A_NONE = 0;  // not aborted
   localparam int A_HEAVY = 1;  // heavy, aborted at a random cycle: abort result required
   localparam int A_LOAD = 2;  // sparse, aborted at acceptance: abort with 0 iterations required
+  localparam int A_MID = 3;  // sparse, aborted at a random cycle of its load: either result
+  // The specification's bound from the abort to the result's valid during a load; the testbench
+  // samples a cycle after the unit's edge, hence + 1.
+  localparam int ABORT_LOAD_RES = 4 + 1;
 
   int plan[int unsigned];  // by id: A_*
   int unsigned delay[int unsigned];  // by id: cycles from acceptance to the abort
@@ -22,6 +32,9 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
   int unsigned n_ab_load;  // abort results with 0 iterations
   int unsigned n_ab_later;  // abort results after one or more iterations
   int unsigned n_plain;  // jobs not aborted, checked against the model
+  bit in_load[int unsigned];  // by id: the job's stream was not taken in full at the abort
+  int unsigned n_ab_cut;  // aborts that found the load running, with the bound checked
+  longint unsigned max_cut_lat;  // longest of those from the abort to the result's valid
 
   function new(virtual bnf_tb_ctl_if ctl, virtual bnf_tb_ctab_if ctab_vif,
                virtual bnf_tb_buf_if buf_vif, virtual bnf_tb_hs_if job_vif,
@@ -57,10 +70,21 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
     bnf_tb_job j = super.make_job(k, slot, id);
     int p = A_NONE;
     if (!j.exp_ok) p = A_HEAVY;
-    else if ($urandom_range(2) == 0) p = A_LOAD;
+    else
+      case ($urandom_range(
+          2
+      ))
+        0: p = A_LOAD;
+        1: p = A_MID;
+        default: p = A_NONE;
+      endcase
     plan[id]   = p;
     raised[id] = -1;
-    delay[id]  = (p == A_HEAVY) ? $urandom_range(load_max(j.code) + 3 * iter_max(j.code)) : 0;
+    case (p)
+      A_HEAVY: delay[id] = $urandom_range(load_max(j.code) + 3 * iter_max(j.code));
+      A_MID:   delay[id] = $urandom_range(load_max(j.code));
+      default: delay[id] = 0;
+    endcase
     if (p != A_NONE) begin
       // an aborted job writes nothing
       for (int w = 0; w < WPS; w++) begin
@@ -79,7 +103,13 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
     int unsigned it = p[MS_RES_ITER_LSB+:6];
     // cleared at the next falling edge, after the handshake
     to_clear.push_back(j.id);
-    if (a == A_NONE) begin
+    // the job was accepted only once the previous job's stream had been taken to its last beat
+    n_checks++;
+    if (j.idx != 0 && (llr.last_cycle.size() < j.idx ||
+                       longint'(llr.last_cycle[j.idx-1]) >= j.accept_cycle))
+      fail($sformatf(
+           "%s: accepted in cycle %0d before the previous stream's last beat", d, j.accept_cycle));
+    if (a == A_NONE || (a == A_MID && !ab && (raised[j.id] < 0 || !in_load[j.id]))) begin
       super.check_result(j, p);
       n_plain++;
     end else if (raised[j.id] < 0) begin
@@ -97,12 +127,35 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
         fail($sformatf("%s: aborted during its load, %0d iterations reported", d, it));
       if (lat > lim)
         fail($sformatf("%s: result %0d cycles after the abort, at most %0d expected", d, lat, lim));
+      if (in_load[j.id]) check_load_cut(j, it);
       if (it == 0) n_ab_load++;
       else n_ab_later++;
     end
     plan.delete(j.id);
     delay.delete(j.id);
     raised.delete(j.id);
+    in_load.delete(j.id);
+  endfunction
+
+  // The bound of an abort that found the job's load running.
+  function void check_load_cut(bnf_tb_job j, int unsigned it);
+    string d = j.describe();
+    longint unsigned lim = longint'(raised[j.id]) + ABORT_LOAD_RES;
+    n_ab_cut++;
+    n_checks += 2;
+    if (it != 0) fail($sformatf("%s: aborted in its load, %0d iterations reported", d, it));
+    if (j.prev_done_cycle >= 0 && longint'(j.prev_done_cycle) + 1 > lim)
+      lim = longint'(j.prev_done_cycle) + 1;
+    if (longint'(j.valid_cycle) > lim)
+      fail($sformatf(
+           "%s: aborted in cycle %0d during its load, result valid in cycle %0d: bound %0d",
+           d,
+           raised[j.id],
+           j.valid_cycle,
+           lim
+           ));
+    if (longint'(j.valid_cycle) - raised[j.id] > longint'(max_cut_lat))
+      max_cut_lat = longint'(j.valid_cycle) - raised[j.id];
   endfunction
 
   // Sets each planned abort at its cycle, once the job has been accepted.
@@ -118,6 +171,8 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
                 longint'(ctl.cycle) >= j.accept_cycle + longint'(delay[i])) begin
           ctl.abort_map[i] = 1'b1;
           raised[i] = longint'(ctl.cycle);
+          // codeword j.idx's stream is j.idx-th in the driver's order (no reset in this test)
+          in_load[i] = (llr.n_done <= j.idx);
         end
       end
     end
@@ -132,7 +187,7 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
     fork
       drive_aborts();
     join_none
-    run_jobs(6 * NUM_CODES);
+    run_jobs(12 * NUM_CODES);
     repeat (2) step();
     report();
     $display("%s", $sformatf({"INFO: %s: %0d aborted with 0 iterations, %0d after iterations, ",
@@ -144,7 +199,10 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
            n_ab_load,
            n_ab_later
            ));
+    $display("%s", $sformatf("INFO: %s: %0d aborts in a load, result valid up to %0d cycles after",
+                             name, n_ab_cut, max_cut_lat));
     if (n_plain == 0) fail("no job ran without abort");
+    if (n_ab_cut < 4) fail($sformatf("only %0d aborts found a load running", n_ab_cut));
     if (ctl.abort_map != '0) fail("abort map not cleared");
   endtask
 endclass

@@ -65,6 +65,7 @@ virtual class bnf_ms_test_base extends bnf_tb_unit_test;
     v[MS_CFG_OFFSET_LSB+:3]   = 3'(set.ms_offset);
     v[MS_CFG_HARD_MAG_LSB+:7] = 7'(set.ms_hard_mag);
     for (int i = 0; i < 4; i++) v[MS_CFG_SOFT_MAG_LSB+7*i+:7] = 7'(set.ms_soft_mag[i]);
+    for (int t = 0; t < 8; t++) v[MS_CFG_SOFT_LLR_LSB+3*t+:3] = set.soft_llr[t];
     ctl.cfg = v;
   endfunction
 

@@ -100,9 +100,10 @@ overrides of `bnf_top`.
 - Codec: code-table copies written by broadcast, encoder (two circulants per cycle at
   enterprise), bit-flip decoders, layered offset min-sum decoder with two codewords in flight and
   hazard forwarding, soft-read combiner, recovery controller (bit-flip, hard min-sum, retry
-  ladder, soft decode); both decoders drop an aborted codeword's job at their next boundary; the
-  min-sum decoder's code-table copy rejects a code it cannot decode (CTAB_STATUS), and a job on
-  a rejected or never-loaded code ends at once.
+  ladder, soft decode); an abort stops a bit-flip ingest's reads and ends a min-sum load at once,
+  and a decode at its next pass or iteration boundary; the min-sum decoder's code-table copy
+  rejects a code it cannot decode (CTAB_STATUS), and a job on a rejected or never-loaded code
+  ends at once (the combiner streams nothing for a never-loaded one).
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
@@ -196,10 +197,13 @@ each) starting last because their durations were not yet recorded (they now star
   channel's re-reads back, so if every slot in use belonged to contexts whose re-reads queue
   behind it on the same channel the channel would wait for ever (the pool's progress reserve
   serves the other channels; Buffer manager page, "Not implemented").
-- The soft-read combiner has no check for a code that was never loaded: a soft job on such a
-  code streams about 1,024 beats (the min-sum and bit-flip decoders end such jobs at once).
-- An abort does not cut a decoder's ingest or load short: an aborted job ends at its next pass,
-  load or iteration boundary.
+- The soft-read combiner and the min-sum decoder each decide at their own acceptance of a pair
+  whether its code was ever loaded; a code-table header write between the two acceptances of a
+  job on a code never loaded is not refused and would make them disagree (Soft-read combiner
+  page, "Not implemented").
+- An abort does not cut a bit-flip pass or a min-sum iteration short (the job ends at the next
+  boundary), and the combiner still reads and streams the rest of an aborted min-sum load, which
+  the decoder drops.
 - A write-path CRC mismatch in plane two of a multi-plane program fails both planes with
   INT_DATA_ERR (the die reset drops plane one, whose slots were already released).
 - A read aborted behind a same-block predecessor completes only after the predecessor's array
