@@ -215,17 +215,17 @@ latency 1 to 2 cycles, no stalls), from the job transfer to the result transfer:
      - enterprise-8ch
      - boot-2ch
    * - clean codeword (zero syndrome after ingest)
-     - 154
-     - 2,204
+     - 155
+     - 2,205
    * - one pass (difference of a failing decode at limit 3 and at limit 1, halved)
-     - 164
+     - 163
      - 2,211
    * - failing decode at limit 1 (ingest, one pass, zero detect)
-     - 330
-     - 4,426
+     - 332
+     - 4,427
 
 Eight channels at 400 MB/s deliver one 2,304-byte codeword every 360 core cycles. At
-enterprise-8ch a decoder's engine spends about ``164 * passes + 140`` cycles on a corrected
+enterprise-8ch a decoder's engine spends about ``163 * passes + 140`` cycles on a corrected
 codeword (passes, write-back of 130 words, result) while its ingest of the next one (144 cycles)
 overlaps, so two decoders keep that rate up to an average of about three passes per codeword
 (the resident codes average 1.1 to 2.0 at the bit-flip error counts: the Codec page, "Decoding
