@@ -290,8 +290,8 @@ machine; the RTL of 19 December 2026):
        166 to 187 s)
      - passes (28 s)
    * - ``read_latency``
-     - passes: ``MEASURE read_latency_core_cycles 350 target <= 1000`` (50 to 77 s)
-     - passes: 2,542 core cycles (the requirements set no target at boot-2ch; its bit-flip
+     - passes: ``MEASURE read_latency_core_cycles 351 target <= 1000`` (50 to 77 s)
+     - passes: 2,543 core cycles (the requirements set no target at boot-2ch; its bit-flip
        decoder takes one circulant per cycle over 576 block columns and its AXI is 64 bits)
    * - ``recovery_tiers``
      - passes (15 codewords checked against the decode history, every tier and ladder step;

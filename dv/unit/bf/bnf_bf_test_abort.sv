@@ -6,9 +6,11 @@
 // ok = 0, fewer iterations than the limit, nothing written, within two ingests and two passes of
 // the abort (bounds from the code's size, not from the design's cycle counts; a decoder that
 // ignores the abort runs the limit's 40 passes and fails the bound). Sparse jobs aborted when they
-// are accepted (during their ingest) must end aborted with nothing written; other sparse jobs
-// and clean jobs are aborted at a random cycle of their ingest and may end either way (the
-// decode can finish first), never writing. Every abort that finds the job's ingest still reading
+// are accepted (during their ingest) must end aborted with nothing written, and so must sparse
+// jobs aborted at a random cycle before the codeword's word count has passed since acceptance
+// (the buffer gives at most one word per cycle, so their ingest is still reading). Clean jobs
+// aborted at a random cycle up to a whole ingest later may end either way (their ingest can
+// finish first), never writing. Every abort that finds the job's ingest still reading
 // (fewer of its words taken than the codeword has, from the buffer model's record) must end the
 // ingest early ("Abort", "From the abort to the result"): abort = 1 with 0 iterations; at most
 // BF_RQ_OUT requests of BF_RQ_WORDS words beyond the words taken in the cycle after the abort
@@ -22,7 +24,7 @@ class bnf_bf_test_abort extends bnf_bf_test_base;
   localparam int A_HEAVY = 1;  // heavy, aborted at a random cycle: abort result required
   localparam int A_INGEST = 2;  // sparse, aborted at acceptance: abort result required
   localparam int A_EITHER = 3;  // clean, aborted at a random cycle: either result
-  localparam int A_MID = 4;  // sparse, aborted at a random cycle of its ingest: either result
+  localparam int A_MID = 4;  // sparse, aborted while its words stream in: abort result required
   // The specification's bounds ("Bit-flip decoder (bnf_ldpc_bf)", "Abort"): requests outstanding
   // at the abort, their size, and the cycles from the later of the abort and the last word read
   // to the result's valid; the testbench samples a cycle after the unit's edge, hence + 1.
@@ -97,7 +99,8 @@ class bnf_bf_test_abort extends bnf_bf_test_base;
     raised[id] = -1;
     case (p)
       A_HEAVY: delay[id] = $urandom_range(ingest_max(j.code) + 3 * pass_max(j.code));
-      A_EITHER, A_MID: delay[id] = $urandom_range(ingest_max(j.code));
+      A_EITHER: delay[id] = $urandom_range(ingest_max(j.code));
+      A_MID: delay[id] = $urandom_range(codes.cw_words(j.code) - 1);
       default: delay[id] = 0;
     endcase
     if (p != A_NONE) begin
@@ -124,17 +127,19 @@ class bnf_bf_test_abort extends bnf_bf_test_base;
     if (a == A_NONE) begin
       super.check_result(j, p);
       n_plain++;
-    end else if (raised[j.id] < 0 && a != A_EITHER && a != A_MID) begin
+    end else if (raised[j.id] < 0 && a != A_EITHER) begin
       fail($sformatf("%s: result before its abort was set", d));
-    end else if ((a == A_EITHER || a == A_MID) && !ab &&
-                 (raised[j.id] < 0 || rw_raise[j.id] >= codes.cw_words(
+    end else if (a == A_EITHER && !ab && (raised[j.id] < 0 || rw_raise[j.id] >= codes.cw_words(
             j.code
         ))) begin
       super.check_result(j, p);
     end else begin
       longint unsigned lat = j.done_cycle - longint'(raised[j.id]);
       longint unsigned lim = 2 * (ingest_max(j.code) + pass_max(j.code)) + 200;
-      n_checks += 4;
+      int unsigned nw = codes.cw_words(j.code);
+      n_checks += 5;
+      if ((a == A_INGEST || a == A_MID) && rw_raise[j.id] >= nw)
+        fail($sformatf("%s: all %0d words read %0d cycles after acceptance", d, nw, delay[j.id]));
       if (!ab) fail($sformatf("%s: result without abort", d));
       if (p[BF_RES_OK_LSB]) fail($sformatf("%s: aborted result with ok = 1", d));
       if (it >= set.bf_max_iter)

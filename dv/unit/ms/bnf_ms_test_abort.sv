@@ -7,8 +7,9 @@
 // margin (bounds from the code's size: N_b columns and n_row / CPC pairs per iteration, doubled
 // for the other codeword's layers; a decoder that ignores the abort runs 40 iterations and fails
 // the bound). Sparse jobs aborted at their acceptance (during their load) must end aborted with
-// 0 iterations and nothing written; other sparse jobs are aborted at a random cycle of their
-// load and may end either way once their load is over. Every abort that finds the job's LLR
+// 0 iterations and nothing written, and so must sparse jobs aborted at a random cycle before
+// N_b cycles have passed since acceptance (one LLR beat per cycle at most, so their load is still
+// running). Every abort that finds the job's LLR
 // stream not yet taken in full must end the load at once ("Codeword contexts", abort): abort = 1
 // with 0 iterations, the result's valid at most ABORT_LOAD_RES cycles after the abort (or the
 // cycle after the unit's previous result was taken), without waiting for the rest of the stream.
@@ -20,7 +21,7 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
   localparam int A_NONE = 0;  // not aborted
   localparam int A_HEAVY = 1;  // heavy, aborted at a random cycle: abort result required
   localparam int A_LOAD = 2;  // sparse, aborted at acceptance: abort with 0 iterations required
-  localparam int A_MID = 3;  // sparse, aborted at a random cycle of its load: either result
+  localparam int A_MID = 3;  // sparse, aborted while its stream comes in: abort result required
   // The specification's bound from the abort to the result's valid during a load; the testbench
   // samples a cycle after the unit's edge, hence + 1.
   localparam int ABORT_LOAD_RES = 4 + 1;
@@ -82,7 +83,7 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
     raised[id] = -1;
     case (p)
       A_HEAVY: delay[id] = $urandom_range(load_max(j.code) + 3 * iter_max(j.code));
-      A_MID:   delay[id] = $urandom_range(load_max(j.code));
+      A_MID:   delay[id] = $urandom_range(codes.n_b[j.code] - 1);
       default: delay[id] = 0;
     endcase
     if (p != A_NONE) begin
@@ -109,7 +110,7 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
                        longint'(llr.last_cycle[j.idx-1]) >= j.accept_cycle))
       fail($sformatf(
            "%s: accepted in cycle %0d before the previous stream's last beat", d, j.accept_cycle));
-    if (a == A_NONE || (a == A_MID && !ab && (raised[j.id] < 0 || !in_load[j.id]))) begin
+    if (a == A_NONE) begin
       super.check_result(j, p);
       n_plain++;
     end else if (raised[j.id] < 0) begin
@@ -123,6 +124,8 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
       if (it >= set.ms_max_iter)
         fail($sformatf("%s: aborted result after %0d iterations (limit %0d)", d, it, set.ms_max_iter
              ));
+      if ((a == A_LOAD || a == A_MID) && !in_load[j.id])
+        fail($sformatf("%s: stream taken in full %0d cycles after acceptance", d, delay[j.id]));
       if (a == A_LOAD && it != 0)
         fail($sformatf("%s: aborted during its load, %0d iterations reported", d, it));
       if (lat > lim)

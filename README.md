@@ -116,7 +116,7 @@ seeds. Targets are the requirements' (enterprise-8ch).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 350 core cycles | `make test-top-read_latency-enterprise` |
+| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 351 core cycles | `make test-top-read_latency-enterprise` |
 | 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | 69.7% (lowest channel), 76.0% (average of 8 channels): missed | `make test-top-read_throughput-enterprise` |
 | read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 38 core cycles (program), 36 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
@@ -139,7 +139,7 @@ electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clo
 | hold, fast corner, core clock | fails: -2.0 ps at 3,290 endpoints (`bnf_ldpc_ms` 2,988, `bnf_qm` 302), each a flop straight into a macro data pin | `make synth` |
 | cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched`, plus about 206,000 cells of the scheduler as it was before that logic; 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
 
-Other figures: boot-2ch clean read latency 2,542 core cycles (`make test-top-read_latency-boot`,
+Other figures: boot-2ch clean read latency 2,543 core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
 dies in the sequencer and PHY adapter smoke test, 96.4% PHY data cycles busy (`make
 test-flash_smoke-enterprise`). Last full run of the CI command (`.ci/run` on a fresh clone of
