@@ -250,7 +250,11 @@ Die scheduler to channel sequencer ``c``: die operation (``sd_op_*``)
   for the power-on setting), ``nreads[1:0]`` (1, or 3 for a soft read), ``rctx[CTX_W-1:0]``,
   ``rctx_vld`` (a re-read for an existing recovery context), ``faddr[7:0]``, ``fdata[31:0]``,
   ``slots[8*SLOT_W-1:0]`` (program: slot of codeword ``i`` in ``i*SLOT_W +: SLOT_W``),
-  ``cache[1:0]`` (``CACHE_*``), ``mp`` (multi-plane: the second plane's ``tag2``, ``row2``,
+  ``cache[1:0]`` (``CACHE_*``), ``nrow[19:0]`` and ``nrow_vld`` (with ``cache`` =
+  ``CACHE_FIRST`` or ``CACHE_NEXT``: the row of the successor the scheduler found for this read
+  when it decided it (page "Die scheduler", C2, C8), a hint for the sequencer's read-ahead; the
+  chain's next read may still be another row, and its own ``row`` is the one read;
+  ``nrow_vld = 0`` otherwise), ``mp`` (multi-plane: the second plane's ``tag2``, ``row2``,
   ``cw_start2``, ``cw_cnt2``, ``slots2`` are valid). The scheduler sends an operation to a die only
   when the sequencer's context for it is free (``cs_ctx_busy[DIES_PER_CH-1:0]``), except
   ``OPK_SUSPEND`` and ``OPK_RESUME`` and the reads served while suspended. A cache-read chain on

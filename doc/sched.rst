@@ -37,11 +37,37 @@ Rules
    successor pointer names the new entry and its latest bit is cleared. The new entry's latest bit
    is set. Commands without a block (reset, read ID, read status, get and set features) take no
    part in this. Re-reads take no part either (they re-read a page whose command is already on the
-   same chain and past its predecessor).
+   same chain and past its predecessor). When the new entry and the matching entry are both
+   reads (tag entries of kind read), the link is a read-after-read link (a bit kept with the
+   successor pointer). If that matching read has already been issued (rule 6; it is on the die,
+   or it is issued in the update cycle), the new entry does not wait: its predecessor-wait bit
+   stays clear and no link is kept, but the matching entry's latest bit is still cleared.
 3. The predecessor-wait bit of an entry clears when its predecessor's array operation ends
-   (rule 9) or when the predecessor leaves without one (abort, staging error, offline; rule 7).
-   An entry is eligible when its predecessor-wait bit is clear and, for a program, all
-   ``cw_cnt`` codewords are staged (rule 4).
+   (rule 9), when the predecessor leaves without one (abort, staging error, offline; rule 7),
+   or, over a read-after-read link, when the predecessor is issued (rule 6, a pair's partner
+   included: it is issued with its head, P4); that issue also ends the link, so the
+   predecessor's done releases nothing. An entry is eligible when its predecessor-wait bit is
+   clear and, for a program, all ``cw_cnt`` codewords are staged (rule 4).
+
+   Read after read. A read does not change its block, so a read behind a read of its block
+   needs only to stay behind it, not to wait for its array operation. Same-block order still
+   holds: the successor is issued only after its predecessor, and a die runs one operation at a
+   time (its busy bit, from the issue to the done), so it starts on the die only after the
+   predecessor's done. A program or erase never waits over a read-after-read link: it waits for
+   the done of its own predecessor, and that read, issued after every older read of the block,
+   ends on the die after them. The cases that end an entry early keep this:
+
+   - abort: an aborted read behind a read leaves (rule 7) once its predecessor has been issued,
+     and releases its own successor then, which may be a program or erase that becomes eligible
+     while the older read is still on the die; it still starts only after the die's done;
+   - offline: entries of an offline die leave as before, once their predecessor-wait bit is
+     clear;
+   - suspend: a read released while its die is suspended is one more read for the suspended die
+     (S2, S4; the resume is checked against the current read-waiting state); a die with a
+     suspended program or erase starts no program or erase (S3), so a program or erase released
+     early cannot start before the suspended operation ends;
+   - pairing: a pair's two entries are issued together and both release their read-after-read
+     successors; the die is busy until the second half of the pair's done (P5).
 4. Staging. Each ``dh_stg_*`` report with ``err = 0`` records the slot of codeword ``cw`` and
    increments the staged count of the tag's entry. A report with ``err = 1`` removes the program
    when it reaches its queue's head (rule 7) and answers ``sd_done`` with HOST_RD_ERR. A report
@@ -72,7 +98,8 @@ Rules
    DMA's error report); when all were staged, its slots go back to the buffer pool on
    ``sd_free_*``, one per cycle, and no other leave is decided until they have. Waiting for the
    predecessor keeps a same-block chain unwinding in submission order: with A, B, C to one block
-   and B aborted, C stays behind B, and B behind A, until A's array operation ends.
+   and B aborted, C stays behind B, and B behind A, until A's array operation ends (or, when A
+   and B are reads, until A is issued: rule 3).
 8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry (also of a command offered on
    ``qm_cmd_*`` or in the insertion pipeline) and of every re-read entry of that tag, including a
    re-read accepted in the abort cycle. An entry released in the abort cycle is not marked (its
@@ -85,7 +112,7 @@ Rules
    insertion stage, queued, or already chosen by the arbitration stages) never reaches its
    die.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
-   successor (rule 2) is released; an entry that is still latest for its block clears that bit;
+   successor (rule 2), if its link is still kept (rule 3), is released; an entry that is still latest for its block clears that bit;
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
    status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise, with
    the die's status (TIMEOUT, DIE_OFFLINE); the entry is freed (a re-read entry returns to its
@@ -170,15 +197,24 @@ Cache-read chaining
 -------------------
 
 ``bnf_sched_chain`` keeps per die whether a cache-read chain is open and on which plane, and
-sets ``sd_op_cache`` of every read (the Channel sequencer page, "Cache reads").
+sets ``sd_op_cache``, ``sd_op_nrow`` and ``sd_op_nrow_vld`` of every read (the Channel sequencer
+page, "Cache reads").
 
 C1. Chainable read: a tag entry of kind read without the no-cache flag (so ``mp = 0``,
     ``nreads = 1`` and the default offset set). Re-reads (with an offset set or soft) never
     chain. A chain stays on one plane (the cache register of a plane: a cache read that
     continues on the other plane is refused by the die).
-C2. Successor. For the head of a read queue, a successor is an eligible chainable read on the
-    same plane that is the entry behind it in its queue (window position 1) or the head of the
-    die's other read queue.
+C2. Successor. For the head of a read queue, a successor is a chainable read that is not
+    aborted, on the same plane, at one of two places: the entry behind the head in its queue
+    (window position 1) or the head of the die's other read queue; and that is eligible, or
+    waits only for this head: the head's successor link (rule 2) is a read-after-read link to
+    it, so the head's issue makes it eligible (rule 3). The entry behind the head may be a read
+    of the head's block, or one that waits for a read of its own block in the other read
+    queue; only the head's own link counts. When both places hold a successor, the one that C4
+    takes after the head is named: for a host-read head the entry behind it, for a
+    background-read head the host-read head. The successor of each read-queue head is
+    registered per die and travels with the die's candidate through the arbitration stages
+    (as a pair's partner does), so the decision uses the successor found with its candidate.
 C3. Opening. With ``cfg_cache_en``, a chainable read that is not paired, on a die that is not
     suspended (``held``, ``swait``, ``rwait``), goes as ``CACHE_FIRST`` when it has a successor
     and no write or erase head of the die is eligible and aged; the chain is then open on its
@@ -192,12 +228,30 @@ C4. While a chain is open the die takes only a chainable read on the chain's pla
     between, and it ends when the die's read queues hold no further chainable read or a
     program or erase is due by aging. The first ``CACHE_LAST`` after ``cfg_cache_en`` is
     cleared still closes an open chain.
+
+    Timing of a successor that waits for the head: the head's issue clears the successor's
+    predecessor-wait bit at the end of the decision cycle, and the pop makes the entry behind
+    the head the queue's head at the same edge (the other queue's head stays one), so the
+    successor is an eligible read-queue head from the next cycle on. The chain's per-die
+    registers follow one cycle later. The operation reaches ``sd_op`` one cycle after the
+    decision and the sequencer returns the die's done at the earliest one cycle after taking it;
+    the die's candidates are computed again only after that done has cleared its busy bit. So
+    when C4 first looks at the die after the done, the successor is already registered as an
+    eligible chainable head: there is no cycle in which the chain finds no successor for want of
+    time.
 C5. A successor can only disappear by an abort (it leaves its queue head, rule 7) or when the
-    die goes offline. An offline die closes the scheduler's chain (the sequencer's die reset
-    closed the die's). With an aborted successor and no other chainable read on the plane, C4
-    would stop the die; the die then takes its next candidate as usual (the sequencer clears
-    its chain state when it loads an operation outside the chain) and the chain is closed:
-    that operation can find the array still reading ahead.
+    die goes offline; an entry already aborted when its predecessor is decided is no successor
+    (C2). An offline die closes the scheduler's chain (the sequencer's die reset closed the
+    die's). With a successor aborted after the decision and no other chainable read on the
+    plane, C4 would stop the die; the die then takes its next candidate as usual (the sequencer
+    clears its chain state when it loads an operation outside the chain) and the chain is
+    closed: that operation can find the array still reading ahead. The chain cannot be closed
+    properly in that case within the interfaces: a chain ends only with a ``CACHE_LAST`` read,
+    which must be a chainable read of the die (it has a tag, slots and a done, and no offset
+    part), and when none is queued there is no read to carry it; a re-read (offset set), a read
+    with the no-cache flag or a read of the other plane cannot. Waiting for a chainable read
+    that is queued but not yet an eligible head could wait for ever (it may wait for a program
+    of its block, which the open chain keeps off the die).
 C6. Suspend. A die with an open chain runs no program or erase (C4), so it is never suspended
     with a chain open; a suspended die serves its reads unchained (C3).
 C7. Slots and contexts. A chained read is sent like any read: only when the die is not busy
@@ -207,13 +261,22 @@ C7. Slots and contexts. A chained read is sent like any read: only when the die 
     data-out with the next array read comes from the sequencer's read-ahead (31h after a page
     read starts the array on the next page), so it holds for sequential pages; a chained read of
     another page starts it with the random form.
+C8. Successor row. A read sent as ``CACHE_FIRST`` or ``CACHE_NEXT`` carries ``nrow_vld = 1`` and
+    in ``nrow`` the row of the successor found for it when it was decided (C2); every other
+    operation has ``nrow_vld = 0``. It is a hint for the sequencer's read-ahead: the chain's
+    next read may still differ (its successor was aborted, or a host read that arrived since
+    goes first), and the next read's own ``row`` is the one that is read. ``nrow`` and
+    ``nrow_vld`` load with the operation register.
 
 The bound checker ``bnf_sched_pair_chk`` checks at ``sd_op``: a pair goes to one die, opposite
 planes, ``tag`` and ``tag2`` differ, the same page for programs and reads, at most 8 codewords
 for reads, ``cache = CACHE_NONE``, and both entries were valid and eligible when decided; and
 per die that chained reads form ``CACHE_FIRST``, ``CACHE_NEXT``..., ``CACHE_LAST`` with no other
 operation of the die between them (a suspend or resume included), all on one plane, with
-``mp = 0``, ``nreads = 1`` and no re-read context.
+``mp = 0``, ``nreads = 1`` and no re-read context; that ``nrow_vld`` is set exactly for
+``CACHE_FIRST`` and ``CACHE_NEXT``, with ``nrow`` on the read's plane; and that an operation
+outside an open chain comes only after an abort since the chain opened or on a die that went
+offline (C5).
 
 Suspend and resume
 ------------------

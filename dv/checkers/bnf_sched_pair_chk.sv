@@ -9,8 +9,10 @@
 // number of CACHE_NEXT, then CACHE_LAST, all reads (mp = 0, nreads = 1, no re-read context) on
 // one plane, with no other operation of the die between them. An operation outside the chain
 // is allowed only after an abort since the chain opened (the chain's successor may have been
-// aborted) or on a die that went offline (the sequencer's die reset closed the chain). At the end
-// of the simulation it prints the number of multi-plane operations and chained reads.
+// aborted) or on a die that went offline (the sequencer's die reset closed the chain). The
+// successor row: nrow_vld exactly with CACHE_FIRST and CACHE_NEXT, nrow on the read's plane, and
+// both held until ready. At the end of the simulation it prints the number of multi-plane
+// operations and chained reads.
 module bnf_sched_pair_chk #(
     parameter int NUM_CH      = 8,
     parameter int DIES_PER_CH = 4,
@@ -44,6 +46,8 @@ module bnf_sched_pair_chk #(
     input logic [               NUM_CH*2-1:0] sd_op_nreads,
     input logic [                 NUM_CH-1:0] sd_op_rctx_vld,
     input logic [               NUM_CH*2-1:0] sd_op_cache,
+    input logic [              NUM_CH*20-1:0] sd_op_nrow,
+    input logic [                 NUM_CH-1:0] sd_op_nrow_vld,
     input logic [                 NUM_CH-1:0] sd_op_mp,
     // dones (offline) and aborts
     input logic [                 NUM_CH-1:0] cs_done_valid,
@@ -144,6 +148,12 @@ module bnf_sched_pair_chk #(
           end
           if (ca != C_NONE && !chain_rd)
             chk_fail($sformatf("%m: cache %0d on an operation that cannot chain (die %0d)", ca, d));
+          if (sd_op_nrow_vld[c] != (ca == C_FIRST || ca == C_NEXT))
+            chk_fail($sformatf("%m: nrow_vld %0d with cache %0d (die %0d)", sd_op_nrow_vld[c], ca, d
+                     ));
+          else if (sd_op_nrow_vld[c] && sd_op_nrow[c*20+8] != r[8])
+            chk_fail($sformatf("%m: successor row of a chained read on the other plane (die %0d)", d
+                     ));
           if (open[d]) begin
             if (!(ca == C_NEXT || ca == C_LAST)) begin
               if (!loose[d])
@@ -163,6 +173,20 @@ module bnf_sched_pair_chk #(
       end
     end
   end
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CH; gc++) begin : g_hold
+      a_nrow_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sd_op_valid[gc] && !sd_op_ready[gc] |=> $stable(
+          sd_op_nrow_vld[gc]
+      ) && $stable(
+          sd_op_nrow[gc*20+:20]
+      ))
+      else chk_fail($sformatf("%m: successor row of channel %0d changed before ready", gc));
+    end
+  endgenerate
 
   initial begin
     n_mp_ops = 0;
@@ -204,6 +228,8 @@ bind bnf_sched bnf_sched_pair_chk #(
     .sd_op_nreads   (sd_op_nreads),
     .sd_op_rctx_vld (sd_op_rctx_vld),
     .sd_op_cache    (sd_op_cache),
+    .sd_op_nrow     (sd_op_nrow),
+    .sd_op_nrow_vld (sd_op_nrow_vld),
     .sd_op_mp       (sd_op_mp),
     .cs_done_valid  (cs_done_valid),
     .cs_done_ready  (cs_done_ready),

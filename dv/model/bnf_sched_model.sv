@@ -8,7 +8,10 @@
 // busy and offline dies, and from them predicts, for every die and cycle, the rule 5 candidate,
 // and the reports that rules 7 and 9 produce. A die operation must be the candidate its die had
 // in one of the last WIN cycles (the pipeline of the page lets a decision use state that old)
-// and must still be the head of its queue (a stale candidate is never issued). State that the
+// and must still be the head of its queue (a stale candidate is never issued). Same-block
+// predecessors (rules 2 and 3): a read behind a read of its block waits only for that read's
+// issue (none at all when it is already on the die); every other successor waits for its
+// predecessor's done or leave. State that the
 // model cannot observe (a head that leaves without an operation is only seen by its report;
 // the age of an entry is counted in 64-cycle units from an unknown phase) makes a flag
 // uncertain, and the candidate is then any of the outcomes the uncertain flags allow.
@@ -69,6 +72,7 @@ class bnf_sched_model;
     bit            blk;
     bit            latest;
     int            pred;        // predecessor entry (rule 2), -1 when none or released (rule 3)
+    bit            rar;         // read behind a read: released at the predecessor's issue
     int            stg_cnt;
     bit            stg_err;
     bit [7:0]      stg_seen;
@@ -139,6 +143,9 @@ class bnf_sched_model;
   int n_drop_leave;
   int n_pred;
   int n_pred_released;
+  int n_rar_issue;  // reads released by their predecessor read's issue (rule 3)
+  int n_rar_ins;  // reads inserted behind a read already on the die (no wait, rule 2)
+  int n_leave_early;  // leaves while an older command of the block was still on the die
   int max_chain;
   int n_contended;
   int n_aged_win;
@@ -178,6 +185,9 @@ class bnf_sched_model;
     n_drop_leave = 0;
     n_pred = 0;
     n_pred_released = 0;
+    n_rar_issue = 0;
+    n_rar_ins = 0;
+    n_leave_early = 0;
     max_chain = 0;
     n_contended = 0;
     n_aged_win = 0;
@@ -423,6 +433,17 @@ class bnf_sched_model;
     e[x].valid = 1'b0;
   endfunction
 
+  // Rule 3: the issue of x (it goes on the die) releases the reads that wait only for its issue.
+  function void release_rar(int x);
+    for (int y = 0; y < MAX_E; y++) begin
+      if (e[y].valid && e[y].pred == x && e[y].rar) begin
+        e[y].pred = -1;
+        n_pred_released++;
+        n_rar_issue++;
+      end
+    end
+  endfunction
+
   function string ename(int x);
     if (x < 0) return "none";
     if (e[x].is_rr) return $sformatf("re-read(tag %0d ctx %0d)", e[x].tag, e[x].ctx);
@@ -503,6 +524,15 @@ class bnf_sched_model;
           e[x].pred   = y;
           e[y].latest = 1'b0;
           n_pred++;
+        end
+      end
+      // Rules 2 and 3: a read behind a read (tag entries) waits only for that read's issue, and
+      // not at all when the read is already on the die.
+      if (e[x].pred >= 0 && kind == OPK_READ && e[e[x].pred].kind == OPK_READ) begin
+        e[x].rar = 1'b1;
+        if (e[e[x].pred].on_die) begin
+          e[x].pred = -1;
+          n_rar_ins++;
         end
       end
       e[x].latest = 1'b1;
@@ -822,6 +852,7 @@ class bnf_sched_model;
     e[x].on_die = 1'b1;
     busy[d] = 1'b1;
     d_entry[d] = x;
+    release_rar(x);
   endfunction
 
   // Rule 9: a done of channel ch, die ce was accepted.
@@ -889,6 +920,13 @@ class bnf_sched_model;
     if (e[x].pred >= 0) begin
       fail("rule 7", $sformatf("%s: %s left before its predecessor %s", what, nx, ename(e[x].pred)
            ));
+    end
+    for (int y = 0; y < MAX_E; y++) begin
+      if (e[y].valid && e[y].on_die && e[y].blk && e[x].blk && e[y].die == e[x].die &&
+          e[y].row[19:8] == e[x].row[19:8] && e[y].seq < e[x].seq) begin
+        n_leave_early++;
+        break;
+      end
     end
     if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt != e[x].cwc) begin
       fail("rule 7", $sformatf(
@@ -1367,6 +1405,7 @@ class bnf_sched_model;
     e[x].ghost   = 1'b0;
     e[x].on_die  = 1'b1;
     sp_idle_t[d] = -1;
+    release_rar(x);
     if (!busy[d]) begin
       // the operation has ended: the read is alone on the die
       busy[d] = 1'b1;

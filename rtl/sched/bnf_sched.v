@@ -102,6 +102,8 @@ module bnf_sched #(
     output wire [                                           NUM_CH*32-1:0] sd_op_fdata,
     output wire [                          NUM_CH*8*$clog2(BUF_SLOTS)-1:0] sd_op_slots,
     output wire [                                            NUM_CH*2-1:0] sd_op_cache,
+    output wire [                                           NUM_CH*20-1:0] sd_op_nrow,
+    output wire [                                              NUM_CH-1:0] sd_op_nrow_vld,
     output wire [                                              NUM_CH-1:0] sd_op_mp,
     output wire [                             NUM_CH*$clog2(NUM_TAGS)-1:0] sd_op_tag2,
     output wire [                                           NUM_CH*20-1:0] sd_op_row2,
@@ -268,6 +270,12 @@ module bnf_sched #(
   wire [NDIE-1:0] ch_open;
   wire [NDIE-1:0] ch_only;
   wire [NDIE*4-1:0] ch_cls_ok;
+  wire [NE*EW-1:0] e_succ;
+  wire [NE-1:0] e_succ_rar;
+  wire [NDIE*2-1:0] cn_v;
+  wire [NDIE*2*EW-1:0] cn_e;
+  wire ex_cn_v;
+  wire [EW-1:0] ex_cn_e;
   wire ex_pair_q;
   wire [EW-1:0] ex_e2;
   wire [1:0] ex_pos;
@@ -378,6 +386,9 @@ module bnf_sched #(
       .dn_entry      (dn_entry),
       .ex_leave      (ex_leave),
       .ex_entry      (ex_entry),
+      .ex_issue      (ex_issue),
+      .ex_pair       (ex_pair),
+      .ex_e2         (ex_e2),
       .dh_stg_valid  (dh_stg_valid),
       .dh_stg_tag    (dh_stg_tag),
       .dh_stg_cw     (dh_stg_cw),
@@ -396,6 +407,8 @@ module bnf_sched #(
       .e_cws         (e_cws),
       .e_cwc         (e_cwc),
       .e_code        (e_code),
+      .e_succ        (e_succ),
+      .e_succ_rar    (e_succ_rar),
       .f_elig        (f_elig),
       .f_drain       (f_drain),
       .f_free        (f_free),
@@ -491,6 +504,8 @@ module bnf_sched #(
       .pr_prev    (pr_prev),
       .ch_only    (ch_only),
       .ch_cls_ok  (ch_cls_ok),
+      .cn_v       (cn_v),
+      .cn_e       (cn_e),
       .ex_valid   (ex_valid),
       .ex_ch      (ex_ch),
       .ex_ce      (ex_ce),
@@ -502,7 +517,9 @@ module bnf_sched #(
       .ex_pair    (ex_pair_q),
       .ex_e2      (ex_e2),
       .ex_pos     (ex_pos),
-      .ex_prev    (ex_prev)
+      .ex_prev    (ex_prev),
+      .ex_cn_v    (ex_cn_v),
+      .ex_cn_e    (ex_cn_e)
   );
 
   // ============================================================================================
@@ -753,12 +770,17 @@ module bnf_sched #(
       .e_row         (e_row),
       .f_elig        (f_elig),
       .e_aged        (e_aged),
+      .e_abort       (e_abort),
+      .e_succ        (e_succ),
+      .e_succ_rar    (e_succ_rar),
       .sp_no_pe      (sp_no_pe),
       .sp_no_age     (sp_no_age),
       .d_offline     (d_offline),
       .ch_open       (ch_open),
       .ch_only       (ch_only),
       .ch_cls_ok     (ch_cls_ok),
+      .cn_v          (cn_v),
+      .cn_e          (cn_e),
       .ex_issue      (ex_issue),
       .ex_load       (ex_load),
       .ex_pair       (ex_pair),
@@ -766,7 +788,11 @@ module bnf_sched #(
       .ex_die        (ex_die),
       .ex_cls        (ex_cls),
       .ex_entry      (ex_entry),
-      .sd_op_cache   (sd_op_cache)
+      .ex_cn_v       (ex_cn_v),
+      .ex_cn_e       (ex_cn_e),
+      .sd_op_cache   (sd_op_cache),
+      .sd_op_nrow    (sd_op_nrow),
+      .sd_op_nrow_vld(sd_op_nrow_vld)
   );
 
   // Fields that the scheduler does not need (a done names its entry by its die).

@@ -3,14 +3,17 @@
 //
 // Function: registers per die the chainable read heads of its two read queues (tag entry, read,
 //   no no-cache flag, eligible), their planes and successors (the entry behind the head in its
-//   queue, or the other read queue's head: eligible, chainable, same plane), and whether a write
-//   or erase head is due by aging; keeps per die the chain state (open, plane); restricts the
-//   candidates of a die with an open chain to its chainable read heads on the chain's plane
-//   (ch_only, ch_cls_ok); at each issue sets the read's cache field (FIRST, NEXT, LAST or NONE)
-//   and the new chain state; holds the cache field of each channel's operation register.
+//   queue, or the other read queue's head: chainable, not aborted, same plane, eligible or
+//   waiting only for the head over a read-after-read link), and whether a write or erase head
+//   is due by aging; keeps per die the chain state (open, plane); restricts the candidates of a
+//   die with an open chain to its chainable read heads on the chain's plane (ch_only,
+//   ch_cls_ok); at each issue sets the read's cache field (FIRST, NEXT, LAST or NONE) from the
+//   successor that came with the decision (ex_cn_*) and the new chain state; holds the cache
+//   field and the successor row of each channel's operation register.
 // Latency: the per-die registers lag the queue state by one cycle (a pop is followed by the
-//   pick stages' channel hold, so a decision never sees them stale); the cache field loads with
-//   the operation register.
+//   pick stages' channel hold, so a decision never sees them stale); the successors reach the
+//   decision through the pick stages with the die's candidate; the cache field and the
+//   successor row load with the operation register.
 // Handshakes: none.
 `include "bnf_assert.vh"
 
@@ -39,6 +42,9 @@ module bnf_sched_chain #(
     input  wire [                        (NUM_TAGS+NRR)*20-1:0] e_row,
     input  wire [                             NUM_TAGS+NRR-1:0] f_elig,
     input  wire [                             NUM_TAGS+NRR-1:0] e_aged,
+    input  wire [                             NUM_TAGS+NRR-1:0] e_abort,
+    input  wire [      (NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_succ,
+    input  wire [                             NUM_TAGS+NRR-1:0] e_succ_rar,
     // die state
     input  wire [                       NUM_CH*DIES_PER_CH-1:0] sp_no_pe,
     input  wire [                       NUM_CH*DIES_PER_CH-1:0] sp_no_age,
@@ -47,6 +53,9 @@ module bnf_sched_chain #(
     output wire [                       NUM_CH*DIES_PER_CH-1:0] ch_open,
     output wire [                       NUM_CH*DIES_PER_CH-1:0] ch_only,
     output wire [                     NUM_CH*DIES_PER_CH*4-1:0] ch_cls_ok,
+    // successor of each die's read-queue heads (r = 0 host, 1 background), to the pick stages
+    output wire [                     NUM_CH*DIES_PER_CH*2-1:0] cn_v,
+    output wire [NUM_CH*DIES_PER_CH*2*$clog2(NUM_TAGS+NRR)-1:0] cn_e,
     // the decision: an issue (ex_issue) or any operation register load (ex_load)
     input  wire                                                 ex_issue,
     input  wire                                                 ex_load,
@@ -55,8 +64,13 @@ module bnf_sched_chain #(
     input  wire [               $clog2(NUM_CH*DIES_PER_CH)-1:0] ex_die,
     input  wire [                                          1:0] ex_cls,
     input  wire [                     $clog2(NUM_TAGS+NRR)-1:0] ex_entry,
-    // cache field of the operation registers
-    output reg  [                                 NUM_CH*2-1:0] sd_op_cache
+    // the successor found with the decided candidate
+    input  wire                                                 ex_cn_v,
+    input  wire [                     $clog2(NUM_TAGS+NRR)-1:0] ex_cn_e,
+    // cache field and successor row of the operation registers
+    output reg  [                                 NUM_CH*2-1:0] sd_op_cache,
+    output reg  [                                NUM_CH*20-1:0] sd_op_nrow,
+    output reg  [                                   NUM_CH-1:0] sd_op_nrow_vld
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -85,7 +99,11 @@ module bnf_sched_chain #(
     if (acc_cmd) nc_q[qm_cmd_tag] <= qm_cmd_nocache;
   end
 
+  // An aborted head still counts as a chain head (it leaves first, as a drain, and the channel
+  // hold covers the cycles until the one behind it is registered); an aborted entry is no
+  // successor.
   wire [NE-1:0] e_chn;
+  wire [NE-1:0] e_chs;  // chainable successor: not aborted
   genvar ge;
   generate
     for (ge = 0; ge < NE; ge = ge + 1) begin : g_chn
@@ -96,16 +114,18 @@ module bnf_sched_chain #(
       end
     end
   endgenerate
+  assign e_chs = e_chn & ~e_abort;
 
   // ============================================================================================
   // Per die: read heads, successors, aged write or erase, chain state
   // ============================================================================================
-  reg [  NDIE-1:0] open_q;
-  reg [  NDIE-1:0] plane_q;
+  reg [NDIE-1:0] open_q;
+  reg [NDIE-1:0] plane_q;
   reg [NDIE*2-1:0] hc_q;  // [2d + r]: read queue r's head is an eligible chainable read
   reg [NDIE*2-1:0] hp_q;  // its plane
   reg [NDIE*2-1:0] succ_q;  // it has a successor
-  reg [  NDIE-1:0] due_q;  // a write or erase head is eligible and aged
+  reg [NDIE*2*EW-1:0] succ_e_q;  // the successor's entry
+  reg [NDIE-1:0] due_q;  // a write or erase head is eligible and aged
 
   genvar gd;
   generate
@@ -116,12 +136,26 @@ module bnf_sched_chain #(
       wire [EW-1:0] eh = q_head[(gd*4+QER)*EW+:EW];
       wire [EW-1:0] h1 = w1_e[(gd*4+QHRD)*EW+:EW];
       wire [EW-1:0] b1 = w1_e[(gd*4+QBRD)*EW+:EW];
-      wire hc = q_ne[gd*4+QHRD] && e_chn[hh] && f_elig[hh];
-      wire bc = q_ne[gd*4+QBRD] && e_chn[bh] && f_elig[bh];
+      wire hne = q_ne[gd*4+QHRD];
+      wire bne = q_ne[gd*4+QBRD];
+      wire hc = hne && e_chn[hh] && f_elig[hh];
+      wire bc = bne && e_chn[bh] && f_elig[bh];
       wire hp = e_row[hh*20+8];
       wire bp = e_row[bh*20+8];
-      wire h1c = w1_v[gd*4+QHRD] && e_chn[h1] && f_elig[h1] && (e_row[h1*20+8] == hp);
-      wire b1c = w1_v[gd*4+QBRD] && e_chn[b1] && f_elig[b1] && (e_row[b1*20+8] == bp);
+      // Read-after-read links of the two heads (their successors wait only for them)
+      wire [EW-1:0] hs = e_succ[hh*EW+:EW];
+      wire [EW-1:0] bs = e_succ[bh*EW+:EW];
+      wire hrar = hne && e_succ_rar[hh];
+      wire brar = bne && e_succ_rar[bh];
+      // Successors of the host-read head: the entry behind it, else the background-read head
+      wire h1s = w1_v[gd*4+QHRD] && e_chs[h1] && (e_row[h1*20+8] == hp) &&
+          (f_elig[h1] || (hrar && hs == h1));
+      wire hbs = hne && bne && e_chs[bh] && (bp == hp) && (f_elig[bh] || (hrar && hs == bh));
+      // Successors of the background-read head: the host-read head (C4 takes it first), else
+      // the entry behind it
+      wire bhs = hne && bne && e_chs[hh] && (hp == bp) && (f_elig[hh] || (brar && bs == hh));
+      wire b1s = w1_v[gd*4+QBRD] && e_chs[b1] && (e_row[b1*20+8] == bp) &&
+          (f_elig[b1] || (brar && bs == b1));
       wire due = !sp_no_age[gd] &&
           ((q_ne[gd*4+QWR] && f_elig[wh] && e_aged[wh]) ||
            (q_ne[gd*4+QER] && f_elig[eh] && e_aged[eh]));
@@ -133,13 +167,15 @@ module bnf_sched_chain #(
           due_q[gd]       <= 1'b0;
         end else begin
           hc_q[gd*2+:2]   <= {bc, hc};
-          succ_q[gd*2+:2] <= {b1c || (hc && (hp == bp)), h1c || (bc && (hp == bp))};
+          succ_q[gd*2+:2] <= {bhs || b1s, h1s || hbs};
           due_q[gd]       <= due;
         end
       end
 
       always @(posedge clk) begin
         hp_q[gd*2+:2] <= {bp, hp};
+        succ_e_q[(gd*2)*EW+:EW] <= h1s ? h1 : bh;
+        succ_e_q[(gd*2+1)*EW+:EW] <= bhs ? hh : b1;
       end
 
       // An open chain takes only its chainable read heads on its plane; none left (an aborted
@@ -152,14 +188,16 @@ module bnf_sched_chain #(
   endgenerate
 
   assign ch_open = open_q;
+  assign cn_v    = succ_q;
+  assign cn_e    = succ_e_q;
 
   // ============================================================================================
   // The decision: cache field and chain state of the issued read
   // ============================================================================================
   wire ex_rd = e_chn[ex_entry] && !ex_pair && (ex_cls == CLS_HRD || ex_cls == CLS_BRD);
   wire ex_plane = e_row[ex_entry*20+8];
-  wire ex_r = ex_cls[0];  // read queue: 0 host, 1 background
-  wire ex_cont = succ_q[ex_die*2+ex_r] && !due_q[ex_die];
+  // The successor came with the candidate through the pick stages (consistent with ex_entry).
+  wire ex_cont = ex_cn_v && !due_q[ex_die];
   wire ex_open = open_q[ex_die];
   wire ex_onp = ex_plane == plane_q[ex_die];
   reg [1:0] ex_cache;
@@ -199,11 +237,22 @@ module bnf_sched_chain #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sd_op_cache <= {NUM_CH{CACHE_NONE}};
+      sd_op_cache    <= {NUM_CH{CACHE_NONE}};
+      sd_op_nrow_vld <= {NUM_CH{1'b0}};
     end else begin
       for (c = 0; c < NUM_CH; c = c + 1) begin
-        if (ex_load && ex_ch == c[CHW-1:0]) sd_op_cache[c*2+:2] <= ex_issue ? ex_cache : CACHE_NONE;
+        if (ex_load && ex_ch == c[CHW-1:0]) begin
+          sd_op_cache[c*2+:2] <= ex_issue ? ex_cache : CACHE_NONE;
+          sd_op_nrow_vld[c]   <= ex_issue && (ex_cache == CACHE_FIRST || ex_cache == CACHE_NEXT);
+        end
       end
+    end
+  end
+
+  // Successor row: a hint for the sequencer's read-ahead (the Die scheduler page, C8)
+  always @(posedge clk) begin
+    for (c = 0; c < NUM_CH; c = c + 1) begin
+      if (ex_load && ex_ch == c[CHW-1:0]) sd_op_nrow[c*20+:20] <= e_row[ex_cn_e*20+:20];
     end
   end
 

@@ -1,11 +1,12 @@
 // bnf_sched_ent: the die scheduler's entries (the Die scheduler page, "Entries", rules 2-4, 8).
 //
 // Function: holds the NE = NUM_TAGS + NRR entries in flops: state bits (valid, predecessor
-//   wait, latest for its block, successor link, aborted, aged), the payload written at insertion,
-//   the per-tag fields (feature address and data, staged slots and count, staging error, ring)
-//   and the per-re-read fields (tag, context, offset set, soft flag, free list). Applies the
-//   insertion update, the releases (a done and a leaving head, with the successor release), the
-//   staging reports and the abort marks, and derives each entry's eligibility flags.
+//   wait, latest for its block, successor link and whether it is read after read, issued,
+//   aborted, aged), the payload written at insertion, the per-tag fields (feature address and
+//   data, staged slots and count, staging error, ring) and the per-re-read fields (tag, context,
+//   offset set, soft flag, free list). Applies the insertion update, the releases (a done and a
+//   leaving head, with the successor release; an issue, with the release over a read-after-read
+//   link), the staging reports and the abort marks, and derives each entry's eligibility flags.
 // Latency: every update lands at the end of its cycle; e_aged is registered (one cycle behind the
 //   time base); the flags are combinational from the registers.
 // Handshakes: none (dh_stg and qm_abort are always accepted by the scheduler).
@@ -18,83 +19,90 @@ module bnf_sched_ent #(
     parameter integer BUF_SLOTS = 128
 ) (
     // clock and reset
-    input  wire                                    clk,
-    input  wire                                    rst_n,
+    input  wire                                           clk,
+    input  wire                                           rst_n,
     // configuration
-    input  wire [                            15:0] cfg_age_limit,
+    input  wire [                                   15:0] cfg_age_limit,
     // accepted inputs and the insertion update stage (bnf_sched_ins)
-    input  wire                                    qm_cmd_valid,
-    input  wire [            $clog2(NUM_TAGS)-1:0] qm_cmd_tag,
-    input  wire [                             1:0] qm_cmd_ring,
-    input  wire [                             7:0] qm_cmd_faddr,
-    input  wire [                            31:0] qm_cmd_fdata,
-    input  wire                                    acc_cmd,
-    input  wire                                    acc_rr,
-    input  wire [                 $clog2(NRR)-1:0] rr_pick_i,
-    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] rr_pick_e,
-    input  wire [            $clog2(NUM_TAGS)-1:0] rc_rd_tag,
-    input  wire [           $clog2(BUF_SLOTS)-1:0] rc_rd_ctx,
-    input  wire [                             3:0] rc_rd_oset,
-    input  wire                                    rc_rd_soft,
-    input  wire                                    ins_v_q,
-    input  wire                                    ins_upd_q,
-    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] ins_e_q,
-    input  wire                                    ins_rr_q,
-    input  wire [                $clog2(NDIE)-1:0] ins_die_q,
-    input  wire [                             3:0] ins_kind_q,
-    input  wire [                            19:0] ins_row_q,
-    input  wire [                             2:0] ins_cws_q,
-    input  wire [                             3:0] ins_cwc_q,
-    input  wire [                             1:0] ins_code_q,
-    input  wire                                    ins_blk_q,
-    input  wire [                NUM_TAGS+NRR-1:0] ins_match_q,
+    input  wire                                           qm_cmd_valid,
+    input  wire [                   $clog2(NUM_TAGS)-1:0] qm_cmd_tag,
+    input  wire [                                    1:0] qm_cmd_ring,
+    input  wire [                                    7:0] qm_cmd_faddr,
+    input  wire [                                   31:0] qm_cmd_fdata,
+    input  wire                                           acc_cmd,
+    input  wire                                           acc_rr,
+    input  wire [                        $clog2(NRR)-1:0] rr_pick_i,
+    input  wire [               $clog2(NUM_TAGS+NRR)-1:0] rr_pick_e,
+    input  wire [                   $clog2(NUM_TAGS)-1:0] rc_rd_tag,
+    input  wire [                  $clog2(BUF_SLOTS)-1:0] rc_rd_ctx,
+    input  wire [                                    3:0] rc_rd_oset,
+    input  wire                                           rc_rd_soft,
+    input  wire                                           ins_v_q,
+    input  wire                                           ins_upd_q,
+    input  wire [               $clog2(NUM_TAGS+NRR)-1:0] ins_e_q,
+    input  wire                                           ins_rr_q,
+    input  wire [                       $clog2(NDIE)-1:0] ins_die_q,
+    input  wire [                                    3:0] ins_kind_q,
+    input  wire [                                   19:0] ins_row_q,
+    input  wire [                                    2:0] ins_cws_q,
+    input  wire [                                    3:0] ins_cwc_q,
+    input  wire [                                    1:0] ins_code_q,
+    input  wire                                           ins_blk_q,
+    input  wire [                       NUM_TAGS+NRR-1:0] ins_match_q,
     // releases: the accepted done's entry, the leaving head
-    input  wire                                    dn_rel,
-    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
-    input  wire                                    ex_leave,
-    input  wire [        $clog2(NUM_TAGS+NRR)-1:0] ex_entry,
+    input  wire                                           dn_rel,
+    input  wire [               $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
+    input  wire                                           ex_leave,
+    input  wire [               $clog2(NUM_TAGS+NRR)-1:0] ex_entry,
+    // issues: the chosen entry (ex_issue) and a pair's partner (ex_pair)
+    input  wire                                           ex_issue,
+    input  wire                                           ex_pair,
+    input  wire [               $clog2(NUM_TAGS+NRR)-1:0] ex_e2,
     // staged program codewords from the DMA
-    input  wire                                    dh_stg_valid,
-    input  wire [            $clog2(NUM_TAGS)-1:0] dh_stg_tag,
-    input  wire [                             2:0] dh_stg_cw,
-    input  wire [           $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
-    input  wire                                    dh_stg_err,
+    input  wire                                           dh_stg_valid,
+    input  wire [                   $clog2(NUM_TAGS)-1:0] dh_stg_tag,
+    input  wire [                                    2:0] dh_stg_cw,
+    input  wire [                  $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
+    input  wire                                           dh_stg_err,
     // abort broadcast
-    input  wire                                    qm_abort_valid,
-    input  wire [            $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    input  wire                                           qm_abort_valid,
+    input  wire [                   $clog2(NUM_TAGS)-1:0] qm_abort_tag,
     // entry state, entry e in [e*W +: W]
-    output wire [                NUM_TAGS+NRR-1:0] e_valid,
-    output wire [                NUM_TAGS+NRR-1:0] e_latest,
-    output wire [                NUM_TAGS+NRR-1:0] e_abort,
-    output wire [                NUM_TAGS+NRR-1:0] e_aged,
-    output wire [ (NUM_TAGS+NRR)*$clog2(NDIE)-1:0] e_die,
-    output wire [            (NUM_TAGS+NRR)*4-1:0] e_kind,
-    output wire [           (NUM_TAGS+NRR)*20-1:0] e_row,
-    output wire [           (NUM_TAGS+NRR)*12-1:0] e_block,
-    output wire [            (NUM_TAGS+NRR)*3-1:0] e_cws,
-    output wire [            (NUM_TAGS+NRR)*4-1:0] e_cwc,
-    output wire [            (NUM_TAGS+NRR)*2-1:0] e_code,
+    output wire [                       NUM_TAGS+NRR-1:0] e_valid,
+    output wire [                       NUM_TAGS+NRR-1:0] e_latest,
+    output wire [                       NUM_TAGS+NRR-1:0] e_abort,
+    output wire [                       NUM_TAGS+NRR-1:0] e_aged,
+    output wire [        (NUM_TAGS+NRR)*$clog2(NDIE)-1:0] e_die,
+    output wire [                   (NUM_TAGS+NRR)*4-1:0] e_kind,
+    output wire [                  (NUM_TAGS+NRR)*20-1:0] e_row,
+    output wire [                  (NUM_TAGS+NRR)*12-1:0] e_block,
+    output wire [                   (NUM_TAGS+NRR)*3-1:0] e_cws,
+    output wire [                   (NUM_TAGS+NRR)*4-1:0] e_cwc,
+    output wire [                   (NUM_TAGS+NRR)*2-1:0] e_code,
+    // successor links: the successor and whether a read-after-read link to it is kept
+    output wire [(NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_succ,
+    output wire [                       NUM_TAGS+NRR-1:0] e_succ_rar,
     // per-entry flags for the arbitration
-    output wire [                NUM_TAGS+NRR-1:0] f_elig,
-    output wire [                NUM_TAGS+NRR-1:0] f_drain,
-    output wire [                NUM_TAGS+NRR-1:0] f_free,
-    output wire [                NUM_TAGS+NRR-1:0] f_reset,
+    output wire [                       NUM_TAGS+NRR-1:0] f_elig,
+    output wire [                       NUM_TAGS+NRR-1:0] f_drain,
+    output wire [                       NUM_TAGS+NRR-1:0] f_free,
+    output wire [                       NUM_TAGS+NRR-1:0] f_reset,
     // tag fields, tag t in [t*W +: W]
-    output wire [                  NUM_TAGS*8-1:0] t_faddr,
-    output wire [                 NUM_TAGS*32-1:0] t_fdata,
-    output wire [NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
-    output wire [                  NUM_TAGS*8-1:0] t_stg_mask,
-    output wire [                    NUM_TAGS-1:0] t_stg_err,
-    output wire [                    NUM_TAGS-1:0] t_bg,
+    output wire [                         NUM_TAGS*8-1:0] t_faddr,
+    output wire [                        NUM_TAGS*32-1:0] t_fdata,
+    output wire [       NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
+    output wire [                         NUM_TAGS*8-1:0] t_stg_mask,
+    output wire [                           NUM_TAGS-1:0] t_stg_err,
+    output wire [                           NUM_TAGS-1:0] t_bg,
     // an abort broadcast in this cycle or one of the last three (the arbitration stages may hold
     // a decision taken before its marks)
-    output wire                                    ab_recent,
+    output wire                                           ab_recent,
     // re-read fields, re-read entry r in [r*W +: W]
-    output wire [        NRR*$clog2(NUM_TAGS)-1:0] r_tag,
-    output wire [       NRR*$clog2(BUF_SLOTS)-1:0] r_ctx,
-    output wire [                       NRR*4-1:0] r_oset,
-    output wire [                         NRR-1:0] r_soft,
-    output wire [                         NRR-1:0] r_free
+    output wire [               NRR*$clog2(NUM_TAGS)-1:0] r_tag,
+    output wire [              NRR*$clog2(BUF_SLOTS)-1:0] r_ctx,
+    output wire [                              NRR*4-1:0] r_oset,
+    output wire [                                NRR-1:0] r_soft,
+    output wire [                                NRR-1:0] r_free
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -120,6 +128,8 @@ module bnf_sched_ent #(
   reg [NE-1:0] e_predw_q;  // waits for its predecessor's array operation
   reg [NE-1:0] e_latest_q;  // youngest outstanding command to its block
   reg [NE-1:0] e_succ_v_q;  // has a successor waiting on it
+  reg [NE-1:0] e_succ_rd_q;  // that link is read after read (released at this entry's issue)
+  reg [NE-1:0] e_iss_q;  // issued: on the die (or held by the suspend controller)
   reg [NE-1:0] e_abort_q;
   reg [NE-1:0] e_aged_q;
   reg [DIE_W-1:0] e_die_q[0:NE-1];
@@ -158,15 +168,23 @@ module bnf_sched_ent #(
   wire [NE-1:0] rel_dn = dn_rel ? ({{(NE - 1) {1'b0}}, 1'b1} << dn_entry) : {NE{1'b0}};
   wire [NE-1:0] rel_lv = ex_leave ? ({{(NE - 1) {1'b0}}, 1'b1} << ex_entry) : {NE{1'b0}};
   wire [NE-1:0] rel = rel_dn | rel_lv;
-  reg [NE-1:0] succ_release;  // successors whose predecessor leaves this cycle
+  // Issued this cycle: the chosen entry and a pair's partner
+  wire [NE-1:0] iss_hd = ex_issue ? ({{(NE - 1) {1'b0}}, 1'b1} << ex_entry) : {NE{1'b0}};
+  wire [NE-1:0] iss_e2 = ex_pair ? ({{(NE - 1) {1'b0}}, 1'b1} << ex_e2) : {NE{1'b0}};
+  wire [NE-1:0] iss = iss_hd | iss_e2;
+  // A read-after-read link ends at its predecessor's issue.
+  wire [NE-1:0] rar_end = iss & e_succ_v_q & e_succ_rd_q;
+  reg [NE-1:0] succ_release;  // successors whose predecessor leaves or is issued this cycle
   reg [NE-1:0] ins_match_live;
+  reg [NE-1:0] e_rd;  // entries of kind read
   wire ins_pred_v;
   reg [EW-1:0] ins_pred_e;
 
   always @(*) begin
     succ_release = {NE{1'b0}};
     for (i = 0; i < NE; i = i + 1) begin
-      if (rel[i] && e_succ_v_q[i]) succ_release[e_succ_q[i]] = 1'b1;
+      if ((rel[i] && e_succ_v_q[i]) || rar_end[i]) succ_release[e_succ_q[i]] = 1'b1;
+      e_rd[i] = (e_kind_q[i] == OPK_READ);
     end
     ins_match_live = ins_match_q & e_valid_q & e_latest_q & ~rel;
     ins_pred_e = {EW{1'b0}};
@@ -175,6 +193,11 @@ module bnf_sched_ent #(
     end
   end
   assign ins_pred_v = |ins_match_live;
+  // Rule 2: a read behind a read is linked read after read; behind a read that is already issued
+  // (or issued in this cycle) it does not wait at all. Re-reads never match (never latest).
+  wire ins_rar = (ins_kind_q == OPK_READ) && !ins_rr_q && (|(ins_match_live & e_rd));
+  wire ins_pred_gone = ins_rar && (|(ins_match_live & (e_iss_q | iss)));
+  wire ins_link = ins_pred_v && !ins_pred_gone;
 
   // Abort: the tag's own entry (outstanding or about to be inserted) and its re-reads.
   wire [EW-1:0] abort_e = {{(EW - TAG_W) {1'b0}}, qm_abort_tag};
@@ -202,6 +225,8 @@ module bnf_sched_ent #(
       e_predw_q   <= {NE{1'b0}};
       e_latest_q  <= {NE{1'b0}};
       e_succ_v_q  <= {NE{1'b0}};
+      e_succ_rd_q <= {NE{1'b0}};
+      e_iss_q     <= {NE{1'b0}};
       e_abort_q   <= {NE{1'b0}};
       t_stg_err_q <= {NUM_TAGS{1'b0}};
       r_free_q    <= {NRR{1'b1}};
@@ -210,12 +235,17 @@ module bnf_sched_ent #(
         t_stg_mask_q[i] <= 8'd0;
       end
     end else begin
-      // Releases free the entry, end its block chain link and clear its per-tag records.
+      // Releases free the entry, end its block chain link and clear its per-tag records. An
+      // issue ends a read-after-read link: the successor has been released, and it may leave
+      // (abort) while this entry is on the die, so its entry may be reused before this done.
       for (i = 0; i < NE; i = i + 1) begin
+        if (iss[i]) e_iss_q[i] <= 1'b1;
+        if (rar_end[i]) e_succ_v_q[i] <= 1'b0;
         if (rel[i]) begin
           e_valid_q[i]  <= 1'b0;
           e_latest_q[i] <= 1'b0;
           e_succ_v_q[i] <= 1'b0;
+          e_iss_q[i]    <= 1'b0;
           e_abort_q[i]  <= 1'b0;
           if (i < NUM_TAGS) begin
             t_stg_err_q[i]  <= 1'b0;
@@ -232,12 +262,14 @@ module bnf_sched_ent #(
       // Insertion update
       if (ins_upd_q) begin
         e_valid_q[ins_e_q]  <= 1'b1;
-        e_predw_q[ins_e_q]  <= ins_pred_v;
+        e_predw_q[ins_e_q]  <= ins_link;
         e_latest_q[ins_e_q] <= ins_blk_q;
         e_succ_v_q[ins_e_q] <= 1'b0;
-        if (ins_pred_v) begin
-          e_succ_v_q[ins_pred_e] <= 1'b1;
-          e_latest_q[ins_pred_e] <= 1'b0;
+        e_iss_q[ins_e_q]    <= 1'b0;
+        if (ins_pred_v) e_latest_q[ins_pred_e] <= 1'b0;
+        if (ins_link) begin
+          e_succ_v_q[ins_pred_e]  <= 1'b1;
+          e_succ_rd_q[ins_pred_e] <= ins_rar;
         end
       end
       // Staging reports
@@ -274,7 +306,7 @@ module bnf_sched_ent #(
       e_code_q[ins_e_q] <= ins_code_q;
       e_ts_q[ins_e_q]   <= ts_now_q;
     end
-    if (ins_upd_q && ins_pred_v) begin
+    if (ins_upd_q && ins_link) begin
       e_succ_q[ins_pred_e] <= ins_e_q;
     end
     if (acc_cmd) begin
@@ -325,6 +357,7 @@ module bnf_sched_ent #(
       assign e_cws[g*3+:3]         = e_cws_q[g];
       assign e_cwc[g*4+:4]         = e_cwc_q[g];
       assign e_code[g*2+:2]        = e_code_q[g];
+      assign e_succ[g*EW+:EW]      = e_succ_q[g];
       if (g < NUM_TAGS) begin : g_tag
         assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] &&
                            (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]);
@@ -352,14 +385,15 @@ module bnf_sched_ent #(
     end
   endgenerate
 
-  assign e_valid   = e_valid_q;
-  assign e_latest  = e_latest_q;
-  assign e_abort   = e_abort_q;
-  assign e_aged    = e_aged_q;
-  assign t_stg_err = t_stg_err_q;
-  assign t_bg      = t_bg_q;
-  assign r_soft    = r_soft_q;
-  assign r_free    = r_free_q;
-  assign ab_recent = qm_abort_valid || (|ab_dly_q);
+  assign e_valid    = e_valid_q;
+  assign e_succ_rar = e_succ_v_q & e_succ_rd_q;
+  assign e_latest   = e_latest_q;
+  assign e_abort    = e_abort_q;
+  assign e_aged     = e_aged_q;
+  assign t_stg_err  = t_stg_err_q;
+  assign t_bg       = t_bg_q;
+  assign r_soft     = r_soft_q;
+  assign r_free     = r_free_q;
+  assign ab_recent  = qm_abort_valid || (|ab_dly_q);
 
 endmodule

@@ -5,7 +5,8 @@
 //   operation, else an aged write or erase, else host read, background read, write, erase;
 //   no write or erase class while the suspend controller blocks them, no aging while it says
 //   reads first; only chain reads on a die with an open cache-read chain; the queue's partner
-//   when the head pairs) and the die's "read waiting" bit for the suspend controller; stage 2
+//   when the head pairs, the chain successor when it is a read) and the die's "read waiting"
+//   bit for the suspend controller; stage 2
 //   registers one pick per channel: a die's suspend or resume request first (lowest die), else
 //   the round robin over its dies; stage 3 chooses one channel per cycle (round robin over channels) and
 //   registers the decision on ex_* (ex_aux for a suspend or resume).
@@ -56,6 +57,9 @@ module bnf_sched_pick #(
     input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] pr_prev,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] ch_only,
     input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] ch_cls_ok,
+    // chaining: the successor of each die's read-queue heads (r = 0 host, 1 background)
+    input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] cn_v,
+    input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] cn_e,
     // decision
     output reg                                                      ex_valid,
     output reg  [          ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
@@ -68,7 +72,9 @@ module bnf_sched_pick #(
     output reg                                                      ex_pair,
     output reg  [                                   $clog2(NE)-1:0] ex_e2,
     output reg  [                                              1:0] ex_pos,
-    output reg  [                                   $clog2(NE)-1:0] ex_prev
+    output reg  [                                   $clog2(NE)-1:0] ex_prev,
+    output reg                                                      ex_cn_v,
+    output reg  [                                   $clog2(NE)-1:0] ex_cn_e
 );
 
   `include "bnf_sched_defs.vh"
@@ -120,6 +126,10 @@ module bnf_sched_pick #(
   reg [NDIE*2-1:0] cand_pos_q;
   reg [NDIE*EW-1:0] cand_prev_q;
   reg [NDIE-1:0] cand_pair_d;
+  // chain successor of the candidate (a read-queue head)
+  reg [NDIE-1:0] cand_cn_v_q;
+  reg [NDIE*EW-1:0] cand_cn_e_q;
+  reg [NDIE-1:0] cand_cn_v_d;
 
   integer d;
   integer c;
@@ -140,6 +150,7 @@ module bnf_sched_pick #(
     cand_entry_d = {(NDIE * EW) {1'b0}};
     rd_wait_d    = {NDIE{1'b0}};
     cand_pair_d  = {NDIE{1'b0}};
+    cand_cn_v_d  = {NDIE{1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       // A die whose program or erase is suspended starts only reads.
       c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
@@ -178,11 +189,13 @@ module bnf_sched_pick #(
         sel_v   = c_elig[CLS_ER] && f_reset[h[CLS_ER]];
         sel_cls = CLS_ER;
       end
-      cand_v_d[d]            = sel_v;
-      cand_drain_d[d]        = sel_drain;
-      cand_cls_d[d*2+:2]     = sel_cls;
+      cand_v_d[d] = sel_v;
+      cand_drain_d[d] = sel_drain;
+      cand_cls_d[d*2+:2] = sel_cls;
       cand_entry_d[d*EW+:EW] = h[sel_cls];
-      cand_pair_d[d]         = sel_v && !sel_drain && pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
+      cand_pair_d[d] = sel_v && !sel_drain && pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
+      cand_cn_v_d[d]         = sel_v && !sel_drain && (sel_cls == CLS_HRD || sel_cls == CLS_BRD) &&
+                               cn_v[d*2+{31'd0, sel_cls[0]}];
     end
   end
 
@@ -191,10 +204,12 @@ module bnf_sched_pick #(
       cand_v_q    <= {NDIE{1'b0}};
       rd_wait_q   <= {NDIE{1'b0}};
       cand_pair_q <= {NDIE{1'b0}};
+      cand_cn_v_q <= {NDIE{1'b0}};
     end else begin
       cand_v_q    <= cand_v_d;
       rd_wait_q   <= rd_wait_d;
       cand_pair_q <= cand_pair_d;
+      cand_cn_v_q <= cand_cn_v_d;
     end
   end
 
@@ -206,6 +221,7 @@ module bnf_sched_pick #(
       cand_e2_q[d*EW+:EW]   <= pr_e2[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*EW+:EW];
       cand_pos_q[d*2+:2]    <= pr_pos[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*2+:2];
       cand_prev_q[d*EW+:EW] <= pr_prev[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*EW+:EW];
+      cand_cn_e_q[d*EW+:EW] <= cn_e[(d*2+{31'd0, cand_cls_d[d*2]})*EW+:EW];
     end
   end
 
@@ -223,6 +239,8 @@ module bnf_sched_pick #(
   reg [NUM_CH*EW-1:0] pick_e2_q;
   reg [NUM_CH*2-1:0] pick_pos_q;
   reg [NUM_CH*EW-1:0] pick_prev_q;
+  reg [NUM_CH-1:0] pick_cn_v_q;
+  reg [NUM_CH*EW-1:0] pick_cn_e_q;
 
   reg [NUM_CH-1:0] pick_v_d;
   reg [NUM_CH*CEW-1:0] pick_ce_d;
@@ -287,6 +305,8 @@ module bnf_sched_pick #(
           pick_e2_q[c*EW+:EW] <= cand_e2_q[(c*DIES_PER_CH+k)*EW+:EW];
           pick_pos_q[c*2+:2] <= cand_pos_q[(c*DIES_PER_CH+k)*2+:2];
           pick_prev_q[c*EW+:EW] <= cand_prev_q[(c*DIES_PER_CH+k)*EW+:EW];
+          pick_cn_v_q[c] <= cand_cn_v_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
+          pick_cn_e_q[c*EW+:EW] <= cand_cn_e_q[(c*DIES_PER_CH+k)*EW+:EW];
         end
       end
     end
@@ -373,6 +393,8 @@ module bnf_sched_pick #(
       ex_e2 <= pick_e2_q[win_ch*EW+:EW];
       ex_pos <= pick_pos_q[win_ch*2+:2];
       ex_prev <= pick_prev_q[win_ch*EW+:EW];
+      ex_cn_v <= pick_cn_v_q[win_ch] && !pick_drain_q[win_ch];
+      ex_cn_e <= pick_cn_e_q[win_ch*EW+:EW];
     end
   end
 

@@ -430,6 +430,8 @@ module bnf_top #(
   wire [         NUM_CH*32-1:0] sd_op_fdata;
   wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots;
   wire [          NUM_CH*2-1:0] sd_op_cache;
+  wire [         NUM_CH*20-1:0] sd_op_nrow;
+  wire [            NUM_CH-1:0] sd_op_nrow_vld;
   wire [            NUM_CH-1:0] sd_op_mp;
   wire [      NUM_CH*TAG_W-1:0] sd_op_tag2;
   wire [         NUM_CH*20-1:0] sd_op_row2;
@@ -1052,6 +1054,8 @@ module bnf_top #(
       .sd_op_fdata       (sd_op_fdata),
       .sd_op_slots       (sd_op_slots),
       .sd_op_cache       (sd_op_cache),
+      .sd_op_nrow        (sd_op_nrow),
+      .sd_op_nrow_vld    (sd_op_nrow_vld),
       .sd_op_mp          (sd_op_mp),
       .sd_op_tag2        (sd_op_tag2),
       .sd_op_row2        (sd_op_row2),
@@ -1830,6 +1834,12 @@ module bnf_top #(
   // needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The scheduler's successor row of a chained read (a read-ahead hint) is not used by the
+  // channel sequencers yet: they read ahead the next sequential row.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_nrow = &{1'b0, sd_op_nrow, sd_op_nrow_vld};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

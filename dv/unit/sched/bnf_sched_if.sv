@@ -94,6 +94,8 @@ interface bnf_sched_if #(
   logic [      NUM_CH*32-1:0] sd_op_fdata;
   logic [NUM_CH*8*SLOT_W-1:0] sd_op_slots;
   logic [       NUM_CH*2-1:0] sd_op_cache;
+  logic [      NUM_CH*20-1:0] sd_op_nrow;
+  logic [         NUM_CH-1:0] sd_op_nrow_vld;
   logic [         NUM_CH-1:0] sd_op_mp;
   logic [   NUM_CH*TAG_W-1:0] sd_op_tag2;
   logic [      NUM_CH*20-1:0] sd_op_row2;

@@ -93,6 +93,8 @@ class bnf_sched_mon;
       vif.sd_op_faddr[c*8+:8],
       vif.sd_op_fdata[c*32+:32],
       vif.sd_op_cache[c*2+:2],
+      vif.sd_op_nrow[c*20+:20],
+      vif.sd_op_nrow_vld[c],
       vif.sd_op_mp[c]
     };
   endfunction

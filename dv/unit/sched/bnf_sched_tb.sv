@@ -1,10 +1,10 @@
 // bnf_sched_tb: unit testbench top of the die scheduler bnf_sched, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_offline,
-// sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit, sched_pair. The
-// common cells inside the unit carry their bound checkers. The result is one line,
-// TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends with $fatal. A watchdog on
-// simulated time stops a hung run.
+// sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit, sched_pair,
+// sched_cache. The common cells inside the unit carry their bound checkers.
+// The result is one line, TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends
+// with $fatal. A watchdog on simulated time stops a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
 
@@ -106,6 +106,8 @@ module bnf_sched_tb;
       .sd_op_fdata      (sif.sd_op_fdata),
       .sd_op_slots      (sif.sd_op_slots),
       .sd_op_cache      (sif.sd_op_cache),
+      .sd_op_nrow       (sif.sd_op_nrow),
+      .sd_op_nrow_vld   (sif.sd_op_nrow_vld),
       .sd_op_mp         (sif.sd_op_mp),
       .sd_op_tag2       (sif.sd_op_tag2),
       .sd_op_row2       (sif.sd_op_row2),
@@ -135,6 +137,7 @@ module bnf_sched_tb;
     string tname;
     bnf_sched_test_base test;
     bnf_sched_test_pair test_pair;
+    bnf_sched_test_cache test_cache;
     bit passed;
     sif.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", tname)) tname = "sched_random";
@@ -203,12 +206,18 @@ module bnf_sched_tb;
         // pairing and chaining: a directed test with its own sequencer (no ordering model)
         test_pair = new(tname, sif);
       end
+      "sched_cache": begin
+        // chains of one block: directed, on the pairing test's sequencer
+        test_cache = new(tname, sif);
+        test_pair  = test_cache;
+      end
       default: begin
         $display("TEST FAILED: %s: unknown test", tname);
         $fatal(1, "unknown test %s", tname);
       end
     endcase
-    if (test_pair != null) test_pair.run(passed);
+    if (test_cache != null) test_cache.run(passed);
+    else if (test_pair != null) test_pair.run(passed);
     else test.run(passed);
     if (passed) begin
       $display("TEST PASSED: %s", tname);

@@ -305,6 +305,10 @@ class bnf_sched_test_base;
              dma.n_reports, model.n_stale_stg, model.n_free);
     $display("%s: %0d commands waited on a predecessor, longest chain %0d", name, model.n_pred,
              model.max_chain);
+    $display("%s: %0d reads released at a read's issue, %0d behind a read on the die", name,
+             model.n_rar_issue, model.n_rar_ins);
+    $display("%s: %0d leaves while an older command of the block was on the die", name,
+             model.n_leave_early);
     $display("%s: %0d contended picks, %0d write or erase picks over an eligible host read", name,
              model.n_contended, model.n_aged_win);
     $display("%s: %0d cycles with two or more dies of a channel ready", name, model.n_multi_ready);

@@ -37,6 +37,7 @@ class bnf_sched_test_pair;
   int op_tail[NUM_CH];
   bit presenting[NUM_CH];
   int plane2_st;  // status code of plane two in this phase's multi-plane dones
+  int op_time;  // cycles from an operation's acceptance to its done
   int n_pairs;
   int n_chained;
 
@@ -47,6 +48,7 @@ class bnf_sched_test_pair;
     cycle = 0;
     n_pairs = 0;
     n_chained = 0;
+    op_time = 20;
   endfunction
 
   static function int op_code(int kind, int tag, bit mp, int tag2, int cache);
@@ -167,7 +169,7 @@ class bnf_sched_test_pair;
         op_tag[c] = int'(vif.sd_op_tag[c*TAG_W+:TAG_W]);
         op_tag2[c] = int'(vif.sd_op_tag2[c*TAG_W+:TAG_W]);
         op_mp[c] = vif.sd_op_mp[c];
-        op_timer[c] = 20;
+        op_timer[c] = op_time;
         v = op_code(op_kind[c], op_tag[c], op_mp[c], op_tag2[c], int'(vif.sd_op_cache[c*2+:2]));
         got_ops.push_back(v);
         if (op_mp[c]) n_pairs++;

@@ -1,0 +1,180 @@
+// bnf_sched_test_cache: directed test of cache-read chains of one block and of the
+// read-after-read release (the Die scheduler page, rules 2 and 3, "Cache-read chaining" C2 to
+// C4 and C8), with cfg_mp_en and cfg_cache_en on. It uses the sequencer, the command sender and
+// the phase runner of bnf_sched_test_pair (one operation per channel, a done 20 cycles after
+// it is taken) and checks, besides the operations in order and every done status, the successor
+// row of every operation (nrow_vld, and nrow when valid). Phases on die 1, each read cw_cnt 2,
+// queued with scheduling disabled (expected from the page's rules):
+//   one block: t0 .. t3 host reads of block 20, pages 1 to 4. Each waits only for the issue of
+//     the one before (read after read), so it is its successor: t0 FIRST (nrow t1), t1 NEXT
+//     (nrow t2), t2 NEXT (nrow t3), t3 LAST.
+//   not the head's: background read b0 (block 32, no-cache flag), host reads h0 (block 30) and
+//     h1 (block 32, waits for b0). h1 is behind h0 but waits for a read of the other queue, so
+//     it is no successor of h0, and b0 cannot chain: h0, b0, h1 all CACHE_NONE.
+//   other queue: background read b0 (block 42), host reads h0 (block 40) and h1 (block 42,
+//     waits for b0). h0's successor is b0 (the other queue's head), b0's is h1 (the host head,
+//     which waits only for b0): h0 FIRST (nrow b0), b0 NEXT (nrow h1), h1 LAST.
+//   program behind: host reads t0, t1, program t2, host read t3, all of block 50: t0 FIRST
+//     (nrow t1), t1 LAST (t3 waits for the program), t2, t3.
+//   pair: host reads h0 (block 60, page 5, plane 0), h1 (block 61, page 5, plane 1), h2 (block
+//     60, page 6), background read b3 (block 61, page 6), operations of 300 cycles. h0 and h1
+//     pair; their issue releases h2 (behind h0) and b3 (behind the partner h1). b3, the head of
+//     its queue, is aborted 10 cycles after the pair is taken: it must leave with ABORTED before
+//     the pair's done; h2 goes alone.
+class bnf_sched_test_cache extends bnf_sched_test_pair;
+  int exp_nrow  [$];  // per operation: (1 << 20) | nrow when nrow_vld, else 0
+  int got_nrow  [$];
+  int done_order[$];  // tags in the order of their sd_done
+
+  function new(string name, sched_vif_t vif);
+    super.new(name, vif);
+  endfunction
+
+  static function int row_of(int blk, int page);
+    return (blk << 8) | page;
+  endfunction
+
+  // Expected operation with its successor row (-1: nrow_vld = 0)
+  function void expect_op(int kind, int tag, bit mp, int tag2, int cache, int nrow);
+    exp_ops.push_back(op_code(kind, tag, mp, tag2, cache));
+    exp_nrow.push_back((nrow >= 0) ? ((1 << 20) | nrow) : 0);
+  endfunction
+
+  // The successor row of every operation the unit hands over (the handshake that
+  // bnf_sched_test_pair's sequencer samples at the same falling edge).
+  task sample_nrow();
+    forever begin
+      @(negedge vif.clk);
+      if (vif.sd_done_valid && vif.sd_done_ready) done_order.push_back(int'(vif.sd_done_tag));
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (vif.sd_op_valid[c] && vif.sd_op_ready[c]) begin
+          got_nrow.push_back(
+              vif.sd_op_nrow_vld[c] ? ((1 << 20) | int'(vif.sd_op_nrow[c*20+:20])) : 0);
+        end
+      end
+    end
+  endtask
+
+  task phase(string ph);
+    int n_exp;
+    n_exp = exp_nrow.size();
+    run_phase(ph);
+    if (got_nrow.size() != n_exp)
+      fail($sformatf("%s: %0d successor rows, expected %0d", ph, got_nrow.size(), n_exp));
+    for (int i = 0; i < n_exp && i < got_nrow.size(); i++) begin
+      if (got_nrow[i] != exp_nrow[i]) begin
+        fail($sformatf(
+             "%s: operation %0d: nrow_vld %0d nrow %h, expected nrow_vld %0d nrow %h",
+             ph,
+             i,
+             got_nrow[i] >> 20,
+             got_nrow[i] & 20'hFFFFF,
+             exp_nrow[i] >> 20,
+             exp_nrow[i] & 20'hFFFFF
+             ));
+        break;
+      end
+    end
+    exp_nrow.delete();
+    got_nrow.delete();
+  endtask
+
+  // Abort tag t (one cycle of qm_abort) 10 cycles after the phase's first operation is taken.
+  task abort_after_first_op(int t);
+    while (got_ops.size() == 0) @(posedge vif.clk);
+    repeat (10) @(posedge vif.clk);
+    #1;
+    vif.qm_abort_valid = 1'b1;
+    vif.qm_abort_tag   = TAG_W'(t);
+    @(posedge vif.clk);
+    #1;
+    vif.qm_abort_valid = 1'b0;
+  endtask
+
+  // Tag t's sd_done came first in this phase.
+  function void check_first_done(int t, string ph);
+    if (done_order.size() == 0 || done_order[0] != t)
+      fail($sformatf(
+           "%s: tag %0d done not first (%0d dones, first tag %0d)",
+           ph,
+           t,
+           done_order.size(),
+           (done_order.size() > 0) ? done_order[0] : -1
+           ));
+  endfunction
+
+  task run(output bit passed);
+    int d;
+    idle_inputs();
+    for (int c = 0; c < NUM_CH; c++) begin
+      op_act[c] = 1'b0;
+      presenting[c] = 1'b0;
+      op_tail[c] = 0;
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      exp_st[t] = -1;
+      got_st[t] = -1;
+    end
+    vif.rst_n = 1'b0;
+    repeat (5) @(posedge vif.clk);
+    #1;
+    vif.rst_n = 1'b1;
+    fork
+      sample_nrow();
+    join_none
+    repeat (5) step();
+    d = 1;
+    plane2_st = ST_OK;
+    // one block
+    for (int t = 0; t < 4; t++) send(t, RING_HOST_RD, OPK_READ, d, 20, 1 + t, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(20, 2));
+    expect_op(OPK_READ, 1, 0, 0, CACHE_NEXT, row_of(20, 3));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_NEXT, row_of(20, 4));
+    expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
+    phase("one block");
+    // not the head's successor
+    send(0, RING_BG, OPK_READ, d, 32, 0, 2, 0, 1);
+    send(1, RING_HOST_RD, OPK_READ, d, 30, 1, 2, 0, 0);
+    send(2, RING_HOST_RD, OPK_READ, d, 32, 1, 2, 0, 0);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 2, 0, 0, CACHE_NONE, -1);
+    phase("not the head's");
+    // the other queue's head, and the host head waiting for it
+    send(0, RING_BG, OPK_READ, d, 42, 0, 2, 0, 0);
+    send(1, RING_HOST_RD, OPK_READ, d, 40, 1, 2, 0, 0);
+    send(2, RING_HOST_RD, OPK_READ, d, 42, 1, 2, 0, 0);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_FIRST, row_of(42, 0));
+    expect_op(OPK_READ, 0, 0, 0, CACHE_NEXT, row_of(42, 1));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_LAST, -1);
+    phase("other queue");
+    // a program behind two reads of its block
+    send(0, RING_HOST_RD, OPK_READ, d, 50, 1, 2, 0, 0);
+    send(1, RING_HOST_RD, OPK_READ, d, 50, 2, 2, 0, 0);
+    send(2, RING_HOST_WR, OPK_PROGRAM, d, 50, 3, 1, 0, 0);
+    send(3, RING_HOST_RD, OPK_READ, d, 50, 4, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(50, 2));
+    expect_op(OPK_READ, 1, 0, 0, CACHE_LAST, -1);
+    expect_op(OPK_PROGRAM, 2, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 3, 0, 0, CACHE_NONE, -1);
+    phase("program behind");
+    // a pair's issue releases the reads behind both of its entries
+    send(0, RING_HOST_RD, OPK_READ, d, 60, 5, 2, 0, 0);
+    send(1, RING_HOST_RD, OPK_READ, d, 61, 5, 2, 0, 0);
+    send(2, RING_HOST_RD, OPK_READ, d, 60, 6, 2, 0, 0);
+    send(3, RING_BG, OPK_READ, d, 61, 6, 2, 0, 0);
+    expect_op(OPK_READ, 0, 1, 1, CACHE_NONE, -1);
+    expect_op(OPK_READ, 2, 0, 0, CACHE_NONE, -1);
+    exp_st[3] = ST_ABORTED;
+    op_time   = 300;
+    done_order.delete();
+    fork
+      abort_after_first_op(3);
+    join_none
+    phase("pair");
+    op_time = 20;
+    check_first_done(3, "pair");
+    $display("MEASURE %s_%s pairs %0d chained_reads %0d", name, CFG_NAME, n_pairs, n_chained);
+    passed = (fail_reason == "");
+  endtask
+endclass
