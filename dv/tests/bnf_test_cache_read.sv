@@ -14,9 +14,8 @@
 // - broken by an abort: two reads of a queued chain aborted while the chain runs; they
 //   complete with ABORTED, the others with their data;
 // - sequential, last: pages p .. p + 5 of one block: 31h (first), 31h (next) and 3Fh. Reads of
-//   one block are ordered by the scheduler's same-block rule (each waits for its predecessor's
-//   array operation), while a chain needs an eligible successor: this case fails while the two
-//   rules of the Die scheduler page stand as they are.
+//   one block keep their order by the same-block rule, but a read behind a read waits only for
+//   that read's issue (rule 3), so it is the chain successor of the read before it (C2).
 // Every read's data is checked by the scoreboard; the PHY checker checks the cache-read
 // command sequences and that each read's slots were reserved before the die's data reached
 // them. At the end the buffer pool is full again.
