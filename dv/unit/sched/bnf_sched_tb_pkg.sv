@@ -48,5 +48,7 @@ package bnf_sched_tb_pkg;
   `include "bnf_sched_test_susp_cross.sv"
   `include "bnf_sched_test_susp_limit.sv"
   `include "bnf_sched_test_pair.sv"
+  `include "bnf_sched_test_cache.sv"
+  `include "bnf_sched_test_pair_abort.sv"
 
 endpackage
