@@ -68,6 +68,7 @@ endef
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/model/model.mk
 -include dv/tests/top.mk
+-include dv/coverage/cov.mk
 -include dv/formal/formal.mk
 -include syn/synth.mk
 
