@@ -8,6 +8,7 @@
 `include "bnf_test_suspend_bound.sv"
 `include "bnf_test_suspend_soft.sv"
 `include "bnf_test_die_susp_regs.sv"
+`include "bnf_test_suspend_mix.sv"
 
 // The suspend test named name, or null.
 function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env env);
@@ -34,6 +35,10 @@ function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env en
     end
     "die_susp_regs": begin
       bnf_test_die_susp_regs t = new(env);
+      return t;
+    end
+    "suspend_mix": begin
+      bnf_test_suspend_mix t = new(env);
       return t;
     end
     default: return null;

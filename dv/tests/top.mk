@@ -20,6 +20,7 @@ TOP_LIST  += die_susp_regs:40 ctab_reject:41
 # multi-plane operations, cache-read chains, program throughput
 TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_read:44 \
              cache_read_timeout:45 program_throughput:46
+TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
 
 TOP_RTL_F      ?= rtl/bnf.f
