@@ -143,6 +143,21 @@ Cover points
   predecessor, queued at a busy die, during data-out, during program staging, with a retry
   re-read queued, already completed) and whether it was found (``abort``).
 
+The suspend, multi-plane and cache-read groups (``cg_susp``, ``cg_mp``, ``cg_cache``,
+``cg_cache_brk``, ``cg_cache_to``) are described with their tests below.
+
+Read-out: every top-level run writes its coverage database to
+``$(BUILD)/tb/<cfg>/cov/<test>.dat``; ``make cov-top-<cfg>`` merges those of one configuration
+(``verilator_coverage -write``) and ``make cov-report-top-<cfg>`` merges them and prints, per
+covergroup of ``bnf_cov``, every coverpoint bin and every cross bin with its hit count, then
+the bins not hit, and a total (``dv/coverage/cov_report.py``, Python 3 without other
+packages). It reads the database's own records (the ``covergroup`` points with their group,
+coverpoint or cross and bin names), not the class, and fails on a line it cannot parse and on
+a covergroup of ``bnf_cov`` that has no point in the database: a group that was never
+constructed has none, and is a hole, not a skip. A run that fails ends before it writes its
+database, so its bins count for nothing. Not part of ``make test``; it reports what the runs
+in the build folder hit and sets no target.
+
 Top-level tests
 ---------------
 
@@ -443,6 +458,28 @@ read channel in ``bnf_test_suspend_base``) and from the completion entry's write
        a PERF_CTRL clear zeroes every DIE_SUSP, a held suspend after it counts from zero;
        suspends that cross the operation's end (``susp_cross_at`` 60 and 250 PHY cycles) count
        in ``[31:16]``; every DIE_STATE 0 at the end; the programmed pages read back correct
+   * - ``suspend_mix`` (35)
+     - the ``cg_susp`` cases the tests above leave to one kind of operation; two dies on
+       different channels, pairing and chaining off. (1) SUSP_LIMIT at two reads, a long erase
+       and four reads of its die: one suspend, exactly two array reads while suspended, one
+       resume, the other two array reads after the erase's end (rules S4, S9), one end and a
+       successful completion. (2) SUSP_LIMIT at 255 reads and 40 units of time (2,560 core
+       cycles, less than one read served while suspended), a long program and four reads, then
+       a long erase and four reads: one suspend, exactly one array read while suspended, one
+       resume no earlier than 39 units after the suspend command, the other three array reads
+       after the operation's end. (3) A
+       long erase of a block holding a page, and a read of its die that sticks busy while the
+       erase is suspended: one die reset (while suspended), no resume command, the erase
+       completes once with TIMEOUT (page "Channel sequencer", "Suspend and resume", reset while
+       suspended), the read is retried and correct; the die stays online: the block is erased
+       again with success and another page reads correct. (4) A long program and a
+       one-codeword read of its die that needs the whole retry ladder and soft decoding (cell
+       noise chosen with the reference model's ladder), SUSP_LIMIT at its maximum: every array
+       read of the page (one, a re-read per retry step at its offset, three soft reads) and at
+       least one read-offset set-features per step while suspended, one resume, the program's
+       one end after it; the programmed pages read back correct. The reference model takes a
+       TIMEOUT erase for one whose retries are exhausted and marks its die offline; the test
+       clears that mark after the erase's prediction, as the page says the die stays online
 
 Scheduler unit testbench (``make test-sched_susp``, both configurations): the ordering model
 (``dv/model/bnf_sched_model.sv``) checks the suspend rules on top of the page's others: an
@@ -491,13 +528,27 @@ its pairing and chaining were turned off, run again by ``make test-top-suspend_r
      - passes (288 DIE_SUSP and 224 DIE_STATE reads checked; 13 held and 4 crossed suspends;
        119 completions)
      - passes (36 DIE_SUSP and 28 DIE_STATE reads; 9 held, 4 crossed; 47 completions)
+   * - ``suspend_mix``
+     - passes without the erase of phase (2) (35 completions, 37 sectors and 19 pages
+       checked; 738,596 core cycles); with it: not yet run
+     - passes (40 completions, 45 sectors and 19 pages checked; 1,477,494 core cycles)
 
 Scheduler unit tests (``make test-sched_susp``): ``sched_susp`` (seeds 1 and 2),
 ``sched_susp_cross`` and ``sched_susp_limit`` pass in both configurations (boot-2ch seed 2 of
 ``sched_susp``: 62 suspends, 59 held, 3 crossed, 108 reads while suspended, at most 8 in one
 suspend; ``sched_susp_cross``: 26 of 53 suspends crossed; ``sched_susp_limit``: 12 resumes at
-the read limit of two, 43 in the time-limit phase). Cover points of ``cg_susp`` are sampled by
-the runs above but have not been read from the coverage database.
+the read limit of two, 43 in the time-limit phase).
+
+Cover points of ``cg_susp`` (``make cov-report-top-<cfg>``; the databases of single runs in one
+build folder, not of the whole suite): at boot-2ch, the databases of ``suspend_latency``,
+``suspend_read``, ``suspend_cross``, ``suspend_bound``, ``suspend_soft``, ``die_susp_regs`` and
+``suspend_mix`` (with ``cache_read_timeout`` and ``cache_read_timeout_array``) merged: every
+one of the 26 bins hit (16 crosses). ``suspend_mix`` alone hits the crosses the others miss at
+boot-2ch: erase by read count (1), erase by time (1), erase with a die reset (1), program by
+time (1), program re-read (6) and program soft read (6); at enterprise-8ch its version without
+the erase of phase (2) hit the same but erase by time. ``cache_read_timeout_array`` alone hits
+every bin of ``cg_cache_to`` at both configurations (cache register empty 1, array reading 1).
+``cg_cache_brk`` stays at zero in these runs (it is sampled by ``cache_read``, not run here).
 
 Scheduler unit test ``sched_pair`` (in ``make test-sched``, both configurations): multi-plane
 pairing and cache-read chaining with ``cfg_mp_en`` and ``cfg_cache_en`` on. The ordering model
@@ -578,6 +629,19 @@ queue window. The environment parts they use:
        another die, the last read's 3Fh): one die reset with the chain open, the stuck read
        read again from its start (00h-30h), each read completed once with its data, and the
        pool's free count back at its start
+   * - ``cache_read_timeout_array`` (47)
+     - the ``cg_cache_to`` states the test above does not reach: TO_READ_PROG read limit 4; per
+       case a blocker read on plane 1 and a chain of three reads of plane 0 (pages in different
+       blocks). (1) The die model's page-to-cache copy time is made longer than the time-out
+       at the first read's 31h: the time-out comes with the chain open and the cache register
+       empty. (2) The array read-ahead that the first read's 31h starts is made longer than the
+       time-out: the second read's 00h-address-31h waits for it and times out with the first
+       page in the cache register and the array still reading. Each: one die reset, with the
+       chain open; the stuck read read again from its start (00h-30h) after the reset, and
+       before it no 00h-30h of its row in case 2 (random form) and one in case 1; the reads
+       before it not read again; each read completed once with its data; the pool's free count
+       back at its start; the time from the stuck command to the reset printed (the window is
+       checked by ``busy_timeout_window``)
    * - ``program_throughput`` (46)
      - sequential multi-plane programs: full pages of eight codewords per plane (four at
        boot-2ch), die-model program time 50,000 PHY cycles (ten times tR = 5,000), pages in
@@ -625,6 +689,10 @@ multi-plane and cache-read commands of 19 December 2026):
      - passes (as at boot-2ch)
      - passes (both stuck cache commands: one die reset with the chain open each, the stuck read
        read again from its start, pool free count back at its start)
+   * - ``cache_read_timeout_array``
+     - passes (16 completions; die reset 3,713 core cycles after the stuck 31h, 3,533 after the
+       stuck 00h-address-31h)
+     - passes (16 completions; 3,265 and 4,006 core cycles)
    * - ``program_throughput``
      - fails: ``MEASURE prog_phy_data_busy_pct 33.9 target >= 90``, average 34.0, no program
        paired (``prog_multiplane_pct 0.0``); 256 pages checked. With 64 tags over 32 dies a die
@@ -634,3 +702,46 @@ multi-plane and cache-read commands of 19 December 2026):
    * - ``read_throughput``
      - fails: ``MEASURE phy_data_busy_pct 69.7 target >= 90``, average 76.0
      - not run
+
+Time-out window
+---------------
+
+``busy_timeout_window`` (48), a directed test of page "Channel sequencer", "Busy wait, polling
+and time-outs" ("the time-out fires between ``limit * 1024`` and ``(limit + 1) * 1024`` core
+cycles after the busy wait started"): on one die, the die model's stuck-busy fault on a read
+at the read limits 2 and 5 (TO_READ_PROG), an erase at the erase limit 3 and a program at the
+program limit 4 (TO_ERASE_OTHER, TO_READ_PROG); the time from the confirm command (30h, D0h,
+10h) to the die reset (FFh) must lie between ``limit * 1024`` core cycles (the busy wait
+starts after the confirm) and ``(limit + 1) * 1024`` plus 400 cycles (tWB, the SYNC's return,
+the reset's way to the bus); it prints one ``MEASURE busy_timeout_window`` line per case and
+lists every case outside at the end. The read and the erase are retried and complete OK, the
+program completes with TIMEOUT and holds no data. Run on its fixed seed at both
+configurations, it fails: every time-out comes up to one limit unit early, between
+``(limit - 1) * 1024`` and ``limit * 1024`` core cycles after the confirm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - enterprise-8ch (core cycles)
+     - boot-2ch (core cycles)
+   * - read, limit 2 (2,048 to 3,472)
+     - 1,717 (fails)
+     - 1,430 (fails)
+   * - read, limit 5 (5,120 to 6,544)
+     - 4,335 (fails)
+     - 5,162
+   * - erase, limit 3 (3,072 to 4,496)
+     - 2,300 (fails)
+     - 3,125
+   * - program, limit 4 (4,096 to 5,520)
+     - 3,147 (fails)
+     - 3,438 (fails)
+
+The busy timer starts at zero when the busy wait starts and counts the ticks of the free-running
+1,024-cycle prescaler, the first of which can come in the next cycle, and times out once it
+has reached the limit: so at ``limit`` ticks, ``(limit - 1) * 1024`` cycles at the least. The
+same shows in ``cache_read_timeout_array`` (read limit 4: the die reset 3,713 and 3,533 core
+cycles after the stuck cache command at enterprise-8ch, 3,265 and 4,006 at boot-2ch). By the
+same count a limit of 1 lets a busy wait time out within a few cycles (inferred, not run). The
+test stays in the suite, failing, until the design or the page changes.

@@ -11,9 +11,10 @@
 //     two array reads while suspended, one resume, the other two array reads after the erase's
 //     end, the erase ends once and completes with success.
 // (2) SUSP_LIMIT at 255 reads and a time limit shorter than one read served while suspended, a
-//     long program on die B and four reads of B: one suspend, exactly one array read while
-//     suspended, one resume no earlier than the time limit after the suspend, the other three
-//     array reads after the program's end, the program completes with success.
+//     long program on die B and four reads of B, then a long erase on die A and four reads of
+//     A: one suspend, exactly one array read while suspended, one resume no earlier than the
+//     time limit after the suspend, the other three array reads after the operation's end,
+//     which completes with success.
 // (3) A long erase on die A of a block that holds a page, a read of A that sticks busy while
 //     the erase is suspended: its time-out's die reset loses the erase, which completes once
 //     with TIMEOUT and no resume command; the read is retried and correct, the die stays
@@ -121,8 +122,8 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
     set_susp_limit(8, 1024);
   endtask
 
-  // (2) resume at the time limit during a program
-  task phase_time(int die);
+  // (2) resume at the time limit during a program or an erase
+  task phase_time(int die, bit is_erase);
     localparam int TimeUnits = 40;  // 2,560 core cycles
     bnf_desc l[$];
     bnf_desc pe;
@@ -132,24 +133,27 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
     realtime t_res;
     int reads0;
     int after;
+    string what;
+    what = is_erase ? "phase 2 (erase, time limit)" : "phase 2 (program, time limit)";
     set_susp_limit(255, TimeUnits);
     env.wait_cycles(500);
     t0 = $realtime;
     reads0 = env.dies[die].n_susp_reads;
-    start_pe(1'b0, die, env.make_row(20, 0), pe, ok);
+    start_pe(is_erase, die, is_erase ? env.make_row(31, 0) : env.make_row(20, 0), pe, ok);
     if (!ok) return;
     env.wait_cycles(500);
     for (int k = 0; k < 4; k++)
       l.push_back(env.new_read(RING_HOST_RD, die, env.make_row(10 + k, 1), 2 * k, 2));
     foreach (l[i]) env.submit(l[i]);
     l.push_back(pe);
-    wait_list(l, "phase 2");
+    wait_list(l, what);
     if (failed()) return;
-    check_one_suspend("phase 2 (program, time limit)", die, t0, reads0, 1, 1, 1);
+    check_one_suspend(what, die, t0, reads0, 1, 1, 1);
     after = reads_after_end(die, t0);
     if (after != 3)
       fail($sformatf(
-           "phase 2: %0d array reads of die %0d after the program's end, expected 3 (%s)",
+           "%s: %0d array reads of die %0d after the operation's end, expected 3 (%s)",
+           what,
            after,
            die,
            die_story(
@@ -164,7 +168,8 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
       if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
     if (t_res - t_susp < (TimeUnits - 1) * 64 * CLK_PERIOD_NS)
       fail($sformatf(
-           "phase 2: resume %0.0f ns after the suspend, before the time limit of %0.0f ns",
+           "%s: resume %0.0f ns after the suspend, before the time limit of %0.0f ns",
+           what,
            t_res - t_susp,
            TimeUnits * 64 * CLK_PERIOD_NS
            ));
@@ -366,7 +371,9 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
     env.set_array_times(500, 12_000, 15_000);
     phase_count(da);
     if (failed()) return;
-    phase_time(db);
+    phase_time(db, 1'b0);
+    if (failed()) return;
+    phase_time(da, 1'b1);
     if (failed()) return;
     phase_reset(da);
     if (failed()) return;
