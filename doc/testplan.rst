@@ -529,8 +529,7 @@ its pairing and chaining were turned off, run again by ``make test-top-suspend_r
        119 completions)
      - passes (36 DIE_SUSP and 28 DIE_STATE reads; 9 held, 4 crossed; 47 completions)
    * - ``suspend_mix`` (``make test-top-suspend_mix-<cfg>``, not in that CI run)
-     - passes without the erase of phase (2) (35 completions, 37 sectors and 19 pages
-       checked; 738,596 core cycles); with it: not yet run
+     - passes (40 completions, 45 sectors and 19 pages checked; 807,202 core cycles)
      - passes (40 completions, 45 sectors and 19 pages checked; 1,477,494 core cycles)
 
 Scheduler unit tests (``make test-sched_susp``): ``sched_susp`` (seeds 1 and 2),
@@ -545,8 +544,8 @@ build folder, not of the whole suite): at boot-2ch, the databases of ``suspend_l
 ``suspend_mix`` (with ``cache_read_timeout`` and ``cache_read_timeout_array``) merged: every
 one of the 26 bins hit (16 crosses; erase by time only by ``suspend_mix``). ``suspend_mix``
 alone, at boot-2ch: erase by read count (1), erase by time (1), erase with a die reset (1),
-program by time (1), program re-read (6) and program soft read (6); at enterprise-8ch its
-version without the erase of phase (2) hit the same but erase by time. ``cache_read_timeout_array`` alone hits
+program by time (1), program re-read (6) and program soft read (6); at enterprise-8ch the
+same. The other suspend tests were not run at enterprise-8ch for this read-out. ``cache_read_timeout_array`` alone hits
 every bin of ``cg_cache_to`` at both configurations (cache register empty 1, array reading 1).
 ``cg_cache_brk`` stays at zero in these runs (it is sampled by ``cache_read``, not run here).
 
