@@ -378,10 +378,11 @@ After a busy-making segment's SYNC comes back, the engine enters ``CX_BUSY``:
   result.
 
 The busy timer counts ticks of a shared 1,024-cycle prescaler from the entry into the busy wait
-until ready; it times out when it reaches the class limit: ``cfg_to_read`` (reads),
+until ready; it times out when the count passes the class limit: ``cfg_to_read`` (reads),
 ``cfg_to_prog``, ``cfg_to_erase``, ``cfg_to_other`` (everything else and every die reset). The
-time-out fires between ``limit * 1024`` and ``(limit + 1) * 1024`` core cycles after the busy
-wait started.
+prescaler runs free, so the first tick comes 1 to 1,024 cycles after the entry, and the time-out
+(tick ``limit + 1``) fires between ``limit * 1024`` and ``(limit + 1) * 1024`` core cycles after
+the busy wait started. A limit of 0xFFFF never times out (the timer saturates there).
 
 On a time-out the engine resets the die (``SEG_RESET``, busy wait under ``cfg_to_other``), then:
 a program completes with ``TIMEOUT`` (never programmed again); other operations retry from their

@@ -11,6 +11,7 @@
 //   reloads the guard and the poll interval at every entry into the busy wait.
 // Latency: bt_timeout, bt_rb_ready and bt_poll_due are combinational from registers.
 // Timing: a 16-bit compare against a 4:1 selected limit; a 16-bit decrement.
+// Time-out: when the tick count passes the limit (limit + 1 ticks of the free-running prescaler).
 `include "bnf_assert.vh"
 
 module bnf_chseq_ctx_busy (
@@ -105,7 +106,11 @@ module bnf_chseq_ctx_busy (
     end
   end
 
-  assign bt_timeout  = (bt_timer_q >= bt_limit);
+  // The first tick comes 1 to 1,024 cycles after the busy wait starts (the prescaler runs
+  // free), so the time-out is taken when the count passes the limit: limit + 1 ticks, between
+  // limit * 1,024 and (limit + 1) * 1,024 cycles. A limit of 0xFFFF never times out (the timer
+  // saturates there).
+  assign bt_timeout  = (bt_timer_q > bt_limit);
   assign bt_rb_ready = !cfg_poll_mode && (bt_guard_q == 2'd0) && rb_n;
   assign bt_poll_due = (bt_poll_q == 16'd0);
   assign bt_inbusy   = bt_inbusy_q;
