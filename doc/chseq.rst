@@ -562,8 +562,19 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - reservation (``cs_alloc``, ``cs_agnt``) and release (``cs_free``) ports
      - yes
    * - ``bnf_chseq_ctx``
-     - one engine: flow decisions, state, operation registers, column address, done fields
-     - yes
+     - one engine: state register, die state updates, bus, slot and done requests and their
+       fields; connects the engine's parts below
+     - yes (requests held until served, events in their states; also the flow decisions)
+   * - ``bnf_chseq_ctx_op``
+     - an engine's operation registers, column address, sequence registers (plane, sub-read,
+       retries, time-out reset, multi-plane phases, busy-making segment), CRC verdict count,
+       plane field selection
+     - no (no handshake; covered by the engine's checker)
+   * - ``bnf_chseq_ctx_flow``
+     - an engine's flow decisions: next state and segment, and the one-cycle events the other
+       parts act on (busy wait end, status check, failure, time-out reset and retry, planes,
+       sub-reads, suspend resolution, cache-read chain, finish)
+     - no (combinational; covered by the engine's checker)
    * - ``bnf_chseq_ctx_busy``
      - an engine's busy timer and limit, ready/busy guard, poll interval
      - no (no handshake; covered by the engine's checker)

@@ -6,7 +6,10 @@
 // grants in CX_GNT, a load only when idle, a suspend only for a held program or erase, a resume
 // only when suspended), that a read's data-out segment is granted only with its slots reserved,
 // that CRC verdicts do not outnumber the plane's codewords, that the state encoding is legal
-// and that the busy timer only counts in a busy wait.
+// and that the busy timer only counts in a busy wait. Of the flow decisions
+// (bnf_chseq_ctx_flow): a busy wait ends only in the busy wait or on a status byte, a retry only
+// below the retry limit, a plane advance never with the finish, a slot release only when the die
+// goes offline, and a suspend command only for a program or erase outside a time-out reset.
 module bnf_chseq_ctx_chk #(
     parameter int NUM_TAGS  = 64,
     parameter int BUF_SLOTS = 128
@@ -41,7 +44,18 @@ module bnf_chseq_ctx_chk #(
     input logic [                  7:0] dn_status,
     input logic [                 31:0] dn_data,
     input logic                         dn_ack,
-    input logic                         cx_inbusy_q
+    input logic                         cx_inbusy_q,
+    input logic                         f_ready,
+    input logic                         f_retry,
+    input logic [                  3:0] cx_retry_q,
+    input logic [                  3:0] cfg_retry_max,
+    input logic                         f_finish,
+    input logic                         f_plane_adv,
+    input logic                         f_free_start,
+    input logic                         f_offline,
+    input logic                         f_susp_run_set,
+    input logic                         w_pe,
+    input logic                         cx_recov_q
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -51,6 +65,7 @@ module bnf_chseq_ctx_chk #(
   localparam logic [3:0] CX_REQ = 4'd3;
   localparam logic [3:0] CX_RUN = 4'd4;
   localparam logic [3:0] CX_SYNC = 4'd5;
+  localparam logic [3:0] CX_BUSY = 4'd6;
   localparam logic [3:0] CX_ST = 4'd7;
   localparam logic [3:0] CX_ALLOC = 4'd8;
   localparam logic [3:0] CX_GNT = 4'd9;
@@ -155,6 +170,28 @@ module bnf_chseq_ctx_chk #(
   assert property (@(posedge clk) disable iff (chk_off) cx_inbusy_q |-> cx_state_q != CX_IDLE)
   else chk_fail($sformatf("%m: busy timer running while idle"));
 
+  // ---------------------------------------------------------------- flow decisions
+  a_ready_state :
+  assert property (@(posedge clk) disable iff (chk_off)
+      f_ready |-> (cx_state_q == CX_BUSY) || (cx_state_q == CX_ST))
+  else chk_fail($sformatf("%m: busy wait ended in state %0d", cx_state_q));
+
+  a_retry_limit :
+  assert property (@(posedge clk) disable iff (chk_off) f_retry |-> cx_retry_q < cfg_retry_max)
+  else chk_fail($sformatf("%m: retry %0d beyond the limit %0d", cx_retry_q, cfg_retry_max));
+
+  a_finish_plane :
+  assert property (@(posedge clk) disable iff (chk_off) !(f_finish && f_plane_adv))
+  else chk_fail($sformatf("%m: plane advance and finish in one cycle"));
+
+  a_free_offline :
+  assert property (@(posedge clk) disable iff (chk_off) f_free_start |-> f_offline && f_finish)
+  else chk_fail($sformatf("%m: slot release without the die going offline"));
+
+  a_susp_pe :
+  assert property (@(posedge clk) disable iff (chk_off) f_susp_run_set |-> w_pe && !cx_recov_q)
+  else chk_fail($sformatf("%m: suspend command outside a program or erase busy wait"));
+
 endmodule
 
 bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
@@ -191,5 +228,16 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .dn_status     (dn_status),
     .dn_data       (dn_data),
     .dn_ack        (dn_ack),
-    .cx_inbusy_q   (bt_inbusy)
+    .cx_inbusy_q   (bt_inbusy),
+    .f_ready       (f_ready),
+    .f_retry       (f_retry),
+    .cx_retry_q    (cx_retry_q),
+    .cfg_retry_max (cfg_retry_max),
+    .f_finish      (f_finish),
+    .f_plane_adv   (f_plane_adv),
+    .f_free_start  (f_free_start),
+    .f_offline     (f_offline),
+    .f_susp_run_set(f_susp_run_set),
+    .w_pe          (w_pe),
+    .cx_recov_q    (cx_recov_q)
 );
