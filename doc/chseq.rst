@@ -30,7 +30,8 @@ Ports
    * - clock, reset
      - ``clk``, ``rst_n``
    * - die operation in
-     - ``sd_op_*`` as in "Interfaces"; ``cs_ctx_busy[DIES_PER_CH-1:0]`` out
+     - ``sd_op_*`` as in "Interfaces" (``sd_op_nrow[19:0]``, ``sd_op_nrow_vld``: see "Cache
+       reads"); ``cs_ctx_busy[DIES_PER_CH-1:0]`` out
    * - done out
      - ``cs_done_*`` as in "Interfaces"
    * - micro-ops out
@@ -196,10 +197,11 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
      - ``cfg_opc_resume``, WAIT tWB, SYNC
      - high
    * - ``SEG_CACHE``
-     - [random form: 00h, column (2), row (3)] 31h, WAIT tWB, SYNC
+     - [random form: 00h, column (2), row (3): the read's ``row`` to bring its page, or ``nrow``
+       to read ahead] 31h, WAIT tWB, SYNC
      - high
    * - ``SEG_CACHE_END``
-     - 3Fh, WAIT tWB, SYNC
+     - 3Fh, WAIT tWB, SYNC (no random form)
      - high
    * - ``SEG_RDDATA_C``
      - [poll: 00h], 05h, column (2), E0h, WAIT tCCS, DOUT of each codeword, WAIT tRHW, SYNC
@@ -324,24 +326,36 @@ chain. The sequencer keeps per die a chain-open flag and the row the array reads
 (data output allowed), bit 5 (``NSTAT_ARDY``) the array ready; ready/busy follows bit 6, and the
 busy waits below wait for it (ready/busy after the guard, or 78h polls in poll mode).
 
+The operation's ``nrow`` with ``nrow_vld`` (page "Interfaces", die operation) is, for
+``CACHE_FIRST`` and ``CACHE_NEXT``, the row of the read that the scheduler found as this read's
+chain successor when it decided it. It is a hint: the chain's next read may still be of another
+row (the successor was aborted, or a host read that arrived since went first). The read-ahead
+row of a chained read is ``nrow`` when ``nrow_vld = 1``, else ``row + 1`` (without a hint the
+sequencer assumes the sequential successor). Its read-ahead command is ``SEG_CACHE``: 31h alone
+when the read-ahead row is ``row + 1``, else the random form with the address of ``nrow`` (00h,
+column, ``nrow``, 31h: the ONFI read cache random). Either way the page in the die's data
+register (this read's page) goes to the cache register and the array starts reading the
+read-ahead row into the data register.
+
 .. list-table::
    :header-rows: 1
 
    * - ``cache``, chain
      - sequence
    * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain closed
-     - ``SEG_RDCMD`` (00h-30h), busy wait (tR), ``SEG_CACHE`` (31h, tWB, SYNC: the page goes to
-       the cache register and the array starts reading ``row + 1``), busy wait, slot
-       reservation, ``SEG_RDDATA_C``; the chain is open with read-ahead row ``row + 1``
+     - ``SEG_RDCMD`` (00h-30h), busy wait (tR), the read-ahead command, busy wait, slot
+       reservation, ``SEG_RDDATA_C``; the chain is open with the read-ahead row
    * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain open, ``row`` is the read-ahead row
-     - ``SEG_CACHE`` (31h), busy wait, slot reservation, ``SEG_RDDATA_C``; read-ahead row
-       ``row + 1``
-   * - ``CACHE_FIRST`` or ``CACHE_NEXT``, chain open, another row
-     - ``SEG_CACHE`` in the random form (00h, column (2), row (3), 31h: the read-ahead page is
-       dropped and the array reads ``row``), busy wait, then as the row above
-   * - ``CACHE_LAST``, chain open
-     - as ``CACHE_NEXT`` with ``SEG_CACHE_END`` (3Fh, tWB, SYNC: no further array read) in place
-       of the final ``SEG_CACHE``; the chain closes
+     - the read-ahead command, busy wait, slot reservation, ``SEG_RDDATA_C``; the chain's
+       read-ahead row is this read's read-ahead row
+   * - ``CACHE_LAST``, chain open, ``row`` is the read-ahead row
+     - ``SEG_CACHE_END`` (3Fh, tWB, SYNC: the page goes to the cache register, no further array
+       read), busy wait, slot reservation, ``SEG_RDDATA_C``; the chain closes
+   * - any, chain open, another row on the plane of the read-ahead row (the hint was wrong)
+     - ``SEG_CACHE`` in the random form with the address of ``row`` (the read-ahead page is
+       dropped and the array reads ``row``), busy wait, then as the two rows above
+   * - any, chain open, a row on the other plane
+     - ``SEG_CACHE_END`` (3Fh: the chain closes), busy wait, then as with the chain closed
    * - ``CACHE_LAST``, chain closed
      - a plain page read
 
@@ -349,21 +363,30 @@ busy waits below wait for it (ready/busy after the guard, or 78h polls in poll m
 E0h, WAIT tCCS (data from the cache register would start at column 0), DOUT of each codeword,
 WAIT tRHW, SYNC. Every chained read reserves its slots after its last busy wait and before its
 data-out, so the slot rule holds for every chained read, and the data-out of one page overlaps
-the array read of the next.
+the array read of the next, sequential or not. The column cycles of a random form carry the
+read's column; the data-out sets its own column with 05h-E0h.
+
+Closing a chain left open: an operation that is not a read of a chain (another kind, or a read
+with ``cache = CACHE_NONE``, ``mp = 1`` or ``nreads = 3``) and finds its die's chain open first
+runs ``SEG_CACHE_END`` (3Fh) and its busy wait, which close the chain, then its own sequence, so
+the array never reads ahead under another command. This happens when the scheduler's chain was
+broken by an abort (page "Die scheduler", rule C5). ``OPK_RESET`` is not preceded by 3Fh: its
+FFh ends the read-ahead. The close's busy wait runs under ``cfg_to_read`` (it waits for an array
+read); a program or erase is not suspended in it (the suspend waits for the operation's own busy
+wait). A time-out in it: the die is reset, then the operation is retried from its start with the
+chain closed (a program as well: it has not started), within ``cfg_retry_max``.
 
 A ready/busy time-out in a chained read (the next page may already be in the cache register, or
 the array's read-ahead is stuck): the die is reset (which closes the chain), then the read is
-retried from its start with the chain closed (00h-30h, 31h; a plain read for ``CACHE_LAST``),
-within ``cfg_retry_max``. The read-ahead page is dropped; the next read of the chain then finds
-the chain open again on the row after the retried one (or closed). Each read completes once and
-reserves its slots once: the reservation comes after the busy waits, so a read that times out
-has reserved none.
+retried from its start with the chain closed (00h-30h, then the read-ahead command; a plain read
+for ``CACHE_LAST``), within ``cfg_retry_max``. The read-ahead page is dropped; the next read of
+the chain then finds the chain open again on the retried read's read-ahead row (or closed). Each
+read completes once and reserves its slots once: the reservation comes after the busy waits, so a
+read that times out has reserved none.
 
-The chain state is cleared by a die reset and by the load of any operation that is not a read
-of a chain, without a command: the scheduler ends every chain with ``CACHE_LAST`` (which leaves
-the array idle), so another operation finds the die idle. A chained read uses the die's offset
-set as it is (the chain's segments carry no offset part): the scheduler chains reads of the
-same offset set.
+The chain state is cleared by a die reset and by 3Fh (the chain's last read or the close above).
+A chained read uses the die's offset set as it is (the chain's segments carry no offset part):
+the scheduler chains reads of the same offset set.
 
 Busy wait, polling and time-outs
 --------------------------------
@@ -378,14 +401,14 @@ After a busy-making segment's SYNC comes back, the engine enters ``CX_BUSY``:
   result.
 
 The busy timer counts ticks of a shared 1,024-cycle prescaler from the entry into the busy wait
-until ready; it times out when it reaches the class limit: ``cfg_to_read`` (reads),
-``cfg_to_prog``, ``cfg_to_erase``, ``cfg_to_other`` (everything else and every die reset). The
+until ready; it times out when it reaches the class limit: ``cfg_to_read`` (reads, and the 3Fh
+that closes a chain left open, section "Cache reads"), ``cfg_to_prog``, ``cfg_to_erase``, ``cfg_to_other`` (everything else and every die reset). The
 time-out fires between ``limit * 1024`` and ``(limit + 1) * 1024`` core cycles after the busy
 wait started.
 
 On a time-out the engine resets the die (``SEG_RESET``, busy wait under ``cfg_to_other``), then:
-a program completes with ``TIMEOUT`` (never programmed again); other operations retry from their
-start (a soft read from its current sub-read) while fewer than ``cfg_retry_max`` retries have been
+a program completes with ``TIMEOUT`` (never programmed again; a time-out in the 3Fh that closes
+a chain before it is retried, section "Cache reads"); other operations retry from their start (a soft read from its current sub-read) while fewer than ``cfg_retry_max`` retries have been
 made; otherwise the operation completes with ``TIMEOUT`` and ``offline = 1``, and the die is
 offline. A die reset that itself times out makes the die offline at once. An operation other
 than ``OPK_RESET`` for an offline die completes at once with ``DIE_OFFLINE`` and
@@ -567,13 +590,14 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - yes (requests held until served, events in their states; also the flow decisions)
    * - ``bnf_chseq_ctx_op``
      - an engine's operation registers, column address, sequence registers (plane, sub-read,
-       retries, time-out reset, multi-plane phases, busy-making segment), CRC verdict count,
-       plane field selection
+       retries, time-out reset, multi-plane phases, busy-making segment, chain close), CRC
+       verdict count, plane field selection, read-ahead row and form of a chained read
      - no (no handshake; covered by the engine's checker)
    * - ``bnf_chseq_ctx_flow``
      - an engine's flow decisions: next state and segment, and the one-cycle events the other
        parts act on (busy wait end, status check, failure, time-out reset and retry, planes,
-       sub-reads, suspend resolution, cache-read chain, finish)
+       sub-reads, suspend resolution, cache-read chain and the close of a chain left open,
+       finish)
      - no (combinational; covered by the engine's checker)
    * - ``bnf_chseq_ctx_busy``
      - an engine's busy timer and limit, ready/busy guard, poll interval

@@ -10,6 +10,9 @@
 // (bnf_chseq_ctx_flow): a busy wait ends only in the busy wait or on a status byte, a retry only
 // below the retry limit, a plane advance never with the finish, a slot release only when the die
 // goes offline, and a suspend command only for a program or erase outside a time-out reset.
+// Cache reads ("Cache reads"): an operation outside the chain (not a reset) that finds its die's
+// chain open gets no segment but the closing 3Fh (or a poll, or a time-out reset) until the chain
+// is closed, and only a read of a chain opens or moves the chain.
 module bnf_chseq_ctx_chk #(
     parameter int NUM_TAGS  = 64,
     parameter int BUF_SLOTS = 128
@@ -55,7 +58,13 @@ module bnf_chseq_ctx_chk #(
     input logic                         f_offline,
     input logic                         f_susp_run_set,
     input logic                         w_pe,
-    input logic                         cx_recov_q
+    input logic                         cx_recov_q,
+    input logic                         die_ch_open,
+    input logic                         upd_ch_set,
+    input logic [                  3:0] cx_kind_q,
+    input logic [                  1:0] cx_cache_q,
+    input logic                         cx_mp_q,
+    input logic                         cx_soft_q
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -72,6 +81,12 @@ module bnf_chseq_ctx_chk #(
   localparam logic [3:0] CX_FREE = 4'd10;
   localparam logic [3:0] CX_SUSP = 4'd13;
   localparam logic [3:0] SEG_RDDATA = 4'd1;
+  localparam logic [3:0] SEG_RESET = 4'd4;
+  localparam logic [3:0] SEG_POLL = 4'd7;
+  localparam logic [3:0] SEG_CACHE_END = 4'd14;
+  localparam logic [3:0] OPK_READ = 4'd0;
+  localparam logic [3:0] OPK_RESET = 4'd3;
+  localparam logic [1:0] CACHE_NONE = 2'd0;
   localparam logic [3:0] SEG_RDDATA_C = 4'd15;
 
   logic seen_reset;
@@ -192,6 +207,20 @@ module bnf_chseq_ctx_chk #(
   assert property (@(posedge clk) disable iff (chk_off) f_susp_run_set |-> w_pe && !cx_recov_q)
   else chk_fail($sformatf("%m: suspend command outside a program or erase busy wait"));
 
+  // ---------------------------------------------------------------- cache-read chain
+  logic chain_rd;
+  assign chain_rd = (cx_kind_q == OPK_READ) && (cx_cache_q != CACHE_NONE) && !cx_mp_q && !cx_soft_q;
+
+  a_close_first :
+  assert property (@(posedge clk) disable iff (chk_off)
+      cx_gnt && die_ch_open && !chain_rd && (cx_kind_q != OPK_RESET) |->
+      (cx_seg == SEG_CACHE_END) || (cx_seg == SEG_POLL) || (cx_seg == SEG_RESET))
+  else chk_fail($sformatf("%m: segment %0d granted on a die whose chain is left open", cx_seg));
+
+  a_chain_set :
+  assert property (@(posedge clk) disable iff (chk_off) upd_ch_set |-> chain_rd)
+  else chk_fail($sformatf("%m: cache-read chain moved by an operation outside a chain"));
+
 endmodule
 
 bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
@@ -239,5 +268,11 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .f_offline     (f_offline),
     .f_susp_run_set(f_susp_run_set),
     .w_pe          (w_pe),
-    .cx_recov_q    (cx_recov_q)
+    .cx_recov_q    (cx_recov_q),
+    .die_ch_open   (die_ch_open),
+    .upd_ch_set    (upd_ch_set),
+    .cx_kind_q     (cx_kind_q),
+    .cx_cache_q    (cx_cache_q),
+    .cx_mp_q       (cx_mp_q),
+    .cx_soft_q     (cx_soft_q)
 );

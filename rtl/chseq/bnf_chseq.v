@@ -47,6 +47,8 @@ module bnf_chseq #(
     input  wire [                                              2:0] sd_op_cw_start2,
     input  wire [                                              3:0] sd_op_cw_cnt2,
     input  wire [                          8*$clog2(BUF_SLOTS)-1:0] sd_op_slots2,
+    input  wire [                                             19:0] sd_op_nrow,
+    input  wire                                                     sd_op_nrow_vld,
     output wire [                                  DIES_PER_CH-1:0] cs_ctx_busy,
     // die state to the register file
     output wire [                               16*DIES_PER_CH-1:0] cs_die_state,
@@ -169,6 +171,8 @@ module bnf_chseq #(
   reg [2:0] op_cw_start2_q;
   reg [3:0] op_cw_cnt2_q;
   reg [8*SLOT_W-1:0] op_slots2_q;
+  reg [19:0] op_nrow_q;
+  reg op_nrow_vld_q;
   wire op_take;
   wire op_pop;
 
@@ -342,6 +346,8 @@ module bnf_chseq #(
       op_cw_start2_q <= sd_op_cw_start2;
       op_cw_cnt2_q   <= sd_op_cw_cnt2;
       op_slots2_q    <= sd_op_slots2;
+      op_nrow_q      <= sd_op_nrow;
+      op_nrow_vld_q  <= sd_op_nrow_vld;
     end
   end
 
@@ -424,6 +430,8 @@ module bnf_chseq #(
           .op_cw_start2        (op_cw_start2_q),
           .op_cw_cnt2          (op_cw_cnt2_q),
           .op_slots2           (op_slots2_q),
+          .op_nrow             (op_nrow_q),
+          .op_nrow_vld         (op_nrow_vld_q),
           .susp_ld             (e_susp_ld[ge]),
           .resume_go           (e_resume_go[ge]),
           .aux_tag             (e_susp_ld[ge] ? op_tag_q : die_res_tag[TAG_W*DIE+:TAG_W]),

@@ -47,6 +47,8 @@ module bnf_chseq_ctx #(
     input  wire [                    2:0] op_cw_start2,
     input  wire [                    3:0] op_cw_cnt2,
     input  wire [8*$clog2(BUF_SLOTS)-1:0] op_slots2,
+    input  wire [                   19:0] op_nrow,
+    input  wire                           op_nrow_vld,
     // suspend and resume of the held program or erase (aux_tag: the suspend or resume op)
     input  wire                           susp_ld,
     input  wire                           resume_go,
@@ -168,6 +170,8 @@ module bnf_chseq_ctx #(
   wire                cx_soft_q;
   wire [         1:0] cx_cache_q;
   wire                cx_rnd_q;  // the next SEG_CACHE is the random form (00h, address, 31h)
+  wire                cx_close_q;  // the first segment is the 3Fh that closes a chain left open
+  wire                cx_arnd_q;  // the read-ahead 31h takes the random form (address nrow)
   wire                cx_plane_q;
   wire [         1:0] cx_sub_q;  // sub-read of a soft read
   wire                cx_recov_q;  // busy wait of a time-out reset
@@ -197,6 +201,8 @@ module bnf_chseq_ctx #(
   wire [         3:0] w_cnt;
   wire [        15:0] w_nwords;
   wire [        15:0] w_col;
+  wire [        19:0] w_arow;  // read-ahead row of a chained read
+  wire                w_pf;  // the read-ahead command in the random form (address nrow)
   wire [         3:0] w_want_raw;
   wire [         3:0] w_want;
   wire                w_need_ofs;
@@ -238,6 +244,8 @@ module bnf_chseq_ctx #(
   wire                f_first;  // the operation's first segment is chosen (load or retry)
   wire                f_rnd;  // the first SEG_CACHE of the read is the random form
   wire                f_rnd_clr;
+  wire                f_close;  // the first segment is the close of a chain left open
+  wire                f_close_clr;  // the close ended: the operation's own sequence starts
   wire                f_ch_set;  // this read's 31h started the read-ahead of the next row
   wire                f_ch_clr;  // its 3Fh ended the chain
 
@@ -310,6 +318,8 @@ module bnf_chseq_ctx #(
       .ld_row2     (op_row2),
       .ld_cw_start2(op_cw_start2),
       .ld_cw_cnt2  (op_cw_cnt2),
+      .ld_nrow     (op_nrow),
+      .ld_nrow_vld (op_nrow_vld),
       .code_cwb    (code_cwb),
       .in_setup0   (cx_state_q == CX_SETUP0),
       .in_setup1   (cx_state_q == CX_SETUP1),
@@ -324,6 +334,8 @@ module bnf_chseq_ctx #(
       .f_first     (f_first),
       .f_rnd       (f_rnd),
       .f_rnd_clr   (f_rnd_clr),
+      .f_close     (f_close),
+      .f_close_clr (f_close_clr),
       .f_mp_adv    (f_mp_adv),
       .f_post_start(f_post_start),
       .f_sel_adv   (f_sel_adv),
@@ -334,6 +346,7 @@ module bnf_chseq_ctx #(
       .op_soft     (cx_soft_q),
       .op_cache    (cx_cache_q),
       .op_rnd      (cx_rnd_q),
+      .op_close    (cx_close_q),
       .op_plane    (cx_plane_q),
       .op_sub      (cx_sub_q),
       .op_recov    (cx_recov_q),
@@ -355,6 +368,8 @@ module bnf_chseq_ctx #(
       .op_rctx_vld (cx_rctx_vld_q),
       .op_faddr    (cx_faddr_q),
       .op_fdata    (cx_fdata_q),
+      .op_arow     (w_arow),
+      .op_arnd     (cx_arnd_q),
       .op_pe       (w_pe),
       .op_tmp      (w_tmp),
       .op_psel     (w_psel),
@@ -377,6 +392,7 @@ module bnf_chseq_ctx #(
       .cx_soft          (cx_soft_q),
       .cx_cache         (cx_cache_q),
       .cx_rnd           (cx_rnd_q),
+      .cx_close         (cx_close_q),
       .cx_plane         (cx_plane_q),
       .cx_sub           (cx_sub_q),
       .cx_recov         (cx_recov_q),
@@ -446,6 +462,8 @@ module bnf_chseq_ctx #(
       .f_aux_ret        (f_aux_ret),
       .f_rnd            (f_rnd),
       .f_rnd_clr        (f_rnd_clr),
+      .f_close          (f_close),
+      .f_close_clr      (f_close_clr),
       .f_ch_set         (f_ch_set),
       .f_ch_clr         (f_ch_clr)
   );
@@ -482,7 +500,7 @@ module bnf_chseq_ctx #(
       .bt_in_busy       (cx_state_q == CX_BUSY),
       .bt_hold          (cx_state_q == CX_SUSP),
       .bt_recov         (cx_recov_q),
-      .bt_kind          (cx_kind_q),
+      .bt_kind          (cx_close_q ? OPK_READ : cx_kind_q),
       .tick             (tick),
       .rb_n             (rb_n),
       .cfg_poll_mode    (cfg_poll_mode),
@@ -584,10 +602,12 @@ module bnf_chseq_ctx #(
   assign cx_req_hi = w_seg_hi;
   assign cx_seg = cx_seg_q;
   assign cx_ofs = w_need_ofs;
-  // Multi-plane form: plane one's segment (32h, 11h, D1h) or a per-plane data-out (06h-E0h).
-  assign cx_mpf = (w_tmp && (cx_post_q || !cx_plane_q)) || cx_rnd_q;
+  // Multi-plane form: plane one's segment (32h, 11h, D1h) or a per-plane data-out (06h-E0h);
+  // random form of SEG_CACHE: the page of row brought (cx_rnd_q) or the read-ahead of nrow.
+  assign w_pf = (cx_seg_q == SEG_CACHE) && !cx_rnd_q && cx_arnd_q;
+  assign cx_mpf = (w_tmp && (cx_post_q || !cx_plane_q)) || cx_rnd_q || w_pf;
   assign cx_ofs_idx = w_want;
-  assign cx_row = w_row;
+  assign cx_row = w_pf ? w_arow : w_row;
   assign cx_col = w_col;
   assign cx_cw_first = w_cws;
   assign cx_cw_n = cx_soft_q ? 4'd1 : w_cnt;
@@ -615,12 +635,10 @@ module bnf_chseq_ctx #(
                            (cx_seg_q == SEG_SETFEAT) && (cx_faddr_q == cfg_feat_read_offset));
   assign upd_offline_set = f_offline;
   assign upd_ch_set = f_ch_set;
-  assign upd_ch_row = cx_row_q + 20'd1;
-  // Any operation outside a chain closes it (the scheduler ends every chain with CACHE_LAST),
-  // and so does a die reset.
-  assign upd_ch_clr = f_ch_clr || upd_reset ||
-                      (w_ld && !((op_kind == OPK_READ) && (op_cache != CACHE_NONE) && !op_mp &&
-                                 (op_nreads != 2'd3)));
+  assign upd_ch_row = w_arow;
+  // 3Fh (a chain's last read, or the close of a chain left open before another operation) and
+  // a die reset close the chain.
+  assign upd_ch_clr = f_ch_clr || upd_reset;
   assign upd_offline_clr = f_ready && !cx_recov_q && (cx_bseg_q == SEG_RESET) &&
                            (cx_kind_q == OPK_RESET);
 

@@ -5,8 +5,9 @@
 //   suspend and resume), decides the next state and segment and the one-cycle events that the
 //   engine's parts act on (f_*): the end of a busy wait, a status check, a failure, a time-out
 //   reset and its retry, the plane advance of a multi-plane operation, the sub-reads of a soft
-//   read, the suspend resolution, the chain updates of a cache read, and the finish with its
-//   slot release and dones (specification: "Channel sequencer", "Operation sequences",
+//   read, the suspend resolution, the chain updates of a cache read and the close of a chain
+//   left open (3Fh before an operation outside the chain), and the finish with its slot release
+//   and dones (specification: "Channel sequencer", "Operation sequences",
 //   "Multi-plane commands", "Cache reads", "Busy wait, polling and time-outs", "Suspend and
 //   resume").
 // Handshakes: none; events are taken only in the state that expects them (the route FIFOs and
@@ -27,6 +28,7 @@ module bnf_chseq_ctx_flow (
     input  wire        cx_soft,
     input  wire [ 1:0] cx_cache,
     input  wire        cx_rnd,
+    input  wire        cx_close,
     input  wire        cx_plane,
     input  wire [ 1:0] cx_sub,
     input  wire        cx_recov,
@@ -110,6 +112,8 @@ module bnf_chseq_ctx_flow (
     // cache-read chain
     output wire        f_rnd,
     output reg         f_rnd_clr,
+    output reg         f_close,
+    output reg         f_close_clr,
     output reg         f_ch_set,
     output reg         f_ch_clr
 );
@@ -140,8 +144,11 @@ module bnf_chseq_ctx_flow (
   wire       w_seg_st;  // a segment that ends with status, ID or feature bytes
   wire       w_chain;  // a read of a cache-read chain
   wire       w_ch_hit;  // the die's read-ahead page is this read's
+  wire       w_ch_pl;  // this read's row is on the plane of the die's read-ahead row
+  wire       w_close;  // the die's chain is left open: close it with 3Fh first
   wire [3:0] w_rd_seg;  // first segment of a read
   wire       w_rd_rnd;  // it is the random form of SEG_CACHE
+  wire [3:0] w_first_seg;  // first segment of the operation
   wire       w_st_done;
   wire [7:0] w_st_byte;
   wire       w_leftover;
@@ -153,13 +160,21 @@ module bnf_chseq_ctx_flow (
   assign w_seg_rdd = (cx_seg == SEG_RDDATA) || (cx_seg == SEG_RDDATA_C);
 
   // Cache-read chain: the first segment of a chained read. With the chain open, the read-ahead
-  // page is the wanted one (31h, or 3Fh for the last read) or is replaced (00h, address, 31h
-  // first); with it closed, the page is read with 00h-30h (then 31h, except for the last).
+  // page is the wanted one (the read-ahead command, or 3Fh for the last read) or is replaced
+  // (00h, address, 31h first: a row on the read-ahead row's plane); with it closed, the page is
+  // read with 00h-30h (then the read-ahead command, except for the last). An operation outside
+  // the chain, or a chained read on the other plane, that finds the chain open closes it first
+  // with 3Fh; a reset does not need to (FFh ends the read-ahead).
   assign w_chain = (cx_kind == OPK_READ) && (cx_cache != CACHE_NONE) && !cx_mp && !cx_soft;
   assign w_ch_hit = die_ch_open && (die_ch_row == cx_row);
+  assign w_ch_pl = (die_ch_row[ROW_PLANE_BIT] == cx_row[ROW_PLANE_BIT]);
+  assign w_close = die_ch_open && (cx_kind != OPK_RESET) && (!w_chain || (!w_ch_hit && !w_ch_pl));
   assign w_rd_seg   = !(w_chain && die_ch_open) ? SEG_RDCMD :
                       (w_ch_hit && (cx_cache == CACHE_LAST)) ? SEG_CACHE_END : SEG_CACHE;
-  assign w_rd_rnd = w_chain && die_ch_open && !w_ch_hit;
+  assign w_rd_rnd = w_chain && die_ch_open && !w_ch_hit && w_ch_pl;
+  assign w_first_seg = w_close ? SEG_CACHE_END : (cx_kind == OPK_READ) ? w_rd_seg : f_first_seg(
+      cx_kind
+  );
 
   assign w_st_done = (cx_state == CX_ST) && ev_st && ev_st_last;
   assign w_st_byte = ev_st_data;
@@ -198,6 +213,8 @@ module bnf_chseq_ctx_flow (
     f_retry_mp      = 1'b0;
     f_first         = 1'b0;
     f_rnd_clr       = 1'b0;
+    f_close         = 1'b0;
+    f_close_clr     = 1'b0;
     f_ch_set        = 1'b0;
     f_ch_clr        = 1'b0;
     case (cx_state)
@@ -214,7 +231,8 @@ module bnf_chseq_ctx_flow (
       CX_SETUP1: begin
         f_state_nxt = CX_REQ;
         f_first     = 1'b1;
-        f_seg_nxt   = (cx_kind == OPK_READ) ? w_rd_seg : f_first_seg(cx_kind);
+        f_close     = w_close;
+        f_seg_nxt   = w_first_seg;
       end
       CX_REQ: begin
         if (cx_gnt) begin
@@ -258,7 +276,8 @@ module bnf_chseq_ctx_flow (
           f_recov_set = 1'b1;
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_RESET;
-        end else if (sp_pend && !sp_run && !cx_recov && cx_pe && !(cx_tmp && !cx_plane)) begin
+        end else if (sp_pend && !sp_run && !cx_recov && !cx_close && cx_pe &&
+                     !(cx_tmp && !cx_plane)) begin
           f_susp_run_set = 1'b1;
           f_state_nxt    = CX_REQ;
           f_seg_nxt      = SEG_SUSPEND;
@@ -369,8 +388,9 @@ module bnf_chseq_ctx_flow (
     endcase
     // Ready after a time-out reset: a program ends with TIMEOUT, others retry or go offline.
     // The reset drops a plane-one page the die held: both planes fail, or retry from plane one.
+    // A time-out in the close of a chain comes before the operation started: it is retried.
     if (f_ready && cx_recov) begin
-      if (cx_kind == OPK_PROGRAM) begin
+      if ((cx_kind == OPK_PROGRAM) && !cx_close) begin
         f_fail      = 1'b1;
         f_fail_code = ST_TIMEOUT;
         f_fail_all  = cx_mpc;
@@ -379,7 +399,8 @@ module bnf_chseq_ctx_flow (
         f_retry_mp  = cx_tmp && cx_plane;
         f_state_nxt = (cx_tmp && cx_plane) ? CX_SETUP0 : CX_REQ;
         f_first     = 1'b1;
-        f_seg_nxt   = (cx_kind == OPK_READ) ? w_rd_seg : f_first_seg(cx_kind);
+        f_close     = w_close;
+        f_seg_nxt   = w_first_seg;
       end else begin
         f_fail      = 1'b1;
         f_fail_code = ST_TIMEOUT;
@@ -423,7 +444,13 @@ module bnf_chseq_ctx_flow (
           f_seg_nxt   = SEG_FEATDATA;
         end
         SEG_CACHE, SEG_CACHE_END: begin
-          if (cx_rnd) begin
+          if (cx_close) begin
+            // The chain left open is closed: the operation's own sequence starts.
+            f_close_clr = 1'b1;
+            f_ch_clr    = 1'b1;
+            f_state_nxt = CX_REQ;
+            f_seg_nxt   = f_first_seg(cx_kind);
+          end else if (cx_rnd) begin
             f_rnd_clr   = 1'b1;
             f_state_nxt = CX_REQ;
             f_seg_nxt   = (cx_cache == CACHE_LAST) ? SEG_CACHE_END : SEG_CACHE;

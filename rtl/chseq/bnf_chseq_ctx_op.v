@@ -3,14 +3,16 @@
 // Function: holds the loaded die operation (kind, flags, both planes' fields), the column address
 //   of the current plane's first codeword (cw_start * CW_BYTES in two shift-and-add steps), the
 //   sequence registers (plane, sub-read of a soft read, retry count, time-out reset, multi-plane
-//   phases, random form of the cache command, busy-making segment) and the write-path CRC
-//   verdict count of the current plane; selects the fields of the plane that the next segment
-//   uses (specification: "Channel sequencer", "Operation sequences", "Multi-plane commands",
-//   "Cache reads", "Write-path CRC").
+//   phases, random form of the cache command, close of a chain left open, busy-making segment),
+//   the write-path CRC verdict count of the current plane, and a chained read's read-ahead row
+//   (nrow, or row + 1 without a hint) and whether its 31h takes the random form; selects the
+//   fields of the plane that the next segment uses (specification: "Channel sequencer",
+//   "Operation sequences", "Multi-plane commands", "Cache reads", "Write-path CRC").
 // Handshakes: none; ld loads the operation (only while the engine is idle), the engine's flow
 //   decisions (f_*) advance the sequence registers, one pulse per event.
 // Latency: registers; the selected fields are 2:1 muxes of registers.
-// Timing: the column address is one 16-bit add per step (CX_SETUP0, CX_SETUP1); 4-bit counters.
+// Timing: the column address is one 16-bit add per step (CX_SETUP0, CX_SETUP1); the read-ahead
+//   row + 1 is a 20-bit increment in CX_SETUP0, its compare with nrow in CX_SETUP1.
 `include "bnf_assert.vh"
 
 module bnf_chseq_ctx_op #(
@@ -41,6 +43,8 @@ module bnf_chseq_ctx_op #(
     input  wire [                 19:0] ld_row2,
     input  wire [                  2:0] ld_cw_start2,
     input  wire [                  3:0] ld_cw_cnt2,
+    input  wire [                 19:0] ld_nrow,
+    input  wire                         ld_nrow_vld,
     // code table: CW_BYTES per code
     input  wire [     NUM_CODES*16-1:0] code_cwb,
     // engine state strobes
@@ -58,6 +62,8 @@ module bnf_chseq_ctx_op #(
     input  wire                         f_first,
     input  wire                         f_rnd,
     input  wire                         f_rnd_clr,
+    input  wire                         f_close,
+    input  wire                         f_close_clr,
     input  wire                         f_mp_adv,
     input  wire                         f_post_start,
     input  wire                         f_sel_adv,
@@ -70,6 +76,7 @@ module bnf_chseq_ctx_op #(
     output wire                         op_soft,
     output wire [                  1:0] op_cache,
     output wire                         op_rnd,
+    output wire                         op_close,
     output wire                         op_plane,
     output wire [                  1:0] op_sub,
     output wire                         op_recov,
@@ -91,6 +98,8 @@ module bnf_chseq_ctx_op #(
     output wire                         op_rctx_vld,
     output wire [                  7:0] op_faddr,
     output wire [                 31:0] op_fdata,
+    output wire [                 19:0] op_arow,
+    output wire                         op_arnd,
     // derived and plane-selected fields
     output wire                         op_pe,
     output wire                         op_tmp,
@@ -123,6 +132,9 @@ module bnf_chseq_ctx_op #(
   reg               cx_soft_q;
   reg  [       1:0] cx_cache_q;
   reg               cx_rnd_q;  // the next SEG_CACHE is the random form (00h, address, 31h)
+  reg               cx_close_q;  // the first segment is the 3Fh that closes a chain left open
+  reg               cx_nrow_vld_q;  // the scheduler named this chained read's successor
+  reg               cx_arnd_q;  // the read-ahead 31h takes the random form (address nrow)
   reg               cx_plane_q;
   reg  [       1:0] cx_sub_q;  // sub-read of a soft read
   reg               cx_recov_q;  // busy wait of a time-out reset
@@ -151,6 +163,8 @@ module bnf_chseq_ctx_op #(
   reg  [      15:0] cx_col_q;
   reg  [      15:0] cx_col1_q;  // plane one's column, for its data-out after plane two
   reg  [      15:0] cx_col_part_q;
+  reg  [      19:0] cx_nrow_q;  // row of the chain successor named by the scheduler
+  reg  [      19:0] cx_arow_q;  // row + 1
 
   // ---------------------------------------------------------------- field selection
   wire              w_tmp;  // a multi-plane program, erase or read (not a soft read)
@@ -174,11 +188,13 @@ module bnf_chseq_ctx_op #(
       cx_mp_q <= 1'b0;
       cx_soft_q <= 1'b0;
       cx_cache_q <= CACHE_NONE;
+      cx_nrow_vld_q <= 1'b0;
     end else if (ld) begin
       cx_kind_q <= ld_kind;
       cx_mp_q <= ld_mp;
       cx_soft_q <= (ld_kind == OPK_READ) && (ld_nreads == 2'd3);
       cx_cache_q <= ld_cache;
+      cx_nrow_vld_q <= ld_nrow_vld;
     end
   end
 
@@ -198,6 +214,24 @@ module bnf_chseq_ctx_op #(
       cx_rctx_vld_q <= ld_rctx_vld;
       cx_faddr_q    <= ld_faddr;
       cx_fdata_q    <= ld_fdata;
+      cx_nrow_q     <= ld_nrow;
+    end
+  end
+
+  // Read-ahead row of a chained read: nrow when named, else the sequential row + 1; the random
+  // form of its 31h is needed unless that row is row + 1. The increment and the compare take
+  // one setup step each, before the first segment is chosen.
+  always @(posedge clk) begin
+    if (in_setup0) begin
+      cx_arow_q <= cx_row_q + 20'd1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_arnd_q <= 1'b0;
+    end else if (in_setup1) begin
+      cx_arnd_q <= cx_nrow_vld_q && (cx_nrow_q != cx_arow_q);
     end
   end
 
@@ -257,6 +291,18 @@ module bnf_chseq_ctx_op #(
     end
   end
 
+  // Close of a chain left open: chosen with the first segment, ended by the close's ready (or
+  // by the time-out reset's retry, which chooses the first segment again).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cx_close_q <= 1'b0;
+    end else if (ld || f_close_clr) begin
+      cx_close_q <= 1'b0;
+    end else if (f_first) begin
+      cx_close_q <= f_close;
+    end
+  end
+
   // Multi-plane phases: plane one held in the die (a reset drops it), then the per-plane part.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,6 +359,7 @@ module bnf_chseq_ctx_op #(
   assign op_soft     = cx_soft_q;
   assign op_cache    = cx_cache_q;
   assign op_rnd      = cx_rnd_q;
+  assign op_close    = cx_close_q;
   assign op_plane    = cx_plane_q;
   assign op_sub      = cx_sub_q;
   assign op_recov    = cx_recov_q;
@@ -334,6 +381,8 @@ module bnf_chseq_ctx_op #(
   assign op_rctx_vld = cx_rctx_vld_q;
   assign op_faddr    = cx_faddr_q;
   assign op_fdata    = cx_fdata_q;
+  assign op_arow     = cx_arnd_q ? cx_nrow_q : cx_arow_q;
+  assign op_arnd     = cx_arnd_q;
 
   assign op_pe       = (cx_kind_q == OPK_PROGRAM) || (cx_kind_q == OPK_ERASE);
   assign op_tmp      = w_tmp;

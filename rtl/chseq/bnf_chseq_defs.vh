@@ -89,5 +89,8 @@ localparam [3:0] CX_DONE_AUX = 4'd11;  // done of a suspend or resume op pending
 localparam [3:0] CX_DONE = 4'd12;  // done of the operation pending
 localparam [3:0] CX_SUSP = 4'd13;  // holding a suspended program or erase
 
+// Row address bit that selects the plane (plane = block[0], "Interfaces")
+localparam integer ROW_PLANE_BIT = 8;
+
 // Busy-wait guard after a SYNC in ready/busy mode, core cycles
 localparam [1:0] RB_GUARD = 2'd3;

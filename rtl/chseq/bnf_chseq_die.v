@@ -228,7 +228,8 @@ module bnf_chseq_die #(
       end
 
       // Cache-read chain: opened (or moved on) by the engine whose 31h started the read-ahead,
-      // closed by 3Fh, a die reset or an operation outside the chain.
+      // closed by 3Fh (the chain's last read, or the close of a chain left open before an
+      // operation outside it) or a die reset.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           die_ch_open_q[gd] <= 1'b0;

@@ -170,35 +170,37 @@ module bnf_chseq_gen_tab_arr (
           end
         endcase
       end
+      // The random form (00h, address, 31h) belongs to SEG_CACHE only: 3Fh takes no address,
+      // whatever the owner's form flag (a multi-plane operation closing a chain left open).
       SEG_CACHE, SEG_CACHE_END: begin
         case (tb_step)
           5'd0: begin
-            tb_act  = ACT_CMD;
+            tb_act  = (tb_seg == SEG_CACHE) ? ACT_CMD : ACT_NONE;
             tb_par  = NAND_READ0;
             tb_cond = COND_CC;
           end
           5'd1: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_CACHE) ? ACT_ADDR : ACT_NONE;
             tb_par  = ASEL_COL0;
             tb_cond = COND_CC;
           end
           5'd2: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_CACHE) ? ACT_ADDR : ACT_NONE;
             tb_par  = ASEL_COL1;
             tb_cond = COND_CC;
           end
           5'd3: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_CACHE) ? ACT_ADDR : ACT_NONE;
             tb_par  = ASEL_ROW0;
             tb_cond = COND_CC;
           end
           5'd4: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_CACHE) ? ACT_ADDR : ACT_NONE;
             tb_par  = ASEL_ROW1;
             tb_cond = COND_CC;
           end
           5'd5: begin
-            tb_act  = ACT_ADDR;
+            tb_act  = (tb_seg == SEG_CACHE) ? ACT_ADDR : ACT_NONE;
             tb_par  = ASEL_ROW2;
             tb_cond = COND_CC;
           end

@@ -436,6 +436,8 @@ module bnf_top #(
   wire [          NUM_CH*3-1:0] sd_op_cw_start2;
   wire [          NUM_CH*4-1:0] sd_op_cw_cnt2;
   wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots2;
+  wire [         NUM_CH*20-1:0] sd_op_nrow;
+  wire [            NUM_CH-1:0] sd_op_nrow_vld;
   wire [NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy;
   wire [            NUM_CH-1:0] cs_done_valid;
   wire [            NUM_CH-1:0] cs_done_ready;
@@ -1078,6 +1080,11 @@ module bnf_top #(
       .sd_perf_susp_cross(sd_perf_susp_cross)
   );
 
+  // Chain successor row of each chained read (Channel sequencer, "Cache reads"): the die
+  // scheduler does not name it yet; without it the sequencer reads ahead the sequential row.
+  assign sd_op_nrow     = {NUM_CH * 20{1'b0}};
+  assign sd_op_nrow_vld = {NUM_CH{1'b0}};
+
   // ============================================================================================
   // Channels: sequencer and PHY adapter per channel
   // ============================================================================================
@@ -1139,6 +1146,8 @@ module bnf_top #(
           .sd_op_cw_start2     (sd_op_cw_start2[c*3+:3]),
           .sd_op_cw_cnt2       (sd_op_cw_cnt2[c*4+:4]),
           .sd_op_slots2        (sd_op_slots2[c*8*SLOT_W+:8*SLOT_W]),
+          .sd_op_nrow          (sd_op_nrow[c*20+:20]),
+          .sd_op_nrow_vld      (sd_op_nrow_vld[c]),
           .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
           .cs_die_state        (cs_die_state[c*DIES_PER_CH*16+:DIES_PER_CH*16]),
           .cs_done_valid       (cs_done_valid[c]),
