@@ -127,9 +127,9 @@ class bnf_nand_die;
   bit chain_open;
   bit cache_stick;
   bit stuck_in_cache;  // held busy by cache_stuck_n
-  int unsigned n_cache_first;  // 31h after a page read (chain opened)
+  int unsigned n_cache_first;  // 31h or 00h-address-31h after a page read (chain opened)
   int unsigned n_cache_next;  // 31h with the chain open
-  int unsigned n_cache_rand;  // 00h-address-31h
+  int unsigned n_cache_rand;  // 00h-address-31h with the chain open
   int unsigned n_cache_last;  // 3Fh
   int unsigned n_cache_stuck;
   int unsigned n_cache_reset;  // die resets with a chain open
@@ -744,19 +744,21 @@ class bnf_nand_die;
       return;
     end
     n_cache++;
+    // A 31h with the chain closed opens it (first), in either form: 31h alone reads ahead the
+    // next page, 00h-address-31h (read cache random) the addressed one.
     if (b == NAND_CACHE_END) begin
       if (!chain_open) fail("3Fh without an open cache read");
       n_cache_last++;
       if (cov != null) cov.cg_cache.sample(CF_LAST);
+    end else if (!chain_open) begin
+      n_cache_first++;
+      if (cov != null) cov.cg_cache.sample(CF_FIRST);
     end else if (random) begin
       n_cache_rand++;
       if (cov != null) cov.cg_cache.sample(CF_RANDOM);
-    end else if (chain_open) begin
+    end else begin
       n_cache_next++;
       if (cov != null) cov.cg_cache.sample(CF_NEXT);
-    end else begin
-      n_cache_first++;
-      if (cov != null) cov.cg_cache.sample(CF_FIRST);
     end
     chain_open = (b == NAND_CACHE_SEQ);
     if (cache_stuck_n > 0) begin
@@ -764,7 +766,10 @@ class bnf_nand_die;
       cache_stick = 1'b1;
     end
     cache_next = (b == NAND_CACHE_SEQ);
-    cache_row  = random ? row : page_row[p] + 1;
+    // 31h alone reads the page after the one last addressed: the page in the data register, or
+    // the one a read-ahead still reads into it (a 31h after a random form, or after a 31h whose
+    // array read has not ended).
+    cache_row  = random ? row : ((bg_left != 0) ? bg_row : page_row[p]) + 1;
     cache_col  = random ? c : 0;
     if (cache_next && plane_of(cache_row) != p) fail("cache read continues on the other plane");
     out_mode = OM_DATA;
