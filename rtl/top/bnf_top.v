@@ -430,14 +430,14 @@ module bnf_top #(
   wire [         NUM_CH*32-1:0] sd_op_fdata;
   wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots;
   wire [          NUM_CH*2-1:0] sd_op_cache;
+  wire [         NUM_CH*20-1:0] sd_op_nrow;
+  wire [            NUM_CH-1:0] sd_op_nrow_vld;
   wire [            NUM_CH-1:0] sd_op_mp;
   wire [      NUM_CH*TAG_W-1:0] sd_op_tag2;
   wire [         NUM_CH*20-1:0] sd_op_row2;
   wire [          NUM_CH*3-1:0] sd_op_cw_start2;
   wire [          NUM_CH*4-1:0] sd_op_cw_cnt2;
   wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots2;
-  wire [         NUM_CH*20-1:0] sd_op_nrow;
-  wire [            NUM_CH-1:0] sd_op_nrow_vld;
   wire [NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy;
   wire [            NUM_CH-1:0] cs_done_valid;
   wire [            NUM_CH-1:0] cs_done_ready;
@@ -1054,6 +1054,8 @@ module bnf_top #(
       .sd_op_fdata       (sd_op_fdata),
       .sd_op_slots       (sd_op_slots),
       .sd_op_cache       (sd_op_cache),
+      .sd_op_nrow        (sd_op_nrow),
+      .sd_op_nrow_vld    (sd_op_nrow_vld),
       .sd_op_mp          (sd_op_mp),
       .sd_op_tag2        (sd_op_tag2),
       .sd_op_row2        (sd_op_row2),
@@ -1079,11 +1081,6 @@ module bnf_top #(
       .sd_perf_susp_die  (sd_perf_susp_die),
       .sd_perf_susp_cross(sd_perf_susp_cross)
   );
-
-  // Chain successor row of each chained read (Channel sequencer, "Cache reads"): the die
-  // scheduler does not name it yet; without it the sequencer reads ahead the sequential row.
-  assign sd_op_nrow     = {NUM_CH * 20{1'b0}};
-  assign sd_op_nrow_vld = {NUM_CH{1'b0}};
 
   // ============================================================================================
   // Channels: sequencer and PHY adapter per channel
