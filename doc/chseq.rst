@@ -326,9 +326,9 @@ chain. The sequencer keeps per die a chain-open flag and the row the array reads
 (data output allowed), bit 5 (``NSTAT_ARDY``) the array ready; ready/busy follows bit 6, and the
 busy waits below wait for it (ready/busy after the guard, or 78h polls in poll mode).
 
-The operation's ``nrow`` with ``nrow_vld`` (page "Interfaces", die operation) is, for
-``CACHE_FIRST`` and ``CACHE_NEXT``, the row of the read that the scheduler found as this read's
-chain successor when it decided it. It is a hint: the chain's next read may still be of another
+The operation's ``nrow`` with ``nrow_vld`` (page "Interfaces", die operation; page "Die
+scheduler", rule C8) is, for ``CACHE_FIRST`` and ``CACHE_NEXT``, the row of the read that the
+scheduler found as this read's chain successor when it decided it. It is a hint: the chain's next read may still be of another
 row (the successor was aborted, or a host read that arrived since went first). The read-ahead
 row of a chained read is ``nrow`` when ``nrow_vld = 1``, else ``row + 1`` (without a hint the
 sequencer assumes the sequential successor). Its read-ahead command is ``SEG_CACHE``: 31h alone
