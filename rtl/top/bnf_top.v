@@ -1143,6 +1143,8 @@ module bnf_top #(
           .sd_op_cw_start2     (sd_op_cw_start2[c*3+:3]),
           .sd_op_cw_cnt2       (sd_op_cw_cnt2[c*4+:4]),
           .sd_op_slots2        (sd_op_slots2[c*8*SLOT_W+:8*SLOT_W]),
+          .sd_op_nrow          (sd_op_nrow[c*20+:20]),
+          .sd_op_nrow_vld      (sd_op_nrow_vld[c]),
           .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
           .cs_die_state        (cs_die_state[c*DIES_PER_CH*16+:DIES_PER_CH*16]),
           .cs_done_valid       (cs_done_valid[c]),
@@ -1834,12 +1836,6 @@ module bnf_top #(
   // needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The scheduler's successor row of a chained read (a read-ahead hint) is not used by the
-  // channel sequencers yet: they read ahead the next sequential row.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_nrow = &{1'b0, sd_op_nrow, sd_op_nrow_vld};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
