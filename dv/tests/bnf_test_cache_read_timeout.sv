@@ -14,6 +14,8 @@
 // its start (POOL) once all have completed. Cases: the time-out on the second read's
 // 00h-address-31h (the first read's read-ahead page in the cache register), and on the last
 // read's 3Fh (its page in the cache register); the read retried is the second, then the third.
+// Each chained read sends one cache command, the read-ahead of its successor's row (or 3Fh for
+// the last), so in a chain of three the 3Fh is the third cache command.
 class bnf_test_cache_read_timeout extends bnf_test_mp_base;
 
   function new(bnf_env env);
@@ -39,7 +41,7 @@ class bnf_test_cache_read_timeout extends bnf_test_mp_base;
     k = NUM_DIES - 1;
     stuck_chain(k, 0, 4, 1, 1);
     if (failed()) return;
-    stuck_chain(0, 1, 3, 4, 2);
+    stuck_chain(0, 1, 3, 2, 2);
     if (failed()) return;
     env.wait_cycles(400);
     env.fw.pool_free(free1);
