@@ -178,7 +178,9 @@ Scheduler (0x0300)
      - SCHED_CTRL
      - RW
      - ``[0]`` ``mp_en`` (1) multi-plane pairing, ``[1]`` ``cache_en`` (1) cache-read chaining,
-       ``[2]`` ``susp_en`` (1) suspend for reads
+       ``[2]`` ``susp_en`` (1) suspend for reads, ``[31:16]`` ``pair_hold`` (16384) in core
+       cycles: the longest time an eligible program at a die's queue head waits for its plane
+       partner's staging (Die scheduler, "Multi-plane pairing", P7); 0 turns the hold off
    * - 0x304
      - AGE_LIMIT
      - RW

@@ -165,6 +165,49 @@ P5. Done. A done with ``mp = 1`` is taken as two dones: first the partner's (ent
     applied with both.
 P6. A suspend of a paired program or erase (rule S1) holds the head's entry; the partner's done
     arrives with the operation's, as in P5.
+P7. Pairing hold (``cfg_pair_hold``, SCHED_CTRL). The DMA stages programs one after the other
+    in the queue manager's order, so the head of a pair that firmware submits plane after plane
+    is staged, and eligible, one plane page of staging time (eight encodes) before its
+    partner. A program at the head of a die's ``C_WR`` queue is therefore held back from the
+    candidate stage (rule 5: the die's write class has no candidate) while the queue has a
+    waiting partner and no partner under P3: a waiting partner is a program at a window
+    position that meets P2 with the head and is not eligible only because its staging is
+    incomplete (its predecessor-wait bit is clear, fewer than ``cw_cnt`` codewords are staged,
+    no staging error, not aborted); the first such position is taken, as in P3. The hold
+    ends, and rules 5 and 6 apply to the head as before, as soon as any of these holds:
+
+    - the partner becomes eligible: P3 finds it and the two leave as a pair (P4);
+    - no waiting partner is found any more (it was aborted, had a staging error, or left);
+    - the die is suspended (``held``, ``swait``, ``rwait``) or has an open cache-read chain
+      (the cases in which P4 forms no pair);
+    - the head is aged (older than ``cfg_age_limit``, rule 5), or ``cfg_mp_en`` is 0;
+    - the head has been held, while eligible, for ``cfg_pair_hold`` core cycles: a counter
+      per die counts the cycles in which its eligible write head is held and restarts only
+      when another entry becomes the head, so one head is held once, for at most that
+      time. ``cfg_pair_hold = 0`` turns the hold off.
+
+    The hold blocks only the write class of its die: the die still takes reads, erases and
+    maintenance (a read that arrives while a head is held goes first, as in rule 5), and a head
+    that must leave without an operation (rule 7) is not held. The held head keeps its slots
+    until its data-in, as it would waiting for a busy die. The hold cannot deadlock: the
+    partner's staging needs write-pool slots, the DMA and the encoder, never anything that the
+    held head or its die holds; it can wait for slots that other staged programs hold, and if
+    every write slot belonged to held heads, no partner could be staged until a hold ran out.
+    The bound breaks that wait: each head is held at most ``cfg_pair_hold`` cycles, after which
+    it leaves alone and its data-in frees its slots. The reset value, 16,384 core cycles, is
+    about twice the staging time of a four-codeword plane page at boot-2ch (four encodes of
+    about 2,150 cycles) and seven times that of an eight-codeword page at enterprise-8ch (eight
+    encodes of about 285 cycles), and a few per cent of the program time of a die. The hold is
+    decided from registered state: the window compare gives the waiting partner with the
+    partner of P3 (one stage), and a per-die hold register, computed from it, the counter and
+    the die's state, enters the candidate stage the cycle after; the partner's eligibility
+    reaches the compare and ends the hold in the same cycle in which P3 finds it, so a held
+    head never leaves alone while its partner becomes eligible.
+
+The bound checker ``bnf_sched_pair_chk`` checks the hold of P7 as well: a die's write head is
+held only with ``cfg_mp_en`` set and ``cfg_pair_hold`` nonzero, one head is held for at most
+``cfg_pair_hold`` cycles in which it is eligible, and no program goes alone to a die whose hold
+was set when the candidate of that decision was registered.
 
 Cache-read chaining
 -------------------

@@ -507,8 +507,14 @@ rules give: a program pair found at window position 2, a same-block successor of
 released by the multi-plane done, a pair of programs whose partner has the no-pair flag not
 formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache flag, an erase
 pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
-(plane two failing in the program and erase pairs). The other scheduler unit tests run with
-``cfg_mp_en`` and ``cfg_cache_en`` off.
+(plane two failing in the program and erase pairs). Four phases then check the pairing hold
+(rule P7) on a program pair of one page queued unstaged, the plane 0 program staged first: with
+``cfg_pair_hold`` 1,000 nothing is issued for 60 cycles and the pair leaves within 20 cycles of
+the partner's staging; with 100 the head leaves alone between 100 and 120 cycles after its
+staging; with 5,000 and the partner aborted (its staging ended by an error report) the head
+leaves alone within 20 cycles of the abort and the partner ends ABORTED; with 0 the head leaves
+alone within 20 cycles. The other scheduler unit tests run with ``cfg_mp_en`` and
+``cfg_cache_en`` off.
 
 Multi-plane operations and cache reads
 --------------------------------------

@@ -9,8 +9,11 @@
 // number of CACHE_NEXT, then CACHE_LAST, all reads (mp = 0, nreads = 1, no re-read context) on
 // one plane, with no other operation of the die between them. An operation outside the chain
 // is allowed only after an abort since the chain opened (the chain's successor may have been
-// aborted) or on a die that went offline (the sequencer's die reset closed the chain). At the end
-// of the simulation it prints the number of multi-plane operations and chained reads.
+// aborted) or on a die that went offline (the sequencer's die reset closed the chain). The
+// pairing hold: set only with cfg_mp_en and a nonzero cfg_pair_hold, at most cfg_pair_hold
+// eligible cycles per head, and no program issued from a candidate computed while its die's
+// hold was set. At the end of the simulation it prints the number of multi-plane operations and
+// chained reads.
 module bnf_sched_pair_chk #(
     parameter int NUM_CH      = 8,
     parameter int DIES_PER_CH = 4,
@@ -18,7 +21,8 @@ module bnf_sched_pair_chk #(
     parameter int NUM_TAGS    = 64,
     parameter int NE          = 80,
     parameter int EW          = 7,
-    parameter int DIE_W       = 5
+    parameter int DIE_W       = 5,
+    parameter int NDIE        = NUM_CH * DIES_PER_CH
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -32,6 +36,15 @@ module bnf_sched_pair_chk #(
     input logic [                   NE*4-1:0] e_kind,
     input logic [                  NE*20-1:0] e_row,
     input logic [                   NE*4-1:0] e_cwc,
+    // pairing hold
+    input logic                               cfg_mp_en,
+    input logic [                       15:0] cfg_pair_hold,
+    input logic [                   NDIE-1:0] pr_hold,
+    input logic [                 NDIE*4-1:0] q_ne,
+    input logic [              NDIE*4*EW-1:0] q_head,
+    input logic                               ex_issue,
+    input logic [                        1:0] ex_cls,
+    input logic [                  DIE_W-1:0] ex_die,
     // operations to the sequencers
     input logic [                 NUM_CH-1:0] sd_op_valid,
     input logic [                 NUM_CH-1:0] sd_op_ready,
@@ -55,7 +68,6 @@ module bnf_sched_pair_chk #(
 
   import bnf_chk_pkg::chk_fail;
 
-  localparam int NDIE = NUM_CH * DIES_PER_CH;
   localparam int TAG_W = $clog2(NUM_TAGS);
   // Operation kinds and cache fields (the Interfaces page, OPK_* and CACHE_*)
   localparam logic [3:0] K_READ = 4'd0;
@@ -91,6 +103,54 @@ module bnf_sched_pair_chk #(
         chk_fail($sformatf("%m: pair %0d, %0d of two pages", ex_entry, ex_e2));
       if (k1 == K_READ && (int'(e_cwc[int'(ex_entry)*4+:4]) + int'(e_cwc[int'(ex_e2)*4+:4])) > 8)
         chk_fail($sformatf("%m: read pair %0d, %0d of more than 8 codewords", ex_entry, ex_e2));
+    end
+  end
+
+  // ------------------------------------------------------------------ pairing hold
+  // The arbitration stages take a candidate computed in cycle t to their decision (ex_*) in
+  // cycle t + 3 (bnf_sched_pick: candidate, channel and decision registers).
+  localparam int PICK_LAT = 3;
+  localparam logic [1:0] CLS_WR = 2'd2;
+  logic [PICK_LAT-1:0] hold_hist[NDIE];
+  logic [EW-1:0] hold_head[NDIE];
+  int unsigned hold_cnt[NDIE];
+  logic cfg_hold_on_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_hold_on_q <= 1'b0;
+      for (int d = 0; d < NDIE; d++) begin
+        hold_hist[d] <= '0;
+        hold_cnt[d]  <= 0;
+        hold_head[d] <= '0;
+      end
+    end else begin
+      cfg_hold_on_q <= cfg_mp_en && cfg_pair_hold != 16'd0;
+      for (int d = 0; d < NDIE; d++) begin
+        logic [EW-1:0] h;
+        int q;
+        q = d * 4 + int'(CLS_WR);
+        h = q_head[q*EW+:EW];
+        hold_hist[d] <= {hold_hist[d][PICK_LAT-2:0], pr_hold[d]};
+        // the hold register follows the configuration of the cycle before
+        if (pr_hold[d] && !cfg_hold_on_q)
+          chk_fail($sformatf("%m: die %0d write head held with the pairing hold off", d));
+        if (!q_ne[q] || h != hold_head[d]) begin
+          hold_head[d] <= h;
+          hold_cnt[d]  <= 0;
+        end else if (pr_hold[d] && f_elig[h]) begin
+          hold_cnt[d] <= hold_cnt[d] + 1;
+          if (hold_cnt[d] + 1 > int'(cfg_pair_hold))
+            chk_fail($sformatf(
+                     "%m: die %0d write head %0d held for more than %0d eligible cycles",
+                     d,
+                     h,
+                     cfg_pair_hold
+                     ));
+        end
+      end
+      if (ex_issue && ex_cls == CLS_WR && hold_hist[ex_die][PICK_LAT-1])
+        chk_fail($sformatf("%m: program to die %0d from a candidate of a held cycle", ex_die));
     end
   end
 
@@ -193,6 +253,14 @@ bind bnf_sched bnf_sched_pair_chk #(
     .e_kind         (e_kind),
     .e_row          (e_row),
     .e_cwc          (e_cwc),
+    .cfg_mp_en      (cfg_mp_en),
+    .cfg_pair_hold  (cfg_pair_hold),
+    .pr_hold        (pr_hold),
+    .q_ne           (q_ne),
+    .q_head         (q_head),
+    .ex_issue       (ex_issue),
+    .ex_cls         (ex_cls),
+    .ex_die         (ex_die),
     .sd_op_valid    (sd_op_valid),
     .sd_op_ready    (sd_op_ready),
     .sd_op_kind     (sd_op_kind),

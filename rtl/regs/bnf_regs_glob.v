@@ -76,6 +76,7 @@ module bnf_regs_glob #(
     output wire                cfg_mp_en,
     output wire                cfg_cache_en,
     output wire                cfg_susp_en,
+    output wire [        15:0] cfg_pair_hold,
     output wire [        15:0] cfg_age_limit,
     output wire [         7:0] cfg_susp_reads,
     output wire [        15:0] cfg_susp_time,
@@ -166,6 +167,7 @@ module bnf_regs_glob #(
   reg                     rg_mp_en_q;
   reg                     rg_cache_en_q;
   reg                     rg_susp_en_q;
+  reg  [            15:0] rg_pair_hold_q;
   reg  [            15:0] rg_age_limit_q;
   reg  [             7:0] rg_susp_reads_q;
   reg  [            15:0] rg_susp_time_q;
@@ -236,7 +238,7 @@ module bnf_regs_glob #(
       A_CMPL_COAL: rd_data = {rg_coal_timeout_q, 8'd0, rg_coal_count_q};
       A_ERR_STATUS: rd_data = {{(32 - ERR_BITS) {1'b0}}, sts_err_status};
       A_ERR_MASK: rd_data = {{(32 - ERR_BITS) {1'b0}}, rg_err_mask_q};
-      A_SCHED_CTRL: rd_data = {29'd0, rg_susp_en_q, rg_cache_en_q, rg_mp_en_q};
+      A_SCHED_CTRL: rd_data = {rg_pair_hold_q, 13'd0, rg_susp_en_q, rg_cache_en_q, rg_mp_en_q};
       A_AGE_LIMIT: rd_data = {16'd0, rg_age_limit_q};
       A_SUSP_LIMIT: rd_data = {rg_susp_time_q, 8'd0, rg_susp_reads_q};
       A_TO_READ_PROG: rd_data = {rg_to_prog_q, rg_to_read_q};
@@ -321,7 +323,9 @@ module bnf_regs_glob #(
   assign wm_abort = f_merge({16'd0, rg_abort_cid_q}, pwdata, gl_wmask);
   assign wm_coal = f_merge({rg_coal_timeout_q, 8'd0, rg_coal_count_q}, pwdata, gl_wmask);
   assign wm_err_mask = f_merge({{(32 - ERR_BITS) {1'b0}}, rg_err_mask_q}, pwdata, gl_wmask);
-  assign wm_sched = f_merge({29'd0, rg_susp_en_q, rg_cache_en_q, rg_mp_en_q}, pwdata, gl_wmask);
+  assign wm_sched = f_merge(
+      {rg_pair_hold_q, 13'd0, rg_susp_en_q, rg_cache_en_q, rg_mp_en_q}, pwdata, gl_wmask
+  );
   assign wm_age = f_merge({16'd0, rg_age_limit_q}, pwdata, gl_wmask);
   assign wm_susp = f_merge({rg_susp_time_q, 8'd0, rg_susp_reads_q}, pwdata, gl_wmask);
   assign wm_to_rp = f_merge({rg_to_prog_q, rg_to_read_q}, pwdata, gl_wmask);
@@ -437,6 +441,7 @@ module bnf_regs_glob #(
       rg_mp_en_q        <= 1'b1;
       rg_cache_en_q     <= 1'b1;
       rg_susp_en_q      <= 1'b1;
+      rg_pair_hold_q    <= 16'd16384;
       rg_age_limit_q    <= 16'd2048;
       rg_susp_reads_q   <= 8'd8;
       rg_susp_time_q    <= 16'd1024;
@@ -460,6 +465,7 @@ module bnf_regs_glob #(
           rg_mp_en_q    <= wm_sched[0];
           rg_cache_en_q <= wm_sched[1];
           rg_susp_en_q  <= wm_sched[2];
+          rg_pair_hold_q <= wm_sched[31:16];
         end
         A_AGE_LIMIT: rg_age_limit_q <= wm_age[15:0];
         A_SUSP_LIMIT: begin
@@ -523,6 +529,7 @@ module bnf_regs_glob #(
   assign cfg_mp_en            = rg_mp_en_q;
   assign cfg_cache_en         = rg_cache_en_q;
   assign cfg_susp_en          = rg_susp_en_q;
+  assign cfg_pair_hold        = rg_pair_hold_q;
   assign cfg_age_limit        = rg_age_limit_q;
   assign cfg_susp_reads       = rg_susp_reads_q;
   assign cfg_susp_time        = rg_susp_time_q;

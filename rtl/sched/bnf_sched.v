@@ -29,6 +29,7 @@ module bnf_sched #(
     // configuration
     input  wire                                                            cfg_enable,
     input  wire                                                            cfg_mp_en,
+    input  wire [                                                    15:0] cfg_pair_hold,
     input  wire                                                            cfg_cache_en,
     input  wire                                                            cfg_susp_en,
     input  wire [                                                    15:0] cfg_age_limit,
@@ -193,6 +194,7 @@ module bnf_sched #(
   // an entry that has left.
   wire [NE-1:0] f_free;
   wire [NE-1:0] f_reset;  // a die reset: issued on an offline die, where the rest leave
+  wire [NE-1:0] f_stg_wait;  // a program not eligible only because its staging is incomplete
   wire [NUM_TAGS*8-1:0] t_faddr;
   wire [NUM_TAGS*32-1:0] t_fdata;
   wire [NUM_TAGS*8*SLOT_W-1:0] t_slots;
@@ -263,6 +265,7 @@ module bnf_sched #(
   wire [NDIE*4*EW-1:0] pr_e2;
   wire [NDIE*4*2-1:0] pr_pos;
   wire [NDIE*4*EW-1:0] pr_prev;
+  wire [NDIE-1:0] pr_hold;
   wire [NDIE*4-1:0] w1_v;
   wire [NDIE*4*EW-1:0] w1_e;
   wire [NDIE-1:0] ch_open;
@@ -400,6 +403,7 @@ module bnf_sched #(
       .f_drain       (f_drain),
       .f_free        (f_free),
       .f_reset       (f_reset),
+      .f_stg_wait    (f_stg_wait),
       .t_faddr       (t_faddr),
       .t_fdata       (t_fdata),
       .t_slots       (t_slots),
@@ -489,6 +493,7 @@ module bnf_sched #(
       .pr_e2      (pr_e2),
       .pr_pos     (pr_pos),
       .pr_prev    (pr_prev),
+      .pr_hold    (pr_hold),
       .ch_only    (ch_only),
       .ch_cls_ok  (ch_cls_ok),
       .ex_valid   (ex_valid),
@@ -687,6 +692,7 @@ module bnf_sched #(
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_mp_en      (cfg_mp_en),
+      .cfg_pair_hold  (cfg_pair_hold),
       .acc_cmd        (acc_cmd),
       .qm_cmd_tag     (qm_cmd_tag),
       .qm_cmd_nopair  (qm_cmd_nopair),
@@ -701,12 +707,15 @@ module bnf_sched #(
       .e_cwc          (e_cwc),
       .e_code         (e_code),
       .f_elig         (f_elig),
+      .f_stg_wait     (f_stg_wait),
+      .e_aged         (e_aged),
       .t_slots        (t_slots),
       .no_pair        (no_pair),
       .pr_ok          (pr_ok),
       .pr_e2          (pr_e2),
       .pr_pos         (pr_pos),
       .pr_prev        (pr_prev),
+      .pr_hold        (pr_hold),
       .w1_v           (w1_v),
       .w1_e           (w1_e),
       .ex_load        (ex_load),

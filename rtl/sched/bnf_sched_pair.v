@@ -6,11 +6,14 @@
 //   before it), registers the fields of the head and the window, compares them into a partner
 //   per queue (same kind, opposite plane, same code, same page for programs and reads, at most
 //   8 codewords for reads, no no-pair flag, partner eligible), and gives the pick stages the
-//   partner of each queue re-qualified against the current head and eligibility. Holds the
-//   second-plane fields of each channel's operation register, and splits a multi-plane done
-//   into the partner's done (entry tag2, status data[15:8]) and then the head's (data[7:0]).
+//   partner of each queue re-qualified against the current head and eligibility. Holds a
+//   die's eligible program head back while its partner is still being staged (pairing hold,
+//   bounded by cfg_pair_hold cycles per head). Holds the second-plane fields of each channel's
+//   operation register, and splits a multi-plane done into the partner's done (entry tag2,
+//   status data[15:8]) and then the head's (data[7:0]).
 // Latency: a new queue head has its partner two cycles after its window is complete (window
-//   position k takes k cycles); the second-plane fields load with the operation register.
+//   position k takes k cycles); the hold register follows one cycle after the partner; the
+//   second-plane fields load with the operation register.
 // Handshakes: cs_done in (from the sequencer) and out (to the done arbiter): the sequencer's
 //   ready is given with the second half of a multi-plane done; pr_sub marks the first half.
 `include "bnf_assert.vh"
@@ -27,6 +30,7 @@ module bnf_sched_pair #(
     input  wire                                                 clk,
     input  wire                                                 rst_n,
     input  wire                                                 cfg_mp_en,
+    input  wire [                                         15:0] cfg_pair_hold,
     // accepted command: its no-pair flag
     input  wire                                                 acc_cmd,
     input  wire [                         $clog2(NUM_TAGS)-1:0] qm_cmd_tag,
@@ -44,6 +48,8 @@ module bnf_sched_pair #(
     input  wire [                         (NUM_TAGS+NRR)*4-1:0] e_cwc,
     input  wire [                         (NUM_TAGS+NRR)*2-1:0] e_code,
     input  wire [                             NUM_TAGS+NRR-1:0] f_elig,
+    input  wire [                             NUM_TAGS+NRR-1:0] f_stg_wait,
+    input  wire [                             NUM_TAGS+NRR-1:0] e_aged,
     input  wire [             NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
     // dies that take no pair (suspended, or an open cache-read chain)
     input  wire [                       NUM_CH*DIES_PER_CH-1:0] no_pair,
@@ -52,6 +58,8 @@ module bnf_sched_pair #(
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] pr_e2,
     output wire [                   NUM_CH*DIES_PER_CH*4*2-1:0] pr_pos,
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] pr_prev,
+    // pairing hold: the die's write head is held back from the candidate stage
+    output reg  [                       NUM_CH*DIES_PER_CH-1:0] pr_hold,
     // window position 1 of each queue (the entry behind the head), for the chain stage
     output wire [                     NUM_CH*DIES_PER_CH*4-1:0] w1_v,
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] w1_e,
@@ -83,6 +91,7 @@ module bnf_sched_pair #(
 
   /* verilator lint_off UNUSEDPARAM */
   `include "bnf_defs.vh"
+  `include "bnf_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NDIE = NUM_CH * DIES_PER_CH;
@@ -93,9 +102,19 @@ module bnf_sched_pair #(
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer CHW = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
   localparam integer W = PAIR_WIN;
-  // Registered fields of one window position: kind, plane, page, code, codeword count,
-  // pairable (tag entry, no no-pair flag), eligible, position valid
-  localparam integer FW = 4 + 1 + 8 + 2 + 4 + 1 + 1 + 1;
+  // Registered fields of one window position (bit offsets): position valid, eligible,
+  // pairable (tag entry, no no-pair flag), staging incomplete (f_stg_wait), codeword count,
+  // code, page, plane, kind
+  localparam integer F_OK = 0;
+  localparam integer F_ELIG = 1;
+  localparam integer F_PK = 2;
+  localparam integer F_STGW = 3;
+  localparam integer F_CWC = 4;
+  localparam integer F_CODE = 8;
+  localparam integer F_PAGE = 10;
+  localparam integer F_PLANE = 18;
+  localparam integer F_KIND = 19;
+  localparam integer FW = 23;
 
   `BNF_ELAB_CHECK(g_chk_win, PAIR_WIN >= 2 && PAIR_WIN <= 4)
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && (1 << TAG_W) == NUM_TAGS)
@@ -111,6 +130,8 @@ module bnf_sched_pair #(
 
   // Pairable entry: a tag entry of a kind that pairs, without the no-pair flag
   wire [NE-1:0] e_pk;
+  // A waiting partner (P7) found for the current head of each queue
+  wire [NQ-1:0] pw_live;
   genvar ge;
   generate
     for (ge = 0; ge < NE; ge = ge + 1) begin : g_pk
@@ -170,6 +191,7 @@ module bnf_sched_pair #(
             e_row[e*20+:8],
             e_code[e*2+:2],
             e_cwc[e*4+:4],
+            f_stg_wait[e],
             e_pk[e],
             f_elig[e],
             w_ok[gk]
@@ -177,28 +199,34 @@ module bnf_sched_pair #(
         end
       end
 
-      // Compare stage: the first position that pairs with the head
-      wire [3:0] h_kind = fd_q[0][FW-1-:4];
-      wire h_plane = fd_q[0][FW-5];
-      wire [7:0] h_page = fd_q[0][FW-6-:8];
-      wire [1:0] h_code = fd_q[0][FW-14-:2];
-      wire [3:0] h_cwc = fd_q[0][FW-16-:4];
-      wire h_pk = fd_q[0][2];
+      // Compare stage: the first position that pairs with the head (m), and the first position
+      // that would pair but is a program still being staged (m_w, for the pairing hold)
+      wire [3:0] h_kind = fd_q[0][F_KIND+:4];
+      wire h_plane = fd_q[0][F_PLANE];
+      wire [7:0] h_page = fd_q[0][F_PAGE+:8];
+      wire [1:0] h_code = fd_q[0][F_CODE+:2];
+      wire [3:0] h_cwc = fd_q[0][F_CWC+:4];
+      wire h_pk = fd_q[0][F_PK];
       wire [W-1:1] m;
+      wire [W-1:1] m_w;
       for (gk = 1; gk < W; gk = gk + 1) begin : g_cmp
-        wire [3:0] p_kind = fd_q[gk][FW-1-:4];
-        wire p_plane = fd_q[gk][FW-5];
-        wire [7:0] p_page = fd_q[gk][FW-6-:8];
-        wire [1:0] p_code = fd_q[gk][FW-14-:2];
-        wire [3:0] p_cwc = fd_q[gk][FW-16-:4];
+        wire [3:0] p_kind = fd_q[gk][F_KIND+:4];
+        wire p_plane = fd_q[gk][F_PLANE];
+        wire [7:0] p_page = fd_q[gk][F_PAGE+:8];
+        wire [1:0] p_code = fd_q[gk][F_CODE+:2];
+        wire [3:0] p_cwc = fd_q[gk][F_CWC+:4];
         wire [4:0] cw_sum = {1'b0, h_cwc} + {1'b0, p_cwc};
-        assign m[gk] = fd_q[gk][0] && fd_q[gk][1] && fd_q[gk][2] && h_pk && fd_q[0][0] &&
+        // P2 without the partner's eligibility
+        wire addr_ok = fd_q[gk][F_OK] && fd_q[gk][F_PK] && h_pk && fd_q[0][F_OK] &&
             (p_kind == h_kind) && (p_plane != h_plane) && (p_code == h_code) &&
             ((h_kind == OPK_ERASE) || (p_page == h_page)) &&
             ((h_kind != OPK_READ) || (cw_sum <= 5'd8));
+        assign m[gk]   = addr_ok && fd_q[gk][F_ELIG];
+        assign m_w[gk] = addr_ok && fd_q[gk][F_STGW] && (h_kind == OPK_PROGRAM);
       end
 
       reg              pr_v_q;
+      reg              pw_v_q;  // a partner that is still being staged, and none under P3
       reg     [   1:0] pr_pos_q;
       reg     [EW-1:0] pr_e2_q;
       reg     [EW-1:0] pr_prev_q;
@@ -217,8 +245,10 @@ module bnf_sched_pair #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pr_v_q <= 1'b0;
+          pw_v_q <= 1'b0;
         end else begin
           pr_v_q <= |m;
+          pw_v_q <= (|m_w) && !(|m);
         end
       end
 
@@ -235,13 +265,57 @@ module bnf_sched_pair #(
       assign pr_e2[gq*EW+:EW] = pr_e2_q;
       assign pr_pos[gq*2+:2] = pr_pos_q;
       assign pr_prev[gq*EW+:EW] = pr_prev_q;
+      assign pw_live[gq] = pw_v_q && q_ne[gq] && (pr_head_q == head);
       assign w1_v[gq] = w_ok[1];
       assign w1_e[gq*EW+:EW] = w_e_q[1];
 
       // Fields not needed by the compare of some positions.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_pos = &{1'b0, fd_q[0][1]};
+      wire unused_pos = &{1'b0, fd_q[0][F_ELIG], fd_q[0][F_STGW]};
       /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // ============================================================================================
+  // Pairing hold (P7): per die, the write head is held while a waiting partner is found for it,
+  // for at most cfg_pair_hold cycles in which the head is eligible. The hold register is
+  // computed from registered state; the partner's eligibility ends the waiting match (pw_v_q)
+  // in the cycle in which the partner match (pr_v_q) rises, so the pair is found before the
+  // hold falls and the head never goes alone in between (it loses one cycle at most).
+  // ============================================================================================
+  reg [  15:0] hd_cnt_q [0:NDIE-1];  // cycles the current write head has been held, eligible
+  reg [EW-1:0] hd_head_q[0:NDIE-1];  // the write head the count belongs to
+
+  genvar gd;
+  generate
+    for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_hold
+      localparam integer QW = gd * 4 + {30'd0, CLS_WR};
+      wire [EW-1:0] head = q_head[QW*EW+:EW];
+      // The count restarts with a new head, and while the queue is empty (a tag that returns
+      // to the head of this queue later is a new command).
+      wire same = (hd_head_q[gd] == head) && q_ne[QW];
+      // this cycle counts when the head is held and eligible; the hold goes on only while the
+      // count including this cycle is below the bound
+      wire inc = pr_hold[gd] && f_elig[head];
+      wire [16:0] cnt_nx = {1'b0, hd_cnt_q[gd]} + {16'd0, inc};
+      wire left = !same || (cnt_nx < {1'b0, cfg_pair_hold});
+      wire arm = cfg_mp_en && (cfg_pair_hold != 16'd0) && pw_live[QW] && !no_pair[gd] &&
+          !e_aged[head] && left;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pr_hold[gd]   <= 1'b0;
+          hd_cnt_q[gd]  <= 16'd0;
+          hd_head_q[gd] <= {EW{1'b0}};
+        end else begin
+          pr_hold[gd] <= arm;
+          if (!same) begin
+            hd_head_q[gd] <= head;
+            hd_cnt_q[gd]  <= 16'd0;
+          end else if (inc && !cnt_nx[16]) begin
+            hd_cnt_q[gd] <= cnt_nx[15:0];
+          end
+        end
+      end
     end
   endgenerate
 
@@ -303,7 +377,7 @@ module bnf_sched_pair #(
 
   // Re-read entries never pair.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_valid};
+  wire unused_ok = &{1'b0, e_valid, pw_live};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

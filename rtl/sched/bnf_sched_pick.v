@@ -5,10 +5,11 @@
 //   operation, else an aged write or erase, else host read, background read, write, erase;
 //   no write or erase class while the suspend controller blocks them, no aging while it says
 //   reads first; only chain reads on a die with an open cache-read chain; the queue's partner
-//   when the head pairs) and the die's "read waiting" bit for the suspend controller; stage 2
-//   registers one pick per channel: a die's suspend or resume request first (lowest die), else
-//   the round robin over its dies; stage 3 chooses one channel per cycle (round robin over channels) and
-//   registers the decision on ex_* (ex_aux for a suspend or resume).
+//   when the head pairs; no write head that the pairing hold holds) and the die's "read
+//   waiting" bit for the suspend controller; stage 2 registers one pick per channel: a die's
+//   suspend or resume request first (lowest die), else the round robin over its dies; stage 3
+//   chooses one channel per cycle (round robin over channels) and registers the decision on
+//   ex_* (ex_aux for a suspend or resume).
 // Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
 //   its pick have been recomputed from the state after the pop, so a stale candidate is never
 //   executed. The sequencer's context-busy flag and the op register are checked at stage 3.
@@ -54,6 +55,7 @@ module bnf_sched_pick #(
     input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] pr_e2,
     input  wire [              NUM_CH*DIES_PER_CH*NQ_PER_DIE*2-1:0] pr_pos,
     input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] pr_prev,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] pr_hold,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] ch_only,
     input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] ch_cls_ok,
     // decision
@@ -145,6 +147,8 @@ module bnf_sched_pick #(
       c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
       c_ok[CLS_WR] = !sp_no_pe[d] && !sp_no_op[d];
       c_ok[CLS_ER] = !sp_no_pe[d] && !sp_no_op[d];
+      // A write head held for its plane partner's staging is no candidate (pairing hold).
+      if (pr_hold[d]) c_ok[CLS_WR] = 1'b0;
       // A die with an open cache-read chain takes only its chain reads.
       if (ch_only[d]) c_ok = c_ok & ch_cls_ok[d*NQ_PER_DIE+:NQ_PER_DIE];
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin

@@ -170,6 +170,7 @@ module bnf_top #(
   wire                           cfg_mp_en;
   wire                           cfg_cache_en;
   wire                           cfg_susp_en;
+  wire    [                15:0] cfg_pair_hold;
   wire    [                15:0] cfg_age_limit;
   wire    [                 7:0] cfg_susp_reads;
   wire    [                15:0] cfg_susp_time;
@@ -696,6 +697,7 @@ module bnf_top #(
       .cfg_mp_en           (cfg_mp_en),
       .cfg_cache_en        (cfg_cache_en),
       .cfg_susp_en         (cfg_susp_en),
+      .cfg_pair_hold       (cfg_pair_hold),
       .cfg_age_limit       (cfg_age_limit),
       .cfg_susp_reads      (cfg_susp_reads),
       .cfg_susp_time       (cfg_susp_time),
@@ -988,6 +990,7 @@ module bnf_top #(
       .cfg_mp_en         (cfg_mp_en),
       .cfg_cache_en      (cfg_cache_en),
       .cfg_susp_en       (cfg_susp_en),
+      .cfg_pair_hold     (cfg_pair_hold),
       .cfg_age_limit     (cfg_age_limit),
       .cfg_susp_reads    (cfg_susp_reads),
       .cfg_susp_time     (cfg_susp_time),

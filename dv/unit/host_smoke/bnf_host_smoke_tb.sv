@@ -152,6 +152,7 @@ module bnf_host_smoke_tb;
       .cfg_mp_en           (),
       .cfg_cache_en        (),
       .cfg_susp_en         (),
+      .cfg_pair_hold       (),
       .cfg_age_limit       (),
       .cfg_susp_reads      (),
       .cfg_susp_time       (),

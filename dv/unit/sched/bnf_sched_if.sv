@@ -24,6 +24,7 @@ interface bnf_sched_if #(
   logic                       cfg_mp_en;
   logic                       cfg_cache_en;
   logic                       cfg_susp_en;
+  logic [               15:0] cfg_pair_hold;
   logic [               15:0] cfg_age_limit;
   logic [                7:0] cfg_susp_reads;
   logic [               15:0] cfg_susp_time;

@@ -36,6 +36,7 @@ module bnf_sched_tb;
       .cfg_mp_en        (sif.cfg_mp_en),
       .cfg_cache_en     (sif.cfg_cache_en),
       .cfg_susp_en      (sif.cfg_susp_en),
+      .cfg_pair_hold    (sif.cfg_pair_hold),
       .cfg_age_limit    (sif.cfg_age_limit),
       .cfg_susp_reads   (sif.cfg_susp_reads),
       .cfg_susp_time    (sif.cfg_susp_time),

@@ -269,6 +269,7 @@ class bnf_sched_test_base;
     idle_inputs();
     vif.cfg_enable = 1'b1;
     vif.cfg_mp_en = 1'b0;
+    vif.cfg_pair_hold = 16'd16384;
     vif.cfg_cache_en = 1'b0;
     vif.cfg_susp_en = 1'(kn.sp_en);
     vif.cfg_age_limit = 16'(kn.age_limit);

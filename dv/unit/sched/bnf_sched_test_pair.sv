@@ -13,6 +13,16 @@
 //     planes, t4 at window position 2) pair; t1, t2, t3 (plane 0) chain as FIRST, NEXT, LAST
 //     (t3's successor t5 has the no-cache flag); t5 alone.
 //   erases: t0 and t1 (two planes, any page) pair.
+// Then the pairing hold (P7), programs t0 (plane 0) and t1 (plane 1) of one page on die 2, each
+// of two codewords, queued unstaged; scheduling is enabled and t0 is staged first:
+//   hold: cfg_pair_hold 1,000: nothing is issued for 60 cycles while t1 is unstaged; once t1 is
+//     staged, t0 and t1 leave as one pair within 20 cycles.
+//   bound: cfg_pair_hold 100: t0 leaves alone no earlier than 100 cycles and no later than 120
+//     cycles after its last staging report; t1, staged later, goes alone.
+//   abort: cfg_pair_hold 5,000: t1 is aborted (and its staging ends with an error report, as
+//     the DMA's does): t0 leaves alone within 20 cycles of the abort, t1 ends ABORTED.
+//   off: cfg_pair_hold 0: t0 leaves alone within 20 cycles of its last staging report; t1,
+//     staged later, goes alone.
 // The bound checkers (bnf_sched_pair_chk among them) run throughout.
 class bnf_sched_test_pair;
   localparam int DIE_W = $clog2(NDIE);
@@ -24,6 +34,7 @@ class bnf_sched_test_pair;
   // expected and seen operations of the phase: {kind, tag, mp, tag2, cache}
   int exp_ops[$];
   int got_ops[$];
+  longint got_cyc[$];  // the cycle of each seen operation
   int exp_st[NUM_TAGS];  // expected sd_done status per tag, -1 none
   int got_st[NUM_TAGS];
   // the test's sequencer: per channel one operation at a time
@@ -67,6 +78,7 @@ class bnf_sched_test_pair;
   function void idle_inputs();
     vif.cfg_enable = 1'b0;
     vif.cfg_mp_en = 1'b1;
+    vif.cfg_pair_hold = 16'd1000;
     vif.cfg_cache_en = 1'b1;
     vif.cfg_susp_en = 1'b0;
     vif.cfg_age_limit = 16'hFFFF;
@@ -170,6 +182,7 @@ class bnf_sched_test_pair;
         op_timer[c] = 20;
         v = op_code(op_kind[c], op_tag[c], op_mp[c], op_tag2[c], int'(vif.sd_op_cache[c*2+:2]));
         got_ops.push_back(v);
+        got_cyc.push_back(cycle);
         if (op_mp[c]) n_pairs++;
         if (vif.sd_op_cache[c*2+:2] != CACHE_NONE) n_chained++;
         $display("%s: cycle %0d: channel %0d die %0d: %s", name, cycle, c, op_ce[c], op_str(v));
@@ -192,7 +205,8 @@ class bnf_sched_test_pair;
   endfunction
 
   // Offer one command and wait for its acceptance.
-  task send(int tag, int ring, int kind, int die, int blk, int page, int cwc, bit np, bit nc);
+  task send(int tag, int ring, int kind, int die, int blk, int page, int cwc, bit np, bit nc,
+            bit stage = 1'b1);
     bit acc;
     step_drive();
     vif.qm_cmd_valid = 1'b1;
@@ -218,18 +232,103 @@ class bnf_sched_test_pair;
     step_sample();
     // the entry exists once the insertion's two stages have run (a report before is dropped)
     repeat (4) step();
-    if (kind == OPK_PROGRAM) begin
-      for (int i = 0; i < cwc; i++) begin
-        vif.dh_stg_valid = 1'b1;
-        vif.dh_stg_tag = TAG_W'(tag);
-        vif.dh_stg_cw = 3'(i);
-        vif.dh_stg_slot = SLOT_W'(tag * 2 + i);
-        vif.dh_stg_err = 1'b0;
-        step();
-        vif.dh_stg_valid = 1'b0;
-      end
-    end
+    if (kind == OPK_PROGRAM && stage) stage_cws(tag, cwc, 1'b0);
     exp_st[tag] = ST_OK;
+  endtask
+
+  // Staging reports of a program's codewords (err: one error report instead, as the DMA gives
+  // for an aborted or failed job).
+  task stage_cws(int tag, int cwc, bit err);
+    for (int i = 0; i < (err ? 1 : cwc); i++) begin
+      step_drive();
+      vif.dh_stg_valid = 1'b1;
+      vif.dh_stg_tag = TAG_W'(tag);
+      vif.dh_stg_cw = 3'(i);
+      vif.dh_stg_slot = SLOT_W'(tag * 2 + i);
+      vif.dh_stg_err = err;
+      step_sample();
+    end
+    step_drive();
+    vif.dh_stg_valid = 1'b0;
+    step_sample();
+  endtask
+
+  task abort_tag(int tag);
+    step_drive();
+    vif.qm_abort_valid = 1'b1;
+    vif.qm_abort_tag   = TAG_W'(tag);
+    step_sample();
+    step_drive();
+    vif.qm_abort_valid = 1'b0;
+    step_sample();
+  endtask
+
+  // Runs cycles until an operation has been seen or n cycles have passed.
+  task wait_op(int n);
+    for (int i = 0; i < n && got_ops.size() == 0; i++) step();
+  endtask
+
+  // One pairing-hold phase (see the header): t0 and t1 queued unstaged on die 2, then
+  // scheduling on and t0 staged; mode 0 hold, 1 bound, 2 abort, 3 off.
+  task hold_phase(string ph, int mode, int bound);
+    longint c0;
+    vif.cfg_pair_hold = 16'(bound);
+    plane2_st = ST_OK;
+    send(0, RING_HOST_WR, OPK_PROGRAM, 2, 30, 9, 2, 0, 0, 1'b0);
+    send(1, RING_HOST_WR, OPK_PROGRAM, 2, 31, 9, 2, 0, 0, 1'b0);
+    repeat (8) step();
+    vif.cfg_enable = 1'b1;
+    repeat (8) step();
+    stage_cws(0, 2, 1'b0);
+    // the cycle of t0's last staging report
+    c0 = cycle - 1;
+    case (mode)
+      0: begin
+        repeat (60) step();
+        if (got_ops.size() != 0)
+          fail($sformatf("%s: %s issued while its partner was being staged", ph, op_str(got_ops[0])
+               ));
+        stage_cws(1, 2, 1'b0);
+        c0 = cycle - 1;
+        wait_op(20);
+        if (got_ops.size() == 0) fail($sformatf("%s: no pair within 20 cycles of staging", ph));
+        exp_ops.push_back(op_code(OPK_PROGRAM, 0, 1, 1, CACHE_NONE));
+      end
+      1, 3: begin
+        wait_op(((mode == 1) ? bound : 0) + 20);
+        if (got_ops.size() == 0)
+          fail($sformatf("%s: t0 not issued within %0d cycles", ph, bound + 20));
+        else if (got_cyc[0] < c0 + ((mode == 1) ? bound : 0))
+          fail($sformatf(
+               "%s: t0 issued %0d cycles after it was staged, before the bound %0d",
+               ph,
+               got_cyc[0] - c0,
+               bound
+               ));
+        stage_cws(1, 2, 1'b0);
+        exp_ops.push_back(op_code(OPK_PROGRAM, 0, 0, 0, CACHE_NONE));
+        exp_ops.push_back(op_code(OPK_PROGRAM, 1, 0, 0, CACHE_NONE));
+      end
+      default: begin
+        repeat (30) step();
+        if (got_ops.size() != 0)
+          fail($sformatf("%s: %s issued while its partner was being staged", ph, op_str(got_ops[0])
+               ));
+        abort_tag(1);
+        c0 = cycle - 1;
+        stage_cws(1, 2, 1'b1);
+        wait_op(20);
+        if (got_ops.size() == 0 || got_cyc[0] > c0 + 20)
+          fail($sformatf("%s: t0 not issued within 20 cycles of its partner's abort", ph));
+        exp_ops.push_back(op_code(OPK_PROGRAM, 0, 0, 0, CACHE_NONE));
+        exp_st[1] = ST_ABORTED;
+      end
+    endcase
+    if (got_ops.size() != 0)
+      $display(
+          "%s: phase %s: first operation %0d cycles after the reference", name, ph, got_cyc[0] - c0
+      );
+    run_phase(ph);
   endtask
 
   // Enable scheduling, wait until every expected done has come, compare.
@@ -268,6 +367,7 @@ class bnf_sched_test_pair;
     $display("%s: phase %s: %0d operations compared", name, ph, got_ops.size());
     exp_ops.delete();
     got_ops.delete();
+    got_cyc.delete();
     for (int t = 0; t < NUM_TAGS; t++) begin
       exp_st[t] = -1;
       got_st[t] = -1;
@@ -332,9 +432,14 @@ class bnf_sched_test_pair;
     exp_ops.push_back(op_code(OPK_ERASE, 0, 1, 1, CACHE_NONE));
     exp_st[1] = ST_ERASE_FAIL;
     run_phase("erases");
+    // the pairing hold (P7)
+    hold_phase("hold", 0, 1000);
+    hold_phase("bound", 1, 100);
+    hold_phase("abort", 2, 5000);
+    hold_phase("off", 3, 0);
     $display("MEASURE %s_%s pairs %0d chained_reads %0d", name, CFG_NAME, n_pairs, n_chained);
-    if (fail_reason == "" && (n_pairs != 4 || n_chained != 3))
-      fail($sformatf("%0d pairs and %0d chained reads, expected 4 and 3", n_pairs, n_chained));
+    if (fail_reason == "" && (n_pairs != 5 || n_chained != 3))
+      fail($sformatf("%0d pairs and %0d chained reads, expected 5 and 3", n_pairs, n_chained));
     passed = (fail_reason == "");
   endtask
 endclass
