@@ -235,6 +235,29 @@ How the targets are met (enterprise-8ch, tR = 5,000 PHY cycles)
   allocation, plus the FIFO crossing.
 - Min-sum: with two codewords in flight only pair-slot bubbles and hazard stalls cost edge
   updates.
-- Sequential multi-plane programs: one plane page transfers while the next is staged.
+- Sequential multi-plane programs (full pages of eight codewords per plane, program time 50,000
+  PHY cycles): a pair's data-in is 16 codewords of 2,304 B at 16 bits per PHY cycle, 18,432
+  PHY cycles, and four dies per channel ask 4 x 18,432 = 73,728 bus cycles per die cycle of at
+  least 18,432 + 50,000 = 68,432, so the bus bounds the rate (at most 100% less the command,
+  address and status cycles, about 2%); a die that programs one plane at a time asks 4 x 9,216
+  per 59,216 cycles, at most 62%. With 64 tags over 32 dies each die holds one pair, and
+  firmware submits the die's next pair when the previous one completes, so a die's cycle is
+  its data-in, the program time, the waits for the bus of its two status reads (each behind
+  at most one data-in segment of another die, a plane page of 9,216 cycles, since a segment
+  is not interrupted), the completion, the fetch of the next
+  two descriptors and their staging (16 encodes of about 285 core cycles, 1,830 PHY cycles,
+  plus the wait behind other dies' staging: the encoder is 72% busy at 90%); 90% needs that
+  cycle under 73,728 / 0.9 = 81,920 PHY cycles, which leaves 13,500 PHY cycles (33,700 core
+  cycles) for everything after the program time. A staged pair holds 16 slots until its
+  data-in, so the write pool must hold, per channel, the pair that transfers and the next
+  one: about 8 + 16 x (staging and bus wait) / 18,432 slots per channel, 70 to 100 of the
+  128. The scheduler holds an eligible program head until its plane partner is staged
+  (Die scheduler, "Multi-plane pairing", P7). The firmware settings of a write-only phase
+  make the rest hold: all 64 tags available to programs (no tags kept for host reads,
+  SQ0_ARB ``sq_tag_resv`` 0; with the reset value of 8, 56 tags carry 28 pairs for 32
+  dies), no read slot minimum beyond the progress reserve (POOL ``pool_read_min`` 0: 125
+  write slots instead of 96), and pages striped over the channels first (die ``ce`` of every
+  channel, then ``ce + 1``), because the DMA stages in submission order and a channel given
+  four pairs in a row holds 64 slots for 73,728 cycles while the other channels wait.
 
 ``README.md`` lists what is measured so far and by which make target.

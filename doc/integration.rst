@@ -133,6 +133,13 @@ Software
 ``sw/bnf_regs.h`` gives the register offsets and fields, ``sw/bnf_drv.c`` a small driver (ring
 set-up, submission, completion polling, code-table loading, error-log reads).
 
+For a phase of sequential programs without host reads, firmware sets the host-read ring's tag
+reserve to 0 (SQ0_ARB ``sq_tag_resv``), the read slot minimum to 0 (POOL ``pool_read_min``;
+the progress reserve stays), and stripes consecutive page pairs over the channels before the
+dies; the reset values keep tags and slots for reads ("How the targets are met" on the
+Architecture page gives the numbers). The reserve and the minimum are set back before reads
+resume.
+
 Build
 -----
 

@@ -588,7 +588,11 @@ queue window. The environment parts they use:
      - sequential multi-plane programs: full pages of eight codewords per plane (four at
        boot-2ch), die-model program time 50,000 PHY cycles (ten times tR = 5,000), pages in
        order on every die, plane 0 then plane 1 of each page, the queue kept full (64 commands;
-       8 at boot-2ch), no AXI backpressure beyond the memory model's latency; PHY data-busy from
+       8 at boot-2ch), no AXI backpressure beyond the memory model's latency; the firmware
+       settings of a write-only phase (Architecture, "How the targets are met"): page pairs
+       striped over the channels first, no tags kept for host reads (SQ0_ARB ``sq_tag_resv``
+       0), no read slot minimum (POOL ``pool_read_min`` 0), the pairing hold at its reset
+       value; PHY data-busy from
        ``PHY_WORDS`` over the window from the 64-th completion to the last issue, as
        ``read_throughput``: prints ``MEASURE prog_phy_data_busy_pct <min> target >= 90`` and
        fails below 90% on any channel at enterprise-8ch (no target at boot-2ch); fails on a

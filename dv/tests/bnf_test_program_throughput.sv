@@ -5,7 +5,12 @@
 // every program paired with the same page of the other plane's block (Die scheduler,
 // "Multi-plane pairing"), pages in order on every die, die-model program time 50,000 PHY cycles
 // (ten times the requirements' tR of 5,000), no AXI backpressure beyond the memory model's
-// default latency, the queue kept full (64 commands, or NUM_TAGS at boot-2ch). PHY data-busy
+// default latency, the queue kept full (64 commands, or NUM_TAGS at boot-2ch). The firmware
+// settings of a write-only workload (Test plan, "Multi-plane operations and cache reads"):
+// consecutive page pairs go to consecutive channels (die ce of every channel, then ce + 1), so
+// that the DMA, which stages in submission order, spreads the write slots over the channels;
+// no tags kept for host reads (SQ0_ARB sq_tag_resv 0), so that all 64 tags carry programs; no
+// read slot minimum beyond the progress reserve (POOL pool_read_min 0). PHY data-busy
 // is measured as in read_throughput: the register file's PHY_WORDS counters over a window from
 // the QD-th completion to the last issue, in PHY cycles of each channel. The test prints
 // `MEASURE prog_phy_data_busy_pct <min over channels> target >= 90` and the average, and FAILS
@@ -44,12 +49,17 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
     target = NUM_DIES >= 32;
     qd = (NUM_TAGS < 64) ? NUM_TAGS : 64;
     pages = plusarg_int("PAGES", target ? 4 : 6);
-    // At boot-2ch (16 buffer slots, 4 kept for reads) a page is four codewords, so that both
-    // programs of a pair can be staged at once.
+    // At boot-2ch (16 buffer slots, 3 kept as the progress reserve) a page is four codewords,
+    // so that both programs of a pair can be staged at once.
     env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
+    // A write-only workload keeps no read slots beyond the progress reserve (Buffer manager,
+    // "Slot credits": a write leaves max(pool_read_min, PROG_MAX) slots free) ...
+    env.fw.pool_read_min = 0;
     n_progs = NUM_DIES * 2 * pages;
     init_env();
     if (failed()) return;
+    // ... and no tags for host reads (ring 0 weight 8 as at reset, reserve 0).
+    env.fw.wr(env.fw.sq_reg(RING_HOST_RD, SQ_ARB), {8'h00, 8'd0, 8'h00, 8'd8});
     mp0 = 0;
     foreach (env.dies[k]) mp0 += env.dies[k].n_mp_prog;
     foreach (next_pg[k]) begin
@@ -63,7 +73,8 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
     join_none
     n_sub = 0;
     win_open = 1'b0;
-    // Round robin over the dies, each die's pages in order, plane 0 then plane 1 of a page.
+    // Round robin over the dies, channels first (die ce of channels 0 .. NUM_CH - 1, then die
+    // ce + 1), each die's pages in order, plane 0 then plane 1 of a page.
     while (n_sub < n_progs && !failed()) begin
       if (!win_open && env.sb.n_cpl >= qd) begin
         read_words(w0, pc0);
@@ -73,6 +84,7 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
         bnf_desc d;
         int k;
         k = (n_sub / 2) % NUM_DIES;
+        k = (k % NUM_CH) * DIES_PER_CH + k / NUM_CH;
         d = env.new_program(RING_HOST_WR, k, env.make_row(2 * 20 + next_pl[k], next_pg[k]));
         env.submit(d);
         if (next_pl[k] == 1) next_pg[k]++;
