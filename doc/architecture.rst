@@ -259,5 +259,10 @@ How the targets are met (enterprise-8ch, tR = 5,000 PHY cycles)
   write slots instead of 96), and pages striped over the channels first (die ``ce`` of every
   channel, then ``ce + 1``), because the DMA stages in submission order and a channel given
   four pairs in a row holds 64 slots for 73,728 cycles while the other channels wait.
+  Measured with all of these (``program_throughput``): 89.1% on every channel, every program
+  paired, so a die's cycle is about 4 x 18,432 / 0.891 = 82,750 PHY cycles against the 70,700
+  of its data-in, program time, staging and fetch: the rest is mostly the two status reads,
+  each of which waits for the data-in segment on the bus (a plane page, not interrupted) and,
+  in the round robin of the normal bus class, can lose to another die's next data-in segment.
 
 ``README.md`` lists what is measured so far and by which make target.

@@ -615,8 +615,8 @@ multi-plane and cache-read commands of 19 December 2026):
    * - ``multiplane_program``
      - passes (64 of 64 pairs multi-plane, both plane failures; 296 completions, 1,040
        sectors and 164 pages checked; 2,967,399 core cycles)
-     - passes (15 of 16 pairs multi-plane, both plane failures; 76 completions, 136 sectors
-       and 40 pages checked)
+     - passes (16 of 16 pairs multi-plane with the pairing hold, both plane failures; 76
+       completions, 136 sectors and 40 pages checked)
    * - ``multiplane_read``
      - not run
      - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
@@ -636,11 +636,12 @@ multi-plane and cache-read commands of 19 December 2026):
      - passes (both stuck cache commands: one die reset with the chain open each, the stuck read
        read again from its start, pool free count back at its start)
    * - ``program_throughput``
-     - fails: ``MEASURE prog_phy_data_busy_pct 33.9 target >= 90``, average 34.0, no program
-       paired (``prog_multiplane_pct 0.0``); 256 pages checked. With 64 tags over 32 dies a die
-       holds one pair at most, and its head is issued once staged, before its partner is
-       staged (pairing rules P3, P4), so no pair ever waits behind a busy die
-     - passes, no target: 16.8% (no program paired: 8 tags over 4 dies)
+     - fails: ``MEASURE prog_phy_data_busy_pct 89.1 target >= 90``, average 89.1, every program
+       paired (``prog_multiplane_pct 100.0``); 256 pages checked. Before the pairing hold
+       (P7) and the write-only settings: 33.9%, no program paired; with the hold alone
+       (the settings at reset, dies in index order): 41.0%, every program paired
+     - passes, no target: 27.7%, every program paired (before the hold: 16.8%, none
+       paired); two dies per channel and 4-codeword pages bound it near 28%
    * - ``read_throughput``
      - fails: ``MEASURE phy_data_busy_pct 69.7 target >= 90``, average 76.0
      - not run

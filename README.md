@@ -119,7 +119,7 @@ seeds. Targets are the requirements' (enterprise-8ch).
 | 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | 69.7% (lowest channel), 76.0% (average of 8 channels): missed | `make test-top-read_throughput-enterprise` |
 | read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 38 core cycles (program), 36 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
-| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | 33.9% (lowest channel), 34.0% (average), no program paired: missed | `make test-top-program_throughput-enterprise` |
+| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | 89.1% (lowest channel), 89.1% (average), every program paired: missed | `make test-top-program_throughput-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
@@ -160,11 +160,12 @@ each) starting last because their durations were not yet recorded (they now star
   it: a chained read of another page uses the random form (00h-address-31h), for which the
   sequencer drops the read-ahead, so only sequential pages overlap; and a read of a block waits
   for the previous command of that block (same-block order), so pages of one block never chain.
-- Sequential multi-plane programs miss the 90% PHY data-busy target: 33.9% on the lowest
-  channel, no program paired (`make test-top-program_throughput-enterprise`, listed): a
-  program head leaves as soon as its own codewords are staged, before its plane partner's are,
-  and with 64 tags over 32 dies no pair waits behind a busy die; the 96 write slots hold about
-  12 full pages. Measured once.
+- Sequential multi-plane programs miss the 90% PHY data-busy target: 89.1% on the lowest
+  channel, 89.1% on average, every program paired (`make test-top-program_throughput-enterprise`,
+  listed, measured once), with the pairing hold and the firmware settings of a write-only phase
+  (Architecture, "How the targets are met"). The die cycle still holds, after the program
+  time, the status reads' wait behind another die's data-in segment and the next pair's
+  completion, fetch and staging.
 - `multiplane_program` at enterprise-8ch passes (alone on the final tree: 28.6 minutes, 2.97
   million of its watchdog's 4 million core cycles, 296 completions checked) but stays in
   `dv/known_failures.txt`: in the CI run on a loaded machine it ran past the harness's
