@@ -261,8 +261,8 @@ How the targets are met (enterprise-8ch, tR = 5,000 PHY cycles)
   four pairs in a row holds 64 slots for 73,728 cycles while the other channels wait.
   Measured with all of these (``program_throughput``): 89.1% on every channel, every program
   paired, so a die's cycle is about 4 x 18,432 / 0.891 = 82,750 PHY cycles against the 70,700
-  of its data-in, program time, staging and fetch: the rest is mostly the two status reads,
-  each of which waits for the data-in segment on the bus (a plane page, not interrupted) and,
-  in the round robin of the normal bus class, can lose to another die's next data-in segment.
+  of its data-in, program time, staging and fetch. Where the other 12,000 go is not yet
+  broken down; candidates are the status reads' wait for the data-in segment on the bus (a
+  plane page, not interrupted) and the bus cycles of a data-in segment that carry no data.
 
 ``README.md`` lists what is measured so far and by which make target.

@@ -163,9 +163,8 @@ each) starting last because their durations were not yet recorded (they now star
 - Sequential multi-plane programs miss the 90% PHY data-busy target: 89.1% on the lowest
   channel, 89.1% on average, every program paired (`make test-top-program_throughput-enterprise`,
   listed, measured once), with the pairing hold and the firmware settings of a write-only phase
-  (Architecture, "How the targets are met"). The die cycle still holds, after the program
-  time, the status reads' wait behind another die's data-in segment and the next pair's
-  completion, fetch and staging.
+  (Architecture, "How the targets are met"). A die's cycle is about 12,000 PHY cycles longer
+  than its data-in, program time, staging and fetch; not yet broken down.
 - `multiplane_program` at enterprise-8ch passes (alone on the final tree: 28.6 minutes, 2.97
   million of its watchdog's 4 million core cycles, 296 completions checked) but stays in
   `dv/known_failures.txt`: in the CI run on a loaded machine it ran past the harness's
