@@ -557,8 +557,14 @@ rules give: a program pair found at window position 2, a same-block successor of
 released by the multi-plane done, a pair of programs whose partner has the no-pair flag not
 formed, a read pair, a chain FIRST, NEXT, LAST ended by a read with the no-cache flag, an erase
 pair of two pages; each command's ``sd_done`` status is its plane's code from the done's data
-(plane two failing in the program and erase pairs). The other scheduler unit tests run with
-``cfg_mp_en`` and ``cfg_cache_en`` off.
+(plane two failing in the program and erase pairs). Four phases then check the pairing hold
+(rule P7) on a program pair of one page queued unstaged, the plane 0 program staged first: with
+``cfg_pair_hold`` 1,000 nothing is issued for 60 cycles and the pair leaves within 20 cycles of
+the partner's staging; with 100 the head leaves alone between 100 and 120 cycles after its
+staging; with 5,000 and the partner aborted (its staging ended by an error report) the head
+leaves alone within 20 cycles of the abort and the partner ends ABORTED; with 0 the head leaves
+alone within 20 cycles. The other scheduler unit tests run with ``cfg_mp_en`` and
+``cfg_cache_en`` off.
 
 Multi-plane operations and cache reads
 --------------------------------------
@@ -645,7 +651,11 @@ queue window. The environment parts they use:
      - sequential multi-plane programs: full pages of eight codewords per plane (four at
        boot-2ch), die-model program time 50,000 PHY cycles (ten times tR = 5,000), pages in
        order on every die, plane 0 then plane 1 of each page, the queue kept full (64 commands;
-       8 at boot-2ch), no AXI backpressure beyond the memory model's latency; PHY data-busy from
+       8 at boot-2ch), no AXI backpressure beyond the memory model's latency; the firmware
+       settings of a write-only phase (Architecture, "How the targets are met"): page pairs
+       striped over the channels first, no tags kept for host reads (SQ0_ARB ``sq_tag_resv``
+       0), no read slot minimum (POOL ``pool_read_min`` 0), the pairing hold at its reset
+       value; PHY data-busy from
        ``PHY_WORDS`` over the window from the 64-th completion to the last issue, as
        ``read_throughput``: prints ``MEASURE prog_phy_data_busy_pct <min> target >= 90`` and
        fails below 90% on any channel at enterprise-8ch (no target at boot-2ch); fails on a
@@ -668,8 +678,8 @@ multi-plane and cache-read commands of 19 December 2026):
    * - ``multiplane_program``
      - passes (64 of 64 pairs multi-plane, both plane failures; 296 completions, 1,040
        sectors and 164 pages checked; 2,967,399 core cycles)
-     - passes (15 of 16 pairs multi-plane, both plane failures; 76 completions, 136 sectors
-       and 40 pages checked)
+     - passes (16 of 16 pairs multi-plane with the pairing hold, both plane failures; 76
+       completions, 136 sectors and 40 pages checked)
    * - ``multiplane_read``
      - not run
      - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
@@ -693,11 +703,12 @@ multi-plane and cache-read commands of 19 December 2026):
        stuck 00h-address-31h)
      - passes (16 completions; 3,265 and 4,006 core cycles)
    * - ``program_throughput``
-     - fails: ``MEASURE prog_phy_data_busy_pct 33.9 target >= 90``, average 34.0, no program
-       paired (``prog_multiplane_pct 0.0``); 256 pages checked. With 64 tags over 32 dies a die
-       holds one pair at most, and its head is issued once staged, before its partner is
-       staged (pairing rules P3, P4), so no pair ever waits behind a busy die
-     - passes, no target: 16.8% (no program paired: 8 tags over 4 dies)
+     - fails: ``MEASURE prog_phy_data_busy_pct 89.1 target >= 90``, average 89.1, every program
+       paired (``prog_multiplane_pct 100.0``); 256 pages checked. Before the pairing hold
+       (P7) and the write-only settings: 33.9%, no program paired; with the hold alone
+       (the settings at reset, dies in index order): 41.0%, every program paired
+     - passes, no target: 27.7%, every program paired (before the hold: 16.8%, none
+       paired); two dies per channel and 4-codeword pages bound it near 28%
    * - ``read_throughput``
      - fails: ``MEASURE phy_data_busy_pct 69.7 target >= 90``, average 76.0
      - not run
