@@ -139,58 +139,6 @@ Build
 ``make lint``, ``make test``, ``make elab`` are the per-landing checks; ``make synth`` and
 ``make pnr`` run the flow (``README.md`` says what has been run).
 
-Unit                 Instances   Parameters
-===================  ==========  =======================================================================================
-``bnf_rst_sync``     1           STAGES = 2
-``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, NUM_CODES, BUF_SLOTS
-``bnf_axi_mst``      1           AXI_DW, AXI_IDW, AXI_AW
-``bnf_qm``           1           NUM_CH, DIES_PER_CH, NUM_TAGS, PREFETCH, AXI_DW, AXI_IDW, AXI_AW, NUM_CODES
-``bnf_sched``        1           NUM_CH, DIES_PER_CH, NUM_PLANES, NUM_TAGS, BUF_SLOTS
-``bnf_chseq``        ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, NUM_CODES
-``bnf_phy_adapter``  ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, AXI_DW, Z_MAX, BC_MAX
-``bnf_buf``          1           NUM_CH, NUM_BF, AXI_DW, Z_MAX, BC_MAX, BUF_SLOTS, BUF_BANKS
-``bnf_dma``          1           NUM_TAGS, AXI_DW, AXI_AW, Z_MAX, BC_MAX, BUF_SLOTS
-``bnf_rcv``          1           NUM_CH, DIES_PER_CH, NUM_TAGS, NUM_BF, BUF_SLOTS
-``bnf_ldpc_enc``     1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS, NUM_TAGS
-``bnf_ldpc_bf``      ``NUM_BF``  Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, BF_COL_PER_CYC, BUF_SLOTS
-``bnf_ldpc_soft``    1           Z_MAX, BC_MAX, NUM_CODES, AXI_DW, BUF_SLOTS
-``bnf_ldpc_ms``      1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS
-===================  ==========  =======================================================================================
-
-The glue left in ``bnf_top`` itself (the OR of the code-busy flags, the pool-free padding) is
-not synthesized on its own. A unit's ports get the SDC's port delays relative to ``clk``
-(a quarter period at each end, so a path that crosses units is budgeted as two halves), except
-the PHY interface of ``bnf_phy_adapter``, which keeps its delays relative to its own PHY clock
-(the SDC accepts the adapter's one-channel scalar ports as well as ``bnf_top``'s per-channel
-bits). ``SYNTH_MODE=top`` runs the whole ``bnf_top`` instead, for a configuration small enough.
-
-What is timed before placement. Only data pins: the reset nets are not buffered before placement
-(one net drives every flop's asynchronous set or reset), so recovery and removal checks mean
-nothing yet. ``syn/synth_sta.tcl`` checks setup (max) and hold (min) on the D pin of every flop
-(``all_registers -data_pins`` without the SETN/RESETN pins it also returns), on every input pin
-of a fakeram7 / fakeregfile macro except its clocks, and on every output port. Clocks are ideal
-and there are no wire parasitics, so the figures are optimistic for long wires; they rank the
-logic depth of each stage, the first thing to fix.
-
-Reading the reports. Each listed path carries its logic levels and its slowest stage (delay,
-cell, fan-out), and the failing endpoints are grouped by start and end register with the bit
-indices folded, so one line stands for one bus. Two kinds of failure are not logic depth:
-
-- One slow stage with a large fan-out to macro pins. Yosys/ABC does not see the macros' pin
-  capacitance (about 5 fF each, several standard-cell inputs), so a flop that drives the write
-  enable or address of tens of macros is left unbuffered and one inverter carries the whole
-  load: before ``repair_design`` a bank write enable of ``bnf_buf`` missed by 515 ps and the
-  write strobe of ``bnf_ldpc_ms`` by 261 ps. ``syn/synth_sta.tcl`` therefore times the netlist
-  after ``repair_design``, as the flow does (floorplan and placement); the RTL could also
-  register a copy of the signal per group of macros.
-- Hold misses of a picosecond or two at BC from a flop straight into a macro data pin: the
-  macros' hold time (50 ps) is a little above a flop's fastest clock-to-output, with ideal
-  clocks. Hold repair after clock-tree synthesis fixes these.
-
-The summary names the RTL register of each netlist flop (Yosys keeps the register name and adds
-a ``$_DFF..._`` suffix); a register that drives an output port directly may carry the port's name
-instead (``u_node.f_v`` in ``bnf_ldpc_ms`` is ``nd_f_v_q`` of ``bnf_ldpc_ms_node``).
-=======
 - Simulation models: one per configuration for the top-level testbench and for each unit
   testbench, each a make file target rebuilt when a source changes. Verilator writes the C++
   and a sub-make compiles it (evaluation code at ``VL_OPT_FAST``, the rest at
@@ -258,4 +206,55 @@ far past what one synthesis run does in reasonable time and memory and what the 
 ``.P (Q)`` of the instance becomes ``P`` = the configuration's ``Q``; ``syn/config.mk`` reads
 them from ``rtl/top/bnf_top.v``, so the list follows the RTL):
 
-===================  ==========  ================================================================================
+===================  ==========  =======================================================================================
+Unit                 Instances   Parameters
+===================  ==========  =======================================================================================
+``bnf_rst_sync``     1           STAGES = 2
+``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, NUM_CODES, BUF_SLOTS
+``bnf_axi_mst``      1           AXI_DW, AXI_IDW, AXI_AW
+``bnf_qm``           1           NUM_CH, DIES_PER_CH, NUM_TAGS, PREFETCH, AXI_DW, AXI_IDW, AXI_AW, NUM_CODES
+``bnf_sched``        1           NUM_CH, DIES_PER_CH, NUM_PLANES, NUM_TAGS, BUF_SLOTS
+``bnf_chseq``        ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, NUM_CODES
+``bnf_phy_adapter``  ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, AXI_DW, Z_MAX, BC_MAX
+``bnf_buf``          1           NUM_CH, NUM_BF, AXI_DW, Z_MAX, BC_MAX, BUF_SLOTS, BUF_BANKS
+``bnf_dma``          1           NUM_TAGS, AXI_DW, AXI_AW, Z_MAX, BC_MAX, BUF_SLOTS
+``bnf_rcv``          1           NUM_CH, DIES_PER_CH, NUM_TAGS, NUM_BF, BUF_SLOTS
+``bnf_ldpc_enc``     1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS, NUM_TAGS
+``bnf_ldpc_bf``      ``NUM_BF``  Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, BF_COL_PER_CYC, BUF_SLOTS
+``bnf_ldpc_soft``    1           Z_MAX, BC_MAX, NUM_CODES, AXI_DW, BUF_SLOTS
+``bnf_ldpc_ms``      1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS
+===================  ==========  =======================================================================================
+
+The glue left in ``bnf_top`` itself (the OR of the code-busy flags, the pool-free padding) is
+not synthesized on its own. A unit's ports get the SDC's port delays relative to ``clk``
+(a quarter period at each end, so a path that crosses units is budgeted as two halves), except
+the PHY interface of ``bnf_phy_adapter``, which keeps its delays relative to its own PHY clock
+(the SDC accepts the adapter's one-channel scalar ports as well as ``bnf_top``'s per-channel
+bits). ``SYNTH_MODE=top`` runs the whole ``bnf_top`` instead, for a configuration small enough.
+
+What is timed before placement. Only data pins: the reset nets are not buffered before placement
+(one net drives every flop's asynchronous set or reset), so recovery and removal checks mean
+nothing yet. ``syn/synth_sta.tcl`` checks setup (max) and hold (min) on the D pin of every flop
+(``all_registers -data_pins`` without the SETN/RESETN pins it also returns), on every input pin
+of a fakeram7 / fakeregfile macro except its clocks, and on every output port. Clocks are ideal
+and there are no wire parasitics, so the figures are optimistic for long wires; they rank the
+logic depth of each stage, the first thing to fix.
+
+Reading the reports. Each listed path carries its logic levels and its slowest stage (delay,
+cell, fan-out), and the failing endpoints are grouped by start and end register with the bit
+indices folded, so one line stands for one bus. Two kinds of failure are not logic depth:
+
+- One slow stage with a large fan-out to macro pins. Yosys/ABC does not see the macros' pin
+  capacitance (about 5 fF each, several standard-cell inputs), so a flop that drives the write
+  enable or address of tens of macros is left unbuffered and one inverter carries the whole
+  load: before ``repair_design`` a bank write enable of ``bnf_buf`` missed by 515 ps and the
+  write strobe of ``bnf_ldpc_ms`` by 261 ps. ``syn/synth_sta.tcl`` therefore times the netlist
+  after ``repair_design``, as the flow does (floorplan and placement); the RTL could also
+  register a copy of the signal per group of macros.
+- Hold misses of a picosecond or two at BC from a flop straight into a macro data pin: the
+  macros' hold time (50 ps) is a little above a flop's fastest clock-to-output, with ideal
+  clocks. Hold repair after clock-tree synthesis fixes these.
+
+The summary names the RTL register of each netlist flop (Yosys keeps the register name and adds
+a ``$_DFF..._`` suffix); a register that drives an output port directly may carry the port's name
+instead (``u_node.f_v`` in ``bnf_ldpc_ms`` is ``nd_f_v_q`` of ``bnf_ldpc_ms_node``).
