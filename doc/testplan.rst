@@ -150,6 +150,42 @@ One testbench binary per configuration; ``+TEST=<name> +SEED=<n>`` selects the t
 ``make test-top-<name>-<cfg>`` runs one (``<cfg>`` is ``enterprise`` or ``boot``). Array
 times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,000.
 
+Parts. Six long tests are sequences of independent phases, and ``make test`` runs each as two
+parts in parallel, each part a test of its own (``top-<name>-p<k>-<cfg>``, the binary with
+``+PART=<k>``): a part makes the test's whole set-up (reset, initialization, the pages its phases
+read) on the same seed and then runs only its phases, each with all of its checks, followed by
+the end-of-test checks (every command completed, scoreboard clean, every buffer slot free). A
+part fails when any of its phases fails. Without ``+PART`` the binary runs every phase in order,
+as one test; ``make test-top-<name>-<cfg>`` runs all parts of a split test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - part 0
+     - part 1
+   * - ``multiplane_program``
+     - the plane pairs behind a blocker on every die, their read-back
+     - the two plane failures (plane 1, then plane 0)
+   * - ``multiplane_read``
+     - the plane pairs of reads behind a blocker on every die
+     - the pair whose plane-1 page needs ladder step 0 (the blocker's page programmed first)
+   * - ``ctab_reject``
+     - bad images 1 and 2 with their traffic
+     - bad image 3, then the traffic on every code; each part requires min-sum decodes of
+       every code it carried traffic on
+   * - ``abort``
+     - aborts in the scheduler, in the ring, in data-out (twice) and in staging
+     - the abort with the re-read queued, then ``NUM_TAGS`` reads; each part checks the host
+       writes and the error-log records of its own aborts
+   * - ``suspend_cross``
+     - points 0 to 4 of the sweep, the read-back of their programs
+     - points 5 to 9, the read-back of their programs
+   * - ``die_susp_regs``
+     - steps (1) to (3): held suspends with DIE_STATE, several dies at once, the counter clear
+     - step (4): the suspends that cross the operation's end; each part reads back its
+       programs, part 0 requires held suspends and part 1 crossed ones
+
 .. list-table::
    :header-rows: 1
 

@@ -19,6 +19,9 @@
 // (POOL.sts_pool_free), and afterwards NUM_TAGS reads held outstanding together complete with
 // every tag of the table. Pairing, cache chaining and suspend are off (SCHED_CTRL), so that
 // queued operations stay queued.
+// Parts (+PART): 0 the stages in the scheduler, in the ring, in data-out and in staging; 1 the
+// re-read stage and the NUM_TAGS reads; each part checks the host writes and the error log of
+// its own aborts.
 class bnf_test_abort extends bnf_test_base;
 
   localparam int CW_WORDS = CW_BYTES_MAX / 2;  // PHY words of the longest codeword
@@ -433,21 +436,23 @@ class bnf_test_abort extends bnf_test_base;
     env.submit(env.new_program(RING_BG, die_a, env.make_row(402, 0)));
     wait_all(4_000_000);
     if (failed()) return;
-    stage_sched();
-    if (failed()) return;
-    stage_ring();
-    if (failed()) return;
-    stage_data_out(CW_WORDS + CW_WORDS / 2);
-    if (failed()) return;
-    stage_data_out(3 * CW_WORDS + CW_WORDS / 2);
-    if (failed()) return;
-    stage_staging();
-    if (failed()) return;
-    stage_reread();
+    if (in_part(0)) begin
+      stage_sched();
+      if (failed()) return;
+      stage_ring();
+      if (failed()) return;
+      stage_data_out(CW_WORDS + CW_WORDS / 2);
+      if (failed()) return;
+      stage_data_out(3 * CW_WORDS + CW_WORDS / 2);
+      if (failed()) return;
+      stage_staging();
+      if (failed()) return;
+    end
+    if (in_part(1)) stage_reread();
     if (failed()) return;
     check_writes();
     check_log();
-    if (failed()) return;
+    if (failed() || !in_part(1)) return;
     check_tags();
   endtask
 

@@ -4,6 +4,9 @@
 // body() and the end-of-test checks (every command completed, scoreboard clean). An error
 // watch ends the run as soon as any component, checker or the test itself has failed.
 // report() prints exactly one result line; the harness exits non-zero when failed().
+// A test made of independent phases may run them as parts: +PART=<k> runs the test's set-up
+// and then only the phases of part k (in_part), each with its own checks; without +PART every
+// phase runs, in order.
 virtual class bnf_test_base;
 
   string  name;
@@ -11,10 +14,17 @@ virtual class bnf_test_base;
   bit     fail_flag;
   string  fail_msg;
   bit     reported;
+  int     part;
 
   function new(string name, bnf_env env);
     this.name = name;
     this.env  = env;
+    part      = plusarg_int("PART", -1);
+  endfunction
+
+  // Whether the phases of part k run in this run.
+  function bit in_part(int k);
+    return part < 0 || part == k;
   endfunction
 
   pure virtual task body();
@@ -37,15 +47,16 @@ virtual class bnf_test_base;
   endfunction
 
   function void report();
+    string who;
     if (reported) return;
     reported = 1'b1;
+    who = (part < 0) ? name : $sformatf("%s part %0d", name, part);
     $display("%s%s", $sformatf("SUMMARY %s: %0d completions, %0d sectors and %0d pages checked, ",
-                               name, env.sb.n_cpl, env.sb.n_sectors_checked,
-                               env.sb.n_pages_checked),
+                               who, env.sb.n_cpl, env.sb.n_sectors_checked, env.sb.n_pages_checked),
              $sformatf("%0d env errors, %0d checker errors, core cycle %0d", bnf_report::n_errors,
                        bnf_chk_pkg::chk_errors, env.ctl_vif.cycle));
-    if (failed()) $display("TEST FAILED: %s: %s", name, reason());
-    else $display("TEST PASSED: %s", name);
+    if (failed()) $display("TEST FAILED: %s: %s", who, reason());
+    else $display("TEST PASSED: %s", who);
   endfunction
 
   task error_watch();

@@ -15,6 +15,8 @@
 // code, cb included. The bit-flip iteration limit is 1 and every codeword region carries
 // errors, so that the min-sum decoder corrects codewords of every code; the scoreboard checks
 // every sector and, per codeword, the tier and iteration count against the model.
+// Parts (+PART): 0 bad images 1 and 2, 1 bad image 3 and the traffic on every code; each part
+// checks the min-sum decodes of the codes it carried traffic on.
 class bnf_test_ctab_reject extends bnf_test_base;
 
   int                 cb;
@@ -23,6 +25,9 @@ class bnf_test_ctab_reject extends bnf_test_base;
   logic        [31:0] good             [CTAB_WORDS];
   int unsigned        n_status_checked;
   int unsigned        n_ms_cw          [         4];  // model: codewords ending at tier 1 per code
+
+  // The codes that carried traffic.
+  logic        [ 3:0] used;
 
   function new(bnf_env env);
     super.new("ctab_reject", env);
@@ -102,6 +107,7 @@ class bnf_test_ctab_reject extends bnf_test_base;
   task traffic(string what, logic [3:0] codes);
     bnf_desc l[$];
     int pg[int];
+    used = used | codes;
     for (int c = 0; c < NUM_CODES; c++) begin
       if (!codes[c]) continue;
       pg[c] = env.make_row(blk, c);
@@ -136,11 +142,18 @@ class bnf_test_ctab_reject extends bnf_test_base;
     if (failed()) return;
     cb = NUM_CODES - 1;
     blk = 20;
+    used = 4'h0;
     others = 4'((1 << NUM_CODES) - 1) & ~(4'b1 << cb);
     env.fw.read_code_image(env.fw.code_path(cb), good);
     check_status("after the initial load", 4'h0);
     for (int v = 0; v < 3; v++) begin
       string what;
+      if (!in_part(v / 2)) begin
+        // the blocks and dies this image's traffic takes in a whole run
+        blk++;
+        die_k++;
+        continue;
+      end
       bad = good;
       case (v)
         0: begin
@@ -173,7 +186,7 @@ class bnf_test_ctab_reject extends bnf_test_base;
                    4'h0);
       if (failed()) return;
     end
-    traffic("every code resident", 4'((1 << NUM_CODES) - 1));
+    if (in_part(1)) traffic("every code resident", 4'((1 << NUM_CODES) - 1));
     if (failed()) return;
     // the model's outcome: the min-sum decoder corrected codewords of every code
     foreach (env.sb.done_q[i]) begin
@@ -183,7 +196,7 @@ class bnf_test_ctab_reject extends bnf_test_base;
       for (int k = 0; k < p.n_cw; k++) if (p.cw_tier[k] == 1) n_ms_cw[p.d.code]++;
     end
     for (int c = 0; c < NUM_CODES; c++)
-      if (n_ms_cw[c] == 0)
+      if (used[c] && n_ms_cw[c] == 0)
         fail($sformatf("no codeword of code %0d decoded by the min-sum decoder (model)", c));
     bnf_report::info(1, name, $sformatf(
                      "%0d CTAB_STATUS reads checked; min-sum codewords per code %0d %0d %0d %0d",

@@ -15,6 +15,8 @@
 // model's knob susp_cross_at ends the operation inside the suspend window): the crossing counts.
 // At the end every die's DIE_STATE reads 0, and the pages programmed meanwhile read back
 // correct. Every read is checked by the scoreboard against the reference model.
+// Parts (+PART): 0 steps (1) to (3), 1 step (4); each with the first programs, the end checks and
+// the read-back of its own programs (part 0 must see held suspends, part 1 crossed ones).
 class bnf_test_die_susp_regs extends bnf_test_suspend_base;
 
   localparam logic [15:0] R_DIE_SUSP = 16'h0B00;  // + 4 * die
@@ -301,6 +303,26 @@ class bnf_test_die_susp_regs extends bnf_test_suspend_base;
            ));
   endtask
 
+  // (1) held suspends and DIE_STATE while held, (2) several dies at once, (3) the clear, then
+  // counting from zero.
+  task steps_held(const ref int dl[$]);
+    foreach (dl[i]) begin
+      held_round(i, dl[i], i % 2 == 1);
+      if (failed()) return;
+      check_susp_regs($sformatf("after held round %0d", i));
+      env.wait_cycles(200);
+    end
+    multi_round((NUM_DIES < 8) ? NUM_DIES : 8);
+    if (failed()) return;
+    env.wait_cycles(200);
+    check_susp_regs("after the multi-die round");
+    clear_counters();
+    check_susp_regs("after the PERF_CTRL clear");
+    held_round(dl.size(), dl[dl.size()-1], 1'b0);
+    if (failed()) return;
+    check_susp_regs("after a held round following the clear");
+  endtask
+
   virtual task body();
     int dl[$];
     bnf_desc l[$];
@@ -326,31 +348,17 @@ class bnf_test_die_susp_regs extends bnf_test_suspend_base;
     check_state("idle after the first programs", -1, 4'd0);
     env.set_array_times(T_R, T_PE, T_PE);
     pick_dies(dl);
-    // (1) held suspends, DIE_STATE while held
-    foreach (dl[i]) begin
-      held_round(i, dl[i], i % 2 == 1);
-      if (failed()) return;
-      check_susp_regs($sformatf("after held round %0d", i));
-      env.wait_cycles(200);
-    end
-    // (2) several dies at once
-    multi_round((NUM_DIES < 8) ? NUM_DIES : 8);
+    if (in_part(0)) steps_held(dl);
     if (failed()) return;
-    env.wait_cycles(200);
-    check_susp_regs("after the multi-die round");
-    // (3) the clear, then counting from zero
-    clear_counters();
-    check_susp_regs("after the PERF_CTRL clear");
-    held_round(dl.size(), dl[dl.size()-1], 1'b0);
-    if (failed()) return;
-    check_susp_regs("after a held round following the clear");
     // (4) suspends that crossed the operation's end, inside the suspend window and after it
-    foreach (dl[i]) begin
-      cross_round(i, dl[i], i % 2 == 0, (i % 2 == 0) ? 60 : 250);
-      if (failed()) return;
-      env.wait_cycles(200);
+    if (in_part(1)) begin
+      foreach (dl[i]) begin
+        cross_round(i, dl[i], i % 2 == 0, (i % 2 == 0) ? 60 : 250);
+        if (failed()) return;
+        env.wait_cycles(200);
+      end
+      check_susp_regs("after the crossing rounds");
     end
-    check_susp_regs("after the crossing rounds");
     // every die idle, and both counts seen
     env.wait_cycles(400);
     check_state("idle at the end", -1, 4'd0);
@@ -360,7 +368,7 @@ class bnf_test_die_susp_regs extends bnf_test_suspend_base;
       tot_held += env.dies[d].n_susp_held_after(0);
       tot_cross += env.dies[d].n_susp_cross_after(0);
     end
-    if (tot_held == 0 || tot_cross == 0)
+    if ((in_part(0) && tot_held == 0) || (in_part(1) && tot_cross == 0))
       fail(
           $sformatf(
           "the die models saw %0d held and %0d crossed suspends, both expected", tot_held, tot_cross

@@ -10,6 +10,7 @@
 // failure (the die model's per-plane program-fail knob, given to the reference model as well):
 // in a multi-plane program one plane's page fails, first on plane 1, then on plane 0; only that
 // command completes with PROG_FAIL, the other plane's page is programmed and reads back.
+// Parts (+PART): 0 the plane pairs of every die and their read-back, 1 the two plane failures.
 class bnf_test_multiplane_program extends bnf_test_mp_base;
 
   function new(bnf_env env);
@@ -18,10 +19,6 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
 
   virtual task body();
     int pairs;
-    int mp0[NUM_DIES];
-    int n_mp;
-    bnf_desc progs[$];
-    bnf_desc d;
     env.set_array_times(400, 3000, 2000);
     env.err.mode = ERR_ZERO;
     pairs = (NUM_DIES >= 32) ? 2 : 4;
@@ -30,6 +27,19 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
     env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
     init_env();
     if (failed()) return;
+    if (in_part(0)) pairs_round(pairs);
+    if (failed() || !in_part(1)) return;
+    plane_fail(NUM_DIES - 1, 1);
+    if (failed()) return;
+    plane_fail(0, 0);
+  endtask
+
+  // Per die a blocker program and pairs plane pairs behind it; every page read back.
+  task pairs_round(int pairs);
+    int mp0[NUM_DIES];
+    int n_mp;
+    bnf_desc progs[$];
+    bnf_desc d;
     foreach (mp0[k]) mp0[k] = env.dies[k].n_mp_prog;
     for (int k = 0; k < NUM_DIES; k++) begin
       d = env.new_program(RING_HOST_WR, k, env.make_row(40, 0));
@@ -62,10 +72,6 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
       env.submit(d);
     end
     wait_all(3_000_000);
-    if (failed()) return;
-    plane_fail(NUM_DIES - 1, 1);
-    if (failed()) return;
-    plane_fail(0, 0);
   endtask
 
   // A multi-plane program on die k whose plane bad fails.

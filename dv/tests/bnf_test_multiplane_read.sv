@@ -12,6 +12,8 @@
 // step 0 of the retry ladder corrects it: that plane's command goes up the ladder alone (its
 // re-reads are single-plane reads at the ladder's offset, the die model's read log), the
 // other plane's completes from the multi-plane read, and both return correct data.
+// Parts (+PART): 0 the pairs of every die, 1 the pair whose plane 1 needs the ladder (with the
+// page its blocker reads programmed first).
 class bnf_test_multiplane_read extends bnf_test_rcv_base;
 
   function new(bnf_env env);
@@ -23,7 +25,6 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
   endfunction
 
   virtual task body();
-    int mp0[NUM_DIES];
     int rows[NUM_DIES][2];
     int pg;
     page_err_t cand[$];
@@ -36,31 +37,13 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
     env.set_array_times(1500, 2500, 3000);
     init_env();
     if (failed()) return;
-    for (int d = 0; d < NUM_DIES; d++) begin
-      pg = env.rng.range(0, 255);
-      for (int pl = 0; pl < 2; pl++) begin
-        rows[d][pl] = prow(60, pl, pg);
-        program_page(d, rows[d][pl]);
-      end
-      program_page(d, env.make_row(71, 0));
-      if (failed()) return;
-    end
-    foreach (mp0[d]) mp0[d] = env.dies[d].n_mp_read;
-    // Three commands per die; with fewer tags (boot-2ch: 8 for 4 dies) one die at a time, so
-    // that both reads of a pair are queued while the blocker runs.
-    for (int d = 0; d < NUM_DIES; d++) begin
-      submit_read(d, env.make_row(71, 0), 0, 2);
-      submit_read(d, rows[d][0], 0, 2);
-      submit_read(d, rows[d][1], 0, 2);
-      if (NUM_TAGS < 3 * NUM_DIES) wait_all(1_000_000);
-    end
-    wait_all(2_000_000);
-    if (failed()) return;
-    for (int d = 0; d < NUM_DIES; d++)
-      if (env.dies[d].n_mp_read == mp0[d]) fail($sformatf("die %0d: no multi-plane read", d));
+    if (in_part(0)) pairs_round();
+    if (failed() || !in_part(1)) return;
+    k = NUM_DIES - 1;
+    // The blocker's page, when part 0 has not programmed it.
+    if (!in_part(0)) program_page(k, env.make_row(71, 0));
     if (failed()) return;
     // One plane beyond bit-flip and hard min-sum at the default offset: ladder step 0.
-    k  = NUM_DIES - 1;
     pg = env.rng.range(0, 255);
     for (int pl = 0; pl < 2; pl++) begin
       rows[k][pl] = prow(80, pl, pg);
@@ -97,6 +80,35 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
            "the pair was not read once as one multi-plane read (%0d, %0d)", n_good, n_bad_mp));
     if (n_bad_sp < 1) fail("the failing plane had no single-plane re-read");
     if (n_good == 1 && n_bad_mp == 1 && n_bad_sp >= 1) env.cov.cg_mp.sample(MK_READ, 1);
+  endtask
+
+  // Per die a blocker read and a plane pair of reads queued behind it.
+  task pairs_round();
+    int mp0 [NUM_DIES];
+    int rows[NUM_DIES] [2];
+    int pg;
+    for (int d = 0; d < NUM_DIES; d++) begin
+      pg = env.rng.range(0, 255);
+      for (int pl = 0; pl < 2; pl++) begin
+        rows[d][pl] = prow(60, pl, pg);
+        program_page(d, rows[d][pl]);
+      end
+      program_page(d, env.make_row(71, 0));
+      if (failed()) return;
+    end
+    foreach (mp0[d]) mp0[d] = env.dies[d].n_mp_read;
+    // Three commands per die; with fewer tags (boot-2ch: 8 for 4 dies) one die at a time, so
+    // that both reads of a pair are queued while the blocker runs.
+    for (int d = 0; d < NUM_DIES; d++) begin
+      submit_read(d, env.make_row(71, 0), 0, 2);
+      submit_read(d, rows[d][0], 0, 2);
+      submit_read(d, rows[d][1], 0, 2);
+      if (NUM_TAGS < 3 * NUM_DIES) wait_all(1_000_000);
+    end
+    wait_all(2_000_000);
+    if (failed()) return;
+    for (int d = 0; d < NUM_DIES; d++)
+      if (env.dies[d].n_mp_read == mp0[d]) fail($sformatf("die %0d: no multi-plane read", d));
   endtask
 
 endclass

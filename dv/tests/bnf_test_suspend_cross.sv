@@ -13,6 +13,7 @@
 // operation ends once and completes once with success (the scoreboard matches every
 // completion to exactly one command, so a lost or duplicated completion fails); the read is
 // correct. Finally every page programmed across a crossing reads back correct.
+// Parts (+PART): 0 points 0 to 4, 1 points 5 to 9, each with the read-back of its programs.
 class bnf_test_suspend_cross extends bnf_test_suspend_base;
 
   function new(bnf_env env);
@@ -100,6 +101,7 @@ class bnf_test_suspend_cross extends bnf_test_suspend_base;
     // two natural crossings
     knobs = '{0, 60, 150, 250, 330, 399, 420, 700, -100, -40};
     foreach (knobs[k]) begin
+      if (!in_part(k / 5)) continue;
       one_point(k, knobs[k], die, k % 2 == 1, progs);
       if (failed()) return;
       env.wait_cycles(200);

@@ -3,6 +3,10 @@
 # from it on a fixed seed, selected by +TEST. One make target per test and configuration:
 #   make test-top-<test>-<cfg>      e.g. make test-top-program_read-enterprise
 # TOP_ARGS adds plusargs to a run (e.g. TOP_ARGS=+VERBOSE=2).
+# A long test made of independent phases runs as parts, each a test of its own that does the
+# test's set-up and then its phases with their checks (+PART=<k>; the test's file lists them):
+#   make test-top-<test>-p<k>-<cfg>  one part
+#   make test-top-<test>-<cfg>       every part of the test
 
 TOP_CFGS  := enterprise boot
 # test:seed
@@ -20,7 +24,20 @@ TOP_LIST  += die_susp_regs:40 ctab_reject:41
 # multi-plane operations, cache-read chains, program throughput
 TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_read:44 \
              cache_read_timeout:45 program_throughput:46
-TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),top-$(word 1,$(subst :, ,$(t)))-$(c)))
+# the parts of the split tests
+TOP_PARTS_multiplane_program := 0 1
+TOP_PARTS_multiplane_read    := 0 1
+TOP_PARTS_ctab_reject        := 0 1
+TOP_PARTS_abort              := 0 1
+TOP_PARTS_suspend_cross      := 0 1
+TOP_PARTS_die_susp_regs      := 0 1
+top_name  = $(word 1,$(subst :, ,$(1)))
+top_seed  = $(word 2,$(subst :, ,$(1)))
+# The test names of one TOP_LIST entry: the test, or each of its parts.
+top_units = $(if $(TOP_PARTS_$(call top_name,$(1))),$(foreach k,$(TOP_PARTS_$(call top_name,$(1))),\
+              $(call top_name,$(1))-p$(k)),$(call top_name,$(1)))
+TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach u,$(call top_units,$(t)),\
+               $(foreach c,$(TOP_CFGS),top-$(u)-$(c))))
 
 TOP_RTL_F      ?= rtl/bnf.f
 TOP_CHK_F      ?= dv/checkers/checkers.f
@@ -44,19 +61,27 @@ $(BUILD)/tb/%/Vbnf_tb: $(TOP_DEPS)
 
 PREBUILD += $(foreach c,$(TOP_CFGS),$(BUILD)/tb/$(c)/Vbnf_tb)
 
-# $(1) test, $(2) seed, $(3) configuration
+# $(1) test, $(2) seed, $(3) configuration, $(4) part (empty: the whole test)
 define TOP_RULE
-TEST_BIN_top-$(1)-$(3) := $(BUILD)/tb/$(3)/Vbnf_tb
-.PHONY: test-top-$(1)-$(3)
-test-top-$(1)-$(3): $(BUILD)/tb/$(3)/Vbnf_tb
+TEST_BIN_top-$(1)$(if $(4),-p$(4))-$(3) := $(BUILD)/tb/$(3)/Vbnf_tb
+.PHONY: test-top-$(1)$(if $(4),-p$(4))-$(3)
+test-top-$(1)$(if $(4),-p$(4))-$(3): $(BUILD)/tb/$(3)/Vbnf_tb
 	@mkdir -p $(BUILD)/tb/$(3)/cov
 	@$(BUILD)/tb/$(3)/Vbnf_tb $(RUN_FLAGS) +verilator+seed+$(2) +verilator+error+limit+100 \
-	  +verilator+coverage+file+$(BUILD)/tb/$(3)/cov/$(1).dat +TEST=$(1) +SEED=$(2) $(TOP_ARGS)
+	  +verilator+coverage+file+$(BUILD)/tb/$(3)/cov/$(1)$(if $(4),-p$(4)).dat +TEST=$(1) \
+	  +SEED=$(2) $(if $(4),+PART=$(4)) $(TOP_ARGS)
 endef
-top_name = $(word 1,$(subst :, ,$(1)))
-top_seed = $(word 2,$(subst :, ,$(1)))
+# $(1) test, $(2) configuration, $(3) parts
+define TOP_PARTS_RULE
+.PHONY: test-top-$(1)-$(2)
+test-top-$(1)-$(2): $(foreach k,$(3),test-top-$(1)-p$(k)-$(2))
+endef
 $(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),\
-  $(eval $(call TOP_RULE,$(call top_name,$(t)),$(call top_seed,$(t)),$(c)))))
+  $(if $(TOP_PARTS_$(call top_name,$(t))),\
+    $(foreach k,$(TOP_PARTS_$(call top_name,$(t))),\
+      $(eval $(call TOP_RULE,$(call top_name,$(t)),$(call top_seed,$(t)),$(c),$(k))))\
+    $(eval $(call TOP_PARTS_RULE,$(call top_name,$(t)),$(c),$(TOP_PARTS_$(call top_name,$(t))))),\
+    $(eval $(call TOP_RULE,$(call top_name,$(t)),$(call top_seed,$(t)),$(c))))))
 
 # Coverage of the top-level runs of one configuration, merged into one database (read it with
 # verilator_coverage; the covergroup bins are the "covergroup" points):
