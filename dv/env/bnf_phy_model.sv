@@ -5,7 +5,9 @@
 // `latency` PHY clocks later, in order. It ticks every die of the channel and drives rb_n from
 // them. A strobe without exactly one chip enable low is reported (and ignored). Timing rules
 // are checked by bnf_phy_protocol_chk; this model records what a test needs to measure: the
-// time of the last data-out word returned, and word counts.
+// time of the last data-out word returned, and word counts. din_valid and rb_n are driven
+// through the clocking block only when they change: an unchanged drive would not change the
+// signals but would still cost the simulator a time step at the output skew every PHY clock.
 class bnf_phy_model;
 
   typedef struct {
@@ -43,7 +45,13 @@ class bnf_phy_model;
     vif.cb.din       <= 16'h0000;
     vif.cb.din_valid <= 1'b0;
     vif.cb.rb_n      <= '1;
+    din_valid_q = 1'b0;
+    rb_n_q      = '1;
   endfunction
+
+  // The values last driven on din_valid and rb_n.
+  logic din_valid_q;
+  logic [DIES_PER_CH-1:0] rb_n_q;
 
   task run();
     logic [DIES_PER_CH-1:0] rb;
@@ -102,14 +110,17 @@ class bnf_phy_model;
       if (ret_q.size() != 0 && ret_q[0].due <= cycle) begin
         ret_t r;
         r = ret_q.pop_front();
-        vif.cb.din       <= r.w;
-        vif.cb.din_valid <= 1'b1;
+        vif.cb.din <= r.w;
+        if (din_valid_q !== 1'b1) vif.cb.din_valid <= 1'b1;
+        din_valid_q   = 1'b1;
         last_din_time = $realtime;
       end else begin
-        vif.cb.din_valid <= 1'b0;
+        if (din_valid_q !== 1'b0) vif.cb.din_valid <= 1'b0;
+        din_valid_q = 1'b0;
       end
       foreach (dies[d]) rb[d] = dies[d].rb_pin;
-      vif.cb.rb_n <= rb;
+      if (rb !== rb_n_q) vif.cb.rb_n <= rb;
+      rb_n_q = rb;
     end
   endtask
 
