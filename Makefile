@@ -35,11 +35,17 @@ VL_COMMON  := -Irtl/include --x-assign unique --x-initial unique
 # time together: measured on the boot-2ch top-level testbench, -O2 triples the compile time for
 # 5% faster runs, and -O0 on the rest saves 15% of the compile but slows the runs by about as
 # much.
+# VL_GROUPS: how many C++ files of each kind (evaluation code, the rest) Verilator writes per
+# model. Its default, the verilation thread count, would cap the compile of the enterprise-8ch
+# top-level testbench at four jobs however many slots make has; with eight of each kind one
+# model's compile can take every slot.
 VL_VJOBS    ?= 2
+VL_GROUPS   ?= 8
 VL_OPT_FAST ?= -O1
 VL_OPT_SLOW ?= -O1
-VL_SIM     := $(VL_COMMON) --cc --exe --main --timing --assert -j $(VL_VJOBS) -Wno-fatal \
-              -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+VL_SIM     := $(VL_COMMON) --cc --exe --main --timing --assert -j $(VL_VJOBS) \
+              --output-groups $(VL_GROUPS) -Wno-fatal -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+              -Wno-UNUSEDPARAM
 vl_cxx      = $(MAKE) --no-print-directory -s -C $(1) -f V$(2).mk \
               $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS)) OPT_FAST="$(VL_OPT_FAST)" \
               OPT_SLOW="$(VL_OPT_SLOW)" OPT_GLOBAL="$(VL_OPT_FAST)"

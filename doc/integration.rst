@@ -143,18 +143,32 @@ Build
   testbench, each a make file target rebuilt when a source changes. Verilator writes the C++
   and a sub-make compiles it (evaluation code at ``VL_OPT_FAST``, the rest at
   ``VL_OPT_SLOW``, both ``-O1`` by default), so its compile jobs share the job slots of the
-  make that runs it.
+  make that runs it. Verilator writes eight C++ files of evaluation code and eight of the rest
+  per model (``VL_GROUPS``); with its default of one file of each per verilation thread, the
+  compile of the enterprise-8ch top-level testbench could use at most four job slots.
 - ``make test`` runs every test as a make target ``run-<name>`` (output in
   ``build/logs/<name>.log``) in one make with ``JOBS`` job slots (default: the number of
   cores), longest first by the durations in ``dv/test_durations.txt``; each run depends only on
   its own models. Each unit-testbench run (configuration, test, seed) and each resident code of
-  the decoding statistics is a test of its own.
+  the decoding statistics is a test of its own, and so is each part of the long top-level tests
+  that are sequences of independent phases (``top-<test>-p<k>-<cfg>``; Test plan, "Top-level
+  tests", "Parts").
 - ``make lint`` runs its checks (Verilator and slang per configuration, the Verible format
   check) in parallel; ``make elab`` has one target per configuration.
 - The CI command (``.ci/run``) is ``make -k -j<slots> lint test elab``: lint, elaboration,
   builds and test runs share one set of job slots, one per core, fewer when the machine has
   less than 2 GB of memory per core (a top-level testbench compile job takes up to about
   1.4 GB).
+- Where the time goes: the enterprise-8ch top-level testbench simulates about 1,500 to 1,900
+  core cycles per second on one core of a loaded machine. A profile (``perf`` on a
+  ``multiplane_program`` run) puts most of it in the evaluation of the design and its bound
+  checkers in every core cycle, whatever the units are doing (Verilator evaluates every
+  combinational block in every cycle of its clock); the sampled values of the concurrent
+  assertions, copied at every time step (every edge of the nine clocks), take about 8%, the
+  testbench classes (PHY, die and AXI models, firmware, scoreboard) with their coroutines about
+  5%, the codec model's C++ under 1% in that run. The longest tests therefore bound the CI time: the first part of
+  ``multiplane_program`` and ``program_throughput`` at enterprise-8ch, about 2.9 and 2.5
+  million core cycles.
 
 Synthesis and timing
 --------------------
