@@ -167,8 +167,16 @@ Build
   assertions, copied at every time step (every edge of the nine clocks), take about 8%, the
   testbench classes (PHY, die and AXI models, firmware, scoreboard) with their coroutines about
   5%, the codec model's C++ under 1% in that run. The longest tests therefore bound the CI time: the first part of
-  ``multiplane_program`` and ``program_throughput`` at enterprise-8ch, about 2.9 and 2.5
+  ``multiplane_program`` and ``program_throughput`` at enterprise-8ch, about 2.7 and 2.5
   million core cycles.
+- CI time, projected and not measured: the last CI run took 40 minutes on eight cores, its
+  tests 14,300 s of simulation (``dv/test_durations.txt``), the longest 1,800 s. The rotator
+  computed only under its enable takes 21 to 25% off the enterprise-8ch top-level runs and the
+  PHY model's change-only drives about 3% more (CPU time of the same window, both builds run at
+  once), so the enterprise-8ch tests go from about 11,800 s (parts included) to about 9,000 s;
+  with the boot-2ch and unit tests unchanged (the rotator's effect there is not measured) the
+  total is about 11,600 s, 24 minutes over eight slots, and the longest test, the first part
+  of ``multiplane_program``, about 1,300 s after the enterprise-8ch build: about 30 minutes.
 
 Synthesis and timing
 --------------------
