@@ -159,16 +159,16 @@ Build
   builds and test runs share one set of job slots, one per core, fewer when the machine has
   less than 2 GB of memory per core (a top-level testbench compile job takes up to about
   1.4 GB).
-- Where the time goes: the enterprise-8ch top-level testbench simulates about 1,500 to 1,900
+- Where the time goes: the enterprise-8ch top-level testbench simulates about 1,400 to 2,000
   core cycles per second on one core of a loaded machine. A profile (``perf`` on a
   ``multiplane_program`` run) puts most of it in the evaluation of the design and its bound
   checkers in every core cycle, whatever the units are doing (Verilator evaluates every
   combinational block in every cycle of its clock); the sampled values of the concurrent
   assertions, copied at every time step (every edge of the nine clocks), take about 8%, the
   testbench classes (PHY, die and AXI models, firmware, scoreboard) with their coroutines about
-  5%, the codec model's C++ under 1% in that run. The longest tests therefore bound the CI time: the first part of
-  ``multiplane_program`` and ``program_throughput`` at enterprise-8ch, about 2.7 and 2.5
-  million core cycles.
+  5%, the codec model's C++ under 1% in that run. The longest tests therefore bound the CI
+  time: the first part of ``multiplane_program`` and ``program_throughput`` at enterprise-8ch,
+  about 2.7 and 2.5 million core cycles.
 - CI time, projected and not measured: the last CI run took 40 minutes on eight cores, its
   tests 14,300 s of simulation (``dv/test_durations.txt``), the longest 1,800 s. The rotator
   computed only under its enable takes 21 to 25% off the enterprise-8ch top-level runs and the
