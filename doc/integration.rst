@@ -173,10 +173,11 @@ Build
   tests 14,300 s of simulation (``dv/test_durations.txt``), the longest 1,800 s. The rotator
   computed only under its enable takes 21 to 25% off the enterprise-8ch top-level runs and the
   PHY model's change-only drives about 3% more (CPU time of the same window, both builds run at
-  once), so the enterprise-8ch tests go from about 11,800 s (parts included) to about 9,000 s;
-  with the boot-2ch and unit tests unchanged (the rotator's effect there is not measured) the
-  total is about 11,600 s, 24 minutes over eight slots, and the longest test, the first part
-  of ``multiplane_program``, about 1,300 s after the enterprise-8ch build: about 30 minutes.
+  once), so the enterprise-8ch tests, 11,700 s in that run, go to about 9,000 s (with the
+  repeated set-up of the parts); with the boot-2ch and unit tests unchanged (the rotator's
+  effect there is not measured) the total is about 11,600 s, 24 minutes over eight slots, and
+  the longest test, the first part of ``multiplane_program``, takes about 1,300 s after the
+  enterprise-8ch build: about 30 minutes. The requirements' ten minutes are not reached.
 
 Synthesis and timing
 --------------------
