@@ -173,7 +173,8 @@ Build
   tests 14,300 s of simulation (``dv/test_durations.txt``), the longest 1,800 s. The rotator
   computed only under its enable takes 21 to 25% off the enterprise-8ch top-level runs and the
   PHY model's change-only drives about 3% more (CPU time of the same window, both builds run at
-  once), so the enterprise-8ch tests, 11,700 s in that run, go to about 9,000 s (with the
+  once; together, on a quiet machine, ``multiplane_program`` 1,511 to 2,028 core cycles per
+  second and ``ctab_reject`` 1,600 to 2,054), so the enterprise-8ch tests, 11,700 s in that run, go to about 9,000 s (with the
   repeated set-up of the parts); with the boot-2ch and unit tests unchanged (the rotator's
   effect there is not measured) the total is about 11,600 s, 24 minutes over eight slots, and
   the longest test, the first part of ``multiplane_program``, takes about 1,300 s after the
