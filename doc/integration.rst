@@ -169,16 +169,18 @@ Build
   5%, the codec model's C++ under 1% in that run. The longest tests therefore bound the CI
   time: the first part of ``multiplane_program`` and ``program_throughput`` at enterprise-8ch,
   about 2.7 and 2.5 million core cycles.
-- CI time, projected and not measured: the last CI run took 40 minutes on eight cores, its
-  tests 14,300 s of simulation (``dv/test_durations.txt``), the longest 1,800 s. The rotator
-  computed only under its enable takes 21 to 25% off the enterprise-8ch top-level runs and the
-  PHY model's change-only drives about 3% more (CPU time of the same window, both builds run at
-  once; together, on a quiet machine, ``multiplane_program`` 1,511 to 2,028 core cycles per
-  second and ``ctab_reject`` 1,600 to 2,054), so the enterprise-8ch tests, 11,700 s in that run, go to about 9,000 s (with the
-  repeated set-up of the parts); with the boot-2ch and unit tests unchanged (the rotator's
-  effect there is not measured) the total is about 11,600 s, 24 minutes over eight slots, and
-  the longest test, the first part of ``multiplane_program``, takes about 1,300 s after the
-  enterprise-8ch build: about 30 minutes. The requirements' ten minutes are not reached.
+- CI time, projected and not measured: the last CI run took 40 minutes on eight cores, its tests
+  14,300 s of simulation (``dv/test_durations.txt``), the longest 1,800 s. The rotator computed only
+  under its enable takes 21 to 25% off the enterprise-8ch top-level runs and the PHY model's
+  change-only drives about 3% more (CPU time of the same window, both builds run at once; together,
+  on a quiet machine, ``multiplane_program`` 1,511 to 2,028 core cycles per second and
+  ``ctab_reject`` 1,600 to 2,054), so the enterprise-8ch tests, 11,700 s in that run, go to about
+  9,000 s (with the repeated set-up of the parts); with the boot-2ch and unit tests unchanged (at
+  boot-2ch, where the rotators are 32 elements wide, ``multiplane_program`` and ``recovery_tiers``
+  run 300,000 core cycles within 3% of their time before, either way) the total is about 11,600 s,
+  24 minutes over eight slots, and the longest test, the first part of ``multiplane_program``, takes
+  about 1,300 s after the enterprise-8ch build: about 30 minutes. The requirements' ten minutes are
+  not reached.
 
 Synthesis and timing
 --------------------
