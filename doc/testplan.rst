@@ -165,6 +165,54 @@ One testbench binary per configuration; ``+TEST=<name> +SEED=<n>`` selects the t
 ``make test-top-<name>-<cfg>`` runs one (``<cfg>`` is ``enterprise`` or ``boot``). Array
 times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,000.
 
+Parts. Six long tests are sequences of independent phases, and ``make test`` runs each as two
+parts in parallel, each part a test of its own (``top-<name>-p<k>-<cfg>``, the binary with
+``+PART=<k>``): a part makes the test's whole set-up (reset, initialization, the pages its phases
+read) on the same seed and then runs only its phases, each with all of its checks, followed by
+the end-of-test checks (every command completed, scoreboard clean, every buffer slot free). A
+part fails when any of its phases fails. Without ``+PART`` the binary runs every phase in order,
+as one test; ``make test-top-<name>-<cfg>`` runs all parts of a split test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - part 0
+     - part 1
+   * - ``multiplane_program``
+     - the plane pairs behind a blocker on every die, their read-back
+     - the two plane failures (plane 1, then plane 0)
+   * - ``multiplane_read``
+     - the plane pairs of reads behind a blocker on every die
+     - the pair whose plane-1 page needs ladder step 0 (the blocker's page programmed first)
+   * - ``ctab_reject``
+     - bad images 1 and 2 with their traffic
+     - bad image 3, then the traffic on every code; each part requires min-sum decodes of
+       every code it carried traffic on
+   * - ``abort``
+     - aborts in the scheduler, in the ring, in data-out (twice) and in staging
+     - the abort with the re-read queued, then ``NUM_TAGS`` reads; each part checks the host
+       writes and the error-log records of its own aborts
+   * - ``suspend_cross``
+     - points 0 to 4 of the sweep, the read-back of their programs
+     - points 5 to 9, the read-back of their programs
+   * - ``die_susp_regs``
+     - steps (1) to (3): held suspends with DIE_STATE, several dies at once, the counter clear
+     - step (4): the suspends that cross the operation's end; each part reads back its
+       programs, part 0 requires held suspends and part 1 crossed ones
+
+Runs of the parts on their fixed seeds, from random initial state with assertions on (the RTL
+and testbench of 19 December 2026, on a heavily loaded machine): all twelve pass at each
+configuration, with these core cycles (enterprise-8ch; boot-2ch). ``multiplane_program``: part
+0 2,745,308 (64 of 64 pairs multi-plane; 288 completions, 1,024 sectors and 160 pages checked),
+part 1 238,271 (both plane failures); 909,373 and 176,472. ``multiplane_read``: 2,112,983
+(192 completions) and 102,153; 354,280 and 265,906. ``ctab_reject``: 322,309 and 272,653;
+287,566 and 346,554. ``abort``: 270,038 and 446,512 (64 tags used); 272,283 and 431,047.
+``suspend_cross``: 270,292 and 269,687; 373,653 and 357,936. ``die_susp_regs``: 386,993 and
+150,793; 432,825 and 156,826. Four of the enterprise-8ch parts (``abort`` part 0,
+``suspend_cross`` parts 0 and 1, ``die_susp_regs`` part 1) were run by hand with the same
+binary and arguments as their make targets, the others through ``make test``'s harness.
+
 .. list-table::
    :header-rows: 1
 
