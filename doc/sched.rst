@@ -171,9 +171,10 @@ P2. Address rules. Head and partner are both tag entries (not re-reads), neither
     - two erases (``C_ER``; no other maintenance kind pairs): any page.
 
 P3. Eligibility. The partner must be eligible (rule 3: its predecessor-wait bit is clear and, for
-    a program, all its codewords are staged) when the pair is decided: the candidate stage
-    re-checks its eligibility flag and that the queue head is still the one the pair was found
-    for. The first matching position wins. The partner may be behind older entries of its
+    a program, all its codewords are staged) and not aborted (rule 8: an aborted entry leaves
+    only from its queue's head, so it must never leave as a partner) when the pair is decided:
+    the candidate stage re-checks both flags and that the queue head is still the one the pair
+    was found for. The first matching position wins. The partner may be behind older entries of its
     queue that are not to its block (an older same-block entry would hold its predecessor-wait
     bit), so the same-block order of rule 2 is kept.
 P4. Issue. A head that is chosen (rule 6) with a valid partner leaves with it: the head is popped

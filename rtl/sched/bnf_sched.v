@@ -190,6 +190,9 @@ module bnf_sched #(
   wire [NE*4-1:0] e_cwc;
   wire [NE*2-1:0] e_code;
   wire [NE-1:0] f_elig;
+  // A pair's partner is eligible and not aborted: an aborted entry leaves only from its queue's
+  // head, so a partner aborted behind the head would otherwise reach the die with the head.
+  wire [NE-1:0] f_pair_elig;
   wire [NE-1:0] f_drain;
   // An entry may leave without an operation only once its predecessor-wait bit is clear, so that
   // a same-block chain unwinds in submission order and no predecessor keeps a successor link to
@@ -698,6 +701,8 @@ module bnf_sched #(
   // ============================================================================================
   // Multi-plane pairing and cache-read chaining
   // ============================================================================================
+  assign f_pair_elig = f_elig & ~e_abort;
+
   bnf_sched_pair #(
       .NUM_CH     (NUM_CH),
       .DIES_PER_CH(DIES_PER_CH),
@@ -723,7 +728,7 @@ module bnf_sched #(
       .e_cws          (e_cws),
       .e_cwc          (e_cwc),
       .e_code         (e_code),
-      .f_elig         (f_elig),
+      .f_elig         (f_pair_elig),
       .f_stg_wait     (f_stg_wait),
       .e_aged         (e_aged),
       .t_slots        (t_slots),
