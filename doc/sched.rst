@@ -125,14 +125,61 @@ Multi-plane pairing
 two leave as one multi-plane operation (``sd_op_mp = 1``; the Channel sequencer page,
 "Multi-plane commands"). Plane = ``block[0]`` = ``row[8]``; page = ``row[7:0]``.
 
-P1. Window. For every queue the scheduler holds in flops the entries at positions 1 to
-    ``PAIR_WIN - 1`` behind the head (``PAIR_WIN = 4``), each built from the one before it by
-    one read of its next pointer per cycle; a position is valid only while the entry it was
-    built from is still the one before it (so after a pop the window is rebuilt, one position
-    per cycle). The fields of the head and of the window entries are registered, then compared
-    in the next stage; the result (partner, its position and the entry before it) is kept per
-    queue with the head it was computed for. A partner at position k is found k + 2 cycles
-    after it is linked into the queue; a head issued before that leaves alone.
+P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 1`` behind the
+    head (``PAIR_WIN = 4``). It is not built per queue: each channel has one window walker,
+    ``bnf_sched_pair_walk``, shared by the channel's ``4 * DIES_PER_CH`` queues, which takes one
+    queue per cycle into a pipeline of registered stages. The first stage chooses the queue:
+    one whose window may have changed (a dirty bit per queue) by a round robin over the dirty
+    queues, else the next queue of a plain round robin over all of them; the second reads its
+    head and tail; each of the next ``PAIR_WIN`` stages reads one entry (one ``NE``-way select
+    per stage: the entry's next pointer and its fields), so that the head and the window
+    positions are followed one per stage from the head; the last stage compares the fields and
+    writes the queue's result registers: the partner of P3 (its entry, position and the entry
+    before it), or else the waiting partner of P7, the entry at position 1 and its validity, and
+    whether the window was full (all ``PAIR_WIN - 1`` positions held entries). A position is
+    valid when the entry before it was not the tail read in the second stage.
+
+    The dirty bit of a queue is set when its head changes or it becomes empty or non-empty (a
+    pop, with or without a partner unlinked, or an insertion into an empty queue), when its
+    tail changes while its result is not known to be of a full window (an insertion into a
+    queue with fewer than ``PAIR_WIN`` entries), and when the waiting partner of its result
+    becomes eligible; it is cleared in the cycle the walker reads the queue's head, and an
+    event in that cycle is covered by that walk. Changes are seen from the queue registers, one
+    cycle after the update.
+
+    A result is not stale in a way that matters: the queue's entries change only at its two
+    ends. An insertion appends at the tail and changes only the tail entry's next pointer, so
+    every valid position of a result stays what it was; the window can only grow, which sets the
+    dirty bit. The middle of a queue changes only when a pair's partner is unlinked, and that
+    happens only with the pop of its head (P4); a partner unlinked at the tail makes the entry
+    before it the tail in the same pop. So while the head is unchanged, the entries of a result
+    are still in their positions. A head change clears the result's valid bit in the next cycle
+    and cancels every walk of the queue that read its head before the change, and the users
+    compare the head with the one the result was computed for, so a result is never applied to
+    another head (also not to the same entry returning to the head later). The fields compared
+    do not change while an entry is queued, except eligibility, which only rises: a partner
+    found stays eligible, which the users re-check, and a partner that becomes eligible after a
+    walk is found at the queue's next walk (at its dirty bit for the waiting partner of P7,
+    else by the round robin).
+
+    Latency: the result of a walk is used from the ``PAIR_WIN + 3``-th cycle after the cycle in
+    which its queue is chosen, and a dirty queue is chosen in the cycle after its dirty bit is
+    set, unless other queues of the channel are dirty (one per cycle, round robin). A change is
+    seen one cycle after the queue registers update and sets the dirty bit in that cycle. So a
+    partner linked into a queue is found ``PAIR_WIN + 5`` cycles after the insertion's update
+    (nine at ``PAIR_WIN = 4``), and up to ``4 * DIES_PER_CH`` cycles later when the channel's
+    other queues change at the same time; a head issued before that leaves alone. A partner
+    that becomes eligible after a walk is found by the round robin, at the latest about
+    ``4 * DIES_PER_CH`` walks later (dirty queues go first); the waiting partner of P7 is found
+    ``PAIR_WIN + 5`` cycles after its eligibility.
+
+    The entry at position 1 of a host-read or background-read queue (the successor of C2) is
+    not taken from the walker: it is read for every read queue in every cycle from its head's
+    next pointer (one ``NE``-way select per read queue), valid while the entry it was read from
+    is still the head, so it is known two cycles after a pop, as the chain stage's timing note
+    (C4) needs. The walker cannot give it as early: it sees a pop only in the queue registers
+    and reads the new head's next pointer two stages later. For the write and erase queues
+    position 1 is the walker's.
 P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
     flag, and they are on opposite planes of the die (the queue is the die's) with the same
     code:
@@ -198,11 +245,15 @@ P7. Pairing hold (``cfg_pair_hold``, SCHED_CTRL). The DMA stages programs one af
     about twice the staging time of a four-codeword plane page at boot-2ch (four encodes of
     about 2,150 cycles) and seven times that of an eight-codeword page at enterprise-8ch (eight
     encodes of about 285 cycles), and a few per cent of the program time of a die. The hold is
-    decided from registered state: the window compare gives the waiting partner with the
-    partner of P3 (one stage), and a per-die hold register, computed from it, the counter and
-    the die's state, enters the candidate stage the cycle after; the partner's eligibility
-    reaches the compare and ends the hold in the same cycle in which P3 finds it, so a held
-    head never leaves alone while its partner becomes eligible.
+    decided from registered state: the walk of the queue (P1) gives the waiting partner with
+    the partner of P3, in the same result; the waiting partner is taken while the head is the
+    one of the result and the partner's entry still waits for its staging or has become
+    eligible (an aborted partner or one with a staging error ends the hold at once), and a
+    per-die hold register, computed from it, the counter and the die's state, enters the
+    candidate stage the cycle after. A waiting partner that becomes eligible sets its queue's
+    dirty bit; the walk that follows writes the partner of P3 and clears the waiting partner in
+    one result, so the hold ends in the cycle in which P3 finds the partner, and a held head
+    never leaves alone while its partner becomes eligible.
 
 The bound checker ``bnf_sched_pair_chk`` checks the hold of P7 as well: a die's write head is
 held only with ``cfg_mp_en`` set and ``cfg_pair_hold`` nonzero, one head is held for at most
@@ -382,8 +433,11 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
    * - ``bnf_sched_susp``
      - the suspend controller, one state per die (section "Suspend and resume")
    * - ``bnf_sched_pair``
-     - multi-plane pairing: the queue windows, the partner compare, the second-plane fields of
-       the operation register, the split of a multi-plane done (section "Multi-plane pairing")
+     - multi-plane pairing: one window walker per channel (``bnf_sched_pair_walk``: the queue
+       windows, the partner compare, the result registers of the channel's queues), the
+       re-qualified partners, the pairing hold, the entry behind each read-queue head, the
+       second-plane fields of the operation register, the split of a multi-plane done (section
+       "Multi-plane pairing")
    * - ``bnf_sched_chain``
      - cache-read chaining: chain state per die, the chain candidate restriction, the
        ``sd_op_cache`` field (section "Cache-read chaining")

@@ -1,19 +1,19 @@
 // bnf_sched_pair: multi-plane pairing of the die scheduler (the Die scheduler page, "Multi-plane
 // pairing").
 //
-// Function: keeps per queue a window of the PAIR_WIN - 1 entries behind the head (one next
-//   pointer read per position and cycle, each position valid while it still follows the one
-//   before it), registers the fields of the head and the window, compares them into a partner
-//   per queue (same kind, opposite plane, same code, same page for programs and reads, at most
-//   8 codewords for reads, no no-pair flag, partner eligible), and gives the pick stages the
-//   partner of each queue re-qualified against the current head and eligibility. Holds a
-//   die's eligible program head back while its partner is still being staged (pairing hold,
-//   bounded by cfg_pair_hold cycles per head). Holds the second-plane fields of each channel's
+// Function: one window walker per channel (bnf_sched_pair_walk) keeps for each queue the
+//   partner of its head (same kind, opposite plane, same code, same page for programs and
+//   reads, at most 8 codewords for reads, no no-pair flag, partner eligible) or its waiting
+//   partner; this module re-qualifies them against the current head and the partner's current
+//   eligibility for the pick stages, holds a die's eligible program head back while its
+//   partner is still being staged (pairing hold, bounded by cfg_pair_hold cycles per head),
+//   gives the entry behind each queue's head, holds the second-plane fields of each channel's
 //   operation register, and splits a multi-plane done into the partner's done (entry tag2,
 //   status data[15:8]) and then the head's (data[7:0]).
-// Latency: a new queue head has its partner two cycles after its window is complete (window
-//   position k takes k cycles); the hold register follows one cycle after the partner; the
-//   second-plane fields load with the operation register.
+// Latency: a queue's partner is used PAIR_WIN + 5 cycles after the queue register update that
+//   links it (more while other queues of the channel wait for the walker); the hold register
+//   follows one cycle after; the entry behind a read-queue head is valid two cycles after the
+//   head changes; the second-plane fields load with the operation register.
 // Handshakes: cs_done in (from the sequencer) and out (to the done arbiter): the sequencer's
 //   ready is given with the second half of a multi-plane done; pr_sub marks the first half.
 `include "bnf_assert.vh"
@@ -101,21 +101,6 @@ module bnf_sched_pair #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer CHW = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
-  localparam integer W = PAIR_WIN;
-  // Registered fields of one window position (bit offsets): position valid, eligible,
-  // pairable (tag entry, no no-pair flag), staging incomplete (f_stg_wait), codeword count,
-  // code, page, plane, kind
-  localparam integer F_OK = 0;
-  localparam integer F_ELIG = 1;
-  localparam integer F_PK = 2;
-  localparam integer F_STGW = 3;
-  localparam integer F_CWC = 4;
-  localparam integer F_CODE = 8;
-  localparam integer F_PAGE = 10;
-  localparam integer F_PLANE = 18;
-  localparam integer F_KIND = 19;
-  localparam integer FW = 23;
-
   `BNF_ELAB_CHECK(g_chk_win, PAIR_WIN >= 2 && PAIR_WIN <= 4)
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && (1 << TAG_W) == NUM_TAGS)
 
@@ -146,133 +131,120 @@ module bnf_sched_pair #(
   endgenerate
 
   // ============================================================================================
-  // Windows, fields and partners per queue
+  // Window walkers, one per channel (P1): the result registers of the channel's queues
+  // ============================================================================================
+  localparam integer NQC = DIES_PER_CH * 4;  // queues of a channel
+
+  wire [   NQ-1:0] wk_v;
+  wire [NQ*EW-1:0] wk_head;
+  wire [   NQ-1:0] wk_pr;
+  wire [   NQ-1:0] wk_pw;
+  wire [ NQ*2-1:0] wk_pos;
+  wire [NQ*EW-1:0] wk_e2;
+  wire [NQ*EW-1:0] wk_prev;
+  wire [   NQ-1:0] wk_w1v;
+  wire [NQ*EW-1:0] wk_w1e;
+  wire [   NQ-1:0] wake;
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_walk
+      bnf_sched_pair_walk #(
+          .NQC     (NQC),
+          .NE      (NE),
+          .NUM_TAGS(NUM_TAGS),
+          .PAIR_WIN(PAIR_WIN)
+      ) u_walk (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .q_ne      (q_ne[gc*NQC+:NQC]),
+          .q_head    (q_head[gc*NQC*EW+:NQC*EW]),
+          .q_tail    (q_tail[gc*NQC*EW+:NQC*EW]),
+          .e_next    (e_next),
+          .e_kind    (e_kind),
+          .e_row     (e_row),
+          .e_cwc     (e_cwc),
+          .e_code    (e_code),
+          .e_pk      (e_pk),
+          .f_elig    (f_elig),
+          .f_stg_wait(f_stg_wait),
+          .wake      (wake[gc*NQC+:NQC]),
+          .r_v       (wk_v[gc*NQC+:NQC]),
+          .r_head    (wk_head[gc*NQC*EW+:NQC*EW]),
+          .r_pr      (wk_pr[gc*NQC+:NQC]),
+          .r_pw      (wk_pw[gc*NQC+:NQC]),
+          .r_pos     (wk_pos[gc*NQC*2+:NQC*2]),
+          .r_e2      (wk_e2[gc*NQC*EW+:NQC*EW]),
+          .r_prev    (wk_prev[gc*NQC*EW+:NQC*EW]),
+          .r_w1v     (wk_w1v[gc*NQC+:NQC]),
+          .r_w1e     (wk_w1e[gc*NQC*EW+:NQC*EW])
+      );
+    end
+  endgenerate
+
+  // ============================================================================================
+  // Partners re-qualified per queue; the entry behind each read-queue head
   // ============================================================================================
   genvar gq;
-  genvar gk;
   generate
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_q
+      localparam integer CLS = gq % 4;
       wire [EW-1:0] head = q_head[gq*EW+:EW];
-      wire [EW-1:0] tail = q_tail[gq*EW+:EW];
-      reg [EW-1:0] w_e_q[1:W-1];  // window entries
-      reg [EW-1:0] w_src_q[1:W-1];  // the entry each was read from
-      reg [W-1:1] w_v_q;  // the entry it was read from was not the tail
-      wire [W-1:0] w_ok;  // position k follows the head now
-      wire [EW-1:0] w_at[0:W-1];
+      wire [EW-1:0] e2 = wk_e2[gq*EW+:EW];
+      // the result belongs to the current head
+      wire cur = wk_v[gq] && q_ne[gq] && (wk_head[gq*EW+:EW] == head);
+      wire e2_elig = f_elig[e2];
 
-      assign w_at[0] = head;
-      assign w_ok[0] = q_ne[gq];
-      for (gk = 1; gk < W; gk = gk + 1) begin : g_pos
-        assign w_at[gk] = w_e_q[gk];
-        assign w_ok[gk] = w_ok[gk-1] && w_v_q[gk] && (w_src_q[gk] == w_at[gk-1]);
+      assign pr_ok[gq] = cfg_mp_en && cur && wk_pr[gq] && e2_elig && !no_pair[gq/4];
+      assign pr_e2[gq*EW+:EW] = e2;
+      assign pr_pos[gq*2+:2] = wk_pos[gq*2+:2];
+      assign pr_prev[gq*EW+:EW] = wk_prev[gq*EW+:EW];
+
+      if (CLS == {30'd0, CLS_WR}) begin : g_wr
+        // The waiting partner holds the head while it is still being staged, and past its
+        // staging until the walk that its eligibility wakes writes it as the partner; an
+        // abort or a staging error ends it at once.
+        wire pw_on = cur && wk_pw[gq];
+        reg  wk_el_q;
+        assign pw_live[gq] = pw_on && (f_stg_wait[e2] || e2_elig);
+        assign wake[gq] = pw_on && e2_elig && !wk_el_q;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            w_v_q[gk] <= 1'b0;
+            wk_el_q <= 1'b0;
           end else begin
-            w_v_q[gk] <= w_ok[gk-1] && (w_at[gk-1] != tail);
+            wk_el_q <= pw_on && e2_elig;
+          end
+        end
+      end else begin : g_nwr
+        assign pw_live[gq] = 1'b0;
+        assign wake[gq] = 1'b0;
+      end
+
+      if (CLS == {30'd0, CLS_HRD} || CLS == {30'd0, CLS_BRD}) begin : g_rd
+        // Position 1 of a read queue, read from the head's next pointer in every cycle, valid
+        // while the entry it was read from is still the head: the chain stage sees the entry
+        // behind a new head two cycles after the pop.
+        wire [EW-1:0] tail = q_tail[gq*EW+:EW];
+        reg  [EW-1:0] w1_e_q;
+        reg  [EW-1:0] w1_src_q;
+        reg           w1_v_q;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            w1_v_q <= 1'b0;
+          end else begin
+            w1_v_q <= q_ne[gq] && (head != tail);
           end
         end
         always @(posedge clk) begin
-          w_e_q[gk]   <= e_next[w_at[gk-1]*EW+:EW];
-          w_src_q[gk] <= w_at[gk-1];
+          w1_e_q   <= e_next[head*EW+:EW];
+          w1_src_q <= head;
         end
+        assign w1_v[gq] = q_ne[gq] && w1_v_q && (w1_src_q == head);
+        assign w1_e[gq*EW+:EW] = w1_e_q;
+      end else begin : g_nrd
+        assign w1_v[gq] = cur && wk_w1v[gq];
+        assign w1_e[gq*EW+:EW] = wk_w1e[gq*EW+:EW];
       end
-
-      // Field stage: the fields of every position, registered
-      reg [FW-1:0] fd_q  [0:W-1];
-      reg [EW-1:0] fd_e_q[0:W-1];
-      for (gk = 0; gk < W; gk = gk + 1) begin : g_fd
-        wire [EW-1:0] e = w_at[gk];
-        always @(posedge clk) begin
-          fd_e_q[gk] <= e;
-          fd_q[gk] <= {
-            e_kind[e*4+:4],
-            e_row[e*20+8],
-            e_row[e*20+:8],
-            e_code[e*2+:2],
-            e_cwc[e*4+:4],
-            f_stg_wait[e],
-            e_pk[e],
-            f_elig[e],
-            w_ok[gk]
-          };
-        end
-      end
-
-      // Compare stage: the first position that pairs with the head (m), and the first position
-      // that would pair but is a program still being staged (m_w, for the pairing hold)
-      wire [3:0] h_kind = fd_q[0][F_KIND+:4];
-      wire h_plane = fd_q[0][F_PLANE];
-      wire [7:0] h_page = fd_q[0][F_PAGE+:8];
-      wire [1:0] h_code = fd_q[0][F_CODE+:2];
-      wire [3:0] h_cwc = fd_q[0][F_CWC+:4];
-      wire h_pk = fd_q[0][F_PK];
-      wire [W-1:1] m;
-      wire [W-1:1] m_w;
-      for (gk = 1; gk < W; gk = gk + 1) begin : g_cmp
-        wire [3:0] p_kind = fd_q[gk][F_KIND+:4];
-        wire p_plane = fd_q[gk][F_PLANE];
-        wire [7:0] p_page = fd_q[gk][F_PAGE+:8];
-        wire [1:0] p_code = fd_q[gk][F_CODE+:2];
-        wire [3:0] p_cwc = fd_q[gk][F_CWC+:4];
-        wire [4:0] cw_sum = {1'b0, h_cwc} + {1'b0, p_cwc};
-        // P2 without the partner's eligibility
-        wire addr_ok = fd_q[gk][F_OK] && fd_q[gk][F_PK] && h_pk && fd_q[0][F_OK] &&
-            (p_kind == h_kind) && (p_plane != h_plane) && (p_code == h_code) &&
-            ((h_kind == OPK_ERASE) || (p_page == h_page)) &&
-            ((h_kind != OPK_READ) || (cw_sum <= 5'd8));
-        assign m[gk]   = addr_ok && fd_q[gk][F_ELIG];
-        assign m_w[gk] = addr_ok && fd_q[gk][F_STGW] && (h_kind == OPK_PROGRAM);
-      end
-
-      reg              pr_v_q;
-      reg              pw_v_q;  // a partner that is still being staged, and none under P3
-      reg     [   1:0] pr_pos_q;
-      reg     [EW-1:0] pr_e2_q;
-      reg     [EW-1:0] pr_prev_q;
-      reg     [EW-1:0] pr_head_q;
-      reg     [   1:0] sel;
-      wire    [   1:0] sel_prev = (sel == 2'd0) ? 2'd0 : sel - 2'd1;
-      integer          j;
-
-      always @(*) begin
-        sel = 2'd0;
-        for (j = W - 1; j >= 1; j = j - 1) begin
-          if (m[j]) sel = j[1:0];
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pr_v_q <= 1'b0;
-          pw_v_q <= 1'b0;
-        end else begin
-          pr_v_q <= |m;
-          pw_v_q <= (|m_w) && !(|m);
-        end
-      end
-
-      always @(posedge clk) begin
-        pr_pos_q  <= sel;
-        pr_e2_q   <= fd_e_q[sel];
-        pr_prev_q <= fd_e_q[sel_prev];
-        pr_head_q <= fd_e_q[0];
-      end
-
-      // Re-qualified against the current head and the partner's current eligibility
-      assign pr_ok[gq] = cfg_mp_en && pr_v_q && q_ne[gq] && (pr_head_q == head) &&
-          f_elig[pr_e2_q] && !no_pair[gq/4];
-      assign pr_e2[gq*EW+:EW] = pr_e2_q;
-      assign pr_pos[gq*2+:2] = pr_pos_q;
-      assign pr_prev[gq*EW+:EW] = pr_prev_q;
-      assign pw_live[gq] = pw_v_q && q_ne[gq] && (pr_head_q == head);
-      assign w1_v[gq] = w_ok[1];
-      assign w1_e[gq*EW+:EW] = w_e_q[1];
-
-      // Fields not needed by the compare of some positions.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire unused_pos = &{1'b0, fd_q[0][F_ELIG], fd_q[0][F_STGW]};
-      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -354,7 +326,6 @@ module bnf_sched_pair #(
   // ============================================================================================
   reg [NUM_CH-1:0] half_q;  // the partner's half of channel c's done has been taken
 
-  genvar gc;
   generate
     for (gc = 0; gc < NUM_CH; gc = gc + 1) begin : g_dn
       wire mp = cs_done_mp[gc];
@@ -377,7 +348,7 @@ module bnf_sched_pair #(
 
   // Re-read entries never pair.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_valid, pw_live};
+  wire unused_ok = &{1'b0, e_valid, pw_live, wk_pw, wk_w1v, wk_w1e};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -7,6 +7,7 @@ bnf_sched_susp.v
 bnf_sched_rtrk.v
 bnf_sched_rpt.v
 bnf_sched_opreg.v
+bnf_sched_pair_walk.v
 bnf_sched_pair.v
 bnf_sched_chain.v
 bnf_sched.v
