@@ -171,15 +171,17 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     other queues change at the same time; a head issued before that leaves alone. A partner
     that becomes eligible after a walk is found by the round robin, at the latest about
     ``4 * DIES_PER_CH`` walks later (dirty queues go first); the waiting partner of P7 is found
-    ``PAIR_WIN + 5`` cycles after its eligibility.
+    ``PAIR_WIN + 4`` cycles after its eligibility flag rises.
 
     The entry at position 1 of a host-read or background-read queue (the successor of C2) is
     not taken from the walker: it is read for every read queue in every cycle from its head's
     next pointer (one ``NE``-way select per read queue), valid while the entry it was read from
-    is still the head, so it is known two cycles after a pop, as the chain stage's timing note
-    (C4) needs. The walker cannot give it as early: it sees a pop only in the queue registers
-    and reads the new head's next pointer two stages later. For the write and erase queues
-    position 1 is the walker's.
+    is still the head, so it is known two cycles after a pop, as it was before the walker: the
+    chain stage registers the successor of each read-queue head per die, and a chained read's
+    done can end its die's busy state two cycles after the pop, so the successor of the next
+    read must be known by then. The walker cannot give it as early: it sees a pop only in the
+    queue registers and reads the new head's next pointer two stages later. For the write and
+    erase queues position 1 is the walker's.
 P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
     flag, and they are on opposite planes of the die (the queue is the die's) with the same
     code:
