@@ -84,12 +84,18 @@ overrides of `bnf_top`.
   offline dies and die reset; program and erase suspend for reads (one suspend per operation,
   resume by read count, time or no read waiting, retry and soft re-reads served while
   suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
-  four-entry window of each queue; cache-read chaining (first, next, last) per die; a command
-  aborted while it is being issued never reaches its die.
+  four-entry window of each queue (one window walker per channel), with a bounded hold of a
+  staged program head while its plane partner stages (`SCHED_CTRL.pair_hold`); cache-read
+  chaining (first, next, last) per die, reads of one block released at their predecessor
+  read's issue so that they chain, the chain successor's row sent with each chained read; a
+  command aborted while it is being issued, or aborted behind its queue's head, never reaches
+  its die.
 - Channel sequencer and PHY adapter per channel: micro-programs for reset, read ID, read status
   (70h, 78h), get/set features, page read, page program, block erase, multi-plane program, read
-  and erase (11h, 32h, D1h, 06h-E0h column changes, per-plane status by 78h), cache reads (31h,
-  00h-address-31h, 3Fh), vendor suspend and resume; register-held timing parameters;
+  and erase (11h, 32h, D1h, 06h-E0h column changes, per-plane status by 78h), cache reads
+  (the array reads ahead the chain's next row, by 31h or 00h-address-31h, while the cache
+  register's page is output; 3Fh ends the chain, also before an operation that finds a chain
+  left open), vendor suspend and resume; register-held timing parameters;
   ready/busy watching or status polling; busy time-out with die reset and retry (also during a
   cache read and while an operation is suspended); per-die state of both engines for software;
   asynchronous FIFOs to the PHY clock, randomizer, gearbox, write-path CRC-32 check.
@@ -155,44 +161,38 @@ each) starting last because their durations were not yet recorded (they now star
 
 ## Known issues
 
-- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 69.7% on the
-  lowest channel, 76.0% on average (`make test-top-read_throughput-enterprise`, listed in
-  `dv/known_failures.txt`). Measured twice, before cache-read chaining (61.5% lowest) and with
-  it: a chained read of another page uses the random form (00h-address-31h), for which the
-  sequencer drops the read-ahead, so only sequential pages overlap; and a read of a block waits
-  for the previous command of that block (same-block order), so pages of one block never chain.
+- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 67.8% on the
+  lowest channel, 81.7% on average (`make test-top-read_throughput-enterprise`, listed in
+  `dv/known_failures.txt`). Three attempts: 61.5% lowest before cache-read chaining, 69.7% with
+  chaining, 67.8% (average 76.0% to 81.7%) with the read-ahead of the chain successor's row for
+  any page. The channels are loaded unevenly by the random die choice (the lowest channel had 13
+  reads in the window against 17 on another); the per-channel spread was not broken down
+  further.
 - Sequential multi-plane programs miss the 90% PHY data-busy target: 89.1% on the lowest
   channel, 89.1% on average, every program paired (`make test-top-program_throughput-enterprise`,
-  listed, measured once), with the pairing hold and the firmware settings of a write-only phase
-  (Architecture, "How the targets are met"). A die's cycle is about 12,000 PHY cycles longer
-  than its data-in, program time, staging and fetch; not yet broken down.
-- `multiplane_program` at enterprise-8ch passes (alone on the final tree: 28.6 minutes, 2.97
-  million of its watchdog's 4 million core cycles, 296 completions checked) but stays in
-  `dv/known_failures.txt`: in the CI run on a loaded machine it ran past the harness's
-  wall-clock limit of then 30 minutes (now 60), and its time under the full CI load with the new
-  limit has not been measured.
-- `cache_read` fails its sequential-chain case at both configurations (listed): reads of one
-  block wait for their predecessor (Die scheduler page, rule 2) while a chain needs an eligible
-  successor (rule C2), so no 31h is sent; random chains and chains broken by a program, a
-  suspend and an abort pass.
+  listed). Two attempts: 33.9% with no pair formed; 89.1% with the pairing hold and the
+  firmware settings of a write-only phase that the test makes (no tags kept for host reads, no
+  read slot minimum, page pairs striped over the channels first; Architecture page, "How the
+  targets are met"). A die's cycle is about 12,000 PHY cycles longer than its data-in, program
+  time, staging and fetch; not yet broken down.
 - Hold at the fast corner before clock-tree synthesis misses by 2.0 ps at 3,290 endpoints
   (`bnf_ldpc_ms`, `bnf_qm`; `make synth`): flops wired straight into macro data pins whose hold
   time (50 ps) is above a flop's fastest clock-to-output with ideal clocks; hold repair after
   clock-tree synthesis is the layout flow's, and no layout has been run.
-- The scheduler with the suspend, pairing and chaining logic has not been timed: its synthesis
-  (`make synth-unit-bnf_sched`) had not finished after 50 minutes when this release was cut; the
-  scheduler figures above are of the scheduler before that logic. The pairing window (per die
-  and class, the fields of four of the 80 entries) is the likely large and slow part.
-- CI took 51 minutes on eight cores, over the ten-minute aim: the enterprise-8ch
-  multi-plane and program-throughput tests simulate about 25 minutes each (the builds take
-  about 10).
+- The scheduler with the suspend, pairing and chaining logic has not been timed yet: two runs of
+  `make synth-unit-bnf_sched` on the per-queue pairing windows did not finish (the second was
+  stopped by the machine's memory limit in the flow's ABC mapping after 2 hours 12 minutes on
+  1.56 million gates); with one window walker per channel the scheduler reaches ABC as about
+  513,000 gates, and that run had not ended when this release was cut.
+- CI is over its ten-minute aim: 40 minutes at the last landing on eight cores; two attempts
+  (one make with every build and test run longest first; the rotators' next-state logic under
+  their enable and the PHY model's quieter drive, about 30% faster enterprise-8ch simulation,
+  and six long tests split into two parts each) bring the projection to about 30 minutes; the
+  longest test, `multiplane_program` part 0, simulates about 22 minutes at enterprise-8ch.
 - `make pnr` (layout of the smallest configuration, gate-level test) is not written; the
   coverage (90% of lines and branches) and mutant targets are not written; `make formal` exists
-  but is not in the CI command; the covergroups are sampled but the cover points of the new
-  tests have not been read from the coverage database.
-- A chain broken by an abort is not closed with 3Fh: the die's next operation may reach the
-  array while it still reads ahead (the pairing checker allows this only after an abort or an
-  offline die).
+  but is not in the CI command. The covergroup bins can be read with `make cov-report-top-<cfg>`
+  after the top-level runs; it is not part of `make test`.
 - A channel presents one slot request at a time: a first read that does not fit holds that
   channel's re-reads back, so if every slot in use belonged to contexts whose re-reads queue
   behind it on the same channel the channel would wait for ever (the pool's progress reserve
@@ -206,8 +206,9 @@ each) starting last because their durations were not yet recorded (they now star
   the decoder drops.
 - A write-path CRC mismatch in plane two of a multi-plane program fails both planes with
   INT_DATA_ERR (the die reset drops plane one, whose slots were already released).
-- A read aborted behind a same-block predecessor completes only after the predecessor's array
-  operation ends (Die scheduler page, rule 7), later than "queued operations removed" suggests.
+- A read aborted behind a same-block predecessor that is not a read completes only after the
+  predecessor's array operation ends (Die scheduler page, rule 7), later than "queued operations
+  removed" suggests (behind a read it leaves once that read is issued).
 - At a 128-bit AXI the completion phase bit relies on the interconnect writing a 16-byte beat in
   one piece (at 64 bits the phase half is written last, after the other half's response); a
   completion entry whose write failed is left without a phase bit, so software steps over it.
@@ -218,9 +219,18 @@ each) starting last because their durations were not yet recorded (they now star
   default read order; Test plan page); every predicted soft decode still succeeds.
 - The per-codeword decode checks of the scoreboard run only in `recovery_tiers` and
   `crc_miscorrect` (they need one outstanding command per page).
-- `bnf_chseq_ctx` has about 870 lines without comments (about 560 of logic, the rest
-  declarations and instance wiring), near the 600-line limit; `bnf_top` is wiring, grouped by
-  unit.
+- `bnf_sched` and `bnf_chseq` have about 720 and 690 lines without comments, past the
+  600-line mark, but almost all of it is the port list and the wiring of their submodules
+  (about 45 and 130 lines of logic); `bnf_top` is wiring, grouped by unit.
 - The write-path CRC test reaches the buffer RAM through hierarchical names: renaming those
   instances breaks the test.
 - Testbench sources are formatted and elaborated by slang but not linted with Verilator `-Wall`.
+- A re-read can reach a block after a same-block erase: a read's done releases its same-block
+  successor (Die scheduler page, rule 9), but a codeword of that read that fails bit-flip
+  decoding is re-read later, and re-reads take no part in same-block order; an erase behind the
+  read can run first, and the codeword then fails as UNCORR. Found by reading the rules, not by
+  a test; the fix would hold a program or erase successor until its predecessor read has no
+  codeword left in recovery.
+- The channel-sequencer smoke test's NAND model (`flash_smoke`) answers a sequential 31h with
+  the page after the last completed array read, not after the read-ahead; the test does not
+  drive chained reads with a successor row (the top-level die model has the ONFI behaviour).
