@@ -123,10 +123,10 @@ seeds. Targets are the requirements' (enterprise-8ch).
 | figure | target | measured | make target |
 |---|---|---|---|
 | clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 351 core cycles | `make test-top-read_latency-enterprise` |
-| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | 69.7% (lowest channel), 76.0% (average of 8 channels): missed | `make test-top-read_throughput-enterprise` |
+| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy | at least 90% on every channel | 67.9% (lowest channel), 81.7% (average of 8 channels): missed | `make test-top-read_throughput-enterprise` |
 | read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 38 core cycles (program), 36 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
-| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | 89.1% (lowest channel), 89.1% (average), every program paired: missed | `make test-top-program_throughput-enterprise` |
+| sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy | at least 90% on every channel | 89.0% (lowest channel), 89.1% (average), every program paired: missed | `make test-top-program_throughput-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
@@ -138,39 +138,36 @@ electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clo
 
 | figure | measured | make target |
 |---|---|---|
-| setup, slow corner (WC), core clock | no failing endpoint in any unit; least slack 113 ps (`bnf_ldpc_ms`), 234 ps (`bnf_buf`), and 156 ps at 27 levels in `bnf_sched` as it was before the suspend, pairing and chaining logic (the run of the current scheduler did not finish in time: see the known issues) | `make synth` |
+| setup, slow corner (WC), core clock | `bnf_sched` fails: -227 ps, 5,772 of 34,835 endpoints, every one from its `cs_done_*` input ports (500 ps input delay) through the done arbiter into the entry and recovery-count registers; its flop-to-flop paths pass with at least 493 ps (`make synth-unit-bnf_sched`, on the tree of this release). Every other unit: no failing endpoint; least slack 113 ps (`bnf_ldpc_ms`), 234 ps (`bnf_buf`) (`make synth`, on the tree before this release's scheduler, sequencer and codec changes) | `make synth` |
 | setup, slow corner, PHY clock | no failing endpoint; least slack 1,276 ps (`bnf_phy_adapter`) | `make synth` |
-| setup, fast corner (BC) | no failing endpoint | `make synth` |
+| setup, fast corner (BC) | no failing endpoint (`bnf_sched`: 669 ps least slack) | `make synth` |
 | hold, slow corner | no failing endpoint | `make synth` |
+| hold, fast corner, `bnf_sched` | no failing endpoint (34.5 ps least slack) | `make synth-unit-bnf_sched` |
 | hold, fast corner, core clock | fails: -2.0 ps at 3,290 endpoints (`bnf_ldpc_ms` 2,988, `bnf_qm` 302), each a flop straight into a macro data pin | `make synth` |
-| cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched`, plus about 206,000 cells of the scheduler as it was before that logic; 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
+| cells, area, macros (each unit times its instances) | about 1.54 million cells and 350,600 um^2 without `bnf_sched` (tree before this release), plus 719,302 cells and 77,022 um^2 of the scheduler (this release; 206,000 cells before the suspend, pairing and chaining logic); 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
 
 Other figures: boot-2ch clean read latency 2,543 core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
 dies in the sequencer and PHY adapter smoke test, 96.4% PHY data cycles busy (`make
 test-flash_smoke-enterprise`). Last full run of the CI command (`.ci/run` on a fresh clone of
-the committed tree, eight cores, while one synthesis run shared the machine): lint and elab passed on both configurations; of 215 tests 208 passed and the 4 listed known
-failures failed as listed; `suspend_read` failed at both configurations (its round 4 counted
-one array read command per read while the scheduler paired two reads into one multi-plane
-command: the test now turns pairing and chaining off and passes at both, `make
-test-top-suspend_read-<cfg>`), and `multiplane_program` at enterprise-8ch was stopped by the
-harness's wall-clock limit of 30 minutes (now 60; its own cycle watchdog had not fired); 51
-minutes in all, the enterprise-8ch multi-plane and program-throughput tests (about 25 minutes
-each) starting last because their durations were not yet recorded (they now start first).
+the committed tree, empty HOME, eight cores, while one scheduler synthesis shared the machine):
+31 minutes 25 seconds; lint and elab passed on both configurations; 237 tests passed, 0 failed,
+and the 2 listed known failures failed as listed; the longest tests were `multiplane_program`
+part 0 (1,401 s) and `multiplane_read` part 0 (1,057 s) at enterprise-8ch.
 `make pnr` (layout) does not exist yet and has not been run.
 
 ## Known issues
 
-- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 67.8% on the
+- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 67.9% on the
   lowest channel, 81.7% on average (`make test-top-read_throughput-enterprise`, listed in
   `dv/known_failures.txt`). Three attempts: 61.5% lowest before cache-read chaining, 69.7% with
   chaining, 67.8% (average 76.0% to 81.7%) with the read-ahead of the chain successor's row for
   any page. The channels are loaded unevenly by the random die choice (the lowest channel had 13
   reads in the window against 17 on another); the per-channel spread was not broken down
   further.
-- Sequential multi-plane programs miss the 90% PHY data-busy target: 89.1% on the lowest
+- Sequential multi-plane programs miss the 90% PHY data-busy target: 89.0% on the lowest
   channel, 89.1% on average, every program paired (`make test-top-program_throughput-enterprise`,
-  listed). Two attempts: 33.9% with no pair formed; 89.1% with the pairing hold and the
+  listed). Two attempts: 33.9% with no pair formed; 89.0% with the pairing hold and the
   firmware settings of a write-only phase that the test makes (no tags kept for host reads, no
   read slot minimum, page pairs striped over the channels first; Architecture page, "How the
   targets are met"). A die's cycle is about 12,000 PHY cycles longer than its data-in, program
@@ -179,16 +176,22 @@ each) starting last because their durations were not yet recorded (they now star
   (`bnf_ldpc_ms`, `bnf_qm`; `make synth`): flops wired straight into macro data pins whose hold
   time (50 ps) is above a flop's fastest clock-to-output with ideal clocks; hold repair after
   clock-tree synthesis is the layout flow's, and no layout has been run.
-- The scheduler with the suspend, pairing and chaining logic has not been timed yet: two runs of
-  `make synth-unit-bnf_sched` on the per-queue pairing windows did not finish (the second was
-  stopped by the machine's memory limit in the flow's ABC mapping after 2 hours 12 minutes on
-  1.56 million gates); with one window walker per channel the scheduler reaches ABC as about
-  513,000 gates, and that run had not ended when this release was cut.
-- CI is over its ten-minute aim: 40 minutes at the last landing on eight cores; two attempts
-  (one make with every build and test run longest first; the rotators' next-state logic under
-  their enable and the PHY model's quieter drive, about 30% faster enterprise-8ch simulation,
-  and six long tests split into two parts each) bring the projection to about 30 minutes; the
-  longest test, `multiplane_program` part 0, simulates about 22 minutes at enterprise-8ch.
+- The scheduler misses setup at the slow corner by 227 ps at 5,772 endpoints
+  (`make synth-unit-bnf_sched`), all on paths from its `cs_done_*` input ports, which the
+  unit-by-unit SDC gives 500 ps of the 2 ns period: the done arbiter, the multi-plane done split
+  and the entry release sit in one cycle behind the port (the ports are driven by a flop of the
+  sequencer's done stage, so the same path inside the whole chip has about 440 ps more, but the
+  whole chip has not been timed). A register stage on the done inputs is the fix; not yet made.
+  The scheduler is 719,302 cells: its multi-plane pairing windows were one per queue (1.56
+  million gates, a synthesis the machine's memory stopped after 2 hours 12 minutes) and are now
+  one walker per channel.
+- CI is over its ten-minute aim: 31 minutes 25 seconds on eight cores (was 40 at the last
+  landing, 51 before). Two attempts: one make with every build and test run longest first; then
+  the rotators' next-state logic under their enable and a quieter PHY model drive (about 30%
+  faster enterprise-8ch simulation, same logic, proved equivalent by Yosys) and six long tests
+  split into two parts each. The longest part, `multiplane_program` part 0, still simulates
+  about 23 minutes at enterprise-8ch (its program times dominate); the bound checkers and the
+  assertions' sampled values are the next largest simulation costs.
 - `make pnr` (layout of the smallest configuration, gate-level test) is not written; the
   coverage (90% of lines and branches) and mutant targets are not written; `make formal` exists
   but is not in the CI command. The covergroup bins can be read with `make cov-report-top-<cfg>`
