@@ -736,29 +736,29 @@ multi-plane and cache-read commands of 19 December 2026):
      - passes (64 of 64 pairs multi-plane, both plane failures)
      - passes (8 of 8 pairs multi-plane, both plane failures)
    * - ``cache_read``
-     - not run
-     - fails at its last case, as expected: the random chain (31h first 1, 00h-address-31h 5,
-       31h next 4, 3Fh 1), the chain ended by a program (then one suspend) and the chain with
-       two aborted reads pass; the sequential chain of one block never forms (no 31h at all):
-       reads of one block wait for their predecessor (Die scheduler, rule 2), while a chain
-       needs an eligible successor (C2)
+     - passes: random chain (31h first 1, 00h-address-31h 4, 3Fh 1), the chain ended by a
+       program, the chain with aborted reads, and the sequential chain of one block (31h first
+       1, next 4, 3Fh 1)
+     - passes, the same four chains (sequential: 31h first 1, next 4, 3Fh 1)
    * - ``cache_read_timeout``
      - passes (as at boot-2ch)
      - passes (both stuck cache commands: one die reset with the chain open each, the stuck read
        read again from its start, pool free count back at its start)
    * - ``cache_read_timeout_array``
-     - passes (16 completions; die reset 3,713 core cycles after the stuck 31h, 3,533 after the
-       stuck 00h-address-31h)
-     - passes (16 completions; 3,265 and 4,006 core cycles)
+     - passes (16 completions; die reset 4,727 core cycles after the stuck cache command with
+       the cache register empty, 4,629 with the array reading ahead; read limit 4)
+     - passes (16 completions; 4,280 and 5,101 core cycles)
    * - ``program_throughput``
-     - fails: ``MEASURE prog_phy_data_busy_pct 89.1 target >= 90``, average 89.1, every program
+     - fails: ``MEASURE prog_phy_data_busy_pct 89.0 target >= 90`` (89.1 in the branch's own
+       run), average 89.1, every program
        paired (``prog_multiplane_pct 100.0``); 256 pages checked. Before the pairing hold
        (P7) and the write-only settings: 33.9%, no program paired; with the hold alone
        (the settings at reset, dies in index order): 41.0%, every program paired
      - passes, no target: 27.7%, every program paired (before the hold: 16.8%, none
        paired); two dies per channel and 4-codeword pages bound it near 28%
    * - ``read_throughput``
-     - fails: ``MEASURE phy_data_busy_pct 69.7 target >= 90``, average 76.0
+     - fails: ``MEASURE phy_data_busy_pct 67.9 target >= 90``, average 81.7 (CI run of this
+       release)
      - not run
 
 Time-out window
@@ -773,9 +773,12 @@ program limit 4 (TO_ERASE_OTHER, TO_READ_PROG); the time from the confirm comman
 starts after the confirm) and ``(limit + 1) * 1024`` plus 400 cycles (tWB, the SYNC's return,
 the reset's way to the bus); it prints one ``MEASURE busy_timeout_window`` line per case and
 lists every case outside at the end. The read and the erase are retried and complete OK, the
-program completes with TIMEOUT and holds no data. Run on its fixed seed at both
-configurations, it fails: every time-out comes up to one limit unit early, between
-``(limit - 1) * 1024`` and ``limit * 1024`` core cycles after the confirm.
+program completes with TIMEOUT and holds no data. It first failed at both configurations:
+every time-out came up to one limit unit early (between ``(limit - 1) * 1024`` and
+``limit * 1024`` core cycles), because the busy timer timed out once its count reached the limit
+while the first tick of the free-running prescaler can come in the next cycle. The sequencer now
+times out when the count passes the limit (``limit + 1`` ticks), and the test passes at both
+configurations in the CI run of this release:
 
 .. list-table::
    :header-rows: 1
@@ -784,22 +787,14 @@ configurations, it fails: every time-out comes up to one limit unit early, betwe
      - enterprise-8ch (core cycles)
      - boot-2ch (core cycles)
    * - read, limit 2 (2,048 to 3,472)
-     - 1,717 (fails)
-     - 1,430 (fails)
+     - 2,452
+     - 2,740
    * - read, limit 5 (5,120 to 6,544)
-     - 4,335 (fails)
-     - 5,162
+     - 6,173
+     - 5,375
    * - erase, limit 3 (3,072 to 4,496)
-     - 2,300 (fails)
-     - 3,125
+     - 4,168
+     - 3,342
    * - program, limit 4 (4,096 to 5,520)
-     - 3,147 (fails)
-     - 3,438 (fails)
-
-The busy timer starts at zero when the busy wait starts and counts the ticks of the free-running
-1,024-cycle prescaler, the first of which can come in the next cycle, and times out once it
-has reached the limit: so at ``limit`` ticks, ``(limit - 1) * 1024`` cycles at the least. The
-same shows in ``cache_read_timeout_array`` (read limit 4: the die reset 3,713 and 3,533 core
-cycles after the stuck cache command at enterprise-8ch, 3,265 and 4,006 at boot-2ch). By the
-same count a limit of 1 lets a busy wait time out within a few cycles (inferred, not run). The
-test stays in the suite, failing, until the design or the page changes.
+     - 4,497
+     - 5,180
