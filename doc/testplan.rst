@@ -749,7 +749,7 @@ multi-plane and cache-read commands of 19 December 2026):
        the cache register empty, 4,629 with the array reading ahead; read limit 4)
      - passes (16 completions; 4,280 and 5,101 core cycles)
    * - ``program_throughput``
-     - fails: ``MEASURE prog_phy_data_busy_pct 89.0 target >= 90`` (89.1 in the branch's own
+     - fails: ``MEASURE prog_phy_data_busy_pct 89.0 target >= 90`` (89.1 in an earlier
        run), average 89.1, every program
        paired (``prog_multiplane_pct 100.0``); 256 pages checked. Before the pairing hold
        (P7) and the write-only settings: 33.9%, no program paired; with the hold alone
