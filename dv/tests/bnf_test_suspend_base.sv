@@ -160,6 +160,56 @@ virtual class bnf_test_suspend_base extends bnf_test_base;
     return n;
   endfunction
 
+  // The retry ladder and the soft reads of one page read while a program or erase (op) of die
+  // is suspended, from the die's records after t0: the first read, one re-read per retry step
+  // and three soft reads; each retry step's and each soft read's offset among the reads served
+  // while suspended (from record rd_idx0 on); at least one read-offset change per retry step
+  // (from feature count feat0 on); and the operation not ended before its resume. pfx starts
+  // each failure message. Returns the number of array reads of the page.
+  function int check_ladder_suspended(string pfx, string op, int die, int row, realtime t0,
+                                      int rd_idx0, int feat0);
+    int n_row;
+    int n_feat;
+    int offs[int];
+    realtime t_res;
+    n_row = 0;
+    foreach (env.dies[die].read_cmd_t[i])
+    if (env.dies[die].read_cmd_t[i] > t0 && env.dies[die].read_cmd_row[i] == row) n_row++;
+    for (int i = rd_idx0; i < env.dies[die].susp_rd_row.size(); i++)
+    if (env.dies[die].susp_rd_row[i] == row) offs[env.dies[die].susp_rd_offset[i]]++;
+    if (n_row != 1 + env.fw.retry_steps + 3)
+      fail($sformatf(
+           "%s%0d array reads of the page, expected %0d", pfx, n_row, 4 + env.fw.retry_steps));
+    for (int s = 0; s < env.fw.retry_steps; s++) begin
+      int o;
+      o = int'($signed(env.fw.retry_set[s][7:0]));
+      if (!offs.exists(o))
+        fail($sformatf(
+             "%sno read at the offset %0d of retry step %0d while suspended", pfx, o, s + 1));
+    end
+    foreach (env.fw.soft_set[k]) begin
+      int o;
+      o = (env.fw.soft_set[k] >= 8) ? 0 : int'($signed(env.fw.retry_set[env.fw.soft_set[k]][7:0]));
+      if (!offs.exists(o))
+        fail($sformatf("%sno soft read at the offset %0d while suspended", pfx, o));
+    end
+    n_feat = int'(env.dies[die].n_susp_feat) - feat0;
+    if (n_feat < env.fw.retry_steps)
+      fail($sformatf(
+           "%s%0d read-offset changes while suspended, expected at least %0d",
+           pfx,
+           n_feat,
+           env.fw.retry_steps
+           ));
+    t_res = 0;
+    foreach (env.dies[die].resume_t[i])
+    if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
+    foreach (env.dies[die].pe_end_t[i])
+    if (env.dies[die].pe_end_t[i] > t0 && env.dies[die].pe_end_t[i] < t_res)
+      fail($sformatf("%sthe %s ended before its resume", pfx, op));
+    return n_row;
+  endfunction
+
   // The die's suspend, resume, array read and program or erase end times in [t0, t1], in
   // microseconds, for a failure message.
   function string die_story(int die, realtime t0, realtime t1);

@@ -263,9 +263,7 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
     int reads0;
     int feat0;
     int rd_idx0;
-    int offs[int];
     int n_row;
-    int n;
     set_susp_limit(255, 16'hFFFF);
     env.err.mode = ERR_RELIAB;
     env.err.opt_default = 0;
@@ -299,44 +297,8 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
     end
     env.err.mode = ERR_ZERO;
     if (failed()) return;
-    n_row = 0;
-    foreach (env.dies[die].read_cmd_t[i])
-      if (env.dies[die].read_cmd_t[i] > t0 && env.dies[die].read_cmd_row[i] == row) n_row++;
-    for (int i = rd_idx0; i < env.dies[die].susp_rd_row.size(); i++)
-      if (env.dies[die].susp_rd_row[i] == row) offs[env.dies[die].susp_rd_offset[i]]++;
+    n_row = check_ladder_suspended("phase 4: ", "program", die, row, t0, rd_idx0, feat0);
     check_one_suspend("phase 4 (program, ladder and soft reads)", die, t0, reads0, n_row, 1, 1);
-    if (n_row != 1 + env.fw.retry_steps + 3)
-      fail($sformatf(
-           "phase 4: %0d array reads of the page, expected %0d", n_row, 4 + env.fw.retry_steps));
-    for (int s = 0; s < env.fw.retry_steps; s++) begin
-      int o;
-      o = int'($signed(env.fw.retry_set[s][7:0]));
-      if (!offs.exists(o))
-        fail($sformatf(
-             "phase 4: no read at the offset %0d of retry step %0d while suspended", o, s + 1));
-    end
-    foreach (env.fw.soft_set[k]) begin
-      int o;
-      o = (env.fw.soft_set[k] >= 8) ? 0 : int'($signed(env.fw.retry_set[env.fw.soft_set[k]][7:0]));
-      if (!offs.exists(o))
-        fail($sformatf("phase 4: no soft read at the offset %0d while suspended", o));
-    end
-    n = int'(env.dies[die].n_susp_feat) - feat0;
-    if (n < env.fw.retry_steps)
-      fail($sformatf(
-           "phase 4: %0d read-offset changes while suspended, expected at least %0d",
-           n,
-           env.fw.retry_steps
-           ));
-    begin
-      realtime t_res;
-      t_res = 0;
-      foreach (env.dies[die].resume_t[i])
-      if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
-      foreach (env.dies[die].pe_end_t[i])
-      if (env.dies[die].pe_end_t[i] > t0 && env.dies[die].pe_end_t[i] < t_res)
-        fail("phase 4: the program ended before its resume");
-    end
     set_susp_limit(8, 1024);
   endtask
 

@@ -60,7 +60,6 @@ class bnf_test_suspend_soft extends bnf_test_suspend_base;
     int reads0;
     int feat0;
     int rd_idx0;
-    int offs[int];
     int n_row;
     env.set_array_times(500, 1500, 2000);
     env.err.mode = ERR_ZERO;
@@ -106,53 +105,20 @@ class bnf_test_suspend_soft extends bnf_test_suspend_base;
     end
     if (failed()) return;
     // the die's records
-    n_row = 0;
-    foreach (env.dies[die].read_cmd_t[i])
-      if (env.dies[die].read_cmd_t[i] > t0 && env.dies[die].read_cmd_row[i] == row) n_row++;
-    for (int i = rd_idx0; i < env.dies[die].susp_rd_row.size(); i++)
-      if (env.dies[die].susp_rd_row[i] == row) offs[env.dies[die].susp_rd_offset[i]]++;
+    n_row = check_ladder_suspended("", "erase", die, row, t0, rd_idx0, feat0);
     if (susp_cmds(die, t0, $realtime) != 1)
       fail($sformatf("%0d suspend commands, expected 1", susp_cmds(die, t0, $realtime)));
     if (helds_after(die, t0) != 1) fail("the erase was not suspended once");
     if (resumes_after(die, t0) != 1)
       fail($sformatf("%0d resumes, expected 1", resumes_after(die, t0)));
-    // first read, a re-read per retry step, three soft reads
-    if (n_row != 1 + env.fw.retry_steps + 3)
-      fail($sformatf("%0d array reads of the page, expected %0d", n_row, 4 + env.fw.retry_steps));
     if (int'(env.dies[die].n_susp_reads) - reads0 != n_row)
       fail($sformatf(
            "%0d of the %0d array reads ran while the erase was suspended",
            int'(env.dies[die].n_susp_reads) - reads0,
            n_row
            ));
-    for (int s = 0; s < env.fw.retry_steps; s++) begin
-      int o;
-      o = int'($signed(env.fw.retry_set[s][7:0]));
-      if (!offs.exists(o))
-        fail($sformatf("no read at the offset %0d of retry step %0d while suspended", o, s + 1));
-    end
-    foreach (env.fw.soft_set[k]) begin
-      int o;
-      o = (env.fw.soft_set[k] >= 8) ? 0 : int'($signed(env.fw.retry_set[env.fw.soft_set[k]][7:0]));
-      if (!offs.exists(o)) fail($sformatf("no soft read at the offset %0d while suspended", o));
-    end
-    if (int'(env.dies[die].n_susp_feat) - feat0 < env.fw.retry_steps)
-      fail($sformatf(
-           "%0d read-offset changes while suspended, expected at least %0d",
-           int'(env.dies[die].n_susp_feat) - feat0,
-           env.fw.retry_steps
-           ));
     if (pe_ends(die, t0, $realtime) != 1)
       fail($sformatf("the erase ended %0d times", pe_ends(die, t0, $realtime)));
-    begin
-      realtime t_res;
-      t_res = 0;
-      foreach (env.dies[die].resume_t[i])
-      if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
-      foreach (env.dies[die].pe_end_t[i])
-      if (env.dies[die].pe_end_t[i] > t0 && env.dies[die].pe_end_t[i] < t_res)
-        fail("the erase ended before its resume");
-    end
     env.err.mode = ERR_ZERO;
     wait_all(400_000);
   endtask
