@@ -376,8 +376,9 @@ class bnf_sched_test_pair;
     end
   endtask
 
-  task run(output bit passed);
-    int d;
+  // Idle inputs, no operation presented, no done expected or seen, then a reset pulse: the
+  // start of every run of this sequencer.
+  task start_run();
     idle_inputs();
     for (int c = 0; c < NUM_CH; c++) begin
       op_act[c] = 1'b0;
@@ -392,6 +393,11 @@ class bnf_sched_test_pair;
     repeat (5) @(posedge vif.clk);
     #1;
     vif.rst_n = 1'b1;
+  endtask
+
+  task run(output bit passed);
+    int d;
+    start_run();
     repeat (5) step();
     // programs to die 0; blocks 2, 4, 6, 8 on plane 0, 3, 9 on plane 1
     d = 0;

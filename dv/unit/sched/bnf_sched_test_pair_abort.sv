@@ -10,20 +10,7 @@ class bnf_sched_test_pair_abort extends bnf_sched_test_pair;
   endfunction
 
   task run(output bit passed);
-    idle_inputs();
-    for (int c = 0; c < NUM_CH; c++) begin
-      op_act[c] = 1'b0;
-      presenting[c] = 1'b0;
-      op_tail[c] = 0;
-    end
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      exp_st[t] = -1;
-      got_st[t] = -1;
-    end
-    vif.rst_n = 1'b0;
-    repeat (5) @(posedge vif.clk);
-    #1;
-    vif.rst_n = 1'b1;
+    start_run();
     repeat (5) step();
     plane2_st = ST_OK;
     send(0, RING_HOST_RD, OPK_READ, 1, 70, 5, 2, 0, 0);
