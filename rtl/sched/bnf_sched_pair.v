@@ -251,9 +251,9 @@ module bnf_sched_pair #(
   // ============================================================================================
   // Pairing hold (P7): per die, the write head is held while a waiting partner is found for it,
   // for at most cfg_pair_hold cycles in which the head is eligible. The hold register is
-  // computed from registered state; the partner's eligibility ends the waiting match (pw_v_q)
-  // in the cycle in which the partner match (pr_v_q) rises, so the pair is found before the
-  // hold falls and the head never goes alone in between (it loses one cycle at most).
+  // computed from registered state; a waiting partner keeps the hold (pw_live) past its
+  // staging until the walk that its eligibility wakes writes it as the partner, so the head
+  // never goes alone in between.
   // ============================================================================================
   reg [  15:0] hd_cnt_q [0:NDIE-1];  // cycles the current write head has been held, eligible
   reg [EW-1:0] hd_head_q[0:NDIE-1];  // the write head the count belongs to
