@@ -271,7 +271,10 @@ Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)
   ``tag2``, ``data[7:0]`` the status code of plane one (``tag``), ``data[15:8]`` that of plane
   two (``tag2``), ``data[31:16]`` zero, and ``status`` the higher-precedence failure of the two
   (page "Channel sequencer", "Multi-plane commands"). A plane's program or erase fail bit, read
-  by read status enhanced (78h), fails only its own command.
+  by read status enhanced (78h), fails only its own command. A multi-plane done is one
+  transfer. The scheduler's ``ready`` is a register (it does not depend on ``valid`` or on
+  anything else in the same cycle) and the scheduler acts on a done from the cycle after its
+  transfer (page "Die scheduler", rule 9); the sender assumes nothing beyond the handshake.
 
 Channel sequencer to PHY adapter: micro-op (``cs_uop_*``)
   ``valid``, ``ready``, ``type[2:0]`` (``UOP_*``), ``ce[CE_W-1:0]``, ``arg[15:0]`` (byte, wait

@@ -103,7 +103,11 @@ Rules
 8. Abort (``qm_abort_*``) sets the aborted bit of the tag's entry (also of a command offered on
    ``qm_cmd_*`` or in the insertion pipeline) and of every re-read entry of that tag, including a
    re-read accepted in the abort cycle. An entry released in the abort cycle is not marked (its
-   done or leave already reports it). An operation already on the die is not affected. The
+   done or leave already reports it). An operation already on the die is not affected; its
+   entry is released by its done, which reports the die's status. That includes an operation
+   whose done the sequencer has already handed over while it waits in the done input stage
+   (rule 9): its entry is still on the die and is marked, and the done then reports the die's
+   status as for any operation on the die (the aborted bit changes no done's report). The
    arbitration stages decide from registered state, so a decision taken before an abort's
    marks can still be in flight for three cycles: every issue decided in the abort cycle or in
    the three cycles after it is dropped (the entry stays at its queue head and is decided again:
@@ -112,7 +116,8 @@ Rules
    insertion stage, queued, or already chosen by the arbitration stages) never reaches its
    die.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
-   successor (rule 2), if its link is still kept (rule 3), is released; an entry that is still latest for its block clears that bit;
+   successor (rule 2), if its link is still kept (rule 3), is released; an entry that is still
+   latest for its block clears that bit;
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
    status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise, with
    the die's status (TIMEOUT, DIE_OFFLINE); the entry is freed (a re-read entry returns to its
@@ -120,9 +125,18 @@ Rules
    offline (rule 7). An offline die takes no candidate but a die reset at the head of its
    ``C_ER`` queue; that reset's done with status OK brings the die back online (the Channel
    sequencer page: the reset clears the die's offline state when it becomes ready).
-   The done inputs of the channels are accepted one per cycle, round robin.
-10. ``sd_done_*`` is a FIFO output; when it is full the done inputs and the head removals of
-    rule 7 wait.
+
+   Each channel's dones enter the done input stage (section "Pipeline and timing"), a
+   two-word FIFO per channel whose not-full flag is ``cs_done_ready``; the scheduler takes the
+   buffered dones one per cycle, round robin over the channels, and everything above happens
+   in the cycle a done is taken, at the earliest one cycle after its port handshake. The dones
+   of one channel are taken in the order the sequencer gave them; those of different channels
+   were never in a fixed order. Until its done is taken a die stays busy (or, for a suspend or
+   resume, ``swait`` or ``rwait``), so no operation is issued to it on the strength of a done
+   that is still in the stage; this holds for an offline flag too, which marks the die offline
+   in the cycle its done is taken.
+10. ``sd_done_*`` is a FIFO output; when it is full the buffered dones and the head removals of
+    rule 7 wait; a channel's ``cs_done_ready`` falls once its stage holds two dones.
 11. Suspend, multi-plane pairing and cache-read chaining extend rules 5 and 6: see "Extensions".
 
 Pipeline and timing
@@ -134,6 +148,22 @@ Pipeline and timing
 - Per-die candidates are computed from registered queue heads and registered eligibility into a
   register per die; the channel round robin (``bnf_arb_rr`` over ``DIES_PER_CH``) and the operation
   payload mux (one entry of ``NE``) form the next stage, registered into the ``sd_op_*`` output.
+- Done input stage (``bnf_sched_dnin``): a two-word FIFO (``bnf_fifo_sync``) per channel takes
+  ``cs_done_*`` (``ce``, ``kind``, ``tag2``, ``mp``, ``status``, ``data``, ``offline``,
+  ``susp_done``; ``tag`` is not used, rule 9 names the entry by its die). Its outputs come from
+  flops, so the multi-plane done split (P5), the done arbiter and every register a done
+  updates (die busy and offline bits, entries and successor releases, the suspend controller,
+  the read codewords in recovery, ``sd_done`` and ``sd_rd_drop``) are timed from flops: no
+  path runs from a ``cs_done_*`` input port past the stage's FIFO storage, and
+  ``cs_done_ready`` is a flop (the FIFO's not-full flag), not a function of the grant. A done
+  is presented to the arbiter in the cycle after its port handshake; two words keep one done
+  per channel per cycle when the arbiter takes that channel's done every cycle (a word is
+  written while the other is read), and while the arbiter serves other channels the stage
+  holds two dones before it holds the sequencer off. Each done so takes effect one cycle
+  later than at the port: a die's next operation, the ``sd_done`` report and the suspend
+  event are each one cycle later. A read's completion also waits for the decode reports of
+  its codewords, which come after its done, so it is later only where the done is the read's
+  last event.
 - No ``NE``-way select and no 32-way arbitration sit in one cycle.
 
 Extensions
@@ -205,8 +235,10 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     next pointer (one ``NE``-way select per read queue), valid while the entry it was read from
     is still the head, so it is known two cycles after a pop, as it was before the walker: the
     chain stage registers the successor of each read-queue head per die, and a chained read's
-    done can end its die's busy state two cycles after the pop, so the successor of the next
-    read must be known by then. The walker cannot give it as early: it sees a pop only in the
+    done can end its die's busy state three cycles after the pop (the operation register, the
+    sequencer's done one cycle after it takes the operation, the done input stage), so the
+    successor of the next read must be known by then. The walker cannot give it as early: it
+    sees a pop only in the
     queue registers and reads the new head's next pointer two stages later. For the write and
     erase queues position 1 is the walker's.
 P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
@@ -238,7 +270,9 @@ P5. Done. A done with ``mp = 1`` is taken as two dones: first the partner's (ent
     status ``data[15:8]``), which does not end the die's busy state and is not seen by the
     suspend controller, then the head's (status ``data[7:0]``), which does. Each reports its
     own ``sd_done`` (``data`` zero), releases its own same-block successor (rule 9) and frees
-    its entry; the sequencer's ``cs_done_ready`` is given with the second. An offline flag is
+    its entry; the done input stage's word is taken with the second (the split works on the
+    stage's output; the sequencer's ``cs_done_ready`` is the stage's not-full flag and does not
+    wait for the halves). An offline flag is
     applied with both.
 P6. A suspend of a paired program or erase (rule S1) holds the head's entry; the partner's done
     arrives with the operation's, as in P5.
@@ -331,8 +365,17 @@ C4. While a chain is open the die takes only a chainable read on the chain's pla
     the head the queue's head at the same edge (the other queue's head stays one), so the
     successor is an eligible read-queue head from the next cycle on. The chain's per-die
     registers follow one cycle later. The operation reaches ``sd_op`` one cycle after the
-    decision and the sequencer returns the die's done at the earliest one cycle after taking it;
-    the die's candidates are computed again only after that done has cleared its busy bit. So
+    decision, the sequencer returns the die's done at the earliest one cycle after taking it,
+    and the scheduler takes that done from its done input stage one cycle after the port
+    handshake (rule 9); the die's candidates are computed again only after that done has
+    cleared its busy bit. The argument needs only a lower bound on that time, so the input
+    stage's cycle adds margin. It does not rely on an order between the done and any other
+    event: a chained read is released at its predecessor's issue (rule 3), not at its done,
+    and it is issued only once the predecessor's done is taken (the die's busy bit) and the
+    sequencer's context is free; the sequencer's engine becomes idle when it loads its done
+    into its done register (the Channel sequencer page, "Arbitration and interleaving"), so the
+    context may read free while the done still waits at the port or in the input stage, and
+    the busy bit is what holds the read back. So
     when C4 first looks at the die after the done, the successor is already registered as an
     eligible chainable head: there is no cycle in which the chain finds no successor for want of
     time.
@@ -390,6 +433,21 @@ resume), ``rwait`` (the resume's done has not come), the reads issued since the 
 time since the suspend (ticks of 64 cycles), ``fin`` (the suspend found the operation
 finishing, S6) and ``rdfirst`` (below).
 
+Every change that a done makes to this state, as to the rest of the scheduler, happens in the
+cycle the done is taken from the done input stage (rule 9), one cycle after its port handshake
+at the earliest: the suspend controller follows the sequencer's dones in the order the
+sequencer gave them, one cycle late, and nothing here assumes that a done is seen in the cycle
+it is presented. Two consequences:
+
+- a suspend can be decided for a die whose program or erase has already ended and whose done
+  waits at the port or in the input stage (the controller's ``pe`` is still set). The
+  sequencer then finds no program or erase in its engine and returns the suspend's done with
+  ``susp_done = 1`` behind the operation's own done, the second order of S6, which the
+  scheduler takes in that order; the operation completes once, and no resume is sent;
+- ``cs_ctx_busy`` is not delayed: after a suspend's done with ``susp_done = 0`` the sequencer's
+  context of the die can read free while that done is still in the input stage. ``swait``
+  holds the die (S3) until the done is taken, so no read is issued on the free context alone.
+
 S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase that is not
     ``used``, and that has an eligible read at the head of its host-read or background-read
     queue (re-reads and soft reads of the recovery controller included: they are entries of
@@ -418,11 +476,20 @@ S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK
     codeword of the die is in recovery, or the die is offline. "No read waiting" is trusted only
     on a die that has not been busy for two cycles: a read's done releases its same-block
     successor one cycle after it frees the die, and the read-waiting register follows a cycle
-    later; the resume decision is checked again against the current state when it is taken. A read command's codewords are
-    in recovery from its done with OK until the recovery controller's report of each on
-    ``rc_cw_*`` (which the scheduler observes; ``bnf_sched_rtrk`` counts them per tag and die),
-    so the die stays suspended for the retry and soft re-reads of its codewords. The resume goes to an offline die too (the sequencer runs it), so a suspended
-    operation never stays without its done. When the resume is issued, the entry moves back to
+    later; the resume decision is checked again against the current state when it is taken. A
+    read command's codewords are in recovery from its done with OK until the recovery
+    controller's report of each on ``rc_cw_*`` (which the scheduler observes;
+    ``bnf_sched_rtrk`` counts them per tag and die), so the die stays suspended for the retry
+    and soft re-reads of its codewords. A codeword reaches the recovery controller before its
+    read's done (Interfaces page: a read's done means every codeword was handed over), and the
+    scheduler takes the done from its done input stage a cycle or more after the port, so a
+    report of one of the read's codewords can come before the done is taken, or in the same
+    cycle: the count of a tag is signed, a report before the done takes one off, the done adds
+    ``cw_cnt`` less a report of its own cycle, and the die counts the tag only while its count
+    is positive. The die is busy with the read until its done is taken, so no resume is
+    requested in between. The resume goes to an offline die too (the sequencer runs it), so a
+    suspended operation never stays without its done. When the resume is issued, the entry
+    moves back to
     the die, which is busy again, ``held`` and ``susp`` clear and ``rwait`` is set; reads that
     arrive meanwhile wait for the operation's end.
 S5. Dones. A done of kind ``OPK_SUSPEND`` or ``OPK_RESUME`` ends no entry and reports nothing to
@@ -455,21 +522,24 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
       operation's end;
     - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
       any program or erase: aging is off on that die until no eligible read is waiting at its
-      read queue heads (on a die idle for two cycles, as in S4). So a read that waited behind a resumed operation is not overtaken by a
-      second, aged one.
+      read queue heads (on a die idle for two cycles, as in S4). So a read that waited behind a
+      resumed operation is not overtaken by a second, aged one.
 
     With ``cfg_susp_en = 0`` there is no suspend, and a read can wait behind the operation on
     the die and an aged one.
-S10. Events. Every accepted done of kind ``OPK_SUSPEND`` gives one pulse on
-    ``sd_perf_susp_valid`` with the die on ``sd_perf_susp_die`` and ``sd_perf_susp_cross =
-    susp_done``, one cycle after the done is accepted.
+S10. Events. Every done of kind ``OPK_SUSPEND`` gives one pulse on ``sd_perf_susp_valid`` with
+    the die on ``sd_perf_susp_die`` and ``sd_perf_susp_cross = susp_done``, one cycle after the
+    done is taken from the done input stage (two cycles after its port handshake at the
+    earliest).
 
 The operation register carries ``OPK_SUSPEND`` and ``OPK_RESUME`` with the die and the held
 operation's tag (the sequencer returns it on their dones); their other fields are the held
 entry's and are not used.
 
-The bound checker ``bnf_sched_susp_chk`` follows the ``sd_op`` and ``cs_done`` ports and
-checks: a suspend goes only to a die that has a program or erase issued and not done, at most
+The bound checker ``bnf_sched_susp_chk`` follows the ``sd_op`` port and the dones as the
+scheduler takes them from the done input stage (the order of the ``cs_done`` port, one cycle
+later; the stage's own checker ties the two) and checks: a suspend goes only to a die that
+has a program or erase issued and not done, at most
 once per operation; no program or erase (and no other operation than a read) is issued to a die
 whose operation is suspended; a resume goes only to a die whose suspend came back with
 ``susp_done = 0`` and that has not been resumed; every program or erase gets exactly one done.
@@ -509,6 +579,9 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        ``sd_op_cache`` field (section "Cache-read chaining")
    * - ``bnf_sched_rtrk``
      - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4)
+   * - ``bnf_sched_dnin``
+     - the done input stage: a two-word FIFO per channel on ``cs_done_*`` (rule 9, section
+       "Pipeline and timing")
    * - ``bnf_sched_rpt``
      - the done arbiter over the channels, the ``sd_done`` and ``sd_rd_drop`` FIFOs, the leave
        status (rule 7) and the slot-free register (``sd_free``)
@@ -517,8 +590,13 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
 
 The entry fields cross between the modules as flattened vectors (entry ``e`` in
 ``[e*W +: W]``). The bound checker ``bnf_sched_chk`` checks the ``sd_op`` and ``sd_free``
-handshakes, the one-hot done grant, and that an issue goes only to an empty operation register,
-a die that is not busy and a free sequencer context.
+handshakes, the one-hot grant of the buffered dones, and that an issue goes only to an empty
+operation register, a die that is not busy and a free sequencer context. The bound checker
+``bnf_sched_dnin_chk`` checks the done input stage per channel: the sender's rule on
+``cs_done`` (valid and fields held until ready), the output handshake, that every done leaves
+in order with every field unchanged and none lost or added (a reference queue), that at most
+two are held, that ``cs_done_ready`` is high exactly while fewer than two are held and that a
+buffered done is presented exactly while one is held.
 
 A channel that was given an operation is held for three cycles so that its candidates are
 recomputed from the popped queue: a channel issues at most one operation every five cycles, far
