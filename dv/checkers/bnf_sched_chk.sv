@@ -1,8 +1,8 @@
 // bnf_sched_chk: bound checker of bnf_sched.
 //
 // Checks the handshakes the scheduler drives (each channel's sd_op and sd_free hold valid and
-// payload until ready), that the done grant (cs_done_ready) is one-hot or zero and only for a
-// valid done, and that a decision issues an operation only into an empty operation register,
+// payload until ready), that the done grant to the done input stage (dbuf_ready) is one-hot or
+// zero and only for a valid buffered done, and that a decision issues an operation only into an empty operation register,
 // for a die that is not busy, whose sequencer context was free when the decision was taken.
 module bnf_sched_chk #(
     parameter int NUM_CH      = 8,
@@ -25,9 +25,9 @@ module bnf_sched_chk #(
     input logic                               sd_free_valid,
     input logic                               sd_free_ready,
     input logic [      $clog2(BUF_SLOTS)-1:0] sd_free_slot,
-    // dones
-    input logic [                 NUM_CH-1:0] cs_done_valid,
-    input logic [                 NUM_CH-1:0] cs_done_ready,
+    // dones, as the done arbiter takes them from the done input stage
+    input logic [                 NUM_CH-1:0] dbuf_valid,
+    input logic [                 NUM_CH-1:0] dbuf_ready,
     // decision
     input logic                               ex_issue,
     input logic [                    CHW-1:0] ex_ch,
@@ -69,9 +69,9 @@ module bnf_sched_chk #(
 
   a_done_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      cs_done_ready
-  ) && ((cs_done_ready & ~cs_done_valid) == '0))
-  else chk_fail($sformatf("%m: cs_done_ready %b not one-hot of the valid dones", cs_done_ready));
+      dbuf_ready
+  ) && ((dbuf_ready & ~dbuf_valid) == '0))
+  else chk_fail($sformatf("%m: dbuf_ready %b not one-hot of the valid dones", dbuf_ready));
 
   // The context-busy flags the decision was taken on (one cycle before it acts).
   logic [NUM_CH*DIES_PER_CH-1:0] ctx_busy_q;
@@ -109,8 +109,8 @@ bind bnf_sched bnf_sched_chk #(
     .sd_free_valid(sd_free_valid),
     .sd_free_ready(sd_free_ready),
     .sd_free_slot (sd_free_slot),
-    .cs_done_valid(cs_done_valid),
-    .cs_done_ready(cs_done_ready),
+    .dbuf_valid   (dbuf_valid),
+    .dbuf_ready   (dbuf_ready),
     .ex_issue     (ex_issue),
     .ex_ch        (ex_ch),
     .ex_ce        (ex_ce),

@@ -1,7 +1,8 @@
 // bnf_sched_susp_chk: bound checker of the die scheduler's suspend and resume (bnf_sched).
 //
-// Follows every die from the sd_op and cs_done handshakes, independently of the suspend
-// controller's state, and checks: a suspend is decided only for a die with a program or erase
+// Follows every die from the sd_op handshakes and the dones as the done arbiter takes them from
+// the done input stage (dbuf, one cycle after the cs_done port at the earliest: the scheduler's
+// view of a done), independently of the suspend controller's state, and checks: a suspend is decided only for a die with a program or erase
 // accepted by its sequencer and not done, at most once per operation; no program or erase (and
 // no other operation than a read) is sent to a die while its operation is suspended, and no
 // second program or erase while one is outstanding; a resume is decided only for a die whose
@@ -21,12 +22,12 @@ module bnf_sched_susp_chk #(
     input logic [                    NUM_CH-1:0] sd_op_ready,
     input logic [                  NUM_CH*4-1:0] sd_op_kind,
     input logic [                NUM_CH*CEW-1:0] sd_op_ce,
-    // dones from the sequencers
-    input logic [                    NUM_CH-1:0] cs_done_valid,
-    input logic [                    NUM_CH-1:0] cs_done_ready,
-    input logic [                NUM_CH*CEW-1:0] cs_done_ce,
-    input logic [                  NUM_CH*4-1:0] cs_done_kind,
-    input logic [                    NUM_CH-1:0] cs_done_susp_done,
+    // dones from the done input stage
+    input logic [                    NUM_CH-1:0] dbuf_valid,
+    input logic [                    NUM_CH-1:0] dbuf_ready,
+    input logic [                NUM_CH*CEW-1:0] dbuf_ce,
+    input logic [                  NUM_CH*4-1:0] dbuf_kind,
+    input logic [                    NUM_CH-1:0] dbuf_susp_done,
     // suspend and resume decisions
     input logic                                  sp_go,
     input logic                                  ex_aux_res,
@@ -102,11 +103,11 @@ module bnf_sched_susp_chk #(
           if (k == K_RESUME) rw_out[d] <= rw_out[d] + 1;
         end
       end
-      // dones accepted from the sequencers
+      // dones taken from the done input stage
       for (int c = 0; c < NUM_CH; c++) begin
-        if (cs_done_valid[c] && cs_done_ready[c]) begin
-          d = c * DIES_PER_CH + int'(cs_done_ce[c*CEW+:CEW]);
-          k = cs_done_kind[c*4+:4];
+        if (dbuf_valid[c] && dbuf_ready[c]) begin
+          d = c * DIES_PER_CH + int'(dbuf_ce[c*CEW+:CEW]);
+          k = dbuf_kind[c*4+:4];
           if (k == K_PROGRAM || k == K_ERASE) begin
             if (!pe_out[d]) chk_fail($sformatf("%m: program or erase done of die %0d not sent", d));
             if (held[d]) chk_fail($sformatf("%m: done of die %0d while suspended", d));
@@ -115,10 +116,10 @@ module bnf_sched_susp_chk #(
           if (k == K_SUSPEND) begin
             if (sw_out[d] == 0) chk_fail($sformatf("%m: suspend done of die %0d not sent", d));
             sw_out[d] <= sw_out[d] - 1;
-            if (!cs_done_susp_done[c]) held[d] <= 1'b1;
+            if (!dbuf_susp_done[c]) held[d] <= 1'b1;
             ev_exp   <= 1'b1;
             ev_die   <= d[$clog2(NDIE)-1:0];
-            ev_cross <= cs_done_susp_done[c];
+            ev_cross <= dbuf_susp_done[c];
           end
           if (k == K_RESUME) begin
             if (rw_out[d] == 0) chk_fail($sformatf("%m: resume done of die %0d not sent", d));
@@ -149,11 +150,11 @@ bind bnf_sched bnf_sched_susp_chk #(
     .sd_op_ready       (sd_op_ready),
     .sd_op_kind        (sd_op_kind),
     .sd_op_ce          (sd_op_ce),
-    .cs_done_valid     (cs_done_valid),
-    .cs_done_ready     (cs_done_ready),
-    .cs_done_ce        (cs_done_ce),
-    .cs_done_kind      (cs_done_kind),
-    .cs_done_susp_done (cs_done_susp_done),
+    .dbuf_valid        (dbuf_valid),
+    .dbuf_ready        (dbuf_ready),
+    .dbuf_ce           (dbuf_ce),
+    .dbuf_kind         (dbuf_kind),
+    .dbuf_susp_done    (dbuf_susp_done),
     .sp_go             (sp_go),
     .ex_aux_res        (ex_aux_res),
     .ex_ch             (ex_ch),

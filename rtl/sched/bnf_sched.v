@@ -5,15 +5,17 @@
 //   operations to the channel sequencers; reports each command's end to the queue manager.
 //   Parts: bnf_sched_ins (insertion and block compare), bnf_sched_ent (entries), bnf_sched_queue
 //   (queues and die state), bnf_sched_pick (arbitration), bnf_sched_susp (suspend and resume),
-//   bnf_sched_rpt (done and leave reports, slot free), bnf_sched_opreg (operation registers),
-//   bnf_sched_pair (multi-plane pairing), bnf_sched_chain (cache-read chaining).
+//   bnf_sched_dnin (done input FIFOs), bnf_sched_rpt (done and leave reports, slot free),
+//   bnf_sched_opreg (operation registers), bnf_sched_pair (multi-plane pairing),
+//   bnf_sched_chain (cache-read chaining).
 // Pipeline: insertion takes two cycles (block compare, then update) and accepts every other
 //   cycle at most; arbitration is bnf_sched_pick (three registered stages); its decision is
-//   acted on in the next cycle (queue pop, die busy, op register load or drain report).
-// Handshakes: qm_cmd, rc_rd, cs_done, sd_op (one register per channel), sd_done and sd_rd_drop
-//   (FIFO outputs), sd_free (from a register: the staged slots of a program that leaves without
-//   an operation, one per cycle); dh_stg and qm_abort are always accepted; sd_perf_susp is a
-//   pulse.
+//   acted on in the next cycle (queue pop, die busy, op register load or drain report); a done
+//   reaches the done arbiter one cycle after its port handshake.
+// Handshakes: qm_cmd, rc_rd, cs_done (ready = FIFO not full), sd_op (one register per channel),
+//   sd_done and sd_rd_drop (FIFO outputs), sd_free (from a register: the staged slots of a
+//   program that leaves without an operation, one per cycle); dh_stg and qm_abort are always
+//   accepted; sd_perf_susp is a pulse.
 `include "bnf_assert.vh"
 
 module bnf_sched #(
@@ -295,6 +297,17 @@ module bnf_sched #(
   wire dn_sub;
   wire [NUM_CH-1:0] pr_sub;
   wire [NUM_CH*EW-1:0] pr_sub_entry;
+  // buffered dones (bnf_sched_dnin), to the multi-plane done split and the done arbiter
+  wire [NUM_CH-1:0] dbuf_valid;
+  wire [NUM_CH-1:0] dbuf_ready;
+  wire [NUM_CH*CEW-1:0] dbuf_ce;
+  wire [NUM_CH*4-1:0] dbuf_kind;
+  wire [NUM_CH*TAG_W-1:0] dbuf_tag2;
+  wire [NUM_CH-1:0] dbuf_mp;
+  wire [NUM_CH*8-1:0] dbuf_status;
+  wire [NUM_CH*32-1:0] dbuf_data;
+  wire [NUM_CH-1:0] dbuf_offline;
+  wire [NUM_CH-1:0] dbuf_susp_done;
   wire [NUM_CH-1:0] pd_ready;
   wire [NUM_CH*8-1:0] pd_status;
   wire [NUM_CH*32-1:0] pd_data;
@@ -589,6 +602,39 @@ module bnf_sched #(
   );
 
   // ============================================================================================
+  // Done input stage: the sequencers' dones enter a two-word FIFO per channel, so that the
+  // done split and the done arbiter start from flops
+  // ============================================================================================
+  bnf_sched_dnin #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS)
+  ) u_dnin (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cs_done_valid    (cs_done_valid),
+      .cs_done_ready    (cs_done_ready),
+      .cs_done_ce       (cs_done_ce),
+      .cs_done_kind     (cs_done_kind),
+      .cs_done_tag2     (cs_done_tag2),
+      .cs_done_mp       (cs_done_mp),
+      .cs_done_status   (cs_done_status),
+      .cs_done_data     (cs_done_data),
+      .cs_done_offline  (cs_done_offline),
+      .cs_done_susp_done(cs_done_susp_done),
+      .dbuf_valid       (dbuf_valid),
+      .dbuf_ready       (dbuf_ready),
+      .dbuf_ce          (dbuf_ce),
+      .dbuf_kind        (dbuf_kind),
+      .dbuf_tag2        (dbuf_tag2),
+      .dbuf_mp          (dbuf_mp),
+      .dbuf_status      (dbuf_status),
+      .dbuf_data        (dbuf_data),
+      .dbuf_offline     (dbuf_offline),
+      .dbuf_susp_done   (dbuf_susp_done)
+  );
+
+  // ============================================================================================
   // Dones and leave reports (rules 7, 9, 10)
   // ============================================================================================
   bnf_sched_rpt #(
@@ -600,14 +646,14 @@ module bnf_sched #(
   ) u_rpt (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cs_done_valid    (cs_done_valid),
+      .cs_done_valid    (dbuf_valid),
       .cs_done_ready    (pd_ready),
-      .cs_done_ce       (cs_done_ce),
+      .cs_done_ce       (dbuf_ce),
       .cs_done_status   (pd_status),
       .cs_done_data     (pd_data),
-      .cs_done_offline  (cs_done_offline),
-      .cs_done_kind     (cs_done_kind),
-      .cs_done_susp_done(cs_done_susp_done),
+      .cs_done_offline  (dbuf_offline),
+      .cs_done_kind     (dbuf_kind),
+      .cs_done_susp_done(dbuf_susp_done),
       .s_held           (s_held),
       .s_entry          (s_entry),
       .pr_sub           (pr_sub),
@@ -750,12 +796,12 @@ module bnf_sched #(
       .sd_op_cw_start2(sd_op_cw_start2),
       .sd_op_cw_cnt2  (sd_op_cw_cnt2),
       .sd_op_slots2   (sd_op_slots2),
-      .cs_done_valid  (cs_done_valid),
-      .cs_done_ready  (cs_done_ready),
-      .cs_done_mp     (cs_done_mp),
-      .cs_done_tag2   (cs_done_tag2),
-      .cs_done_status (cs_done_status),
-      .cs_done_data   (cs_done_data),
+      .cs_done_valid  (dbuf_valid),
+      .cs_done_ready  (dbuf_ready),
+      .cs_done_mp     (dbuf_mp),
+      .cs_done_tag2   (dbuf_tag2),
+      .cs_done_status (dbuf_status),
+      .cs_done_data   (dbuf_data),
       .dn_ready       (pd_ready),
       .dn_status      (pd_status),
       .dn_data        (pd_data),

@@ -14,8 +14,9 @@
 //   links it (more while other queues of the channel wait for the walker); the hold register
 //   follows one cycle after; the entry behind a read-queue head is valid two cycles after the
 //   head changes; the second-plane fields load with the operation register.
-// Handshakes: cs_done in (from the sequencer) and out (to the done arbiter): the sequencer's
-//   ready is given with the second half of a multi-plane done; pr_sub marks the first half.
+// Handshakes: cs_done in (from the done input stage, bnf_sched_dnin) and out (to the done
+//   arbiter): the stage's ready is given with the second half of a multi-plane done; pr_sub
+//   marks the first half.
 `include "bnf_assert.vh"
 
 module bnf_sched_pair #(
@@ -75,7 +76,7 @@ module bnf_sched_pair #(
     output reg  [                                 NUM_CH*3-1:0] sd_op_cw_start2,
     output reg  [                                 NUM_CH*4-1:0] sd_op_cw_cnt2,
     output reg  [               NUM_CH*8*$clog2(BUF_SLOTS)-1:0] sd_op_slots2,
-    // dones: from the sequencers, and as the done arbiter sees them
+    // dones: from the done input stage, and as the done arbiter sees them
     input  wire [                                   NUM_CH-1:0] cs_done_valid,
     output wire [                                   NUM_CH-1:0] cs_done_ready,
     input  wire [                                   NUM_CH-1:0] cs_done_mp,

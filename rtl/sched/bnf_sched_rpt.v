@@ -1,12 +1,12 @@
 // bnf_sched_rpt: the die scheduler's done and leave reports (the Die scheduler page, "Rules"
 // 7, 9 and 10).
 //
-// Function: accepts the sequencers' dones one channel per cycle (round robin) and decodes the
-//   entry (the die's, or the suspend controller's held program or erase; a suspend's or
-//   resume's done has none); writes the sd_done FIFO (a tag entry's done or leave) and the
-//   sd_rd_drop FIFO (a re-read's failed done or leave, with its status); loads the slot-free
-//   register with the staged slots of a program that leaves without an operation and returns
-//   them on sd_free, one per cycle.
+// Function: takes the sequencers' dones from the done input stage (bnf_sched_dnin) one channel
+//   per cycle (round robin) and decodes the entry (the die's, or the suspend controller's held
+//   program or erase; a suspend's or resume's done has none); writes the sd_done FIFO (a tag
+//   entry's done or leave) and the sd_rd_drop FIFO (a re-read's failed done or leave, with its
+//   status); loads the slot-free register with the staged slots of a program that leaves
+//   without an operation and returns them on sd_free, one per cycle.
 // Latency: a done is accepted in the cycle it is granted and written to its FIFO at the end of
 //   that cycle; a leave is written in its decision cycle. rep_room allows a leave decision only
 //   while both FIFOs keep room for the one in flight and the slot-free register is empty.
@@ -24,7 +24,7 @@ module bnf_sched_rpt #(
     // clock and reset
     input  wire                                                            clk,
     input  wire                                                            rst_n,
-    // dones from the channel sequencers
+    // dones from the channel sequencers, through the done input stage
     input  wire [                                              NUM_CH-1:0] cs_done_valid,
     output wire [                                              NUM_CH-1:0] cs_done_ready,
     input  wire [NUM_CH*((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] cs_done_ce,

@@ -5,6 +5,7 @@ bnf_sched_queue.v
 bnf_sched_pick.v
 bnf_sched_susp.v
 bnf_sched_rtrk.v
+bnf_sched_dnin.v
 bnf_sched_rpt.v
 bnf_sched_opreg.v
 bnf_sched_pair_walk.v

@@ -116,4 +116,7 @@ interface bnf_sched_if #(
   logic [      NUM_CH*32-1:0] cs_done_data;
   logic [         NUM_CH-1:0] cs_done_offline;
   logic [         NUM_CH-1:0] cs_done_susp_done;
+  // observed inside the scheduler: the done input stage's output to the done arbiter
+  logic [         NUM_CH-1:0] dbuf_valid;
+  logic [         NUM_CH-1:0] dbuf_ready;
 endinterface

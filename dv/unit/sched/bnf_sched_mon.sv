@@ -1,7 +1,9 @@
 // bnf_sched_mon: samples every port of the scheduler once per cycle (at the falling edge),
 // checks the handshake rules of the Interfaces page ("Conventions": a source holds valid and
-// payload until the transfer) on sd_op_*, sd_done_*, sd_rd_drop_* and sd_free_*, checks that the
-// sequencer dones are accepted one per cycle in round robin (rule 9), and hands every transfer
+// payload until the transfer) on sd_op_*, sd_done_*, sd_rd_drop_* and sd_free_*, checks that a
+// channel's sequencer done is accepted whenever the done input stage holds fewer than two of
+// that channel's dones and that the buffered dones are taken one per cycle in round robin
+// (rule 9; the take is observed inside the scheduler), and hands every transfer
 // and every new die operation to the ordering model. Its fire flags tell the drivers which
 // transfers happened at the rising edge that ends the sampled cycle.
 class bnf_sched_mon;
@@ -20,6 +22,17 @@ class bnf_sched_mon;
   int free_slot;
   bit [NUM_CH-1:0] op_fire;
   bit [NUM_CH-1:0] done_fire;
+  bit [NUM_CH-1:0] dbuf_fire;  // a buffered done taken by the done arbiter
+  // A done accepted at the port, held in the done input stage until the arbiter takes it.
+  typedef struct packed {
+    logic [CE_W-1:0] ce;
+    logic [3:0]      kind;
+    logic [7:0]      status;
+    logic [31:0]     data;
+    logic            offline;
+    logic            susp_done;
+  } done_t;
+  done_t dbuf_q[NUM_CH][$];  // dones accepted at the port and not yet taken
   // previous cycle, for the stability checks
   bit [NUM_CH-1:0] op_pend;
   logic [255:0] op_pay[NUM_CH];
@@ -29,7 +42,7 @@ class bnf_sched_mon;
   logic [15:0] drop_pay;
   bit free_pend;
   logic [15:0] free_pay;
-  int done_passed[NUM_CH];  // other channels' dones accepted while waiting
+  int done_passed[NUM_CH];  // other channels' buffered dones taken while waiting
   int done_wait_max;
   int cmd_wait;  // cycles qm_cmd_valid has waited for ready
   int rr_wait;  // cycles rc_rd_valid has waited with a free entry and no command offered
@@ -61,9 +74,11 @@ class bnf_sched_mon;
     drop_fire = 1'b0;
     op_fire = '0;
     done_fire = '0;
+    dbuf_fire = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       done_passed[c]  = 0;
       done_drained[c] = 0;
+      dbuf_q[c].delete();
     end
     cmd_wait = 0;
     rr_wait  = 0;
@@ -200,30 +215,51 @@ class bnf_sched_mon;
     free_slot  = int'(vif.sd_free_slot);
     free_pend  = vif.sd_free_valid && !vif.sd_free_ready;
     free_pay   = 16'(vif.sd_free_slot);
-    // sequencer dones: one per cycle, round robin over the channels (rule 9)
+    // sequencer dones (rule 9): each enters its channel's two-word done input stage, whose
+    // not-full flag is cs_done_ready; the buffered dones are taken one per cycle, round robin
+    // over the channels
     n_done_acc = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       done_fire[c] = vif.cs_done_valid[c] && vif.cs_done_ready[c];
-      if (done_fire[c]) n_done_acc++;
+      dbuf_fire[c] = vif.dbuf_valid[c] && vif.dbuf_ready[c];
+      if (dbuf_fire[c]) n_done_acc++;
     end
-    if (n_done_acc > 1) fail("rule 9", $sformatf("%0d dones accepted in one cycle", n_done_acc));
+    if (n_done_acc > 1) fail("rule 9", $sformatf("%0d dones taken in one cycle", n_done_acc));
     for (int c = 0; c < NUM_CH; c++) begin
-      if (done_fire[c]) begin
+      if (vif.cs_done_ready[c] !== (dbuf_q[c].size() < 2)) begin
+        fail("rule 9", $sformatf(
+             "channel %0d cs_done_ready %0b with %0d dones held",
+             c,
+             vif.cs_done_ready[c],
+             dbuf_q[c].size()
+             ));
+      end
+      // The model takes a done when the scheduler does: at the arbiter's take from the stage.
+      if (dbuf_fire[c] && dbuf_q[c].size() == 0) begin
+        fail("rule 9", $sformatf("channel %0d done taken with none accepted at the port", c));
+      end else if (dbuf_fire[c]) begin
+        done_t dn;
+        dn = dbuf_q[c].pop_front();
         // suspend, resume and the reads served while suspended go to the model's suspend rules
         if (!(model.sp_on && model.sp_done(
-                c,
-                int'(vif.cs_done_ce[c*CE_W+:CE_W]),
-                int'(vif.cs_done_kind[c*4+:4]),
-                int'(vif.cs_done_status[c*8+:8]),
-                vif.cs_done_data[c*32+:32],
-                vif.cs_done_offline[c],
-                vif.cs_done_susp_done[c]
+                c, int'(dn.ce), int'(dn.kind), int'(dn.status), dn.data, dn.offline, dn.susp_done
             )))
-          model.ev_done(c, int'(vif.cs_done_ce[c*CE_W+:CE_W]), int'(vif.cs_done_status[c*8+:8]),
-                        vif.cs_done_data[c*32+:32], vif.cs_done_offline[c]);
+          model.ev_done(c, int'(dn.ce), int'(dn.status), dn.data, dn.offline);
+      end
+      if (done_fire[c]) begin
+        done_t dn;
+        dn.ce        = vif.cs_done_ce[c*CE_W+:CE_W];
+        dn.kind      = vif.cs_done_kind[c*4+:4];
+        dn.status    = vif.cs_done_status[c*8+:8];
+        dn.data      = vif.cs_done_data[c*32+:32];
+        dn.offline   = vif.cs_done_offline[c];
+        dn.susp_done = vif.cs_done_susp_done[c];
+        dbuf_q[c].push_back(dn);
+      end
+      if (dbuf_fire[c]) begin
         done_passed[c]  = 0;
         done_drained[c] = 0;
-      end else if (vif.cs_done_valid[c] && n_done_acc > 0) begin
+      end else if (vif.dbuf_valid[c] && n_done_acc > 0) begin
         done_passed[c]++;
         if (done_passed[c] > done_wait_max) done_wait_max = done_passed[c];
         if (done_passed[c] > NUM_CH - 1) begin
@@ -233,7 +269,7 @@ class bnf_sched_mon;
       end
       // rule 10: a done waits only while the report outputs are full; when they drain, only the
       // other channels' dones and the leaves (each entry once) go before it
-      if (!done_fire[c] && vif.cs_done_valid[c] && vif.sd_done_ready && vif.sd_rd_drop_ready) begin
+      if (!dbuf_fire[c] && vif.dbuf_valid[c] && vif.sd_done_ready && vif.sd_rd_drop_ready) begin
         done_drained[c]++;
         if (done_drained[c] > 4 * NUM_TAGS + 64) begin
           fail("rule 10", $sformatf(

@@ -134,6 +134,11 @@ module bnf_sched_tb;
       .rc_cw_tag        ('0)
   );
 
+  // The done arbiter takes the buffered dones of the done input stage (rule 9); the monitor
+  // checks that arbitration there.
+  assign sif.dbuf_valid = u_dut.dbuf_valid;
+  assign sif.dbuf_ready = u_dut.dbuf_ready;
+
   initial begin
     string tname;
     bnf_sched_test_base test;
