@@ -307,8 +307,15 @@ Job and result handshakes (valid/ready, payload named):
      - LLR stream ``sc_llr_*``: ``data[Z_MAX*3-1:0]``, one block column per beat in column
        order (bit ``k`` of the column in bits ``3k+2:3k``), ``last`` on column ``N_b - 1``
    * - ``bnf_ldpc_ms``
-     - ``ms_job_*``: ``soft``, ``wb_slot``, ``code[1:0]``, ``ctx``; then the LLR stream
+     - ``ms_job_*``: ``soft``, ``wb_slot``, ``code[1:0]``, ``ctx``, taken only while the
+       combiner holds the pair's record; then the LLR stream of the record's column count
      - ``ms_res_*``: ``ctx``, ``ok``, ``iter[5:0]``
+
+Pair record (combiner to min-sum decoder): ``sc_pair_valid``, ``sc_pair_n_b[9:0]``, and back
+``ms_pair_take``. The combiner decides a pair's column count (its ``n_b`` at its acceptance, 0
+for a code never loaded) and holds it until the decoder accepts the pair's job, which loads that
+many columns, so the two units never disagree on a stream (the Soft-read combiner page, "Pair
+record").
 
 The encoder reads the ``K_b * Z / W`` information words of its slot and writes the
 ``M_b * Z / W`` parity words after them. The bit-flip decoder reads all ``N_b * Z / W`` words and,

@@ -83,11 +83,16 @@ Ports
      - ``ms_job_valid``, ``ms_job_ready``, ``ms_job_soft``, ``ms_job_wb_slot[SLOT_W-1:0]``,
        ``ms_job_code[1:0]``, ``ms_job_ctx[CTX_W-1:0]``
      - accepted when the LLR loader is idle (no load and no drain, section "Codeword
-       contexts") and a codeword context is free
+       contexts"), a codeword context is free and the combiner holds the pair's record
+   * - pair record
+     - ``sc_pair_valid``, ``sc_pair_n_b[9:0]`` in; ``ms_pair_take`` out
+     - the combiner's decision for the pair offered with the job: its column count, 0 for a
+       code never loaded ("Soft-read combiner (bnf_ldpc_soft)", section "Pair record");
+       ``ms_pair_take`` is the job's acceptance, which clears the record
    * - LLR stream
      - ``sc_llr_valid``, ``sc_llr_ready``, ``sc_llr_data[Z_MAX*3-1:0]``, ``sc_llr_last``
-     - the accepted job's ``N_b`` block columns in order, one per beat; ``ready`` is high while
-       loading (the loader never stalls)
+     - the accepted job's ``sc_pair_n_b`` block columns in order, one per beat; ``ready`` is
+       high while loading (the loader never stalls)
    * - abort
      - ``ms_abort_map[BUF_SLOTS-1:0]``
      - level, from the recovery controller (``rc_cx_aborted``): bit ``c`` set while context
@@ -216,23 +221,30 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
 ``DRAIN``, ``OUTW``, ``OUT``, ``RES``:
 
 - ``IDLE -> LOAD``: a job is accepted into the lowest-numbered idle context while the loader is
-  idle; the code's header fields, ``MS_MAX_ITER`` and ``MS_OFFSET`` are latched for the context,
-  and the loader latches the job's magnitude table (the four ``MS_SOFT_MAG`` values, or
-  ``MS_HARD_MAG`` four times for a hard job). The loader converts each LLR beat (hard: ``+/-
-  MS_HARD_MAG`` from the sign bit; soft: ``+/- MS_SOFT_MAG[mag]``), registers it and writes it
-  into the context's bank of the column's lane.
+  idle and the combiner holds the pair's record (``sc_pair_valid``); the code's header fields,
+  ``MS_MAX_ITER`` and ``MS_OFFSET`` are latched for the context, and the loader latches the
+  record's column count ``sc_pair_n_b`` (the number of beats the combiner streams) and the
+  job's magnitude table (the four ``MS_SOFT_MAG`` values, or ``MS_HARD_MAG`` four times for a
+  hard job). The loader converts each LLR beat (hard: ``+/- MS_HARD_MAG`` from the sign bit;
+  soft: ``+/- MS_SOFT_MAG[mag]``), registers it and writes it into the context's bank of the
+  column's lane.
 - ``LOAD -> DEC`` after the last column's write; the context's read pointers, iteration flags and
   counters restart. A job whose code was not usable at acceptance (rejected, section "Code-table
   checks") goes ``LOAD -> RES`` instead, with ``ok = 0`` and ``iter = 0``: its LLR stream is
   taken as usual (the combiner must finish its job), nothing is decoded or written.
-- ``IDLE -> RES``: a job on a code whose table entry was never loaded (``n_b = 0``, the state
-  after reset) takes no LLR stream (the loader is not started) and ends at once with ``ok = 0``
-  and ``iter = 0``: its result is presented within two cycles of the acceptance (or the cycle
-  after the result register is freed of the other context's result); nothing is written. The
-  combiner streams nothing for such a job: it decides
-  from its own copy of ``n_b`` by the same rule ("Soft-read combiner (bnf_ldpc_soft)", section
-  "Code never loaded"). Tests ``ms_unloaded`` (LLR stream from the testbench) and
-  ``ms_sc_unloaded`` (through the combiner).
+- ``IDLE -> RES``: a job whose pair record has ``sc_pair_n_b = 0`` (the combiner found, at its
+  own acceptance of the pair, the code never loaded: ``n_b = 0``, the state after reset) takes
+  no LLR stream (the loader is not started) and ends at once with ``ok = 0`` and ``iter = 0``:
+  its result is presented within two cycles of the acceptance (or the cycle after the result
+  register is freed of the other context's result); nothing is written. The combiner streams
+  nothing for such a job ("Soft-read combiner (bnf_ldpc_soft)", section "Code never loaded").
+  The decision is the combiner's alone, so a header word 0 of the code written between the two
+  acceptances (while this job waits for a free context) does not reach the job: both units see
+  one decision, and the decoder's own header copy, loaded or not, is not consulted for it. The
+  other header fields come from the decoder's copy, as for any job. Tests ``ms_unloaded`` (LLR
+  stream and pair record from the testbench), ``ms_sc_unloaded`` (through the combiner) and
+  ``ms_sc_window`` (the header written in the window, through the register file, with both
+  contexts decoding).
 - Abort: each context registers the bit of ``ms_abort_map`` that its job's context selects (a
   ``BUF_SLOTS``:1 select and a flop). A job whose bit is set ends as follows:
 
@@ -412,8 +424,10 @@ Checkers
 Bound checkers, one per module with handshakes, FIFOs, credits or selects:
 
 - ``bnf_ldpc_ms_chk``: valid/ready rules of the job, LLR, result and write ports (valid and
-  payload held until ready); no unknown control output after reset; a job names a loaded code;
-  ``sc_llr_last`` exactly on column ``N_b - 1``; no job accepted while the loader takes a stream
+  payload held until ready); no unknown control output after reset; a job is accepted only
+  while the pair record is held, ``ms_pair_take`` exactly on acceptance; a record count of 0
+  starts no load, any other starts one of that many columns; ``sc_llr_last`` exactly on column
+  ``N_b - 1``; no job accepted while the loader takes a stream
   (an aborted job's rest included); ``ms_code_busy`` covers every context in use; a
   context leaves ``DRAIN`` with none of its pending-write bits set; writes to the buffer only
   while a context writes back (a failed decode writes nothing); ``used <= offered``.
@@ -443,7 +457,8 @@ model: clean, sparse, heavy (iteration limit) and soft codewords, every resident
 codeword beside a noisy one, a low iteration limit, code-table writes to an idle code while two
 codewords decode, and a code with half the circulant size (``Z < Z_MAX``, two columns per buffer
 word at enterprise-8ch). The LLR stream has random idle cycles, the result and write ports random
-stalls. The sign-off bit-exact testbench is ``make test-ms``.
+stalls; the combiner's pair record is formed by the testbench from its own copy of each code's
+``n_b``. The sign-off bit-exact testbench is ``make test-ms``.
 
 Measured
 --------
@@ -513,9 +528,7 @@ Not implemented
 Codes whose layer holds one block column twice, or whose iteration has four pairs or fewer, are
 not supported: the code-table copy rejects them (section "Code-table checks") and jobs on them
 end with ``ok = 0`` without a decode. A job for a code whose header was never written (``n_b =
-0``) ends at once with ``ok = 0`` (section "Codeword contexts"), and the combiner streams nothing
-for it; the window in which the two units could decide differently is listed on the Soft-read
-combiner page ("Not implemented").
+0``) is not decoded either: it ends at once with ``ok = 0`` (section "Codeword contexts").
 
 An abort does not cut an iteration short: a decoding job ends at its next iteration decision.
 An abort during a load ends the job at once, but the combiner still reads and streams the rest

@@ -13,6 +13,8 @@ Interfaces
   ``ctab_wr_data[31:0]``; ``sc_code_busy[NUM_CODES-1:0]``.
 - Job ``sc_job_valid``, ``sc_job_ready``, ``sc_job_soft``, ``sc_job_slot0``, ``sc_job_slot1``,
   ``sc_job_slot2``, ``sc_job_code``.
+- Pair record, to and from the min-sum decoder (section "Pair record"): ``sc_pair_valid`` and
+  ``sc_pair_n_b[9:0]`` out, ``ms_pair_take`` in.
 - Buffer read ports ``sc0_*``, ``sc1_*``, ``sc2_*`` (``rreq``, ``rdat``), "Interfaces", section
   "Buffer agent port".
 - LLR stream ``sc_llr_valid``, ``sc_llr_ready``, ``sc_llr_data[Z_MAX*3-1:0]``, ``sc_llr_last``.
@@ -40,10 +42,10 @@ Block diagram and pipeline
    sc0/1/2 rdat heads --> column select (shift by k*Z) --> LLR map --> output register
                                                                         --> sc_llr
 
-- Issue stage: the job is accepted when the stage is empty; one read request per port that the
-  job uses (each with its own handshake), then the job moves into the stream FIFO. The next
-  job's requests can go out while the current job streams: each port returns data in request
-  order.
+- Issue stage: the job is accepted when the stage is empty and no pair record is held (section
+  "Pair record"); one read request per port that the job uses (each with its own handshake),
+  then the job moves into the stream FIFO. The next job's requests can go out while the current
+  job streams: each port returns data in request order.
 - Streamer: column ``j`` of the codeword is column ``j mod CPW`` of word ``j / CPW``. A beat
   forms when every port of the job has its word: bit ``k < Z`` of the column is bit
   ``(j mod CPW) * Z + k`` of the word; hard jobs map it to ``{bit, 2'b00}``, soft jobs map the
@@ -66,16 +68,18 @@ Code never loaded
 
 A code whose header word 0 was never written since reset, or was last written with ``n_b = 0``,
 has no codeword to stream. The combiner decides it from its own ``n_b`` copy at the job's
-acceptance, by the same rule and from the same broadcast as the min-sum decoder ("Layered
-min-sum decoder (bnf_ldpc_ms)", section "Codeword contexts": ``IDLE -> RES``), which takes no LLR
-stream for such a job. Such an empty job:
+acceptance, and the min-sum decoder takes that decision from the pair record (section "Pair
+record"): it takes no LLR stream for such a job ("Layered min-sum decoder (bnf_ldpc_ms)",
+section "Codeword contexts": ``IDLE -> RES``). Such an empty job:
 
-- is accepted like any other (``sc_job_ready`` is high while the issue stage is empty), stays
-  in the issue stage for one cycle and leaves it without a read request on any port and without
-  entering the stream job FIFO: it issues no buffer read, streams no beat and writes nothing;
+- is accepted like any other (``sc_job_ready`` is high while the issue stage is empty and no
+  pair record is held), stays in the issue stage for one cycle and leaves it without a read
+  request on any port and without entering the stream job FIFO: it issues no buffer read,
+  streams no beat and writes nothing;
 - holds ``sc_code_busy[c]`` for that one cycle (the cycle after acceptance) only;
-- leaves ``sc_job_ready`` high again in the second cycle after its acceptance, so the next job
-  waits one cycle at most; jobs already in the stream FIFO or the streamer are not affected.
+- leaves the issue stage empty again in the second cycle after its acceptance; ``sc_job_ready``
+  is high again then, or once the decoder takes the pair's job if that is later; jobs already in
+  the stream FIFO or the streamer are not affected.
 
 The combiner has no result port: the pair's result is the min-sum decoder's, ``ok = 0`` and
 ``iter = 0`` at once, which the recovery controller handles as any failed min-sum decode (the
@@ -84,15 +88,50 @@ every decode ending at once, then reports UNCORR). Without this rule the combine
 job of the reset (or stale) ``n_b`` columns that no decoder takes, and the next job's stream would
 be taken behind it.
 
-Both units decide at their own acceptance of the pair. The recovery controller offers the two
-jobs together and the combiner is ready for a job whenever the decoder is: the decoder takes a job
-only with its loader idle, that is once every earlier stream has left the combiner, whose issue
-stage is then empty. So the combiner takes a pair no later than the decoder. A header word 0 of
-the code written between the two acceptances would make them disagree; the combiner's
-``sc_code_busy`` refuses such a write only while it holds a job of the code, so for an empty job
-the window is open from the second cycle after the combiner's acceptance until the decoder's
-(section "Not implemented"). Test: ``ms_sc_unloaded`` (the Layered min-sum decoder's unit
-testbench, with the combiner in front of the decoder).
+Pair record
+-----------
+
+The recovery controller offers a pair's two jobs together, each on its own handshake, and the two
+units take them at different times: the decoder waits for an idle loader and a free codeword
+context, so its acceptance can come long after the combiner's. Both units must act on the same
+column count, the one that the combiner streams: the decoder's loader takes exactly its number
+of beats. The count is decided once, by the combiner at its acceptance, and handed to the
+decoder:
+
+- at every acceptance the combiner sets ``sc_pair_valid`` and holds the job's ``n_b`` (from its
+  header copy, 0 for a code never loaded) on ``sc_pair_n_b``, unchanged until ``ms_pair_take``
+  (the decoder's acceptance of the pair's job, ``ms_job_valid && ms_job_ready``), which clears
+  the record;
+- the decoder accepts a job only while ``sc_pair_valid`` is high, loads ``sc_pair_n_b`` columns
+  and, for 0, takes no stream and ends the job at once;
+- no job is accepted while the record is held, so it never holds two pairs; the record's count
+  is the issue stage's own count register, which only the next acceptance rewrites. The
+  recovery controller offers the next pair only after both jobs of the current one are taken,
+  so this never delays the combiner. The decoder now never takes a pair before the combiner: it
+  can be ready first only right after an empty job, whose issue stage is occupied for one cycle,
+  and then waits at most two cycles (the combiner's acceptance, then the record's flop).
+
+A header word 0 written between the two acceptances (not refused for a code never loaded: the
+combiner's ``sc_code_busy`` covers an empty job for one cycle, and the decoder's
+``ms_code_busy`` starts after its acceptance) therefore reaches only later jobs: the pair ends
+as the combiner decided, ``ok = 0`` and ``iter = 0``, with no read and no stream. The same holds
+for a write that the register file's refusal, evaluated in the APB setup phase, cannot stop in
+the cycles around the combiner's acceptance of a job on a loaded code: the load length is still
+the combiner's, so neither unit waits for the other; the decode then uses the decoder's own copy
+of the other header fields, as software rewrote the code.
+
+Why this rule: one register decides and both units read it, so the agreement holds whatever the
+timing of a code-table write, with nothing to show about the write path's latency. The
+alternatives cost more. Holding ``sc_code_busy`` until the decoder's acceptance needs the same
+port back from the decoder and still leaves the cycles between the register file's setup-phase
+check and the broadcast, in which a write already let through lands after the combiner's
+acceptance. Deferring header writes in the register file needs the pairs in flight known there.
+Here the decoder's ``ms_job_ready`` gains one AND with a flop, and its empty-job test and load
+length come from that flop instead of a code-indexed select of its header copy, so no path gets
+longer. Tests: ``ms_sc_unloaded`` and ``ms_sc_window`` (the Layered min-sum decoder's unit
+testbench, with the combiner in front of the decoder): ``ms_sc_window`` writes header word 0 of
+a code never loaded through the register file while the combiner holds the record and both
+decoder contexts decode, and requires the pair to end as an empty job.
 
 Errors and checks
 -----------------
@@ -101,16 +140,9 @@ No error responses. ``bnf_ldpc_soft_chk`` checks handshake stability of every po
 three ports of a soft job deliver their ``rdat_last`` on the same beat (lockstep), that each
 job streams exactly ``n_b`` beats with ``sc_llr_last`` on the last one (``n_b`` from the
 checker's own copy of the code headers), that no beat comes without a job, that an LLR lane at
-or above ``Z`` is zero, that the code of a streaming job is marked busy, and that a job on a code
+or above ``Z`` is zero, that the code of a streaming job is marked busy, that a job on a code
 never loaded (``n_b = 0`` in the checker's copy) makes no read request and adds no beat, with
-``sc_job_ready`` high again two cycles after it.
-
-Not implemented
----------------
-
-- The pairing window of section "Code never loaded": a header word 0 write of a code between the
-  combiner's acceptance of an empty job and the min-sum decoder's acceptance of its pair (the
-  decoder may wait for a free context) is not refused, and the two units then disagree on the
-  pair (the decoder would wait for a stream that does not come, or a stream would wait for a
-  decoder job). Closing it needs one decision for both units, for example the decoder's
-  acceptance reported to the combiner, which is a port between the two units.
+the issue stage free two cycles after it (``sc_job_ready`` high, or the pair record still
+held), and that the pair record is set by every acceptance with that job's ``n_b`` in the
+checker's copy, held unchanged until ``ms_pair_take``, never taken while not held, and never
+held at an acceptance.
