@@ -1,8 +1,10 @@
 // bnf_ldpc_ms_chk: bound checker of bnf_ldpc_ms (port protocol and cross-unit rules).
 //
 // Checks the valid/ready rules on every port (source holds valid and payload until ready), no
-// unknown control output after reset, that a job names a resident code and takes no LLR stream
-// when the code's header was never written, that sc_llr_last marks exactly column N_b - 1 of the
+// unknown control output after reset, that a job names a resident code, is accepted only while
+// the combiner holds the pair's record (and takes it then), and loads the record's column count
+// (no LLR stream when it is 0, the code never loaded), that sc_llr_last marks exactly column
+// N_b - 1 of the
 // load, that no job is accepted while the loader still takes a stream (an aborted job's rest
 // included), that ms_code_busy covers the code of every context in use,
 // that a context leaves DRAIN with none of its pending-write bits set, that the edge counters
@@ -25,6 +27,9 @@ module bnf_ldpc_ms_chk #(
     input logic [                      $clog2(BUF_SLOTS)-1:0] ms_job_wb_slot,
     input logic [                                        1:0] ms_job_code,
     input logic [                      $clog2(BUF_SLOTS)-1:0] ms_job_ctx,
+    input logic                                               sc_pair_valid,
+    input logic [                                        9:0] sc_pair_n_b,
+    input logic                                               ms_pair_take,
     input logic                                               sc_llr_valid,
     input logic                                               sc_llr_ready,
     input logic [                                Z_MAX*3-1:0] sc_llr_data,
@@ -44,7 +49,6 @@ module bnf_ldpc_ms_chk #(
     input logic [                                       31:0] ms_edges_used,
     input logic [                                       31:0] ms_edges_offered,
     // internal state
-    input logic [                              NUM_CODES-1:0] hd_usable,
     input logic                                               ld_act,
     input logic [                         $clog2(BC_MAX)-1:0] ld_col,
     input logic [                         $clog2(BC_MAX)-1:0] ld_last_col,
@@ -134,11 +138,30 @@ module bnf_ldpc_ms_chk #(
       ms_job_valid && ms_job_ready |-> (int'(ms_job_code) < NUM_CODES))
   else chk_fail($sformatf("%m: job for code %0d, beyond the resident codes", ms_job_code));
 
-  // A job on a code whose header was never written takes no LLR stream.
+  // One decision per pair: the job waits for the combiner's record, takes it, and loads the
+  // record's column count; a count of 0 (the code never loaded) takes no LLR stream.
+  a_job_pair :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ms_job_valid && ms_job_ready |-> sc_pair_valid && ms_pair_take)
+  else chk_fail($sformatf("%m: job accepted without the combiner's pair record"));
+
+  a_pair_take_job :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ms_pair_take |-> ms_job_valid && ms_job_ready)
+  else chk_fail($sformatf("%m: pair record taken without a job"));
+
   a_job_unloaded :
   assert property (@(posedge clk) disable iff (chk_off)
-      ms_job_valid && ms_job_ready && !hd_usable[int'(ms_job_code)%NUM_CODES] |=> !ld_act)
-  else chk_fail($sformatf("%m: a load started for code %0d, which is not loaded", ms_job_code));
+      ms_job_valid && ms_job_ready && sc_pair_n_b == '0 |=> !ld_act)
+  else chk_fail($sformatf("%m: a load started for a pair the combiner found never loaded"));
+
+  a_job_load_len :
+  assert property (@(posedge clk) disable iff (chk_off)
+      ms_job_valid && ms_job_ready && sc_pair_n_b != '0 |=> ld_act &&
+      (int'(ld_last_col) == int'($past(
+      sc_pair_n_b
+  )) - 1))
+  else chk_fail($sformatf("%m: load not started for the record's column count"));
 
   // The LLR stream: last on column N_b - 1 only, and no beat while no load is running.
   a_llr_last :
@@ -212,6 +235,9 @@ bind bnf_ldpc_ms bnf_ldpc_ms_chk #(
     .ms_job_wb_slot  (ms_job_wb_slot),
     .ms_job_code     (ms_job_code),
     .ms_job_ctx      (ms_job_ctx),
+    .sc_pair_valid   (sc_pair_valid),
+    .sc_pair_n_b     (sc_pair_n_b),
+    .ms_pair_take    (ms_pair_take),
     .sc_llr_valid    (sc_llr_valid),
     .sc_llr_ready    (sc_llr_ready),
     .sc_llr_data     (sc_llr_data),
@@ -229,7 +255,6 @@ bind bnf_ldpc_ms bnf_ldpc_ms_chk #(
     .ms_code_busy    (ms_code_busy),
     .ms_edges_used   (ms_edges_used),
     .ms_edges_offered(ms_edges_offered),
-    .hd_usable       (ms_hd_usable | ms_hd_reject),
     .ld_act          (u_load.ld_act_q),
     .ld_col          (u_load.ld_col_q),
     .ld_last_col     (u_load.ld_last_col_q),

@@ -6,7 +6,10 @@
 // sc_llr_last on the last one (n_b from the checker's own copy of the code headers, taken from
 // the code-table broadcast), no beat without a job, zero LLR lanes at and above Z, and that a
 // streaming job's code is marked busy. A job on a code never loaded (n_b = 0 in that copy) makes
-// no read request and streams nothing, and the combiner is ready again two cycles after it.
+// no read request and streams nothing, and its issue stage is free again two cycles after it.
+// The pair record: set by every accepted job with that job's n_b (the checker's copy at the
+// acceptance), held unchanged until the decoder takes the pair, never taken while not held, and
+// no job accepted while it is held.
 module bnf_ldpc_soft_chk #(
     parameter int Z_MAX     = 128,
     parameter int BC_MAX    = 144,
@@ -28,6 +31,9 @@ module bnf_ldpc_soft_chk #(
     input logic [$clog2(BUF_SLOTS)-1:0] sc_job_slot1,
     input logic [$clog2(BUF_SLOTS)-1:0] sc_job_slot2,
     input logic [                  1:0] sc_job_code,
+    input logic                         sc_pair_valid,
+    input logic [                  9:0] sc_pair_n_b,
+    input logic                         ms_pair_take,
     input logic                         sc0_rreq_valid,
     input logic                         sc0_rreq_ready,
     input logic [$clog2(BUF_SLOTS)-1:0] sc0_rreq_slot,
@@ -168,9 +174,44 @@ module bnf_ldpc_soft_chk #(
   ))
   else chk_fail($sformatf("%m: combiner job dropped or changed before ready"));
 
+  // Two cycles after an empty job the combiner is ready, or waits only for the pair record.
   a_empty_ready :
-  assert property (@(posedge clk) disable iff (chk_off) job_fire && job_empty |-> ##2 sc_job_ready)
+  assert property (@(posedge clk) disable iff (chk_off)
+      job_fire && job_empty |-> ##2 (sc_job_ready || sc_pair_valid))
   else chk_fail($sformatf("%m: not ready two cycles after a job on a code never loaded"));
+
+  // The pair record: one job's n_b, from its acceptance until the decoder takes the pair.
+  logic job_fire_q;
+  int   pair_nb_exp;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_fire_q <= 1'b0;
+    end else begin
+      job_fire_q <= job_fire;
+      if (job_fire) pair_nb_exp <= hdr_nb[sc_job_code];
+    end
+  end
+
+  a_pair_set :
+  assert property (@(posedge clk) disable iff (chk_off)
+      job_fire_q |-> sc_pair_valid && int'(sc_pair_n_b) == pair_nb_exp)
+  else chk_fail($sformatf("%m: pair record does not hold the accepted job's n_b"));
+
+  a_pair_hold :
+  assert property (@(posedge clk) disable iff (chk_off)
+      sc_pair_valid && !ms_pair_take |=> sc_pair_valid && $stable(
+      sc_pair_n_b
+  ))
+  else chk_fail($sformatf("%m: pair record dropped or changed before the decoder took it"));
+
+  a_pair_take :
+  assert property (@(posedge clk) disable iff (chk_off) ms_pair_take |-> sc_pair_valid)
+  else chk_fail($sformatf("%m: decoder took a pair that the combiner does not hold"));
+
+  a_pair_one :
+  assert property (@(posedge clk) disable iff (chk_off) job_fire |-> !sc_pair_valid)
+  else chk_fail($sformatf("%m: job accepted while the previous pair record is held"));
 
   a_rreq0_hold :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -242,6 +283,9 @@ bind bnf_ldpc_soft bnf_ldpc_soft_chk #(
     .sc_job_slot1  (sc_job_slot1),
     .sc_job_slot2  (sc_job_slot2),
     .sc_job_code   (sc_job_code),
+    .sc_pair_valid (sc_pair_valid),
+    .sc_pair_n_b   (sc_pair_n_b),
+    .ms_pair_take  (ms_pair_take),
     .sc0_rreq_valid(sc0_rreq_valid),
     .sc0_rreq_ready(sc0_rreq_ready),
     .sc0_rreq_slot (sc0_rreq_slot),

@@ -4,15 +4,16 @@
 //   cycle in a five-stage node pipeline, two codewords in flight with alternating layers. The
 //   posterior read-after-write hazard between layers of one codeword is forwarded from the write
 //   pipeline or stalls; results are bit-exact with the reference model.
-// Handshakes (valid/ready): ms_job_* accepts a job while the loader is idle and a context is
-//   free; its LLR stream follows on sc_llr_* (one block column per beat, ready high while
-//   loading). On success the K_b * Z / AXI_DW information words go to ms_wr_* (slot wb_slot)
-//   before the result; ms_res_* carries ctx, ok, iter in completion order (match by ctx).
+// Handshakes (valid/ready): ms_job_* accepts a job while the loader is idle, a context is free
+//   and the combiner holds the pair's record (sc_pair_*; ms_pair_take on acceptance); the load
+//   takes the record's sc_pair_n_b columns from sc_llr_* (one per beat, ready high while
+//   loading; none for 0: the code was never loaded). On success the K_b * Z / AXI_DW words go
+//   to ms_wr_* (slot wb_slot) before the result; ms_res_* carries ctx, ok, iter in completion
+//   order (match by ctx).
 // Abort: ms_abort_map[ctx] ends a loading job at once (the rest of its stream is dropped) and a
 //   decoding job at its next iteration decision (ok = 0, ms_res_abort = 1, nothing written).
-// Code table: captured from the ctab_wr_* broadcast (row-major view); ms_code_busy[k] from a
-//   job's acceptance through its result.
-// Settings: cfg_ms_* are sampled when a job is accepted; later register writes reach later jobs.
+// Code table: from the ctab_wr_* broadcast (row-major view); ms_code_busy[k] from a job's
+//   acceptance through its result. cfg_ms_* are sampled when a job is accepted.
 // Counters: while a context decodes, ms_edges_offered += CPC * Z_MAX and ms_edges_used += Z per
 //   posterior write each cycle; they stop before offered wraps; perf_clear zeroes them.
 // Latency: a layer of n pairs takes n cycles to read; its posteriors are written from 8 cycles
@@ -45,6 +46,10 @@ module bnf_ldpc_ms #(
     input  wire [              $clog2(BUF_SLOTS)-1:0] ms_job_wb_slot,
     input  wire [                                1:0] ms_job_code,
     input  wire [              $clog2(BUF_SLOTS)-1:0] ms_job_ctx,
+    // the combiner's record of the pair: the job's column count (0: code never loaded)
+    input  wire                                       sc_pair_valid,
+    input  wire [                                9:0] sc_pair_n_b,
+    output wire                                       ms_pair_take,
     // abort: bit c set while recovery context c is aborted
     input  wire [                      BUF_SLOTS-1:0] ms_abort_map,
     // LLR stream of the accepted job
@@ -105,7 +110,6 @@ module bnf_ldpc_ms #(
   wire [   NUM_CODES-1:0] ms_hd_reject;
   wire [ NUM_CODES*4-1:0] ms_hd_z_log2;
   wire [ NUM_CODES*8-1:0] ms_hd_m_b;
-  wire [NUM_CODES*10-1:0] ms_hd_n_b;
   wire [NUM_CODES*10-1:0] ms_hd_k_b;
   wire [NUM_CODES*12-1:0] ms_hd_n_row;
   wire                    ms_ct_rd_en;
@@ -237,7 +241,6 @@ module bnf_ldpc_ms #(
       .hd_reject    (ms_hd_reject),
       .hd_z_log2    (ms_hd_z_log2),
       .hd_m_b       (ms_hd_m_b),
-      .hd_n_b       (ms_hd_n_b),
       .hd_k_b       (ms_hd_k_b),
       .hd_n_row     (ms_hd_n_row),
       .rd_en        (ms_ct_rd_en),
@@ -265,6 +268,9 @@ module bnf_ldpc_ms #(
       .ms_job_wb_slot(ms_job_wb_slot),
       .ms_job_code   (ms_job_code),
       .ms_job_ctx    (ms_job_ctx),
+      .pr_valid      (sc_pair_valid),
+      .pr_n_b        (sc_pair_n_b),
+      .pr_take       (ms_pair_take),
       .ms_res_valid  (ms_res_valid),
       .ms_res_ready  (ms_res_ready),
       .ms_res_ctx    (ms_res_ctx),
@@ -275,7 +281,6 @@ module bnf_ldpc_ms #(
       .hd_usable     (ms_hd_usable),
       .hd_z_log2     (ms_hd_z_log2),
       .hd_m_b        (ms_hd_m_b),
-      .hd_n_b        (ms_hd_n_b),
       .hd_k_b        (ms_hd_k_b),
       .hd_n_row      (ms_hd_n_row),
       .ms_code_busy  (ms_code_busy),

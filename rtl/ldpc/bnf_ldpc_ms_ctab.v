@@ -2,7 +2,7 @@
 //
 // Function: captures the code-table broadcast. Header words 0..2 of each code go to flops
 //   (z_log2, m_b, n_b, k_b, n_row; a code is usable while its n_b is nonzero and it is not
-//   rejected). Row-major entry q
+//   rejected; the load length is the combiner's n_b, not this copy's). Row-major entry q
 //   of a code goes to lane q mod CPC, word code * NPAIR + q / CPC of that lane's bnf_ram_1p, as
 //   {last, valid, column, shift}. Column-major entries and reserved words are ignored.
 // Read port: rd_en reads pair rd_pair of code rd_code from every lane; the entries show on rd_*
@@ -37,7 +37,6 @@ module bnf_ldpc_ms_ctab #(
     output wire [                                NUM_CODES-1:0] hd_reject,
     output wire [                              NUM_CODES*4-1:0] hd_z_log2,
     output wire [                              NUM_CODES*8-1:0] hd_m_b,
-    output wire [                             NUM_CODES*10-1:0] hd_n_b,
     output wire [                             NUM_CODES*10-1:0] hd_k_b,
     output wire [                             NUM_CODES*12-1:0] hd_n_row,
     // entry read port
@@ -272,7 +271,6 @@ module bnf_ldpc_ms_ctab #(
       assign hd_reject[c]       = ct_rej_q[c];
       assign hd_z_log2[c*4+:4]  = ct_z_log2_q[c];
       assign hd_m_b[c*8+:8]     = ct_m_b_q[c];
-      assign hd_n_b[c*10+:10]   = ct_n_b_q[c];
       assign hd_k_b[c*10+:10]   = ct_k_b_q[c];
       assign hd_n_row[c*12+:12] = ct_n_row_q[c];
     end

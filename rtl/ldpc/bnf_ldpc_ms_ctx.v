@@ -2,18 +2,19 @@
 //
 // Function: two contexts, each IDLE -> LOAD -> DEC -> DRAIN -> OUTW -> OUT -> RES -> IDLE (a
 //   failed decode goes DRAIN -> RES). A job is accepted while no context loads, the loader is
-//   idle and a context is idle; it takes the lowest idle context and latches the code's header
-//   fields, the iteration limit and the offset. ld_done moves it to DEC (cx_start restarts the
-//   read side). Layer parity results (f_*) set the parity-fail flag of their iteration (two
-//   flags, by iteration parity); each pair at W3 adds its sign change to the change flag; at
-//   W3 of an iteration's last pair the context decides: success, limit, or continue. After the
-//   decision the context is squashed and leaves DRAIN when its layers have passed W3. A job on
-//   a rejected code is loaded, then LOAD -> RES (ok = 0, iter = 0); on a code never loaded
-//   (n_b = 0) IDLE -> RES without a stream. Abort (ab_map[ctx], a level): a loading job goes
-//   LOAD -> RES at once (iter = 0) and ld_cut makes the loader drop the rest of its stream; a
-//   decoding job ends at its iteration decision (DEC -> DRAIN, no write-back); ms_res_abort.
-// Handshakes: ms_job_* and ms_res_* valid/ready; the result register holds ctx, ok and iter
-//   stable while ms_res_valid is high.
+//   idle, a context is idle and the combiner holds the pair's record (pr_valid); it takes the
+//   lowest idle context, latches the code's header fields, the iteration limit and the offset,
+//   and loads pr_n_b columns. ld_done moves it to DEC (cx_start restarts the read side). Layer
+//   parity results (f_*) set the parity-fail flag of their iteration (two flags, by iteration
+//   parity); each pair at W3 adds its sign change to the change flag; at W3 of an iteration's
+//   last pair the context decides: success, limit, or continue; then it is squashed and leaves
+//   DRAIN when its layers have passed W3. A job on a rejected code is loaded, then LOAD -> RES
+//   (ok = 0, iter = 0); with pr_n_b = 0 (the combiner found the code never loaded) IDLE -> RES
+//   without a stream. Abort (ab_map[ctx], a level): a loading job goes LOAD -> RES at once
+//   (iter = 0) and ld_cut makes the loader drop the rest of its stream; a decoding job ends at
+//   its iteration decision (DEC -> DRAIN, no write-back); ms_res_abort.
+// Handshakes: ms_job_* and ms_res_* valid/ready (pr_take: the job is taken); the result
+//   register holds ctx, ok and iter stable while ms_res_valid is high.
 // Latency: result register loaded the cycle after the context reaches RES.
 `include "bnf_assert.vh"
 
@@ -34,6 +35,10 @@ module bnf_ldpc_ms_ctx #(
     input  wire [                          $clog2(BUF_SLOTS)-1:0] ms_job_wb_slot,
     input  wire [                                            1:0] ms_job_code,
     input  wire [                          $clog2(BUF_SLOTS)-1:0] ms_job_ctx,
+    // the combiner's record of the pair: its column count until the job is taken
+    input  wire                                                   pr_valid,
+    input  wire [                                            9:0] pr_n_b,
+    output wire                                                   pr_take,
     // result
     output wire                                                   ms_res_valid,
     input  wire                                                   ms_res_ready,
@@ -47,7 +52,6 @@ module bnf_ldpc_ms_ctx #(
     input  wire [                                  NUM_CODES-1:0] hd_usable,
     input  wire [                                NUM_CODES*4-1:0] hd_z_log2,
     input  wire [                                NUM_CODES*8-1:0] hd_m_b,
-    input  wire [                               NUM_CODES*10-1:0] hd_n_b,
     input  wire [                               NUM_CODES*10-1:0] hd_k_b,
     input  wire [                               NUM_CODES*12-1:0] hd_n_row,
     output wire [                                  NUM_CODES-1:0] ms_code_busy,
@@ -136,7 +140,7 @@ module bnf_ldpc_ms_ctx #(
   reg  [   ITW-1:0] cx_iter_q     [0:1];
   reg  [   ITW-1:0] cx_mi_q       [0:1];
   reg  [       2:0] cx_off_q      [0:1];
-  reg               cx_bad_q      [0:1];  // the job's code is not usable: no decode
+  reg               cx_bad_q      [0:1];  // no decode: code not usable, or no stream
   reg               cx_ab_q       [0:1];  // the job's context is aborted (registered lookup)
   reg               cx_rab_q      [0:1];  // the job ended by abort
 
@@ -155,8 +159,10 @@ module bnf_ldpc_ms_ctx #(
   assign cx_idle      = {cx_st_q[1] == ST_IDLE, cx_st_q[0] == ST_IDLE};
   assign cx_loading   = (cx_st_q[0] == ST_LOAD) || (cx_st_q[1] == ST_LOAD);
   // The loader may still drop an aborted job's stream after its context has left LOAD.
-  assign ms_job_ready = !cx_loading && !ld_busy && (|cx_idle);
+  // The pair's record is the combiner's: both units act on the one column count it holds.
+  assign ms_job_ready = !cx_loading && !ld_busy && (|cx_idle) && pr_valid;
   assign cx_job_fire  = ms_job_valid && ms_job_ready;
+  assign pr_take      = cx_job_fire;
   assign cx_job_sel   = !cx_idle[0];
   assign cx_jcode     = ms_job_code[CODEW-1:0];
   assign cx_j_n_row   = hd_n_row[cx_jcode*12+:12];
@@ -166,12 +172,12 @@ module bnf_ldpc_ms_ctx #(
   wire cx_unused;
   assign cx_unused  = ^{f_iter[5:1], cx_j_n_row, ms_job_code};
 
-  // A code whose header was never written has n_b = 0: there is no LLR stream to take.
-  assign cx_j_empty = (hd_n_b[cx_jcode*10+:10] == 10'd0);
+  // The combiner found the code never loaded (n_b = 0): it streams nothing, nothing to take.
+  assign cx_j_empty = (pr_n_b == 10'd0);
   assign ld_go      = cx_job_fire && !cx_j_empty;
   assign ld_go_ctx  = cx_job_sel;
   assign ld_go_soft = ms_job_soft;
-  assign ld_go_n_b  = hd_n_b[cx_jcode*10+:10];
+  assign ld_go_n_b  = pr_n_b;
   // Only one context loads at a time: the cut is that context's.
   assign ld_cut     = |cx_cut;
 
@@ -310,7 +316,8 @@ module bnf_ldpc_ms_ctx #(
           cx_last_pair_q[c] <= cx_j_n_row[PAW+CPC-2:CPC-1] - 1'b1;
           cx_mi_q[c]        <= cx_cfg_max_iter;
           cx_off_q[c]       <= cfg_offset;
-          cx_bad_q[c]       <= !hd_usable[cx_jcode];
+          // Not decoded: the code is not usable here, or the combiner streams nothing.
+          cx_bad_q[c]       <= !hd_usable[cx_jcode] || cx_j_empty;
         end
       end
 

@@ -9,11 +9,12 @@
 // Structure: issue stage (read requests, one per port used), 2-entry stream job FIFO,
 //   streamer with the column select and LLR map into the output register. The next job's
 //   requests go out while the current job streams.
-// Code header: z_log2 and n_b per code, captured from code-table writes of image word 0; n_b is
-//   reset. A job on a code with n_b = 0 (never loaded) is empty: it leaves the issue stage the
-//   cycle after acceptance with no read request and no stream, as the min-sum decoder takes no
-//   stream for it.
-// Handshakes: valid/ready; sc_llr from a register.
+// Code header: z_log2 and n_b per code from code-table writes of image word 0; n_b is reset.
+//   The n_b read at acceptance is the pair's one decision: sc_pair_n_b holds it (sc_pair_valid)
+//   until the min-sum decoder takes the pair's other job (ms_pair_take), and the decoder loads
+//   that many columns. n_b = 0 (never loaded): the job leaves the issue stage the cycle after
+//   acceptance with no read request and no stream, and the decoder takes no stream.
+// Handshakes: valid/ready; sc_llr from a register; no job while a pair record is held.
 // Latency: job to first beat about 6 cycles; one column per cycle while the ports deliver.
 `include "bnf_assert.vh"
 module bnf_ldpc_soft #(
@@ -40,6 +41,10 @@ module bnf_ldpc_soft #(
     input  wire [          $clog2(BUF_SLOTS)-1:0] sc_job_slot1,
     input  wire [          $clog2(BUF_SLOTS)-1:0] sc_job_slot2,
     input  wire [                            1:0] sc_job_code,
+    // pair record to the min-sum decoder: this job's column count until the decoder takes its job
+    output wire                                   sc_pair_valid,
+    output wire [                            9:0] sc_pair_n_b,
+    input  wire                                   ms_pair_take,
     // buffer read port sc0
     output wire                                   sc0_rreq_valid,
     input  wire                                   sc0_rreq_ready,
@@ -112,6 +117,7 @@ module bnf_ldpc_soft #(
   reg     [     NB_W-1:0] is_nb_q;
   reg     [   WORD_W-1:0] is_len_q;
   reg     [          2:0] is_sent_q;
+  reg                     pr_valid_q;
   wire    [          2:0] is_need;
   wire    [          2:0] is_fire;
   wire    [          2:0] is_sent_now;
@@ -193,7 +199,8 @@ module bnf_ldpc_soft #(
   assign is_hd_nb = hd_nb_q[sc_job_code[CIW-1:0]];
   assign is_bits = {{(TW - NB_W) {1'b0}}, is_hd_nb} << is_hd_zl;
   assign is_words = (is_bits + W[TW-1:0] - {{(TW - 1) {1'b0}}, 1'b1}) >> LW2;
-  assign sc_job_ready = !is_valid_q;
+  // A job waits for the issue stage and for the decoder to take the previous pair's record.
+  assign sc_job_ready = !is_valid_q && !pr_valid_q;
   assign is_accept = sc_job_valid && sc_job_ready;
   assign is_hd_empty = (is_hd_nb == {NB_W{1'b0}});
   // An empty job needs no port and does not enter the stream job FIFO.
@@ -243,6 +250,25 @@ module bnf_ldpc_soft #(
       is_len_q     <= is_words[WORD_W-1:0] - {{(WORD_W - 1) {1'b0}}, 1'b1};
     end
   end
+
+  // ---------------------------------------------------------------- pair record
+  // The decoder accepts a job only while the record is held and takes its column count from it,
+  // so a header word 0 written between the two acceptances cannot split the pair's decision.
+  // is_nb_q is the record's count: the next acceptance, the only one that rewrites it, waits
+  // for ms_pair_take. The recovery controller offers the next pair only after both jobs are
+  // taken, so the record is never needed twice.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pr_valid_q <= 1'b0;
+    end else if (is_accept) begin
+      pr_valid_q <= 1'b1;
+    end else if (ms_pair_take) begin
+      pr_valid_q <= 1'b0;
+    end
+  end
+
+  assign sc_pair_valid = pr_valid_q;
+  assign sc_pair_n_b = is_nb_q;
 
   assign sc0_rreq_valid = is_valid_q && is_need[0] && !is_sent_q[0];
   assign sc1_rreq_valid = is_valid_q && is_need[1] && !is_sent_q[1];

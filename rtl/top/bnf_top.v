@@ -582,6 +582,10 @@ module bnf_top #(
   wire                          sc_llr_ready;
   wire [           Z_MAX*3-1:0] sc_llr_data;
   wire                          sc_llr_last;
+  // the combiner's record of a min-sum pair, held until the decoder takes the pair's job
+  wire                          sc_pair_valid;
+  wire [                   9:0] sc_pair_n_b;
+  wire                          ms_pair_take;
   wire                          ms_job_valid;
   wire                          ms_job_ready;
   wire                          ms_job_soft;
@@ -1753,6 +1757,9 @@ module bnf_top #(
       .sc_job_slot1  (sc_job_slot1),
       .sc_job_slot2  (sc_job_slot2),
       .sc_job_code   (sc_job_code),
+      .sc_pair_valid (sc_pair_valid),
+      .sc_pair_n_b   (sc_pair_n_b),
+      .ms_pair_take  (ms_pair_take),
       .sc0_rreq_valid(sc0_rreq_valid),
       .sc0_rreq_ready(sc0_rreq_ready),
       .sc0_rreq_slot (sc0_rreq_slot),
@@ -1810,6 +1817,9 @@ module bnf_top #(
       .ms_job_wb_slot  (ms_job_wb_slot),
       .ms_job_code     (ms_job_code),
       .ms_job_ctx      (ms_job_ctx),
+      .sc_pair_valid   (sc_pair_valid),
+      .sc_pair_n_b     (sc_pair_n_b),
+      .ms_pair_take    (ms_pair_take),
       .ms_abort_map    (rc_cx_aborted),
       .sc_llr_valid    (sc_llr_valid),
       .sc_llr_ready    (sc_llr_ready),

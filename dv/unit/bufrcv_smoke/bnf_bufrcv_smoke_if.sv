@@ -133,6 +133,10 @@ interface bnf_bufrcv_smoke_if;
   logic [       SLOT_W-1:0] sc_job_slot2;
   logic [              1:0] sc_job_code;
   logic [    NUM_CODES-1:0] sc_code_busy;
+  // the combiner's pair record, taken by the decoder model with its job
+  logic                     sc_pair_valid;
+  logic [              9:0] sc_pair_n_b;
+  logic                     ms_pair_take;
   // code-table broadcast
   logic                     ctab_wr_valid;
   logic [              1:0] ctab_wr_code;

@@ -1,7 +1,9 @@
 // bnf_sm_ms: model of the min-sum decoder. Pairs each ms_job with the combiner job seen on the
 // interface (same order), checks every LLR beat against the mapping computed here from the
 // slots' expected content (hard {bit, 00}; is_soft SOFT_LLR[{b2, b1, b0}]), answers from the
-// decode plan and on success writes the true information part to the write-back slot.
+// decode plan and on success writes the true information part to the write-back slot. As the
+// decoder, it takes a job only while the combiner holds the pair's record, and checks that the
+// record's column count is the code's n_b.
 class bnf_sm_ms extends bnf_sm_agent;
   typedef enum int {
     M_IDLE,
@@ -76,7 +78,7 @@ class bnf_sm_ms extends bnf_sm_agent;
   endfunction
 
   virtual function void drive();
-    st.vif.ms_job_ready = (ph == M_IDLE) && chance(70);
+    st.vif.ms_job_ready = (ph == M_IDLE) && st.vif.sc_pair_valid && chance(70);
     st.vif.sc_llr_ready = (ph == M_LLR) && chance(85);
     st.vif.ms_wr_valid  = (ph == M_WB);
     st.vif.ms_wr_slot   = SLOT_W'(wb);
@@ -109,6 +111,9 @@ class bnf_sm_ms extends bnf_sm_agent;
           is_soft = st.vif.ms_job_soft;
           wb = int'(st.vif.ms_job_wb_slot);
           ctx = int'(st.vif.ms_job_ctx);
+          if (int'(st.vif.sc_pair_n_b) != st.n_b)
+            st.fail($sformatf(
+                    "ms: pair record of %0d columns, code has %0d", st.vif.sc_pair_n_b, st.n_b));
           ph = M_WAIT_SC;
         end
       end

@@ -1,12 +1,15 @@
 // Unit testbench top of the layered min-sum decoder bnf_ldpc_ms, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: ms_hard, ms_soft,
 // ms_shared_column_early_term, ms_first_iter_and_limit, ms_back_to_back, ms_edge_rate, ms_reset,
-// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort, ms_unloaded, ms_sc_unloaded.
+// ms_settings, ms_ctab_busy, ms_stress, ms_reject, ms_abort, ms_unloaded, ms_sc_unloaded,
+// ms_sc_window.
 // Expected values come from the reference model (dv/model, DPI-C). The soft-read combiner
 // bnf_ldpc_soft sits in front of the decoder as in the block: its port 0 reads the decoder's
 // write-back slots (the buffer model of the unit test), ports 1 and 2 two more buffer models;
-// ms_sc_unloaded feeds the decoder from it, every other test from the LLR stream driver (the
-// combiner then gets no job).
+// ms_sc_unloaded and ms_sc_window feed the decoder from it, with the combiner's pair record;
+// every other test from the LLR stream driver (the combiner then gets no job), with a pair
+// record that this top forms from its own copy of each code's n_b (header word 0 as last
+// broadcast, zero after reset), as the combiner would.
 module bnf_ldpc_ms_tb;
   import bnf_codec_tb_cfg_pkg::*;
   import bnf_ms_tb_pkg::*;
@@ -96,12 +99,31 @@ module bnf_ldpc_ms_tb;
   logic [Z_MAX*3-1:0] ms_llr_data;
   logic               ms_llr_last;
   logic               sc_llr_ready;
+  // the pair record as the decoder sees it
+  logic               sc_pair_valid;
+  logic [        9:0] sc_pair_n_b;
+  logic               ms_pair_take;
+  logic               ms_pair_valid;
+  logic [        9:0] ms_pair_n_b;
+  logic [        9:0] tb_n_b        [NUM_CODES];
+  always_ff @(posedge clk or negedge ctl.rst_n) begin
+    if (!ctl.rst_n) begin
+      for (int c = 0; c < NUM_CODES; c++) tb_n_b[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CODES; c++)
+      if (ut_ctab_valid && ut_ctab_addr == '0 && int'(ut_ctab_code) == c)
+        tb_n_b[c] <= ut_ctab_data[25:16];
+    end
+  end
+  assign ms_pair_valid = sc_path ? sc_pair_valid : 1'b1;
+  assign ms_pair_n_b = sc_path ? sc_pair_n_b :
+      tb_n_b[int'(job.payload[MS_JOB_CODE_LSB+:CODE_W]) % NUM_CODES];
   assign ms_llr_valid = sc_path ? scl.valid : llr.valid;
-  assign ms_llr_data  = sc_path ? scl.data : llr.data;
-  assign ms_llr_last  = sc_path ? scl.last : llr.last;
-  assign llr.ready    = !sc_path && ms_llr_ready;
+  assign ms_llr_data = sc_path ? scl.data : llr.data;
+  assign ms_llr_last = sc_path ? scl.last : llr.last;
+  assign llr.ready = !sc_path && ms_llr_ready;
   assign sc_llr_ready = sc_path && ms_llr_ready;
-  assign scl.ready    = sc_llr_ready;
+  assign scl.ready = sc_llr_ready;
   assign sc1p.wr_valid = 1'b0;
   assign sc1p.wr_slot = '0;
   assign sc1p.wr_word = '0;
@@ -143,6 +165,9 @@ module bnf_ldpc_ms_tb;
       .ms_job_wb_slot  (job.payload[MS_JOB_SLOT_LSB+:SLOT_W]),
       .ms_job_code     (job.payload[MS_JOB_CODE_LSB+:CODE_W]),
       .ms_job_ctx      (job.payload[MS_JOB_CTX_LSB+:CTX_W]),
+      .sc_pair_valid   (ms_pair_valid),
+      .sc_pair_n_b     (ms_pair_n_b),
+      .ms_pair_take    (ms_pair_take),
       // abort
       .ms_abort_map    (ctl.abort_map[BUF_SLOTS-1:0]),
       // LLR stream
@@ -193,6 +218,10 @@ module bnf_ldpc_ms_tb;
       .sc_job_slot1  (scj.payload[SC_JOB_SLOT1_LSB+:SLOT_W]),
       .sc_job_slot2  (scj.payload[SC_JOB_SLOT2_LSB+:SLOT_W]),
       .sc_job_code   (scj.payload[SC_JOB_CODE_LSB+:CODE_W]),
+      // pair record
+      .sc_pair_valid (sc_pair_valid),
+      .sc_pair_n_b   (sc_pair_n_b),
+      .ms_pair_take  (sc_path && ms_pair_take),
       // buffer read port sc0
       .sc0_rreq_valid(bufp.rreq_valid),
       .sc0_rreq_ready(bufp.rreq_ready),
@@ -249,6 +278,7 @@ module bnf_ldpc_ms_tb;
     bnf_ms_test_abort t_abort;
     bnf_ms_test_unloaded t_unloaded;
     bnf_ms_test_sc_unloaded t_sc_unloaded;
+    bnf_ms_test_sc_window t_sc_window;
     // power-up: the reset is asserted with an edge before the first clock edge, so that every
     // asynchronously reset flop (the checkers' included) leaves its random initial state
     ctl.rst_n = 1'b1;
@@ -313,6 +343,12 @@ module bnf_ldpc_ms_tb;
         t_sc_unloaded = new(ctl, ctab, bufp, job, res, llr);
         t_sc_unloaded.attach_sc(scj, sc1p, sc2p, scl);
         t = t_sc_unloaded;
+      end
+      "ms_sc_window": begin
+        sc_path = 1'b1;
+        t_sc_window = new(ctl, ctab, bufp, job, res, llr);
+        t_sc_window.attach_sc(scj, sc1p, sc2p, scl);
+        t = t_sc_window;
       end
       default: begin
         $display("TEST FAILED: %s: no such test", test_name);

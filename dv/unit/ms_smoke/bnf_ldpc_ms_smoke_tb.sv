@@ -1,5 +1,7 @@
 // bnf_ldpc_ms_smoke_tb: top of the min-sum smoke test (ms_smoke_test), with the bound
-// checkers compiled in and a cycle watchdog. Prints one TEST PASSED / TEST FAILED line.
+// checkers compiled in and a cycle watchdog. Prints one TEST PASSED / TEST FAILED line. The
+// combiner's pair record comes from this top's copy of each code's n_b (header word 0 as last
+// broadcast, zero after reset), always held, as the combiner would hold it for every job.
 `timescale 1ns / 1ps
 module bnf_ldpc_ms_smoke_tb;
   import ms_smoke_cfg_pkg::*;
@@ -16,6 +18,17 @@ module bnf_ldpc_ms_smoke_tb;
   always #5 clk = ~clk;
 
   bnf_ms_smoke_if vif (.clk(clk));
+
+  logic [9:0] tb_n_b[NUM_CODES];
+  always_ff @(posedge clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      for (int c = 0; c < NUM_CODES; c++) tb_n_b[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CODES; c++)
+      if (vif.ctab_wr_valid && vif.ctab_wr_addr == '0 && int'(vif.ctab_wr_code) == c)
+        tb_n_b[c] <= vif.ctab_wr_data[25:16];
+    end
+  end
 
   bnf_ldpc_ms #(
       .Z_MAX    (Z_MAX),
@@ -40,6 +53,9 @@ module bnf_ldpc_ms_smoke_tb;
       .ms_job_wb_slot  (vif.ms_job_wb_slot),
       .ms_job_code     (vif.ms_job_code),
       .ms_job_ctx      (vif.ms_job_ctx),
+      .sc_pair_valid   (1'b1),
+      .sc_pair_n_b     (tb_n_b[int'(vif.ms_job_code)%NUM_CODES]),
+      .ms_pair_take    (),
       .ms_abort_map    ({BUF_SLOTS{1'b0}}),
       .sc_llr_valid    (vif.sc_llr_valid),
       .sc_llr_ready    (vif.sc_llr_ready),
