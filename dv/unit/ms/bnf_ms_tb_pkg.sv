@@ -46,4 +46,5 @@ package bnf_ms_tb_pkg;
   `include "bnf_ms_test_abort.sv"
   `include "bnf_ms_test_unloaded.sv"
   `include "bnf_ms_test_sc_unloaded.sv"
+  `include "bnf_ms_test_sc_window.sv"
 endpackage

@@ -33,8 +33,9 @@ class bnf_ms_test_sc_unloaded extends bnf_ms_test_base;
 
   function new(virtual bnf_tb_ctl_if ctl, virtual bnf_tb_ctab_if ctab_vif,
                virtual bnf_tb_buf_if buf_vif, virtual bnf_tb_hs_if job_vif,
-               virtual bnf_tb_hs_if res_vif, virtual bnf_tb_llr_if llr_vif);
-    super.new("ms_sc_unloaded", ctl, ctab_vif, buf_vif, job_vif, res_vif, llr_vif);
+               virtual bnf_tb_hs_if res_vif, virtual bnf_tb_llr_if llr_vif,
+               string name = "ms_sc_unloaded");
+    super.new(name, ctl, ctab_vif, buf_vif, job_vif, res_vif, llr_vif);
   endfunction
 
   // The combiner's job port, its read ports 1 and 2 and its LLR output (from the tb top).

@@ -9,10 +9,12 @@ include dv/unit/codec_common/codec_common.mk
 MS_TESTS_BOTH := ms_hard:1 ms_soft:1 ms_shared_column_early_term:1 \
                  ms_first_iter_and_limit:1 ms_back_to_back:1 ms_reset:1 \
                  ms_settings:1 ms_ctab_busy:1 ms_stress:1 ms_reject:1 \
-                 ms_abort:1 ms_abort:2 ms_unloaded:1 ms_sc_unloaded:1
+                 ms_abort:1 ms_abort:2 ms_unloaded:1 ms_sc_unloaded:1 \
+                 ms_sc_window:1
 MS_TESTS_enterprise := $(MS_TESTS_BOTH) ms_edge_rate:1
 MS_TESTS_boot := $(MS_TESTS_BOTH)
-# The soft-read combiner sits in front of the decoder (ms_sc_unloaded), with its checker.
+# The soft-read combiner sits in front of the decoder (ms_sc_unloaded, ms_sc_window), with its
+# checker.
 MS_CHK   := $(CODEC_TB_CHK) $(wildcard dv/checkers/bnf_ldpc_ms*_chk.sv) \
             dv/checkers/bnf_ldpc_soft_chk.sv
 MS_RTL   ?= -F rtl/common/common.f -F rtl/ldpc/ldpc.f -F rtl/ldpc/soft.f -F rtl/regs/regs.f
