@@ -131,7 +131,10 @@ length come from that flop instead of a code-indexed select of its header copy, 
 longer. Tests: ``ms_sc_unloaded`` and ``ms_sc_window`` (the Layered min-sum decoder's unit
 testbench, with the combiner in front of the decoder): ``ms_sc_window`` writes header word 0 of
 a code never loaded through the register file while the combiner holds the record and both
-decoder contexts decode, and requires the pair to end as an empty job.
+decoder contexts decode, and requires the pair to end as an empty job. At the top level,
+``ctab_window`` (Test plan) reaches the same window through firmware: a code rewritten with
+``n_b = 0`` while one of its codewords is in recovery, then its real header written while the
+codeword's hard min-sum pair sits between the two acceptances.
 
 Errors and checks
 -----------------

@@ -285,6 +285,20 @@ binary and arguments as their make targets, the others through ``make test``'s h
        iteration limit 1 and 24 errors in every codeword region, so the min-sum decoder
        corrects codewords of every code (counted from the model's predictions); per-codeword
        checks on
+   * - ``ctab_window`` (49)
+     - a code-table header write between the combiner's and the min-sum decoder's acceptance of
+       a pair (page "Soft-read combiner", "Pair record"): the ladder of ``recovery_tiers``;
+       pages of code 0 on every die but one (six at most) whose first codeword the model puts
+       at ladder step 1, so their failing hard min-sum decodes keep both decoder contexts busy;
+       once a min-sum job waits for the decoder, a one-codeword read of the last code, set the
+       same way. When its bit-flip job is accepted, firmware writes that code's header word 0
+       with ``n_b = 0`` (retried while PSLVERR answers), so its hard min-sum pair finds the code
+       never loaded; when the combiner has taken the pair and the decoder has not, the code's
+       real header word 0 (accepted). The order of the two writes and the two acceptances is
+       checked (the test fails when it loses the window). The model's prediction of that one
+       decode becomes the specified ``ok = 0``, ``iter = 0``; every command, sector and
+       codeword (decoder runs, re-reads, report) is checked against the prediction, then the
+       error log and the decode counters; prints a ``MEASURE`` line for the window read
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets

@@ -62,14 +62,16 @@ virtual class bnf_test_rcv_base extends bnf_test_base;
   endfunction
 
   // Tries the candidate settings of (die, row) in order until the model predicts the wanted
-  // outcome for codeword cw; the test fails when none does (a case that cannot be set up).
+  // outcome for codeword cw of code `code`; the test fails when none does (a case that cannot
+  // be set up).
   function bit search_page(string what, int die, int row, int cw, const ref page_err_t cand[$],
-                           input int tier, input int retry, input bit dec_ok, input bit crc);
+                           input int tier, input int retry, input bit dec_ok, input bit crc,
+                           input int code = 0);
     foreach (cand[i]) begin
       bnf_tlm_pred p;
       env.err.set_sigma(die, row, cand[i].sigma);
       env.err.set_optimum(die, row, cand[i].opt);
-      p = env.model.probe_cw(die, row, cw, 0);
+      p = env.model.probe_cw(die, row, cw, code);
       bnf_report::info(1, name, $sformatf(
                        "%s: die %0d row %05h sigma %0.3f optimum %0d -> %s",
                        what,

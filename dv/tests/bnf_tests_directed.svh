@@ -28,6 +28,7 @@
 `include "bnf_test_irq_coalesce.sv"
 `include "bnf_test_abort.sv"
 `include "bnf_test_ctab_reject.sv"
+`include "bnf_test_ctab_window.sv"
 `include "bnf_test_cache_read_timeout_array.sv"
 `include "bnf_test_busy_timeout_window.sv"
 
@@ -116,6 +117,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "ctab_reject": begin
       bnf_test_ctab_reject t = new(env);
+      return t;
+    end
+    "ctab_window": begin
+      bnf_test_ctab_window t = new(env);
       return t;
     end
     "cache_read_timeout_array": begin
