@@ -107,9 +107,9 @@ decoder:
 - no job is accepted while the record is held, so it never holds two pairs; the record's count
   is the issue stage's own count register, which only the next acceptance rewrites. The
   recovery controller offers the next pair only after both jobs of the current one are taken,
-  so this never delays the combiner. The decoder now never takes a pair before the combiner: it
-  can be ready first only right after an empty job, whose issue stage is occupied for one cycle,
-  and then waits at most two cycles (the combiner's acceptance, then the record's flop).
+  so this never delays the combiner. The decoder never takes a pair before the combiner: it can
+  be ready first only right after an empty job, whose issue stage is occupied for one cycle, and
+  then waits at most two cycles (the combiner's acceptance, then the record's flop).
 
 A header word 0 written between the two acceptances (not refused for a code never loaded: the
 combiner's ``sc_code_busy`` covers an empty job for one cycle, and the decoder's
@@ -118,7 +118,8 @@ as the combiner decided, ``ok = 0`` and ``iter = 0``, with no read and no stream
 for a write that the register file's refusal, evaluated in the APB setup phase, cannot stop in
 the cycles around the combiner's acceptance of a job on a loaded code: the load length is still
 the combiner's, so neither unit waits for the other; the decode then uses the decoder's own copy
-of the other header fields, as software rewrote the code.
+of the other header fields, as the rewrite left them (no test places a write in those two or
+three cycles).
 
 Why this rule: one register decides and both units read it, so the agreement holds whatever the
 timing of a code-table write, with nothing to show about the write path's latency. The
@@ -126,9 +127,10 @@ alternatives cost more. Holding ``sc_code_busy`` until the decoder's acceptance 
 port back from the decoder and still leaves the cycles between the register file's setup-phase
 check and the broadcast, in which a write already let through lands after the combiner's
 acceptance. Deferring header writes in the register file needs the pairs in flight known there.
-Here the decoder's ``ms_job_ready`` gains one AND with a flop, and its empty-job test and load
-length come from that flop instead of a code-indexed select of its header copy, so no path gets
-longer. Tests: ``ms_sc_unloaded`` and ``ms_sc_window`` (the Layered min-sum decoder's unit
+Here the decoder's ``ms_job_ready`` gains one AND input, from a flop, and its empty-job test
+and load length come from flops instead of a code-indexed select of its header copy; the
+combiner gains one flop and one AND input on ``sc_job_ready`` (the count is the issue stage's
+existing register). The change has not been synthesized. Tests: ``ms_sc_unloaded`` and ``ms_sc_window`` (the Layered min-sum decoder's unit
 testbench, with the combiner in front of the decoder): ``ms_sc_window`` writes header word 0 of
 a code never loaded through the register file while the combiner holds the record and both
 decoder contexts decode, and requires the pair to end as an empty job. At the top level,

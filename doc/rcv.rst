@@ -159,8 +159,9 @@ at submission, but software may rewrite the code table while the read's codeword
 recovery; nothing refuses such a write while no decoder holds a job of the code) gives an
 ordinary failed result: the bit-flip decoder ends the job at once with ``ok = 0``, ``iter = 0``,
 ``flips = 0`` when its copy's ``loaded`` flag is clear; the min-sum decoder, with the combiner in
-front of it streaming nothing, ends it at once with ``ok = 0``, ``iter = 0`` when ``n_b`` is zero
-(the Bit-flip decoder, Layered min-sum decoder and Soft-read combiner pages). The recovery
+front of it streaming nothing, ends it at once with ``ok = 0``, ``iter = 0`` when ``n_b`` was zero
+at the combiner's acceptance of the pair (the Bit-flip decoder, Layered min-sum decoder and
+Soft-read combiner pages). The recovery
 controller does not tell these results from failed decodes and escalates as the table says: hard
 min-sum, each re-read of the ladder (bit-flip, then hard min-sum), the soft read (combiner and
 soft min-sum), then UNCORR, with tier 3 and zero iterations in the history. The re-reads are
