@@ -166,12 +166,13 @@ One testbench binary per configuration; ``+TEST=<name> +SEED=<n>`` selects the t
 times are short (tR 400 to 600 PHY cycles) except where a figure needs tR = 5,000.
 
 Parts. Six long tests are sequences of independent phases, and ``make test`` runs each as two
-parts in parallel, each part a test of its own (``top-<name>-p<k>-<cfg>``, the binary with
-``+PART=<k>``): a part makes the test's whole set-up (reset, initialization, the pages its phases
-read) on the same seed and then runs only its phases, each with all of its checks, followed by
-the end-of-test checks (every command completed, scoreboard clean, every buffer slot free). A
-part fails when any of its phases fails. Without ``+PART`` the binary runs every phase in order,
-as one test; ``make test-top-<name>-<cfg>`` runs all parts of a split test.
+parts in parallel (``multiplane_program`` as three), each part a test of its own
+(``top-<name>-p<k>-<cfg>``, the binary with ``+PART=<k>``): a part makes the test's whole set-up
+(reset, initialization, the pages its phases read) on the same seed and then runs only its
+phases, each with all of its checks, followed by the end-of-test checks (every command
+completed, scoreboard clean, every buffer slot free). A part fails when any of its phases
+fails. Without ``+PART`` the binary runs every phase in order, as one test; ``make
+test-top-<name>-<cfg>`` runs all parts of a split test.
 
 .. list-table::
    :header-rows: 1
@@ -179,27 +180,43 @@ as one test; ``make test-top-<name>-<cfg>`` runs all parts of a split test.
    * - test
      - part 0
      - part 1
+     - part 2
    * - ``multiplane_program``
-     - the plane pairs behind a blocker on every die, their read-back
+     - the plane pairs behind a blocker on the dies at chip enables 0 to ``DIES_PER_CH`` / 2 - 1
+       of every channel, their read-back; at least one multi-plane program on each of these
+       dies and at least half of their pairs
      - the two plane failures (plane 1, then plane 0)
+     - the same as part 0 on the other dies of every channel
    * - ``multiplane_read``
      - the plane pairs of reads behind a blocker on every die
      - the pair whose plane-1 page needs ladder step 0 (the blocker's page programmed first)
+     -
    * - ``ctab_reject``
      - bad images 1 and 2 with their traffic
      - bad image 3, then the traffic on every code; each part requires min-sum decodes of
        every code it carried traffic on
+     -
    * - ``abort``
      - aborts in the scheduler, in the ring, in data-out (twice) and in staging
      - the abort with the re-read queued, then ``NUM_TAGS`` reads; each part checks the host
        writes and the error-log records of its own aborts
+     -
    * - ``suspend_cross``
      - points 0 to 4 of the sweep, the read-back of their programs
      - points 5 to 9, the read-back of their programs
+     -
    * - ``die_susp_regs``
      - steps (1) to (3): held suspends with DIE_STATE, several dies at once, the counter clear
      - step (4): the suspends that cross the operation's end; each part reads back its
        programs, part 0 requires held suspends and part 1 crossed ones
+     -
+
+Order of the commands in the multi-plane tests. Where a phase works on many dies, it gives
+them their commands in channel-first order (die 0 of every channel, then die 1, and so on;
+the dies of one channel are the chip enables of that channel): the DMA stages programs in
+submission order, so in die index order the first channel's dies would hold the write slots
+and tags, and the channels would work one after another instead of all at once. Each die's
+own commands, and so every check, are the same in either order.
 
 Runs of the parts on their fixed seeds, from random initial state with assertions on (the RTL
 and testbench of 19 December 2026, on a heavily loaded machine): all twelve pass at each
@@ -655,14 +672,17 @@ queue window. The environment parts they use:
      - what it does
    * - ``multiplane_program`` (41)
      - per die a blocker program, then plane pairs (same page of blocks 2b and 2b + 1; four
-       codewords per page at boot-2ch, whose 12 write slots hold no two eight-codeword pages):
-       at least one multi-plane program per die and at least half of all pairs; every page read
-       back; then a pair whose plane-1 page fails (die model's per-plane knob, and the model's),
+       codewords per page at boot-2ch, whose 12 write slots hold no two eight-codeword pages),
+       in two halves of every channel's dies (parts 0 and 2), all dies of a half at once: at
+       least one multi-plane program per die and at least half of the pairs of each half;
+       every page read back; then a pair whose plane-1 page fails (die model's per-plane knob, and the model's),
        and one whose plane-0 page fails: only that command completes PROG_FAIL, the other page
        is programmed and reads back
    * - ``multiplane_read`` (42)
-     - the recovery ladder of ``recovery_tiers``, two codewords per page; per die a blocker read
-       and a plane pair of reads: a multi-plane read on every die, data and each codeword's
+     - the recovery ladder of ``recovery_tiers``, two codewords per page; the three pages of
+       every die programmed on all dies at once; per die a blocker read and a plane pair of
+       reads, in groups of ``NUM_TAGS`` / 3 dies (all of a group's commands hold a tag at once,
+       so both reads of a pair queue behind the blocker): a multi-plane read on every die, data and each codeword's
        decode history checked; then a pair whose plane-1 page only ladder step 0 corrects: the
        pair is read once as a multi-plane read, the failing plane's re-reads are single-plane
        reads, the good plane is not read again

@@ -120,6 +120,13 @@ virtual class bnf_test_base;
            ));
   endtask
 
+  // The i-th die in channel-first order: die i / NUM_CH of channel i % NUM_CH. Commands given
+  // to the dies in this order keep every channel busy from the start; in index order the
+  // first channel's dies would take the tags and write slots first.
+  function int die_striped(int i);
+    return (i % NUM_CH) * DIES_PER_CH + i / NUM_CH;
+  endfunction
+
   function int plusarg_int(string name, int dflt);
     int v;
     if ($value$plusargs({name, "=%d"}, v)) return v;

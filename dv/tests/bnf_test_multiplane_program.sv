@@ -10,7 +10,8 @@
 // failure (the die model's per-plane program-fail knob, given to the reference model as well):
 // in a multi-plane program one plane's page fails, first on plane 1, then on plane 0; only that
 // command completes with PROG_FAIL, the other plane's page is programmed and reads back.
-// Parts (+PART): 0 the plane pairs of every die and their read-back, 1 the two plane failures.
+// Parts (+PART): 0 the plane pairs of the dies at chip enables 0 .. DIES_PER_CH / 2 - 1 of
+// every channel and their read-back, 2 those of the other dies, 1 the two plane failures.
 class bnf_test_multiplane_program extends bnf_test_mp_base;
 
   function new(bnf_env env);
@@ -27,21 +28,32 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
     env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
     init_env();
     if (failed()) return;
-    if (in_part(0)) pairs_round(pairs);
+    if (in_part(0)) pairs_round(pairs, 0);
+    if (!failed() && in_part(2)) pairs_round(pairs, 1);
     if (failed() || !in_part(1)) return;
     plane_fail(NUM_DIES - 1, 1);
     if (failed()) return;
     plane_fail(0, 0);
   endtask
 
-  // Per die a blocker program and pairs plane pairs behind it; every page read back.
-  task pairs_round(int pairs);
+  // Per die of one half of every channel's dies (half 0: chip enables 0 .. DIES_PER_CH / 2 - 1,
+  // half 1: the others) a blocker program and pairs plane pairs behind it; every page read
+  // back. The dies take their commands in channel-first order, so that the DMA, which stages
+  // in submission order, spreads the write slots over the channels and every channel works at
+  // once.
+  task pairs_round(int pairs, int half);
     int mp0[NUM_DIES];
+    int dl[$];
     int n_mp;
     bnf_desc progs[$];
     bnf_desc d;
+    for (int i = 0; i < NUM_DIES; i++) begin
+      if (i / NUM_CH / (DIES_PER_CH / 2) == half) dl.push_back(die_striped(i));
+    end
     foreach (mp0[k]) mp0[k] = env.dies[k].n_mp_prog;
-    for (int k = 0; k < NUM_DIES; k++) begin
+    foreach (dl[i]) begin
+      int k;
+      k = dl[i];
       d = env.new_program(RING_HOST_WR, k, env.make_row(40, 0));
       env.submit(d);
       for (int j = 0; j < pairs; j++) begin
@@ -57,16 +69,17 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
     wait_all(3_000_000);
     if (failed()) return;
     n_mp = 0;
-    for (int k = 0; k < NUM_DIES; k++) begin
+    foreach (dl[i]) begin
       int n;
-      n = env.dies[k].n_mp_prog - mp0[k];
+      n = env.dies[dl[i]].n_mp_prog - mp0[dl[i]];
       n_mp += n;
-      if (n < 1) fail($sformatf("die %0d: no multi-plane program of %0d plane pairs", k, pairs));
+      if (n < 1)
+        fail($sformatf("die %0d: no multi-plane program of %0d plane pairs", dl[i], pairs));
     end
     bnf_report::info(1, name, $sformatf(
-                     "%0d multi-plane programs of %0d plane pairs", n_mp, pairs * NUM_DIES));
-    if (2 * n_mp < pairs * NUM_DIES)
-      fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, pairs * NUM_DIES));
+                     "%0d multi-plane programs of %0d plane pairs", n_mp, pairs * dl.size()));
+    if (2 * n_mp < pairs * dl.size())
+      fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, pairs * dl.size()));
     foreach (progs[i]) begin
       d = env.new_read(RING_HOST_RD, progs[i].die, int'(progs[i].row), 0, env.fw.cw_per_page);
       env.submit(d);

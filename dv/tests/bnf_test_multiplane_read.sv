@@ -87,23 +87,34 @@ class bnf_test_multiplane_read extends bnf_test_rcv_base;
     int mp0 [NUM_DIES];
     int rows[NUM_DIES] [2];
     int pg;
-    for (int d = 0; d < NUM_DIES; d++) begin
+    int grp;
+    // The three pages of every die, programmed on all dies at once (dies in channel-first
+    // order, so that the staged programs spread over the channels).
+    for (int i = 0; i < NUM_DIES; i++) begin
+      int d;
+      d  = die_striped(i);
       pg = env.rng.range(0, 255);
       for (int pl = 0; pl < 2; pl++) begin
         rows[d][pl] = prow(60, pl, pg);
-        program_page(d, rows[d][pl]);
+        env.submit(env.new_program(RING_HOST_WR, d, rows[d][pl]));
       end
-      program_page(d, env.make_row(71, 0));
-      if (failed()) return;
+      env.submit(env.new_program(RING_HOST_WR, d, env.make_row(71, 0)));
     end
+    wait_all(2_000_000);
+    if (failed()) return;
     foreach (mp0[d]) mp0[d] = env.dies[d].n_mp_read;
-    // Three commands per die; with fewer tags (boot-2ch: 8 for 4 dies) one die at a time, so
-    // that both reads of a pair are queued while the blocker runs.
-    for (int d = 0; d < NUM_DIES; d++) begin
+    // Three commands per die, in groups of dies whose commands all hold a tag at once
+    // (enterprise-8ch: 21 dies of 64 tags; boot-2ch: 2 of 8), so that both reads of a pair are
+    // queued while the blocker runs; dies in channel-first order, a group waited for before
+    // the next.
+    grp = NUM_TAGS / 3;
+    for (int i = 0; i < NUM_DIES; i++) begin
+      int d;
+      d = die_striped(i);
       submit_read(d, env.make_row(71, 0), 0, 2);
       submit_read(d, rows[d][0], 0, 2);
       submit_read(d, rows[d][1], 0, 2);
-      if (NUM_TAGS < 3 * NUM_DIES) wait_all(1_000_000);
+      if ((i + 1) % grp == 0) wait_all(1_000_000);
     end
     wait_all(2_000_000);
     if (failed()) return;

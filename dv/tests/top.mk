@@ -26,7 +26,7 @@ TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_
              cache_read_timeout:45 program_throughput:46
 TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 # the parts of the split tests
-TOP_PARTS_multiplane_program := 0 1
+TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
 TOP_PARTS_ctab_reject        := 0 1
 TOP_PARTS_abort              := 0 1
