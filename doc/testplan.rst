@@ -219,16 +219,22 @@ and tags, and the channels would work one after another instead of all at once. 
 own commands, and so every check, are the same in either order.
 
 Runs of the parts on their fixed seeds, from random initial state with assertions on (the RTL
-and testbench of 19 December 2026, on a heavily loaded machine): all twelve pass at each
+and testbench of 19 December 2026, on a heavily loaded machine): all thirteen pass at each
 configuration, with these core cycles (enterprise-8ch; boot-2ch). ``multiplane_program``: part
-0 2,745,308 (64 of 64 pairs multi-plane; 288 completions, 1,024 sectors and 160 pages checked),
-part 1 238,271 (both plane failures); 909,373 and 176,472. ``multiplane_read``: 2,112,983
-(192 completions) and 102,153; 354,280 and 265,906. ``ctab_reject``: 322,309 and 272,653;
+0 714,743 and part 2 714,743 (32 of 32 pairs multi-plane in each; 144 completions, 512 sectors
+and 80 pages checked in each), part 1 238,271 (both plane failures); 448,412, 448,412 (8 of 8
+pairs each) and 176,472. Before the split and the channel-first order, part 0 alone took
+2,745,308 and 909,373 cycles with the same 288 and 68 completions. ``multiplane_read``: 216,935
+(192 completions) and 102,153; 193,832 and 265,906 (before its programs ran on all dies at
+once and its reads in groups that fit the tags: 2,112,983 and 354,280 for part 0).
+``ctab_reject``: 322,309 and 272,653;
 287,566 and 346,554. ``abort``: 270,038 and 446,512 (64 tags used); 272,283 and 431,047.
 ``suspend_cross``: 270,292 and 269,687; 373,653 and 357,936. ``die_susp_regs``: 386,993 and
 150,793; 432,825 and 156,826. Four of the enterprise-8ch parts (``abort`` part 0,
 ``suspend_cross`` parts 0 and 1, ``die_susp_regs`` part 1) were run by hand with the same
-binary and arguments as their make targets, the others through ``make test``'s harness.
+binary and arguments as their make targets, the ``multiplane_program`` and ``multiplane_read``
+parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the others through
+``make test``'s harness.
 
 .. list-table::
    :header-rows: 1
