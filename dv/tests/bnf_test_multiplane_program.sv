@@ -5,7 +5,7 @@
 // (80h-address-data-11h, then 80h-address-data-10h; the status of each plane by 78h). Per die a
 // blocker program keeps the die busy while plane pairs (same page, blocks 2b and 2b + 1) queue
 // behind it. Expected: the die model counts multi-plane programs on every die (at least one per
-// die, and at least half of the pairs in all), the PHY checker sees only well-formed
+// die, and at least half of the pairs in each part), the PHY checker sees only well-formed
 // multi-plane sequences, and every page reads back as programmed (scoreboard). Then a plane
 // failure (the die model's per-plane program-fail knob, given to the reference model as well):
 // in a multi-plane program one plane's page fails, first on plane 1, then on plane 0; only that
