@@ -187,6 +187,21 @@ event instead, so an aborted codeword leaves at the next queue boundary.
 - Q_RD -> ``rc_rd`` (tag, ctx, die, row, cw, code, oset, soft).
 - Q_DMA -> ``rc_s2h`` (tag, ctx, slot, cw).
 
+Re-reads and block order
+------------------------
+
+A re-read (``rc_rd_*``) reads the page of a read command whose done has already come, so it is
+not ordered by the scheduler's same-block chain (the Die scheduler page, rule 2). The codeword's
+report on ``rc_cw_*`` is what ends its recovery: every re-read of a codeword is requested, and
+either done or answered with ``sd_rd_drop``, before that report. The scheduler observes the
+reports and holds every program or erase submitted after the read to the same block until each
+codeword of the read has been reported (the Die scheduler page, "Reads in recovery"), whether
+the program or erase was queued behind the read before its done or arrived while its codewords
+were in recovery. So no re-read reaches a block after a later erase or program of that block,
+and a re-read never decodes erased or newer data in place of the page it was asked for. The
+recovery controller needs nothing from that program or erase to finish: the scheduler keeps the
+re-reads in its read queues, whose heads never wait for a program or erase.
+
 Report and release (bnf_rcv_rpt)
 --------------------------------
 

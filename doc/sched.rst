@@ -16,7 +16,11 @@ none is free. An entry records: die, class, kind, row, codeword range, code, fea
 data, the no-pair and no-cache flags, for programs the staged-codeword count and the slot of each
 codeword, for re-reads the command's tag, context, offset set and soft flag, the insertion time
 (in units of 64 cycles), the predecessor-wait bit, the successor pointer, the "latest for its
-block" bit, the aborted bit, and the next pointer of its queue.
+block" bit, the aborted bit, the queue it was written into (its class, or the write or erase
+class for a read placed behind a program or erase, rule 1), and the next pointer of its queue;
+for tag entries also the number of reads of its block that a program or erase waits for, and,
+for a read, the hold bit and the pointer to the program or erase that counts it (section "Reads
+in recovery").
 
 Classes
 -------
@@ -30,7 +34,18 @@ Rules
 -----
 
 1. Insertion. A command from ``qm_cmd_*`` (or a re-read from ``rc_rd_*``; a command has priority
-   when both arrive) is appended at the tail of the queue of its die and class.
+   when both arrive) is appended at the tail of the queue of its die and class, with one
+   exception: a read command whose same-block predecessor (rule 2) is a queued entry of the
+   die's ``C_WR`` or ``C_ER`` queue (a program or erase not yet issued, or a read placed there
+   before) is appended to that queue instead. It keeps its kind (it goes to the die as a read)
+   and is scheduled as a head of that class (rules 5 to 7). A read-queue head therefore never
+   waits for a program or erase, which may in turn wait for re-reads queued behind that head
+   (section "Reads in recovery"). A predecessor issued in the update cycle may still count as
+   queued; the read then waits in its queue only for that operation's done. A placed read does
+   not request a suspend (S1 looks at the read queues), never chains (C2 looks at the read
+   queues) and pairs only with a read placed in the same queue (P2); once its predecessor's
+   operation has ended it can wait behind one aged program or erase of the die's other class
+   (rule 5), one more than S9 bounds for reads in read queues.
 2. Same-block order. On insertion the entry's (die, block) is compared, in parallel, with every
    valid entry whose "latest for its block" bit is set (block = ``row[19:8]``). At most one
    matches. If one does, the new entry's predecessor-wait bit is set, the matching entry's
@@ -47,7 +62,8 @@ Rules
    or, over a read-after-read link, when the predecessor is issued (rule 6, a pair's partner
    included: it is issued with its head, P4); that issue also ends the link, so the
    predecessor's done releases nothing. An entry is eligible when its predecessor-wait bit is
-   clear and, for a program, all ``cw_cnt`` codewords are staged (rule 4).
+   clear, for a program, all ``cw_cnt`` codewords are staged (rule 4), and, for a program or
+   erase, every read of its block that it counted has closed (section "Reads in recovery").
 
    Read after read. A read does not change its block, so a read behind a read of its block
    needs only to stay behind it, not to wait for its array operation. Same-block order still
@@ -90,7 +106,8 @@ Rules
    channel stage, so a stale candidate is never issued.
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
    any entry of an offline die other than a die reset leave their queue once they are at its
-   head and their predecessor-wait bit is clear, one per queue per cycle, regardless of the
+   head, their predecessor-wait bit is clear and, for a program or erase, every read it counted
+   has closed (the reads still point to its entry), one per queue per cycle, regardless of the
    other conditions of eligibility, and report ``sd_done`` with the first of ABORTED,
    DIE_OFFLINE, HOST_RD_ERR that applies (the precedence of the Interfaces page); a re-read
    entry instead reports ``sd_rd_drop_*`` with its context and ``status`` ABORTED or
@@ -112,7 +129,9 @@ Rules
    insertion stage, queued, or already chosen by the arbitration stages) never reaches its
    die.
 9. Done. ``cs_done_*`` of channel ``c`` and die ``ce`` ends the die's busy state; the entry's
-   successor (rule 2), if its link is still kept (rule 3), is released; an entry that is still latest for its block clears that bit;
+   successor (rule 2), if its link is still kept (rule 3), is released; an entry that is still
+   latest for its block clears that bit; a read command closes unless its done with OK left
+   codewords in recovery (section "Reads in recovery");
    ``sd_done_*`` reports the command (tag, status, data); a re-read reports nothing when its
    status is OK (its data arrives through the PHY adapter) and ``sd_rd_drop_*`` otherwise, with
    the die's status (TIMEOUT, DIE_OFFLINE); the entry is freed (a re-read entry returns to its
@@ -124,6 +143,69 @@ Rules
 10. ``sd_done_*`` is a FIFO output; when it is full the done inputs and the head removals of
     rule 7 wait.
 11. Suspend, multi-plane pairing and cache-read chaining extend rules 5 and 6: see "Extensions".
+12. Reads in recovery extend rules 3 and 7 for programs and erases: see the next section.
+
+Reads in recovery
+-----------------
+
+A read command's done with OK hands its ``cw_cnt`` codewords to the recovery controller, which
+may re-read any of them later (retry-ladder and soft re-reads, ``rc_rd_*``) and reports each on
+``rc_cw_*`` when it is finished (the Recovery controller page). Re-reads take no part in
+same-block order (rule 2): they are ordered by this section instead. Without it, a program or
+erase behind the read on its block would be released by the read's done (rule 9) and could run
+before a re-read, which would then read erased or new data.
+
+R1. Closed read. A read command (a tag entry of kind read) is closed when it has left without an
+    operation (rule 7), when its done has come with a status other than OK (no codeword of it
+    reached the recovery controller), or when its done has come with OK and every one of its
+    codewords has been reported on ``rc_cw_*``. ``bnf_sched_rtrk`` counts the codewords in
+    recovery per tag: ``cw_cnt`` added at the done, one taken per report (a report may precede
+    the done's acceptance), so the read's tag entry is "in recovery" while its count is above
+    zero. The queue manager holds the tag until its last report, so the entry is not reused
+    meanwhile, and it keeps its die and row: it takes part in the compare of R2 after its done.
+R2. Counting. On its insertion, a program or erase compares its (die, block), in the compare
+    stage of rule 2 and over every tag entry, with the read commands that are not closed (queued,
+    on the die, or in recovery). Each such read that is not already counted by an older program
+    or erase is counted by it: the read's hold bit is set and its pointer names the new entry,
+    and the entry's count is the number of such reads (written by the update stage). A read
+    already counted by an older program or erase of its block is not counted again: the new
+    entry is behind that one on the block (rule 2) and waits for its done or leave, which comes
+    only after the read has closed. So a program or erase is eligible (rule 3) only once every
+    read command of its block that was submitted before it has closed, whether that read was
+    queued behind it, on the die or already done when it arrived, and however many reads of the
+    block come before it (a chain of reads, each released at its predecessor's issue, closes in
+    any order).
+R3. Closing. When a read with its hold bit set closes (its leave, its done, or the report that
+    brings its count to zero), it takes one off the count of the entry it points to and clears
+    its hold bit. The events are registered and applied one cycle later, from the state of that
+    cycle: a done that left codewords in recovery does not close the read, and a read counted
+    in the cycle of its close event is taken off in the next. Up to three reads close in one
+    cycle (a leave, a done, a report), each with its own decrement.
+R4. A read behind a read is still released at its predecessor's issue (rule 3): reads do not
+    change the block. A program or erase behind a program or erase waits for that one's done as
+    before (it counts only the reads submitted after it, or none).
+R5. Progress. A program or erase that waits for R2 holds its queue's head, and the reads queued
+    behind it on its block wait for it (rule 2), but no read-queue head waits for it: a read
+    behind a queued program or erase of its block is placed in that entry's queue (rule 1), and
+    a read behind such a placed read too. The re-reads of the reads it counted are entries of
+    the die's read queues, whose heads wait at most for older reads (read-after-read links),
+    which are issued without any program or erase; so the re-reads reach the die, the reads'
+    codewords are reported, the reads close and the program or erase becomes eligible. The
+    recovery controller's re-reads do not depend on the scheduler for anything else than these
+    entries (re-read entries are freed by every re-read's done or leave).
+R6. Abort and offline. An aborted program or erase that counted reads leaves (rule 7) once they
+    have closed. On an offline die the reads' re-reads leave with DIE_OFFLINE and are answered on
+    ``sd_rd_drop_*``, so the recovery controller reports their codewords and the reads close.
+R7. Cost and latency. Per tag entry: a count (``log2(NUM_TAGS) + 1`` bits), a hold bit and an
+    entry pointer; per tag, the compare of R2 shares the die and block compare of rule 2. A
+    program or erase behind a read with no codeword in recovery becomes eligible one cycle later
+    than its predecessor-wait bit clears (the close is registered), two cycles after the read's
+    done; behind a read in recovery, two cycles after the last codeword's report.
+
+The bound checker ``bnf_sched_ent_chk`` checks: a close never takes a count below zero; a
+read's hold points to a valid, unissued program or erase of the read's die with a nonzero count;
+the update stage writes no tag entry that is held, counted or in recovery; and no program or
+erase is issued or leaves while its count is nonzero.
 
 Pipeline and timing
 -------------------
@@ -486,11 +568,13 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - function
    * - ``bnf_sched_ins``
      - insertion: accepts a command or a re-read (rule 1), picks the lowest free re-read entry,
-       decodes the class, and runs the block compare (rule 2) into a registered one-hot match
+       decodes the class, and runs the block compare (rule 2) into a registered one-hot match,
+       and for a program or erase the compare with the reads that are not closed (R2)
    * - ``bnf_sched_ent``
-     - the entries in flops: state bits, payload, tag and re-read fields; the insertion update,
-       the releases with the successor release (rule 3), staging (rule 4), abort marks (rule 8),
-       the age bits and the eligibility flags of every entry
+     - the entries in flops: state bits, payload, tag and re-read fields; the insertion update
+       with the queue class of a placed read (rule 1), the releases with the successor release
+       (rule 3), the counts and holds of reads in recovery (R2, R3), staging (rule 4), abort
+       marks (rule 8), the age bits and the eligibility flags of every entry
    * - ``bnf_sched_queue``
      - the queues (head, tail, non-empty per die and class; next pointers through the entries)
        and the die state (busy, offline, the entry on the die)
@@ -508,7 +592,8 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - cache-read chaining: chain state per die, the chain candidate restriction, the
        ``sd_op_cache`` field (section "Cache-read chaining")
    * - ``bnf_sched_rtrk``
-     - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4)
+     - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4;
+       section "Reads in recovery", R1)
    * - ``bnf_sched_rpt``
      - the done arbiter over the channels, the ``sd_done`` and ``sd_rd_drop`` FIFOs, the leave
        status (rule 7) and the slot-free register (``sd_free``)
