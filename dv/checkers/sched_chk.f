@@ -1,3 +1,4 @@
 bnf_sched_chk.sv
 bnf_sched_susp_chk.sv
 bnf_sched_pair_chk.sv
+bnf_sched_ent_chk.sv

@@ -26,6 +26,13 @@
 // resume, no read before the operation's done (after a crossing, reads may run before it). A
 // die busy with an unsuspended program or
 // erase while an eligible read waits must get its suspend within SP_LAT cycles.
+// Reads in recovery (Die scheduler page, "Reads in recovery"): a read command with a done of
+// status OK keeps its codewords in recovery until their rc_cw_* reports; a program or erase is
+// eligible (and leaves) only once every older read command of its block has closed, and none is
+// issued while one is in recovery; a read behind a queued program or erase (or a read placed
+// behind one) of its block is placed in that entry's queue. Whether the unit saw a leaving
+// predecessor at the read's update stage is known only from the leave's report: when the
+// report comes too late to tell, the read is kept in both queues as uncertain (dual).
 // The encodings (OPK_*, ST_*, RING_*, OSET_DEFAULT) come from the including package.
 class bnf_sched_model;
 
@@ -44,6 +51,11 @@ class bnf_sched_model;
   // an accepted command or re-read is in the unit's queue two cycles later (insertion takes a
   // compare and an update stage)
   localparam int INS_LAT = 3;
+  // a read's close (done, leave report, last codeword report) reaches its program's or erase's
+  // eligibility within this many cycles (registered close event, count, flag)
+  localparam int CLOSE_LAT = 3;
+  // cycles after an abort broadcast in which the unit may drop its decisions (rule 8)
+  localparam int ABORT_GAP = 10;
   localparam int MAX_DIE = 32;
   localparam int MAX_E = 160;
   // eligibility and age: definitely not, uncertain, definitely
@@ -84,6 +96,9 @@ class bnf_sched_model;
     longint        seq;         // submission number
     int            leave_wait;  // cycles at its queue head, free to leave, with outputs drained
     bit            ghost;       // may have left its offline die before the die came back
+    int            ncls;        // class of its kind and ring (cls differs for a placed read)
+    int            ppred;       // the predecessor a placed read was placed behind
+    bit            dual;        // placed or not is uncertain: in both queues
   } ent_t;
 
   typedef struct {
@@ -109,10 +124,18 @@ class bnf_sched_model;
   bit offline[MAX_DIE];
   int d_entry[MAX_DIE];
   bit tag_bg[256];
+  // read commands of each tag: die, block, submission number, codewords in recovery, close time
+  int rd_die[256];
+  int rd_blk[256];
+  longint rd_seq[256];
+  bit rd_live[256];  // a read command of the tag is submitted and not closed
+  int rd_rcv[256];
+  longint rd_close_t[256];
   rep_t exp_done[$];
   int exp_drop[$];
   int exp_free[$];  // slots of programs that have left, still to be freed
   int age_limit;
+  longint last_abort_t;  // cycle of the last abort broadcast
 
   // Decision history
   int cand_h[HIST][MAX_DIE][$];
@@ -158,6 +181,11 @@ class bnf_sched_model;
   int n_abort_race;
   int n_free;
   int n_online;  // dies brought back by a die reset
+  int n_placed;  // reads placed in the queue of a program or erase
+  int n_dual;  // of them, uncertain
+  int n_cw_rep;  // codeword reports
+  int n_rcv_hold;  // programs and erases issued after waiting for a read in recovery
+  bit rcv_seen[256];  // the tag's program or erase waited for a read in recovery
 
   function new(int num_ch, int dies_per_ch, int num_tags);
     this.num_ch       = num_ch;
@@ -199,6 +227,10 @@ class bnf_sched_model;
     n_abort_race = 0;
     n_free = 0;
     n_online = 0;
+    n_placed = 0;
+    n_dual = 0;
+    n_cw_rep = 0;
+    n_rcv_hold = 0;
     for (int c = 0; c < NCLS; c++) begin
       n_ops_cls[c] = 0;
       max_wait[c]  = 0;
@@ -230,6 +262,13 @@ class bnf_sched_model;
     exp_drop.delete();
     exp_free.delete();
     seq_next = 0;
+    last_abort_t = -100;
+    for (int t = 0; t < 256; t++) begin
+      rd_live[t] = 1'b0;
+      rd_rcv[t] = 0;
+      rd_close_t[t] = -1;
+      rcv_seen[t] = 1'b0;
+    end
   endfunction
 
   function void tr(string msg);
@@ -277,6 +316,8 @@ class bnf_sched_model;
     if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt != e[x].cwc) begin
       return NO;
     end
+    // a program or erase leaves only once the reads it waits for have closed (rule 7, R6)
+    if (reads3(x) == NO) return NO;
     p = e[x].pred;
     n = 0;
     while (p >= 0 && n < MAX_E) begin
@@ -285,14 +326,48 @@ class bnf_sched_model;
       p = e[p].pred;
       n++;
     end
-    return (e[x].pred < 0) ? YES : MAYBE;
+    return (e[x].pred < 0 && reads3(x) == YES) ? YES : MAYBE;
   endfunction
 
-  // Rule 3 (entry not leaving): predecessor released and, for a program, every codeword staged.
+  // Reads in recovery (R1, R2): for a program or erase, whether every older read command of
+  // its block has closed: NO while one is queued, on the die or in recovery; MAYBE while one may
+  // have left unseen or closed within CLOSE_LAT cycles.
+  function int reads3(int x);
+    int r;
+    r = YES;
+    if (e[x].is_rr || (e[x].kind != OPK_PROGRAM && e[x].kind != OPK_ERASE)) return YES;
+    for (int y = 0; y < num_tags; y++) begin
+      if (y == x || rd_die[y] != e[x].die || rd_blk[y] != int'(e[x].row[19:8]) ||
+          rd_seq[y] > e[x].seq)
+        continue;
+      if (rd_live[y]) begin
+        if (rd_rcv[y] > 0 || !e[y].valid || !maybe_gone(y)) return NO;
+        r = MAYBE;
+      end else if (rd_close_t[y] >= 0 && now - rd_close_t[y] <= CLOSE_LAT) begin
+        r = MAYBE;
+      end
+    end
+    return r;
+  endfunction
+
+  // A read command of tag x has closed (R1).
+  function void rd_closed(int x);
+    if (!rd_live[x]) return;
+    rd_live[x] = 1'b0;
+    rd_rcv[x] = 0;
+    rd_close_t[x] = now;
+  endfunction
+
+  // Rule 3 (entry not leaving): predecessor released, for a program every codeword staged, and
+  // for a program or erase the older reads of its block closed.
   function int elig3(int x);
     int p;
+    int rc;
     if (must_leave(x)) return NO;
     if (!e[x].is_rr && e[x].kind == OPK_PROGRAM && e[x].stg_cnt != e[x].cwc) return NO;
+    rc = reads3(x);
+    if (rc == NO) return NO;
+    if (rc == MAYBE) return (e[x].pred < 0 || maybe_gone(e[x].pred)) ? MAYBE : NO;
     p = e[x].pred;
     if (p < 0) return YES;
     // A predecessor that leaves without an operation releases it once it has left.
@@ -358,7 +433,8 @@ class bnf_sched_model;
           break;
         end else if (must_leave(x)) begin
           behind = 1'b1;
-        end else if (e[x].ghost) begin
+        end else if (e[x].ghost || e[x].dual) begin
+          // present or gone (ghost), or in this queue or the other one (dual)
           if (elig3(x) != NO) ghosts.push_back(x);
           behind = 1'b1;
         end else begin
@@ -403,6 +479,17 @@ class bnf_sched_model;
     foreach (ghosts[g]) set.push_back(ghosts[g]);
   endfunction
 
+  // Entry y into queue qq at its submission position (the unit appended it at its update).
+  function void insert_by_seq(int qq, int y);
+    foreach (q[qq][k]) begin
+      if (e[q[qq][k]].seq > e[y].seq) begin
+        q[qq].insert(k, y);
+        return;
+      end
+    end
+    q[qq].push_back(y);
+  endfunction
+
   function int find_in_queue(int x);
     int qq;
     qq = qidx(e[x].die, e[x].cls);
@@ -416,6 +503,42 @@ class bnf_sched_model;
     qq = qidx(e[x].die, e[x].cls);
     k  = find_in_queue(x);
     if (k >= 0) q[qq].delete(k);
+    if (e[x].dual) begin
+      qq = qidx(e[x].die, e[x].ncls);
+      foreach (q[qq][j]) begin
+        if (q[qq][j] == x) begin
+          q[qq].delete(j);
+          break;
+        end
+      end
+      e[x].dual = 1'b0;
+    end
+  endfunction
+
+  // Rule 1: the reads placed behind entry p while it was queued, whose update stage saw p
+  // already issued or gone (now is within INS_LAT - 1 cycles of their acceptance), go to their
+  // own read queue; later ones whose placement cannot be told (p left, its report late) are
+  // kept in both queues.
+  function void unplace(int p, bit sure);
+    for (int y = 0; y < num_tags; y++) begin
+      if (e[y].valid && !e[y].on_die && e[y].ppred == p && e[y].cls != e[y].ncls && !e[y].dual)
+          begin
+        if (now - e[y].t_ins <= INS_LAT - 1) begin
+          remove_from_queue(y);
+          e[y].cls   = e[y].ncls;
+          e[y].ppred = -1;
+          insert_by_seq(qidx(e[y].die, e[y].cls), y);
+          n_placed--;
+          tr($sformatf(
+             "%s not placed: its predecessor %s was gone at its update", ename(y), ename(p)));
+        end else if (!sure) begin
+          e[y].dual = 1'b1;
+          n_dual++;
+          insert_by_seq(qidx(e[y].die, e[y].ncls), y);
+          tr($sformatf("%s placed or not: its predecessor %s left unseen", ename(y), ename(p)));
+        end
+      end
+    end
   endfunction
 
   // Rule 3: the successors of x are released (its array operation ended or it left).
@@ -515,6 +638,17 @@ class bnf_sched_model;
       OPK_PROGRAM: e[x].cls = C_WR;
       default:     e[x].cls = C_ER;
     endcase
+    e[x].ncls = e[x].cls;
+    e[x].ppred = -1;
+    rd_close_t[x] = -1;
+    rcv_seen[x] = 1'b0;
+    if (kind == OPK_READ) begin
+      rd_die[x]  = die;
+      rd_blk[x]  = int'(row[19:8]);
+      rd_seq[x]  = e[x].seq;
+      rd_live[x] = 1'b1;
+      rd_rcv[x]  = 0;
+    end
     e[x].blk = (kind == OPK_READ) || (kind == OPK_PROGRAM) || (kind == OPK_ERASE);
     tag_bg[tag] = (ring == RING_BG);
     if (e[x].blk) begin
@@ -525,6 +659,14 @@ class bnf_sched_model;
           e[y].latest = 1'b0;
           n_pred++;
         end
+      end
+      // Rule 1: a read behind a queued program or erase (or a read placed behind one) waits in
+      // that entry's queue.
+      if (e[x].pred >= 0 && kind == OPK_READ && !e[e[x].pred].on_die &&
+          (e[e[x].pred].cls == C_WR || e[e[x].pred].cls == C_ER)) begin
+        e[x].cls   = e[e[x].pred].cls;
+        e[x].ppred = e[x].pred;
+        n_placed++;
       end
       // Rules 2 and 3: a read behind a read (tag entries) waits only for that read's issue, and
       // not at all when the read is already on the die.
@@ -595,6 +737,8 @@ class bnf_sched_model;
     e[x].pred = -1;
     e[x].seq = seq_next++;
     e[x].cls = tag_bg[tag] ? C_BRD : C_HRD;
+    e[x].ncls = e[x].cls;
+    e[x].ppred = -1;
     q[qidx(die, e[x].cls)].push_back(x);
     if (rr_live() > max_rr_live) max_rr_live = rr_live();
     if (rr_used() > max_rr_used) max_rr_used = rr_used();
@@ -624,6 +768,7 @@ class bnf_sched_model;
   // Rule 8: the tag's entry and every re-read entry of the tag, unless already on the die.
   function void ev_abort(int tag);
     tr($sformatf("abort tag %0d", tag));
+    last_abort_t = now;
     for (int x = 0; x < num_tags + n_rr_pool; x++) begin
       if (e[x].valid && !e[x].on_die && !e[x].aborted &&
           ((x == tag && !e[x].is_rr) || (e[x].is_rr && e[x].tag == tag))) begin
@@ -755,9 +900,10 @@ class bnf_sched_model;
     if (!en_ok) fail("cfg_enable", $sformatf("%s issued while scheduling is disabled", nx));
     // queue head (rules 5 and 6: only heads; a stale candidate is never issued)
     qq = qidx(e[x].die, e[x].cls);
-    k  = find_in_queue(x);
+    k  = e[x].dual ? 0 : find_in_queue(x);
     for (int i = 0; i < k; i++) begin
-      if (!maybe_gone(q[qq][i])) begin
+      // a dual entry ahead may be in its other queue
+      if (!maybe_gone(q[qq][i]) && !e[q[qq][i]].dual) begin
         fail("rule 5", $sformatf("%s issued from behind %s in its queue", nx, ename(q[qq][i])));
         break;
       end
@@ -795,6 +941,25 @@ class bnf_sched_model;
       end
       fail("rule 5", $sformatf(
            "die %0d issued %s (class %0d); its candidates were%s", d, nx, e[x].cls, hs));
+    end
+    // reads in recovery (R2): no program or erase while an older read of its block is not
+    // closed (queued ones are checked below)
+    if (!e[x].is_rr && (kind == OPK_PROGRAM || kind == OPK_ERASE)) begin
+      for (int y = 0; y < num_tags; y++) begin
+        if (y != x && rd_live[y] && rd_rcv[y] > 0 && rd_die[y] == e[x].die &&
+            rd_blk[y] == int'(e[x].row[19:8]) && rd_seq[y] < e[x].seq) begin
+          fail("Reads in recovery", $sformatf(
+               "%s (kind %0d) issued while older read tag %0d of block %0d has %0d %s",
+               nx,
+               kind,
+               y,
+               rd_blk[y],
+               rd_rcv[y],
+               "codewords in recovery"
+               ));
+        end
+      end
+      if (rcv_seen[x]) n_rcv_hold++;
     end
     // requirements: commands to the same block keep submission order
     if (check_block_order && e[x].blk) begin
@@ -853,6 +1018,7 @@ class bnf_sched_model;
     busy[d] = 1'b1;
     d_entry[d] = x;
     release_rar(x);
+    unplace(x, 1'b1);
   endfunction
 
   // Rule 9: a done of channel ch, die ce was accepted.
@@ -870,6 +1036,11 @@ class bnf_sched_model;
     x = d_entry[d];
     busy[d] = 1'b0;
     d_entry[d] = -1;
+    // R1: a read command's done with OK leaves its codewords in recovery, any other closes it
+    if (!e[x].is_rr && e[x].kind == OPK_READ) begin
+      if (status == ST_OK && e[x].cwc > 0) rd_rcv[x] = e[x].cwc;
+      else rd_closed(x);
+    end
     if (!e[x].is_rr) begin
       r.tag = e[x].tag;
       r.status = status;
@@ -909,10 +1080,15 @@ class bnf_sched_model;
       fail("rule 7", $sformatf("%s: %s is not queued", what, nx));
       return;
     end
+    // a dual entry's position is not known
+    if (e[x].dual) k = 0;
+    if (!e[x].is_rr && (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE) && reads3(x) == NO)
+      fail("Reads in recovery", $sformatf(
+           "%s: %s left while an older read of its block is open", what, nx));
     for (int i = 0; i < k; i++) begin
       int y;
       y = q[qq][i];
-      if (!maybe_gone(y) || e[y].is_rr == e[x].is_rr) begin
+      if ((!maybe_gone(y) && !e[y].dual) || (e[y].is_rr == e[x].is_rr && !e[y].dual)) begin
         fail("rule 7", $sformatf("%s: %s left from behind %s", what, nx, ename(y)));
         break;
       end
@@ -971,6 +1147,8 @@ class bnf_sched_model;
         end
       end
       remove_from_queue(x);
+      unplace(x, 1'b0);
+      if (e[x].kind == OPK_READ) rd_closed(x);
       free_entry(x);
       return;
     end
@@ -1010,6 +1188,8 @@ class bnf_sched_model;
         end
       end
       remove_from_queue(x);
+      unplace(x, 1'b0);
+      if (e[x].kind == OPK_READ) rd_closed(x);
       free_entry(x);
       return;
     end
@@ -1022,6 +1202,32 @@ class bnf_sched_model;
            ));
     end else begin
       fail("rule 9", $sformatf("unexpected sd_done of tag %0d status %h", tag, status));
+    end
+  endfunction
+
+  // rc_cw_* transfer: a codeword of a read command has left recovery (R1).
+  function void ev_cw(int tag);
+    tr($sformatf("cw report tag %0d", tag));
+    n_cw_rep++;
+    if (!rd_live[tag] || rd_rcv[tag] <= 0) begin
+      fail("testbench", $sformatf("codeword report of tag %0d, which has none in recovery", tag));
+      return;
+    end
+    rd_rcv[tag]--;
+    if (rd_rcv[tag] == 0) rd_closed(tag);
+  endfunction
+
+  // Whether some program or erase waits only for reads in recovery (for test statistics).
+  function void note_rcv_wait();
+    for (int x = 0; x < num_tags; x++) begin
+      if (e[x].valid && !e[x].on_die && !e[x].is_rr &&
+          (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE) && !rcv_seen[x]) begin
+        for (int y = 0; y < num_tags; y++) begin
+          if (y != x && rd_live[y] && rd_rcv[y] > 0 && rd_die[y] == e[x].die &&
+              rd_blk[y] == int'(e[x].row[19:8]) && rd_seq[y] < e[x].seq)
+            rcv_seen[x] = 1'b1;
+        end
+      end
     end
   endfunction
 
@@ -1082,6 +1288,7 @@ class bnf_sched_model;
     int h;
     h = int'(now % HIST);
     if (trace && ctx_busy != ctx_h[(now-1)%HIST]) tr($sformatf("ctx busy %h", ctx_busy));
+    note_rcv_wait();
     ctx_h[h]  = ctx_busy;
     en_h[h]   = enable;
     cand_t[h] = now;
@@ -1113,7 +1320,10 @@ class bnf_sched_model;
         if (def_ready[d] && ready_since[d] <= now - RACE) wait_die = d;
         if (die_has_leave(d)) blocked = 1'b1;
       end
-      if (wait_die < 0 || blocked) begin
+      // Rule 8: every issue decided in an abort's cycle or the three after it is dropped, and
+      // the dropped decision holds its channel as an issue would (three cycles, then the three
+      // arbitration stages): a channel is not idle by choice within ABORT_GAP cycles of one.
+      if (wait_die < 0 || blocked || now - last_abort_t <= ABORT_GAP) begin
         ch_idle[c] = 0;
       end else if (!op_busy[c]) begin
         ch_idle[c]++;
@@ -1375,7 +1585,7 @@ class bnf_sched_model;
       bit ahead;
       ahead = 1'b0;
       for (int k = 0; k < find_in_queue(x); k++)
-      if (!maybe_gone(q[qidx(d, e[x].cls)][k])) ahead = 1'b1;
+      if (!maybe_gone(q[qidx(d, e[x].cls)][k]) && !e[q[qidx(d, e[x].cls)][k]].dual) ahead = 1'b1;
       if (ahead)
         fail("Extensions (suspend)", $sformatf(
              "%s issued from behind the head of its queue", ename(x)));

@@ -177,6 +177,8 @@ module bnf_sched #(
   wire [1:0] ins_code_q;
   wire ins_blk_q;
   wire [NE-1:0] ins_match_q;
+  wire [NUM_TAGS-1:0] ins_rdm_q;
+  wire [1:0] ins_cls_upd;  // the queue class the update stage writes
   // entries
   wire [NE-1:0] e_valid;
   wire [NE-1:0] e_latest;
@@ -246,6 +248,10 @@ module bnf_sched #(
   wire dn_susp_done;
   wire dn_rd_ok;
   wire [NDIE-1:0] rd_rcv;
+  wire [NUM_TAGS-1:0] t_rcv;
+  wire rc_close;
+  wire [TAG_W-1:0] rc_close_tag;
+  wire [NUM_TAGS-1:0] e_rd_open;
   wire [DIE_W-1:0] dn_die;
   wire [EW-1:0] dn_entry;
   wire dn_offline;
@@ -288,7 +294,7 @@ module bnf_sched #(
   wire [EW-1:0] ex_prev;
   // A pair is not formed when its queue takes an insertion in the same cycle (the partner may
   // be the tail that the insertion links to).
-  wire ex_push_hit = ins_upd_q && ({ins_die_q, ins_cls_q} == {ex_die, ex_cls});
+  wire ex_push_hit = ins_upd_q && ({ins_die_q, ins_cls_upd} == {ex_die, ex_cls});
   wire ex_pair = ex_issue && ex_pair_q && !ex_push_hit;
   wire ex_load = ex_issue || sp_go;
   wire [NDIE-1:0] no_pair = sp_no_pe | ch_open;
@@ -332,6 +338,7 @@ module bnf_sched #(
       .e_block        (e_block),
       .r_free         (r_free),
       .t_bg           (t_bg),
+      .e_rd_open      (e_rd_open),
       .acc_cmd        (acc_cmd),
       .acc_rr         (acc_rr),
       .rr_pick_i      (rr_pick_i),
@@ -348,7 +355,8 @@ module bnf_sched #(
       .ins_cwc_q      (ins_cwc_q),
       .ins_code_q     (ins_code_q),
       .ins_blk_q      (ins_blk_q),
-      .ins_match_q    (ins_match_q)
+      .ins_match_q    (ins_match_q),
+      .ins_rdm_q      (ins_rdm_q)
   );
 
   // ============================================================================================
@@ -378,6 +386,7 @@ module bnf_sched #(
       .rc_rd_soft    (rc_rd_soft),
       .ins_v_q       (ins_v_q),
       .ins_upd_q     (ins_upd_q),
+      .ins_cls_q     (ins_cls_q),
       .ins_e_q       (ins_e_q),
       .ins_rr_q      (ins_rr_q),
       .ins_die_q     (ins_die_q),
@@ -388,6 +397,12 @@ module bnf_sched #(
       .ins_code_q    (ins_code_q),
       .ins_blk_q     (ins_blk_q),
       .ins_match_q   (ins_match_q),
+      .ins_rdm_q     (ins_rdm_q),
+      .ins_cls_upd   (ins_cls_upd),
+      .t_rcv         (t_rcv),
+      .rc_close      (rc_close),
+      .rc_close_tag  (rc_close_tag),
+      .e_rd_open     (e_rd_open),
       .dn_rel        (dn_rel),
       .dn_entry      (dn_entry),
       .ex_leave      (ex_leave),
@@ -447,7 +462,7 @@ module bnf_sched #(
       .rst_n      (rst_n),
       .ins_upd_q  (ins_upd_q),
       .ins_die_q  (ins_die_q),
-      .ins_cls_q  (ins_cls_q),
+      .ins_cls_q  (ins_cls_upd),
       .ins_e_q    (ins_e_q),
       .ex_pop     (ex_pop),
       .ex_issue   (ex_issue),
@@ -576,16 +591,19 @@ module bnf_sched #(
       .NDIE    (NDIE),
       .NUM_TAGS(NUM_TAGS)
   ) u_rtrk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .dn_rd_ok   (dn_rd_ok),
-      .dn_tag     (dn_entry[TAG_W-1:0]),
-      .dn_die     (dn_die),
-      .dn_cwc     (e_cwc[dn_entry*4+:4]),
-      .rc_cw_valid(rc_cw_valid),
-      .rc_cw_ready(rc_cw_ready),
-      .rc_cw_tag  (rc_cw_tag),
-      .rd_rcv     (rd_rcv)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .dn_rd_ok    (dn_rd_ok),
+      .dn_tag      (dn_entry[TAG_W-1:0]),
+      .dn_die      (dn_die),
+      .dn_cwc      (e_cwc[dn_entry*4+:4]),
+      .rc_cw_valid (rc_cw_valid),
+      .rc_cw_ready (rc_cw_ready),
+      .rc_cw_tag   (rc_cw_tag),
+      .rd_rcv      (rd_rcv),
+      .t_rcv       (t_rcv),
+      .rc_close    (rc_close),
+      .rc_close_tag(rc_close_tag)
   );
 
   // ============================================================================================

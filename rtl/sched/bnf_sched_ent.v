@@ -1,14 +1,19 @@
-// bnf_sched_ent: the die scheduler's entries (the Die scheduler page, "Entries", rules 2-4, 8).
+// bnf_sched_ent: the die scheduler's entries (the Die scheduler page, "Entries", rules 2-4, 8,
+// "Reads in recovery").
 //
 // Function: holds the NE = NUM_TAGS + NRR entries in flops: state bits (valid, predecessor
 //   wait, latest for its block, successor link and whether it is read after read, issued,
 //   aborted, aged), the payload written at insertion, the per-tag fields (feature address and
-//   data, staged slots and count, staging error, ring) and the per-re-read fields (tag, context,
-//   offset set, soft flag, free list). Applies the insertion update, the releases (a done and a
-//   leaving head, with the successor release; an issue, with the release over a read-after-read
-//   link), the staging reports and the abort marks, and derives each entry's eligibility flags.
-// Latency: every update lands at the end of its cycle; e_aged is registered (one cycle behind the
-//   time base); the flags are combinational from the registers.
+//   data, staged slots and count, staging error, ring, the reads a program or erase waits for,
+//   the hold of a read on one) and the per-re-read fields (tag, context, offset set, soft flag,
+//   free list). Applies the insertion update (with the queue class of a read behind a queued
+//   program or erase), the releases (a done and a leaving head, with the successor release; an
+//   issue, with the release over a read-after-read link), the closing of held reads, the
+//   staging reports and the abort marks, and derives each entry's eligibility flags.
+// Latency: every update lands at the end of its cycle; a read's close (leave, done, last
+//   codeword report) is registered and counted off its program or erase one cycle later;
+//   e_aged is registered (one cycle behind the time base); the flags are combinational from
+//   the registers.
 // Handshakes: none (dh_stg and qm_abort are always accepted by the scheduler).
 `include "bnf_assert.vh"
 
@@ -39,6 +44,7 @@ module bnf_sched_ent #(
     input  wire                                           rc_rd_soft,
     input  wire                                           ins_v_q,
     input  wire                                           ins_upd_q,
+    input  wire [                                    1:0] ins_cls_q,
     input  wire [               $clog2(NUM_TAGS+NRR)-1:0] ins_e_q,
     input  wire                                           ins_rr_q,
     input  wire [                       $clog2(NDIE)-1:0] ins_die_q,
@@ -49,6 +55,15 @@ module bnf_sched_ent #(
     input  wire [                                    1:0] ins_code_q,
     input  wire                                           ins_blk_q,
     input  wire [                       NUM_TAGS+NRR-1:0] ins_match_q,
+    input  wire [                           NUM_TAGS-1:0] ins_rdm_q,
+    // the queue class of the entry that the update stage writes (to bnf_sched_queue)
+    output wire [                                    1:0] ins_cls_upd,
+    // reads in recovery (bnf_sched_rtrk): per tag, and a report that ended a tag's recovery
+    input  wire [                           NUM_TAGS-1:0] t_rcv,
+    input  wire                                           rc_close,
+    input  wire [                   $clog2(NUM_TAGS)-1:0] rc_close_tag,
+    // read commands not closed (queued, on the die, or with codewords in recovery), tag t
+    output wire [                           NUM_TAGS-1:0] e_rd_open,
     // releases: the accepted done's entry, the leaving head
     input  wire                                           dn_rel,
     input  wire [               $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
@@ -117,6 +132,7 @@ module bnf_sched_ent #(
   localparam integer CTX_W = SLOT_W;
   localparam integer DIE_W = $clog2(NDIE);
   localparam [EW-1:0] NT_E = NUM_TAGS[EW-1:0];  // first re-read entry
+  localparam integer RW_W = TAG_W + 1;  // reads a program or erase waits for, 0 .. NUM_TAGS
 
   `BNF_ELAB_CHECK(g_chk_nrr, NRR >= 2)
 
@@ -141,6 +157,7 @@ module bnf_sched_ent #(
   reg [1:0] e_code_q[0:NE-1];
   reg [15:0] e_ts_q[0:NE-1];
   reg [EW-1:0] e_succ_q[0:NE-1];
+  reg [1:0] e_cls_q[0:NE-1];  // the queue the entry was written into
   // Tag entries only
   reg [7:0] t_faddr_q[0:NUM_TAGS-1];
   reg [31:0] t_fdata_q[0:NUM_TAGS-1];
@@ -149,6 +166,9 @@ module bnf_sched_ent #(
   reg [7:0] t_stg_mask_q[0:NUM_TAGS-1];  // codewords staged (by index within the page)
   reg [NUM_TAGS-1:0] t_stg_err_q;
   reg [NUM_TAGS-1:0] t_bg_q;  // command of the background ring (class of its re-reads)
+  reg [RW_W-1:0] t_rw_cnt_q[0:NUM_TAGS-1];  // a program's or erase's reads not yet closed
+  reg [NUM_TAGS-1:0] t_rh_q;  // a read whose close is counted off a program or erase
+  reg [EW-1:0] t_rh_e_q[0:NUM_TAGS-1];  // that program or erase
   // Re-read entries only
   reg [TAG_W-1:0] r_tag_q[0:NRR-1];
   reg [CTX_W-1:0] r_ctx_q[0:NRR-1];
@@ -216,6 +236,121 @@ module bnf_sched_ent #(
   wire [EW-1:0] stg_e = {{(EW - TAG_W) {1'b0}}, dh_stg_tag};
   wire stg_live = dh_stg_valid && !rel[stg_e] &&
       (e_valid_q[stg_e] || ((ins_v_q || ins_upd_q) && !ins_rr_q && ins_e_q == stg_e));
+
+  // ============================================================================================
+  // Queue class of the entry written by the update stage. A read behind a program or erase of
+  // its block that is still queued (or behind a read that waits in such a queue) waits in that
+  // entry's queue, not in a read queue: a read-queue head then never waits for a program or
+  // erase, which may wait for the re-reads queued behind that head ("Reads in recovery").
+  // ============================================================================================
+  reg ins_pl;
+  reg ins_pl_cls0;
+  wire [NE-1:0] ins_pl_m = ins_match_q & e_valid_q & e_latest_q & ~e_iss_q;
+  always @(*) begin
+    ins_pl = 1'b0;
+    ins_pl_cls0 = 1'b0;
+    for (i = 0; i < NE; i = i + 1) begin
+      if (ins_pl_m[i] && e_cls_q[i][1]) begin
+        ins_pl = 1'b1;
+        ins_pl_cls0 = e_cls_q[i][0];
+      end
+    end
+  end
+  assign ins_cls_upd = ((ins_kind_q == OPK_READ) && !ins_rr_q && ins_pl) ?
+      {1'b1, ins_pl_cls0} : ins_cls_q;
+
+  // ============================================================================================
+  // Reads in recovery. A read command is closed once it has left without an operation, or its
+  // done has come and none of its codewords is in recovery (t_rcv). A program or erase counts,
+  // at its insertion, the reads of its block that are not closed and not already counted by an
+  // older program or erase (which it waits for anyway); each read it counted holds a pointer to
+  // it and takes itself off the count when it closes. A close is seen from registered events
+  // one cycle late: the leave, the done (closed unless it left codewords in recovery) and the
+  // report that ended the tag's recovery; the state of the next cycle tells whether the read is
+  // closed, so a read counted in the cycle of its close event is taken off the cycle after.
+  // ============================================================================================
+  reg cl_lv_q;
+  reg cl_dn_q;
+  reg cl_rc_q;
+  reg [TAG_W-1:0] cl_lv_t_q;
+  reg [TAG_W-1:0] cl_dn_t_q;
+  reg [TAG_W-1:0] cl_rc_t_q;
+
+  assign e_rd_open = (e_valid_q[NUM_TAGS-1:0] & e_rd[NUM_TAGS-1:0]) | t_rcv;
+
+  // A read that closes with a hold takes itself off its program's or erase's count.
+  wire cl_lv_hit = cl_lv_q && t_rh_q[cl_lv_t_q] && !e_rd_open[cl_lv_t_q];
+  wire cl_dn_hit = cl_dn_q && t_rh_q[cl_dn_t_q] && !e_rd_open[cl_dn_t_q];
+  wire cl_rc_hit = cl_rc_q && t_rh_q[cl_rc_t_q] && !e_rd_open[cl_rc_t_q];
+  wire [EW-1:0] cl_lv_e = t_rh_e_q[cl_lv_t_q];
+  wire [EW-1:0] cl_dn_e = t_rh_e_q[cl_dn_t_q];
+  wire [EW-1:0] cl_rc_e = t_rh_e_q[cl_rc_t_q];
+
+  // The reads a program or erase in its update stage counts (re-reads and other kinds have
+  // none in ins_rdm_q).
+  wire [NUM_TAGS-1:0] rh_set = ins_upd_q ? (ins_rdm_q & e_rd_open & ~t_rh_q) : {NUM_TAGS{1'b0}};
+  reg [RW_W-1:0] rh_n;
+  always @(*) begin
+    rh_n = {RW_W{1'b0}};
+    for (i = 0; i < NUM_TAGS; i = i + 1) rh_n = rh_n + {{(RW_W - 1) {1'b0}}, rh_set[i]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cl_lv_q <= 1'b0;
+      cl_dn_q <= 1'b0;
+      cl_rc_q <= 1'b0;
+    end else begin
+      cl_lv_q <= ex_leave && (ex_entry < NT_E);
+      cl_dn_q <= dn_rel && (dn_entry < NT_E);
+      cl_rc_q <= rc_close;
+    end
+  end
+
+  always @(posedge clk) begin
+    cl_lv_t_q <= ex_entry[TAG_W-1:0];
+    cl_dn_t_q <= dn_entry[TAG_W-1:0];
+    cl_rc_t_q <= rc_close_tag;
+  end
+
+  // A hold is set only on a read that is not closed and cleared only on a closed one, so the
+  // two never meet on one tag in a cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_rh_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      t_rh_q <= t_rh_q | rh_set;
+      if (cl_lv_hit) t_rh_q[cl_lv_t_q] <= 1'b0;
+      if (cl_dn_hit) t_rh_q[cl_dn_t_q] <= 1'b0;
+      if (cl_rc_hit) t_rh_q[cl_rc_t_q] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < NUM_TAGS; i = i + 1) begin
+      if (rh_set[i]) t_rh_e_q[i] <= ins_e_q;
+    end
+  end
+
+  // A program or erase with reads counted is valid and not issued, so the update stage never
+  // writes an entry that a close counts off.
+  genvar gw;
+  generate
+    for (gw = 0; gw < NUM_TAGS; gw = gw + 1) begin : g_rw
+      wire [1:0] dec = {1'b0, cl_lv_hit && (cl_lv_e == gw[EW-1:0])} +
+                       {1'b0, cl_dn_hit && (cl_dn_e == gw[EW-1:0])} +
+                       {1'b0, cl_rc_hit && (cl_rc_e == gw[EW-1:0])};
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          t_rw_cnt_q[gw] <= {RW_W{1'b0}};
+        end else if (ins_upd_q && ins_e_q == gw[EW-1:0]) begin
+          t_rw_cnt_q[gw] <= rh_n;
+        end else if (dec != 2'd0) begin
+          t_rw_cnt_q[gw] <= t_rw_cnt_q[gw] - {{(RW_W - 2) {1'b0}}, dec};
+        end
+      end
+    end
+  endgenerate
 
   // ============================================================================================
   // Entry next state: insertion update, releases, staging, abort
@@ -305,6 +440,7 @@ module bnf_sched_ent #(
       e_cws_q[ins_e_q]  <= ins_cws_q;
       e_cwc_q[ins_e_q]  <= ins_cwc_q;
       e_code_q[ins_e_q] <= ins_code_q;
+      e_cls_q[ins_e_q]  <= ins_cls_upd;
       e_ts_q[ins_e_q]   <= ts_now_q;
     end
     if (ins_upd_q && ins_link) begin
@@ -360,18 +496,22 @@ module bnf_sched_ent #(
       assign e_code[g*2+:2]        = e_code_q[g];
       assign e_succ[g*EW+:EW]      = e_succ_q[g];
       if (g < NUM_TAGS) begin : g_tag
-        assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] &&
+        // A program or erase waits for the reads of its block it counted to close.
+        wire rw_zero = (t_rw_cnt_q[g] == {RW_W{1'b0}});
+        assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] && rw_zero &&
                            (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]);
         assign f_drain[g] = e_valid_q[g] && (e_abort_q[g] || t_stg_err_q[g]);
         // A program leaves only once its staging has settled (all codewords staged, or the
         // DMA's error report, after which the DMA has freed its slots), so that its slots are
         // freed exactly once: by the scheduler in the first case, by the DMA in the second.
-        assign f_free[g] = e_valid_q[g] && !e_predw_q[g] &&
+        // It also leaves only then: the reads that counted it still point to its entry.
+        assign f_free[g] = e_valid_q[g] && !e_predw_q[g] && rw_zero &&
                            (e_kind_q[g] != OPK_PROGRAM || t_stg_err_q[g] ||
                             t_stg_cnt_q[g] == e_cwc_q[g]);
         assign f_reset[g] = (e_kind_q[g] == OPK_RESET);
         // Not eligible only because its staging is incomplete (the pairing hold's partner)
-        assign f_stg_wait[g] = e_valid_q[g] && !e_predw_q[g] && (e_kind_q[g] == OPK_PROGRAM) &&
+        assign f_stg_wait[g] = e_valid_q[g] && !e_predw_q[g] && rw_zero &&
+                               (e_kind_q[g] == OPK_PROGRAM) &&
                                (t_stg_cnt_q[g] != e_cwc_q[g]) && !t_stg_err_q[g] &&
                                !e_abort_q[g];
         assign t_faddr[g*8+:8] = t_faddr_q[g];

@@ -4,7 +4,9 @@
 //   the lowest free re-read entry; decodes the class; compares the new entry's (die, block) with
 //   every valid entry that is latest for its block (compare stage) and hands the registered
 //   one-hot match to the update stage (ins_upd_q), where bnf_sched_ent and bnf_sched_queue
-//   write the entry and its queue.
+//   write the entry and its queue; for a program or erase, the same compare also marks every
+//   read command of its block that is not closed (queued, on the die, or with codewords in
+//   recovery: e_rd_open), registered into ins_rdm_q.
 // Latency: accept, then compare (ins_v_q), then update (ins_upd_q): the entry is written at the
 //   end of the second cycle after acceptance; a new input is accepted only when both stages are
 //   empty (every other cycle at most).
@@ -46,6 +48,8 @@ module bnf_sched_ins #(
     input  wire [          (NUM_TAGS+NRR)*12-1:0] e_block,
     input  wire [                        NRR-1:0] r_free,
     input  wire [                   NUM_TAGS-1:0] t_bg,
+    // read commands not closed (bnf_sched_ent), tag t
+    input  wire [                   NUM_TAGS-1:0] e_rd_open,
     // accepted inputs
     output wire                                   acc_cmd,
     output wire                                   acc_rr,
@@ -64,7 +68,9 @@ module bnf_sched_ins #(
     output reg  [                            3:0] ins_cwc_q,
     output reg  [                            1:0] ins_code_q,
     output reg                                    ins_blk_q,
-    output reg  [               NUM_TAGS+NRR-1:0] ins_match_q
+    output reg  [               NUM_TAGS+NRR-1:0] ins_match_q,
+    // a program's or erase's same-block reads that are not closed, tag t
+    output reg  [                   NUM_TAGS-1:0] ins_rdm_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -114,13 +120,21 @@ module bnf_sched_ins #(
     endcase
   end
 
-  // Compare stage: the youngest outstanding command to the same block of the same die.
+  // Compare stage: the youngest outstanding command to the same block of the same die, and for
+  // a program or erase the same block's read commands that are not closed. A tag entry keeps
+  // its die and row after its done, while its codewords are in recovery.
+  wire ins_pe = !ins_rr_q && ((ins_kind_q == OPK_PROGRAM) || (ins_kind_q == OPK_ERASE));
+  reg [NE-1:0] ins_blk_eq;
   reg [NE-1:0] ins_match_d;
+  reg [NUM_TAGS-1:0] ins_rdm_d;
   always @(*) begin
     for (i = 0; i < NE; i = i + 1) begin
-      ins_match_d[i] = ins_blk_q && e_valid[i] && e_latest[i] &&
-                       (e_die[i*DIE_W+:DIE_W] == ins_die_q) &&
+      ins_blk_eq[i]  = ins_blk_q && (e_die[i*DIE_W+:DIE_W] == ins_die_q) &&
                        (e_block[i*12+:12] == ins_row_q[19:8]);
+      ins_match_d[i] = ins_blk_eq[i] && e_valid[i] && e_latest[i];
+    end
+    for (i = 0; i < NUM_TAGS; i = i + 1) begin
+      ins_rdm_d[i] = ins_pe && ins_blk_eq[i] && e_rd_open[i];
     end
   end
 
@@ -160,6 +174,7 @@ module bnf_sched_ins #(
     end
     if (ins_v_q) begin
       ins_match_q <= ins_match_d;
+      ins_rdm_q   <= ins_rdm_d;
     end
   end
 

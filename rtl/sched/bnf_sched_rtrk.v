@@ -1,13 +1,15 @@
-// bnf_sched_rtrk: the die scheduler's count of read codewords in recovery, per die (the Die
-// scheduler page, "Suspend and resume", S4).
+// bnf_sched_rtrk: the die scheduler's count of read codewords in recovery, per tag and per die
+// (the Die scheduler page, "Suspend and resume", S4, and "Reads in recovery").
 //
 // Function: a read command whose done has status OK has handed its cw_cnt codewords to the
 //   recovery controller, which may still re-read them (retry and soft reads) and reports each
 //   one on rc_cw_* when it is finished. Per tag, a signed count adds cw_cnt at the done and takes
 //   one per rc_cw report (a report may come before the scheduler accepts the done); per die,
 //   the number of tags with codewords outstanding. rd_rcv[d] tells the suspend controller that a
-//   read of die d may still bring a re-read.
-// Latency: the counts change at the end of the cycle of the done or the report.
+//   read of die d may still bring a re-read; t_rcv[t] that tag t has codewords in recovery;
+//   rc_close names a tag whose count a report brings to zero.
+// Latency: the counts and t_rcv change at the end of the cycle of the done or the report;
+//   rc_close is combinational in the report's cycle.
 // Handshakes: rc_cw is only observed (the queue manager accepts it).
 `include "bnf_assert.vh"
 
@@ -28,7 +30,12 @@ module bnf_sched_rtrk #(
     input  wire                        rc_cw_ready,
     input  wire [$clog2(NUM_TAGS)-1:0] rc_cw_tag,
     // per die: read codewords of the die are in recovery
-    output wire [            NDIE-1:0] rd_rcv
+    output wire [            NDIE-1:0] rd_rcv,
+    // per tag: codewords of the tag's read are in recovery
+    output wire [        NUM_TAGS-1:0] t_rcv,
+    // a report that ends the recovery of its tag's last codeword
+    output wire                        rc_close,
+    output wire [$clog2(NUM_TAGS)-1:0] rc_close_tag
 );
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
@@ -67,6 +74,16 @@ module bnf_sched_rtrk #(
   always @(posedge clk) begin
     if (dn_rd_ok) t_die_q[dn_tag] <= dn_die;
   end
+
+  assign rc_close     = b_down;
+  assign rc_close_tag = rc_cw_tag;
+
+  genvar gt;
+  generate
+    for (gt = 0; gt < NUM_TAGS; gt = gt + 1) begin : g_tag
+      assign t_rcv[gt] = (t_cnt_q[gt] > 5'sd0);
+    end
+  endgenerate
 
   genvar gd;
   generate

@@ -74,6 +74,10 @@ interface bnf_sched_if #(
   logic                       sd_rd_drop_valid;
   logic                       sd_rd_drop_ready;
   logic [          CTX_W-1:0] sd_rd_drop_ctx;
+  // codeword reports of the recovery controller to the queue manager (observed by the unit)
+  logic                       rc_cw_valid;
+  logic                       rc_cw_ready;
+  logic [          TAG_W-1:0] rc_cw_tag;
   // abort broadcast
   logic                       qm_abort_valid;
   logic [          TAG_W-1:0] qm_abort_tag;

@@ -27,6 +27,10 @@ class bnf_sched_knobs;
   int rr_max         = 2;  // re-reads per such read
   int rr_gap_max     = 100;
   int rr_soft_pct    = 30;
+  // codeword reports (rc_cw_*) of reads with a done of status OK
+  int cw_dly_max     = 40;  // cycles from the done (and the last re-read) to the first report
+  int cw_gap_max     = 10;  // cycles between the reports of one read
+  int cw_ready_pct   = 70;
   // sequencers
   int op_ready_pct   = 70;
   int dur_min        = 5;

@@ -16,6 +16,7 @@ class bnf_sched_mon;
   bit stg_fire;
   bit sd_done_fire;
   bit drop_fire;
+  bit cw_fire;
   bit free_fire;
   int free_slot;
   bit [NUM_CH-1:0] op_fire;
@@ -59,6 +60,7 @@ class bnf_sched_mon;
     stg_fire = 1'b0;
     sd_done_fire = 1'b0;
     drop_fire = 1'b0;
+    cw_fire = 1'b0;
     op_fire = '0;
     done_fire = '0;
     for (int c = 0; c < NUM_CH; c++) begin
@@ -179,6 +181,10 @@ class bnf_sched_mon;
     if (sd_done_fire) begin
       model.ev_sd_done(int'(vif.sd_done_tag), int'(vif.sd_done_status), vif.sd_done_data);
       tags.done_seen[vif.sd_done_tag] = 1'b1;
+      // a read's done with OK hands its codewords to the recovery controller
+      if (tags.cmd[vif.sd_done_tag] != null && tags.cmd[vif.sd_done_tag].kind == OPK_READ &&
+          vif.sd_done_status == ST_OK)
+        tags.cw_left[vif.sd_done_tag] = tags.cmd[vif.sd_done_tag].cwc;
     end
     sdd_pend = vif.sd_done_valid && !vif.sd_done_ready;
     sdd_pay  = sdd_now;
@@ -192,6 +198,12 @@ class bnf_sched_mon;
     end
     drop_pend = vif.sd_rd_drop_valid && !vif.sd_rd_drop_ready;
     drop_pay  = 16'(vif.sd_rd_drop_ctx);
+    // codeword reports of the recovery controller (observed by the unit)
+    cw_fire   = vif.rc_cw_valid && vif.rc_cw_ready;
+    if (cw_fire) begin
+      model.ev_cw(int'(vif.rc_cw_tag));
+      if (tags.cw_left[vif.rc_cw_tag] > 0) tags.cw_left[vif.rc_cw_tag]--;
+    end
     if (free_pend && (vif.sd_free_valid !== 1'b1 || 16'(vif.sd_free_slot) !== free_pay)) begin
       fail("sd_free handshake", "valid or payload changed before ready");
     end

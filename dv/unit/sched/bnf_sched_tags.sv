@@ -1,7 +1,8 @@
 // bnf_sched_tags: the testbench's view of each tag (the queue manager's tag table) and of each
 // recovery context: a tag is in use from its command's submission until its done report has
-// been taken, its staging has finished and every re-read of it has ended; only then is it
-// given to a new command.
+// been taken, its staging has finished, every re-read of it has ended and, for a read whose
+// done had status OK, every codeword of it has been reported on rc_cw_*; only then is it given
+// to a new command.
 class bnf_sched_tags;
   typedef enum int {
     T_FREE,
@@ -18,6 +19,7 @@ class bnf_sched_tags;
   int           stg_left [ NUM_TAGS];  // staging reports still to come
   int           rr_left  [ NUM_TAGS];  // re-reads still to request
   int           rr_out   [ NUM_TAGS];  // re-reads requested and not ended
+  int           cw_left  [ NUM_TAGS];  // codewords in recovery still to report on rc_cw_*
   // recovery contexts
   bit           ctx_used [BUF_SLOTS];
   int           ctx_tag  [BUF_SLOTS];
@@ -36,6 +38,7 @@ class bnf_sched_tags;
       stg_left[t] = 0;
       rr_left[t] = 0;
       rr_out[t] = 0;
+      cw_left[t] = 0;
     end
     for (int c = 0; c < BUF_SLOTS; c++) ctx_used[c] = 1'b0;
   endfunction
@@ -80,13 +83,14 @@ class bnf_sched_tags;
     stg_left[t] = (c.kind == OPK_PROGRAM) ? ((c.stg_err_at >= 0) ? c.stg_err_at + 1 : c.cwc) : 0;
     rr_left[t] = c.n_rr;
     rr_out[t] = 0;
+    cw_left[t] = 0;
   endfunction
 
   // Tags whose every piece has ended are given back.
   function void release_done();
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (state[t] == T_QUEUED && done_seen[t] && stg_left[t] == 0 && rr_out[t] == 0 &&
-          (rr_left[t] == 0 || aborted[t] || !issued[t])) begin
+          (rr_left[t] == 0 || aborted[t] || !issued[t]) && cw_left[t] == 0) begin
         state[t] = T_FREE;
       end
     end
@@ -103,14 +107,15 @@ class bnf_sched_tags;
         s = {
           s,
           $sformatf(
-              " tag %0d(state %0d done %0d issued %0d staging %0d re-reads %0d+%0d)",
+              " tag %0d(state %0d done %0d issued %0d staging %0d re-reads %0d+%0d cw %0d)",
               t,
               state[t],
               done_seen[t],
               issued[t],
               stg_left[t],
               rr_left[t],
-              rr_out[t]
+              rr_out[t],
+              cw_left[t]
           )
         };
         n++;

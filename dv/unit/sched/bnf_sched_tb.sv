@@ -1,10 +1,10 @@
 // bnf_sched_tb: unit testbench top of the die scheduler bnf_sched, built once per configuration
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
-// sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_offline,
-// sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit, sched_pair,
-// sched_cache, sched_pair_abort. The common cells inside the unit carry their bound checkers.
-// The result is one line, TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends
-// with $fatal. A watchdog on simulated time stops a hung run.
+// sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_reread_order,
+// sched_offline, sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit,
+// sched_pair, sched_cache, sched_pair_abort. The common cells inside the unit carry their bound
+// checkers. The result is one line, TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a
+// failure ends with $fatal. A watchdog on simulated time stops a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
 
@@ -128,10 +128,10 @@ module bnf_sched_tb;
       .cs_done_data     (sif.cs_done_data),
       .cs_done_offline  (sif.cs_done_offline),
       .cs_done_susp_done(sif.cs_done_susp_done),
-      // codeword reports of the recovery controller: none in this testbench
-      .rc_cw_valid      (1'b0),
-      .rc_cw_ready      (1'b0),
-      .rc_cw_tag        ('0)
+      // codeword reports of the recovery controller (the recovery driver)
+      .rc_cw_valid      (sif.rc_cw_valid),
+      .rc_cw_ready      (sif.rc_cw_ready),
+      .rc_cw_tag        (sif.rc_cw_tag)
   );
 
   initial begin
@@ -171,6 +171,11 @@ module bnf_sched_tb;
       end
       "sched_reread": begin
         bnf_sched_test_reread t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_reread_order": begin
+        bnf_sched_test_reread_order t;
         t = new(tname, sif);
         test = t;
       end

@@ -140,6 +140,8 @@ class bnf_sched_test_base;
     vif.sd_done_ready = 1'b0;
     vif.dh_stg_valid = 1'b0;
     vif.rc_rd_valid = 1'b0;
+    vif.rc_cw_valid = 1'b0;
+    vif.rc_cw_ready = 1'b0;
     vif.sd_rd_drop_ready = 1'b0;
     vif.sd_free_ready = 1'b0;
     vif.sd_op_ready = '0;
@@ -314,6 +316,10 @@ class bnf_sched_test_base;
              model.n_contended, model.n_aged_win);
     $display("%s: %0d cycles with two or more dies of a channel ready", name, model.n_multi_ready);
     $display("%s: %0d dies brought back online by a die reset", name, model.n_online);
+    $display("%s: %0d codeword reports; %0d programs or erases issued after waiting for a read %s",
+             name, model.n_cw_rep, model.n_rcv_hold, "in recovery");
+    $display("%s: %0d reads placed behind a program or erase (%0d uncertain)", name,
+             model.n_placed, model.n_dual);
     $display("MEASURE %s_%s max_wait_cycles host_read %0d background_read %0d write %0d erase %0d",
              name, CFG_NAME, model.max_wait[0], model.max_wait[1], model.max_wait[2],
              model.max_wait[3]);

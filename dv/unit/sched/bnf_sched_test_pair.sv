@@ -23,7 +23,9 @@
 //     the DMA's does): t0 leaves alone within 20 cycles of the abort, t1 ends ABORTED.
 //   off: cfg_pair_hold 0: t0 leaves alone within 20 cycles of its last staging report; t1,
 //     staged later, goes alone.
-// The bound checkers (bnf_sched_pair_chk among them) run throughout.
+// The bound checkers (bnf_sched_pair_chk among them) run throughout. As the recovery controller
+// would, the test reports every codeword of a read whose done had status OK on rc_cw_*, one per
+// cycle, after its sd_done.
 class bnf_sched_test_pair;
   localparam int DIE_W = $clog2(NDIE);
   sched_vif_t vif;
@@ -51,6 +53,10 @@ class bnf_sched_test_pair;
   int op_time;  // cycles from an operation's acceptance to its done
   int n_pairs;
   int n_chained;
+  // the recovery controller's side: kind and codeword count per tag, reports still to send
+  int cmd_kind[NUM_TAGS];
+  int cmd_cwc[NUM_TAGS];
+  int cw_q[$];
 
   function new(string name, sched_vif_t vif);
     this.name = name;
@@ -116,6 +122,9 @@ class bnf_sched_test_pair;
     vif.rc_rd_oset = '0;
     vif.rc_rd_soft = 1'b0;
     vif.sd_rd_drop_ready = 1'b1;
+    vif.rc_cw_valid = 1'b0;
+    vif.rc_cw_ready = 1'b1;
+    vif.rc_cw_tag = '0;
     vif.qm_abort_valid = 1'b0;
     vif.qm_abort_tag = '0;
     vif.sd_op_ready = '0;
@@ -168,6 +177,8 @@ class bnf_sched_test_pair;
       end
       if (op_tail[c] > 0) op_tail[c]--;
     end
+    vif.rc_cw_valid = (cw_q.size() > 0);
+    vif.rc_cw_tag   = (cw_q.size() > 0) ? TAG_W'(cw_q[0]) : '0;
   endtask
 
   task step_sample();
@@ -195,10 +206,14 @@ class bnf_sched_test_pair;
         op_tail[c] = 2;
       end
     end
+    if (vif.rc_cw_valid && vif.rc_cw_ready) void'(cw_q.pop_front());
     if (vif.sd_done_valid && vif.sd_done_ready) begin
       if (got_st[vif.sd_done_tag] >= 0)
         fail($sformatf("second sd_done for tag %0d", vif.sd_done_tag));
       got_st[vif.sd_done_tag] = int'(vif.sd_done_status);
+      if (cmd_kind[vif.sd_done_tag] == OPK_READ && vif.sd_done_status == ST_OK) begin
+        for (int k = 0; k < cmd_cwc[vif.sd_done_tag]; k++) cw_q.push_back(int'(vif.sd_done_tag));
+      end
     end
   endtask
 
@@ -222,6 +237,8 @@ class bnf_sched_test_pair;
     vif.qm_cmd_code = 2'd0;
     vif.qm_cmd_nopair = np;
     vif.qm_cmd_nocache = nc;
+    cmd_kind[tag] = kind;
+    cmd_cwc[tag] = cwc;
     step_sample();
     acc = vif.qm_cmd_ready;
     while (!acc) begin
@@ -349,6 +366,8 @@ class bnf_sched_test_pair;
       if (all || wait_cyc > 5000 || fail_reason != "") break;
     end
     repeat (20) step();
+    // the codeword reports end before the tags are used again
+    while (cw_q.size() > 0) step();
     vif.cfg_enable = 1'b0;
     if (wait_cyc > 5000) fail($sformatf("%s: not every command done", ph));
     if (got_ops.size() != exp_ops.size())
@@ -386,9 +405,11 @@ class bnf_sched_test_pair;
       op_tail[c] = 0;
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
-      exp_st[t] = -1;
-      got_st[t] = -1;
+      exp_st[t]   = -1;
+      got_st[t]   = -1;
+      cmd_kind[t] = -1;
     end
+    cw_q.delete();
     vif.rst_n = 1'b0;
     repeat (5) @(posedge vif.clk);
     #1;
