@@ -24,6 +24,7 @@
 `include "bnf_test_rcv_base.sv"
 `include "bnf_test_recovery_tiers.sv"
 `include "bnf_test_crc_miscorrect.sv"
+`include "bnf_test_reread_erase.sv"
 `include "bnf_test_error_log.sv"
 `include "bnf_test_irq_coalesce.sv"
 `include "bnf_test_abort.sv"
@@ -100,6 +101,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "crc_miscorrect": begin
       bnf_test_crc_miscorrect t = new(env);
+      return t;
+    end
+    "reread_erase": begin
+      bnf_test_reread_erase t = new(env);
       return t;
     end
     "error_log": begin

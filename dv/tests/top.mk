@@ -16,8 +16,8 @@ TOP_LIST  := program_read:1 basic_cmds:2 mixed_random:3 axi_errors:4 reset_traff
              fetch_err:16 host_err:17 slot_pool:25 die_interleave:19 onfi_cmds:20 \
              timing_regs:21 busy_timeout:22 pe_fail:23 wcrc_err:24 read_throughput:26 \
              phy_pause:27 error_log:27 irq_coalesce:28 abort:29
-# the recovery ladder and CRC miscorrection
-TOP_LIST  += recovery_tiers:31 crc_miscorrect:32
+# the recovery ladder, CRC miscorrection, re-reads and a later erase of their block
+TOP_LIST  += recovery_tiers:31 crc_miscorrect:32 reread_erase:49
 TOP_LIST  += suspend_latency:30 suspend_read:31 suspend_cross:32 suspend_bound:33 suspend_soft:34
 # the register read-outs of suspends, die states and code-table rejects
 TOP_LIST  += die_susp_regs:40 ctab_reject:41
