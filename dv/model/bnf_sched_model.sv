@@ -925,23 +925,6 @@ class bnf_sched_model;
       fail("rule 3", $sformatf(
            "%s issued before the array operation of its predecessor %s", nx, ename(e[x].pred)));
     end
-    // rule 5 candidate within the decision window
-    found = 1'b0;
-    for (longint s = now - WIN; s < now; s++) begin
-      if (s >= 0 && cand_t[s%HIST] == s) begin
-        foreach (cand_h[s%HIST][d][j]) if (cand_h[s%HIST][d][j] == x) found = 1'b1;
-      end
-    end
-    if (!found) begin
-      string hs;
-      hs = "";
-      for (longint s = now - WIN; s < now; s++) begin
-        if (s >= 0 && cand_t[s%HIST] == s)
-          hs = {hs, $sformatf(" %0d:%s", s, set_str(cand_h[s%HIST][d]))};
-      end
-      fail("rule 5", $sformatf(
-           "die %0d issued %s (class %0d); its candidates were%s", d, nx, e[x].cls, hs));
-    end
     // reads in recovery (R2): no program or erase while an older read of its block is not
     // closed (queued ones are checked below)
     if (!e[x].is_rr && (kind == OPK_PROGRAM || kind == OPK_ERASE)) begin
@@ -960,6 +943,23 @@ class bnf_sched_model;
         end
       end
       if (rcv_seen[x]) n_rcv_hold++;
+    end
+    // rule 5 candidate within the decision window
+    found = 1'b0;
+    for (longint s = now - WIN; s < now; s++) begin
+      if (s >= 0 && cand_t[s%HIST] == s) begin
+        foreach (cand_h[s%HIST][d][j]) if (cand_h[s%HIST][d][j] == x) found = 1'b1;
+      end
+    end
+    if (!found) begin
+      string hs;
+      hs = "";
+      for (longint s = now - WIN; s < now; s++) begin
+        if (s >= 0 && cand_t[s%HIST] == s)
+          hs = {hs, $sformatf(" %0d:%s", s, set_str(cand_h[s%HIST][d]))};
+      end
+      fail("rule 5", $sformatf(
+           "die %0d issued %s (class %0d); its candidates were%s", d, nx, e[x].cls, hs));
     end
     // requirements: commands to the same block keep submission order
     if (check_block_order && e[x].blk) begin
