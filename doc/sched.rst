@@ -52,7 +52,8 @@ Rules
    successor pointer names the new entry and its latest bit is cleared. The new entry's latest bit
    is set. Commands without a block (reset, read ID, read status, get and set features) take no
    part in this. Re-reads take no part either (they re-read a page whose command is already on the
-   same chain and past its predecessor). When the new entry and the matching entry are both
+   same chain and past its predecessor; a program or erase behind that command waits for them,
+   section "Reads in recovery"). When the new entry and the matching entry are both
    reads (tag entries of kind read), the link is a read-after-read link (a bit kept with the
    successor pointer). If that matching read has already been issued (rule 6; it is on the die,
    or it is issued in the update cycle), the new entry does not wait: its predecessor-wait bit

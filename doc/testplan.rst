@@ -95,7 +95,8 @@ Checks
 - Every read codeword predicted to reach the host: its 2,048 data bytes and its 32-byte record
   (metadata and CRC-32) compared byte by byte with host memory, which was filled with a pattern
   before the read.
-- Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``): a passive
+- Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``,
+  ``reread_erase``): a passive
   monitor bound to the top level records the recovery controller's handshakes (codeword
   arrivals, bit-flip and min-sum results, min-sum jobs, re-read requests, codeword reports); a
   result is attributed to the codeword that last arrived in the slot its context names
@@ -273,6 +274,18 @@ binary and arguments as their make targets, the others through ``make test``'s h
        decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
        host memory as the model predicts and the CRC-mismatch bit in its error-log record;
        the decode counters
+   * - ``reread_erase`` (49)
+     - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
+       model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard
+       min-sum decoding, the re-read at offset set 0 succeeds), so each read's codeword is
+       re-read after the read's done (page "Die scheduler", "Reads in recovery"). First page:
+       the read and at once an erase of its block (queued behind the read). Second page: the
+       read alone; once its array read is in the die's log and ``DIE_STATE`` shows the die's
+       sequencer idle (the read's done is out), the erase of its block, before the re-read.
+       Each read must complete OK with the programmed data (per-codeword checks on), the
+       prediction must be ladder step 0, the erase must complete OK, and the die's log must hold
+       the read and its re-read of the page, both before the erase started; prints one
+       ``MEASURE`` line per case
    * - ``ctab_reject`` (41)
      - three code images that the min-sum decoder's code-table copy must reject (page "Layered
        min-sum decoder", "Code-table checks"), each made from the last code's image in the
@@ -366,6 +379,13 @@ machine; the RTL of 19 December 2026):
      - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
        3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
      - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
+   * - ``reread_erase``
+     - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
+       its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of
+       CPU). On the tree before the "Reads in recovery" rule it fails: the first case's read
+       completes UNCORR (its re-read decoded the erased page), where OK was predicted
+     - passes (259,432 core cycles; 3.3 min, 0.6 min of CPU); fails on the tree before the
+       rule as at enterprise-8ch
    * - ``error_log``
      - passes (276 completions, 33 records compared field by field, 242 dropped; 252 s)
      - passes (276 completions, 33 records compared, 242 dropped; 60 s)
@@ -798,3 +818,56 @@ configurations in the CI run of this release:
    * - program, limit 4 (4,096 to 5,520)
      - 4,497
      - 5,180
+
+Re-reads and block order
+------------------------
+
+Tests of page "Die scheduler", "Reads in recovery" (a program or erase waits until every read
+of its block submitted before it has closed; a read behind a queued program or erase waits in
+that entry's queue) and page "Recovery controller", "Re-reads and block order".
+
+Scheduler unit testbench (``make test-sched``, both configurations): the recovery driver
+reports each codeword of a read whose done had status OK on ``rc_cw_*`` once the read's
+re-reads have ended (the tag is reused only after the last report, as the queue manager does),
+and the ordering model keeps, per tag, the read's codewords in recovery. It fails the run when a
+program or erase is issued while an older read of its block has codewords in recovery, or when
+one leaves while such a read is open; a program or erase is a candidate only once every older
+read of its block has closed (uncertain for three cycles after the close), and a read whose
+same-block predecessor is a queued program or erase (or a read placed behind one) is expected
+in that entry's queue. Whether the unit saw a leaving predecessor at the read's update stage is
+known to the model only from the leave's report; when the report comes more than two cycles
+after the read's acceptance, the read is kept in both queues as uncertain. The bound checker
+``bnf_sched_ent_chk`` runs in every scheduler test. ``sched_reread_order`` (seeds 1, 2) sends
+groups on four dies, each on a block of its own: a read with one to three re-reads followed at
+once by an erase of its block; a read, other commands, then the erase; two or three reads of a
+block, then a program or an erase of it; a read with re-reads, a program of its block, then a
+second read of the block in the same class; filler commands on other blocks. It requires that
+programs and erases did wait for reads in recovery and that reads were placed.
+
+Runs (the RTL of 19 December 2026, from random initial state with assertions on):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - enterprise-8ch
+     - boot-2ch
+   * - ``sched_reread_order`` seed 1
+     - passes: 700 commands, 652 codeword reports, 121 programs or erases issued after
+       waiting for a read in recovery, 33 reads placed (1 uncertain)
+     - passes: 350 commands, 324 reports, 63 waited, 18 placed (1 uncertain)
+   * - ``sched_reread_order`` seed 2
+     - passes: 700 commands, 632 reports, 125 waited, 35 placed (1 uncertain)
+     - passes: 350 commands, 320 reports, 56 waited, 16 placed (1 uncertain)
+
+On the tree before the rule (with this testbench and model) both seeds fail at boot-2ch: seed 2
+with "Reads in recovery: tag 5 (kind 1) issued while older read tag 1 of block 3 has 3
+codewords in recovery", seed 1 with a program issued that was no candidate (rule 5). The other
+scheduler tests (``make test-sched``, ``make test-sched_susp``) pass in both configurations
+with the codeword reports; per seed, ``sched_random`` issues 15 to 54 programs or erases after a
+wait for a read in recovery and places 16 to 42 reads, and the suspend tests 3 to 142 and 11 to
+431 (placed reads on dies with a suspended program or erase among them). The top-level test is
+``reread_erase`` (section "Top-level tests").
+
+Not covered: a multi-plane pair of two placed reads (``sched_pair`` queues none, and the other
+scheduler tests run with ``cfg_mp_en`` off).
