@@ -832,7 +832,7 @@ re-reads have ended (the tag is reused only after the last report, as the queue 
 and the ordering model keeps, per tag, the read's codewords in recovery. It fails the run when a
 program or erase is issued while an older read of its block has codewords in recovery, or when
 one leaves while such a read is open; a program or erase is a candidate only once every older
-read of its block has closed (uncertain for three cycles after the close), and a read whose
+read of its block has closed (uncertain for four cycles after the close), and a read whose
 same-block predecessor is a queued program or erase (or a read placed behind one) is expected
 in that entry's queue. Whether the unit saw a leaving predecessor at the read's update stage is
 known to the model only from the leave's report; when the report comes more than two cycles

@@ -52,8 +52,9 @@ class bnf_sched_model;
   // compare and an update stage)
   localparam int INS_LAT = 3;
   // a read's close (done, leave report, last codeword report) reaches its program's or erase's
-  // eligibility within this many cycles (registered close event, count, flag)
-  localparam int CLOSE_LAT = 3;
+  // eligibility within this many cycles (registered close event, count, flag; one more for a
+  // registered done input)
+  localparam int CLOSE_LAT = 4;
   // cycles after an abort broadcast in which the unit may drop its decisions (rule 8)
   localparam int ABORT_GAP = 10;
   localparam int MAX_DIE = 32;
