@@ -24,6 +24,7 @@
 `include "bnf_test_rcv_base.sv"
 `include "bnf_test_recovery_tiers.sv"
 `include "bnf_test_crc_miscorrect.sv"
+`include "bnf_test_progress_lane.sv"
 `include "bnf_test_error_log.sv"
 `include "bnf_test_irq_coalesce.sv"
 `include "bnf_test_abort.sv"
@@ -64,6 +65,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "slot_pool": begin
       bnf_test_slot_pool t = new(env);
+      return t;
+    end
+    "progress_lane": begin
+      bnf_test_progress_lane t = new(env);
       return t;
     end
     "die_interleave": begin
