@@ -42,8 +42,10 @@ Agents and requesters
 Each read handshake pair (``rreq``/``rdat``) is one read requester, each write handshake one
 write requester. Read requesters, in index order: ``ph[0..NUM_CH-1]``, ``enc``,
 ``bf[0..NUM_BF-1]``, ``sc0``, ``sc1``, ``sc2``, ``ds``. Write requesters: ``ph[0..NUM_CH-1]``,
-``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``dh``. Allocators: ``cs[0..NUM_CH-1]`` (the channel
-sequencers, ``cs_alloc_*``/``cs_agnt_*``), ``dh``. Free ports: ``ph[0..NUM_CH-1]``, ``dh``,
+``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``dh``. Allocators, in index order: ``cs[0..NUM_CH-1]``
+(the channel sequencers' first reads, ``cs_alloc_*``/``cs_agnt_*``), ``cs_rc[0..NUM_CH-1]``
+(the sequencers' recovery lanes: their progress requests, ``cs_rc_alloc_*``/``cs_rc_agnt_valid``,
+the slot on ``cs_agnt_slot``), ``dh``; ``NA = 2 * NUM_CH + 1``. Free ports: ``ph[0..NUM_CH-1]``, ``dh``,
 ``ds``, ``rc``.
 
 Block diagram
@@ -61,7 +63,7 @@ Block diagram
                                                              |     access register
                                                              |          |
                                                              +---- bnf_ram_1p (W x depth)
-   cs/dh alloc --> fit check (reserve) --> hold mask --> rr --> free list FIFO (BUF_SLOTS)
+   cs/cs_rc/dh alloc --> fit check (reserve) --> hold mask --> rr --> free list FIFO (BUF_SLOTS)
                                                                 --> agnt register
    ph/dh/ds/rc/sd free --> rr --> free stage (barrier) --> free list FIFO
 
@@ -133,10 +135,11 @@ Slot credits (bnf_buf_pool)
   comes the cycle after acceptance. All or none: acceptance happens only when all ``n`` fit,
   and nobody else pops the free list meanwhile.
 - Progress requests (``alloc_prog``): an allocation that lets a live recovery context make
-  progress, that is the data-out of a re-read or of a soft read (the channel sequencer raises
-  ``cs_alloc_prog`` for an operation with ``rctx_vld``). It is a read-pool request of at most
-  ``PROG_MAX`` slots (``PROG_MAX = 3`` in ``bnf_buf``, a soft read's three sub-reads); the DMA
-  never makes one.
+  progress, that is the data-out of a re-read or of a soft read (the channel sequencer presents
+  the reservation of an operation with ``rctx_vld`` on its recovery lane ``cs_rc_alloc``, every
+  other one on ``cs_alloc``; ``bnf_buf`` sets ``alloc_prog`` for the recovery lanes only). It
+  is a read-pool request of at most ``PROG_MAX`` slots (``PROG_MAX = 3`` in ``bnf_buf``, a soft
+  read's three sub-reads); the DMA never makes one.
 - Aging (parameter ``AGE_LIMIT``, 64 in ``bnf_buf``; checked from 1 to 255): each allocator has
   a saturating wait counter, cleared while it presents no request and when its request is
   accepted, incremented in every other cycle. A request whose counter has reached
@@ -203,14 +206,25 @@ until the holder fits. A write-pool holder needs ``n + max(cfg_pool_read_min, PR
 slots; program staging only fills the write pool, and staged codewords leave with their
 program.
 
-What the pool cannot see: it assumes that a progress request is presented while it waits. The
-channel sequencer presents one request at a time on its ``cs_alloc`` port and holds it until it
-is accepted ("Channel sequencer", "Slot reservation"), so a first read of one die that does not
-fit keeps the re-reads of the channel's other dies from reaching the pool. If every slot in use
-belonged to contexts whose re-reads wait behind such a request of the same channel, that
-request would wait for ever; the reserve keeps ``PROG_MAX`` slots free for other channels'
-re-reads but cannot free the channel's own. This needs a separate progress request lane in the
-sequencer (listed under "Not implemented").
+Progress requests reach the pool: the argument assumes that a progress request is presented
+while it waits, and not kept back behind a request that is not one. Each channel sequencer
+therefore has two allocators here, one lane per kind ("Channel sequencer", "Arbitration and
+interleaving", slot reservation): ``cs_alloc`` carries its first reads, ``cs_rc_alloc`` its
+re-reads and soft reads. Each lane holds one request at a time until it is accepted, and the
+lanes are independent, so a first read of one die that does not fit (it must leave
+``PROG_MAX`` slots) never keeps a re-read of the channel's other dies from the pool: that
+re-read waits in the recovery lane only behind other progress requests of the channel, each of
+which completes. The lanes cost nothing when the pool has room: the sequencer already reserves
+after the array read, and the two lanes are two more inputs of the same fit check and
+round-robin arbiter.
+
+What the lanes cannot reach: a re-read of the die that holds the first read. A first read is
+issued to its die, reads the page into the die's data register and then reserves its slots; the
+die stays busy with it (the die scheduler's busy state of the die, the sequencer's engine) until
+its data-out, so a re-read of the same die waits in the die scheduler, not in the sequencer. If
+every slot in use belonged to contexts whose re-reads are for that die, the first read would
+still wait for ever (listed under "Not implemented"). The lanes close the case of the channel's
+other dies, whose re-reads are on the bus and wait only for their slots.
 
 Bank bandwidth
 --------------
@@ -280,6 +294,10 @@ Not implemented
 - No reorder buffer: one agent's reads are issued strictly in order.
 - Write-pool requests are aged only against the write pool: a steady stream of read
   allocations can still delay a write allocation (reads go first).
-- The channel sequencer has one allocation port and no separate lane for progress requests:
-  a first read that does not fit holds back the re-reads of the same channel (section "Progress
-  reserve and freedom from deadlock").
+- A first read that does not fit holds its own die (its page is in the die's data register and
+  the die is busy until its data-out), so the re-reads of that die wait in the die scheduler
+  behind it; if every slot in use belonged to contexts waiting for re-reads of that die, the
+  die would wait for ever (section "Progress reserve and freedom from deadlock"). Closing it
+  needs the die scheduler: a die whose first read waits for slots must take that die's re-reads
+  before it (the read's array read repeated after them), or a first read must reserve before it
+  is issued and the die's re-reads must not queue behind it.

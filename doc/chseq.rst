@@ -44,9 +44,12 @@ Ports
      - ``ph_st_valid``, ``ph_st_data[15:0]``, ``ph_sync_valid``, ``ph_sync_ce``,
        ``ph_crc_valid``, ``ph_crc_ok``, ``ph_rb_n[DIES_PER_CH-1:0]``
    * - buffer allocation
-     - ``cs_alloc_valid``, ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``,
-       ``cs_alloc_prog`` (the operation's ``rctx_vld``: a re-read of a recovery context);
-       ``cs_agnt_valid``, ``cs_agnt_slot``
+     - first reads and every other reservation without ``rctx_vld``: ``cs_alloc_valid``,
+       ``cs_alloc_ready``, ``cs_alloc_pool`` (always 0), ``cs_alloc_n[3:0]``, ``cs_agnt_valid``;
+       the recovery lane, reservations of operations with ``rctx_vld`` (re-reads and soft reads
+       of a recovery context, the buffer's progress requests): ``cs_rc_alloc_valid``,
+       ``cs_rc_alloc_ready``, ``cs_rc_alloc_n[3:0]``, ``cs_rc_agnt_valid``; the granted slot
+       of either lane on ``cs_agnt_slot``
    * - die state out
      - ``cs_die_state[DIES_PER_CH*16-1:0]``, see "Die state output"
    * - code table
@@ -79,7 +82,8 @@ Block diagram
                                  |  per-engine events                 |
                                  +---------------> engines <----------+
    engines --> [done arbiter rr] --> cs_done register
-   engines --> [alloc arbiter rr] --> cs_alloc
+   engines --> [alloc arbiter rr, first reads] --> cs_alloc
+           --> [alloc arbiter rr, rctx_vld]   --> cs_rc_alloc
    ctab_wr (addr 0) --> [per-code CW_BYTES registers]      1024-cycle prescaler --> busy timers
 
 Engines and die state
@@ -516,10 +520,21 @@ transfer already on the bus instead of every transfer the micro-op FIFOs could h
 registered; the next cycle copies the owner's fields into the generator, so a segment starts three
 cycles after its request when the bus is free.
 
-Slot reservation: engines that need slots are served round robin on the one ``cs_alloc`` port;
-a request is held until accepted (all or none), its slots arrive on ``cs_agnt`` one per cycle,
-and the next request is presented only after they have arrived. Meanwhile other engines'
-segments use the bus.
+Slot reservation: an engine reserves its slots after its last busy wait and before its data-out
+(the die holds the page meanwhile). The reservations go to the buffer on two lanes: those of
+operations with ``rctx_vld`` (re-reads and soft reads of a recovery context, the buffer's
+progress requests) on the recovery lane ``cs_rc_alloc``, every other one on ``cs_alloc``. Each
+lane serves its engines round robin; a request is held until accepted (all or none), its slots
+arrive on the lane's grant (``cs_agnt_valid`` or ``cs_rc_agnt_valid``, the slot on
+``cs_agnt_slot``) one per cycle, and the lane presents its next request only after they have
+arrived. The lanes are independent: a first read that does not fit (the buffer accepts it only
+if it leaves the progress reserve free, page "Buffer manager", section "Progress reserve and
+freedom from deadlock") never holds back a re-read of another die of the channel, so the
+recovery contexts that hold the slots it waits for can progress and free them. The buffer runs
+one grant sequence at a time, so the two lanes are never granted in the same cycle. Meanwhile
+other engines' segments use the bus. A re-read of the die that holds the waiting first read is
+not reached this way: the die is busy with that read, and the re-read waits in the die
+scheduler until its data-out (page "Buffer manager", "Not implemented").
 
 Done reporting: engines with a done request are served round robin into the ``cs_done``
 register; an engine becomes idle when its done is loaded.
@@ -585,7 +600,8 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - done arbiter and ``cs_done`` register
      - yes
    * - ``bnf_chseq_slot``
-     - reservation (``cs_alloc``, ``cs_agnt``) and release (``cs_free``) ports
+     - reservation on two lanes (``cs_alloc``, ``cs_rc_alloc``, their grants) and release
+       (``cs_free``) ports
      - yes
    * - ``bnf_chseq_ctx``
      - one engine: state register, die state updates, bus, slot and done requests and their

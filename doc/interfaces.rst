@@ -442,10 +442,17 @@ Word ``w`` of a slot is bits ``w*W .. w*W + W - 1`` of its codeword (``doc/codec
    * - allocate
      - agent to buf
      - ``<a>_alloc_valid``, ``<a>_alloc_ready``, ``<a>_alloc_pool`` (0 read, 1 write),
-       ``<a>_alloc_n[3:0]`` (1 to 8), ``cs_alloc_prog`` (sequencers only: a re-read of a live
-       recovery context, at most 3 slots); then ``<a>_agnt_valid``, ``<a>_agnt_slot`` (no ready)
+       ``<a>_alloc_n[3:0]`` (1 to 8); then ``<a>_agnt_valid``, ``<a>_agnt_slot`` (no ready).
+       A sequencer has a second lane, the recovery lane: ``cs_rc_alloc_valid``,
+       ``cs_rc_alloc_ready``, ``cs_rc_alloc_n[3:0]`` (1 to 3, read pool), then
+       ``cs_rc_agnt_valid`` with the slot on ``cs_agnt_slot``; it carries the progress
+       requests (the re-reads and soft reads of live recovery contexts) and ``cs_alloc`` every
+       other request of the sequencer
      - all or none: the request is accepted only when ``n`` slots can be given from the pool;
-       the ``n`` slots follow on ``agnt`` one per cycle, starting the cycle after acceptance
+       the ``n`` slots follow on ``agnt`` (of the lane that asked) one per cycle, starting the
+       cycle after acceptance; each lane holds its request until it is accepted, and the two
+       lanes are independent, so a request that does not fit on ``cs_alloc`` never holds back
+       the recovery lane
    * - free
      - agent to buf
      - ``<a>_free_valid``, ``<a>_free_ready``, ``<a>_free_slot``

@@ -125,6 +125,15 @@ Rules
     rule 7 wait.
 11. Suspend, multi-plane pairing and cache-read chaining extend rules 5 and 6: see "Extensions".
 
+Read slots. The scheduler reserves no slots for a read: the sequencer reserves them after the
+read's array read, before its data-out, first reads and re-reads on separate lanes of the
+buffer's allocation, so a first read that does not fit never holds back a re-read of another
+die (page "Channel sequencer", "Arbitration and interleaving"). A die is busy with a read from
+its issue to its done, the time the read waits for slots included, and a re-read of that die
+waits in its queue meanwhile: if every slot in use belonged to recovery contexts waiting for
+re-reads of that die, the read would wait for ever (page "Buffer manager", "Not
+implemented").
+
 Pipeline and timing
 -------------------
 

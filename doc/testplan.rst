@@ -95,7 +95,8 @@ Checks
 - Every read codeword predicted to reach the host: its 2,048 data bytes and its 32-byte record
   (metadata and CRC-32) compared byte by byte with host memory, which was filled with a pattern
   before the read.
-- Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``): a passive
+- Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``,
+  ``progress_lane``): a passive
   monitor bound to the top level records the recovery controller's handshakes (codeword
   arrivals, bit-flip and min-sum results, min-sum jobs, re-read requests, codeword reports); a
   result is attributed to the codeword that last arrived in the slot its context names
@@ -273,6 +274,19 @@ binary and arguments as their make targets, the others through ``make test``'s h
        decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
        host memory as the model predicts and the CRC-mismatch bit in its error-log record;
        the decode counters
+   * - ``progress_lane`` (49)
+     - a first read that does not fit and the re-reads of its channel (Buffer manager, "Progress
+       reserve and freedom from deadlock"): the recovery ladder of ``recovery_tiers``, two
+       codewords per page at boot-2ch (eight at enterprise-8ch); pages of die 1 whose every
+       codeword the model predicts to fail both hard decoders at the default offset and to be
+       corrected by the retry ladder (optimum at ladder step 1), as many as leave fewer than
+       ``n + 3`` slots free (six at boot-2ch: 12 of 16 slots); once their reads hold their
+       slots (``POOL.sts_pool_free`` read until it shows them all taken; the test fails if a
+       first read of ``n`` slots would still fit), a clean read of ``n`` codewords of die 0 on the
+       same channel. The re-reads of die 1 are the only way to free slots, so every command
+       must complete (the first read within ``MAX_CYCLES``, default 2,500,000), with its data,
+       its codewords' decode history and the decode counters checked; prints the first read's
+       time from submission to completion and one ``MEASURE`` line per page
    * - ``ctab_reject`` (41)
      - three code images that the min-sum decoder's code-table copy must reject (page "Layered
        min-sum decoder", "Code-table checks"), each made from the last code's image in the

@@ -31,7 +31,9 @@ module bnf_buf_chk #(
     input logic [                     (NUM_CH+NUM_BF+3)*AXI_DW-1:0] bu_wq_data,
     input logic [                                    BUF_BANKS-1:0] bu_bk_ret_valid,
     input logic [                      $clog2(NUM_CH+NUM_BF+5)-1:0] bu_bk_ret_owner[BUF_BANKS],
-    input logic [                                       NUM_CH-1:0] cs_agnt_valid,
+    // the grants of the sequencers' two lanes: first reads in [NUM_CH-1:0], progress requests
+    // above them
+    input logic [                                     2*NUM_CH-1:0] cs_agnt_valid,
     input logic                                                     dh_agnt_valid
 );
 
@@ -166,6 +168,6 @@ bind bnf_buf bnf_buf_chk #(
     .bu_wq_data     (bu_wq_data),
     .bu_bk_ret_valid(bu_bk_ret_valid),
     .bu_bk_ret_owner(bu_bk_ret_owner),
-    .cs_agnt_valid  (cs_agnt_valid),
+    .cs_agnt_valid  ({cs_rc_agnt_valid, cs_agnt_valid}),
     .dh_agnt_valid  (dh_agnt_valid)
 );

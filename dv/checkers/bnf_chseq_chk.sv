@@ -52,6 +52,7 @@ module bnf_chseq_chk #(
     // slot release, allocation
     input logic                         cs_free_valid,
     input logic                         cs_alloc_valid,
+    input logic                         cs_rc_alloc_valid,
     // PHY adapter returns and their routing
     input logic                         ph_st_valid,
     input logic                         ph_sync_valid,
@@ -153,7 +154,7 @@ module bnf_chseq_chk #(
 
   logic ctl_known;
   assign ctl_known = !$isunknown(
-      {sd_op_ready, cs_done_valid, cs_uop_valid, cs_alloc_valid, cs_free_valid}
+      {sd_op_ready, cs_done_valid, cs_uop_valid, cs_alloc_valid, cs_rc_alloc_valid, cs_free_valid}
   );
 
   a_no_x :
@@ -204,6 +205,7 @@ bind bnf_chseq bnf_chseq_chk #(
     .cs_uop_rctx_vld  (cs_uop_rctx_vld),
     .cs_free_valid    (cs_free_valid),
     .cs_alloc_valid   (cs_alloc_valid),
+    .cs_rc_alloc_valid(cs_rc_alloc_valid),
     .ph_st_valid      (ph_st_valid),
     .ph_sync_valid    (ph_sync_valid),
     .e_op_ld          (e_op_ld),

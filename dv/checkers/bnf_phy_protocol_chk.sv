@@ -30,8 +30,8 @@
 // page read, feature or ID command until a 3Fh, a reset or a status byte with the array ready
 // (bit 5); data-out after a 31h or 3Fh comes after 05h-E0h. Slots (core clock): every slot
 // write of a channel's PHY adapter (read data) goes to a slot granted to that channel's
-// sequencer (cs_agnt) and not freed or granted elsewhere since: the slot was reserved before
-// the die's data reached it.
+// sequencer (cs_agnt, on either of its allocation lanes) and not freed or granted elsewhere
+// since: the slot was reserved before the die's data reached it.
 module bnf_phy_protocol_chk #(
     parameter int NUM_CH      = 8,
     parameter int DIES_PER_CH = 4,
@@ -817,7 +817,7 @@ bind bnf_top bnf_phy_protocol_chk #(
     .phy_dvld     (phy_din_valid),
     .phy_ce_n     (phy_ce_n),
     .phy_rb_n     (phy_rb_n),
-    .cs_agnt_valid(cs_agnt_valid),
+    .cs_agnt_valid(cs_agnt_valid | cs_rc_agnt_valid),
     .cs_agnt_slot (cs_agnt_slot),
     .ph_wr_valid  (ph_wr_valid),
     .ph_wr_ready  (ph_wr_ready),

@@ -41,13 +41,17 @@ module bnf_buf #(
     input  wire [                            NUM_CH-1:0] ph_free_valid,
     output wire [                            NUM_CH-1:0] ph_free_ready,
     input  wire [          NUM_CH*$clog2(BUF_SLOTS)-1:0] ph_free_slot,
-    // channel sequencers: slot allocation
+    // channel sequencers: slot allocation, first reads (cs_alloc) and the recovery lane of
+    // progress requests (cs_rc_alloc: read pool, at most 3 slots); one slot bus per channel
     input  wire [                            NUM_CH-1:0] cs_alloc_valid,
     output wire [                            NUM_CH-1:0] cs_alloc_ready,
     input  wire [                            NUM_CH-1:0] cs_alloc_pool,
     input  wire [                          NUM_CH*4-1:0] cs_alloc_n,
-    input  wire [                            NUM_CH-1:0] cs_alloc_prog,
     output wire [                            NUM_CH-1:0] cs_agnt_valid,
+    input  wire [                            NUM_CH-1:0] cs_rc_alloc_valid,
+    output wire [                            NUM_CH-1:0] cs_rc_alloc_ready,
+    input  wire [                          NUM_CH*4-1:0] cs_rc_alloc_n,
+    output wire [                            NUM_CH-1:0] cs_rc_agnt_valid,
     output wire [          NUM_CH*$clog2(BUF_SLOTS)-1:0] cs_agnt_slot,
     // encoder: read request, read data, write
     input  wire                                          enc_rreq_valid,
@@ -163,7 +167,8 @@ module bnf_buf #(
   localparam integer ADDR_W = $clog2(DEPTH);
   localparam integer NRD = NUM_CH + NUM_BF + 5;
   localparam integer NWR = NUM_CH + NUM_BF + 3;
-  localparam integer NA = NUM_CH + 1;
+  // Allocators: [cs | cs_rc | dh]
+  localparam integer NA = 2 * NUM_CH + 1;
   localparam integer NF = NUM_CH + 4;
   // Largest progress allocation (a soft read's three sub-reads): the pool keeps this many slots
   // for the re-reads of live recovery contexts.
@@ -450,10 +455,12 @@ module bnf_buf #(
   end
 
   // ---------------------------------------------------------------- slot credits
-  assign bu_al_valid = {dh_alloc_valid, cs_alloc_valid};
-  assign bu_al_pool  = {dh_alloc_pool, cs_alloc_pool};
-  assign bu_al_n     = {dh_alloc_n, cs_alloc_n};
-  assign bu_al_prog  = {1'b0, cs_alloc_prog};
+  // A channel's recovery lane carries only progress requests, its other lane none, so a first
+  // read that does not fit never keeps the channel's re-reads from the pool.
+  assign bu_al_valid = {dh_alloc_valid, cs_rc_alloc_valid, cs_alloc_valid};
+  assign bu_al_pool  = {dh_alloc_pool, {NUM_CH{1'b0}}, cs_alloc_pool};
+  assign bu_al_n     = {dh_alloc_n, cs_rc_alloc_n, cs_alloc_n};
+  assign bu_al_prog  = {1'b0, {NUM_CH{1'b1}}, {NUM_CH{1'b0}}};
   assign bu_fr_valid = {sd_free_valid, rc_free_valid, ds_free_valid, dh_free_valid, ph_free_valid};
   assign bu_fr_slot  = {sd_free_slot, rc_free_slot, ds_free_slot, dh_free_slot, ph_free_slot};
 
@@ -483,16 +490,18 @@ module bnf_buf #(
       .sts_pool_free    (sts_pool_free)
   );
 
-  assign cs_alloc_ready = bu_al_ready[NUM_CH-1:0];
-  assign dh_alloc_ready = bu_al_ready[NUM_CH];
-  assign cs_agnt_valid  = bu_ag_valid[NUM_CH-1:0];
-  assign cs_agnt_slot   = {NUM_CH{bu_ag_slot}};
-  assign dh_agnt_valid  = bu_ag_valid[NUM_CH];
-  assign dh_agnt_slot   = bu_ag_slot;
-  assign ph_free_ready  = bu_fr_ready[NUM_CH-1:0];
-  assign dh_free_ready  = bu_fr_ready[NUM_CH];
-  assign ds_free_ready  = bu_fr_ready[NUM_CH+1];
-  assign rc_free_ready  = bu_fr_ready[NUM_CH+2];
-  assign sd_free_ready  = bu_fr_ready[NUM_CH+3];
+  assign cs_alloc_ready    = bu_al_ready[NUM_CH-1:0];
+  assign cs_rc_alloc_ready = bu_al_ready[2*NUM_CH-1:NUM_CH];
+  assign dh_alloc_ready    = bu_al_ready[2*NUM_CH];
+  assign cs_agnt_valid     = bu_ag_valid[NUM_CH-1:0];
+  assign cs_rc_agnt_valid  = bu_ag_valid[2*NUM_CH-1:NUM_CH];
+  assign cs_agnt_slot      = {NUM_CH{bu_ag_slot}};
+  assign dh_agnt_valid     = bu_ag_valid[2*NUM_CH];
+  assign dh_agnt_slot      = bu_ag_slot;
+  assign ph_free_ready     = bu_fr_ready[NUM_CH-1:0];
+  assign dh_free_ready     = bu_fr_ready[NUM_CH];
+  assign ds_free_ready     = bu_fr_ready[NUM_CH+1];
+  assign rc_free_ready     = bu_fr_ready[NUM_CH+2];
+  assign sd_free_ready     = bu_fr_ready[NUM_CH+3];
 
 endmodule

@@ -4,10 +4,12 @@
 //   the die's two engines (bnf_chseq_ctx; dispatch and die state in bnf_chseq_die), interleaves
 //   the engines' bus segments through the bus arbiter (bnf_chseq_bus) into the micro-op
 //   generator (bnf_chseq_gen, cs_uop_*), routes the PHY adapter's returns back to their engines
-//   in order (bnf_chseq_ret), reserves read slots and returns unused ones (bnf_chseq_slot,
-//   cs_alloc_*, cs_free_*) and reports dones (bnf_chseq_done, cs_done_*).
-// Handshakes: sd_op_ready = op register empty (a flop); cs_done, cs_alloc and cs_free are output
-//   registers held until their ready; cs_uop is a FIFO head. ph_* returns are pulses.
+//   in order (bnf_chseq_ret), reserves read slots on two lanes and returns unused ones
+//   (bnf_chseq_slot, cs_alloc_*, cs_rc_alloc_*, cs_free_*) and reports dones (bnf_chseq_done,
+//   cs_done_*).
+// Handshakes: sd_op_ready = op register empty (a flop); cs_done, cs_alloc, cs_rc_alloc and
+//   cs_free are output registers held until their ready; cs_uop is a FIFO head. ph_* returns
+//   are pulses.
 // Latency: sd_op accepted in cycle t is loaded into its engine at t+1 (when the engine is free);
 //   its first micro-op enters the micro-op FIFO at about t+7 when the bus is free.
 // Timing: the bus grant is registered before the owner's fields are copied; done, alloc and
@@ -90,13 +92,17 @@ module bnf_chseq #(
     input  wire                                                     ph_crc_valid,
     input  wire                                                     ph_crc_ok,
     input  wire [                                  DIES_PER_CH-1:0] ph_rb_n,
-    // slot reservation on the channel's buffer agent port
+    // slot reservation on the channel's buffer agent port: first reads on cs_alloc, re-reads
+    // and soft reads of live recovery contexts (progress requests) on cs_rc_alloc
     output wire                                                     cs_alloc_valid,
     input  wire                                                     cs_alloc_ready,
     output wire                                                     cs_alloc_pool,
     output wire [                                              3:0] cs_alloc_n,
-    output wire                                                     cs_alloc_prog,
     input  wire                                                     cs_agnt_valid,
+    output wire                                                     cs_rc_alloc_valid,
+    input  wire                                                     cs_rc_alloc_ready,
+    output wire [                                              3:0] cs_rc_alloc_n,
+    input  wire                                                     cs_rc_agnt_valid,
     input  wire [                            $clog2(BUF_SLOTS)-1:0] cs_agnt_slot,
     // code-table broadcast
     input  wire                                                     ctab_wr_valid,
@@ -702,25 +708,28 @@ module bnf_chseq #(
       .NENG     (NENG),
       .BUF_SLOTS(BUF_SLOTS)
   ) u_slot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .e_al_req      (e_al_req),
-      .e_al_n        (e_al_n),
-      .e_al_prog     (e_rctx_vld),
-      .e_al_acc      (e_al_acc),
-      .e_agnt        (e_agnt),
-      .e_fr_req      (e_fr_req),
-      .e_fr_slot     (e_fr_slot),
-      .e_fr_ack      (e_fr_ack),
-      .cs_alloc_valid(cs_alloc_valid),
-      .cs_alloc_ready(cs_alloc_ready),
-      .cs_alloc_pool (cs_alloc_pool),
-      .cs_alloc_n    (cs_alloc_n),
-      .cs_alloc_prog (cs_alloc_prog),
-      .cs_agnt_valid (cs_agnt_valid),
-      .cs_free_valid (cs_free_valid),
-      .cs_free_ready (cs_free_ready),
-      .cs_free_slot  (cs_free_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .e_al_req         (e_al_req),
+      .e_al_n           (e_al_n),
+      .e_al_prog        (e_rctx_vld),
+      .e_al_acc         (e_al_acc),
+      .e_agnt           (e_agnt),
+      .e_fr_req         (e_fr_req),
+      .e_fr_slot        (e_fr_slot),
+      .e_fr_ack         (e_fr_ack),
+      .cs_alloc_valid   (cs_alloc_valid),
+      .cs_alloc_ready   (cs_alloc_ready),
+      .cs_alloc_pool    (cs_alloc_pool),
+      .cs_alloc_n       (cs_alloc_n),
+      .cs_agnt_valid    (cs_agnt_valid),
+      .cs_rc_alloc_valid(cs_rc_alloc_valid),
+      .cs_rc_alloc_ready(cs_rc_alloc_ready),
+      .cs_rc_alloc_n    (cs_rc_alloc_n),
+      .cs_rc_agnt_valid (cs_rc_agnt_valid),
+      .cs_free_valid    (cs_free_valid),
+      .cs_free_ready    (cs_free_ready),
+      .cs_free_slot     (cs_free_slot)
   );
 
   // ================================================================ code table, time base

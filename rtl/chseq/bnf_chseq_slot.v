@@ -1,15 +1,20 @@
 // bnf_chseq_slot: buffer slot reservation and release ports of the channel sequencer.
 //
-// Function: serves the engines' slot reservations round robin on the one cs_alloc port (all or
-//   none, pool 0) and routes the granted slots (cs_agnt) back to the engine that asked; serves
-//   the engines' releases of reserved slots that will not be filled round robin on cs_free
-//   (specification: "Channel sequencer", "Arbitration and interleaving", slot reservation).
-// Handshakes: e_al_req / e_al_n and e_fr_req / e_fr_slot are held until e_al_acc / e_fr_ack
-//   (one-hot); cs_alloc and cs_free are output registers held until their ready. One
-//   reservation at a time: the next is presented only after the previous grant's slots have all
-//   arrived, so cs_agnt always belongs to the engine in al_eng_q.
-// Latency: a request is presented on cs_alloc / cs_free the cycle after it is granted.
-// Timing: two round-robin arbiters over NENG requests, an NENG:1 select into each register.
+// Function: serves the engines' slot reservations on two lanes of the buffer's allocation
+//   arbiter (all or none, read pool): cs_alloc takes the reservations that are not progress
+//   requests (first reads), cs_rc_alloc the re-reads and soft reads of live recovery contexts
+//   (progress requests), each lane round robin over its engines, so a first read that does not
+//   fit never keeps a re-read of the channel from the buffer; routes each lane's granted slots
+//   back to the engine that asked; serves the engines' releases of reserved slots that will
+//   not be filled round robin on cs_free (specification: "Channel sequencer", "Arbitration and
+//   interleaving", slot reservation).
+// Handshakes: e_al_req / e_al_n / e_al_prog and e_fr_req / e_fr_slot are held until e_al_acc /
+//   e_fr_ack (one-hot); cs_alloc, cs_rc_alloc and cs_free are output registers held until
+//   their ready. One reservation per lane at a time: a lane presents its next request only
+//   after its previous grant's slots have all arrived. The buffer runs one grant sequence at a
+//   time, so the two lanes' grants never overlap and cs_agnt_slot is shared.
+// Latency: a request is presented on its lane or on cs_free the cycle after it is granted.
+// Timing: three round-robin arbiters over NENG requests, an NENG:1 select into each register.
 `include "bnf_assert.vh"
 
 module bnf_chseq_slot #(
@@ -34,8 +39,12 @@ module bnf_chseq_slot #(
     input  wire                              cs_alloc_ready,
     output wire                              cs_alloc_pool,
     output wire [                       3:0] cs_alloc_n,
-    output wire                              cs_alloc_prog,
     input  wire                              cs_agnt_valid,
+    // progress reservations (re-reads, soft reads) on the buffer's recovery lane
+    output wire                              cs_rc_alloc_valid,
+    input  wire                              cs_rc_alloc_ready,
+    output wire [                       3:0] cs_rc_alloc_n,
+    input  wire                              cs_rc_agnt_valid,
     // return of reserved slots that will not be filled
     output wire                              cs_free_valid,
     input  wire                              cs_free_ready,
@@ -48,14 +57,22 @@ module bnf_chseq_slot #(
   `BNF_ELAB_CHECK(g_chk_neng, NENG >= 2 && (1 << EW) == NENG)
   `BNF_ELAB_CHECK(g_chk_slots, BUF_SLOTS >= 4 && (1 << SLOT_W) == BUF_SLOTS)
 
-  wire [  NENG-1:0] al_gnt;
-  wire [    EW-1:0] al_gnt_idx;
-  wire              al_load;
-  reg               al_vld_q;
-  reg  [    EW-1:0] al_eng_q;
-  reg  [       3:0] al_n_q;
-  reg               al_prog_q;  // a re-read of a live recovery context (progress request)
-  reg  [       3:0] al_left_q;  // grants still to come for the accepted reservation
+  wire [  NENG-1:0] al_req_g;  // reservations that are not progress requests
+  wire [  NENG-1:0] al_req_r;  // progress reservations (a re-read of a live recovery context)
+  wire [  NENG-1:0] al_gnt_g;
+  wire [    EW-1:0] al_idx_g;
+  wire              al_load_g;
+  reg               al_vld_g_q;
+  reg  [    EW-1:0] al_eng_g_q;
+  reg  [       3:0] al_n_g_q;
+  reg  [       3:0] al_left_g_q;  // grants still to come for the lane's accepted reservation
+  wire [  NENG-1:0] al_gnt_r;
+  wire [    EW-1:0] al_idx_r;
+  wire              al_load_r;
+  reg               al_vld_r_q;
+  reg  [    EW-1:0] al_eng_r_q;
+  reg  [       3:0] al_n_r_q;
+  reg  [       3:0] al_left_r_q;
   wire [  NENG-1:0] fr_gnt;
   wire [    EW-1:0] fr_gnt_idx;
   wire              fr_load;
@@ -64,64 +81,109 @@ module bnf_chseq_slot #(
   reg  [SLOT_W-1:0] fr_slot_q;
 
   // The one-hot grants are not needed (the indices are used).
-  wire              unused_ok = &{1'b0, al_gnt, fr_gnt};
+  wire              unused_ok = &{1'b0, al_gnt_g, al_gnt_r, fr_gnt};
 
   // ================================================================ slot reservation
-  assign al_load = !al_vld_q && (al_left_q == 4'd0) && (|e_al_req);
+  // An engine's progress flag is held with its request, so each request stays on one lane.
+  assign al_req_g  = e_al_req & ~e_al_prog;
+  assign al_req_r  = e_al_req & e_al_prog;
+
+  // ---------------------------------------------------------------- lane of first reads
+  assign al_load_g = !al_vld_g_q && (al_left_g_q == 4'd0) && (|al_req_g);
 
   bnf_arb_rr #(
       .N(NENG)
   ) u_arb_alloc (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (e_al_req),
-      .gnt    (al_gnt),
-      .gnt_idx(al_gnt_idx),
-      .adv    (al_load)
+      .req    (al_req_g),
+      .gnt    (al_gnt_g),
+      .gnt_idx(al_idx_g),
+      .adv    (al_load_g)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_vld_q <= 1'b0;
-      al_eng_q <= {EW{1'b0}};
-      al_n_q <= 4'd0;
-      al_prog_q <= 1'b0;
-    end else if (al_load) begin
-      al_vld_q <= 1'b1;
-      al_eng_q <= al_gnt_idx;
-      al_n_q <= e_al_n[4*al_gnt_idx+:4];
-      al_prog_q <= e_al_prog[al_gnt_idx];
-    end else if (al_vld_q && cs_alloc_ready) begin
-      al_vld_q <= 1'b0;
+      al_vld_g_q <= 1'b0;
+      al_eng_g_q <= {EW{1'b0}};
+      al_n_g_q   <= 4'd0;
+    end else if (al_load_g) begin
+      al_vld_g_q <= 1'b1;
+      al_eng_g_q <= al_idx_g;
+      al_n_g_q   <= e_al_n[4*al_idx_g+:4];
+    end else if (al_vld_g_q && cs_alloc_ready) begin
+      al_vld_g_q <= 1'b0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      al_left_q <= 4'd0;
-    end else if (al_vld_q && cs_alloc_ready) begin
-      al_left_q <= al_n_q;
-    end else if (cs_agnt_valid && (al_left_q != 4'd0)) begin
-      al_left_q <= al_left_q - 4'd1;
+      al_left_g_q <= 4'd0;
+    end else if (al_vld_g_q && cs_alloc_ready) begin
+      al_left_g_q <= al_n_g_q;
+    end else if (cs_agnt_valid && (al_left_g_q != 4'd0)) begin
+      al_left_g_q <= al_left_g_q - 4'd1;
     end
   end
 
+  // ---------------------------------------------------------------- recovery lane
+  assign al_load_r = !al_vld_r_q && (al_left_r_q == 4'd0) && (|al_req_r);
+
+  bnf_arb_rr #(
+      .N(NENG)
+  ) u_arb_rc_alloc (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (al_req_r),
+      .gnt    (al_gnt_r),
+      .gnt_idx(al_idx_r),
+      .adv    (al_load_r)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_vld_r_q <= 1'b0;
+      al_eng_r_q <= {EW{1'b0}};
+      al_n_r_q   <= 4'd0;
+    end else if (al_load_r) begin
+      al_vld_r_q <= 1'b1;
+      al_eng_r_q <= al_idx_r;
+      al_n_r_q   <= e_al_n[4*al_idx_r+:4];
+    end else if (al_vld_r_q && cs_rc_alloc_ready) begin
+      al_vld_r_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_left_r_q <= 4'd0;
+    end else if (al_vld_r_q && cs_rc_alloc_ready) begin
+      al_left_r_q <= al_n_r_q;
+    end else if (cs_rc_agnt_valid && (al_left_r_q != 4'd0)) begin
+      al_left_r_q <= al_left_r_q - 4'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------- engine acknowledges
+  // The buffer accepts one allocation per cycle, so at most one lane acknowledges.
   genvar ge;
   generate
     for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_alloc
-      assign e_al_acc[ge] = al_vld_q && cs_alloc_ready && (al_eng_q == ge);
-      assign e_agnt[ge]   = cs_agnt_valid && (al_eng_q == ge);
+      assign e_al_acc[ge] = (al_vld_g_q && cs_alloc_ready && (al_eng_g_q == ge))
+          || (al_vld_r_q && cs_rc_alloc_ready && (al_eng_r_q == ge));
+      assign e_agnt[ge] = (cs_agnt_valid && (al_eng_g_q == ge))
+          || (cs_rc_agnt_valid && (al_eng_r_q == ge));
     end
   endgenerate
 
-  assign cs_alloc_valid = al_vld_q;
-  assign cs_alloc_pool  = 1'b0;
-  // a re-read of a live recovery context: the buffer's progress reserve serves it
-  assign cs_alloc_prog  = al_prog_q;
-  assign cs_alloc_n     = al_n_q;
+  assign cs_alloc_valid    = al_vld_g_q;
+  assign cs_alloc_pool     = 1'b0;
+  assign cs_alloc_n        = al_n_g_q;
+  assign cs_rc_alloc_valid = al_vld_r_q;
+  assign cs_rc_alloc_n     = al_n_r_q;
 
   // ================================================================ slot release
-  assign fr_load        = !fr_vld_q && (|e_fr_req);
+  assign fr_load           = !fr_vld_q && (|e_fr_req);
 
   bnf_arb_rr #(
       .N(NENG)

@@ -477,8 +477,11 @@ module bnf_top #(
   wire [            NUM_CH-1:0] cs_alloc_ready;
   wire [            NUM_CH-1:0] cs_alloc_pool;
   wire [          NUM_CH*4-1:0] cs_alloc_n;
-  wire [            NUM_CH-1:0] cs_alloc_prog;
   wire [            NUM_CH-1:0] cs_agnt_valid;
+  wire [            NUM_CH-1:0] cs_rc_alloc_valid;
+  wire [            NUM_CH-1:0] cs_rc_alloc_ready;
+  wire [          NUM_CH*4-1:0] cs_rc_alloc_n;
+  wire [            NUM_CH-1:0] cs_rc_agnt_valid;
   wire [     NUM_CH*SLOT_W-1:0] cs_agnt_slot;
 
   // Codewords arriving from the PHY adapters
@@ -1188,8 +1191,11 @@ module bnf_top #(
           .cs_alloc_ready      (cs_alloc_ready[c]),
           .cs_alloc_pool       (cs_alloc_pool[c]),
           .cs_alloc_n          (cs_alloc_n[c*4+:4]),
-          .cs_alloc_prog       (cs_alloc_prog[c]),
           .cs_agnt_valid       (cs_agnt_valid[c]),
+          .cs_rc_alloc_valid   (cs_rc_alloc_valid[c]),
+          .cs_rc_alloc_ready   (cs_rc_alloc_ready[c]),
+          .cs_rc_alloc_n       (cs_rc_alloc_n[c*4+:4]),
+          .cs_rc_agnt_valid    (cs_rc_agnt_valid[c]),
           .cs_agnt_slot        (cs_agnt_slot[c*SLOT_W+:SLOT_W]),
           .ctab_wr_valid       (ctab_wr_valid),
           .ctab_wr_code        (ctab_wr_code),
@@ -1335,8 +1341,11 @@ module bnf_top #(
       .cs_alloc_ready   (cs_alloc_ready),
       .cs_alloc_pool    (cs_alloc_pool),
       .cs_alloc_n       (cs_alloc_n),
-      .cs_alloc_prog    (cs_alloc_prog),
       .cs_agnt_valid    (cs_agnt_valid),
+      .cs_rc_alloc_valid(cs_rc_alloc_valid),
+      .cs_rc_alloc_ready(cs_rc_alloc_ready),
+      .cs_rc_alloc_n    (cs_rc_alloc_n),
+      .cs_rc_agnt_valid (cs_rc_agnt_valid),
       .cs_agnt_slot     (cs_agnt_slot),
       .enc_rreq_valid   (enc_rreq_valid),
       .enc_rreq_ready   (enc_rreq_ready),

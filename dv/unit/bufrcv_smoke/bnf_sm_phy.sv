@@ -1,6 +1,7 @@
 // bnf_sm_phy: model of one channel's PHY adapter and its sequencer's slot allocation: reserves
-// slots (cs_alloc), writes a codeword's raw read into each (ph_wr, with random gaps), reports it
-// (ph_cw), reads whole slots back (ph_rreq/ph_rdat) and frees slots (ph_free).
+// slots (cs_alloc; a re-read on the recovery lane cs_rc_alloc), writes a codeword's raw read
+// into each (ph_wr, with random gaps), reports it (ph_cw), reads whole slots back
+// (ph_rreq/ph_rdat) and frees slots (ph_free).
 class bnf_sm_phy extends bnf_sm_agent;
   typedef enum int {
     P_IDLE,
@@ -57,6 +58,7 @@ class bnf_sm_phy extends bnf_sm_agent;
   virtual function void drive();
     bnf_sm_case c;
     st.vif.cs_alloc_valid[ch] = 1'b0;
+    st.vif.cs_rc_alloc_valid[ch] = 1'b0;
     st.vif.ph_wr_valid[ch]    = 1'b0;
     st.vif.ph_cw_valid[ch]    = 1'b0;
     st.vif.ph_rreq_valid[ch]  = 1'b0;
@@ -72,10 +74,15 @@ class bnf_sm_phy extends bnf_sm_agent;
     end
     case (ph)
       P_ALLOC: begin
-        st.vif.cs_alloc_valid[ch]  = 1'b1;
-        st.vif.cs_alloc_pool[ch]   = 1'b0;
-        st.vif.cs_alloc_n[ch*4+:4] = 4'(job.reads.size());
-        st.vif.cs_alloc_prog[ch]   = job.rctx_vld;
+        // a re-read of a live recovery context on the recovery lane, a first read on cs_alloc
+        if (job.rctx_vld) begin
+          st.vif.cs_rc_alloc_valid[ch]  = 1'b1;
+          st.vif.cs_rc_alloc_n[ch*4+:4] = 4'(job.reads.size());
+        end else begin
+          st.vif.cs_alloc_valid[ch]  = 1'b1;
+          st.vif.cs_alloc_pool[ch]   = 1'b0;
+          st.vif.cs_alloc_n[ch*4+:4] = 4'(job.reads.size());
+        end
       end
       P_WRITE: begin
         if (wr_shown || chance(100 - gap_pct)) begin
@@ -115,9 +122,10 @@ class bnf_sm_phy extends bnf_sm_agent;
 
   virtual function void sample ();
     case (ph)
-      P_ALLOC: if (st.vif.cs_alloc_ready[ch]) ph = P_GRANT;
+      P_ALLOC:
+      if (job.rctx_vld ? st.vif.cs_rc_alloc_ready[ch] : st.vif.cs_alloc_ready[ch]) ph = P_GRANT;
       P_GRANT: begin
-        if (st.vif.cs_agnt_valid[ch]) begin
+        if (job.rctx_vld ? st.vif.cs_rc_agnt_valid[ch] : st.vif.cs_agnt_valid[ch]) begin
           job.got_slots.push_back(int'(st.vif.cs_agnt_slot[ch*SLOT_W+:SLOT_W]));
           if (job.got_slots.size() == job.reads.size()) begin
             j = 0;
@@ -144,7 +152,7 @@ class bnf_sm_phy extends bnf_sm_agent;
           end
         end
       end
-      P_RREQ:  if (st.vif.ph_rreq_ready[ch]) ph = P_RDAT;
+      P_RREQ: if (st.vif.ph_rreq_ready[ch]) ph = P_RDAT;
       P_RDAT: begin
         if (st.vif.ph_rdat_valid[ch] && st.vif.ph_rdat_ready[ch]) begin
           job.rd_data.push_back(st.vif.ph_rdat_data[ch*W+:W]);

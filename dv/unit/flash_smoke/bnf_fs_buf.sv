@@ -1,6 +1,8 @@
 // bnf_fs_buf: buffer agent port model of one channel for the flash smoke test
 // ("Interfaces", "Buffer agent port"): slot memory, free list with all-or-none
-// allocation and grants one per cycle after acceptance, in-order read requests and data with
+// allocation on the two lanes (first reads, recovery lane), one accepted per cycle and one grant
+// sequence at a time, grants one per cycle after acceptance on the accepted lane, in-order read
+// requests and data with
 // random gaps, word writes, frees. Ready signals are random (ready_pct). It checks that writes
 // and reads touch allocated slots only and that a slot is not freed twice.
 class bnf_fs_buf #(
@@ -25,6 +27,7 @@ class bnf_fs_buf #(
   int freed_log[$];
   int alloc_log[$];
   int agnt_q[$];
+  bit agnt_rc_q[$];
   int rq_slot[$];
   int rq_word[$];
   int rq_len[$];
@@ -88,12 +91,17 @@ class bnf_fs_buf #(
     int n;
     bit accepted;
     // handshakes of the cycle that just ended
-    if (vif.alloc_valid && vif.alloc_ready) begin
-      n = vif.alloc_n;
-      if (vif.alloc_pool !== 1'b0) err("allocation from the write pool");
-      if (n < 1 || n > 8 || free_q.size() < n) err($sformatf("bad allocation of %0d", n));
+    if ((vif.alloc_valid && vif.alloc_ready) || (vif.rc_alloc_valid && vif.rc_alloc_ready)) begin
+      bit rcv;
+      rcv = vif.rc_alloc_valid && vif.rc_alloc_ready;
+      if (rcv && vif.alloc_valid && vif.alloc_ready) err("allocations accepted on both lanes");
+      n = rcv ? vif.rc_alloc_n : vif.alloc_n;
+      if (!rcv && vif.alloc_pool !== 1'b0) err("allocation from the write pool");
+      if (n < 1 || n > (rcv ? 3 : 8) || free_q.size() < n)
+        err($sformatf("bad allocation of %0d (recovery lane %0d)", n, rcv));
       for (int i = 0; i < n && free_q.size() != 0; i++) begin
         agnt_q.push_back(free_q[0]);
+        agnt_rc_q.push_back(rcv);
         allocated[free_q[0]] = 1;
         alloc_log.push_back(free_q.pop_front());
       end
@@ -124,15 +132,27 @@ class bnf_fs_buf #(
     end
     // next cycle's outputs
     if (agnt_q.size() != 0) begin
-      vif.agnt_valid <= 1'b1;
-      vif.agnt_slot  <= SLOT_W'(agnt_q.pop_front());
+      bit rcv;
+      rcv = agnt_rc_q.pop_front();
+      vif.agnt_valid    <= !rcv;
+      vif.rc_agnt_valid <= rcv;
+      vif.agnt_slot     <= SLOT_W'(agnt_q.pop_front());
     end else begin
-      vif.agnt_valid <= 1'b0;
+      vif.agnt_valid    <= 1'b0;
+      vif.rc_agnt_valid <= 1'b0;
     end
-    vif.alloc_ready <= rnd() && (agnt_q.size() == 0) && !(vif.alloc_valid && vif.alloc_ready) &&
-                       (free_q.size() >= int'(vif.alloc_n));
+    // One acceptance per cycle and none during a grant sequence; the recovery lane first.
+    begin
+      bit idle;
+      bit rc_ok;
+      idle = (agnt_q.size() == 0) && !(vif.alloc_valid && vif.alloc_ready) &&
+          !(vif.rc_alloc_valid && vif.rc_alloc_ready);
+      rc_ok = rnd() && idle && vif.rc_alloc_valid && (free_q.size() >= int'(vif.rc_alloc_n));
+      vif.rc_alloc_ready <= rc_ok;
+      vif.alloc_ready <= rnd() && idle && !rc_ok && (free_q.size() >= int'(vif.alloc_n));
+    end
     vif.rreq_ready <= rnd();
-    vif.wr_ready <= rnd();
+    vif.wr_ready   <= rnd();
     vif.free_ready <= rnd();
     if (rd_left == 0 && rq_slot.size() != 0) begin
       rd_slot = rq_slot.pop_front();
@@ -150,6 +170,8 @@ class bnf_fs_buf #(
   task run();
     vif.alloc_ready <= 1'b0;
     vif.agnt_valid  <= 1'b0;
+    vif.rc_alloc_ready <= 1'b0;
+    vif.rc_agnt_valid  <= 1'b0;
     vif.agnt_slot   <= '0;
     vif.rreq_ready  <= 1'b0;
     vif.rdat_valid  <= 1'b0;

@@ -14,6 +14,11 @@ interface bnf_fs_buf_if #(
   logic [       3:0] alloc_n;
   logic              agnt_valid;
   logic [SLOT_W-1:0] agnt_slot;
+  // recovery lane of the allocation (progress requests), grants on agnt_slot
+  logic              rc_alloc_valid;
+  logic              rc_alloc_ready;
+  logic [       3:0] rc_alloc_n;
+  logic              rc_agnt_valid;
   // read request and data
   logic              rreq_valid;
   logic              rreq_ready;
