@@ -42,11 +42,11 @@ Agents and requesters
 Each read handshake pair (``rreq``/``rdat``) is one read requester, each write handshake one
 write requester. Read requesters, in index order: ``ph[0..NUM_CH-1]``, ``enc``,
 ``bf[0..NUM_BF-1]``, ``sc0``, ``sc1``, ``sc2``, ``ds``. Write requesters: ``ph[0..NUM_CH-1]``,
-``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``dh``. Allocators, in index order: ``cs[0..NUM_CH-1]``
-(the channel sequencers' first reads, ``cs_alloc_*``/``cs_agnt_*``), ``cs_rc[0..NUM_CH-1]``
-(the sequencers' recovery lanes: their progress requests, ``cs_rc_alloc_*``/``cs_rc_agnt_valid``,
-the slot on ``cs_agnt_slot``), ``dh``; ``NA = 2 * NUM_CH + 1``. Free ports: ``ph[0..NUM_CH-1]``, ``dh``,
-``ds``, ``rc``.
+``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``dh``. Allocators, in index order (``NA = 2 * NUM_CH +
+1``): ``cs[0..NUM_CH-1]`` (the channel sequencers' first reads, ``cs_alloc_*``/``cs_agnt_*``),
+``cs_rc[0..NUM_CH-1]`` (the sequencers' recovery lanes, their progress requests:
+``cs_rc_alloc_*``/``cs_rc_agnt_valid``, the slot on ``cs_agnt_slot``), ``dh``. Free ports:
+``ph[0..NUM_CH-1]``, ``dh``, ``ds``, ``rc``.
 
 Block diagram
 -------------
@@ -63,7 +63,7 @@ Block diagram
                                                              |     access register
                                                              |          |
                                                              +---- bnf_ram_1p (W x depth)
-   cs/cs_rc/dh alloc --> fit check (reserve) --> hold mask --> rr --> free list FIFO (BUF_SLOTS)
+   cs/cs_rc/dh alloc --> fit check (reserve) --> hold mask --> rr --> free list (BUF_SLOTS)
                                                                 --> agnt register
    ph/dh/ds/rc/sd free --> rr --> free stage (barrier) --> free list FIFO
 

@@ -276,17 +276,18 @@ binary and arguments as their make targets, the others through ``make test``'s h
        the decode counters
    * - ``progress_lane`` (49)
      - a first read that does not fit and the re-reads of its channel (Buffer manager, "Progress
-       reserve and freedom from deadlock"): the recovery ladder of ``recovery_tiers``, two
-       codewords per page at boot-2ch (eight at enterprise-8ch); pages of die 1 whose every
-       codeword the model predicts to fail both hard decoders at the default offset and to be
-       corrected by the retry ladder (optimum at ladder step 1), as many as leave fewer than
-       ``n + 3`` slots free (six at boot-2ch: 12 of 16 slots); once their reads hold their
-       slots (``POOL.sts_pool_free`` read until it shows them all taken; the test fails if a
-       first read of ``n`` slots would still fit), a clean read of ``n`` codewords of die 0 on the
-       same channel. The re-reads of die 1 are the only way to free slots, so every command
-       must complete (the first read within ``MAX_CYCLES``, default 2,500,000), with its data,
-       its codewords' decode history and the decode counters checked; prints the first read's
-       time from submission to completion and one ``MEASURE`` line per page
+       reserve and freedom from deadlock"): the recovery ladder of ``recovery_tiers`` with
+       iteration limits of 4 for both decoders (the model has the same); pages of ``n``
+       codewords (2 at boot-2ch, 8 at enterprise-8ch) of die 1 whose every codeword the model
+       predicts to fail both hard decoders at the default offset and to be corrected by the
+       retry ladder (optimum at ladder step 1), as many as leave fewer than ``n + 3`` slots free
+       (six at boot-2ch: 12 of 16 slots; 15 at enterprise-8ch: 120 of 128); once their reads
+       hold their slots (``POOL.sts_pool_free`` read until it shows them all taken; the test
+       fails if a first read of ``n`` slots would still fit), a clean read of ``n`` codewords of
+       die 0 on the same channel. The re-reads of die 1 are the only way to free slots, so every
+       command must complete (the first read within ``MAX_CYCLES``, default 2,500,000), with
+       its data, its codewords' decode history and the decode counters checked; prints the
+       first read's time from submission to completion and one ``MEASURE`` line per page
    * - ``ctab_reject`` (41)
      - three code images that the min-sum decoder's code-table copy must reject (page "Layered
        min-sum decoder", "Code-table checks"), each made from the last code's image in the

@@ -1,18 +1,18 @@
 // progress_lane: a first read that does not fit never holds back the re-reads of its channel.
 //
 // Buffer manager, "Progress reserve and freedom from deadlock"; Channel sequencer, "Arbitration
-// and interleaving" (slot reservation). With the recovery ladder of bnf_test_rcv_base, N_ERR
-// pages of CW_N codewords of die 1 are placed (reference model) so that every codeword fails
-// bit-flip and hard min-sum decoding at the default offset and is corrected by the retry ladder
-// (page optimum at the offset of ladder step RETRY_STEP): every codeword waits in
-// recovery, in its slot, for re-reads of die 1. Their reads take CW_N * N_ERR slots, which
-// leaves fewer than CW_N + PROG_MAX free (PROG_MAX = 3). A clean read of CW_N codewords of
-// die 0, on the same channel, is then submitted: it is not a progress request and does
-// not fit until contexts end, and contexts end only through re-reads of die 1, which are
-// progress requests of the same channel. Every command must complete, with its data and its
-// codewords' decode history checked by the scoreboard, within MAX_CYCLES; a channel whose
-// first read held its re-reads back would stop here for ever. The test fails if the case was
-// not built (the free count when the die 0 read is submitted, the predicted outcomes).
+// and interleaving" (slot reservation). With the recovery ladder of bnf_test_rcv_base (decoder
+// iteration limits 4), N_ERR pages of CW_N codewords of die 1 are placed (reference model) so
+// that every codeword fails bit-flip and hard min-sum decoding at the default offset and is
+// corrected by the retry ladder (page optimum at the offset of ladder step RETRY_STEP): every
+// codeword waits in recovery, in its slot, for re-reads of die 1. Their reads take
+// CW_N * N_ERR slots, which leaves fewer than CW_N + PROG_MAX free (PROG_MAX = 3). A clean read
+// of CW_N codewords of die 0, on the same channel, is then submitted: it is not a progress
+// request and does not fit until contexts end, and contexts end only through re-reads of die 1,
+// which are progress requests of the same channel. Every command must complete, with its data
+// and its codewords' decode history checked by the scoreboard, within MAX_CYCLES; a channel
+// whose first read held its re-reads back would stop here for ever. The test fails if the case
+// was not built (the free count when the die 0 read is submitted, the predicted outcomes).
 // +FIRST_DIE=1 puts the first read on die 1 itself (run by hand): the die is then busy with
 // the first read while it waits for slots, and the re-reads of die 1 wait in the die scheduler
 // behind it, a case that the two lanes do not reach (Buffer manager, "Not implemented").
@@ -74,6 +74,10 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
     bit ok;
     setup_ladder();
     env.fw.cw_per_page = CW_N;
+    // Short decoder runs (iteration limits 4, +BF_MAX_ITER, +MS_MAX_ITER): the case needs the
+    // codewords to wait for re-reads, not long decodes, and the model is given the same limits.
+    env.fw.bf_max_iter = plusarg_int("BF_MAX_ITER", 4);
+    env.fw.ms_max_iter = plusarg_int("MS_MAX_ITER", 4);
     env.set_array_times(plusarg_int("T_R", 600), 2500, 3000);
     init_env();
     if (failed()) return;
