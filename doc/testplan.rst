@@ -381,6 +381,15 @@ machine; the RTL of 19 December 2026):
      - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
        3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
      - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
+   * - ``progress_lane``
+     - passes (32 completions, 128 sectors and 16 pages checked, 128 codewords against the
+       decode history, 120 of them corrected by the ladder; 8 slots free when the first read of
+       die 0 was submitted, which completed 613,632 core cycles later; 2,006,684 core cycles,
+       about 858,000 of them programming the 16 pages one after the other; 27 min, 20.5 min of
+       CPU)
+     - passes (14 completions, 14 sectors and 7 pages checked, 14 codewords against the decode
+       history; the first read of die 0 completed 260,160 core cycles after its submission;
+       458,426 core cycles; 255 s, 69 s of CPU)
    * - ``error_log``
      - passes (276 completions, 33 records compared field by field, 242 dropped; 252 s)
      - passes (276 completions, 33 records compared, 242 dropped; 60 s)
@@ -411,6 +420,16 @@ the permuted order). The default table gives entries 2 and 3 the least reliable 
 (``MS_SOFT_MAG0``), not the weak one (``MS_SOFT_MAG1``) of entries 4 and 5, so half of the
 weak bits enter soft decoding at magnitude 1 instead of 2; every soft decode of these tests
 still succeeded where the model said it would.
+
+Run by hand, not part of the suite: ``progress_lane`` at boot-2ch with ``+FIRST_DIE=1
++MAX_CYCLES=1000000`` (the first read on die 1, the die whose contexts wait for re-reads) fails
+as the Buffer manager page, "Not implemented", says: the first read holds die 1 while it waits
+for slots, the re-reads of die 1 wait in the die scheduler behind it, and no read completes
+within 1,000,000 core cycles of the first read's submission (with the first read on die 0 it
+completes after 260,160). Before the recovery lane, ``progress_lane`` itself (then with the
+decoders' reset iteration limits, 12 and 20) failed the same way at boot-2ch: the first read of
+die 0 held the channel's one allocation port and had not completed 2,500,000 core cycles after
+its submission; with the lane that version passed, the first read completing after 635,152.
 
 Run by hand, not part of the suite: the per-codeword checks fail ``crc_miscorrect`` at
 boot-2ch, each at the first affected command, when the testbench is built with one of four
