@@ -96,7 +96,7 @@ Checks
   (metadata and CRC-32) compared byte by byte with host memory, which was filled with a pattern
   before the read.
 - Per codeword, in the tests that enable it (``recovery_tiers``, ``crc_miscorrect``,
-  ``reread_erase``): a passive
+  ``reread_erase``, ``progress_lane``): a passive
   monitor bound to the top level records the recovery controller's handshakes (codeword
   arrivals, bit-flip and min-sum results, min-sum jobs, re-read requests, codeword reports); a
   result is attributed to the codeword that last arrived in the slot its context names
@@ -309,6 +309,20 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        prediction must be ladder step 0, the erase must complete OK, and the die's log must hold
        the read and its re-read of the page, both before the erase started; prints one
        ``MEASURE`` line per case
+   * - ``progress_lane`` (49)
+     - a first read that does not fit and the re-reads of its channel (Buffer manager, "Progress
+       reserve and freedom from deadlock"): the recovery ladder of ``recovery_tiers`` with
+       iteration limits of 4 for both decoders (the model has the same); pages of ``n``
+       codewords (2 at boot-2ch, 8 at enterprise-8ch) of die 1 whose every codeword the model
+       predicts to fail both hard decoders at the default offset and to be corrected by the
+       retry ladder (optimum at ladder step 1), as many as leave fewer than ``n + 3`` slots free
+       (six at boot-2ch: 12 of 16 slots; 15 at enterprise-8ch: 120 of 128); once their reads
+       hold their slots (``POOL.sts_pool_free`` read until it shows them all taken; the test
+       fails if a first read of ``n`` slots would still fit), a clean read of ``n`` codewords of
+       die 0 on the same channel. The re-reads of die 1 are the only way to free slots, so every
+       command must complete (the first read within ``MAX_CYCLES``, default 2,500,000), with
+       its data, its codewords' decode history and the decode counters checked; prints the
+       first read's time from submission to completion and one ``MEASURE`` line per page
    * - ``ctab_reject`` (41)
      - three code images that the min-sum decoder's code-table copy must reject (page "Layered
        min-sum decoder", "Code-table checks"), each made from the last code's image in the
@@ -423,6 +437,15 @@ machine; the RTL of 19 December 2026):
        completes UNCORR (its re-read decoded the erased page), where OK was predicted
      - passes (259,432 core cycles; 3.3 min, 0.6 min of CPU); fails on the tree before the
        rule as at enterprise-8ch
+   * - ``progress_lane``
+     - passes (32 completions, 128 sectors and 16 pages checked, 128 codewords against the
+       decode history, 120 of them corrected by the ladder; 8 slots free when the first read of
+       die 0 was submitted, which completed 613,632 core cycles later; 2,006,684 core cycles,
+       about 858,000 of them programming the 16 pages one after the other; 27 min, 20.5 min of
+       CPU)
+     - passes (14 completions, 14 sectors and 7 pages checked, 14 codewords against the decode
+       history; the first read of die 0 completed 260,160 core cycles after its submission;
+       458,426 core cycles; 255 s, 69 s of CPU)
    * - ``error_log``
      - passes (276 completions, 33 records compared field by field, 242 dropped; 252 s)
      - passes (276 completions, 33 records compared, 242 dropped; 60 s)
@@ -453,6 +476,16 @@ the permuted order). The default table gives entries 2 and 3 the least reliable 
 (``MS_SOFT_MAG0``), not the weak one (``MS_SOFT_MAG1``) of entries 4 and 5, so half of the
 weak bits enter soft decoding at magnitude 1 instead of 2; every soft decode of these tests
 still succeeded where the model said it would.
+
+Run by hand, not part of the suite: ``progress_lane`` at boot-2ch with ``+FIRST_DIE=1
++MAX_CYCLES=1000000`` (the first read on die 1, the die whose contexts wait for re-reads) fails
+as the Buffer manager page, "Not implemented", says: the first read holds die 1 while it waits
+for slots, the re-reads of die 1 wait in the die scheduler behind it, and no read completes
+within 1,000,000 core cycles of the first read's submission (with the first read on die 0 it
+completes after 260,160). Before the recovery lane, ``progress_lane`` itself (then with the
+decoders' reset iteration limits, 12 and 20) failed the same way at boot-2ch: the first read of
+die 0 held the channel's one allocation port and had not completed 2,500,000 core cycles after
+its submission; with the lane that version passed, the first read completing after 635,152.
 
 Run by hand, not part of the suite: the per-codeword checks fail ``crc_miscorrect`` at
 boot-2ch, each at the first affected command, when the testbench is built with one of four
