@@ -77,6 +77,7 @@ endef
 -include dv/coverage/cov.mk
 -include dv/formal/formal.mk
 -include syn/synth.mk
+-include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab list-tests prebuild clean
 all: lint test elab
