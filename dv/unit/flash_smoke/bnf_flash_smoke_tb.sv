@@ -621,6 +621,8 @@ module bnf_flash_smoke_tb;
   `include "bnf_flash_smoke_susp.svh"
   `include "bnf_flash_smoke_mp.svh"
   `include "bnf_flash_smoke_cache.svh"
+  `include "bnf_flash_smoke_done_mp.svh"
+  `include "bnf_flash_smoke_ctx_busy.svh"
   `include "bnf_flash_smoke_test.svh"
 
 endmodule

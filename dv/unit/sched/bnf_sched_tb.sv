@@ -2,7 +2,7 @@
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_offline,
 // sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit, sched_pair,
-// sched_cache, sched_pair_abort. The common cells inside the unit carry their bound checkers.
+// sched_cache, sched_pair_abort, sched_pair_done. The common cells inside the unit carry their bound checkers.
 // The result is one line, TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends
 // with $fatal. A watchdog on simulated time stops a hung run.
 module bnf_sched_tb;
@@ -140,6 +140,7 @@ module bnf_sched_tb;
     bnf_sched_test_pair test_pair;
     bnf_sched_test_cache test_cache;
     bnf_sched_test_pair_abort test_pair_abort;
+    bnf_sched_test_pair_done test_pair_done;
     bit passed;
     sif.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", tname)) tname = "sched_random";
@@ -217,6 +218,10 @@ module bnf_sched_tb;
         test_pair_abort = new(tname, sif);
         test_pair = test_pair_abort;
       end
+      "sched_pair_done": begin
+        test_pair_done = new(tname, sif);
+        test_pair = test_pair_done;
+      end
       default: begin
         $display("TEST FAILED: %s: unknown test", tname);
         $fatal(1, "unknown test %s", tname);
@@ -224,6 +229,7 @@ module bnf_sched_tb;
     endcase
     if (test_cache != null) test_cache.run(passed);
     else if (test_pair_abort != null) test_pair_abort.run(passed);
+    else if (test_pair_done != null) test_pair_done.run(passed);
     else if (test_pair != null) test_pair.run(passed);
     else test.run(passed);
     if (passed) begin

@@ -50,5 +50,6 @@ package bnf_sched_tb_pkg;
   `include "bnf_sched_test_pair.sv"
   `include "bnf_sched_test_cache.sv"
   `include "bnf_sched_test_pair_abort.sv"
+  `include "bnf_sched_test_pair_done.sv"
 
 endpackage
