@@ -798,3 +798,73 @@ configurations in the CI run of this release:
    * - program, limit 4 (4,096 to 5,520)
      - 4,497
      - 5,180
+
+Mutants
+-------
+
+The mutant check measures whether the tests catch faults of the kind a designer makes. It is the
+make target ``make mutants`` (``dv/mutants/mutants.mk``, not yet part of the per-landing CI
+command); ``make mutants MUTANTS=M03,M13`` runs some rows only.
+
+Drawing. ``dv/mutants/draw.py`` lists the candidate lines of every ``rtl/**/*.v`` file at one
+committed revision: the first line of each statement of logic (continuous and procedural
+assignments, ``if``, ``else if`` and ``case`` conditions, case items), not comments,
+declarations, module headers and port lists, instance connections, ``for`` loops, generate
+conditions, the asynchronous reset test of a register block, lint sinks, elaboration checks or
+the technology branch of a wrapper (the RTL holds no assertion code: the assertions are in bound
+checkers). A condition, a case header and a bare case item are control; an assignment is control
+when a word of its target's name (without the unit prefix and stage suffix) names a state, valid,
+ready, request, grant, enable, counter, pointer, credit or sequence flag (the script's list),
+datapath otherwise. The 6,459 candidates of revision ``6cba687`` (3,098 control, 3,361 datapath,
+112 files) were shuffled once by ``shuf --random-source`` on a fixed byte stream (SHA-256 in
+counter mode of a fixed seed string) and the first 15 control and the first 15 datapath lines in
+drawn order were taken (they are the first 36 drawn lines). The draw is kept, not repeated: the
+table ``dv/mutants/mutants.tsv`` is its record, and ``draw.py`` reproduces it from that revision.
+
+Mutants. One per line, written before any run: an inverted or changed condition, an operator
+swap, a changed constant or reset value, a wrong index or source, a dropped term. The table
+gives for each row the file, line, class, old and new text, the configuration and the make
+target of the existing suite that is run against it (a unit testbench where the unit has one,
+boot-2ch where the line exists there; M05 runs at enterprise-8ch, where the write-back lane it
+changes is not constant), the result, and a waiver reason (at most two rows).
+
+Running. ``dv/mutants/run.py`` copies the tree with ``git archive`` into
+``$(BUILD)/mutants/<id>`` (the product files are never edited), checks that the row's line holds
+exactly the old text and replaces it, builds the test's simulation models in the copy and runs
+the test under a wall-clock limit. First every test named in the table runs on an unmutated copy
+and must pass. A row is KILLED when its test fails (including the testbench's cycle watchdog),
+SURVIVED when it passes, ERROR when the copy, the edit or the build fails or the wall-clock limit
+is reached. The check fails on any ERROR and on any survivor that is not waived.
+
+Results. First run of all 30 rows (``make mutants`` at revision ``3b8236f``, two rows at a time,
+``JOBS=2``): 26 killed, 4 survived (M03, M13, M18, M29). The survivors:
+
+- M03 (``bnf_chseq_done``: the multi-plane flag of an immediate suspend or resume done set to 1):
+  the scheduler takes such a done as two halves of which neither ends an entry, so the
+  top-level behaviour changes by a cycle only, but the done breaks the Interfaces page (``mp``
+  names a multi-plane operation). The channel-sequencer smoke test now checks the ``mp`` of every
+  done against its operation (``bnf_flash_smoke_done_mp.svh``), and kills it.
+- M13 (``bnf_sched_rpt``: the first half of a multi-plane done also ends the die's busy state):
+  ``sched_pair`` never fills the done FIFO between the two halves, and its sequencer keeps the
+  context busy while a done waits. The new unit test ``sched_pair_done`` holds the done sink,
+  shows the context free while the done waits (as the Channel sequencer page allows) and requires
+  the die's next operation after the second half (Die scheduler page, P5); it kills it.
+- M18 (``bnf_ldpc_ms_node``: every circulant shift of the min-sum decoder lowered by one): waived
+  as equivalent. The shift is used for both rotations of a layer, so each check row of a block
+  row meets the columns of its neighbour row with the true shift: the same checks, renumbered
+  within the block row; every boot-2ch min-sum unit test run against it passed bit-exact against
+  the codec model. The argument is the table's; no eqy or mcy proof (the check-message state is
+  permuted, so there is no state matching for eqy).
+- M29 (``bnf_chseq_die``: a pending resume dropped from ``cs_ctx_busy``): the smoke test's
+  driver did not look at the flag. The smoke test now requires ``cs_ctx_busy`` high from the
+  third cycle after an accepted ``OPK_RESUME`` until the resume's done
+  (``bnf_flash_smoke_ctx_busy.svh``), and kills it. The page states the second cycle for every
+  operation; a resume reaches its pending bit one cycle after it leaves the op register, so the
+  flag rises in the third cycle (the scheduler's own busy bit covers that cycle).
+
+Second run of all 30 rows with those tests (``make mutants`` at revision ``5f1ed5f``, two rows
+at a time, ``JOBS=2``, on a machine shared with other builds and a synthesis, about 45 minutes
+with the baseline runs): every baseline test passed; 29 killed, 0 survived, 1 waived (M18), 0
+errors; ``mutants: passed``. The table's result column is this run's. ``sched_pair_done`` passes
+at both configurations on the unmutated tree, and so does the channel-sequencer smoke test with
+its two new checks (167 dones and 793 resume cycles checked at enterprise-8ch).
