@@ -17,35 +17,69 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
     super.new(name, vif);
   endfunction
 
-  // The sequencer's context-busy flags with the done register: after the base sequencer has
-  // driven its inputs (1 time unit past the edge), a context whose done is presented shows free.
-  // The sd_done sink: low until the pair's done has been presented for HOLD_CYCLES cycles.
-  // The check of the die's busy bit: no operation for a die while its done is presented.
-  task background();
-    int pres_cyc;
-    bit released;
-    pres_cyc = 0;
-    released = 1'b0;
+  int pres_cyc;  // cycles the pair's done has been presented
+  bit released;  // sd_done_ready high from now on
+
+  // One cycle: the base sequencer's inputs, then the context-busy flags with the done register
+  // (a context whose done is presented shows free) and the sd_done sink (low until the pair's
+  // done has been presented for HOLD_CYCLES cycles); at the falling edge the handshakes and the
+  // check of the die's busy bit: no operation for a die while its done is presented.
+  task step_done();
+    bit pres[NUM_CH];
+    step_drive();
+    for (int c = 0; c < NUM_CH; c++) begin
+      pres[c] = presenting[c];
+      if (presenting[c]) vif.cs_ctx_busy[c*DIES_PER_CH+op_ce[c]] = 1'b0;
+    end
+    if (presenting[0] && op_mp[0]) pres_cyc++;
+    if (!released && pres_cyc > HOLD_CYCLES) released = 1'b1;
+    vif.sd_done_ready = released;
+    // step_sample waits for the falling edge; the check reads the same sampled values
+    step_sample();
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (pres[c] && vif.sd_op_valid[c] && int'(vif.sd_op_ce[c*CE_W+:CE_W]) == op_ce[c])
+        fail($sformatf(
+             "operation (tag %0d) offered for die %0d of channel %0d while its done is presented",
+             int'(vif.sd_op_tag[c*TAG_W+:TAG_W]),
+             op_ce[c],
+             c
+             ));
+    end
+  endtask
+
+  // The phase on step_done: enable, wait for every expected done, compare as run_phase does.
+  task run_done_phase(string ph);
+    int wait_cyc;
+    repeat (8) step_done();
+    vif.cfg_enable = 1'b1;
+    wait_cyc = 0;
     forever begin
-      @(posedge vif.clk);
-      #2;
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (presenting[c]) vif.cs_ctx_busy[c*DIES_PER_CH+op_ce[c]] = 1'b0;
-      end
-      if (presenting[0] && op_mp[0]) pres_cyc++;
-      if (!released && pres_cyc > HOLD_CYCLES) released = 1'b1;
-      vif.sd_done_ready = released;
-      @(negedge vif.clk);
-      for (int c = 0; c < NUM_CH; c++) begin
-        if (presenting[c] && vif.sd_op_valid[c] && int'(vif.sd_op_ce[c*CE_W+:CE_W]) == op_ce[c])
-          fail($sformatf(
-               "operation (tag %0d) offered for die %0d of channel %0d while its done is presented",
-               int'(vif.sd_op_tag[c*TAG_W+:TAG_W]),
-               op_ce[c],
-               c
-               ));
+      bit all;
+      step_done();
+      wait_cyc++;
+      all = 1'b1;
+      for (int t = 0; t < NUM_TAGS; t++) if (exp_st[t] >= 0 && got_st[t] < 0) all = 1'b0;
+      if (all || wait_cyc > 5000 || fail_reason != "") break;
+    end
+    repeat (20) step_done();
+    vif.cfg_enable = 1'b0;
+    if (wait_cyc > 5000) fail($sformatf("%s: not every command done", ph));
+    if (got_ops.size() != exp_ops.size())
+      fail($sformatf("%s: %0d operations, expected %0d", ph, got_ops.size(), exp_ops.size()));
+    for (int i = 0; i < exp_ops.size() && i < got_ops.size(); i++) begin
+      if (got_ops[i] != exp_ops[i]) begin
+        fail($sformatf(
+             "%s: operation %0d: %s, expected %s", ph, i, op_str(got_ops[i]), op_str(exp_ops[i])));
+        break;
       end
     end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (exp_st[t] != got_st[t])
+        fail($sformatf("%s: tag %0d done status %0d, expected %0d", ph, t, got_st[t], exp_st[t]));
+    end
+    if (bnf_chk_pkg::chk_errors != 0)
+      fail($sformatf("%s: bound checker: %s", ph, bnf_chk_pkg::chk_first_msg));
+    $display("%s: phase %s: %0d operations compared", name, ph, got_ops.size());
   endtask
 
   task run(output bit passed);
@@ -65,11 +99,9 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
     exp_ops.push_back(op_code(OPK_READ, 5, 0, 0, CACHE_NONE));
     exp_ops.push_back(op_code(OPK_PROGRAM, 0, 1, 1, CACHE_NONE));
     exp_ops.push_back(op_code(OPK_PROGRAM, 2, 0, 0, CACHE_NONE));
-    fork
-      background();
-    join_none
-    run_phase("second half");
-    disable fork;
+    pres_cyc = 0;
+    released = 1'b0;
+    run_done_phase("second half");
     if (fail_reason == "" && n_pairs != 1) fail($sformatf("%0d pairs, expected 1", n_pairs));
     passed = (fail_reason == "");
   endtask
