@@ -868,3 +868,12 @@ with the baseline runs): every baseline test passed; 29 killed, 0 survived, 1 wa
 errors; ``mutants: passed``. The table's result column is this run's. ``sched_pair_done`` passes
 at both configurations on the unmutated tree, and so does the channel-sequencer smoke test with
 its two new checks (167 dones and 793 resume cycles checked at enterprise-8ch).
+
+The first version of ``sched_pair_done`` drove its sequencer hooks from a forked process; with
+that fork in the testbench package, ``sched_random`` seed 3 at enterprise-8ch failed its rule 6
+check (a channel idle for 33 cycles, one past the bound of ``2 * NUM_CH + 16``) although no line
+of that test changed: the simulation's process structure changes its random stream. The test
+now runs its own phase loop without a fork, and every scheduler unit test passes at both
+configurations (22 runs each). The rows on the scheduler testbench (M13, M22, M23, M25) were run
+again on that tree (``make mutants MUTANTS=M13,M22,M23,M25``): all four killed. That rule 6 sits
+one cycle from failing on another random stream is not yet understood.
