@@ -90,14 +90,16 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
       fail($sformatf("FIRST_DIE %0d: the first read goes to die 0 or die 1", first_die));
       return;
     end
-    // Pages: N_ERR on die 1 that need RETRY_STEP + 1 re-reads, one clean page on die 0.
+    // Pages: N_ERR on die 1 that need RETRY_STEP + 1 re-reads, one clean page on die 0, each
+    // in a block of its own; the programs are submitted together and the reads start once all
+    // have completed.
     for (int i = 0; i < N_ERR; i++) begin
       err_row.push_back(env.make_row(16 + 2 * i, env.rng.range(0, 255)));
-      program_page(1, err_row[i]);
-      if (failed()) return;
+      env.submit(env.new_program(RING_HOST_WR, 1, err_row[i]));
     end
     clean_row = env.make_row(40, env.rng.range(0, 255));
-    program_page(first_die, clean_row);
+    env.submit(env.new_program(RING_HOST_WR, first_die, clean_row));
+    wait_all(plusarg_int("MAX_CYCLES", 2_500_000));
     if (failed()) return;
     for (int i = 0; i < N_ERR; i++) begin
       cand = '{
