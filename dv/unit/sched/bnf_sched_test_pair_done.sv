@@ -8,8 +8,11 @@
 // is presented the sequencer shows the die's context free (the Channel sequencer page: the
 // context is busy while the engine holds the operation; the done waits in the done register),
 // so only the die's busy bit keeps t2 back. sd_done_ready goes high 60 cycles after the pair's
-// done is first presented. Expected: t3, t4, t5, the pair (t0, t1), then t2, every done OK and
-// once, and no operation for a die offered while that die's done is presented.
+// done is first presented (the done input stage may take both halves at once; the second half
+// then waits inside the scheduler, where the full done FIFO keeps it until the release).
+// Expected: t3, t4, t5, the pair (t0, t1), then t2, every done OK and once, no operation for a
+// die offered while that die's done is presented, and t2 not offered before the release (until
+// then the pair's second half cannot be taken, so the die is still busy).
 class bnf_sched_test_pair_done extends bnf_sched_test_pair;
   localparam int HOLD_CYCLES = 60;
 
@@ -17,7 +20,8 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
     super.new(name, vif);
   endfunction
 
-  int pres_cyc;  // cycles the pair's done has been presented
+  int pres_cyc;  // cycles since the pair's done was first presented
+  bit pair_seen;  // the pair's done has been presented
   bit released;  // sd_done_ready high from now on
 
   // One cycle: the base sequencer's inputs, then the context-busy flags with the done register
@@ -31,7 +35,8 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
       pres[c] = presenting[c];
       if (presenting[c]) vif.cs_ctx_busy[c*DIES_PER_CH+op_ce[c]] = 1'b0;
     end
-    if (presenting[0] && op_mp[0]) pres_cyc++;
+    if (presenting[0] && op_mp[0]) pair_seen = 1'b1;
+    if (pair_seen) pres_cyc++;
     if (!released && pres_cyc > HOLD_CYCLES) released = 1'b1;
     vif.sd_done_ready = released;
     // step_sample waits for the falling edge; the check reads the same sampled values
@@ -45,6 +50,8 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
              c
              ));
     end
+    if (!released && vif.sd_op_valid[0] && int'(vif.sd_op_tag[0+:TAG_W]) == 2)
+      fail("program t2 offered before the pair's second half could be taken (P5)");
   endtask
 
   // The phase on step_done: enable, wait for every expected done, compare as run_phase does.
@@ -100,6 +107,7 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
     exp_ops.push_back(op_code(OPK_PROGRAM, 0, 1, 1, CACHE_NONE));
     exp_ops.push_back(op_code(OPK_PROGRAM, 2, 0, 0, CACHE_NONE));
     pres_cyc = 0;
+    pair_seen = 1'b0;
     released = 1'b0;
     run_done_phase("second half");
     if (fail_reason == "" && n_pairs != 1) fail($sformatf("%0d pairs, expected 1", n_pairs));
