@@ -181,7 +181,8 @@ as one test; ``make test-top-<name>-<cfg>`` runs all parts of a split test.
      - part 1
    * - ``multiplane_program``
      - the plane pairs behind a blocker on every die, their read-back
-     - the two plane failures (plane 1, then plane 0)
+     - the two plane failures (plane 1, then plane 0), then the two write-path CRC mismatches
+       (plane two, then plane one)
    * - ``multiplane_read``
      - the plane pairs of reads behind a blocker on every die
      - the pair whose plane-1 page needs ladder step 0 (the blocker's page programmed first)
@@ -659,7 +660,15 @@ queue window. The environment parts they use:
        at least one multi-plane program per die and at least half of all pairs; every page read
        back; then a pair whose plane-1 page fails (die model's per-plane knob, and the model's),
        and one whose plane-0 page fails: only that command completes PROG_FAIL, the other page
-       is programmed and reads back
+       is programmed and reads back; then, behind a long erase, a pair whose plane-two program
+       has one data bit of its first codeword flipped in the buffer (the backdoor of
+       ``wcrc_err``; the model's write-path CRC fault of that row), and one whose plane-one
+       program has: one multi-plane operation each, one die reset ending the corrupted page's
+       data-in (after plane one's 11h for plane two; instead of 11h for plane one), one 10h
+       (the good plane alone: plane one resent from its held slots, or plane two), only the
+       corrupted command completes INT_DATA_ERR, its page holds no data, the other command
+       completes OK and its page reads back; the pool's free count back at BUF_SLOTS at the
+       end
    * - ``multiplane_read`` (42)
      - the recovery ladder of ``recovery_tiers``, two codewords per page; per die a blocker read
        and a plane pair of reads: a multi-plane read on every die, data and each codeword's

@@ -220,6 +220,8 @@ class bnf_nand_die;
   int unsigned n_susp_late;
   int unsigned n_cache;
   int unsigned n_mp;
+  int prog_first_row[$];  // row of every first-plane program confirm (11h)
+  int prog_reset_row[$];  // row of every program whose data-in a reset (FFh) ended, unconfirmed
   int unsigned n_errors;
   int last_state;
 
@@ -710,6 +712,7 @@ class bnf_nand_die;
     mp_prog_pend[prog_plane] = 1'b1;
     mp_prog_row[prog_plane] = prog_row;
     if (b == NAND_MP_PROG) begin
+      prog_first_row.push_back(prog_row);
       if (NUM_PLANES < 2) fail("multi-plane program on a one-plane die");
       start_busy(BK_DBSY, t_dbsy);
       return;
@@ -848,6 +851,7 @@ class bnf_nand_die;
   // ------------------------------------------------------------------------------------------
   function void do_reset();
     n_resets++;
+    if (seq == SQ_PROG_DATA) prog_reset_row.push_back(prog_row);
     if (chain_open || stuck_in_cache) begin
       n_cache_reset++;
       if (cov != null) cov.cg_cache_to.sample(cache_out[out_plane], bg_left != 0);

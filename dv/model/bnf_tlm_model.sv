@@ -50,6 +50,11 @@ class bnf_tlm_model;
   // erase of a block (key(die, block << 8)) fails once, and only that command.
   bit prog_fail_key[longint];
   bit erase_fail_key[longint];
+  // The program of a row (key(die, row)) whose staged data the test corrupts in the buffer: its
+  // write-path CRC fails on the way to the die, the die is reset instead of the confirm and the
+  // command ends INT_DATA_ERR, its page unchanged. Only that command: in a multi-plane program
+  // the other plane's page is programmed (Channel sequencer, "Multi-plane commands").
+  bit wcrc_bad_key[longint];
   logic [7:0] die_fail_q[int][$];  // die -> statuses of its next array operations
   bit offline[int];  // die -> offline (after exhausted time-out retries)
 
@@ -551,6 +556,10 @@ class bnf_tlm_model;
                 d.maddr, META_REC_BYTES * d.cw_count, 1'b0
             )) begin
           p.status = ST_HOST_RD_ERR;
+        end else if (wcrc_bad_key.exists(k)) begin
+          wcrc_bad_key.delete(k);
+          p.status = ST_INT_DATA_ERR;
+          last_fail[d.die] = 1'b0;
         end else if (prog_fail_key.exists(k)) begin
           prog_fail_key.delete(k);
           p.status = ST_PROG_FAIL;

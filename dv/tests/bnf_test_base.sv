@@ -126,4 +126,59 @@ virtual class bnf_test_base;
     return dflt;
   endfunction
 
+  // ------------------------------------------------------------------------------------------
+  // Backdoor into the codeword buffer, for the write-path CRC tests: a hierarchical reference
+  // into bank 0's RAM wrapper (Buffer manager, "Parameters and derived sizes", bank mapping).
+  // Bank 0 holds word w0 = (BUF_BANKS - s mod BUF_BANKS) mod BUF_BANKS of slot s, a word of the
+  // sector data, at address s * BUF_WPB + w0 / BUF_BANKS.
+  // ------------------------------------------------------------------------------------------
+  localparam int BUF_WPS = BC_MAX * Z_MAX / AXI_DW;
+  localparam int BUF_WPB = BUF_WPS / BUF_BANKS;
+
+  function int buf_word0(int s);
+    return (BUF_BANKS - s % BUF_BANKS) % BUF_BANKS;
+  endfunction
+
+  function logic [AXI_DW-1:0] buf_expect_word(bnf_desc d, int w);
+    logic [AXI_DW-1:0] v;
+    for (int b = 0; b < AXI_SB; b++) v[8*b+:8] = d.data[AXI_SB*w+b];
+    return v;
+  endfunction
+
+  // The slot whose bank 0 word holds sector 0 of d, or -1.
+  function int buf_find_slot(bnf_desc d);
+    for (int s = 0; s < BUF_SLOTS; s++) begin
+      int a;
+      a = s * BUF_WPB + buf_word0(s) / BUF_BANKS;
+      if (bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a] === buf_expect_word(
+              d, buf_word0(s)
+          ))
+        return s;
+    end
+    return -1;
+  endfunction
+
+  // Flips one data bit of slot's bank 0 word. The shadow copies of the RAM checker and of the
+  // buffer's data checker take the same fault, so they keep checking everything else.
+  function void buf_flip_bit(int slot);
+    int a;
+    logic [AXI_DW-1:0] w;
+    a = slot * BUF_WPB + buf_word0(slot) / BUF_BANKS;
+    w = bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a];
+    w[0] = ~w[0];
+    bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a] = w;
+    if (bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model.exists(a))
+      bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model[a] = w;
+    if (bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow.exists(slot * BUF_WPS + buf_word0(slot)))
+      bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow[slot*BUF_WPS+buf_word0(slot)] = w;
+    bnf_report::info(1, name, $sformatf(
+                     "slot %0d word %0d: one bit flipped at core cycle %0d",
+                     slot,
+                     buf_word0(
+                         slot
+                     ),
+                     env.ctl_vif.cycle
+                     ));
+  endfunction
+
 endclass

@@ -243,17 +243,13 @@ class bnf_test_error_log extends bnf_test_base;
   endtask
 
   // Write-path CRC: one data bit of a staged codeword is flipped in the codeword buffer (the
-  // backdoor of wcrc_err, whose slot search this reuses) while an erase holds the die busy.
+  // backdoor of bnf_test_base, as in wcrc_err) while an erase holds the die busy.
   task phase_wcrc();
-    bnf_test_wcrc_err w;
     bnf_desc er;
     bnf_desc p;
     bnf_tlm_pred pp;
     int row;
     int slot;
-    int a;
-    logic [AXI_DW-1:0] v;
-    w = new(env);
     row = env.make_row(206, 0);
     // the erase's busy time-out above its 40,000 core cycles while it holds the die
     env.fw.to_erase = 64;
@@ -270,7 +266,7 @@ class bnf_test_error_log extends bnf_test_base;
     slot = -1;
     for (int t = 0; t < 400 && slot < 0; t++) begin
       env.wait_cycles(50);
-      slot = w.find_slot(p);
+      slot = buf_find_slot(p);
     end
     if (slot < 0) begin
       fail("the program's first codeword never appeared in the codeword buffer");
@@ -281,16 +277,7 @@ class bnf_test_error_log extends bnf_test_base;
       fail("the erase ended before the codeword was corrupted; the test lost its window");
       return;
     end
-    a = slot * bnf_test_wcrc_err::WPB + w.word0(slot) / BUF_BANKS;
-    v = bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a];
-    v[0] = ~v[0];
-    bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a] = v;
-    if (bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model.exists(a))
-      bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model[a] = v;
-    if (bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow.exists(
-            slot * bnf_test_wcrc_err::WPS + w.word0(slot)
-        ))
-      bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow[slot*bnf_test_wcrc_err::WPS+w.word0(slot)] = v;
+    buf_flip_bit(slot);
     wait_all(2_000_000);
     lm.sync(env.sb.done_q, env.sb.done_cpl);
     env.dies[die_a].t_bers = 1500;

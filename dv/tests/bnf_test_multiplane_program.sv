@@ -10,8 +10,20 @@
 // failure (the die model's per-plane program-fail knob, given to the reference model as well):
 // in a multi-plane program one plane's page fails, first on plane 1, then on plane 0; only that
 // command completes with PROG_FAIL, the other plane's page is programmed and reads back.
-// Parts (+PART): 0 the plane pairs of every die and their read-back, 1 the two plane failures.
+// Then a write-path CRC mismatch (one data bit of the first codeword of one plane's program
+// flipped in the buffer through the backdoor of bnf_test_base, given to the reference model as
+// well), first in plane two, then in plane one, of a pair queued behind a long erase (Channel
+// sequencer, "Multi-plane commands", errors): only that command completes with INT_DATA_ERR and
+// its page is not programmed; the other plane's page is programmed and reads back. Plane two's
+// mismatch: 11h for plane one, FFh instead of 10h, then plane one alone (one 10h) from the
+// slots the sequencer held; plane one's: FFh instead of 11h, plane two alone (one 10h).
+// Parts (+PART): 0 the plane pairs of every die and their read-back, 1 the two plane failures
+// and the two write-path CRC mismatches.
 class bnf_test_multiplane_program extends bnf_test_mp_base;
+
+  // Erase time of the die that holds the CRC pair back: long enough to stage both programs
+  // (eight codewords each at enterprise-8ch) and find and corrupt one of them in the buffer.
+  localparam int T_BERS_CRC = 40000;
 
   function new(bnf_env env);
     super.new("multiplane_program", env);
@@ -32,6 +44,10 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
     plane_fail(NUM_DIES - 1, 1);
     if (failed()) return;
     plane_fail(0, 0);
+    if (failed()) return;
+    plane_crc(NUM_DIES - 1, 1);
+    if (failed()) return;
+    plane_crc(0, 0);
   endtask
 
   // Per die a blocker program and pairs plane pairs behind it; every page read back.
@@ -109,6 +125,97 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
             int'(p[bad].cid)
         ) && env.cpl_of[int'(p[bad].cid)].status() != ST_PROG_FAIL)
       fail("the failed plane's command did not complete with PROG_FAIL");
+    d = env.new_read(RING_HOST_RD, k, int'(p[1-bad].row), 0, env.fw.cw_per_page);
+    run_one(d, 1_000_000);
+  endtask
+
+  // A multi-plane program on die k whose plane-bad page (bad 0: plane one, the pair's head,
+  // submitted first; 1: plane two) fails the write-path CRC.
+  task plane_crc(int k, int bad);
+    bnf_desc p[2];
+    bnf_desc d;
+    bnf_desc er;
+    int pg;
+    int slot;
+    int t_bers0;
+    int mp0;
+    int first0;
+    int reset0;
+    int progs0;
+    int resets0;
+    pg = env.rng.range(0, 255);
+    t_bers0 = env.dies[k].t_bers;
+    env.dies[k].t_bers = T_BERS_CRC;
+    mp0 = bnf_tb.u_dut.u_sched.u_bnf_sched_pair_chk.n_mp_ops;
+    first0 = env.dies[k].prog_first_row.size();
+    reset0 = env.dies[k].prog_reset_row.size();
+    er = env.new_erase(RING_MAINT, k, env.make_row(44 + bad, 0));
+    env.submit(er);
+    env.wait_cycles(500);
+    for (int pl = 0; pl < 2; pl++)
+      p[pl] = env.new_program(RING_HOST_WR, k, prow(130 + bad, pl, pg));
+    // The prediction is made at submission: the model learns of the fault first.
+    env.model.wcrc_bad_key[env.model.key(k, int'(p[bad].row))] = 1'b1;
+    env.submit(p[0]);
+    env.submit(p[1]);
+    slot = -1;
+    for (int t = 0; t < 800 && slot < 0; t++) begin
+      env.wait_cycles(50);
+      slot = buf_find_slot(p[bad]);
+    end
+    if (slot < 0) begin
+      fail($sformatf("die %0d: the plane-%0d program never appeared in the codeword buffer", k, bad
+           ));
+      return;
+    end
+    // Let the staging and the encoder finish before the flip (nothing rewrites data words).
+    env.wait_cycles(2000);
+    if (env.completed.exists(int'(er.cid))) begin
+      fail("the erase ended before the codeword was corrupted; the test lost its window");
+      return;
+    end
+    buf_flip_bit(slot);
+    progs0  = env.dies[k].n_progs;
+    resets0 = env.dies[k].n_resets;
+    wait_all(2_000_000);
+    env.dies[k].t_bers = t_bers0;
+    if (failed()) return;
+    if (bnf_tb.u_dut.u_sched.u_bnf_sched_pair_chk.n_mp_ops != mp0 + 1)
+      fail($sformatf("die %0d: the CRC pair did not leave as one multi-plane operation", k));
+    if (env.dies[k].n_resets != resets0 + 1)
+      fail($sformatf("die %0d: %0d die resets, expected 1", k, env.dies[k].n_resets - resets0));
+    if (env.dies[k].n_progs != progs0 + 1)
+      fail($sformatf(
+           "die %0d: %0d program confirms (10h), expected 1 (the good plane alone)",
+           k,
+           env.dies[k].n_progs - progs0
+           ));
+    if (env.dies[k].prog_reset_row.size() != reset0 + 1 ||
+        env.dies[k].prog_reset_row[reset0] != int'(p[bad].row))
+      fail($sformatf("die %0d: the reset did not end the data-in of page %05h", k, p[bad].row));
+    // Plane two's mismatch comes after plane one's 11h; plane one's replaces it.
+    if (env.dies[k].prog_first_row.size() != first0 + bad ||
+        (bad == 1 && env.dies[k].prog_first_row[first0] != int'(p[0].row)))
+      fail($sformatf(
+           "die %0d: %0d first-plane confirms (11h), expected %0d for page %05h",
+           k,
+           env.dies[k].prog_first_row.size() - first0,
+           bad,
+           p[0].row
+           ));
+    if (env.dies[k].is_programmed(int'(p[bad].row)))
+      fail($sformatf("die %0d: the corrupted plane's page %05h holds data", k, p[bad].row));
+    if (!env.dies[k].is_programmed(int'(p[1-bad].row)))
+      fail($sformatf("die %0d: the good plane's page %05h was not programmed", k, p[1-bad].row));
+    if (!env.completed.exists(
+            int'(p[bad].cid)
+        ) || env.cpl_of[int'(p[bad].cid)].status() != ST_INT_DATA_ERR)
+      fail("the corrupted plane's command did not complete with INT_DATA_ERR");
+    if (!env.completed.exists(
+            int'(p[1-bad].cid)
+        ) || env.cpl_of[int'(p[1-bad].cid)].status() != ST_OK)
+      fail("the good plane's command did not complete OK");
+    if (failed()) return;
     d = env.new_read(RING_HOST_RD, k, int'(p[1-bad].row), 0, env.fw.cw_per_page);
     run_one(d, 1_000_000);
   endtask

@@ -1,18 +1,15 @@
 // wcrc_err: a codeword corrupted in the buffer fails the write-path CRC check.
 //
 // A long erase keeps die 0 busy while a program to die 0 is staged. The test finds the program's
-// first codeword in the codeword buffer RAM through a backdoor (a hierarchical reference into
-// bank 0's RAM wrapper, Buffer manager "Parameters and derived sizes" for the bank mapping) and
-// flips one data bit of it, in the checkers' shadow copies too. Expected (Channel sequencer,
-// "Write-path CRC"; Interfaces, "Status codes"): the sequencer skips the program
-// confirm (no 10h), resets the die (FFh), and the command completes with INT_DATA_ERR; the page
-// is not programmed. A clean program to another die at the same time completes OK. ERR_STATUS
-// shows the write-path CRC bit, the error log the record; then the same program posted again
-// completes OK and reads back.
+// first codeword in the codeword buffer RAM through a backdoor (bnf_test_base: a hierarchical
+// reference into bank 0's RAM wrapper) and flips one data bit of it, in the checkers' shadow
+// copies too. Expected (Channel sequencer, "Write-path CRC"; Interfaces, "Status codes"): the
+// sequencer skips the program confirm (no 10h), resets the die (FFh), and the command completes
+// with INT_DATA_ERR; the page is not programmed. A clean program to another die at the same time
+// completes OK. ERR_STATUS shows the write-path CRC bit, the error log the record; then the same
+// program posted again completes OK and reads back.
 class bnf_test_wcrc_err extends bnf_test_base;
 
-  localparam int WPS = BC_MAX * Z_MAX / AXI_DW;
-  localparam int WPB = WPS / BUF_BANKS;
   localparam int T_BERS = 16000;
 
   function new(bnf_env env);
@@ -22,31 +19,6 @@ class bnf_test_wcrc_err extends bnf_test_base;
   function bnf_tlm_pred find_pred(bnf_desc d);
     foreach (env.sb.pend[i]) if (env.sb.pend[i].d == d) return env.sb.pend[i];
     return null;
-  endfunction
-
-  // Bank 0 holds word w0 = (BUF_BANKS - s mod BUF_BANKS) mod BUF_BANKS of slot s, a word of the
-  // sector data, at address s * WPB + w0 / BUF_BANKS.
-  function int word0(int s);
-    return (BUF_BANKS - s % BUF_BANKS) % BUF_BANKS;
-  endfunction
-
-  function logic [AXI_DW-1:0] expect_word(bnf_desc d, int w);
-    logic [AXI_DW-1:0] v;
-    for (int b = 0; b < AXI_SB; b++) v[8*b+:8] = d.data[AXI_SB*w+b];
-    return v;
-  endfunction
-
-  // The slot whose bank 0 word holds sector 0 of d, or -1.
-  function int find_slot(bnf_desc d);
-    for (int s = 0; s < BUF_SLOTS; s++) begin
-      int a;
-      a = s * WPB + word0(s) / BUF_BANKS;
-      if (bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a] === expect_word(
-              d, word0(s)
-          ))
-        return s;
-    end
-    return -1;
   endfunction
 
   virtual task body();
@@ -88,7 +60,7 @@ class bnf_test_wcrc_err extends bnf_test_base;
     slot = -1;
     for (int t = 0; t < 400 && slot < 0; t++) begin
       env.wait_cycles(50);
-      slot = find_slot(p);
+      slot = buf_find_slot(p);
     end
     if (slot < 0) begin
       fail("the program's first codeword never appeared in the codeword buffer");
@@ -100,28 +72,7 @@ class bnf_test_wcrc_err extends bnf_test_base;
       fail("the erase ended before the codeword was corrupted; the test lost its window");
       return;
     end
-    begin
-      int a;
-      logic [AXI_DW-1:0] w;
-      a = slot * WPB + word0(slot) / BUF_BANKS;
-      w = bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a];
-      w[0] = ~w[0];
-      bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.g_flops.rb_mem_q[a] = w;
-      // The shadow copies of the RAM checker and of the buffer's data checker take the same
-      // fault, so they keep checking everything else.
-      if (bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model.exists(a))
-        bnf_tb.u_dut.u_buf.g_bank[0].u_bank.u_ram.u_bnf_ram_1p_chk.model[a] = w;
-      if (bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow.exists(slot * WPS + word0(slot)))
-        bnf_tb.u_dut.u_buf.u_bnf_buf_chk.shadow[slot*WPS+word0(slot)] = w;
-      bnf_report::info(1, name, $sformatf(
-                       "slot %0d word %0d: one bit flipped at core cycle %0d",
-                       slot,
-                       word0(
-                           slot
-                       ),
-                       env.ctl_vif.cycle
-                       ));
-    end
+    buf_flip_bit(slot);
     resets0 = env.dies[0].n_resets;
     progs0  = env.dies[0].n_progs;
     wait_all(1_000_000);
