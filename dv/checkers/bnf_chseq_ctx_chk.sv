@@ -11,7 +11,8 @@
 // below the retry limit, a plane advance never with the finish, a slot release only for plane
 // one's held program slots or when the die goes offline, and a suspend command only for a program
 // or erase outside a time-out reset. Plane one's held slots ("Multi-plane commands"): taken only
-// by a multi-plane program, never held by an idle engine, at its done or while it is suspended.
+// by a multi-plane program, still held when plane two's data-in starts, released before plane
+// two's array time, never held by an idle engine, at its done or while it is suspended.
 // Cache reads ("Cache reads"): an operation outside the chain (not a reset) that finds its die's
 // chain open gets no segment but the closing 3Fh (or a poll, or a time-out reset) until the chain
 // is closed, and only a read of a chain opens or moves the chain.
@@ -61,6 +62,7 @@ module bnf_chseq_ctx_chk #(
     input logic                         sl_held,
     input logic                         w_hold_set,
     input logic                         cx_mpc_q,
+    input logic                         cx_crc_bad_q,
     input logic                         f_offline,
     input logic                         f_susp_run_set,
     input logic                         w_pe,
@@ -230,6 +232,13 @@ module bnf_chseq_ctx_chk #(
       cx_gnt && (cx_seg == SEG_PROG) && cx_mpc_q |-> sl_held)
   else chk_fail($sformatf("%m: plane two's data-in with plane one's slots already released"));
 
+  // Once plane two's 10h is out they are released before the array time: never held in a busy
+  // wait of plane two with good data (only through the reset after its CRC mismatch).
+  a_held_array :
+  assert property (@(posedge clk) disable iff (chk_off)
+      (cx_state_q == CX_BUSY) && cx_mpc_q && !cx_crc_bad_q |-> !sl_held)
+  else chk_fail($sformatf("%m: plane one's slots held into the array time"));
+
   a_held_end :
   assert property (@(posedge clk) disable iff (chk_off)
       sl_held |-> (cx_state_q != CX_IDLE) && (cx_state_q != CX_DONE) && (cx_state_q != CX_SUSP))
@@ -301,6 +310,7 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .sl_held       (sl_held),
     .w_hold_set    (w_hold_set),
     .cx_mpc_q      (cx_mpc_q),
+    .cx_crc_bad_q  (cx_crc_bad_q),
     .f_offline     (f_offline),
     .f_susp_run_set(f_susp_run_set),
     .w_pe          (w_pe),
