@@ -349,10 +349,15 @@ held about 9,216 PHY cycles plus tDBSY longer (plane two's data-in), its first s
 slot-PHY-cycles per multi-plane program. A channel that keeps its bus 90% busy with such
 programs starts one about every 20,500 PHY cycles, so the hold keeps about five more slots
 taken per busy channel on average, about 40 of the 128 slots at enterprise-8ch with all eight
-channels programming. The pool then has fewer slots for staging the next programs: the effect
-on the sequential multi-plane program figure is measured by ``program_throughput`` (Test plan
-page). The pool's freedom from deadlock is not affected (page "Buffer manager", "Progress
-reserve and freedom from deadlock").
+channels programming. The pool then has fewer slots for staging the next programs. Measured
+by ``program_throughput`` (Test plan page): at enterprise-8ch no loss (89.2% PHY data-busy on
+the lowest channel, every program paired; 89.0% before the hold); at boot-2ch a large one
+(15.2%, 16.7% of the programs paired; 27.7%, all paired, before): its 16 slots hold one
+four-codeword pair and the progress reserve, so the next pair's second program is staged only
+after the current pair's 10h, and the pairing hold at its reset value expires first; with
+``SCHED_CTRL.pair_hold`` at 65,535 the boot-2ch figure is 27.7% again, every program paired
+(one run; the test keeps the reset value). The pool's freedom from deadlock is not affected
+(page "Buffer manager", "Progress reserve and freedom from deadlock").
 
 Done of a multi-plane operation: one done with ``mp = 1``, ``tag`` and ``tag2``;
 ``cs_done_data[7:0]`` is plane one's status code (for ``tag``), ``cs_done_data[15:8]`` plane

@@ -734,9 +734,14 @@ multi-plane and cache-read commands of 19 December 2026):
      - boot-2ch
    * - ``multiplane_program``
      - passes (64 of 64 pairs multi-plane, both plane failures; 296 completions, 1,040
-       sectors and 164 pages checked; 2,967,399 core cycles)
+       sectors and 164 pages checked; 2,967,399 core cycles); with plane one's slots held to
+       plane two's confirm, part 1 passes with both plane failures and both write-path CRC
+       mismatches (16 completions, 32 sectors and 6 pages checked; 625,689 core cycles)
      - passes (16 of 16 pairs multi-plane with the pairing hold, both plane failures; 76
-       completions, 136 sectors and 40 pages checked)
+       completions, 136 sectors and 40 pages checked); with plane one's slots held, part 0
+       passes (68 completions, 128 sectors and 36 pages checked; 949,173 core cycles) and
+       part 1 passes with both CRC mismatches (16 completions, 16 sectors and 6 pages;
+       487,658 core cycles)
    * - ``multiplane_read``
      - not run
      - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
@@ -762,9 +767,15 @@ multi-plane and cache-read commands of 19 December 2026):
        run), average 89.1, every program
        paired (``prog_multiplane_pct 100.0``); 256 pages checked. Before the pairing hold
        (P7) and the write-only settings: 33.9%, no program paired; with the hold alone
-       (the settings at reset, dies in index order): 41.0%, every program paired
+       (the settings at reset, dies in index order): 41.0%, every program paired. With
+       plane one's slots held to plane two's confirm (Channel sequencer, "Multi-plane
+       commands"): 89.2%, average 89.2, every program paired, 256 pages checked
      - passes, no target: 27.7%, every program paired (before the hold: 16.8%, none
-       paired); two dies per channel and 4-codeword pages bound it near 28%
+       paired); two dies per channel and 4-codeword pages bound it near 28%. With plane
+       one's slots held to plane two's confirm: 15.2%, average 16.2%, 16.7% of the programs
+       paired: the 16-slot pool cannot stage the next pair's second program until the
+       current pair's 10h, and the pairing hold (16,384 cycles at reset) expires first; one
+       run with the firmware's ``pair_hold`` at 65,535 instead: 27.7%, every program paired
    * - ``read_throughput``
      - fails: ``MEASURE phy_data_busy_pct 67.9 target >= 90``, average 81.7 (CI run of this
        release)
