@@ -735,8 +735,10 @@ multi-plane and cache-read commands of 19 December 2026):
    * - ``multiplane_program``
      - passes (64 of 64 pairs multi-plane, both plane failures; 296 completions, 1,040
        sectors and 164 pages checked; 2,967,399 core cycles); with plane one's slots held to
-       plane two's confirm, part 1 passes with both plane failures and both write-path CRC
-       mismatches (16 completions, 32 sectors and 6 pages checked; 625,689 core cycles)
+       plane two's confirm, part 0 passes (64 of 64 pairs multi-plane; 288 completions, 1,024
+       sectors and 160 pages checked; 2,779,868 core cycles) and part 1 passes with both plane
+       failures and both write-path CRC mismatches (16 completions, 32 sectors and 6 pages
+       checked; 625,689 core cycles)
      - passes (16 of 16 pairs multi-plane with the pairing hold, both plane failures; 76
        completions, 136 sectors and 40 pages checked); with plane one's slots held, part 0
        passes (68 completions, 128 sectors and 36 pages checked; 949,173 core cycles) and
