@@ -186,7 +186,8 @@ test-top-<name>-<cfg>`` runs all parts of a split test.
      - the plane pairs behind a blocker on the dies at chip enables 0 to ``DIES_PER_CH`` / 2 - 1
        of every channel, their read-back; at least one multi-plane program on each of these
        dies and at least half of their pairs
-     - the two plane failures (plane 1, then plane 0)
+     - the two plane failures (plane 1, then plane 0), then the two write-path CRC mismatches
+       (plane two, then plane one)
      - the same as part 0 on the other dies of every channel
    * - ``multiplane_read``
      - the plane pairs of reads behind a blocker on every die
@@ -750,7 +751,15 @@ queue window. The environment parts they use:
        least one multi-plane program per die and at least half of the pairs of each half;
        every page read back; then a pair whose plane-1 page fails (die model's per-plane knob, and the model's),
        and one whose plane-0 page fails: only that command completes PROG_FAIL, the other page
-       is programmed and reads back
+       is programmed and reads back; then, behind a long erase, a pair whose plane-two program
+       has one data bit of its first codeword flipped in the buffer (the backdoor of
+       ``wcrc_err``; the model's write-path CRC fault of that row), and one whose plane-one
+       program has: one multi-plane operation each, one die reset ending the corrupted page's
+       data-in (after plane one's 11h for plane two; instead of 11h for plane one), one 10h
+       (the good plane alone: plane one resent from its held slots, or plane two), only the
+       corrupted command completes INT_DATA_ERR, its page holds no data, the other command
+       completes OK and its page reads back; the pool's free count back at BUF_SLOTS at the
+       end
    * - ``multiplane_read`` (42)
      - the recovery ladder of ``recovery_tiers``, two codewords per page; the three pages of
        every die programmed on all dies at once; per die a blocker read and a plane pair of
@@ -818,9 +827,16 @@ multi-plane and cache-read commands of 19 December 2026):
      - boot-2ch
    * - ``multiplane_program``
      - passes (64 of 64 pairs multi-plane, both plane failures; 296 completions, 1,040
-       sectors and 164 pages checked; 2,967,399 core cycles)
+       sectors and 164 pages checked; 2,967,399 core cycles); with plane one's slots held to
+       plane two's confirm, part 0 passes (64 of 64 pairs multi-plane; 288 completions, 1,024
+       sectors and 160 pages checked; 2,779,868 core cycles) and part 1 passes with both plane
+       failures and both write-path CRC mismatches (16 completions, 32 sectors and 6 pages
+       checked; 625,689 core cycles)
      - passes (16 of 16 pairs multi-plane with the pairing hold, both plane failures; 76
-       completions, 136 sectors and 40 pages checked)
+       completions, 136 sectors and 40 pages checked); with plane one's slots held, part 0
+       passes (68 completions, 128 sectors and 36 pages checked; 949,173 core cycles) and
+       part 1 passes with both CRC mismatches (16 completions, 16 sectors and 6 pages;
+       487,658 core cycles)
    * - ``multiplane_read``
      - not run
      - passes (a multi-plane read on every die; the failing plane: one multi-plane read, two
@@ -846,9 +862,15 @@ multi-plane and cache-read commands of 19 December 2026):
        run), average 89.1, every program
        paired (``prog_multiplane_pct 100.0``); 256 pages checked. Before the pairing hold
        (P7) and the write-only settings: 33.9%, no program paired; with the hold alone
-       (the settings at reset, dies in index order): 41.0%, every program paired
+       (the settings at reset, dies in index order): 41.0%, every program paired. With
+       plane one's slots held to plane two's confirm (Channel sequencer, "Multi-plane
+       commands"): 89.2%, average 89.2, every program paired, 256 pages checked
      - passes, no target: 27.7%, every program paired (before the hold: 16.8%, none
-       paired); two dies per channel and 4-codeword pages bound it near 28%
+       paired); two dies per channel and 4-codeword pages bound it near 28%. With plane
+       one's slots held to plane two's confirm: 15.2%, average 16.2%, 16.7% of the programs
+       paired: the 16-slot pool cannot stage the next pair's second program until the
+       current pair's 10h, and the pairing hold (16,384 cycles at reset) expires first; one
+       run with the firmware's ``pair_hold`` at 65,535 instead: 27.7%, every program paired
    * - ``read_throughput``
      - fails: ``MEASURE phy_data_busy_pct 67.9 target >= 90``, average 81.7 (CI run of this
        release)
