@@ -5,6 +5,8 @@
 #   make elab     Yosys reads the design per configuration: no latch, loop, undriven or
 #                 multiply driven net
 #   make test-<name>   one test (see `make list-tests`)
+#   make coverage line and branch coverage of the RTL over the tests, with the covergroups
+#                 (dv/coverage/cov.mk; not part of the per-landing CI)
 #   make synth    ORFS synthesis on ASAP7, unit by unit, and WC/BC static timing of the netlists
 #                 (syn/synth.mk; reports under $(BUILD)/synth, summary in $(BUILD)/synth/summary.txt)
 #

@@ -158,6 +158,55 @@ constructed has none, and is a hole, not a skip. A run that fails ends before it
 database, so its bins count for nothing. Not part of ``make test``; it reports what the runs
 in the build folder hit and sets no target.
 
+Code coverage
+-------------
+
+``make coverage`` measures the line and branch coverage of the RTL over the tests of
+``make test`` (``dv/coverage/cov.mk``, ``dv/coverage/code_cov.py``, Python 3 calling
+``verilator_coverage``). It is not part of the per-landing CI command.
+
+How it is measured:
+
+- Models: every test's model (the top-level testbench and the unit testbenches that simulate
+  RTL: ``bf``, ``enc``, ``ms``, ``ms_smoke``, ``encbf_smoke``, ``sched``, ``buf_pool``,
+  ``bufrcv_smoke``, ``host_smoke``, ``flash_smoke``, ``common_cells``, ``fifo_async``) is built
+  again by its own make rule with Verilator's ``--coverage-line`` added, into
+  ``$(BUILD)/cov`` (``$(BUILD)/cov/tb/<cfg>``, ``$(BUILD)/cov/unit/<name>/...``); the models
+  of ``make test`` are neither reused nor changed. The tests of the codec reference model
+  simulate no RTL and do not count.
+- Runs: each test runs as ``make test`` runs it (its make target, seed, arguments and time
+  limit), with its databases in a folder of its own; a unit test with no configuration (the
+  common cells, the asynchronous FIFO, the slot pool at boot-2ch size) counts with boot-2ch.
+  ``verilator_coverage -write`` merges the databases of one configuration, then those of both.
+- Points: Verilator 5.052's ``--coverage-line`` gives ``line`` points (a block of statements)
+  and ``branch`` points (each arm of an ``if``, and of a ``?:``); the arms of an ``if`` whose
+  ``else`` is another ``if`` and the items of a ``case`` come as ``line`` points of kind
+  ``if``, ``else``, ``elsif`` and ``case``. The report keeps the points of files under
+  ``rtl/`` (testbench, checkers and models are left out by file name) and counts a point once
+  per source position: it is covered when any instance of its module hit it in any run of the
+  database. Branches are the branch points and the arm line points; lines are the source lines
+  that the points name (their ``S`` field), a line covered when a covered point names it. Code
+  that a configuration does not elaborate (a generate branch of the other configuration, a
+  parameter value not used) has no points in that configuration's database.
+- Report: per unit folder (``rtl/<unit>/``) and in total, lines and branches covered of their
+  totals, for each configuration and merged over both; the same RTL points in
+  ``verilator_coverage``'s own per-instance summary; the sources annotated by
+  ``verilator_coverage --annotate`` (``$(BUILD)/cov/annotate_<cfg>``); the 20 largest runs of
+  uncovered lines; and the covergroup total of the top-level runs by
+  ``dv/coverage/cov_report.py`` (every bin in ``$(BUILD)/cov/covergroups_<cfg>.txt``).
+- Verdict: fails under 90% of lines or of branches in the total of the configurations run
+  (``COV_MIN``), on a test that fails (other than a listed known failure, whose run writes no
+  database), on a test that wrote no database, on a database line it cannot parse and on a
+  malformed exclusion. ``make coverage COV_CFGS=boot`` measures one configuration;
+  ``make coverage-report`` prints the report again from the last run's databases.
+
+Exclusions (``dv/coverage/exclusions.txt``): one entry per line, the file, a line range and the
+reason. The points and lines inside the range are counted as excluded (the report gives their
+number) and leave the totals. An entry names code that no test can reach or that does not
+apply to a shipped configuration: an elaboration check or an assertion-only block, a parameter
+branch of a configuration that is not shipped, a defensive default that the encoding cannot
+reach (with why). A branch that is only hard to reach is a missing test, not an exclusion.
+
 Top-level tests
 ---------------
 

@@ -9,3 +9,56 @@ cov-report-top-$(1): cov-top-$(1)
 	@$(PYTHON) dv/coverage/cov_report.py $(BUILD)/tb/$(1)/cov/merged.dat
 endef
 $(foreach c,$(TOP_CFGS),$(eval $(call COV_REPORT_RULE,$(c))))
+
+# Code coverage of the RTL (lines and branches) and the covergroups, over the tests of
+# `make test` run on coverage models of their own:
+#   make coverage                   every configuration of COV_CFGS (boot, then enterprise)
+#   make coverage COV_CFGS=boot     one configuration
+#   make coverage-report            the report again, from the databases of the last run
+# The models are the test models built with --coverage-line into $(BUILD)/cov (the same rules
+# and file lists, run by a make with BUILD=$(BUILD)/cov), so the models of `make test` are
+# neither reused nor changed. dv/coverage/code_cov.py builds them, runs each test as `make test`
+# does (same seeds, arguments and time limit), merges the databases per configuration and over
+# all, and prints lines and branches per RTL unit folder and in total, with the exclusions of
+# dv/coverage/exclusions.txt. It fails under COV_MIN percent of lines or branches in total, on a
+# test run that failed (other than a listed known failure) or wrote no database, and on a
+# database or exclusion line it cannot parse.
+COV_BUILD  := $(BUILD)/cov
+COV_CFGS   ?= boot enterprise
+COV_MIN    ?= 90
+COV_VL_SIM := $(VL_SIM) --coverage-line
+# The code run once (VL_OPT_SLOW) holds the registration of every coverage point in a few very
+# large functions: at -O1 one of them took the top-level boot-2ch model over 20 minutes to
+# compile on a loaded machine; -O0 leaves the evaluation code as fast as that of `make test`.
+COV_OPT_SLOW ?= -O0
+# A unit test counts when it simulates RTL (its model is built under $(BUILD)/unit); the model
+# tests of dv/model do not. Unit tests of no configuration (the common cells, the asynchronous
+# FIFO and the slot pool at boot-2ch size) count with boot.
+cov_unit   = $(foreach t,$(UNIT_TESTS),$(if $(filter $(BUILD)/unit/%,$(TEST_BIN_$(t))),$(t)))
+cov_boot   = $(foreach t,$(call cov_unit),$(if $(findstring -boot-,$(t))$(filter %-boot %_boot \
+               buf_pool-% common_cells fifo_async-%,$(t)),$(t)))
+COV_TESTS_boot       := $(filter top-%-boot,$(TOP_TESTS)) $(call cov_boot)
+COV_TESTS_enterprise := $(filter top-%-enterprise,$(TOP_TESTS)) \
+                        $(filter-out $(COV_TESTS_boot),$(call cov_unit))
+
+# The tests of one configuration, one line per test: the test, then the files it runs
+# from. Read by code_cov.py through a make with BUILD=$(COV_BUILD), which then builds each model
+# with VL_SIM=$(COV_VL_SIM).
+define COV_MODELS_RULE
+.PHONY: cov-list-$(1)
+cov-list-$(1):
+	@printf '%s\n' $(foreach t,$(COV_TESTS_$(1)),"$(t) $(TEST_BIN_$(t))")
+endef
+$(foreach c,$(TOP_CFGS),$(eval $(call COV_MODELS_RULE,$(c))))
+
+COV_ARGS = --make "$(MAKE)" --build $(COV_BUILD) --jobs $(JOBS) --min $(COV_MIN) \
+           --timeout $(TEST_TIMEOUT) --vl-sim="$(COV_VL_SIM)" --opt-slow="$(COV_OPT_SLOW)" \
+           --run-flags="$(RUN_FLAGS)" \
+           --exclusions dv/coverage/exclusions.txt \
+           $(foreach c,$(COV_CFGS),--cfg $(c))
+.PHONY: coverage coverage-report
+coverage:
+	@$(PYTHON) dv/coverage/code_cov.py $(COV_ARGS)
+
+coverage-report:
+	@$(PYTHON) dv/coverage/code_cov.py --report-only $(COV_ARGS)
