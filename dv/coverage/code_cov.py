@@ -3,20 +3,20 @@
 
 For each configuration (--cfg <name>), lists its tests and their models (make cov-list-<cfg>),
 builds the models (make with BUILD set to the coverage build folder and VL_SIM with
---coverage-line), runs every test as
-`make test` runs it (make run-<test>: same seeds, arguments and time limit), one make per test so
-that each test's databases land in a folder of their own, and merges the databases with
-verilator_coverage -write into <build>/<cfg>.dat, then all configurations into <build>/all.dat.
+--coverage-line), runs every test as `make test` runs it (make run-<test>: same seeds, arguments
+and time limit), one make per test so that each test's databases land in a folder of their own,
+and merges the databases with verilator_coverage -write into <build>/<cfg>.dat, then all
+configurations into <build>/all.dat.
 
 The report reads the merged databases (Verilator's "SystemC::Coverage-3" text format, as
 cov_report.py does) and keeps the points of type line and branch whose file is under rtl/. A
 point is one block or branch of the source (file, line, column, kind): it is covered when any
 instance of its module hit it in any run. Branch points are the t=branch points (if/else arms,
 ternary arms) and the line points of an if or case arm (kinds if, else, elsif, case); a source
-line is a line that a
-point's S field names, covered when a covered point names it. Points and lines inside a range of
-the exclusions file are counted as excluded, not in the totals. verilator_coverage also writes
-the RTL points annotated on the sources (--annotate) and prints its own per-instance summary.
+line is a line that a point's S field names, covered when a covered point names it. Points on a
+line inside a range of the exclusions file, and the lines they name, are counted as excluded
+and left out of the totals. verilator_coverage also writes the RTL points annotated on the
+sources (--annotate) and prints its own per-instance summary.
 Fails under --min percent of lines or branches in total, on a test that failed (other than a
 known failure) or wrote no database, on a database line it cannot parse, and on a malformed
 exclusion.
@@ -158,6 +158,7 @@ def summarize(points, excl):
         name, line = key[0], key[1]
         if excluded(excl, name, line):
             n_excl_pts += 1
+            excl_lines.update((name, ln) for ln in lines)
             used.update(i for i, e in enumerate(excl) if e[0] == name and e[1] <= line <= e[2])
             continue
         u = units.setdefault(unit_of(name), [0, 0, 0, 0])
@@ -170,6 +171,7 @@ def summarize(points, excl):
                 continue
             line_hit[(name, ln)] = line_hit.get((name, ln), False) or count > 0
     uncovered = {}
+    excl_lines -= set(line_hit)
     for (name, ln), hit in line_hit.items():
         u = units[unit_of(name)]
         u[1] += 1
