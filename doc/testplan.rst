@@ -213,14 +213,15 @@ matrix rows of ``bnf_crc32``, the levels of ``bnf_or_tree`` and the node counts 
 ``bnf_popcount``.
 
 Figures (boot-2ch, the tree of this branch on 19 December 2026, while other units were being
-changed on other branches; enterprise-8ch not run): the coverage runs take about five times the
-time of ``make test`` on the shared machine, and a full ``make coverage COV_CFGS=boot`` did not
-finish in the time available. The figures below are of a partial run: all 71 boot-2ch (and
-configuration-free) unit tests and 8 of the 49 boot-2ch top-level runs (``suspend_mix``,
-``recovery_tiers``, ``program_throughput``, ``onfi_cmds``, ``basic_cmds``, ``wcrc_err``,
-``pe_fail``, ``busy_timeout``), each run by ``code_cov.py``'s run of its make target on the
-coverage models, merged with ``verilator_coverage -write`` and read by ``code_cov.py``'s report,
-with those exclusions (74 points, 136 lines):
+changed on other branches; enterprise-8ch not run): the coverage runs took two to five times
+the time of ``make test`` on the shared machine (``suspend_mix`` 1,004 s against 209 s,
+``recovery_tiers`` 1,490 s against 419 s, ``program_throughput`` 340 s against 155 s), and a
+full ``make coverage COV_CFGS=boot`` did not finish in the time available. The figures below are of a partial run: all 69 boot-2ch (and
+configuration-free) unit test runs and 46 of the 49 boot-2ch top-level runs (not
+``phy_pause`` and the two parts of ``multiplane_read``), every one passing, each run by
+``code_cov.py``'s run step (its make target on the coverage models, as ``make coverage`` runs
+it, in several batches), merged with ``verilator_coverage -write`` and read by ``code_cov.py``'s
+report, with those exclusions (74 points, 136 lines):
 
 .. list-table::
    :header-rows: 1
@@ -232,29 +233,29 @@ with those exclusions (74 points, 136 lines):
      - 45 of 45 (100.0%)
      - 25 of 25 (100.0%)
    * - ``rtl/buf``
-     - 629 of 634 (99.2%)
-     - 297 of 299 (99.3%)
+     - 631 of 634 (99.5%)
+     - 298 of 299 (99.7%)
    * - ``rtl/chseq``
-     - 1,203 of 1,245 (96.6%)
-     - 583 of 606 (96.2%)
+     - 1,208 of 1,245 (97.0%)
+     - 586 of 606 (96.7%)
    * - ``rtl/common``
      - 275 of 275 (100.0%)
      - 110 of 110 (100.0%)
    * - ``rtl/ldpc``
      - 1,287 of 1,291 (99.7%)
-     - 771 of 782 (98.6%)
+     - 772 of 782 (98.7%)
    * - ``rtl/phy``
      - 228 of 230 (99.1%)
      - 121 of 123 (98.4%)
    * - ``rtl/qm``
-     - 642 of 649 (98.9%)
-     - 286 of 302 (94.7%)
+     - 647 of 649 (99.7%)
+     - 291 of 302 (96.4%)
    * - ``rtl/rcv``
-     - 365 of 371 (98.4%)
-     - 151 of 157 (96.2%)
+     - 369 of 371 (99.5%)
+     - 154 of 157 (98.1%)
    * - ``rtl/regs``
-     - 512 of 527 (97.2%)
-     - 232 of 241 (96.3%)
+     - 518 of 527 (98.3%)
+     - 237 of 241 (98.3%)
    * - ``rtl/sched``
      - 662 of 663 (99.8%)
      - 314 of 315 (99.7%)
@@ -262,25 +263,26 @@ with those exclusions (74 points, 136 lines):
      - 6 of 6 (100.0%)
      - none
    * - total
-     - 5,854 of 5,936 (98.6%)
-     - 2,890 of 2,960 (97.6%)
+     - 5,876 of 5,936 (99.0%)
+     - 2,908 of 2,960 (98.2%)
 
 ``verilator_coverage``'s own summary of the same RTL points, counted per instance and per
 testbench (a unit testbench's instance of a module counts apart from the top level's, and no
-exclusion applies): line points 78.2% (4,523 of 5,785), branch points 92.9% (6,250 of 6,730).
-The covergroups of the 8 top-level runs: 118 of 222 bins hit (the other 41 runs would add
-theirs). The largest uncovered areas left are short: the sequencer's recovery set on a status
-byte (``bnf_chseq_ctx_flow.v`` 319-335), the slot free on a start (``bnf_chseq_ctx_slot.v``
-103-108), the close of a get-features segment (``bnf_chseq_ctx_flow.v`` 447-452), the register
-read-out of the vendor opcodes (``bnf_regs_glob.v`` 484-488), the reset of a die by an
-immediate command (``bnf_chseq_die.v`` 309-312, 321-322), the recovery report's second owner
-(``bnf_rcv_rpt.v`` 118-121), an abort during a slot-to-host transfer (``bnf_dma_s2h.v`` 312-314,
-379-380), the queue manager's forced completion (``bnf_qm_piece.v`` 195-197) and the ranks of a
-fetch or host-read error (119-127), the min-sum offered-updates counter read-out
-(``bnf_regs_cnt.v`` 163-165), the third resident code's table base (``bnf_ldpc_ms_ctab.v``
-98-99, no third code at boot-2ch). Most of these are reached by top-level tests that were not
-part of the partial run (``abort``, ``fetch_err``, ``host_err``, ``error_log``,
-``cache_read_timeout``); the run of the whole suite and of enterprise-8ch is still to be made.
+exclusion applies): line points 79.0% (4,570 of 5,785), branch points 94.2% (6,340 of 6,730).
+The covergroups of the 46 top-level runs: 187 of 222 bins hit. The largest uncovered areas left
+are a few lines each: the slot free on a start in the sequencer (``bnf_chseq_ctx_slot.v``
+103-108, ``bnf_chseq_slot.v`` 141-151, ``bnf_chseq_ctx.v`` 480-481), the close of a
+get-features segment (``bnf_chseq_ctx_flow.v`` 447-452), the register read-out of the vendor
+opcodes (``bnf_regs_glob.v`` 484-488), the multi-plane and time-out arms of the status
+evaluation (``bnf_chseq_ctx_flow.v`` 319-332), the reset of a die by an immediate command
+(``bnf_chseq_die.v`` 309-312, 321-322), an abort during a slot-to-host transfer
+(``bnf_dma_s2h.v`` 312-314), the last free slot of a data phase (``bnf_chseq_ctx_flow.v``
+358-359), the third resident code's table base (``bnf_ldpc_ms_ctab.v`` 98-99: no third code at
+boot-2ch), a PHY pause at gap zero (``bnf_phy_engine.v`` 312-313, the ``phy_pause`` test was not
+in the run), the rank of a fetch error (``bnf_qm_piece.v`` 119-120), the recovery report's
+second owner (``bnf_rcv_rpt.v`` 118-119), and the cycle counter's carry and a pause count of the
+performance counters (``bnf_regs_cnt.v`` 75-76, 114-115). The whole suite in one
+``make coverage`` run, and enterprise-8ch, are still to be run.
 
 Top-level tests
 ---------------

@@ -28,8 +28,9 @@ COV_CFGS   ?= boot enterprise
 COV_MIN    ?= 90
 COV_VL_SIM := $(VL_SIM) --coverage-line
 # The code run once (VL_OPT_SLOW) holds the registration of every coverage point in a few very
-# large functions: at -O1 one of them took the top-level boot-2ch model over 20 minutes to
-# compile on a loaded machine; -O0 leaves the evaluation code as fast as that of `make test`.
+# large functions: at -O1 one of them (8.9 MB of C++) compiled for more than 17 minutes on a
+# loaded machine without finishing, at -O0 the whole top-level boot-2ch model built in about two;
+# the evaluation code keeps VL_OPT_FAST.
 COV_OPT_SLOW ?= -O0
 # A unit test counts when it simulates RTL (its model is built under $(BUILD)/unit); the model
 # tests of dv/model do not. Unit tests of no configuration (the common cells, the asynchronous
