@@ -217,8 +217,9 @@ changed on other branches; enterprise-8ch not run): the coverage runs took two t
 the time of ``make test`` on the shared machine (``suspend_mix`` 1,004 s against 209 s,
 ``recovery_tiers`` 1,490 s against 419 s, ``program_throughput`` 340 s against 155 s), and a
 full ``make coverage COV_CFGS=boot`` did not finish in the time available. The figures below
-are of a partial run: all 69 boot-2ch (and configuration-free) unit test runs and 46 of the 49 boot-2ch top-level runs (not
-``phy_pause`` and the two parts of ``multiplane_read``), every one passing, each run by
+are of a partial run: all 69 boot-2ch (and configuration-free) unit test runs and 46 of the 49
+boot-2ch top-level runs (not ``phy_pause`` and the two parts of ``multiplane_read``), every one
+passing, each run by
 ``code_cov.py``'s run step (its make target on the coverage models, as ``make coverage`` runs
 it, in several batches), merged with ``verilator_coverage -write`` and read by ``code_cov.py``'s
 report, with those exclusions (74 points, 136 lines):
