@@ -217,9 +217,8 @@ changed on other branches; enterprise-8ch not run): the coverage runs took two t
 the time of ``make test`` on the shared machine (``suspend_mix`` 1,004 s against 209 s,
 ``recovery_tiers`` 1,490 s against 419 s, ``program_throughput`` 340 s against 155 s), and a
 full ``make coverage COV_CFGS=boot`` did not finish in the time available. The figures below
-are of a partial run: all 69 boot-2ch (and configuration-free) unit test runs and 46 of the 49
-boot-2ch top-level runs (not ``phy_pause`` and the two parts of ``multiplane_read``), every one
-passing, each run by
+are of a partial run: all 69 boot-2ch (and configuration-free) unit test runs and 48 of the 49
+boot-2ch top-level runs (not part 0 of ``multiplane_read``), every one passing, each run by
 ``code_cov.py``'s run step (its make target on the coverage models, as ``make coverage`` runs
 it, in several batches), merged with ``verilator_coverage -write`` and read by ``code_cov.py``'s
 report, with those exclusions (74 points, 136 lines):
@@ -246,8 +245,8 @@ report, with those exclusions (74 points, 136 lines):
      - 1,287 of 1,291 (99.7%)
      - 772 of 782 (98.7%)
    * - ``rtl/phy``
-     - 228 of 230 (99.1%)
-     - 121 of 123 (98.4%)
+     - 230 of 230 (100.0%)
+     - 122 of 123 (99.2%)
    * - ``rtl/qm``
      - 647 of 649 (99.7%)
      - 291 of 302 (96.4%)
@@ -255,8 +254,8 @@ report, with those exclusions (74 points, 136 lines):
      - 369 of 371 (99.5%)
      - 154 of 157 (98.1%)
    * - ``rtl/regs``
-     - 518 of 527 (98.3%)
-     - 237 of 241 (98.3%)
+     - 520 of 527 (98.7%)
+     - 238 of 241 (98.8%)
    * - ``rtl/sched``
      - 662 of 663 (99.8%)
      - 314 of 315 (99.7%)
@@ -264,13 +263,13 @@ report, with those exclusions (74 points, 136 lines):
      - 6 of 6 (100.0%)
      - none
    * - total
-     - 5,876 of 5,936 (99.0%)
-     - 2,908 of 2,960 (98.2%)
+     - 5,880 of 5,936 (99.1%)
+     - 2,910 of 2,960 (98.3%)
 
 ``verilator_coverage``'s own summary of the same RTL points, counted per instance and per
 testbench (a unit testbench's instance of a module counts apart from the top level's, and no
-exclusion applies): line points 79.0% (4,570 of 5,785), branch points 94.2% (6,340 of 6,730).
-The covergroups of the 46 top-level runs: 187 of 222 bins hit. The largest uncovered areas left
+exclusion applies): line points 79.0% (4,571 of 5,785), branch points 94.2% (6,343 of 6,730).
+The covergroups of the 48 top-level runs: 188 of 222 bins hit. The largest uncovered areas left
 are a few lines each: the slot free on a start in the sequencer (``bnf_chseq_ctx_slot.v``
 103-108, ``bnf_chseq_slot.v`` 141-151, ``bnf_chseq_ctx.v`` 480-481), the close of a
 get-features segment (``bnf_chseq_ctx_flow.v`` 447-452), the register read-out of the vendor
@@ -279,10 +278,9 @@ evaluation (``bnf_chseq_ctx_flow.v`` 319-332), the reset of a die by an immediat
 (``bnf_chseq_die.v`` 309-312, 321-322), an abort during a slot-to-host transfer
 (``bnf_dma_s2h.v`` 312-314), the last free slot of a data phase (``bnf_chseq_ctx_flow.v``
 358-359), the third resident code's table base (``bnf_ldpc_ms_ctab.v`` 98-99: no third code at
-boot-2ch), a PHY pause at gap zero (``bnf_phy_engine.v`` 312-313, the ``phy_pause`` test was not
-in the run), the rank of a fetch error (``bnf_qm_piece.v`` 119-120), the recovery report's
+boot-2ch), the rank of a fetch error (``bnf_qm_piece.v`` 119-120), the recovery report's
 second owner (``bnf_rcv_rpt.v`` 118-119), and the cycle counter's carry and a pause count of the
-performance counters (``bnf_regs_cnt.v`` 75-76, 114-115). The whole suite in one
+performance counters (``bnf_regs_cnt.v`` 75-76). The whole suite in one
 ``make coverage`` run, and enterprise-8ch, are still to be run.
 
 Top-level tests
