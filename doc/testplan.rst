@@ -159,6 +159,131 @@ constructed has none, and is a hole, not a skip. A run that fails ends before it
 database, so its bins count for nothing. Not part of ``make test``; it reports what the runs
 in the build folder hit and sets no target.
 
+Code coverage
+-------------
+
+``make coverage`` measures the line and branch coverage of the RTL over the tests of
+``make test`` (``dv/coverage/cov.mk``, ``dv/coverage/code_cov.py``, Python 3 calling
+``verilator_coverage``). It is not part of the per-landing CI command.
+
+How it is measured:
+
+- Models: every test's model (the top-level testbench and the unit testbenches that simulate
+  RTL: ``bf``, ``enc``, ``ms``, ``ms_smoke``, ``encbf_smoke``, ``sched``, ``buf_pool``,
+  ``bufrcv_smoke``, ``host_smoke``, ``flash_smoke``, ``common_cells``, ``fifo_async``) is built
+  again by its own make rule with Verilator's ``--coverage-line`` added, into
+  ``$(BUILD)/cov`` (``$(BUILD)/cov/tb/<cfg>``, ``$(BUILD)/cov/unit/<name>/...``); the models
+  of ``make test`` are neither reused nor changed. The tests of the codec reference model
+  simulate no RTL and do not count.
+- Runs: each test runs as ``make test`` runs it (its make target, seed, arguments and time
+  limit), with its databases in a folder of its own; a unit test with no configuration (the
+  common cells, the asynchronous FIFO, the slot pool at boot-2ch size) counts with boot-2ch.
+  ``verilator_coverage -write`` merges the databases of one configuration, then those of both.
+- Points: Verilator 5.052's ``--coverage-line`` gives ``line`` points (a block of statements)
+  and ``branch`` points (each arm of an ``if``, and of a ``?:``); the arms of an ``if`` whose
+  ``else`` is another ``if`` and the items of a ``case`` come as ``line`` points of kind
+  ``if``, ``else``, ``elsif`` and ``case``. The report keeps the points of files under
+  ``rtl/`` (testbench, checkers and models are left out by file name) and counts a point once
+  per source position: it is covered when any instance of its module hit it in any run of the
+  database. Branches are the branch points and the arm line points; lines are the source lines
+  that the points name (their ``S`` field), a line covered when a covered point names it. Code
+  that a configuration does not elaborate (a generate branch of the other configuration, a
+  parameter value not used) has no points in that configuration's database.
+- Report: per unit folder (``rtl/<unit>/``) and in total, lines and branches covered of their
+  totals, for each configuration and merged over both; the same RTL points in
+  ``verilator_coverage``'s own per-instance summary; the sources annotated by
+  ``verilator_coverage --annotate`` (``$(BUILD)/cov/annotate_<cfg>``); the 20 largest runs of
+  uncovered lines; and the covergroup total of the top-level runs by
+  ``dv/coverage/cov_report.py`` (every bin in ``$(BUILD)/cov/covergroups_<cfg>.txt``).
+- Verdict: fails under 90% of lines or of branches in the total of the configurations run
+  (``COV_MIN``), on a test that fails (other than a listed known failure, whose run writes no
+  database), on a test that wrote no database, on a database line it cannot parse and on a
+  malformed exclusion. ``make coverage COV_CFGS=boot`` measures one configuration;
+  ``make coverage-report`` prints the report again from the last run's databases.
+
+Exclusions (``dv/coverage/exclusions.txt``): one entry per line, the file, a line range and the
+reason. The points and lines inside the range are counted as excluded (the report gives their
+number) and leave the totals. An entry names code that no test can reach or that does not
+apply to a shipped configuration: an elaboration check or an assertion-only block, a parameter
+branch of a configuration that is not shipped, a defensive default that the encoding cannot
+reach (with why). A branch that is only hard to reach is a missing test, not an exclusion.
+The file holds five entries, all constant functions that only compute parameters (every call is
+in a localparam or a generate loop bound, so the compiler evaluates them at elaboration and no
+run executes their bodies): the macro tiling choice of ``bnf_ram_1p`` and ``bnf_ram_2p``, the
+matrix rows of ``bnf_crc32``, the levels of ``bnf_or_tree`` and the node counts of
+``bnf_popcount``.
+
+Figures (boot-2ch, the tree of this branch on 19 December 2026, while other units were being
+changed on other branches; enterprise-8ch not run): the coverage runs took two to five times
+the time of ``make test`` on the shared machine (``suspend_mix`` 1,004 s against 209 s,
+``recovery_tiers`` 1,490 s against 419 s, ``program_throughput`` 340 s against 155 s), and a
+full ``make coverage COV_CFGS=boot`` did not finish in the time available. The figures below
+are of a partial run: all 69 boot-2ch (and configuration-free) unit test runs and 48 of the 49
+boot-2ch top-level runs (not part 0 of ``multiplane_read``), every one passing, each run by
+``code_cov.py``'s run step (its make target on the coverage models, as ``make coverage`` runs
+it, in several batches), merged with ``verilator_coverage -write`` and read by ``code_cov.py``'s
+report, with those exclusions (74 points, 136 lines):
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit folder
+     - lines covered
+     - branches covered
+   * - ``rtl/axi``
+     - 45 of 45 (100.0%)
+     - 25 of 25 (100.0%)
+   * - ``rtl/buf``
+     - 631 of 634 (99.5%)
+     - 298 of 299 (99.7%)
+   * - ``rtl/chseq``
+     - 1,208 of 1,245 (97.0%)
+     - 586 of 606 (96.7%)
+   * - ``rtl/common``
+     - 275 of 275 (100.0%)
+     - 110 of 110 (100.0%)
+   * - ``rtl/ldpc``
+     - 1,287 of 1,291 (99.7%)
+     - 772 of 782 (98.7%)
+   * - ``rtl/phy``
+     - 230 of 230 (100.0%)
+     - 122 of 123 (99.2%)
+   * - ``rtl/qm``
+     - 647 of 649 (99.7%)
+     - 291 of 302 (96.4%)
+   * - ``rtl/rcv``
+     - 369 of 371 (99.5%)
+     - 154 of 157 (98.1%)
+   * - ``rtl/regs``
+     - 520 of 527 (98.7%)
+     - 238 of 241 (98.8%)
+   * - ``rtl/sched``
+     - 662 of 663 (99.8%)
+     - 314 of 315 (99.7%)
+   * - ``rtl/top``
+     - 6 of 6 (100.0%)
+     - none
+   * - total
+     - 5,880 of 5,936 (99.1%)
+     - 2,910 of 2,960 (98.3%)
+
+``verilator_coverage``'s own summary of the same RTL points, counted per instance and per
+testbench (a unit testbench's instance of a module counts apart from the top level's, and no
+exclusion applies): line points 79.0% (4,571 of 5,785), branch points 94.2% (6,343 of 6,730).
+The covergroups of the 48 top-level runs: 188 of 222 bins hit. The largest uncovered areas left
+are a few lines each: the slot free on a start in the sequencer (``bnf_chseq_ctx_slot.v``
+103-108, ``bnf_chseq_slot.v`` 141-151, ``bnf_chseq_ctx.v`` 480-481), the close of a
+get-features segment (``bnf_chseq_ctx_flow.v`` 447-452), the register read-out of the vendor
+opcodes (``bnf_regs_glob.v`` 484-488), the multi-plane and time-out arms of the status
+evaluation (``bnf_chseq_ctx_flow.v`` 319-332), the reset of a die by an immediate command
+(``bnf_chseq_die.v`` 309-312, 321-322), an abort during a slot-to-host transfer
+(``bnf_dma_s2h.v`` 312-314), the last free slot of a data phase (``bnf_chseq_ctx_flow.v``
+358-359), the third resident code's table base (``bnf_ldpc_ms_ctab.v`` 98-99: no third code at
+boot-2ch), the rank of a fetch error (``bnf_qm_piece.v`` 119-120), the recovery report's
+second owner (``bnf_rcv_rpt.v`` 118-119), and the cycle counter's carry and a pause count of the
+performance counters (``bnf_regs_cnt.v`` 75-76). The whole suite in one
+``make coverage`` run, and enterprise-8ch, are still to be run.
+
 Top-level tests
 ---------------
 
