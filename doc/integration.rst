@@ -231,8 +231,8 @@ What it does, per run:
    clock with the RTL register names behind the netlist names; then the total, each unit
    counted as many times as ``bnf_top`` instantiates it.
 
-Unit by unit. The enterprise configuration does not fit one run: its units add up to about 1.7
-million cells (one channel sequencer alone is about 32,000, the min-sum decoder about 330,000),
+Unit by unit. The enterprise configuration does not fit one run: its units add up to about 2.3
+million cells (one channel sequencer alone is about 39,000, the min-sum decoder about 330,000),
 far past what one synthesis run does in reasonable time and memory and what the machine lays out
 (about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
 ``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance (each

@@ -1170,3 +1170,11 @@ now runs its own phase loop without a fork, and every scheduler unit test passes
 configurations (22 runs each). The rows on the scheduler testbench (M13, M22, M23, M25) were run
 again on that tree (``make mutants MUTANTS=M13,M22,M23,M25``): all four killed. That rule 6 sits
 one cycle from failing on another random stream is not yet understood.
+
+Third run, on the tree of this release after the last merges (``make mutants``, two rows at a
+time, ``JOBS=2``, on a machine shared with a synthesis): every baseline test passed; 26 killed,
+1 waived (M18), 3 errors (M10, M15, M24: their lines had moved with later changes of their
+files, so the old text was not at the table's line). Those three rows were re-pointed to the
+same statements' new lines (the table's header lists every re-pointed row) and run again
+(``make mutants MUTANTS=M10,M15,M24``): all three killed. So on this tree 29 rows are killed
+and one is waived.
