@@ -142,8 +142,9 @@ class bnf_sched_test_pair;
   endfunction
 
   // One cycle of the test's sequencer and queue manager: inputs after the rising edge
-  // (step_drive), the handshakes sampled at the falling edge (step_sample).
-  task step();
+  // (step_drive), the handshakes sampled at the falling edge (step_sample). A test that needs
+  // more inputs or checks in every cycle overrides it around the two.
+  virtual task step();
     step_drive();
     step_sample();
   endtask

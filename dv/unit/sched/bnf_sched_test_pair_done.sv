@@ -27,8 +27,9 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
   // One cycle: the base sequencer's inputs, then the context-busy flags with the done register
   // (a context whose done is presented shows free) and the sd_done sink (low until the pair's
   // done has been presented for HOLD_CYCLES cycles); at the falling edge the handshakes and the
-  // check of the die's busy bit: no operation for a die while its done is presented.
-  task step_done();
+  // check of the die's busy bit: no operation for a die while its done is presented. Every
+  // cycle of this test, run_phase's included, is this one.
+  virtual task step();
     bit pres[NUM_CH];
     step_drive();
     for (int c = 0; c < NUM_CH; c++) begin
@@ -54,41 +55,6 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
       fail("program t2 offered before the pair's second half could be taken (P5)");
   endtask
 
-  // The phase on step_done: enable, wait for every expected done, compare as run_phase does.
-  task run_done_phase(string ph);
-    int wait_cyc;
-    repeat (8) step_done();
-    vif.cfg_enable = 1'b1;
-    wait_cyc = 0;
-    forever begin
-      bit all;
-      step_done();
-      wait_cyc++;
-      all = 1'b1;
-      for (int t = 0; t < NUM_TAGS; t++) if (exp_st[t] >= 0 && got_st[t] < 0) all = 1'b0;
-      if (all || wait_cyc > 5000 || fail_reason != "") break;
-    end
-    repeat (20) step_done();
-    vif.cfg_enable = 1'b0;
-    if (wait_cyc > 5000) fail($sformatf("%s: not every command done", ph));
-    if (got_ops.size() != exp_ops.size())
-      fail($sformatf("%s: %0d operations, expected %0d", ph, got_ops.size(), exp_ops.size()));
-    for (int i = 0; i < exp_ops.size() && i < got_ops.size(); i++) begin
-      if (got_ops[i] != exp_ops[i]) begin
-        fail($sformatf(
-             "%s: operation %0d: %s, expected %s", ph, i, op_str(got_ops[i]), op_str(exp_ops[i])));
-        break;
-      end
-    end
-    for (int t = 0; t < NUM_TAGS; t++) begin
-      if (exp_st[t] != got_st[t])
-        fail($sformatf("%s: tag %0d done status %0d, expected %0d", ph, t, got_st[t], exp_st[t]));
-    end
-    if (bnf_chk_pkg::chk_errors != 0)
-      fail($sformatf("%s: bound checker: %s", ph, bnf_chk_pkg::chk_first_msg));
-    $display("%s: phase %s: %0d operations compared", name, ph, got_ops.size());
-  endtask
-
   task run(output bit passed);
     start_run();
     repeat (5) step();
@@ -109,7 +75,7 @@ class bnf_sched_test_pair_done extends bnf_sched_test_pair;
     pres_cyc  = 0;
     pair_seen = 1'b0;
     released  = 1'b0;
-    run_done_phase("second half");
+    run_phase("second half");
     if (fail_reason == "" && n_pairs != 1) fail($sformatf("%0d pairs, expected 1", n_pairs));
     passed = (fail_reason == "");
   endtask
