@@ -656,6 +656,10 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - reservation on two lanes (``cs_alloc``, ``cs_rc_alloc``, their grants) and release
        (``cs_free``) ports
      - yes
+   * - ``bnf_chseq_slot_lane``
+     - one reservation lane: round robin over its engines' requests, the output register, the
+       count of the grants still to come and their routing to the engine
+     - no (covered by the slot ports' checker)
    * - ``bnf_chseq_ctx``
      - one engine: state register, die state updates, bus, slot and done requests and their
        fields; connects the engine's parts below

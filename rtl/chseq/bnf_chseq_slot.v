@@ -14,6 +14,7 @@
 //   after its previous grant's slots have all arrived. The buffer runs one grant sequence at a
 //   time, so the two lanes' grants never overlap and cs_agnt_slot is shared.
 // Latency: a request is presented on its lane or on cs_free the cycle after it is granted.
+// Structure: one bnf_chseq_slot_lane per reservation lane, the release arbiter and register.
 // Timing: three round-robin arbiters over NENG requests, an NENG:1 select into each register.
 `include "bnf_assert.vh"
 
@@ -59,20 +60,17 @@ module bnf_chseq_slot #(
 
   wire [  NENG-1:0] al_req_g;  // reservations that are not progress requests
   wire [  NENG-1:0] al_req_r;  // progress reservations (a re-read of a live recovery context)
-  wire [  NENG-1:0] al_gnt_g;
-  wire [    EW-1:0] al_idx_g;
-  wire              al_load_g;
-  reg               al_vld_g_q;
-  reg  [    EW-1:0] al_eng_g_q;
-  reg  [       3:0] al_n_g_q;
-  reg  [       3:0] al_left_g_q;  // grants still to come for the lane's accepted reservation
-  wire [  NENG-1:0] al_gnt_r;
-  wire [    EW-1:0] al_idx_r;
-  wire              al_load_r;
-  reg               al_vld_r_q;
-  reg  [    EW-1:0] al_eng_r_q;
-  reg  [       3:0] al_n_r_q;
-  reg  [       3:0] al_left_r_q;
+  wire [  NENG-1:0] al_acc_g;
+  wire [  NENG-1:0] al_acc_r;
+  wire [  NENG-1:0] al_agnt_g;
+  wire [  NENG-1:0] al_agnt_r;
+  // the lanes' presented requests and grants still to come (for the bound checker)
+  wire              al_vld_g_q;
+  wire [    EW-1:0] al_eng_g_q;
+  wire [       3:0] al_left_g_q;
+  wire              al_vld_r_q;
+  wire [    EW-1:0] al_eng_r_q;
+  wire [       3:0] al_left_r_q;
   wire [  NENG-1:0] fr_gnt;
   wire [    EW-1:0] fr_gnt_idx;
   wire              fr_load;
@@ -80,107 +78,56 @@ module bnf_chseq_slot #(
   reg  [    EW-1:0] fr_eng_q;
   reg  [SLOT_W-1:0] fr_slot_q;
 
-  // The one-hot grants are not needed (the indices are used).
-  wire              unused_ok = &{1'b0, al_gnt_g, al_gnt_r, fr_gnt};
+  // The release's one-hot grant is not needed (the index is used); the lanes' engine and grant
+  // counts are for the bound checker only.
+  wire              unused_ok = &{1'b0, fr_gnt, al_eng_g_q, al_left_g_q, al_eng_r_q, al_left_r_q};
 
   // ================================================================ slot reservation
   // An engine's progress flag is held with its request, so each request stays on one lane.
-  assign al_req_g  = e_al_req & ~e_al_prog;
-  assign al_req_r  = e_al_req & e_al_prog;
+  assign al_req_g = e_al_req & ~e_al_prog;
+  assign al_req_r = e_al_req & e_al_prog;
 
-  // ---------------------------------------------------------------- lane of first reads
-  assign al_load_g = !al_vld_g_q && (al_left_g_q == 4'd0) && (|al_req_g);
-
-  bnf_arb_rr #(
-      .N(NENG)
-  ) u_arb_alloc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (al_req_g),
-      .gnt    (al_gnt_g),
-      .gnt_idx(al_idx_g),
-      .adv    (al_load_g)
+  bnf_chseq_slot_lane #(
+      .NENG(NENG)
+  ) u_lane_g (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (al_req_g),
+      .req_n      (e_al_n),
+      .acc        (al_acc_g),
+      .agnt       (al_agnt_g),
+      .alloc_valid(al_vld_g_q),
+      .alloc_ready(cs_alloc_ready),
+      .alloc_n    (cs_alloc_n),
+      .agnt_valid (cs_agnt_valid),
+      .eng        (al_eng_g_q),
+      .left       (al_left_g_q)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_vld_g_q <= 1'b0;
-      al_eng_g_q <= {EW{1'b0}};
-      al_n_g_q   <= 4'd0;
-    end else if (al_load_g) begin
-      al_vld_g_q <= 1'b1;
-      al_eng_g_q <= al_idx_g;
-      al_n_g_q   <= e_al_n[4*al_idx_g+:4];
-    end else if (al_vld_g_q && cs_alloc_ready) begin
-      al_vld_g_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_left_g_q <= 4'd0;
-    end else if (al_vld_g_q && cs_alloc_ready) begin
-      al_left_g_q <= al_n_g_q;
-    end else if (cs_agnt_valid && (al_left_g_q != 4'd0)) begin
-      al_left_g_q <= al_left_g_q - 4'd1;
-    end
-  end
-
-  // ---------------------------------------------------------------- recovery lane
-  assign al_load_r = !al_vld_r_q && (al_left_r_q == 4'd0) && (|al_req_r);
-
-  bnf_arb_rr #(
-      .N(NENG)
-  ) u_arb_rc_alloc (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (al_req_r),
-      .gnt    (al_gnt_r),
-      .gnt_idx(al_idx_r),
-      .adv    (al_load_r)
+  bnf_chseq_slot_lane #(
+      .NENG(NENG)
+  ) u_lane_r (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (al_req_r),
+      .req_n      (e_al_n),
+      .acc        (al_acc_r),
+      .agnt       (al_agnt_r),
+      .alloc_valid(al_vld_r_q),
+      .alloc_ready(cs_rc_alloc_ready),
+      .alloc_n    (cs_rc_alloc_n),
+      .agnt_valid (cs_rc_agnt_valid),
+      .eng        (al_eng_r_q),
+      .left       (al_left_r_q)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_vld_r_q <= 1'b0;
-      al_eng_r_q <= {EW{1'b0}};
-      al_n_r_q   <= 4'd0;
-    end else if (al_load_r) begin
-      al_vld_r_q <= 1'b1;
-      al_eng_r_q <= al_idx_r;
-      al_n_r_q   <= e_al_n[4*al_idx_r+:4];
-    end else if (al_vld_r_q && cs_rc_alloc_ready) begin
-      al_vld_r_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      al_left_r_q <= 4'd0;
-    end else if (al_vld_r_q && cs_rc_alloc_ready) begin
-      al_left_r_q <= al_n_r_q;
-    end else if (cs_rc_agnt_valid && (al_left_r_q != 4'd0)) begin
-      al_left_r_q <= al_left_r_q - 4'd1;
-    end
-  end
-
-  // ---------------------------------------------------------------- engine acknowledges
-  // The buffer accepts one allocation per cycle, so at most one lane acknowledges.
-  genvar ge;
-  generate
-    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_alloc
-      assign e_al_acc[ge] = (al_vld_g_q && cs_alloc_ready && (al_eng_g_q == ge))
-          || (al_vld_r_q && cs_rc_alloc_ready && (al_eng_r_q == ge));
-      assign e_agnt[ge] = (cs_agnt_valid && (al_eng_g_q == ge))
-          || (cs_rc_agnt_valid && (al_eng_r_q == ge));
-    end
-  endgenerate
-
+  // The buffer accepts one allocation per cycle and runs one grant sequence at a time, so at
+  // most one lane acknowledges or is granted in a cycle.
+  assign e_al_acc          = al_acc_g | al_acc_r;
+  assign e_agnt            = al_agnt_g | al_agnt_r;
   assign cs_alloc_valid    = al_vld_g_q;
   assign cs_alloc_pool     = 1'b0;
-  assign cs_alloc_n        = al_n_g_q;
   assign cs_rc_alloc_valid = al_vld_r_q;
-  assign cs_rc_alloc_n     = al_n_r_q;
 
   // ================================================================ slot release
   assign fr_load           = !fr_vld_q && (|e_fr_req);
@@ -214,6 +161,7 @@ module bnf_chseq_slot #(
     end
   end
 
+  genvar ge;
   generate
     for (ge = 0; ge < NENG; ge = ge + 1) begin : g_eng_free
       assign e_fr_ack[ge] = fr_vld_q && cs_free_ready && (fr_eng_q == ge);

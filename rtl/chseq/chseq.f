@@ -13,5 +13,6 @@ bnf_chseq_die.v
 bnf_chseq_bus.v
 bnf_chseq_ret.v
 bnf_chseq_done.v
+bnf_chseq_slot_lane.v
 bnf_chseq_slot.v
 bnf_chseq.v
