@@ -165,7 +165,9 @@ electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clo
 Every unit was synthesized on the tree of this release: the six units that changed in its last
 merges (`bnf_sched`, `bnf_chseq`, `bnf_phy_adapter`, `bnf_buf`, `bnf_ldpc_soft`, `bnf_ldpc_ms`)
 in one `make synth SYNTH_UNITS=...` run on the final RTL, the other eight in a `make synth` run
-earlier the same day, whose RTL is unchanged since.
+earlier the same day, whose RTL is unchanged since. `bnf_chseq`'s slot-reservation lanes were
+made one module after that run; old and new are proven equal (yosys-abc dsec), not
+re-synthesized.
 
 Other figures: boot-2ch clean read latency 2,543 core cycles (`make test-top-read_latency-boot`,
 no target at boot; the boot bit-flip decoder reads one circulant per cycle); one channel of four
