@@ -102,7 +102,8 @@ Little-endian 32-bit words; reserved fields are zero.
    * - 0
      - ``[7:0]`` opcode, ``[8]`` no pairing, ``[9]`` no cache chaining, ``[31:16]`` command id
      - opcodes: 01h read, 02h program, 03h erase, 04h reset, 05h read ID, 06h read status,
-       07h get features, 08h set features
+       07h get features, 08h set features, 09h read-level sweep (maintenance ring; the
+       Read-level tracking page)
    * - 1
      - ``[19:0]`` row address ``{block[11:0], page[7:0]}``, plane = ``block[0]``;
        ``[31:24]`` die (global index)
@@ -116,12 +117,22 @@ Little-endian 32-bit words; reserved fields are zero.
      - feature data P1 ``[7:0]`` .. P4 ``[31:24]`` (set features)
      -
    * - 4, 5
-     - data host address, 64 bits (sector ``i`` of the command at ``+ i * 2048``)
+     - data host address, 64 bits (sector ``i`` of the command at ``+ i * 2048``); a sweep's
+       result area
      - aligned to ``AXI_DW / 8`` bytes
    * - 6, 7
      - metadata host address, 64 bits (record ``i`` at ``+ i * 32``)
      - aligned to 32 bytes
-   * - 8 .. 15
+   * - 8
+     - ``[1:0]`` XOR mode (0 none, 1 stripe member, 2 parity, 3 rebuild), ``[7:4]`` stripe
+       context, ``[12:8]`` expected member count (parity) or member-list length (rebuild),
+       ``[16]`` apply (sweep)
+     - XOR modes 1 and 2 on programs, 3 on reads (the Cross-die XOR parity page); apply on
+       sweeps only (the Read-level tracking page); zero otherwise
+   * - 10, 11
+     - rebuild member-list host address, 64 bits (8-byte entries)
+     - rebuild reads only; zero otherwise
+   * - 9, 12 .. 15
      - reserved
      -
 
@@ -146,12 +157,14 @@ Completion entry (16 bytes)
      - read ID, get features: the four bytes; read status: the status byte in ``[7:0]``;
        read: decode summary ``[5:0]`` most iterations of any codeword, ``[8:6]`` highest tier,
        ``[12:9]`` retry steps, ``[15]`` CRC mismatch after a zero syndrome, ``[31:16]`` flips
-       (sum over codewords, saturating)
+       (sum over codewords, saturating), ``[13]`` a codeword was corrected by the outer BCH
+       code (the Outer BCH code page)
    * - 2
      - ``[15:0]`` descriptor's ring slot, ``[23:16]`` tag, ``[31:24]`` failed codeword mask
        (bit ``i``: the command's ``i``-th codeword did not reach the host)
    * - 3
-     - ``[15:0]`` the ring's head after this descriptor, ``[31:16]`` reserved
+     - ``[15:0]`` the ring's head after this descriptor, ``[23:16]`` rebuild reads: index of
+       the failing member in the member list (FFh when none), ``[31:24]`` reserved
 
 The phase bit starts at 1 and inverts at every wrap of the completion ring, so firmware tells new
 entries from old ones without reading a register. The block makes word 0, with the phase bit,
@@ -204,10 +217,20 @@ Status codes
    * - 0Bh
      - DIE_OFFLINE
      - the die went offline after exhausted retries; its queued commands fail with this
+   * - 0Dh
+     - STRIPE_INCOMPLETE
+     - parity program: the stripe context took a member count other than the expected one;
+       nothing programmed
+   * - 0Eh
+     - REBUILT
+     - rebuild read: success, the data was rebuilt from the stripe's other members
+
+Code 0Ch is internal (a first read requeued by the die scheduler) and never appears in a
+completion.
 
 When several pieces of one command fail, the completion carries the first failure in this order
 of precedence: ABORTED, FETCH_ERR, INVALID, DIE_OFFLINE, TIMEOUT, INT_DATA_ERR, PROG_FAIL,
-ERASE_FAIL, HOST_RD_ERR, HOST_WR_ERR, UNCORR.
+ERASE_FAIL, HOST_RD_ERR, HOST_WR_ERR, STRIPE_INCOMPLETE, UNCORR.
 
 Unit-to-unit interfaces
 -----------------------

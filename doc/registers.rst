@@ -403,3 +403,25 @@ The 32-bit performance counters wrap, except MS_EDGES_USED and MS_EDGES_OFFERED,
 together before MS_EDGES_OFFERED would wrap so that their ratio stays valid; the DIE_ERR counts
 saturate at 255 and the DIE_SUSP counts at 65,535. PERF_CTRL clears the DIE_ERR and DIE_SUSP
 counts as well (DIE_STATE is a live status, not a counter).
+
+Blocks of the next release's units
+----------------------------------
+
+The next release's units take their registers in blocks of their own, defined on their pages;
+every offset of a block that a unit has not defined answers with ``pslverr`` as unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offsets
+     - unit
+     - page
+   * - 0x0680 .. 0x06BF
+     - outer BCH code: enable, counters
+     - Outer BCH code
+   * - 0x0D00 .. 0x0DFF
+     - cross-die XOR parity: enable, context state, error counters
+     - Cross-die XOR parity
+   * - 0x0E00 .. 0x0EFF
+     - read-level tracking: sweep list, retry update enable, tracked-offset table access
+     - Read-level tracking

@@ -26,6 +26,7 @@ localparam [7:0] DOP_READ_ID = 8'h05;  // read ID (90h) at id address, 4 bytes
 localparam [7:0] DOP_READ_STATUS = 8'h06;  // read status (70h)
 localparam [7:0] DOP_GET_FEAT = 8'h07;  // get features (EEh), 4 bytes
 localparam [7:0] DOP_SET_FEAT = 8'h08;  // set features (EFh), 4 bytes
+localparam [7:0] DOP_SWEEP = 8'h09;  // read-level sweep of one codeword (maintenance ring)
 // word 0
 localparam integer DESC_OPC_LSB = 0;  // [7:0] opcode
 localparam integer DESC_FLAG_NOPAIR = 8;  // [8] no multi-plane pairing
@@ -39,8 +40,18 @@ localparam integer DESC_CWS_LSB = 0;
 localparam integer DESC_CWC_LSB = 4;
 localparam integer DESC_CODE_LSB = 8;
 localparam integer DESC_FADDR_LSB = 16;
-// word 3: feature data (P1 in [7:0] .. P4 in [31:24]); words 4-5 data address; words 6-7
-// metadata address; words 8-15 reserved
+// word 3: feature data (P1 in [7:0] .. P4 in [31:24]); words 4-5 data address (a sweep's
+// result area); words 6-7 metadata address
+// word 8: cross-die XOR parity and read-level sweep fields
+localparam integer DESC_XMODE_LSB = 0;  // [1:0] XOR mode of a read or program
+localparam integer DESC_XCTX_LSB = 4;  // [7:4] XOR stripe context
+localparam integer DESC_XCNT_LSB = 8;  // [12:8] parity: expected members; rebuild: list length
+localparam integer DESC_SWP_APPLY = 16;  // [16] sweep: write the chosen offset to the die's table
+// words 10-11: rebuild member-list host address (8-byte entries); words 9, 12-15 reserved
+localparam [1:0] XMODE_NONE = 2'd0;  // no stripe
+localparam [1:0] XMODE_MEMBER = 2'd1;  // program: a stripe member, XORed into the context
+localparam [1:0] XMODE_PARITY = 2'd2;  // program: the stripe's parity page, staged from the context
+localparam [1:0] XMODE_REBUILD = 2'd3;  // read: rebuilt from the members of a host list
 
 // Completion entry: 16 bytes, 4 little-endian 32-bit words
 localparam integer CPL_BYTES = 16;
@@ -49,7 +60,9 @@ localparam integer CPL_BYTES = 16;
 //         [5:0] most iterations, [8:6] highest tier, [12:9] retry steps, [15] CRC mismatch,
 //         [31:16] flips (saturating)
 // word 2: [15:0] descriptor ring slot, [23:16] tag, [31:24] failed codeword mask
-// word 3: [15:0] ring head after this descriptor, [31:16] reserved
+//         [13] a codeword was corrected by the outer BCH code
+// word 3: [15:0] ring head after this descriptor, [23:16] rebuild: index of the failing
+//         member (FFh when none), [31:24] reserved
 localparam [15:0] CID_NONE = 16'hFFFF;  // fetch error: the command id is unknown
 
 // Status codes (completion entry, die operation results, codeword reports)
@@ -68,6 +81,8 @@ localparam [7:0] ST_DIE_OFFLINE = 8'h0B;  // die offline after exhausted retries
 // Sequencer to scheduler only, never in a completion: a first read gave its die back before
 // its data-out (no slots while a re-read of the die waits) and is requeued by the scheduler.
 localparam [7:0] ST_REQUEUE = 8'h0C;
+localparam [7:0] ST_STRIPE_INC = 8'h0D;  // parity program: member count differs, nothing programmed
+localparam [7:0] ST_REBUILT = 8'h0E;  // rebuild read: success, data rebuilt from the stripe
 
 // Decode tiers (recovery controller)
 localparam [2:0] TIER_BF = 3'd0;  // bit-flip
