@@ -92,6 +92,11 @@ all: lint test elab formal
 list-tests:
 	@echo $(UNIT_TESTS) $(TOP_TESTS)
 
+# The unit testbench models (lint/run_lint.py lints each with its build's sources and options).
+.PHONY: print-unit-models
+print-unit-models:
+	@echo $(filter $(BUILD)/unit/%,$(PREBUILD))
+
 # Every simulation model, built in parallel under make -j.
 prebuild: $(PREBUILD)
 

@@ -3,7 +3,9 @@
 
 Verilator lints the RTL (rtl/bnf.f) with the waivers of lint/verilator.vlt, and the top-level
 testbench (dv/tb/tb.f: environment, tests, reference model, covergroups) with the RTL and every
-bound checker, with the waivers of lint/verilator_tb.vlt added; slang elaborates the
+bound checker, with the waivers of lint/verilator_tb.vlt added, and every unit testbench model of
+`make test` with the sources and options of its own build (the waivers of
+lint/verilator_unit.vlt added); slang elaborates the
 RTL together with the bound checkers (dv/checkers/checkers.f) with the flags of lint/slang.flags;
 verible-verilog-format --verify checks every RTL, checker and testbench source against the
 project style (lint/verible.flags). Every waiver in those files carries its reason. Any tool
@@ -16,9 +18,16 @@ import concurrent.futures
 import glob
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+
+# Options of a simulation build that a lint run drops: code generation, build parallelism and
+# the build's own warning switches (the lint runs -Wall with the waiver files instead).
+BUILD_ONLY = {'--cc', '--exe', '--main', '--build', '-Wno-fatal', '-Wno-UNUSEDSIGNAL',
+              '-Wno-UNUSEDPARAM', '-Wno-DECLFILENAME'}
+BUILD_ONLY_ARG = {'-j', '--output-groups', '-Mdir', '-CFLAGS', '-LDFLAGS', '-o'}
 
 
 def cfg_gflags(cfg):
@@ -54,6 +63,53 @@ def run(name, cmd, log):
     return ok
 
 
+def unit_lint_checks(build, out):
+    """One Verilator -Wall check per unit testbench model: the model's build command as
+    `make -n` prints it (so the lint reads exactly the sources, defines and parameters that the
+    tests run), turned into a lint run."""
+    mdir = os.path.join(build, 'lint', 'unit_models')
+    res = subprocess.run(['make', '-s', '--no-print-directory', 'print-unit-models',
+                          'BUILD=' + mdir], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                         text=True)
+    models = res.stdout.split()
+    if res.returncode != 0 or not models:
+        raise SystemExit('lint: no unit testbench models listed (make print-unit-models): '
+                         'FAILED\n' + res.stdout)
+    checks = []
+    for model in models:
+        dry = subprocess.run(['make', '-n', '-B', '--no-print-directory', 'BUILD=' + mdir,
+                              model], stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                             text=True)
+        text = dry.stdout.replace('\\\n', ' ')
+        cmd = None
+        for line in text.splitlines():
+            toks = line.strip().split(None, 1)
+            if toks and os.path.basename(toks[0]) == 'verilator':
+                cmd = line.split(' > ', 1)[0].split(' && ', 1)[0]
+                break
+        if dry.returncode != 0 or cmd is None:
+            raise SystemExit('lint: no Verilator command in the build of %s: FAILED\n%s' %
+                             (model, dry.stdout[-2000:]))
+        toks = shlex.split(cmd)[1:]
+        args, skip = [], False
+        for t in toks:
+            if skip:
+                skip = False
+            elif t in BUILD_ONLY_ARG:
+                skip = True
+            elif t in BUILD_ONLY or re.search(r'\.(cpp|cc|c|so|a)$', t):
+                pass
+            else:
+                args.append(t)
+        rel = os.path.relpath(model, mdir)
+        name = rel.replace('/', '_')
+        checks.append(('verilator -Wall unit tb %s' % os.path.dirname(rel),
+                       ['verilator', '--lint-only', '-Wall', 'lint/verilator.vlt',
+                        'lint/verilator_tb.vlt', 'lint/verilator_unit.vlt'] + args,
+                       os.path.join(out, 'verilator_unit_%s.log' % name)))
+    return checks
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument('--build', default='build')
@@ -86,6 +142,7 @@ def main():
                        flag_file('lint/slang.flags') +
                        ['-F', 'rtl/bnf.f', '-F', 'dv/checkers/checkers.f'] + gs,
                        os.path.join(out, 'slang_%s.log' % cfg)))
+    checks += unit_lint_checks(args.build, out)
     srcs = sorted(set(glob.glob('rtl/**/*.v', recursive=True) +
                       glob.glob('rtl/**/*.vh', recursive=True) +
                       glob.glob('dv/**/*.sv', recursive=True) +

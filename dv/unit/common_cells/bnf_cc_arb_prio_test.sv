@@ -20,7 +20,7 @@ module bnf_cc_arb_prio_test #(
   );
 
   initial begin
-    int patterns = (N <= 8) ? (1 << N) : 4000;
+    static int patterns = (N <= 8) ? (1 << N) : 4000;
     req = '0;
     wait (start);
     for (int p = 0; p < patterns; p++) begin

@@ -31,10 +31,10 @@ module bnf_cc_arb_rr_test #(
   );
 
   initial begin
-    int ptr = 0;
+    static int ptr = 0;
     int waited[N];
-    int max_wait = 0;
-    int grants = 0;
+    static int max_wait = 0;
+    static int grants = 0;
     rst_n = 1'b1;
     req   = '0;
     adv   = 1'b0;

@@ -25,7 +25,7 @@ module bnf_cc_clk_gate_test (
   always @(negedge gclk) gclk_falls++;
 
   initial begin
-    int unsigned expected = 0;
+    static int unsigned expected = 0;
     en        = 1'b0;
     test_mode = 1'b0;
     wait (start);

@@ -30,9 +30,9 @@ module bnf_cc_credit_cnt_test #(
   );
 
   initial begin
-    int model = INIT;
-    int at_zero = 0;
-    int at_max = 0;
+    static int model = INIT;
+    static int at_zero = 0;
+    static int at_max = 0;
     rst_n = 1'b1;
     take  = 1'b0;
     give  = 1'b0;

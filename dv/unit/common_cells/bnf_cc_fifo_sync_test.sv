@@ -39,10 +39,10 @@ module bnf_cc_fifo_sync_test #(
   );
 
   initial begin
-    int full_seen = 0;
-    int empty_seen = 0;
-    int moved = 0;
-    bit pushed = 1'b0;
+    static int full_seen = 0;
+    static int empty_seen = 0;
+    static int moved = 0;
+    static bit pushed = 1'b0;
     rst_n    = 1'b1;
     wr_valid = 1'b0;
     wr_data  = '0;

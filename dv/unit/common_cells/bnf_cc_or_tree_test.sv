@@ -30,12 +30,12 @@ module bnf_cc_or_tree_test #(
   );
 
   initial begin
-    int lat = 1;
-    longint reach = FANIN;
+    static int lat = 1;
+    static longint reach = FANIN;
     int exp_valid[$];
     int exp_or[$];
-    int ones = 0;
-    int zeros = 0;
+    static int ones = 0;
+    static int zeros = 0;
     while (reach < W) begin
       reach *= FANIN;
       lat++;

@@ -33,7 +33,7 @@ module bnf_cc_popcount_test #(
   initial begin
     int exp_valid[$];
     int exp_count[$];
-    int checked = 0;
+    static int checked = 0;
     rst_n    = 1'b1;
     in_valid = 1'b0;
     din      = '0;

@@ -31,7 +31,7 @@ module bnf_cc_prbs_test #(
 
   initial begin
     bit [255:0] exp;
-    int loads = 0;
+    static int loads = 0;
     rst_n = 1'b1;
     load  = 1'b0;
     seed  = '0;

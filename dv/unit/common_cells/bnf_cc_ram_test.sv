@@ -63,10 +63,10 @@ module bnf_cc_ram_test #(
   initial begin
     logic [W1-1:0] exp1;
     logic [W2-1:0] exp2;
-    bit have1 = 1'b0;
-    bit have2 = 1'b0;
-    int reads1 = 0;
-    int reads2 = 0;
+    static bit have1 = 1'b0;
+    static bit have2 = 1'b0;
+    static int reads1 = 0;
+    static int reads2 = 0;
     en    = 1'b0;
     we    = 1'b0;
     addr  = '0;

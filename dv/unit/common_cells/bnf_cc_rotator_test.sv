@@ -72,8 +72,8 @@ module bnf_cc_rotator_test #(
     logic [VW-1:0] last_din;
     int last_z;
     int last_shift;
-    bit have = 1'b0;
-    int checks = 0;
+    static bit have = 1'b0;
+    static int checks = 0;
     en         = 1'b0;
     inv_en     = 1'b0;
     z_log2     = '0;

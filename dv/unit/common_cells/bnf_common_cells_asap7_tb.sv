@@ -27,7 +27,7 @@ module bnf_common_cells_asap7_tb;
   end
 
   initial begin
-    longint cycles = 0;
+    static longint cycles = 0;
     forever begin
       @(posedge clk);
       cycles++;

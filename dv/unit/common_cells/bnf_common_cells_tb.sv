@@ -53,7 +53,7 @@ module bnf_common_cells_tb;
 
   // Cycle watchdog and fail-fast on the first error.
   initial begin
-    longint cycles = 0;
+    static longint cycles = 0;
     forever begin
       @(posedge clk);
       cycles++;

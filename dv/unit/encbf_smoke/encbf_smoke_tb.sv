@@ -126,7 +126,7 @@ module encbf_smoke_tb;
 
   initial begin
     encbf_smoke_test t;
-    string name = {"encbf_smoke_", CFG_NAME};
+    static string name = {"encbf_smoke_", CFG_NAME};
     ctl.cycle = 0;
     ctl.rst_n = 1'b0;
     t = new(ctl, enc_bif, bf_bif);

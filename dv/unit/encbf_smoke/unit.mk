@@ -14,7 +14,8 @@ PREBUILD += $(ENCBF_SMOKE_DIR)/enterprise/Vencbf_smoke_tb $(ENCBF_SMOKE_DIR)/boo
 
 $(ENCBF_SMOKE_DIR)/%/Vencbf_smoke_tb: $(call sim_deps,dv/unit/encbf_smoke)
 	@mkdir -p $(@D)
-	@$(VERILATOR) $(VL_SIM) $(if $(filter boot,$*),-DBNF_CFG_BOOT) --top-module encbf_smoke_tb \
+	@$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps $(if $(filter boot,$*),-DBNF_CFG_BOOT) \
+	  --top-module encbf_smoke_tb \
 	  -Mdir $(@D) $(ENCBF_SMOKE_FILES) > $(@D)/build.log 2>&1 && \
 	  $(call vl_cxx,$(@D),encbf_smoke_tb) >> $(@D)/build.log 2>&1 || { \
 	  cat $(@D)/build.log; echo "TEST FAILED: encbf_smoke_$*: build failed"; exit 1; }

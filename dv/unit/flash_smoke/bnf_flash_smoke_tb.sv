@@ -184,6 +184,8 @@ module bnf_flash_smoke_tb;
       .sd_op_fdata         (sd_op_fdata),
       .sd_op_slots         (sd_op_slots),
       .sd_op_cache         (sd_op_cache),
+      .sd_op_nrow          (20'd0),
+      .sd_op_nrow_vld      (1'b0),
       .sd_op_mp            (sd_op_mp),
       .sd_op_tag2          (sd_op_tag2),
       .sd_op_row2          (sd_op_row2),
