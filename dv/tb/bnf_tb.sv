@@ -1,13 +1,16 @@
 // bnf_tb: top-level harness of the Basalt-NFC testbench.
 //
 // Instantiates bnf_top with the parameters of one configuration (enterprise-8ch, or boot-2ch
-// with BNF_CFG_BOOT defined), the core clock (500 MHz) and one PHY clock per channel (200 MHz,
-// each with its own phase and frequency offset, so the channels are asynchronous to the core
-// and to each other), and the APB, AXI, PHY and control interfaces. The environment classes
-// drive the resets through the control interface.
+// with BNF_CFG_BOOT defined), the core clock (500 MHz), the PHY clocks (200 MHz) and the APB,
+// AXI, PHY and control interfaces. By default the channels share two PHY clocks, one slower and
+// one faster than nominal, each with its own start phase (channel c on clock c % 2), so every
+// channel is asynchronous to the core clock with a drifting phase; +PHY_CLK_PER_CH gives each
+// channel a clock of its own (own phase and frequency offset, asynchronous to each other too).
+// The environment classes drive the resets through the control interface.
 //
 // Plusargs: +TEST=<name> selects the test (dv/tests), +SEED=<n> the test's random seed,
-// +WATCHDOG=<cycles> the core-cycle limit after which a hung test fails (default 4,000,000).
+// +WATCHDOG=<cycles> the core-cycle limit after which a hung test fails (default 4,000,000),
+// +PHY_CLK_PER_CH one PHY clock per channel.
 // The run ends with exactly one line "TEST PASSED: <name>" or "TEST FAILED: <name>: <why>" and
 // a non-zero exit status on failure.
 module bnf_tb;
@@ -22,9 +25,18 @@ module bnf_tb;
   localparam real PHY_PERIOD_NS = bnf_tb_cfg_pkg::PHY_PERIOD_NS;
   localparam longint unsigned WATCHDOG_DEFAULT = 4_000_000;
 
-  // Frequency offset (ppm) and start phase (ns) of each channel's PHY clock.
+  // Frequency offset (ppm) and start phase (ns) of each channel's PHY clock with
+  // +PHY_CLK_PER_CH.
   localparam int PHY_PPM[8] = '{0, 130, -90, 240, -210, 55, -300, 170};
   localparam real PHY_PHASE_NS[8] = '{0.37, 1.11, 2.02, 2.71, 3.29, 4.13, 0.83, 1.67};
+  // The same of the two shared PHY clocks (the default): one slower, one faster than nominal.
+  // Every distinct clock edge is a time step of its own, in which the simulator samples every
+  // assertion's variables and evaluates the design; eight clocks of their own cost about 3.2
+  // PHY edges per ns beside the core clock's one, two shared clocks 0.8 (Test plan,
+  // "Simulation cost").
+  localparam int PHY_SHARED_NUM = 2;
+  localparam int PHY_SHARED_PPM[PHY_SHARED_NUM] = '{-90, 130};
+  localparam real PHY_SHARED_PHASE_NS[PHY_SHARED_NUM] = '{0.37, 1.11};
 
   // ------------------------------------------------------------------------------------------
   // Clocks
@@ -34,6 +46,25 @@ module bnf_tb;
 
   initial clk = 1'b0;
   always #(CLK_HALF_NS) clk = ~clk;
+
+  // Set at time zero, before the first PHY clock edge (the earliest start phase is 0.37 ns).
+  bit phy_clk_per_ch;
+  initial phy_clk_per_ch = $test$plusargs("PHY_CLK_PER_CH");
+
+  // The shared PHY clocks; they stay low with +PHY_CLK_PER_CH.
+  for (genvar k = 0; k < PHY_SHARED_NUM; k++) begin : g_phy_clk
+    localparam real HALF_NS = PHY_PERIOD_NS * (1.0 + PHY_SHARED_PPM[k] * 1.0e-6) / 2.0;
+
+    logic phy_clk_k;
+
+    initial begin
+      phy_clk_k = 1'b0;
+      if (!$test$plusargs("PHY_CLK_PER_CH")) begin
+        #(PHY_SHARED_PHASE_NS[k]);
+        forever #(HALF_NS) phy_clk_k = ~phy_clk_k;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // Interfaces
@@ -156,13 +187,19 @@ module bnf_tb;
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     localparam real HALF_NS = PHY_PERIOD_NS * (1.0 + PHY_PPM[c] * 1.0e-6) / 2.0;
 
+    logic phy_clk_own;
     logic phy_clk_c;
 
+    // The channel's own PHY clock, with +PHY_CLK_PER_CH only (else it stays low).
     initial begin
-      phy_clk_c = 1'b0;
-      #(PHY_PHASE_NS[c]);
-      forever #(HALF_NS) phy_clk_c = ~phy_clk_c;
+      phy_clk_own = 1'b0;
+      if ($test$plusargs("PHY_CLK_PER_CH")) begin
+        #(PHY_PHASE_NS[c]);
+        forever #(HALF_NS) phy_clk_own = ~phy_clk_own;
+      end
     end
+
+    assign phy_clk_c = phy_clk_per_ch ? phy_clk_own : g_phy_clk[c%PHY_SHARED_NUM].phy_clk_k;
 
     bnf_phy_if u_phy_if (.phy_clk(phy_clk_c));
 

@@ -30,6 +30,13 @@ TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_
 TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 # a program whose close of a chain left open times out: its staged slots are freed
 TOP_LIST  += cache_close_timeout:50
+# Runs of a test with plusargs of their own, each a test of its own: TOP_TEST_<run> names the
+# test, TOP_ARGS_<run> adds the plusargs. mixed_random_clk_per_ch: mixed_random with one PHY
+# clock per channel (bnf_tb, +PHY_CLK_PER_CH), the crossing stimulus of eight distinct PHY
+# clocks at enterprise-8ch (the other runs share two; Test plan, "Simulation cost").
+TOP_LIST  += mixed_random_clk_per_ch:3
+TOP_TEST_mixed_random_clk_per_ch := mixed_random
+TOP_ARGS_mixed_random_clk_per_ch := +PHY_CLK_PER_CH
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
@@ -74,8 +81,9 @@ TEST_BIN_top-$(1)$(if $(4),-p$(4))-$(3) := $(BUILD)/tb/$(3)/Vbnf_tb
 test-top-$(1)$(if $(4),-p$(4))-$(3): $(BUILD)/tb/$(3)/Vbnf_tb
 	@mkdir -p $(BUILD)/tb/$(3)/cov
 	@$(BUILD)/tb/$(3)/Vbnf_tb $(RUN_FLAGS) +verilator+seed+$(2) +verilator+error+limit+100 \
-	  +verilator+coverage+file+$(BUILD)/tb/$(3)/cov/$(1)$(if $(4),-p$(4)).dat +TEST=$(1) \
-	  +SEED=$(2) $(if $(4),+PART=$(4)) $(TOP_ARGS)
+	  +verilator+coverage+file+$(BUILD)/tb/$(3)/cov/$(1)$(if $(4),-p$(4)).dat \
+	  +TEST=$(or $(TOP_TEST_$(1)),$(1)) +SEED=$(2) $(if $(4),+PART=$(4)) $(TOP_ARGS_$(1)) \
+	  $(TOP_ARGS)
 endef
 # $(1) test, $(2) configuration, $(3) parts
 define TOP_PARTS_RULE
