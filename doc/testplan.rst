@@ -10,10 +10,15 @@ Environment
 -----------
 
 ``bnf_tb`` (``dv/tb``) instantiates ``bnf_top`` with one configuration's parameters
-(enterprise-8ch, or boot-2ch with ``BNF_CFG_BOOT``), a 500 MHz core clock and one 200 MHz PHY
-clock per channel, each with its own phase and a frequency offset of up to 300 ppm, so that the
-channels are asynchronous to the core and to each other. The classes of ``dv/env``, one per file,
-are plain SystemVerilog classes (no UVM):
+(enterprise-8ch, or boot-2ch with ``BNF_CFG_BOOT``), a 500 MHz core clock and the 200 MHz PHY
+clocks. By default the channels share two PHY clocks, one 90 ppm slower and one 130 ppm faster
+than nominal, with start phases of 0.37 and 1.11 ns (channel ``c`` on clock ``c % 2``), so that
+every channel is asynchronous to the core clock with a drifting phase and half of the channels to
+the other half. With ``+PHY_CLK_PER_CH`` each channel has a clock of its own, with its own phase
+and a frequency offset of up to 300 ppm, so that the channels are also asynchronous to each
+other; the test ``mixed_random_clk_per_ch`` runs that way in the suite. Two shared clocks instead
+of eight make the enterprise-8ch testbench markedly cheaper to simulate (section "Simulation
+cost"). The classes of ``dv/env``, one per file, are plain SystemVerilog classes (no UVM):
 
 .. list-table::
    :header-rows: 1
@@ -459,6 +464,11 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        (reliability mode) that bit-flip decoding corrects; a block with a program or erase
        outstanding has nothing else outstanding (reads of a block may overlap), a die at most
        one maintenance command
+   * - ``mixed_random_clk_per_ch`` (3)
+     - ``mixed_random`` with one PHY clock per channel (``+PHY_CLK_PER_CH``, section
+       "Environment"): the same traffic and checks with the eight channels' PHY clocks
+       asynchronous to each other (each its own phase and frequency offset), the crossing
+       stimulus that the other runs, on two shared PHY clocks, do not give
    * - ``axi_errors`` (4)
      - SLVERR on a descriptor fetch, DECERR on a program's metadata read, SLVERR on a read's
        host write, each beside a clean command of the same kind, then a second round with the
@@ -1417,6 +1427,162 @@ event-driven PHY model (the largest testbench class, 2.5 to 2.7%), the boot-2ch 
 measured), and shortening random runs: that needs two coverage runs of each candidate (same
 bins, same assertions exercised), which were not made, so no run length was changed.
 
+Shared PHY clocks. With one PHY clock per channel, each of its own phase and frequency, the
+enterprise-8ch testbench has nine clocks, and every edge of each is a time step of its own: about
+4.2 clock edges per ns (one of the core clock, 3.2 of the eight PHY clocks), each with its
+sampled-value copies, trigger computation and scheduler work, beside the evaluation of the
+clock's domain. ``bnf_tb`` now gives the channels two shared PHY clocks by default, one 90 ppm
+slower and one 130 ppm faster than nominal, channel ``c`` on clock ``c % 2`` (section
+"Environment"): about 1.8 edges per ns. Every channel stays asynchronous to the core clock with
+a drifting phase (both clocks have a frequency offset; with eight clocks channel 0 had none), and
+the channels on one clock are asynchronous to those on the other; what is lost is the mutual
+asynchrony of channels on the same clock, so the eight-clock arrangement stays in the suite as
+``mixed_random_clk_per_ch`` (``mixed_random`` with ``+PHY_CLK_PER_CH``, both configurations).
+With ``+PHY_CLK_PER_CH`` the new testbench is the old one: ``mixed_random`` (seed 3) to core
+cycle 30,000 printed the same lines and the same 314 coverage-point counts from the old and the
+new build. At boot-2ch the two channels had two clocks already: only channel 0's frequency offset
+changes (0 to -90 ppm), and the cost does not.
+
+Measured on the enterprise-8ch testbench, the old build (eight clocks) and the new one (two
+shared clocks) run at once on the same core, each to the same core cycle (``+WATCHDOG``), CPU
+seconds (user time). The machine was heavily loaded (load average 20 to 23 on eight cores), and
+two runs of the same work differ by up to 7% under that load (the control runs: the new build
+with ``+PHY_CLK_PER_CH`` beside the old build), so only the direction and the size of the
+change are read from these figures, not its last digit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (seed), window
+     - eight clocks (old build)
+     - eight clocks (new build, ``+PHY_CLK_PER_CH``)
+     - two shared clocks (new build)
+     - change against the eight-clock runs
+   * - ``progress_lane`` (49), 120,000 core cycles
+     - 182.1
+     - not run
+     - 169.8
+     - -6.7%
+   * - ``program_throughput`` (46), 60,000 core cycles
+     - 90.4
+     - not run
+     - 82.3
+     - -9.0%
+   * - ``program_throughput`` (46), 40,000 core cycles
+     - 57.0
+     - 53.7
+     - 47.8
+     - -11% to -16%
+   * - ``mixed_random`` (3), 30,000 core cycles
+     - 42.1
+     - 39.0
+     - not run
+     - (control: the same work, 7% apart)
+
+The gain is about 10%, not what 2.3 times fewer time steps suggest: most of the time is in the
+evaluation of the clock domains (the per-unit profile below), which does not shrink when edges
+coincide (each channel's PHY-side logic is evaluated once per edge of its clock either way);
+the per-time-step work that does shrink (sampled values, triggers, scheduling) is a smaller
+part. It is kept as the default because it removes no check and saves about a tenth of every
+enterprise-8ch run.
+
+Where the evaluation goes, per unit. ``perf record -e cpu-clock -F 200`` of the new
+enterprise-8ch testbench (built as ``make test`` builds it; Verilator keeps ``bnf_chseq`` as a
+class of its own and inlines every other module into the top's evaluation functions), on
+``progress_lane`` (seed 49, to core cycle 60,000: set-up and the first programs, all on channel
+0, the other seven channels idle) and ``program_throughput`` (seed 46, to core cycle 100,000:
+programs on every channel). Each generated evaluation function's samples are split over the
+units whose variables its C++ body references (hierarchical names; variables of bound-checker
+instances counted as checkers), so the split is an estimate; the ``bnf_chseq`` functions and the
+sampled-value store are counted directly. Shares of the CPU samples:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - ``progress_lane``, one channel busy
+     - ``program_throughput``, eight channels busy
+   * - channels (``bnf_chseq`` and ``bnf_phy_adapter``, eight instances)
+     - 32.6%
+     - 31.1%
+   * - die scheduler (``bnf_sched``)
+     - 13.6%
+     - 13.6%
+   * - bit-flip decoders (two, idle in both windows)
+     - 8.5%
+     - 8.5%
+   * - min-sum decoder (idle in both windows)
+     - 7.1%
+     - 7.0%
+   * - buffer manager (``bnf_buf``)
+     - 4.3%
+     - 4.3%
+   * - register file, queue manager, recovery, DMA, encoder, AXI master, combiner
+     - 4.3%
+     - 4.2%
+   * - wiring between the units (``bnf_top``)
+     - 0.7%
+     - 0.7%
+   * - bound checkers: their statements
+     - 10.0%
+     - 10.0%
+   * - bound checkers: the sampled values
+     - 3.1%
+     - 2.8%
+   * - testbench classes and testbench signals
+     - 4.9%
+     - 6.3%
+   * - runtime, libraries, scheduler and triggers
+     - 11.0%
+     - 11.1%
+
+The sequencer functions of each channel take 3.2% to 4.1% of the samples in both runs, channel
+0 (the busy one in ``progress_lane``) no more than the idle ones: Verilator evaluates every
+block of a clock domain at every edge of its clock, whatever the unit is doing, so an idle unit
+costs what a busy one does. In these windows the decoders (15.5%) and, in ``progress_lane``,
+seven of the eight channels (about 28%) evaluate logic with nothing to do. The same holds for the
+longest tests: ``progress_lane`` and ``progress_same_die`` keep one channel busy (die 0 and 1 of
+channel 0) for about 2,000,000 core cycles, and the decoders are idle in every program phase.
+
+Proposal, not made (a design change): gate the clocks of idle units through the common-cell clock
+gate (``bnf_clk_gate``, in ``rtl/common`` and used nowhere yet): the decoders' datapaths while no
+job is accepted or in flight, and a channel's sequencer engines and PHY adapter while the channel
+has no operation and no transfer. A gated domain is evaluated only at its gated clock's edges,
+so the simulation saves about the gated units' share in the cycles they are idle: up to about
+15% of a run while the decoders idle and up to about 28% more while seven channels idle (upper
+bounds from the profile above; the enable logic, the wake-up latency and the checkers of the
+gated units were not built or measured). It also saves power in silicon, but it changes the
+RTL, its timing (clock-tree insertion of the gated clocks) and its verification (the gate
+enables need their own checks), so it is a design decision, not a simulation option.
+
+Test lengths. The longest tests are directed, not random: their length is what their case needs,
+not a number of random operations. ``progress_lane`` (about 2,007,000 core cycles at
+enterprise-8ch, of which about 858,000 program its 16 pages one after the other on channel 0)
+must fill 120 of the 128 buffer slots with codewords that wait in recovery for re-reads of die 1:
+15 pages of 8 codewords, each corrected at retry step 1, so each codeword is read three times
+(the page read and two re-reads) on the one channel bus, about 1,150 PHY words each; fewer pages
+would leave a first read room to fit, and the case would not be built. ``progress_same_die`` is
+the same case with the first read on die 1. What could be cut, and was not (it changes the
+stimulus of the test, and its coverage was not compared): the retry step of the pages from 1 to 0
+(one re-read per codeword instead of two: about 120 codeword transfers, some 345,000 core cycles
+of channel 0, about 17% of each of the two tests). Of the long tests only ``mixed_random`` has a
+random length (``+CMDS``, 64 commands at enterprise-8ch, 40 at boot-2ch; 170 s in the last CI
+run); no run length was changed, because the coverage comparison (the coverage build of
+``dv/coverage/cov.mk`` for the long and the short run of one test) was not made: an
+enterprise-8ch coverage build and its runs did not fit in the time on the loaded machine.
+
+Build options. Each simulation model is built once per configuration and shared by the tests
+that use it (``make prebuild`` lists 30 models; every top-level test of a configuration runs
+from ``build/tb/<cfg>/Vbnf_tb``, every unit test of a unit and configuration from its one
+model). The enterprise-8ch top-level testbench took 1,225 and 1,188 CPU seconds (user) to build
+(twice, ``make JOBS=2``, on the loaded machine), about a sixth of the 7,200 CPU seconds that two
+cores give in an hour. ``-O2`` for the evaluation code was not measured at enterprise-8ch: at
+boot-2ch it tripled the compile time for 5% faster runs (the Makefile's note), so at
+enterprise-8ch it would pay only if its runs were faster by the 2,400 CPU seconds or so that
+two more compiles cost, about a sixth of the 14,500 s of enterprise-8ch tests in the last CI
+run, three times what was measured at boot-2ch; it was left at ``-O1``. ``--output-groups 8`` was kept: it only
+balances the compile jobs. The options are the ones every figure here was measured with.
+
 Two-core CI time, estimated and not measured: the last run of the CI command on eight cores (54
 minutes, a synthesis sharing the machine, before this change) spent about 21,000 s in test runs. Run
 two at a time, each as long as it took there, that is about 10,500 s, 175 minutes, before the builds
@@ -1434,6 +1600,20 @@ dominated by the enterprise-8ch top-level tests over 300 s (``progress_lane``,
 about two thirds of the time is the design's own evaluation in every simulated cycle, reaching 60
 minutes needs fewer simulated enterprise-8ch cycles (shorter runs where the coverage shows that the
 length adds nothing, or set-up shared between tests), not cheaper checkers alone.
+
+Two-core CI time after the shared PHY clocks, estimated and not measured (the CI command was not
+run for this change): the test runs of the last full CI run add up to about 17,400 s
+(``dv/test_durations.txt``: enterprise-8ch top-level tests 14,543 s, boot-2ch 2,692 s, six at a
+time on a loaded eight-core machine). At about 10% less for every enterprise-8ch top-level run
+and boot-2ch unchanged, with the new ``mixed_random_clk_per_ch`` at both configurations (eight
+clocks, so as long as ``mixed_random`` was: 170 s at enterprise-8ch, under 60 s at boot-2ch),
+the sum is about 16,100 s, about 8,000 s of wall time two at a time at that machine's speed,
+before the builds (the enterprise-8ch top-level testbench alone about 1,200 CPU seconds). The
+60-minute target is missed by far on that basis, and the 120-minute landing limit too; how much
+faster a quiet two-core machine runs each test was not measured. What remains to reach the
+target: fewer evaluated cycles of idle units (the clock-gating proposal above, a design
+decision), shorter directed set-up (the retry step of the progress tests, above), and random
+runs shortened where two coverage runs show the length adds nothing.
 
 Formal proofs
 -------------

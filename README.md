@@ -161,13 +161,16 @@ overrides of `bnf_top`.
 ## Measured results
 
 Figures printed by the tests (`MEASURE` lines), from `make test` on the committed tree, fixed
-seeds. Targets are the requirements' (enterprise-8ch).
+seeds. Targets are the requirements' (enterprise-8ch). The top-level figures were measured with
+one PHY clock per channel; since the channels share two PHY clocks by default (Test plan page,
+"Environment"), only the clean-read latency (351 core cycles, unchanged) and the suspend
+latency (36 and 37 core cycles) have been run again; the PHY data-busy figures have not.
 
 | figure | target | measured | make target |
 |---|---|---|---|
 | clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 351 core cycles | `make test-top-read_latency-enterprise` |
 | 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy (data cycles of the eight channels over their PHY cycles, window from completion 128 to the last submission, 1,048 reads inside it) | at least 90% | 82.1% (lowest channel 76.4%, information): missed | `make test-top-read_throughput-enterprise` |
-| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 38 core cycles (program), 36 (erase) | `make test-top-suspend_latency-enterprise` |
+| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
@@ -329,7 +332,16 @@ parallel RTL changes of this release were merged):
   values, now halved), 4 to 5% in the testbench classes and under 1% in the codec model's DPI
   calls, so cheaper checkers cannot reach the target: that needs fewer simulated enterprise-8ch
   cycles (random runs shortened where coverage shows the length adds nothing, which has not been
-  shown for any run yet, or set-up shared between tests). `progress_lane` at enterprise-8ch
+  shown for any run yet, or set-up shared between tests). Then the channels given two shared PHY clocks
+  by default instead of eight (`bnf_tb`; `+PHY_CLK_PER_CH` keeps one per channel, run in the
+  suite as `mixed_random_clk_per_ch`): about 10% less CPU time per enterprise-8ch run (7 to 16%
+  in side-by-side runs on a loaded machine), so the test sum goes from about 17,400 s to about
+  16,100 s (estimated; the CI command was not run): still about 2.2 hours two at a time. A
+  per-unit profile shows why the levers are small: an idle unit costs what a busy one does
+  (each channel's sequencer 3.2 to 4.1% of the samples whether its channel is busy or not, the
+  idle decoders 15.5%); gating the clocks of idle units would save up to about 15% of a run
+  while the decoders idle and up to about 28% more while seven channels idle, but it is a design
+  change and was not made (Test plan page, "Simulation cost"). `progress_lane` at enterprise-8ch
   (889 s) is the longest test: its re-reads all go to one die and one channel bus.
 - Read-level tracking is built as units only (the Read-level tracking page, "Not implemented"):
   no counter in the PHY adapter and no ones field with a codeword's arrival, no sweep command
