@@ -630,6 +630,11 @@ machine; the RTL of 19 December 2026):
    * - ``mixed_random``
      - passes (112 commands, 74 sectors and 60 pages checked; 214 to 225 s)
      - passes (48 commands, 35 sectors and 20 pages; 41 s)
+   * - ``mixed_random_clk_per_ch``
+     - passes (112 completions, 74 sectors and 60 pages checked, 243,863 core cycles; 338 s of
+       CPU on a machine at load average 20 to 23)
+     - passes (46 completions, 39 sectors and 17 pages checked, 308,226 core cycles; 60 s of
+       CPU, same machine)
    * - ``axi_errors``
      - passes (14 completions, 6 sectors and 4 pages checked; 95 s)
      - passes (14 completions, 6 sectors and 4 pages; 21 s)
@@ -1478,12 +1483,19 @@ change are read from these figures, not its last digit:
      - 39.0
      - not run
      - (control: the same work, 7% apart)
+   * - ``mixed_random`` (3), whole run (``make run-top-mixed_random-enterprise`` and
+       ``make run-top-mixed_random_clk_per_ch-enterprise``, one after the other, not at once):
+       CPU seconds per 1,000 core cycles
+     - not run
+     - 1.386 (243,863 core cycles, 338.1 s)
+     - 1.366 (244,442 core cycles, 333.9 s)
+     - -1.5%
 
-The gain is about 10%, not what 2.3 times fewer time steps suggest: most of the time is in the
+The gain is about 8% (2 to 16% in these runs), not what 2.3 times fewer time steps suggest: most of the time is in the
 evaluation of the clock domains (the per-unit profile below), which does not shrink when edges
 coincide (each channel's PHY-side logic is evaluated once per edge of its clock either way);
 the per-time-step work that does shrink (sampled values, triggers, scheduling) is a smaller
-part. It is kept as the default because it removes no check and saves about a tenth of every
+part. It is kept as the default because it removes no check and saves some 8% of an
 enterprise-8ch run.
 
 Where the evaluation goes, per unit. ``perf record -e cpu-clock -F 200`` of the new
@@ -1601,14 +1613,24 @@ about two thirds of the time is the design's own evaluation in every simulated c
 minutes needs fewer simulated enterprise-8ch cycles (shorter runs where the coverage shows that the
 length adds nothing, or set-up shared between tests), not cheaper checkers alone.
 
+Run with the shared PHY clocks (the default; ``make run-top-<name>-<cfg>``, one core each, load
+average 20 to 23): at enterprise-8ch ``read_latency`` passes (351 core cycles, as before),
+``suspend_latency`` passes (36 core cycles for the program, 37 for the erase; 38 and 36 before),
+``mixed_random`` passes (112 completions, 244,442 core cycles) and ``mixed_random_clk_per_ch``
+passes; at boot-2ch ``read_latency`` passes (2,543 core cycles, as before), ``mixed_random``
+passes (46 completions, 344,507 core cycles) and ``mixed_random_clk_per_ch`` passes. Every
+other top-level test runs with the shared clocks for the first time in the next CI run; the
+throughput figures (``read_throughput``, ``program_throughput``) were not run again.
+
 Two-core CI time after the shared PHY clocks, estimated and not measured (the CI command was not
 run for this change): the test runs of the last full CI run add up to about 17,400 s
 (``dv/test_durations.txt``: enterprise-8ch top-level tests 14,543 s, boot-2ch 2,692 s, six at a
-time on a loaded eight-core machine). At about 10% less for every enterprise-8ch top-level run
+time on a loaded eight-core machine). At about 8% less for every enterprise-8ch top-level run
 and boot-2ch unchanged, with the new ``mixed_random_clk_per_ch`` at both configurations (eight
 clocks, so as long as ``mixed_random`` was: 170 s at enterprise-8ch, under 60 s at boot-2ch),
-the sum is about 16,100 s, about 8,000 s of wall time two at a time at that machine's speed,
-before the builds (the enterprise-8ch top-level testbench alone about 1,200 CPU seconds). The
+the sum is about 16,500 s, about 8,200 s of wall time two at a time at that machine's speed,
+before the builds (the top-level testbenches alone about 1,200 CPU seconds at enterprise-8ch
+and 510 at boot-2ch, measured here). The
 60-minute target is missed by far on that basis, and the 120-minute landing limit too; how much
 faster a quiet two-core machine runs each test was not measured. What remains to reach the
 target: fewer evaluated cycles of idle units (the clock-gating proposal above, a design

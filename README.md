@@ -334,9 +334,9 @@ parallel RTL changes of this release were merged):
   cycles (random runs shortened where coverage shows the length adds nothing, which has not been
   shown for any run yet, or set-up shared between tests). Then the channels given two shared PHY clocks
   by default instead of eight (`bnf_tb`; `+PHY_CLK_PER_CH` keeps one per channel, run in the
-  suite as `mixed_random_clk_per_ch`): about 10% less CPU time per enterprise-8ch run (7 to 16%
-  in side-by-side runs on a loaded machine), so the test sum goes from about 17,400 s to about
-  16,100 s (estimated; the CI command was not run): still about 2.2 hours two at a time. A
+  suite as `mixed_random_clk_per_ch`): about 8% less CPU time per enterprise-8ch run (2 to 16%
+  in runs on a loaded machine), so the test sum goes from about 17,400 s to about 16,500 s
+  (estimated; the CI command was not run): still about 2.3 hours two at a time. A
   per-unit profile shows why the levers are small: an idle unit costs what a busy one does
   (each channel's sequencer 3.2 to 4.1% of the samples whether its channel is busy or not, the
   idle decoders 15.5%); gating the clocks of idle units would save up to about 15% of a run
