@@ -1616,11 +1616,14 @@ length adds nothing, or set-up shared between tests), not cheaper checkers alone
 Run with the shared PHY clocks (the default; ``make run-top-<name>-<cfg>``, one core each, load
 average 20 to 23): at enterprise-8ch ``read_latency`` passes (351 core cycles, as before),
 ``suspend_latency`` passes (36 core cycles for the program, 37 for the erase; 38 and 36 before),
-``mixed_random`` passes (112 completions, 244,442 core cycles) and ``mixed_random_clk_per_ch``
-passes; at boot-2ch ``read_latency`` passes (2,543 core cycles, as before), ``mixed_random``
-passes (46 completions, 344,507 core cycles) and ``mixed_random_clk_per_ch`` passes. Every
-other top-level test runs with the shared clocks for the first time in the next CI run; the
-throughput figures (``read_throughput``, ``program_throughput``) were not run again.
+``mixed_random`` passes (112 completions, 244,442 core cycles), ``mixed_random_clk_per_ch``
+passes, ``program_read`` passes (75,138 core cycles) and ``basic_cmds`` passes (248
+completions); at boot-2ch ``read_latency`` passes (2,543 core cycles, as before),
+``suspend_latency`` passes (39 and 39 core cycles), ``mixed_random`` passes (46 completions,
+344,507 core cycles), ``mixed_random_clk_per_ch`` passes, and ``program_read``, ``basic_cmds``,
+``axi_errors`` and ``die_interleave`` pass. Every other top-level test runs with the shared
+clocks for the first time in the next CI run; the throughput figures (``read_throughput``,
+``program_throughput``) were not run again.
 
 Two-core CI time after the shared PHY clocks, estimated and not measured (the CI command was not
 run for this change): the test runs of the last full CI run add up to about 17,400 s
