@@ -10,8 +10,11 @@ their interfaces, and states what is not yet built. The formats it extends are t
 
 Status: the units ``bnf_bch_enc``, ``bnf_bch_syn``, ``bnf_bch_bm``, ``bnf_bch_chien`` and the
 correction engine ``bnf_bch_eng`` are in RTL with a unit testbench (section "Verification").
-They are not instantiated in ``bnf_top``, not in ``rtl/bnf.f`` and not yet served by the
-buffer, the DMA, the decoders or the recovery controller (section "Not implemented").
+The code-table field ``bch_t`` is in the image and the register file, the BCH-enabled codes are
+generated and checked, and the encoder runs in the DMA's host-to-slot path at both
+configurations (section "Write path"). The read path (section "Read path"), the recovery step
+(section "Recovery with BCH") and the registers (section "Registers") are specified here but
+not yet in RTL (section "Not implemented").
 
 Notation
 --------
@@ -84,19 +87,32 @@ shortened code.
 Code-table field
 ----------------
 
-Proposal for the Code table (Codec page, "Code-table image"): header word 2 gains
-``[19:16] bch_t`` (0: the code has no BCH parity; 1 .. ``T_MAX``: its strength). A header with
-``bch_t > T_MAX`` is not valid (``loaded`` stays clear). Every consumer's copy keeps the field
-with the header: the DMA's encoder, each decoder's syndrome check and the correction engine
-take ``t`` from the code of their job. The field is not yet in the image, the code-table copies
-or the generator of the resident codes.
+Header word 2 of the Code table (Codec page, "Code-table image") carries ``[19:16] bch_t``: 0,
+the code has no BCH parity, or 1 .. ``T_MAX``, its strength. The register file keeps the field
+of every code in flops (``cfg_bch_t``, ``NUM_CODES`` fields of 4 bits), written by every
+accepted CTAB_DATA write of word 2 of the code, and every consumer takes ``t`` from it at the
+acceptance of a job, as it takes the header fields from its own copy: the DMA's encoder for a
+program's sectors, each decoder's syndrome check and the correction engine for a read's
+codewords. A code's ``t`` cannot change under a job: a write of a code in use is refused (Codec
+page, "Code-table image"), and the DMA's staging jobs count as users of their code.
+
+A write of word 2 with ``bch_t > T_MAX`` is refused as a write of a code in use is (PSLVERR and
+the code-table error bit; the address does not advance) and marks the code's strength invalid;
+while it is marked, every write of header word 0 of the code is refused too, so no copy sets
+``loaded`` for a code whose strength the configuration cannot correct. An accepted write of
+word 2 clears the mark. The copies' own header checks are unchanged: the column-major copies
+and the min-sum copy ignore bits ``[19:16]`` of word 2.
 
 The BCH-enabled codes keep each configuration's codeword length and block-column limit: at
 enterprise-8ch 144 block columns of 128 bits, 131 information and 13 parity block columns
 (2,096 information bytes, rate 0.910 of the LDPC code); at boot-2ch 576 block columns of 32,
-524 information and 52 parity block columns. They are generated and checked as the other codes
-are (``H * c = 0`` on encoded codewords, girth at least six). They are not yet generated: the
-code generator of the resident codes is unchanged in this release step.
+524 information and 52 parity block columns. They carry ``bch_t = T_MAX`` (8 at enterprise-8ch,
+4 at boot-2ch). The code generator of the resident codes (Codec page, "Resident codes") builds
+them from its fixed seed as it builds the resident codes, with the same checks (structure,
+girth at least six, full-rank parity part, ``H * c = 0`` on encoded codewords), and writes
+``codes_<cfg>_bch.hex`` beside the resident images. They are not resident: a test loads one
+into a code index of its choice through the register window. Any code with ``K_b * Z`` equal
+to 16,768 bits may carry ``bch_t > 0``; the sector layout below needs those 2,096 bytes.
 
 Units
 -----
@@ -329,15 +345,148 @@ one codeword in three needs it; it serves the error floor (codewords that the LD
 left with residual errors), not every codeword. Its queue back-pressures the syndrome checks
 when it is full, and the decoders' results then wait.
 
-Recovery with BCH (not implemented)
------------------------------------
+Write path
+----------
 
-The intended ladder: every LDPC result passes the syndrome check before the CRC check. Zero:
-nothing changes. Nonzero after an LDPC success, or after an LDPC stop at its iteration limit:
-the correction engine runs; its success followed by a CRC match makes the codeword good, with a
-"corrected by BCH" flag in its decode history, counters and log; its failure or a CRC mismatch
-escalates to the next tier exactly as today. A zero syndrome with a CRC mismatch after BCH
-stays uncorrectable, never good. None of this is built: see below.
+The encoder sits in the DMA's host-to-slot half (the DMA page, "Host to slot") as the module
+``bnf_dma_h2s_bch``, beside the write stage and apart from the rest of the staging logic:
+
+::
+
+   write stage (CRC merged) --dh_wr--> buffer
+        |  (every word written, with its slot word index and the record's t)
+        +--> bnf_bch_enc --> parity register --> parity write (word K/W, then the padding
+                                                  words up to K_b Z / W - 1) --dh_wr--> buffer
+                                                                |
+                             last write of the sector --> encoder job FIFO --> enc_job
+
+- The encoder sees every word that the write stage writes (``dh_wr`` handshake), with the
+  strength ``t`` of its record's code (taken from ``cfg_bch_t`` when the record is filled). It
+  takes one word per cycle and never stalls the write stage.
+- For ``t = 0`` nothing changes: the write of the last information word (word ``K / W - 1``,
+  the CRC word) pushes the sector's LDPC encoder job.
+- For ``t > 0`` the write of the last information word records the sector (slot, record,
+  sector index) instead; when the parity word is ready (4 + 3 (``T_MAX - t``) cycles later)
+  the parity write stage writes it to word ``K / W`` and then writes zero to the padding
+  words up to ``K_b Z / W - 1`` (none at enterprise-8ch, word 261 at boot-2ch); the last of
+  these writes pushes the encoder job (it waits for room in the job FIFO, as the CRC word
+  does for ``t = 0``). The LDPC encoder therefore reads all ``K_b Z / W`` information words,
+  parity and padding included, after the buffer's barrier has ordered their writes.
+- The parity writes take the buffer port before the write stage: one or two cycles per sector
+  in which the write stage waits (131 or 262 writes per sector instead of 130 or 260), 0.8% of
+  the write bandwidth. The next sector's parity comes at least ``K / W`` cycles later, so the
+  parity register is always free in time.
+- Errors and abort: a record that fails between its CRC word and its parity writes still
+  writes them (its slots are its own until they are freed); the record counts as drained only
+  when no parity write of it is pending. The parity write's encoder job is dropped from the FIFO
+  like any other job of a failed record.
+
+Read path
+---------
+
+Not yet in RTL (section "Not implemented"); this is the design the wiring follows.
+
+- Syndrome check per decoder. Each bit-flip decoder has two ``bnf_bch_syn`` units: one on its
+  ingest stream (the slot's words 0 .. ``K / W`` as the buffer returns them) and one on its
+  write-back stream; the min-sum decoder has one on its write-back stream. A bit-flip job that
+  flipped no bit writes nothing back (the slot holds the read), so its result takes the ingest
+  unit's syndromes; a job with flips takes the write-back unit's. The syndrome result is ready
+  4 cycles after the last word, before the decoder's result handshake (which follows its last
+  write-back); a result stage per decoder (``bnf_bch_join``) pairs each decoder result with its
+  syndrome result and passes both on, so the check costs the read path no cycle.
+- Stop at the iteration limit. The min-sum decoder writes the hard decisions of the information
+  part to ``wb_slot`` also when it stops at its iteration limit (result ``ok = 0``, ``lim = 1``):
+  no later tier reads that slot (hard min-sum is followed by a re-read into a new slot, soft
+  min-sum by the end of the ladder). A bit-flip decoder that stops at its limit writes nothing:
+  its slot must keep the raw read for the hard min-sum tier, which decodes the same read again
+  and is the stronger decoder.
+- Correction engine. One ``bnf_bch_eng`` per configuration with job ports from the result stages
+  (``NUM_BF + 1``); a job carries the odd syndromes, ``t``, the slot (the one that holds the
+  decoder's output: the read slot after a bit-flip decode, ``wb_slot`` after a min-sum decode)
+  and the context. Its buffer agent port ``bc`` reads and writes single words; the buffer orders
+  its writes before a later read by the DMA (its barrier, extended to this agent). The engine's
+  queue (4 jobs) back-pressures the result stages when full.
+
+Recovery with BCH
+-----------------
+
+Not yet in RTL (section "Not implemented"). Every LDPC result passes the syndrome check before
+the CRC check, which the DMA does as it writes the sector to the host. With ``BCH_CTRL.en`` set
+and ``t > 0``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - decoder result
+     - syndromes
+     - action
+   * - success (bit-flip or min-sum)
+     - all zero
+     - as today: the DMA's transfer and CRC check
+   * - success
+     - nonzero
+     - correction engine job; engine success: the DMA's transfer and CRC check, with the
+       "corrected by BCH" flag in the context; engine failure: as the decoder's failure
+   * - min-sum stop at the iteration limit
+     - nonzero
+     - correction engine job; engine success: as a success with the flag; engine failure: as
+       the decoder's failure (next tier exactly as today)
+   * - min-sum stop at the iteration limit
+     - all zero
+     - as the decoder's failure (the hard decisions are a codeword of the BCH code that the
+       LDPC code rejects; nothing to correct)
+   * - bit-flip stop at the iteration limit
+     - (not checked)
+     - as today: hard min-sum on the same read
+
+A CRC mismatch after an engine success reports UNCORR, as a CRC mismatch after an LDPC success
+does today ("Interfaces", completion word 1 ``[15]``): a zero syndrome with a CRC mismatch after
+BCH stays uncorrectable, never good. An engine success on a miscorrection therefore never
+returns good data unless the CRC-32 also matches. The decode history of the codeword gains the
+flag "corrected by BCH" (completion word 1 ``[13]``, the OR over the command's codewords; error
+log record bit ``[87]``); the tier in the history is the decoder's tier. With ``BCH_CTRL.en``
+clear every result is taken as today (a BCH-enabled code then only costs its parity).
+
+Registers
+---------
+
+Block 0x0680 .. 0x06BF (the Registers page, "Blocks of the next release's units"). Not yet in
+RTL: the block answers with ``pslverr`` as unmapped until the read path is wired.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x680
+     - BCH_CTRL
+     - RW
+     - ``[0]`` ``bch_en`` (1): run the correction engine on nonzero syndromes
+   * - 0x684
+     - BCH_STATUS
+     - RO
+     - ``[3:0]`` ``T_MAX`` of the configuration; ``[11:8]`` codes whose strength write was
+       refused (section "Code-table field"); ``[18:16]`` jobs in the engine's queue
+   * - 0x688
+     - BCH_SYN_NZ
+     - RO
+     - decoder results with nonzero syndromes (counter, wraps)
+   * - 0x68C
+     - BCH_CORR
+     - RO
+     - engine jobs that succeeded (codewords corrected by BCH, before the CRC check)
+   * - 0x690
+     - BCH_FAIL
+     - RO
+     - engine jobs that failed
+   * - 0x694
+     - BCH_BITS
+     - RO
+     - bits corrected by the engine (sum of ``nerr`` of the successful jobs)
+
+PERF_CTRL's clear clears the four counters.
 
 Verification
 ------------

@@ -6,8 +6,9 @@ must agree on bit for bit: bit order, sector and codeword layout, code structure
 image, the randomizer, the encoder, the bit-flip rule, the offset min-sum rule, the soft-read
 mapping and the ports of the codec units. The unit pages (Code-table copy, LDPC encoder,
 Bit-flip decoder, Layered min-sum decoder, Soft-read combiner) describe how the RTL implements
-it. The outer BCH code of the next release (its field, code, the BCH-enabled sector layout and
-its units, not yet wired into the codec) is on the Outer BCH code page.
+it. The outer BCH code of the next release (its field, code, the BCH-enabled sector layout,
+its units, the write path, the read path and its recovery step) is on the Outer BCH code page;
+the code-table field ``bch_t`` and the BCH-enabled codes are summarized below.
 
 The codes follow the references: quasi-cyclic codes built from circulant permutation matrices
 ("Design of an Area-Efficient High-Throughput Shift-Based LDPC Decoder", section 3), encoding
@@ -60,6 +61,12 @@ Every resident code carries the same information part of 2,080 bytes = 16,640 bi
        (byte 2076 holds ``crc[7:0]``)
    * - 2080 ..
      - parity: block columns ``K_b .. N_b - 1``
+
+A BCH-enabled code (``bch_t > 0``, section "Code-table image") has an information part of 2,096
+bytes (``K_b = 131`` at ``Z = 128``, 524 at ``Z = 32``): bytes 0 .. 2079 as above, then the BCH
+parity of bytes 0 .. 2079 (``15 bch_t`` bits, padded with zero to whole bytes) and zero padding
+to byte 2095, then the LDPC parity over all 2,096 bytes (the Outer BCH code page, "Sector
+layout"). The CRC-32 does not cover the BCH parity.
 
 The codeword has ``N_b * Z / 8`` bytes: 2,304 for the rate-0.903 codes. On the host side a sector
 is 2,048 bytes of data plus a 32-byte metadata record: record bytes 0 .. 27 are the metadata,
@@ -135,7 +142,10 @@ Resident codes
 
 The generator ``dv/model/gen_codes.py`` (NumPy and galois) builds them from a fixed seed, checks
 girth and ``H * c = 0``, orders each layer's circulants for the min-sum lanes, and writes the code
-images into ``dv/tests/cases/``.
+images into ``dv/tests/cases/``. It also builds one BCH-enabled code per configuration, not
+resident (loaded by the tests that need it): enterprise-8ch ``Z = 128``, ``M_b = 13``,
+``N_b = 144``, ``bch_t = 8``; boot-2ch ``Z = 32``, ``M_b = 52``, ``N_b = 576``, ``bch_t = 4``
+(rate 0.910; images ``codes_<cfg>_bch.hex``).
 
 Code-table image
 ----------------
@@ -154,7 +164,8 @@ copy. Word addresses:
    * - 1 (header 1)
      - ``[9:0] k_b``, ``[27:16] n_col`` (column-major entries)
    * - 2 (header 2)
-     - ``[11:0] n_row`` (row-major entries, bubbles included)
+     - ``[11:0] n_row`` (row-major entries, bubbles included), ``[19:16] bch_t`` (strength of
+       the outer BCH code, 0: none; the Outer BCH code page, "Code-table field")
    * - 3 .. 15
      - reserved, written as zero
    * - ``COL_BASE = 16`` ..

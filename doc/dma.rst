@@ -56,8 +56,16 @@ the R and write stages and the slot release of failed jobs stay in ``bnf_dma_h2s
   cycle after its last absorption, which is when the last word sits in the write stage, so the
   CRC replaces bytes 2,076 .. 2,079 of that word there. ``dh_r_ready`` is high while the write
   stage is empty or draining.
-- Encoder: when a sector's last information word is written (``dh_wr`` handshake), the sector
-  goes into a 4-entry encoder job FIFO (the write stage holds the last word until that FIFO has
+- Outer BCH parity (module ``bnf_dma_h2s_bch``, the Outer BCH code page, "Write path"): the
+  BCH encoder sees every word written, with the strength ``t`` of the record's code (from
+  ``cfg_bch_t``, taken when the record is filled). For a code with ``t > 0`` the CRC word no
+  longer ends the sector: the parity write stage writes the BCH parity word (slot word
+  ``2080 / (W/8)``) and the zero padding words up to word ``2096 / (W/8) - 1`` before the write
+  stage's next word (those writes take the buffer port first), and the last of them ends the
+  sector. Sectors of ``t = 0`` codes are staged exactly as before.
+- Encoder: when a sector's last information word is written (``dh_wr`` handshake; for a
+  BCH-enabled code the last parity or padding word), the sector goes into a 4-entry encoder job
+  FIFO (the write stage holds the last word until that FIFO has
   room). ``enc_job`` carries slot, code and tag; the buffer's barrier makes the encoder's reads
   see every word written. Up to 4 encoder jobs are outstanding; ``enc_done`` is matched by slot
   in a 4-entry table (no ordering assumed of the encoder), which gives the record and sector.
@@ -161,7 +169,9 @@ descriptor FIFO and the encoder job FIFO are
 ``bnf_dma_s2h_chk``: handshake stability, legal AW bursts with IDs 11-15, W beat count
 per burst equals ``awlen + 1``, one ``ds_free`` and one ``ds_done`` per accepted ``rc_s2h``.
 
-``bnf_dma_h2s_enc_chk``: no push into a full encoder job FIFO, a job loaded only with a free
+``bnf_dma_h2s_bch_chk``: a parity write only for a recorded sector, the recorded sector
+written before the next one's CRC word, the encoder's parity taken in the cycle it is offered
+(never dropped). ``bnf_dma_h2s_enc_chk``: no push into a full encoder job FIFO, a job loaded only with a free
 outstanding entry, each ``enc_done`` matching exactly one outstanding encode, ``enc_job`` and
 ``dh_stg`` held with their payload until taken. ``bnf_dma_s2h_wstr_chk``: no push into a full
 descriptor FIFO, a W beat only with a descriptor and a buffer word, a held W beat stable, a CRC

@@ -131,5 +131,6 @@ Not implemented
 ---------------
 
 - No error report for a malformed image beyond the ``loaded`` bit.
-- The outer BCH code's strength field ``bch_t`` (proposed for header word 2 on the Outer BCH
-  code page, "Code-table field") is not stored or checked.
+- The outer BCH code's strength field ``bch_t`` (header word 2 ``[19:16]``) is not stored in
+  this copy: the register file keeps it per code and checks it against ``T_MAX`` (the Outer BCH
+  code page, "Code-table field"); the copy ignores those bits.

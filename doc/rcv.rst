@@ -171,6 +171,23 @@ every decoder; a code being rewritten (``loaded`` clear, ``n_b`` still that of t
 ends at once only in the bit-flip decoder, and the min-sum decoder decodes with the table as
 it is.
 
+Outer BCH step (not yet in RTL)
+-------------------------------
+
+With a BCH-enabled code (``bch_t > 0``) and ``BCH_CTRL.en`` set, every decoder result passes the
+syndrome check of its decoder before it is an event here (the Outer BCH code page, "Read path"
+and "Recovery with BCH"): a result with zero syndromes is taken as in the table above. A
+success with nonzero syndromes, or a min-sum stop at the iteration limit with nonzero
+syndromes, has already been queued by the decoder's result stage as a job of the correction
+engine; the event marks the context as waiting for the engine (phase "BCH") and pushes no queue.
+The engine's result ``bc_res`` is an event of its own (stage A, after ``ms_res``): success sets
+the context's BCH flag and pushes Q_DMA, so the DMA's CRC check decides as for any other
+success (a mismatch reports UNCORR with the CRC flag); failure takes the row of the decoder's
+failure above (``bf_res`` not ok: hard min-sum; ``ms_res`` not ok: the next retry step, the soft
+read or UNCORR). An aborted context reports ABORTED at the engine's result. The BCH flag joins
+the decode history (completion word 1 ``[13]``, error log record ``[87]``) and the counter
+BCH_CORR.
+
 Dispatchers (bnf_rcv_disp)
 --------------------------
 

@@ -301,8 +301,10 @@ Codec (0x0600)
        PSLVERR and ERR_STATUS[9] when a unit holds a job of the code in the write's first access
        cycle (every job accepted up to its setup cycle is held then; no job of the code is
        accepted from the cycle after the setup until the word is in every copy) or when
-       ``ctab_code`` is not below NUM_CODES (a refused write does not advance the address); one
-       wait state
+       ``ctab_code`` is not below NUM_CODES (a refused write does not advance the address); also
+       refused: a write of header word 2 with ``bch_t`` (``[19:16]``) above the configuration's
+       ``T_MAX``, and every write of header word 0 of a code whose last word-2 write was so
+       refused (the Outer BCH code page, "Code-table field"); one wait state
    * - 0x648
      - CTAB_STATUS
      - RO
@@ -417,8 +419,9 @@ every offset of a block that a unit has not defined answers with ``pslverr`` as 
      - unit
      - page
    * - 0x0680 .. 0x06BF
-     - outer BCH code: enable, counters
-     - Outer BCH code
+     - outer BCH code: BCH_CTRL (enable), BCH_STATUS, counters BCH_SYN_NZ, BCH_CORR, BCH_FAIL,
+       BCH_BITS (specified, not yet in RTL)
+     - Outer BCH code, section "Registers"
    * - 0x0D00 .. 0x0DFF
      - cross-die XOR parity: enable, context state, error counters
      - Cross-die XOR parity
