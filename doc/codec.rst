@@ -548,6 +548,38 @@ Results (``make test-codec_stats``, default settings):
      - 2,000 / 2,000
      - 0 / 200
 
+BCH-enabled codes (``make test-codec_stats-enterprise-bch``, ``test-codec_stats-boot-bch``;
+the Outer BCH code page): 1,664 parity bits, so bit-flip 17, hard min-sum 56 and soft 186
+errors by the scaling above; the information bits 0 .. 16,639 random, the BCH parity from the
+outer BCH model. Each result also passes the recovery step of the Outer BCH code page (the BCH
+decode after a success with nonzero syndromes or a min-sum stop at the iteration limit), counted
+as corrected when the 16,640 + 15 ``t`` covered and parity bits are right; that rate must reach
+99% too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - bit-flip
+     - hard min-sum
+     - soft min-sum
+     - with the BCH step (bit-flip, hard, soft)
+   * - enterprise-8ch BCH (``t = 8``)
+     - 1,997 / 2,000 (99.85%; misses 171, 488, 1811)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - the same: 1,997, 2,000, 2,000 (none rescued)
+   * - boot-2ch BCH (``t = 4``)
+     - 1,994 / 2,000 (99.70%; misses 66, 178, 883, 1561, 1679, 1890)
+     - 2,000 / 2,000
+     - 2,000 / 2,000
+     - the same: 1,994, 2,000, 2,000 (none rescued)
+
+At these counts every decoder result that the BCH step sees is already correct or a bit-flip
+stop (which goes to hard min-sum, not to the BCH step), so the step rescues nothing here; its
+effect on the error floor needs iteration limits low enough to leave residual errors (the
+top-level test of the Outer BCH code page, not yet built).
+
 Iterations of the corrected codewords: bit-flip mean 1.1 to 2.0 passes, at most 11; hard
 min-sum mean 5.0 to 5.8, at most 15 (code 3); soft min-sum mean 4.9 to 5.1, at most 10.
 

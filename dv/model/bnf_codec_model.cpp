@@ -73,6 +73,7 @@ int load_code_words(const std::vector<uint32_t>& w, Code* code, std::string* err
   c.k_b = static_cast<int>(w[1] & 0x3FFu);
   c.n_col = static_cast<int>((w[1] >> 16) & 0xFFFu);
   c.n_row = static_cast<int>(w[2] & 0xFFFu);
+  c.bch_t = static_cast<int>((w[2] >> 16) & 0xFu);
   c.z = 1 << c.z_log2;
   if (c.n_b == 0 || c.m_b < 4 || c.m_b > 63 || c.k_b != c.n_b - c.m_b || c.z_log2 > 8) {
     fail(err, "header fields inconsistent");

@@ -56,6 +56,7 @@ struct Code {
   int k_b = 0;
   int n_col = 0;
   int n_row = 0;
+  int bch_t = 0;  // outer BCH strength, header word 2 [19:16] (the Outer BCH code page)
   std::vector<std::vector<Circulant>> by_col;   // per block column, by block row ascending
   std::vector<std::vector<RowEntry>> by_layer;  // per layer, in lane order, bubbles included
   int n_bits() const { return n_b * z; }

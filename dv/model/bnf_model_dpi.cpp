@@ -109,6 +109,7 @@ int bnf_m_code_field(int code, int field) {
     case 3: return c.k_b;
     case 4: return c.n_col;
     case 5: return c.n_row;
+    case 6: return c.bch_t;
     default: die("bnf_m_code_field", "field " + std::to_string(field));
   }
 }

@@ -12,7 +12,7 @@ package bnf_model_pkg;
     input int code,
     input string path
   );
-  // field 0 z_log2, 1 m_b, 2 n_b, 3 k_b, 4 n_col, 5 n_row
+  // field 0 z_log2, 1 m_b, 2 n_b, 3 k_b, 4 n_col, 5 n_row, 6 bch_t
   import "DPI-C" function int bnf_m_code_field(
     input int code,
     input int field

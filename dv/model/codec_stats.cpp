@@ -19,6 +19,16 @@
 // only the read region of V is drawn (see soft_reads). The hard reference runs on the first
 // 200 codewords of each code.
 //
+// The BCH-enabled code of each configuration (the Outer BCH code page, "Code-table field") runs
+// the same three decoders at error counts scaled to its 1,664 parity bits as the Decoding
+// performance section scales the resident codes (bit-flip with the square of the proportion,
+// min-sum in proportion to 1,792), its information bits 0 .. 16,639 random and the BCH parity
+// and padding from the outer BCH model. Each decode is then followed by the recovery step of
+// that page: the BCH decode of the output's bits 0 .. K + 15 t - 1 after a success with nonzero
+// syndromes or a min-sum stop at the iteration limit (not after a bit-flip stop). Its line
+// "+ BCH" counts a codeword as corrected when those bits equal the transmitted ones; it must
+// reach 99% as well, and the misses that the BCH step rescued are listed.
+//
 // Usage: codec_stats [--cases DIR] [--n COUNT] [--only CFG:CODE] [--set KEY=VALUE]...
 //                    [--bf E] [--ms E] [--soft E] [--delta D] [--no-hard-ref]
 // (the overrides are for tuning; the test runs without options).
@@ -47,6 +57,9 @@ void bnf_m_hard_llr(int code, int ws, int lw);
 void bnf_m_combine(int code, int ws0, int ws1, int ws2, int lw);
 int bnf_m_ms_decode(int code, int is_soft, int lw, int ws_out, int* iter);
 void bnf_m_rand_errors(int ws, int nbits, int nerr, int seed);
+int bnf_m_bch_config(int w, int t_max);
+void bnf_m_bch_encode(int ws, int t);
+int bnf_m_bch_decode(int ws, int t);
 }
 
 namespace {
@@ -69,18 +82,26 @@ constexpr int kLw = 0;
 
 // Error counts per code (the LDPC codec page, "Decoding performance"): bit-flip, hard min-sum, and
 // centre-read errors of the soft channel.
+// A BCH-enabled code has bch_t > 0, its image codes_<cfg>_bch.hex and its W and T_MAX.
 struct CodeJob {
   const char* cfg;
   int index;
   int e_bf;
   int e_ms;
   int e_soft;
+  int bch_t;
+  int w;
 };
 
+constexpr int kBchIndex = 4;        // stream index of the BCH-enabled code
+constexpr int kBchKBits = 16640;    // bits covered by the outer BCH code
+constexpr int kBchM = 15;           // parity bits per unit of strength
+
 const CodeJob kJobs[] = {
-    {"enterprise", 0, 20, 60, 200}, {"enterprise", 1, 15, 51, 171},
-    {"enterprise", 2, 10, 43, 143}, {"enterprise", 3, 5, 30, 114},
-    {"boot", 0, 20, 60, 200},       {"boot", 1, 15, 51, 171},
+    {"enterprise", 0, 20, 60, 200, 0, 128},  {"enterprise", 1, 15, 51, 171, 0, 128},
+    {"enterprise", 2, 10, 43, 143, 0, 128},  {"enterprise", 3, 5, 30, 114, 0, 128},
+    {"boot", 0, 20, 60, 200, 0, 64},         {"boot", 1, 15, 51, 171, 0, 64},
+    {"enterprise", kBchIndex, 17, 56, 186, 8, 128}, {"boot", kBchIndex, 17, 56, 186, 4, 64},
 };
 
 struct Tally {
@@ -271,9 +292,19 @@ int main(int argc, char** argv) {
   std::string why;
   for (const CodeJob& job : kJobs) {
     char name[64];
-    std::snprintf(name, sizeof name, "%s:%d", job.cfg, job.index);
+    const bool is_bch = job.bch_t > 0;
+    if (is_bch)
+      std::snprintf(name, sizeof name, "%s:bch", job.cfg);
+    else
+      std::snprintf(name, sizeof name, "%s:%d", job.cfg, job.index);
     if (!only.empty() && only != name && only != job.cfg) continue;
-    std::string path = cases + "/codes_" + job.cfg + "_" + std::to_string(job.index) + ".hex";
+    std::string path = cases + "/codes_" + job.cfg + "_" +
+                       (is_bch ? std::string("bch") : std::to_string(job.index)) + ".hex";
+    if (is_bch && bnf_m_bch_config(job.w, job.bch_t) != 0) {
+      std::printf("TEST FAILED: codec_stats: outer BCH model refuses W %d T_MAX %d\n", job.w,
+                  job.bch_t);
+      return 1;
+    }
     const int code = 0;
     if (bnf_m_load_code(code, path.c_str()) != 0) {
       std::printf("TEST FAILED: codec_stats: cannot load %s\n", path.c_str());
@@ -288,17 +319,31 @@ int main(int argc, char** argv) {
     const int e_bf = bf_set >= 0 ? bf_set : job.e_bf;
     const int e_ms = ms_set >= 0 ? ms_set : job.e_ms;
     const int e_soft = soft_set >= 0 ? soft_set : job.e_soft;
+    if (is_bch && bnf_m_code_field(code, 6) != job.bch_t) {
+      std::printf("TEST FAILED: codec_stats: %s carries bch_t %d, expected %d\n", path.c_str(),
+                  bnf_m_code_field(code, 6), job.bch_t);
+      return 1;
+    }
+    // Bits that the outer BCH step corrects and the host receives.
+    const int bch_bits = kBchKBits + kBchM * job.bch_t;
     Tally bf;
     Tally ms;
     Tally sm;
     Tally hr;
+    Tally bch_tl[3];
+    std::vector<int> rescued[3];
     for (int i = 0; i < n_cw; ++i) {
       uint64_t s_cw = mix(mix(kSeed, static_cast<uint64_t>(&job - kJobs)), i);
       bnf::SplitMix64 g(s_cw);
       bnf_m_ws_clear(kWsInfo);
       std::vector<uint32_t> info((kbits + 31) / 32);
       for (auto& w : info) w = static_cast<uint32_t>(g.next());
+      if (is_bch) {
+        // covered bits random, BCH parity after them, the rest of the 2,096 bytes zero
+        for (size_t k = kBchKBits / 32; k < info.size(); ++k) info[k] = 0;
+      }
       ws_write(kWsInfo, info);
+      if (is_bch) bnf_m_bch_encode(kWsInfo, job.bch_t);
       bnf_m_encode(code, kWsInfo, kWsCw);
       if (!bnf_m_check(code, kWsCw)) {
         std::printf("TEST FAILED: codec_stats: %s cw %d: encoded codeword fails H*c = 0\n",
@@ -308,7 +353,8 @@ int main(int argc, char** argv) {
       std::vector<uint32_t> cw = ws_read(kWsCw, nbits);
       int iter = 0;
       int flips = 0;
-      auto tally = [&](Tally* t, int ok, int idx) {
+      // dec: 0 bit-flip, 1 hard min-sum, 2 soft min-sum, -1 the reference (no BCH step).
+      auto tally = [&](Tally* t, int ok, int idx, int dec) {
         std::vector<uint32_t> out = ws_read(kWsOut, nbits);
         bool same = same_bits(out, cw, nbits);
         if (ok && same) {
@@ -319,16 +365,33 @@ int main(int argc, char** argv) {
           t->misses.push_back(idx);
           if (ok) t->miscorrections.push_back(idx);
         }
+        if (!is_bch || dec < 0) return;
+        // The recovery step: the BCH decode after a success, or after a min-sum stop at its
+        // limit; a bit-flip stop goes on to hard min-sum without it.
+        int st = 0;
+        if (ok || dec > 0) st = bnf_m_bch_decode(kWsOut, job.bch_t);
+        std::vector<uint32_t> fixed = ws_read(kWsOut, nbits);
+        bool good = (ok || dec > 0) && st != 2 && same_bits(fixed, cw, bch_bits);
+        Tally* b = &bch_tl[dec];
+        if (good) {
+          ++b->ok;
+          b->iter_sum += iter;
+          b->iter_max = std::max(b->iter_max, iter);
+          if (!(ok && same)) rescued[dec].push_back(idx);
+        } else {
+          b->misses.push_back(idx);
+          if (st == 1 || (ok && st == 0)) b->miscorrections.push_back(idx);
+        }
       };
       // Bit-flip.
       ws_write(kWsRx, cw);
       bnf_m_rand_errors(kWsRx, nbits, e_bf, static_cast<int>(g.next() & 0x7FFFFFFF));
-      tally(&bf, bnf_m_bf_decode(code, kWsRx, kWsOut, &iter, &flips), i);
+      tally(&bf, bnf_m_bf_decode(code, kWsRx, kWsOut, &iter, &flips), i, 0);
       // Hard min-sum.
       ws_write(kWsRx, cw);
       bnf_m_rand_errors(kWsRx, nbits, e_ms, static_cast<int>(g.next() & 0x7FFFFFFF));
       bnf_m_hard_llr(code, kWsRx, kLw);
-      tally(&ms, bnf_m_ms_decode(code, 0, kLw, kWsOut, &iter), i);
+      tally(&ms, bnf_m_ms_decode(code, 0, kLw, kWsOut, &iter), i, 1);
       // Soft min-sum, and hard min-sum on the centre read of the same channel.
       std::vector<uint32_t> r0;
       std::vector<uint32_t> r1;
@@ -338,10 +401,10 @@ int main(int argc, char** argv) {
       ws_write(kWsRd1, r1);
       ws_write(kWsRd2, r2);
       bnf_m_combine(code, kWsRd0, kWsRd1, kWsRd2, kLw);
-      tally(&sm, bnf_m_ms_decode(code, 1, kLw, kWsOut, &iter), i);
+      tally(&sm, bnf_m_ms_decode(code, 1, kLw, kWsOut, &iter), i, 2);
       if (hard_ref && i < kHardRefCodewords) {
         bnf_m_hard_llr(code, kWsRd0, kLw);
-        tally(&hr, bnf_m_ms_decode(code, 0, kLw, kWsOut, &iter), i);
+        tally(&hr, bnf_m_ms_decode(code, 0, kLw, kWsOut, &iter), i, -1);
       }
     }
     print_line(job.cfg, job.index, rate, "bit-flip", e_bf, bf, n_cw, true);
@@ -354,11 +417,23 @@ int main(int argc, char** argv) {
     const char* tag[] = {"bf", "ms_hard", "ms_soft"};
     const int errs[] = {e_bf, e_ms, e_soft};
     const Tally* tl[] = {&bf, &ms, &sm};
+    const std::string mtag = is_bch ? std::string("bch") : std::to_string(job.index);
     for (int k = 0; k < 3; ++k) {
-      std::printf("MEASURE codec_%s_%d_%s %d/%d corrected at %d errors\n", job.cfg, job.index,
-                  tag[k], tl[k]->ok, n_cw, errs[k]);
+      std::printf("MEASURE codec_%s_%s_%s %d/%d corrected at %d errors\n", job.cfg,
+                  mtag.c_str(), tag[k], tl[k]->ok, n_cw, errs[k]);
       if (why.empty() && tl[k]->ok < kMinRate * n_cw)
         why = std::string(name) + " " + dec[k] + " below 99%";
+    }
+    for (int k = 0; is_bch && k < 3; ++k) {
+      std::string what = std::string(dec[k]) + " + BCH";
+      print_line(job.cfg, job.index, rate, what.c_str(), errs[k], bch_tl[k], n_cw, true);
+      std::printf("  BCH step rescued %zu codewords:", rescued[k].size());
+      for (int m : rescued[k]) std::printf(" %d", m);
+      std::printf("\n");
+      std::printf("MEASURE codec_%s_bch_%s_with_bch %d/%d corrected at %d errors\n", job.cfg,
+                  tag[k], bch_tl[k].ok, n_cw, errs[k]);
+      if (why.empty() && bch_tl[k].ok < kMinRate * n_cw)
+        why = std::string(name) + " " + dec[k] + " with the BCH step below 99%";
     }
     // Soft decoding must correct more than hard decoding of the same centre reads.
     const int n_ref = std::min(n_cw, kHardRefCodewords);

@@ -14,6 +14,11 @@ code to dv/tests/cases/codes_<cfg>_<n>.hex. Each image is checked before it is w
 - H * c = 0 over GF(2) (galois) for random codewords encoded by the recurrence of the LDPC
   codec page.
 
+BCH-enabled codes (the Outer BCH code page, "Code-table field"): one per configuration, not
+resident, with the 2,096-byte information part of the outer BCH code's sector layout and the
+configuration's codeword length and block-column limit, its strength bch_t = T_MAX in header
+word 2 [19:16]; written to dv/tests/cases/codes_<cfg>_bch.hex and checked as the others are.
+
 Usage: python3 dv/model/gen_codes.py           write the images
        python3 dv/model/gen_codes.py --check   regenerate into a temporary folder, compare with
                                                the committed images, re-run all checks
@@ -39,6 +44,7 @@ CASES_REL = os.path.join('dv', 'tests', 'cases')
 COMMAND = 'python3 dv/model/gen_codes.py'
 
 INFO_BITS = 16640          # 2,080-byte information part of every resident code
+BCH_INFO_BITS = 16768      # 2,096-byte information part of a BCH-enabled code
 ROW_W_MAX = 64             # edges per layer, the min-sum idx field is 6 bits
 INFO_COL_WEIGHT = 4        # circulants per information column, at most
 COL_BASE = 16              # first column-major entry of the image
@@ -51,6 +57,13 @@ RESIDENT = {
     'enterprise': [14, 12, 10, 8],
     'boot': [56, 48],
 }
+# BCH-enabled code of each configuration: (M_b, bch_t); N_b stays that of code 0 (the
+# configuration's codeword length), bch_t is the configuration's T_MAX.
+BCH_CODE = {
+    'enterprise': (13, 8),
+    'boot': (52, 4),
+}
+BCH_IDX = 4                # stream index of the BCH-enabled code in the generator's seeds
 
 MASK64 = (1 << 64) - 1
 
@@ -82,7 +95,7 @@ def read_cfg(cfg):
             m = pat.match(line)
             if m:
                 params[m.group(1)] = int(m.group(2))
-    for key in ('Z_MAX', 'BC_MAX', 'BR_MAX', 'CPC', 'NUM_CODES'):
+    for key in ('Z_MAX', 'BC_MAX', 'BR_MAX', 'CPC', 'NUM_CODES', 'BCH_T_MAX'):
         if key not in params:
             raise SystemExit('gen_codes: %s missing in %s' % (key, path))
     return params
@@ -108,7 +121,8 @@ def parity_circulants(k_b, m_b):
 class Code:
     """One code: cols maps every block column to its circulants [(row, shift)] by row."""
 
-    def __init__(self, z_log2, m_b, n_b, cols):
+    def __init__(self, z_log2, m_b, n_b, cols, bch_t=0):
+        self.bch_t = bch_t
         self.z_log2 = z_log2
         self.z = 1 << z_log2
         self.m_b = m_b
@@ -125,12 +139,12 @@ def lane_of(col, cpc):
     return col & 1 if cpc == 2 else 0
 
 
-def build_code(params, cfg_idx, code_idx, m_b):
+def build_code(params, cfg_idx, code_idx, m_b, info_bits=INFO_BITS, bch_t=0):
     """Rows and shifts of one code, then the row-major lane order."""
     z = params['Z_MAX']
     z_log2 = z.bit_length() - 1
     cpc = params['CPC']
-    k_b = INFO_BITS // z
+    k_b = info_bits // z
     n_b = k_b + m_b
     rng = Rng(SEED + (cfg_idx << 8) + code_idx)
     cols = {}
@@ -210,7 +224,7 @@ def build_code(params, cfg_idx, code_idx, m_b):
             raise SystemExit('gen_codes: no 4-cycle-free shifts for column %d' % j)
         cols[j] = list(zip(rows, shifts))
         record_diffs(used, cols[j], z)
-    code = Code(z_log2, m_b, n_b, cols)
+    code = Code(z_log2, m_b, n_b, cols, bch_t)
     code.rows = order_layers(code, cpc)
     return code
 
@@ -270,7 +284,7 @@ def code_image(code, params):
         raise SystemExit('gen_codes: code does not fit the image')
     words[0] = code.z_log2 | (code.m_b << 8) | (code.n_b << 16)
     words[1] = code.k_b | (len(col_entries) << 16)
-    words[2] = len(row_entries)
+    words[2] = len(row_entries) | (code.bch_t << 16)
     words[COL_BASE:COL_BASE + len(col_entries)] = col_entries
     words[row_base:row_base + len(row_entries)] = row_entries
     return words
@@ -280,11 +294,12 @@ def hex_text(cfg, idx, code, words, params):
     rate = code.k_b / code.n_b
     n_edges = sum(len(c) for c in code.cols.values())
     n_row = words[2] & 0xFFF
+    what = 'code %d' % idx if code.bch_t == 0 else 'BCH-enabled code, bch_t = %d' % code.bch_t
     lines = [
         '// Generated test input: LDPC code-table image, do not edit.',
         '// Written by: %s' % COMMAND,
-        '// Configuration %s, code %d: Z = %d, M_b = %d, N_b = %d, K_b = %d, rate %.3f.'
-        % (CFG_NAMES[cfg], idx, code.z, code.m_b, code.n_b, code.k_b, rate),
+        '// Configuration %s, %s: Z = %d, M_b = %d, N_b = %d, K_b = %d, rate %.3f.'
+        % (CFG_NAMES[cfg], what, code.z, code.m_b, code.n_b, code.k_b, rate),
         '// %d circulants (n_col), %d row-major entries (n_row), bubbles: %d;'
         % (n_edges, n_row, n_row - n_edges),
         '// one 32-bit word per line, word address 0 first (the LDPC codec page, '
@@ -317,8 +332,14 @@ def parse_image(words, params):
     k_b = words[1] & 0x3FF
     n_col = (words[1] >> 16) & 0xFFF
     n_row = words[2] & 0xFFF
-    if words[0] >> 26 or (words[0] >> 4) & 0xF or words[1] & 0xF000FC00 or words[2] >> 12:
+    bch_t = (words[2] >> 16) & 0xF
+    if (words[0] >> 26 or (words[0] >> 4) & 0xF or words[1] & 0xF000FC00
+            or words[2] & 0xFFF0F000):
         errs.append('header reserved bits set')
+    if bch_t > params['BCH_T_MAX']:
+        errs.append('bch_t %d above the configuration\'s T_MAX' % bch_t)
+    if bch_t and (n_b - m_b) << z_log2 != BCH_INFO_BITS:
+        errs.append('a BCH-enabled code needs %d information bits' % BCH_INFO_BITS)
     if any(words[3:COL_BASE]):
         errs.append('reserved words 3..15 not zero')
     if (1 << z_log2) > params['Z_MAX'] or n_b > params['BC_MAX'] or m_b > params['BR_MAX']:
@@ -354,7 +375,7 @@ def parse_image(words, params):
                 errs.append('parity column %d differs from the specification' % j)
         elif not 1 <= len(cols[j]) <= INFO_COL_WEIGHT:
             errs.append('information column %d has weight %d' % (j, len(cols[j])))
-    code = Code(z_log2, m_b, n_b, cols)
+    code = Code(z_log2, m_b, n_b, cols, bch_t)
     cpc = params['CPC']
     layers = []
     entries = []
@@ -495,13 +516,36 @@ def generate(out_dir, quiet=False):
             with open(os.path.join(out_dir, name), 'w') as f:
                 f.write(hex_text(cfg, idx, code, words, params))
             if not quiet:
-                weights = [len(code.cols[j]) for j in range(code.k_b)]
-                lw = [sum(1 for e in lay if e is not None) for lay in code.rows]
-                print('%s: Z=%d M_b=%d N_b=%d, %d weight-3 info columns, layer edges %d..%d,'
-                      ' bubbles: %d, girth >= 6, parity part full rank, H*c = 0: %s'
-                      % (name, code.z, code.m_b, code.n_b, weights.count(3), min(lw), max(lw),
-                         bubbles, 'yes' if not errs else 'NO'))
+                print_summary(name, code, bubbles, errs)
+        m_b, bch_t = BCH_CODE[cfg]
+        n_b = INFO_BITS // params['Z_MAX'] + RESIDENT[cfg][0]
+        code = build_code(params, cfg_idx, BCH_IDX, m_b, BCH_INFO_BITS, bch_t)
+        if code.n_b != n_b or code.n_b > params['BC_MAX'] or bch_t != params['BCH_T_MAX']:
+            raise SystemExit('gen_codes: the BCH-enabled code of %s does not fit' % cfg)
+        words = code_image(code, params)
+        _c, bubbles, errs = verify(words, params, SEED ^ (cfg_idx << 8) ^ BCH_IDX)
+        name = bch_name(cfg)
+        for e in errs:
+            print('%s: %s' % (name, e))
+        ok = ok and not errs
+        with open(os.path.join(out_dir, name), 'w') as f:
+            f.write(hex_text(cfg, BCH_IDX, code, words, params))
+        if not quiet:
+            print_summary(name, code, bubbles, errs)
     return ok
+
+
+def bch_name(cfg):
+    return 'codes_%s_bch.hex' % cfg
+
+
+def print_summary(name, code, bubbles, errs):
+    weights = [len(code.cols[j]) for j in range(code.k_b)]
+    lw = [sum(1 for e in lay if e is not None) for lay in code.rows]
+    print('%s: Z=%d M_b=%d N_b=%d bch_t=%d, %d weight-3 info columns, layer edges %d..%d,'
+          ' bubbles: %d, girth >= 6, parity part full rank, H*c = 0: %s'
+          % (name, code.z, code.m_b, code.n_b, code.bch_t, weights.count(3), min(lw), max(lw),
+             bubbles, 'yes' if not errs else 'NO'))
 
 
 def check():
@@ -512,8 +556,8 @@ def check():
             why.append('regenerated codes fail their checks')
         for cfg_idx, cfg in enumerate(sorted(RESIDENT)):
             params = read_cfg(cfg)
-            for idx in range(len(RESIDENT[cfg])):
-                name = 'codes_%s_%d.hex' % (cfg, idx)
+            names = ['codes_%s_%d.hex' % (cfg, idx) for idx in range(len(RESIDENT[cfg]))]
+            for idx, name in enumerate(names + [bch_name(cfg)]):
                 path = os.path.join(REPO, CASES_REL, name)
                 if not os.path.exists(path):
                     why.append('%s missing' % name)

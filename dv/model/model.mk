@@ -43,8 +43,9 @@ model_build = mkdir -p $(dir $(2)) && \
   $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(2) $(3) || \
   { echo "TEST FAILED: $(1): build failed"; exit 1; }
 
-# the resident codes: configuration-code
-CODEC_STATS_PARTS := enterprise-0 enterprise-1 enterprise-2 enterprise-3 boot-0 boot-1
+# the resident codes and the BCH-enabled code of each configuration: configuration-code
+CODEC_STATS_PARTS := enterprise-0 enterprise-1 enterprise-2 enterprise-3 boot-0 boot-1 \
+                     enterprise-bch boot-bch
 CODEC_STATS_BIN   := $(MODEL_BUILD)/codec_stats
 UNIT_TESTS += $(addprefix codec_stats-,$(CODEC_STATS_PARTS)) codes_check crc_zlib model_xcheck
 UNIT_TESTS += bch_model_vectors bch_model_xcheck
@@ -54,9 +55,10 @@ $(foreach p,$(CODEC_STATS_PARTS),$(eval TEST_BIN_codec_stats-$(p) := $(CODEC_STA
 .PHONY: test-codec_stats $(addprefix test-codec_stats-,$(CODEC_STATS_PARTS)) test-codes_check \
   test-crc_zlib test-model_xcheck test-bch_model_vectors test-bch_model_xcheck
 
-$(CODEC_STATS_BIN): $(MODEL_DIR)/codec_stats.cpp $(MODEL_SRCS) $(wildcard $(MODEL_DIR)/*.h)
+CODEC_STATS_SRCS  := $(MODEL_SRCS) $(MODEL_DIR)/bnf_bch_model.cpp $(MODEL_DIR)/bnf_bch_dpi.cpp
+$(CODEC_STATS_BIN): $(MODEL_DIR)/codec_stats.cpp $(CODEC_STATS_SRCS) $(wildcard $(MODEL_DIR)/*.h)
 	@$(call model_build,codec_stats,$(CODEC_STATS_BIN),$(MODEL_DIR)/codec_stats.cpp \
-	  $(MODEL_SRCS))
+	  $(CODEC_STATS_SRCS))
 
 test-codec_stats: $(addprefix test-codec_stats-,$(CODEC_STATS_PARTS))
 

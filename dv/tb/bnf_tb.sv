@@ -78,7 +78,9 @@ module bnf_tb;
       .BR_MAX        (BR_MAX),
       .NUM_CODES     (NUM_CODES),
       .BUF_SLOTS     (BUF_SLOTS),
-      .BUF_BANKS     (BUF_BANKS)
+      .BUF_BANKS     (BUF_BANKS),
+      .BCH_T_MAX     (BCH_T_MAX),
+      .BCH_P         (BCH_P)
   ) u_dut (
       // core clock, reset, scan
       .clk          (clk),

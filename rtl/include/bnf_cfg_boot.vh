@@ -20,3 +20,5 @@ localparam integer BR_MAX = 56;  // largest number of block rows
 localparam integer NUM_CODES = 2;  // resident codes
 localparam integer BUF_SLOTS = 16;  // codeword buffer slots
 localparam integer BUF_BANKS = 2;  // codeword buffer banks
+localparam integer BCH_T_MAX = 4;  // largest outer BCH correction strength of a code
+localparam integer BCH_P = 4;  // Chien search positions per cycle of the BCH engine

@@ -20,3 +20,5 @@ localparam integer BR_MAX = 14;  // largest number of block rows
 localparam integer NUM_CODES = 4;  // resident codes
 localparam integer BUF_SLOTS = 128;  // codeword buffer slots
 localparam integer BUF_BANKS = 4;  // codeword buffer banks
+localparam integer BCH_T_MAX = 8;  // largest outer BCH correction strength of a code
+localparam integer BCH_P = 16;  // Chien search positions per cycle of the BCH engine

@@ -26,7 +26,9 @@ module bnf_top #(
     parameter integer BR_MAX = 14,  // largest number of block rows
     parameter integer NUM_CODES = 4,  // resident codes
     parameter integer BUF_SLOTS = 128,  // codeword buffer slots
-    parameter integer BUF_BANKS = 4  // codeword buffer banks
+    parameter integer BUF_BANKS = 4,  // codeword buffer banks
+    parameter integer BCH_T_MAX = 8,  // largest outer BCH correction strength of a code
+    parameter integer BCH_P = 16  // Chien search positions per cycle of the BCH engine
 ) (
     // Core clock, reset, scan
     input wire clk,  // core clock
@@ -119,6 +121,8 @@ module bnf_top #(
   `BNF_ELAB_CHECK(g_chk_slots,
                   BUF_SLOTS >= 8 && BUF_SLOTS <= 128 && (BUF_SLOTS & (BUF_SLOTS - 1)) == 0)
   `BNF_ELAB_CHECK(g_chk_banks, BUF_BANKS == 1 || BUF_BANKS == 2 || BUF_BANKS == 4)
+  `BNF_ELAB_CHECK(g_chk_bch_t, BCH_T_MAX >= 2 && BCH_T_MAX <= 8 && 15 * BCH_T_MAX <= AXI_DW)
+  `BNF_ELAB_CHECK(g_chk_bch_p, BCH_P >= 1 && AXI_DW % BCH_P == 0)
 
   // --------------------------------------------------------------------------------------------
   // Derived widths
