@@ -419,8 +419,9 @@ every offset of a block that a unit has not defined answers with ``pslverr`` as 
      - unit
      - page
    * - 0x0680 .. 0x06BF
-     - outer BCH code: BCH_CTRL (enable), BCH_STATUS, counters BCH_SYN_NZ, BCH_CORR, BCH_FAIL,
-       BCH_BITS (specified, not yet in RTL)
+     - outer BCH code: BCH_CTRL (enable), BCH_STATUS (0x684, RO: ``[3:0]`` T_MAX, ``[11:8]``
+       codes whose strength write was refused; in RTL), counters BCH_SYN_NZ, BCH_CORR,
+       BCH_FAIL, BCH_BITS (specified, not yet in RTL)
      - Outer BCH code, section "Registers"
    * - 0x0D00 .. 0x0DFF
      - cross-die XOR parity: enable, context state, error counters

@@ -4,6 +4,7 @@ bnf_buf_rd_port_chk.sv
 bnf_buf_bank_chk.sv
 bnf_buf_pool_chk.sv
 bnf_buf_chk.sv
+bnf_dma_h2s_bch_chk.sv
 bnf_dma_h2s_enc_chk.sv
 bnf_dma_h2s_chk.sv
 bnf_dma_s2h_wstr_chk.sv

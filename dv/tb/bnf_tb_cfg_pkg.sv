@@ -21,6 +21,8 @@ package bnf_tb_cfg_pkg;
   localparam integer PAGE_BYTES = 18432;  // NAND page data area of the die model
   localparam integer CW_BYTES_MAX = 2304;  // longest codeword of the resident codes
   localparam integer INFO_BITS = SECTOR_INFO_BYTES * 8;  // information part of every code
+  // information part of a BCH-enabled code (the Outer BCH code page, "Sector layout")
+  localparam integer BCH_INFO_BITS = SECTOR_BCH_INFO_BYTES * 8;
   localparam integer TAG_W = $clog2(NUM_TAGS);
 
   // Core clock 500 MHz, PHY clocks 200 MHz (nanoseconds).
@@ -78,6 +80,7 @@ package bnf_tb_cfg_pkg;
   localparam logic [15:0] R_RETRY_LADDER = 16'h061C;
   localparam logic [15:0] R_RETRY_SET = 16'h0620;  // + 4 * k
   localparam logic [15:0] R_CTAB_SEL = 16'h0640;
+  localparam logic [15:0] R_BCH_STATUS = 16'h0684;  // the Outer BCH code page, Registers
   localparam logic [15:0] R_CTAB_DATA = 16'h0644;
   localparam logic [15:0] R_CTAB_STATUS = 16'h0648;
   localparam logic [15:0] R_LOG_COUNT = 16'h0800;

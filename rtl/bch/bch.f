@@ -1,4 +1,4 @@
-// Outer BCH units (paths relative to this file); not yet part of rtl/bnf.f.
+// Outer BCH units (paths relative to this file), part of rtl/bnf.f.
 +incdir+.
 bnf_bch_gf_mul.v
 bnf_bch_gf_cmul.v

@@ -14,7 +14,9 @@ module bnf_dma #(
     parameter integer AXI_AW    = 48,
     parameter integer Z_MAX     = 128,
     parameter integer BC_MAX    = 144,
-    parameter integer BUF_SLOTS = 128
+    parameter integer BUF_SLOTS = 128,
+    parameter integer NUM_CODES = 4,
+    parameter integer BCH_T_MAX = 8
 ) (
     // clock and reset
     input  wire                                   clk,
@@ -27,6 +29,10 @@ module bnf_dma #(
     input  wire [                     AXI_AW-1:0] qm_h2s_maddr,
     input  wire [                            3:0] qm_h2s_cw_cnt,
     input  wire [                            1:0] qm_h2s_code,
+    // code table: outer BCH strength per code, write hold, codes in use by staging jobs
+    input  wire [                4*NUM_CODES-1:0] cfg_bch_t,
+    input  wire [                  NUM_CODES-1:0] ctab_hold,
+    output wire [                  NUM_CODES-1:0] dh_code_busy,
     // buffer agent dh: allocate, write, free
     output wire                                   dh_alloc_valid,
     input  wire                                   dh_alloc_ready,
@@ -139,7 +145,9 @@ module bnf_dma #(
       .AXI_AW   (AXI_AW),
       .Z_MAX    (Z_MAX),
       .BC_MAX   (BC_MAX),
-      .BUF_SLOTS(BUF_SLOTS)
+      .BUF_SLOTS(BUF_SLOTS),
+      .NUM_CODES(NUM_CODES),
+      .BCH_T_MAX(BCH_T_MAX)
   ) u_h2s (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -150,6 +158,9 @@ module bnf_dma #(
       .qm_h2s_maddr  (qm_h2s_maddr),
       .qm_h2s_cw_cnt (qm_h2s_cw_cnt),
       .qm_h2s_code   (qm_h2s_code),
+      .cfg_bch_t     (cfg_bch_t),
+      .ctab_hold     (ctab_hold),
+      .dh_code_busy  (dh_code_busy),
       .dh_alloc_valid(dh_alloc_valid),
       .dh_alloc_ready(dh_alloc_ready),
       .dh_alloc_pool (dh_alloc_pool),

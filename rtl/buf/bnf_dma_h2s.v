@@ -12,6 +12,9 @@
 //   tag table's abort mark looked up once after it was taken) marks the job failed: no more
 //   bursts, R beats in flight are drained and discarded, started encodes are waited for, then
 //   the slots are freed and one dh_stg with err = 1 is sent.
+// Outer BCH: for bch_t > 0 (cfg_bch_t at the fill) BCH parity and padding words follow the CRC
+//   word (bnf_dma_h2s_bch), the last starting the encoder. A record keeps its code busy and is
+//   not filled while its code's table entry is being written (ctab_hold).
 // Handshakes: valid/ready; dh_ar_* comes from a register (stable until accepted); dh_tt_req
 //   is held until dh_tt_gnt, dh_tt_aborted answers one cycle after the grant.
 // Latency: an R beat is written to the slot one cycle after it is accepted.
@@ -22,7 +25,9 @@ module bnf_dma_h2s #(
     parameter integer AXI_AW    = 48,
     parameter integer Z_MAX     = 128,
     parameter integer BC_MAX    = 144,
-    parameter integer BUF_SLOTS = 128
+    parameter integer BUF_SLOTS = 128,
+    parameter integer NUM_CODES = 4,
+    parameter integer BCH_T_MAX = 8
 ) (
     // clock and reset
     input  wire                                   clk,
@@ -35,6 +40,10 @@ module bnf_dma_h2s #(
     input  wire [                     AXI_AW-1:0] qm_h2s_maddr,
     input  wire [                            3:0] qm_h2s_cw_cnt,
     input  wire [                            1:0] qm_h2s_code,
+    // code table: outer BCH strength per code (code c in [4c+3:4c]), write hold, busy codes
+    input  wire [                4*NUM_CODES-1:0] cfg_bch_t,
+    input  wire [                  NUM_CODES-1:0] ctab_hold,
+    output reg  [                  NUM_CODES-1:0] dh_code_busy,
     // buffer agent dh: allocate, write, free
     output wire                                   dh_alloc_valid,
     input  wire                                   dh_alloc_ready,
@@ -133,6 +142,7 @@ module bnf_dma_h2s #(
   reg  [            TAG_W-1:0] jr_tag_q        [0:1];
   reg  [                  3:0] jr_cnt_q        [0:1];
   reg  [                  1:0] jr_code_q       [0:1];
+  reg  [                  3:0] jr_bch_t_q      [0:1];
   reg  [           AXI_AW-1:0] jr_dnext_q      [0:1];
   reg  [           AXI_AW-1:0] jr_mnext_q      [0:1];
   reg  [           SLOT_W-1:0] jr_slot_q       [0:1] [0:7];
@@ -201,6 +211,27 @@ module bnf_dma_h2s #(
   wire                         ws_fire;
   wire [                 31:0] ws_crc;
   reg  [                W-1:0] ws_data_out;
+  wire                         ws_valid;
+  wire                         ws_bch;
+  // Outer BCH parity writes (bnf_dma_h2s_bch) and the write port's source
+  wire [     4*NUM_CODES+15:0] bch_t_pad;
+  wire [        NUM_CODES+3:0] bch_hold_pad;
+  wire                         pr_busy;
+  wire                         pr_rec;
+  wire                         pw_valid;
+  wire                         pw_ready;
+  wire [           SLOT_W-1:0] pw_slot;
+  wire [           WORD_W-1:0] pw_word;
+  wire [                W-1:0] pw_data;
+  wire                         pw_push;
+  wire [                  2:0] pw_sec;
+  wire                         wp_sel_pw;
+  reg                          wp_wait_q;
+  reg                          wp_src_q;
+  wire                         ef_push;
+  wire [           SLOT_W-1:0] ef_push_slot;
+  wire                         ef_push_rec;
+  wire [                  2:0] ef_push_sec;
   // Encoder jobs and staged report (bnf_dma_h2s_enc)
   wire                         ef_wr_ready;
   wire                         ef_drop;
@@ -222,7 +253,10 @@ module bnf_dma_h2s #(
   reg  [                  1:0] cl_drained;
 
   // ---------------------------------------------------------------- job records: fill
-  assign qm_h2s_ready = (jr_st_q[jr_fill_q] == JR_EMPTY);
+  // A record is not filled while its code's table entry is being written, so the strength it
+  // takes is that of the code its whole job uses.
+  assign bch_hold_pad = {4'h0, ctab_hold};
+  assign qm_h2s_ready = (jr_st_q[jr_fill_q] == JR_EMPTY) && !bch_hold_pad[{1'b0, qm_h2s_code}];
   assign jr_fill      = qm_h2s_valid && qm_h2s_ready;
 
   // Abort-mark lookup. A job may wait in the queue manager's staging queue while its abort
@@ -271,7 +305,7 @@ module bnf_dma_h2s #(
   always @* begin
     for (c = 0; c < 2; c = c + 1) begin
       cl_drained[c] = (jr_bur_q[c] == 5'd0) && (jr_enc_q[c] == 4'd0)
-          && !(ws_valid_q && (ws_rec_q == c[0]));
+          && !(ws_valid_q && (ws_rec_q == c[0])) && !(pr_busy && (pr_rec == c[0]));
     end
   end
 
@@ -358,9 +392,24 @@ module bnf_dma_h2s #(
   // Record payload, written at fill.
   always @(posedge clk) begin
     if (jr_fill) begin
-      jr_tag_q[jr_fill_q]  <= qm_h2s_tag;
-      jr_cnt_q[jr_fill_q]  <= qm_h2s_cw_cnt;
-      jr_code_q[jr_fill_q] <= qm_h2s_code;
+      jr_tag_q[jr_fill_q]   <= qm_h2s_tag;
+      jr_cnt_q[jr_fill_q]   <= qm_h2s_cw_cnt;
+      jr_code_q[jr_fill_q]  <= qm_h2s_code;
+      jr_bch_t_q[jr_fill_q] <= bch_t_pad[4*qm_h2s_code+:4];
+    end
+  end
+
+  // Codes in use by a record, for the code-table window's refusal.
+  integer u;
+  integer uc;
+  always @* begin
+    dh_code_busy = {NUM_CODES{1'b0}};
+    for (u = 0; u < 2; u = u + 1) begin
+      for (uc = 0; uc < NUM_CODES; uc = uc + 1) begin
+        if ((jr_st_q[u] != JR_EMPTY) && (jr_code_q[u] == uc[1:0])) begin
+          dh_code_busy[uc] = 1'b1;
+        end
+      end
     end
   end
 
@@ -552,12 +601,69 @@ module bnf_dma_h2s #(
     end
   end
 
-  // The last word waits for room in the encoder job FIFO (that room only shrinks on this write).
-  assign dh_wr_valid = ws_valid_q && (!ws_last_q || ef_wr_ready);
-  assign dh_wr_slot  = ws_slot_q;
-  assign dh_wr_word  = ws_word_q;
-  assign dh_wr_data  = ws_data_out;
-  assign ws_fire     = dh_wr_valid && dh_wr_ready;
+  // The last word waits for room in the encoder job FIFO (that room only shrinks on this write);
+  // the CRC word of a BCH sector waits instead until the previous BCH sector's parity writes
+  // are done.
+  assign ws_bch = (jr_bch_t_q[ws_rec_q] != 4'd0);
+  assign ws_valid = ws_valid_q && (!ws_last_q || (ws_bch ? !pr_busy : ef_wr_ready));
+  assign ws_fire = ws_valid && dh_wr_ready && !wp_sel_pw;
+
+  // ---------------------------------------------------------------- outer BCH parity
+  assign bch_t_pad = {16'd0, cfg_bch_t};
+
+  bnf_dma_h2s_bch #(
+      .AXI_DW   (AXI_DW),
+      .T_MAX    (BCH_T_MAX),
+      .WORD_W   (WORD_W),
+      .BUF_SLOTS(BUF_SLOTS)
+  ) u_bch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ws_fire (ws_fire),
+      .ws_word (ws_word_q),
+      .ws_data (ws_data_out),
+      .ws_t    (jr_bch_t_q[ws_rec_q]),
+      .ws_last (ws_last_q),
+      .ws_slot (ws_slot_q),
+      .ws_rec  (ws_rec_q),
+      .ws_sec  (ws_sec_q),
+      .pr_busy (pr_busy),
+      .pr_rec  (pr_rec),
+      .pw_valid(pw_valid),
+      .pw_ready(pw_ready),
+      .pw_slot (pw_slot),
+      .pw_word (pw_word),
+      .pw_data (pw_data),
+      .ef_ready(ef_wr_ready),
+      .pw_push (pw_push),
+      .pw_sec  (pw_sec)
+  );
+
+  // Write port: the parity writes first; a source whose word waits for dh_wr_ready keeps the
+  // port, so the offered word stays stable until taken.
+  assign wp_sel_pw   = wp_wait_q ? wp_src_q : pw_valid;
+  assign pw_ready    = dh_wr_ready && wp_sel_pw;
+  assign dh_wr_valid = wp_sel_pw ? pw_valid : ws_valid;
+  assign dh_wr_slot  = wp_sel_pw ? pw_slot : ws_slot_q;
+  assign dh_wr_word  = wp_sel_pw ? pw_word : ws_word_q;
+  assign dh_wr_data  = wp_sel_pw ? pw_data : ws_data_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wp_wait_q <= 1'b0;
+      wp_src_q  <= 1'b0;
+    end else begin
+      wp_wait_q <= dh_wr_valid && !dh_wr_ready;
+      wp_src_q  <= wp_sel_pw;
+    end
+  end
+
+  // Encoder job of a sector: its CRC word (t = 0) or its last parity write (t > 0); one write
+  // per cycle, so at most one of them.
+  assign ef_push      = (ws_fire && ws_last_q && !ws_bch) || pw_push;
+  assign ef_push_slot = pw_push ? pw_slot : ws_slot_q;
+  assign ef_push_rec  = pw_push ? pr_rec : ws_rec_q;
+  assign ef_push_sec  = pw_push ? pw_sec : ws_sec_q;
 
   // ---------------------------------------------------------------- encoder jobs, report
   always @* begin
@@ -574,11 +680,11 @@ module bnf_dma_h2s #(
   ) u_enc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ef_push       (ws_fire && ws_last_q),
+      .ef_push       (ef_push),
       .ef_ready      (ef_wr_ready),
-      .ef_slot       (ws_slot_q),
-      .ef_push_rec   (ws_rec_q),
-      .ef_sec        (ws_sec_q),
+      .ef_slot       (ef_push_slot),
+      .ef_push_rec   (ef_push_rec),
+      .ef_sec        (ef_push_sec),
       .jr_fail       (jr_fail_q),
       .jr_code       (jr_code_flat),
       .jr_tag        (jr_tag_flat),
@@ -622,7 +728,7 @@ module bnf_dma_h2s #(
         end
         jr_bur_q[k] <= jr_bur_q[k] + ((ar_load && (ar_sel == k[0])) ? 5'd1 : 5'd0)
             - ((rs_end && (rs_rec == k[0])) ? 5'd1 : 5'd0);
-        jr_enc_q[k] <= jr_enc_q[k] + ((ws_fire && ws_last_q && (ws_rec_q == k[0])) ? 4'd1 : 4'd0)
+        jr_enc_q[k] <= jr_enc_q[k] + ((ef_push && (ef_push_rec == k[0])) ? 4'd1 : 4'd0)
             - ((ef_drop && (ef_rec == k[0])) ? 4'd1 : 4'd0)
             - ((ed_fire && (eo_hit_rec == k[0])) ? 4'd1 : 4'd0);
         if (sg_load_ok && (eo_hit_rec == k[0])) begin

@@ -164,6 +164,7 @@ localparam integer SECTOR_DATA_BYTES = 2048;
 localparam integer SECTOR_META_BYTES = 28;
 localparam integer SECTOR_CRC_BYTES = 2076;  // bytes covered by the CRC-32
 localparam integer SECTOR_INFO_BYTES = 2080;  // data, metadata and CRC
+localparam integer SECTOR_BCH_INFO_BYTES = 2096;  // with the outer BCH parity and padding
 localparam integer META_REC_BYTES = 32;  // host metadata record per sector
 localparam integer CW_PER_PAGE_MAX = 8;
 /* verilator lint_on UNUSEDPARAM */

@@ -29,7 +29,8 @@ module bnf_regs #(
     parameter integer Z_MAX       = 128,
     parameter integer BC_MAX      = 144,
     parameter integer NUM_CODES   = 4,
-    parameter integer BUF_SLOTS   = 128
+    parameter integer BUF_SLOTS   = 128,
+    parameter integer BCH_T_MAX   = 8
 ) (
     // clock and reset
     input  wire                                  clk,
@@ -142,6 +143,8 @@ module bnf_regs #(
     input  wire [                 NUM_CODES-1:0] code_busy,
     input  wire [                 NUM_CODES-1:0] code_reject,
     output wire [                 NUM_CODES-1:0] rg_code_loaded,
+    // outer BCH strength of each code (header word 2 [19:16]), code c in [4c+3:4c]
+    output wire [               4*NUM_CODES-1:0] cfg_bch_t,
     // error log
     input  wire                                  qm_log_valid,
     output wire                                  qm_log_ready,
@@ -500,7 +503,8 @@ module bnf_regs #(
   );
 
   bnf_regs_codec #(
-      .NUM_CODES(NUM_CODES)
+      .NUM_CODES(NUM_CODES),
+      .BCH_T_MAX(BCH_T_MAX)
   ) u_codec (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -535,7 +539,8 @@ module bnf_regs #(
       .ctab_hold      (ctab_hold),
       .code_busy      (code_busy),
       .code_reject    (code_reject),
-      .rg_code_loaded (rg_code_loaded)
+      .rg_code_loaded (rg_code_loaded),
+      .cfg_bch_t      (cfg_bch_t)
   );
 
 endmodule

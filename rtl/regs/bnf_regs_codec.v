@@ -9,55 +9,61 @@
 //   is busy or out of range, else written. From the cycle after its setup phase (ct_setup)
 //   until the broadcast has reached every consumer's copy, ctab_hold marks the code, and no
 //   unit accepts a job of it; so the busy flags of the decision cover every job accepted
-//   before. Unstrobed bytes of CTAB_DATA are written as zero.
+//   before. Unstrobed bytes of CTAB_DATA are written as zero. Outer BCH strength: header word
+//   2 [19:16] of each code is kept in cfg_bch_t; a word-2 write above BCH_T_MAX is refused and
+//   marks the code, whose header word 0 writes are then refused until a valid word 2;
+//   BCH_STATUS (0x0684, RO) shows BCH_T_MAX and the marked codes.
 // Read port: rd_addr of the setup phase; rd_hit, rd_ro, rd_data and ct_wait combinational.
 //   Write port: wr with wr_addr of the access phase.
 // Latency: fields change, and ctab_wr_* pulses, the cycle after the write.
 `include "bnf_assert.vh"
 
 module bnf_regs_codec #(
-    parameter integer NUM_CODES = 4
+    parameter integer NUM_CODES = 4,
+    parameter integer BCH_T_MAX = 8
 ) (
     // clock and reset
-    input  wire                 clk,
-    input  wire                 rst_n,
+    input  wire                   clk,
+    input  wire                   rst_n,
     // register access
-    input  wire                 wr,
-    input  wire [         15:0] wr_addr,
-    input  wire [         31:0] pwdata,
-    input  wire [          3:0] pstrb,
-    input  wire [         15:0] rd_addr,
-    input  wire                 rd_write,
-    output reg                  rd_hit,
-    output reg                  rd_ro,
-    output reg  [         31:0] rd_data,
+    input  wire                   wr,
+    input  wire [           15:0] wr_addr,
+    input  wire [           31:0] pwdata,
+    input  wire [            3:0] pstrb,
+    input  wire [           15:0] rd_addr,
+    input  wire                   rd_write,
+    output reg                    rd_hit,
+    output reg                    rd_ro,
+    output reg  [           31:0] rd_data,
     // CTAB_DATA write: setup phase addresses it (ct_wait), its setup cycle without another
     // error (ct_setup), its first access cycle (ct_decide), refused in that cycle (ct_refuse)
-    output wire                 ct_wait,
-    input  wire                 ct_setup,
-    input  wire                 ct_decide,
-    output wire                 ct_refuse,
+    output wire                   ct_wait,
+    input  wire                   ct_setup,
+    input  wire                   ct_decide,
+    output wire                   ct_refuse,
     // decoder fields
-    output reg  [          5:0] cfg_bf_max_iter,
-    output reg  [         47:0] cfg_bf_thr_w,
-    output reg  [         11:0] cfg_bf_thr_t,
-    output reg  [          5:0] cfg_ms_max_iter,
-    output reg  [          2:0] cfg_ms_offset,
-    output reg  [          6:0] cfg_ms_hard_mag,
-    output reg  [         27:0] cfg_ms_soft_mag,
-    output reg  [         23:0] cfg_soft_llr,
-    output reg  [          3:0] cfg_retry_steps,
-    output reg  [         11:0] cfg_soft_set,
-    output wire [     8*32-1:0] cfg_retry_set,
+    output reg  [            5:0] cfg_bf_max_iter,
+    output reg  [           47:0] cfg_bf_thr_w,
+    output reg  [           11:0] cfg_bf_thr_t,
+    output reg  [            5:0] cfg_ms_max_iter,
+    output reg  [            2:0] cfg_ms_offset,
+    output reg  [            6:0] cfg_ms_hard_mag,
+    output reg  [           27:0] cfg_ms_soft_mag,
+    output reg  [           23:0] cfg_soft_llr,
+    output reg  [            3:0] cfg_retry_steps,
+    output reg  [           11:0] cfg_soft_set,
+    output wire [       8*32-1:0] cfg_retry_set,
     // code-table broadcast
-    output reg                  ctab_wr_valid,
-    output reg  [          1:0] ctab_wr_code,
-    output reg  [         12:0] ctab_wr_addr,
-    output reg  [         31:0] ctab_wr_data,
-    output wire [NUM_CODES-1:0] ctab_hold,
-    input  wire [NUM_CODES-1:0] code_busy,
-    input  wire [NUM_CODES-1:0] code_reject,
-    output wire [NUM_CODES-1:0] rg_code_loaded
+    output reg                    ctab_wr_valid,
+    output reg  [            1:0] ctab_wr_code,
+    output reg  [           12:0] ctab_wr_addr,
+    output reg  [           31:0] ctab_wr_data,
+    output wire [  NUM_CODES-1:0] ctab_hold,
+    input  wire [  NUM_CODES-1:0] code_busy,
+    input  wire [  NUM_CODES-1:0] code_reject,
+    output wire [  NUM_CODES-1:0] rg_code_loaded,
+    // outer BCH strength per code (header word 2 [19:16]), code c in [4c+3:4c]
+    output wire [4*NUM_CODES-1:0] cfg_bch_t
 );
 
   localparam integer NUM_RETRY_SETS = 8;
@@ -75,6 +81,8 @@ module bnf_regs_codec #(
   localparam [15:0] A_CTAB_SEL = 16'h0640;
   localparam [15:0] A_CTAB_DATA = 16'h0644;
   localparam [15:0] A_CTAB_STATUS = 16'h0648;
+  // Outer BCH block (0x0680): BCH_STATUS, the configuration's T_MAX and the refused codes
+  localparam [15:0] A_BCH_STATUS = 16'h0684;
   // Reset values: the decoder defaults (the LDPC codec page, section Default settings)
   localparam [5:0] RST_BF_MAX_ITER = 6'd12;
   localparam [47:0] RST_BF_THR_W = {16'd10, 16'd16, 16'd48};
@@ -95,6 +103,10 @@ module bnf_regs_codec #(
   // Code-table image: header word 0 carries n_b in [25:16].
   localparam integer CTAB_NB_LSB = 16;
   localparam integer CTAB_NB_W = 10;
+  // Header word 2 carries the outer BCH strength bch_t in [19:16].
+  localparam [CTAB_AW-1:0] CTAB_HDR2 = 13'd2;
+  localparam integer CTAB_BCHT_LSB = 16;
+  localparam [3:0] BCH_T_LIMIT = BCH_T_MAX[3:0];
   // Hold of a code after the setup phase of its CTAB_DATA write: the first access cycle, the
   // second (ctab_wr_valid) and one more, because the slowest copies (the column-major copies'
   // headers, the min-sum copy's reject flag) take a broadcast word two cycles after
@@ -102,6 +114,7 @@ module bnf_regs_codec #(
   localparam [1:0] CT_HOLD_LAST = 2'd2;
 
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
+  `BNF_ELAB_CHECK(g_chk_bch_t, BCH_T_MAX >= 1 && BCH_T_MAX <= 15)
 
   reg  [          1:0] ct_code_q;
   reg  [  CTAB_AW-1:0] ct_addr_q;
@@ -112,6 +125,10 @@ module bnf_regs_codec #(
   reg  [NUM_CODES-1:0] ct_hold_q;
   reg  [          1:0] ct_hold_cnt_q;
   wire [         31:0] ct_wdata;
+  wire                 ct_bch_refuse;
+  wire                 ct_bch_hdr2_bad;
+  reg  [NUM_CODES-1:0] ct_bch_bad_q;
+  wire [NUM_CODES+3:0] ct_bch_bad_pad;
 
   // Byte-strobed write of a field of W bits at bit LSB of the written word.
   function automatic [31:0] f_merge(input [31:0] cur, input [31:0] wdata, input [3:0] strb);
@@ -235,11 +252,18 @@ module bnf_regs_codec #(
   // Codes at and above NUM_CODES read as busy, so writes to them are refused. The decision
   // takes the busy flags of the first access cycle: they show every job accepted up to the
   // setup cycle, and the hold keeps any job of the code from being accepted after it.
-  assign ct_wait     = rd_write && (rd_addr == A_CTAB_DATA);
+  assign ct_wait = rd_write && (rd_addr == A_CTAB_DATA);
   assign ct_busy_pad = {4'hF, code_busy};
   assign ct_busy_sel = ct_busy_pad[{1'b0, ct_code_q}];
-  assign ct_refuse   = ct_decide && ct_busy_sel;
-  assign ct_data_wr  = ct_decide && !ct_busy_sel;
+  assign ct_refuse = ct_decide && (ct_busy_sel || ct_bch_refuse);
+  assign ct_data_wr = ct_decide && !ct_busy_sel && !ct_bch_refuse;
+
+  // Outer BCH strength check: a word 2 with bch_t above BCH_T_MAX is refused and marks the
+  // code; header word 0 of a marked code is refused, so no copy loads it.
+  assign ct_bch_bad_pad = {4'h0, ct_bch_bad_q};
+  assign ct_bch_hdr2_bad = (ct_addr_q == CTAB_HDR2) && (ct_wdata[CTAB_BCHT_LSB+:4] > BCH_T_LIMIT);
+  assign ct_bch_refuse = ct_bch_hdr2_bad ||
+      ((ct_addr_q == {CTAB_AW{1'b0}}) && ct_bch_bad_pad[{1'b0, ct_code_q}]);
 
   // Hold of the selected code from the setup phase of a CTAB_DATA write (a refused write
   // holds it too). Consecutive transfers never overlap their holds: the next setup phase is
@@ -323,6 +347,31 @@ module bnf_regs_codec #(
 
   assign rg_code_loaded = ct_loaded_q;
 
+  // Strength per code: every accepted word-2 write stores it and clears the mark; a refused
+  // one (only for its bch_t, the code being free) sets the mark.
+  genvar gb;
+  generate
+    for (gb = 0; gb < NUM_CODES; gb = gb + 1) begin : g_bch_t
+      reg [3:0] bch_t_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bch_t_q          <= 4'd0;
+          ct_bch_bad_q[gb] <= 1'b0;
+        end else if (ct_decide && !ct_busy_sel && (ct_code_q == gb[1:0]) &&
+                     (ct_addr_q == CTAB_HDR2)) begin
+          ct_bch_bad_q[gb] <= ct_bch_hdr2_bad;
+          if (!ct_bch_hdr2_bad) begin
+            bch_t_q <= ct_wdata[CTAB_BCHT_LSB+:4];
+          end
+        end
+      end
+      assign cfg_bch_t[4*gb+:4] = bch_t_q;
+    end
+  endgenerate
+
+  wire [31:0] im_bch_status;
+  assign im_bch_status = {20'd0, ct_bch_bad_pad[3:0], 4'd0, BCH_T_LIMIT};
+
   // ---------------------------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------------------------
@@ -345,6 +394,10 @@ module bnf_regs_codec #(
       A_CTAB_STATUS: begin
         rd_ro   = 1'b1;
         rd_data = im_ctab_status;
+      end
+      A_BCH_STATUS: begin
+        rd_ro   = 1'b1;
+        rd_data = im_bch_status;
       end
       default: rd_hit = 1'b0;
     endcase

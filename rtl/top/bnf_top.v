@@ -216,10 +216,14 @@ module bnf_top #(
   // Codes with a CTAB_DATA write in flight: no unit accepts a job of them
   wire    [       NUM_CODES-1:0] ctab_hold;
   wire    [       NUM_CODES-1:0] rg_code_loaded;
+  // outer BCH strength per code (the Outer BCH code page, "Code-table field")
+  wire    [     4*NUM_CODES-1:0] cfg_bch_t;
   wire                           rg_perf_clear;
 
   // Code-busy flags of every code-table consumer, ORed for the register file's write refusal
   wire    [       NUM_CODES-1:0] enc_code_busy;
+  // codes of the DMA's staging jobs (their outer BCH strength is taken at the job's start)
+  wire    [       NUM_CODES-1:0] dh_code_busy;
   wire    [NUM_BF*NUM_CODES-1:0] bf_code_busy;
   wire    [       NUM_CODES-1:0] ms_code_busy;
   wire    [       NUM_CODES-1:0] sc_code_busy;
@@ -231,7 +235,7 @@ module bnf_top #(
 
   integer                        i_busy;
   always @(*) begin
-    code_busy_any = enc_code_busy | ms_code_busy | sc_code_busy;
+    code_busy_any = enc_code_busy | ms_code_busy | sc_code_busy | dh_code_busy;
     for (i_busy = 0; i_busy < NUM_BF; i_busy = i_busy + 1) begin
       code_busy_any = code_busy_any | bf_code_busy[i_busy*NUM_CODES+:NUM_CODES];
     end
@@ -659,7 +663,8 @@ module bnf_top #(
       .Z_MAX      (Z_MAX),
       .BC_MAX     (BC_MAX),
       .NUM_CODES  (NUM_CODES),
-      .BUF_SLOTS  (BUF_SLOTS)
+      .BUF_SLOTS  (BUF_SLOTS),
+      .BCH_T_MAX  (BCH_T_MAX)
   ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
@@ -756,6 +761,7 @@ module bnf_top #(
       .code_busy           (code_busy_any),
       .code_reject         (ms_code_reject),
       .rg_code_loaded      (rg_code_loaded),
+      .cfg_bch_t           (cfg_bch_t),
       .qm_log_valid        (qm_log_valid),
       .qm_log_ready        (qm_log_ready),
       .qm_log_data         (qm_log_data),
@@ -1464,7 +1470,9 @@ module bnf_top #(
       .AXI_AW   (AXI_AW),
       .Z_MAX    (Z_MAX),
       .BC_MAX   (BC_MAX),
-      .BUF_SLOTS(BUF_SLOTS)
+      .BUF_SLOTS(BUF_SLOTS),
+      .NUM_CODES(NUM_CODES),
+      .BCH_T_MAX(BCH_T_MAX)
   ) u_dma (
       .clk           (clk),
       .rst_n         (rst_n_sync),
@@ -1475,6 +1483,9 @@ module bnf_top #(
       .qm_h2s_maddr  (qm_h2s_maddr),
       .qm_h2s_cw_cnt (qm_h2s_cw_cnt),
       .qm_h2s_code   (qm_h2s_code),
+      .cfg_bch_t     (cfg_bch_t),
+      .ctab_hold     (ctab_hold),
+      .dh_code_busy  (dh_code_busy),
       .dh_alloc_valid(dh_alloc_valid),
       .dh_alloc_ready(dh_alloc_ready),
       .dh_alloc_pool (dh_alloc_pool),

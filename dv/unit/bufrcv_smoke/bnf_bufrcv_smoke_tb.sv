@@ -210,7 +210,9 @@ module bnf_bufrcv_smoke_tb;
       .AXI_AW   (AXI_AW),
       .Z_MAX    (Z_MAX),
       .BC_MAX   (BC_MAX),
-      .BUF_SLOTS(BUF_SLOTS)
+      .BUF_SLOTS(BUF_SLOTS),
+      .NUM_CODES(4),
+      .BCH_T_MAX((AXI_DW == 64) ? 4 : 8)
   ) u_dma (
       .clk           (vif.clk),
       .rst_n         (vif.rst_n),
@@ -221,6 +223,10 @@ module bnf_bufrcv_smoke_tb;
       .qm_h2s_maddr  (vif.qm_h2s_maddr),
       .qm_h2s_cw_cnt (vif.qm_h2s_cw_cnt),
       .qm_h2s_code   (vif.qm_h2s_code),
+      // codes without outer BCH parity, never being written
+      .cfg_bch_t     (16'd0),
+      .ctab_hold     (4'd0),
+      .dh_code_busy  (),
       .dh_alloc_valid(dh_alloc_valid),
       .dh_alloc_ready(dh_alloc_ready),
       .dh_alloc_pool (dh_alloc_pool),

@@ -1,7 +1,7 @@
 # Smoke test of the buffer manager, DMA, soft-read combiner and recovery controller,
 # built once per configuration (enterprise-8ch and boot-2ch). The checker error limit is raised
 # so that the test prints its own TEST FAILED line naming the first checker failure.
-BUFRCV_SMOKE_SRC := -F rtl/common/common.f -F rtl/buf/buf.f -F rtl/ldpc/soft.f -F rtl/rcv/rcv.f \
+BUFRCV_SMOKE_SRC := -F rtl/common/common.f -F rtl/bch/bch.f -F rtl/buf/buf.f -F rtl/ldpc/soft.f -F rtl/rcv/rcv.f \
   -F dv/checkers/common_chk.f -F dv/checkers/bufrcv_chk.f -F dv/unit/bufrcv_smoke/tb.f
 BUFRCV_SMOKE_RUN := $(RUN_FLAGS) +verilator+seed+1 +verilator+error+limit+100
 # $(1) build folder, $(2) defines
