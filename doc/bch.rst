@@ -450,8 +450,10 @@ clear every result is taken as today (a BCH-enabled code then only costs its par
 Registers
 ---------
 
-Block 0x0680 .. 0x06BF (the Registers page, "Blocks of the next release's units"). Not yet in
-RTL: the block answers with ``pslverr`` as unmapped until the read path is wired.
+Block 0x0680 .. 0x06BF (the Registers page, "Blocks of the next release's units"). In RTL:
+BCH_STATUS, without its queue field (the engine is not yet instantiated; the field reads 0).
+The other registers are not yet in RTL and answer with ``pslverr`` as unmapped until the read
+path is wired.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +470,8 @@ RTL: the block answers with ``pslverr`` as unmapped until the read path is wired
      - BCH_STATUS
      - RO
      - ``[3:0]`` ``T_MAX`` of the configuration; ``[11:8]`` codes whose strength write was
-       refused (section "Code-table field"); ``[18:16]`` jobs in the engine's queue
+       refused and not yet replaced by a valid one (section "Code-table field"); ``[18:16]``
+       jobs in the engine's queue (not yet in RTL: 0)
    * - 0x688
      - BCH_SYN_NZ
      - RO
@@ -493,10 +496,11 @@ Verification
 
 Unit testbench ``dv/unit/bch`` (tests ``bch-<cfg>-<test>-<seed>`` in ``make test``), built
 per configuration with ``AXI_DW``, ``T_MAX`` and ``P`` of that configuration; bound checkers
-``dv/checkers/bnf_bch_*_chk.sv``. Until the units join ``rtl/bnf.f``, ``make lint-bch`` lints
-them (Verilator ``-Wall`` per unit, slang with the checkers) and ``make elab-bch`` runs the
-elaboration checks of ``make elab`` on each unit; ``make lint``'s Verible format check already
-covers their files. Expected values come from galois: the generator
+``dv/checkers/bnf_bch_*_chk.sv``. The encoder is part of ``bnf_top`` (``rtl/bnf.f``) and is
+linted and elaborated with it; until the read-path units are instantiated there too,
+``make lint-bch`` lints every unit (Verilator ``-Wall`` per unit, slang with the checkers) and
+``make elab-bch`` runs the elaboration checks of ``make elab`` on each unit; ``make lint``'s
+Verible format check already covers their files. Expected values come from galois: the generator
 ``dv/unit/bch/gen_bch_vectors.py`` encodes random messages with galois's ``BCH`` on the same
 shortened code, adds errors, decodes with galois's ``BCH.decode``, computes the syndromes by
 evaluating the received polynomial in galois's field and the connection polynomial with
@@ -549,10 +553,11 @@ the corrected positions. Its tests, in ``make test``:
 Neither test set reaches the rule ``deg != L`` with ``L <= t`` (no vector, and none of 160,000
 random syndrome sets in a separate run): for syndromes of a binary word it seems never to
 decide alone. No vector makes the BM unit fail (``bmfail`` is 0 in every vector); the random
-sets of ``bch_model_vectors`` do. Not yet in the model: the decode history and its "corrected
-by BCH" flag, the recovery tier, and the top-level prediction of a BCH-enabled read (the DPI-C
-functions are not called by the top-level testbench yet); the cycle timing of the units is not
-modelled.
+sets of ``bch_model_vectors`` do. The top-level reference model (``bnf_tlm_model``) calls
+``bnf_m_bch_encode`` for the programs of a BCH-enabled code, so the page image it predicts holds
+the BCH parity of this page's layout. Not yet in the model: the decode history and its
+"corrected by BCH" flag, the recovery step and the top-level prediction of a BCH correction;
+the cycle timing of the units is not modelled.
 
 Measured
 --------
@@ -621,17 +626,19 @@ ASAP7 (``make synth`` covers the units of ``rtl/bnf.f`` only).
 Not implemented
 ---------------
 
-- The wiring: the units are not in ``bnf_top`` or ``rtl/bnf.f``; the DMA does not feed the
-  encoder or write the parity word; the decoders have no syndrome check; the buffer does not
-  serve the engine's agent port (no bank arbitration, no barrier for it).
-- The code-table field ``bch_t`` and the BCH-enabled LDPC codes (131 + 13 block columns at
-  enterprise-8ch); the generator of the resident codes is unchanged.
-- The recovery tier (section "Recovery with BCH"), the "corrected by BCH" history flag, its
-  counters and log field.
-- The top-level tests (BCH error floor, BCH miscorrection caught by the CRC), the reference
-  model's prediction of a BCH-enabled read at the top level (the model's encode and decode
-  exist, section "Verification") and the codec statistics of a BCH-enabled code.
-- Open for the wiring step: the bit-flip decoder writes nothing back for a codeword without
-  flips, so its syndrome check must also see the ingest stream; a decoder that stops at its
-  iteration limit writes nothing back today, so for BCH it must write its hard decisions into
-  a slot other than the raw read that the next tier decodes again.
+- The read path (section "Read path"): no syndrome check at the decoders, no result stage, the
+  correction engine is not instantiated and the buffer does not serve its agent port (no bank
+  arbitration, no barrier for it); the min-sum decoder does not write its hard decisions back at
+  its iteration limit. The units ``bnf_bch_syn``, ``bnf_bch_bm``, ``bnf_bch_chien`` and
+  ``bnf_bch_eng`` are therefore still linted and elaborated alone (``make lint-bch``,
+  ``make elab-bch``); ``bnf_bch_enc`` is part of ``bnf_top`` and of its lint and elaboration.
+- The recovery step (section "Recovery with BCH"), the "corrected by BCH" flag in the decode
+  history, the completion (word 1 ``[13]`` stays 0) and the error log, and the registers of
+  section "Registers" other than BCH_STATUS (they answer as unmapped).
+- The reference model's top-level prediction of the BCH step and its flag: the model encodes
+  BCH-enabled programs bit-exactly (parity from ``bnf_bch_model``) and predicts their reads as
+  LDPC decodes only, which is what the RTL does today.
+- The top-level tests of the error floor (``bch_floor``: the same sectors read with BCH off and
+  on at low iteration limits, failures printed as ``MEASURE`` lines) and of a miscorrection
+  caught by the CRC (``bch_miscorrect``); both need the read path. The write path and the
+  code-table field are covered by ``bch_write``.

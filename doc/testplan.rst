@@ -498,6 +498,15 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
        host memory as the model predicts and the CRC-mismatch bit in its error-log record;
        the decode counters
+   * - ``bch_write`` (51)
+     - the outer BCH code's strength field and write path (the Outer BCH code page, "Code-table
+       field" and "Write path"): a header word 2 with ``bch_t = T_MAX + 1`` is refused with
+       PSLVERR and ERR_STATUS[9], so is the next header word 0 of that code, which stays loaded;
+       then the configuration's BCH-enabled code is loaded into the last code slot and one page
+       of it and one page of code 0 are programmed together on two dies (sectors of both kinds
+       staged back to back) and read back with 8 bit errors per codeword; the scoreboard checks
+       both pages against the model's image (BCH parity from the outer BCH model) and every
+       sector
    * - ``reread_erase`` (49)
      - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
        model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard

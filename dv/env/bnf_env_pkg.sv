@@ -3,6 +3,7 @@ package bnf_env_pkg;
 
   import bnf_tb_cfg_pkg::*;
   import bnf_model_pkg::*;
+  import bnf_bch_model_pkg::*;
 
   `include "bnf_env_types.sv"
   `include "bnf_report.sv"

@@ -7,7 +7,10 @@
 // read, runs every codeword through the ladder of the "Recovery controller" page: bit-flip,
 // hard min-sum, the retry ladder (RETRY_SET[0 .. RETRY_STEPS-1], bit-flip then hard min-sum
 // each), soft min-sum on three reads at SOFT_SET, else uncorrectable; a decode whose CRC-32
-// does not match is uncorrectable with the CRC flag. Tests keep the commands that change a
+// does not match is uncorrectable with the CRC flag. A code with an outer BCH strength
+// (bch_t > 0) gets its BCH parity and padding after the CRC before the LDPC encode (the Outer
+// BCH code page, "Sector layout"); its reads are predicted without the BCH step, which is not
+// yet in the design. Tests keep the commands that change a
 // block in order by waiting for completions, so submission order is the order of the array
 // operations that matter.
 class bnf_tlm_model;
@@ -37,6 +40,8 @@ class bnf_tlm_model;
   int k_b[4];
   int z_log2[4];
   int cw_bytes[4];
+  int bch_t[4];
+  bit bch_cfg_done;
 
   // Mirror of the NAND content and die state
   byte unsigned img[longint][];  // die << 20 | row
@@ -91,10 +96,20 @@ class bnf_tlm_model;
     n_b[c]      = bnf_m_code_field(c, 2);
     k_b[c]      = bnf_m_code_field(c, 3);
     cw_bytes[c] = n_b[c] << (z_log2[c] - 3);
-    if ((k_b[c] << z_log2[c]) != INFO_BITS)
-      bnf_report::error(
-          "model", $sformatf(
-          "code %0d: %0d information bits, expected %0d", c, k_b[c] << z_log2[c], INFO_BITS));
+    bch_t[c]    = bnf_m_code_field(c, 6);
+    if (!bch_cfg_done) begin
+      if (bnf_m_bch_config(AXI_DW, BCH_T_MAX) != 0)
+        bnf_report::error("model", "outer BCH model: configuration refused");
+      bch_cfg_done = 1'b1;
+    end
+    if ((k_b[c] << z_log2[c]) != ((bch_t[c] > 0) ? BCH_INFO_BITS : INFO_BITS))
+      bnf_report::error("model", $sformatf(
+                        "code %0d (bch_t %0d): %0d information bits, expected %0d",
+                        c,
+                        bch_t[c],
+                        k_b[c] << z_log2[c],
+                        (bch_t[c] > 0) ? BCH_INFO_BITS : INFO_BITS
+                        ));
   endfunction
 
   function void load_codes();
@@ -192,6 +207,10 @@ class bnf_tlm_model;
       crc = bnf_m_crc32(WS_INFO, SECTOR_CRC_BYTES);
       for (int k = 0; k < 4; k++) info[SECTOR_CRC_BYTES+k] = crc[8*k+:8];
       ws_from_bytes(WS_INFO, info, 0, SECTOR_INFO_BYTES);
+      if (bch_t[code] > 0) begin
+        // BCH parity after the CRC; ws_from_bytes cleared the rest of the 2,096 bytes
+        bnf_m_bch_encode(WS_INFO, bch_t[code]);
+      end
       bnf_m_encode(code, WS_INFO, WS_CW);
       if (bnf_m_check(code, WS_CW) != 1)
         bnf_report::error("model", "encoded codeword does not satisfy H*c = 0");

@@ -6,6 +6,7 @@
 +incdir+../tests
 bnf_tb_cfg_pkg.sv
 ../model/bnf_model_pkg.sv
+../model/bnf_bch_model_pkg.sv
 bnf_apb_if.sv
 bnf_axi_if.sv
 bnf_phy_if.sv

@@ -30,6 +30,8 @@ TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_
 TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 # a program whose close of a chain left open times out: its staged slots are freed
 TOP_LIST  += cache_close_timeout:50
+# the outer BCH code's strength field and write path (BCH parity staged, encoded, programmed)
+TOP_LIST  += bch_write:51
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
@@ -52,7 +54,8 @@ TOP_CHK_OWN    := dv/checkers/bnf_axi_protocol_chk.sv dv/checkers/bnf_apb_protoc
 TOP_CHK_LISTED := $(addprefix dv/checkers/,$(shell sed -n 's/^ *\([A-Za-z0-9_]*\.sv\) *$$/\1/p' \
                     $(TOP_CHK_F) 2>/dev/null))
 TOP_CHK        := $(filter-out $(TOP_CHK_LISTED),$(TOP_CHK_OWN))
-TOP_CPP        := dv/model/bnf_codec_model.cpp dv/model/bnf_model_dpi.cpp
+TOP_CPP        := dv/model/bnf_codec_model.cpp dv/model/bnf_model_dpi.cpp \
+                  dv/model/bnf_bch_model.cpp dv/model/bnf_bch_dpi.cpp
 TOP_VL         := --timescale 1ns/1fs --coverage-user
 TOP_DEPS       := $(call sim_deps,dv/tb dv/env dv/tests dv/coverage)
 

@@ -141,12 +141,16 @@ overrides of `bnf_top`.
   units' acceptances cannot split it); a code-table write and the units' job acceptance are one
   decision (the write is decided in its one APB wait state, and no job of its code is accepted
   until the word is in every copy; `make test-bf-boot-bf_ctab_race-1`).
-- Outer BCH code, units only (`rtl/bch`, not yet in `rtl/bnf.f` or `bnf_top`): GF(2^15) with
-  x^15 + x + 1, t from 0 to 8 (4 at boot-2ch); parallel-LFSR encoder of one bus word per cycle,
-  syndrome check in line with a decoder's write-back, inversionless Berlekamp-Massey, Chien
-  search of 16 (4) positions per cycle, shared correction engine with a job queue and slot
-  read-modify-write; unit testbench against galois's BCH (`make test-bch`, `make lint-bch`,
-  `make elab-bch`; the Outer BCH code page).
+- Outer BCH code (`rtl/bch`, in `rtl/bnf.f`): GF(2^15) with x^15 + x + 1, t from 0 to 8 (4 at
+  boot-2ch, `BCH_T_MAX`) per code in header word 2 of the code table, kept and checked by the
+  register file (BCH_STATUS); one BCH-enabled code per configuration (131 + 13 block columns
+  of 128 bits at enterprise-8ch, 524 + 52 of 32 at boot-2ch), generated and checked with the
+  resident codes; the parallel-LFSR encoder runs in the DMA's write path after the CRC insertion
+  and writes the parity word (`make test-top-bch_write-<cfg>`). Built and unit-tested against
+  galois's BCH but not yet wired: syndrome check in line with a decoder's write-back,
+  inversionless Berlekamp-Massey, Chien search of 16 (4) positions per cycle, shared correction
+  engine with a job queue and slot read-modify-write (`make test-bch`, `make lint-bch`, `make
+  elab-bch`; the Outer BCH code page).
 - Read-level tracking, units only, not wired (`rtl/rlt`, not yet in `rtl/bnf.f` or `bnf_top`):
   ones counter of the raw 16-bit PHY words per codeword, valley search over up to 8 ones counts
   of a sweep (absolute differences of consecutive counts, pipelined compare-select tree,
@@ -336,13 +340,14 @@ parallel RTL changes of this release were merged):
   or sweep controller, no table read at read issue, no offset step in the sequencer, no ladder
   start next to the tracked offset or update on retry success, no registers, no top-level die
   drift, tests or reference-model prediction; the units are not synthesized.
-- The outer BCH code is built as units only: no wiring into the DMA, the decoders, the buffer
-  or `bnf_top`, no code-table field for t, no BCH-enabled LDPC codes, no recovery tier, no
-  top-level tests; the reference model encodes and decodes (tests `bch_model_vectors`,
-  `bch_model_xcheck`) but predicts nothing at the top level yet (Outer BCH code page,
-  "Verification" and "Not implemented"). Its units are not synthesized; `make lint` and `make
-  elab` check them through `make lint-bch` and `make elab-bch` (unit by unit), not as part of
-  `bnf_top`. The correction engine takes about 1,100 cycles per codeword at
+- The outer BCH code's read path is not wired: no syndrome check at the decoders, no
+  correction engine in `bnf_top` (the buffer has no agent port for it), no min-sum write-back
+  at the iteration limit, no recovery step, no "corrected by BCH" flag (completion word 1 bit
+  13 stays 0), no BCH_CTRL or counters, no top-level tests `bch_floor` and `bch_miscorrect`, and
+  the reference model predicts BCH-enabled reads as LDPC decodes only (Outer BCH code page,
+  "Not implemented"). The write path and the code-table field are in (`bch_write`). The units
+  are not synthesized; `make lint` and `make elab` check the encoder as part of `bnf_top` and
+  the other units through `make lint-bch` and `make elab-bch` (unit by unit). The correction engine takes about 1,100 cycles per codeword at
   enterprise-8ch (4,200 at boot-2ch), so it keeps up with at most about one codeword in three.
 - `make pnr` has laid out one unit only, `bnf_phy_adapter`; `bnf_chseq` (19,257 cells after
   synthesis; its layout was started after the adapter's and stopped unfinished at the end of the
