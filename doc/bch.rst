@@ -608,6 +608,13 @@ length sum and its compare). A 2 ns stage on ASAP7 at the slow corner holds abou
 addition, so these depths are expected to meet 500 MHz; the synthesis and static timing of the
 flow have not been run on them.
 
+Write path (``make test-top-bch_write-<cfg>``, the RTL of this page, 20 December 2026): passes
+at both configurations; every programmed page of the BCH-enabled code matches the reference
+model's image bit for bit (BCH parity from ``bnf_bch_model``), so the parity word the DMA writes
+is the model's, and the sectors read back equal what was programmed. The encoder adds one parity
+write per sector at enterprise-8ch (131 writes instead of 130) and two at boot-2ch (262 instead
+of 260).
+
 Faults inserted by hand into a copy of the RTL, each run against test ``bch_units`` (or
 ``bch_b2b``) at boot-2ch: the parity bits in reversed order, the syndrome mask one bit too
 wide, the BM branch condition changed, the correction mask shifted by one bit, the search's

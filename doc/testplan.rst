@@ -650,6 +650,11 @@ machine; the RTL of 19 December 2026):
      - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
        3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
      - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
+   * - ``bch_write``
+     - passes (4 completions, 16 sectors and 2 pages checked; 82,386 core cycles; 4.3 min,
+       1.9 min of CPU)
+     - passes (4 completions, 16 sectors and 2 pages checked, the BCH-enabled page's 8
+       parity words among them; 188,140 core cycles; 79 s, 39 s of CPU)
    * - ``reread_erase``
      - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
        its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of
