@@ -578,7 +578,11 @@ as corrected when the 16,640 + 15 ``t`` covered and parity bits are right; that 
 At these counts every decoder result that the BCH step sees is already correct or a bit-flip
 stop (which goes to hard min-sum, not to the BCH step), so the step rescues nothing here; its
 effect on the error floor needs iteration limits low enough to leave residual errors (the
-top-level test of the Outer BCH code page, not yet built).
+top-level test of the Outer BCH code page, not yet built). With the statistics program's tuning
+options at such limits (``--only enterprise:bch --n 200 --set 8=3 --set 0=2``: three min-sum
+iterations, two bit-flip passes; the binary of ``make test-codec_stats``), hard min-sum alone
+corrected none of 200 codewords at 56 errors and 143 with the BCH step, soft min-sum none at 186
+centre-read errors and 164 with it; bit-flip 180 either way (its stops go to hard min-sum).
 
 Iterations of the corrected codewords: bit-flip mean 1.1 to 2.0 passes, at most 11; hard
 min-sum mean 5.0 to 5.8, at most 15 (code 3); soft min-sum mean 4.9 to 5.1, at most 10.
