@@ -508,6 +508,15 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        decoding; each must complete UNCORR with the CRC flag, never OK, with the wrong data in
        host memory as the model predicts and the CRC-mismatch bit in its error-log record;
        the decode counters
+   * - ``bch_write`` (51)
+     - the outer BCH code's strength field and write path (the Outer BCH code page, "Code-table
+       field" and "Write path"): a header word 2 with ``bch_t = T_MAX + 1`` is refused with
+       PSLVERR and ERR_STATUS[9], so is the next header word 0 of that code, which stays loaded;
+       then the configuration's BCH-enabled code is loaded into the last code slot and one page
+       of it and one page of code 0 are programmed together on two dies (sectors of both kinds
+       staged back to back) and read back with 8 bit errors per codeword; the scoreboard checks
+       both pages against the model's image (BCH parity from the outer BCH model) and every
+       sector
    * - ``reread_erase`` (49)
      - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
        model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard
@@ -656,6 +665,11 @@ machine; the RTL of 19 December 2026):
      - passes (6 codewords checked, 5 commands UNCORR with the CRC flag at tiers 0, 0, 1, 2,
        3; 230,290 core cycles; 4.7 min, 2.1 min of CPU)
      - passes (962,408 core cycles; 5.6 min, 1.7 min of CPU)
+   * - ``bch_write``
+     - passes (4 completions, 16 sectors and 2 pages checked; 82,386 core cycles; 4.3 min,
+       1.9 min of CPU)
+     - passes (4 completions, 16 sectors and 2 pages checked, the BCH-enabled page's 8
+       parity words among them; 188,140 core cycles; 79 s, 39 s of CPU)
    * - ``reread_erase``
      - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
        its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of
