@@ -459,11 +459,16 @@ the next read writes the offset feature again.
 Read offset
 -----------
 
-The wanted set of a read is ``sd_op_oset`` (or ``cfg_soft_set[4k +: 4]`` for sub-read ``k`` of a
-soft read); any value of 8 or more means the default (``OSET_DEFAULT``). ``SEG_RDCMD`` carries the
-offset part when the die's set is unknown or differs; the data bytes P1..P4 are
-``cfg_retry_set[32 * set +: 32]`` (P1 = bits 7:0) or zero for the default. The die's set is updated
-when the segment is granted. After reset the die's set is the default.
+The wanted set of a read is the operation's set after the read-level tracking translation (the
+Read-level tracking page, "Use in reads and the retry ladder": the operation register looks up
+the tracked offset of the read's die and block group when it takes the operation and, with
+``trk_en``, turns the default into ``8 + t`` and a retry step ``k`` into ``8 + j``), or
+``cfg_soft_set[4k +: 4]`` for sub-read ``k`` of a soft read (where any value of 8 or more means the
+default). Set indices: 0 .. 7 ``RETRY_SET[k]``, 8 .. 14 ``RLT_SET[set - 8]``, 15 the default
+(``OSET_DEFAULT``). ``SEG_RDCMD`` carries the offset part (the offset step) when the die's set is
+unknown or differs from the wanted one; the data bytes P1..P4 are ``cfg_retry_set[32 * set +:
+32]``, ``cfg_rlt_set[32 * (set - 8) +: 32]`` (P1 = bits 7:0) or zero for the default. The die's set
+is updated when the segment is granted. After reset the die's set is the default.
 
 Write-path CRC
 --------------

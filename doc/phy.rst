@@ -115,6 +115,11 @@ data words:
   ``cfg_rand_en``) and shifted into a W-bit gearbox; each full word goes to the ``ph_wr`` register
   (slot, word index). When the codeword's last word has been accepted by the buffer, the
   codeword's fields go to a two-entry ``ph_cw`` FIFO.
+- ones count: each slot-sink word, raw as the read FIFO gives it (before the de-randomizer's
+  XOR), also enters ``bnf_rlt_ones``; its count of the codeword's ones (``CNT_W`` bits) is pushed
+  into a two-entry count FIFO 4 cycles after the last word, and ``ph_cw_valid`` is the report
+  FIFO's valid and the count FIFO's together, so every report carries its codeword's count on
+  ``ph_cw_ones`` (the Read-level tracking page, "Ones counter").
 
 A marker is popped only when the ``ph_wr`` register and the ``ph_cw`` FIFO are empty; then
 ``ph_sync_valid`` / ``ph_sync_ce`` pulse. A SYNC after a data-out therefore reports that every

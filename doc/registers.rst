@@ -423,5 +423,7 @@ every offset of a block that a unit has not defined answers with ``pslverr`` as 
      - cross-die XOR parity: enable, context state, error counters
      - Cross-die XOR parity
    * - 0x0E00 .. 0x0EFF
-     - read-level tracking: sweep list, retry update enable, tracked-offset table access
+     - read-level tracking: RLT_CTRL (sweep length, tie rule, tracking and retry-update
+       enables), RLT_CLEAR, RLT_TRK_SEL and RLT_TRK (table access), RLT_SET[0..7] (sweep list),
+       defined in section "Registers (0x0E00)"
      - Read-level tracking

@@ -11,10 +11,10 @@ die and block group. Reads then send that offset, and the retry ladder starts ne
 
 Status: the units ``bnf_rlt_ones`` (ones counter), ``bnf_rlt_valley`` (valley search) and
 ``bnf_rlt_table`` (tracked-offset table) are in RTL (``rtl/rlt``) with a unit testbench (section
-"Verification"). They are not instantiated in ``bnf_top``, not in ``rtl/bnf.f``, and nothing
-drives them yet: the PHY adapter, the sequencer, the scheduler, the recovery controller, the
-queue manager and the register file are unchanged (section "Not implemented"). The descriptor,
-register and report formats of this page are proposals until that wiring lands.
+"Verification"). This page specifies their use in ``bnf_top``: the ones count of every read
+codeword, the sweep command, the offset step of tracked reads, the ladder start next to the
+tracked offset, the update on retry success and the registers. Section "Not implemented" lists
+what of it is not yet in RTL; the parts that are built say so in their sections.
 
 Notation
 --------
@@ -28,24 +28,38 @@ Notation
   codeword of 144 x 128 or 576 x 32 = 18,432 bits).
 - Block group: ``block[11:8]`` of the row address (``row[19:16]``), 16 groups of 256 blocks per
   die.
+- Offset set index (``oset``, 4 bits, the Channel sequencer page, "Read offset"): 0 .. 7 name
+  ``RETRY_SET[k]``, 8 .. 14 name sweep-list entry ``oset - 8`` (``RLT_SET[0..6]``), 15
+  (``OSET_DEFAULT``) the die's default (all four bytes zero). Sweep-list entry 7 has no index of
+  its own: a tracked offset is the lower entry of a pair and so never 7 (section "Valley
+  search"), and a ladder step that would land on entry 7 uses ``RETRY_SET[k]`` instead (section
+  "Use in reads and the retry ladder"). Only the sweep's own reads, which carry the offset bytes
+  themselves, read at entry 7.
 
 Ones counter (bnf_rlt_ones)
 ---------------------------
 
-Place. In each PHY adapter's bus engine (``phy_clk`` domain), on the registered ``phy_din``
-words of a data-out, before the landing FIFO and so before the de-randomization of the read
-path: the count is of the raw bits as the die returned them. A randomized page has about as
-many ones as zeros whatever its data, which is what makes the count a measure of the reference
-voltage. The counter sees 16 bits per PHY clock, every data-out word, and its codeword-boundary
-input is the last word of a data-out micro-op (one codeword per data-out).
+Place. In each PHY adapter's read path (``bnf_phy_rpath``, core clock), on the raw words that the
+read FIFO delivers to a slot data-out, before the de-randomizer's XOR: the count is of the raw
+bits as the die returned them. A randomized page has about as many ones as zeros whatever its
+data, which is what makes the count a measure of the reference voltage. The counter sees one
+16-bit word per core cycle (the read path drains the PHY's 16 bits per PHY clock at up to one word
+per core cycle, the PHY adapter page), every word of a slot data-out; its codeword-boundary input
+is the last word of the read job (one codeword per data-out). Sequencer-sink words (status, ID,
+feature bytes) are not counted.
 
-Carrying the count. The count is valid 4 PHY cycles after the codeword's last word. The wiring
-step pushes it into the landing FIFO as a count entry behind the codeword's data words (the
-words that follow it on the bus belong to the next micro-op, which the engine starts only once
-the entry has been pushed, and the landing rule must count the entry as a word in flight), so
-it crosses to the core clock in order with the data through the existing read FIFO; the read path adds it to the codeword-arrived report as
-``ph_cw_ones[CNT_W-1:0]`` (to the recovery controller, which ignores it today, and, for a sweep
-read, to the sweep controller). No new crossing is needed.
+Why the core side and not the bus engine: the count then needs no entry of its own in the
+landing and read FIFOs and no second crossing. The words reach the counter in bus order and
+unchanged, so the count is the same as in the PHY clock domain.
+
+Carrying the count. The count is valid 4 cycles after the codeword's last word has been taken.
+It goes into a two-entry count FIFO beside the codeword-report FIFO; both are pushed once per
+codeword in the same order, and a report leaves on ``ph_cw`` only when the count FIFO also has an
+entry: ``ph_cw_ones[CNT_W-1:0]`` is the report's count. The report's push already waits for the
+buffer's acceptance of the last buffer word (at least one cycle after the last PHY word), so the
+count adds at most three cycles to a codeword's report. The recovery controller receives the
+count with every report (it does not use it); a sweep read's report goes to the sweep controller
+(section "Sweep command"). Reset clears both FIFOs and the accumulator together.
 
 .. list-table::
    :header-rows: 1
@@ -67,8 +81,8 @@ the output register and clears the accumulator. Latency 4 cycles from the last w
 saturates at ``2^CNT_W - 1`` (unreachable when ``CNT_W`` covers the codeword; the checker flags
 it). Reset clears the accumulator: a codeword cut by reset is not counted.
 
-Sweep command (proposal)
-------------------------
+Sweep command
+-------------
 
 A maintenance command of the erase/maintenance ring, opcode ``09h`` read-level sweep
 (descriptor words as the Interfaces page, "Descriptor"):
@@ -83,19 +97,61 @@ A maintenance command of the erase/maintenance ring, opcode ``09h`` read-level s
    * - 1
      - ``[19:0]`` row, ``[31:24]`` die, as a read
    * - 2
-     - ``[2:0]`` codeword of the page, ``[9:8]`` code (for the data-out length only), ``[24]``
-       apply: write the chosen offset to the tracked-offset table
+     - ``[2:0]`` codeword of the page (``cw_start``), ``[7:4]`` ``cw_count`` = 1, ``[9:8]`` code
+       (for the data-out length only)
    * - 4, 5
      - result host address (32 bytes, aligned to 32), or 0: no result area
+   * - 8
+     - ``[16]`` apply: write the chosen offset to the tracked-offset table
    * - others
      - reserved (zero)
 
-The scheduler queues it in the die's erase/maintenance class; the sequencer runs ``n`` page
-reads of the one codeword, each after a set-features of ``RLT_SET[k]`` for ``k = 0 .. n-1`` in
-that order, then restores the die's offset (the tracked offset of the row's block group, or the
-default) before the die's next read. The codeword's data is not decoded and not returned; each
-read's slot is freed once its count has been taken. The sweep controller (not built) collects
-the ``n`` counts in order and hands them to ``bnf_rlt_valley`` at once.
+Validation (queue manager): a sweep on another ring, ``cw_count`` other than 1, a codeword at or
+above ``CW_PER_PAGE``, a code that is not loaded or a result address not aligned to 32 completes
+with INVALID, nothing sent to NAND.
+
+Scheduler. The sweep is queued in the die's erase/maintenance class and keeps same-block order
+like an erase (it reads the block, so a program or erase of the block submitted after it waits for
+it). It is never paired, chained into a cache read or suspended; it does not suspend a program or
+erase of its die (it is not a read for the suspend rule): a sweep to a die that holds a suspended
+program waits until the program has been resumed and finished, like any erase/maintenance
+command. It is issued as one die operation, kind ``OPK_SWEEP`` (``4'd10``), with ``nreads`` =
+``sweep_num`` taken at issue.
+
+Sequencer. The sweep's operation reserves one slot, then runs ``n = sweep_num`` page reads of the
+one codeword: for ``k = 0 .. n-1`` in that order, the set-features of ``RLT_SET[k]`` (always sent,
+whatever the die's current set), 00h-30h, the wait for ready and the data-out of codeword
+``cw_start`` into the slot. After the last read the die's current offset is ``unknown``, so the
+die's next read sends its own set (the tracked offset of its block group, or the default). The
+read job of each data-out carries a sweep flag: the read path reports the codeword (with its
+count) to the sweep controller instead of the recovery controller, and the slot is rewritten by
+the next read of the sweep; it is freed after the last read. A busy time-out is answered as for
+a read (die reset, retry of the whole sweep up to the retry count, then TIMEOUT or DIE_OFFLINE). A
+sweep to an offline die completes with DIE_OFFLINE without a bus cycle (the scheduler's offline
+rule).
+
+Sweep controller (``bnf_rlt_sweep``). One sweep at a time per channel is in flight (a channel's
+sweeps are serialized by their die's engine; the controller holds one collection register per
+channel): it collects the ``n`` counts in order, then hands them to ``bnf_rlt_valley`` with the
+tie rule (``tie_hi``) and the channel as tag. The channels' collections reach the one valley
+unit through a round-robin arbiter. At the valley's output: when apply is set, ``none = 0`` and
+the sweep ended with status OK, it writes ``{1, idx}`` to the die's and block group's table entry;
+then, with a result address, it writes the result area (one 32-byte AXI write through the DMA's
+write port) and, after its response, the completion.
+
+Completion of a sweep: status OK, or the status of a failed read (TIMEOUT, DIE_OFFLINE, ABORTED;
+nothing is applied and no result area is written then). Word 1: ``[2:0]`` chosen index, ``[3]``
+none, ``[4]`` applied, ``[11:8]`` ``n``, ``[31:16]`` smallest difference (saturated to 16 bits).
+Result area (32 bytes, little-endian): bytes 0 .. 15 ``c_0 .. c_7`` as 16-bit values (zero above
+``n - 1``), byte 16 the index, byte 17 ``{applied, none}`` in bits 1 and 0, byte 18 ``n``, byte 19
+zero, bytes 20 .. 21 the smallest difference, bytes 22 .. 31 zero; it is written before the
+completion.
+
+Abort. An aborted sweep stops at the next read boundary: its remaining reads are not issued, the
+counts collected so far are dropped, nothing is applied, no result area is written, and it
+completes with ABORTED once its read in progress (if any) has drained. Reset under traffic
+clears the collections and the valley pipeline with everything else; the table is cleared by
+reset.
 
 Valley search (bnf_rlt_valley)
 ------------------------------
@@ -173,24 +229,70 @@ cycle. A die index not below ``NUM_DIES`` is ignored by a write and reads as the
 checker flags it). The read multiplexer (512 to 1 at enterprise-8ch, nine levels) sits between
 the registered address and the response register.
 
-Use in reads and the retry ladder (proposal)
---------------------------------------------
+Use in reads and the retry ladder
+---------------------------------
 
-- Reads: when ``trk_en`` is set, the scheduler reads the table for each read's die and block
-  group at issue and passes ``{trk, idx}`` to the sequencer with the read. The sequencer keeps
-  the die's current offset (default, a sweep-list index or a retry set) and sends the
-  set-features of ``RLT_SET[idx]`` (or of the default, all zero) before the read command only
-  when the current offset differs.
-- Ladder start: with a tracked index ``t``, retry step ``k`` (0-based) reads at sweep-list entry
-  ``t + s_k``, ``s = -1, +1, -2, +2, -3, +3, -4, +4``, the neighbours of the tracked offset
-  nearest first; a step whose entry falls outside ``0 .. n-1`` uses ``RETRY_SET[k]`` as today.
-  Without a tracked offset the ladder is unchanged. The soft read is unchanged.
-- Update on retry success (``retry_update``): when a retry step at sweep-list entry ``j``
-  decodes, the recovery controller writes ``{1, j}`` to the table for the codeword's die and
-  block group. A step that used ``RETRY_SET[k]`` updates nothing.
+Place of the table. The table is split by channel: each channel sequencer holds a
+``bnf_rlt_table`` of its own dies (``NUM_DIES = DIES_PER_CH``, die index = the chip-enable index),
+so that every channel looks up its operations in the cycle it takes them without a shared read
+port. A write names a global die; the top level sends it to the channel ``die / DIES_PER_CH``.
+The table's single read port in each channel serves, in priority order: the operation register's
+lookup, the update on retry success, the register read of ``RLT_TRK``.
 
-Registers (proposal, 0x0700)
-----------------------------
+Reads. When the operation register of a channel sequencer takes a read (``OPK_READ``, first read
+or re-read), it reads the entry of the read's die and block group; the response arrives the next
+cycle, with the operation in the operation register, and the operation's offset set is then
+translated (``t`` the entry's index, ``n`` = ``sweep_num``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation's ``oset``
+     - entry
+     - offset set sent to the engine
+   * - 15 (default: a first read, the soft read's operation)
+     - ``trk_en`` and ``trk``
+     - ``8 + t`` (``RLT_SET[t]``)
+   * - ``k`` in 0 .. 7 (retry step ``k`` of the ladder)
+     - ``trk_en`` and ``trk``
+     - ``8 + j``, ``j = t + s_k``, ``s = -1, +1, -2, +2, -3, +3, -4, +4``, when ``0 <= j < n``
+       and ``j <= 6``; otherwise ``k`` (``RETRY_SET[k]``, as today)
+   * - any
+     - otherwise (``trk_en`` clear, no tracked offset, not a read)
+     - unchanged
+
+The entry is read when the operation is taken; a table write between that cycle and the
+operation's dispatch is not seen by that operation. Multi-plane reads use the first plane's
+row (both planes are in one block pair, so in one block group). Soft reads keep
+``cfg_soft_set``. A chained cache read (``CACHE_NEXT``, ``CACHE_LAST``) keeps the die's set as it
+is, as it does today: a chain of first reads that crosses block groups reads every page at the
+set of its first read (the scheduler does not look at tracked offsets; such a page may need the
+ladder). The engine sends
+the set-features of the translated set only when the die's current set differs (section "Offset
+step" of the Channel sequencer page, "Read offset"); the data bytes of sets 8 .. 14 are
+``RLT_SET[oset - 8]``.
+
+Ladder start. By the translation above, with a tracked index ``t`` the ladder's steps read at the
+neighbours of the tracked offset, nearest first; without a tracked offset the ladder is
+unchanged. The recovery controller is unchanged in this: it still sends step ``k`` as ``oset = k``.
+
+Update on retry success (``retry_update``). When a re-read's codeword decodes in the ladder (bit-flip
+or hard min-sum on retry step ``k``), the recovery controller pulses an update (global die, row,
+step ``k``) to the table. The channel holds it in a one-entry register, reads the entry of the
+die and block group through the read port when the operation register does not need it, and
+computes ``j`` as above: when ``retry_update`` and ``trk_en`` are set, the entry is tracked and
+``j`` is valid, it writes ``{1, j}``. A step that used ``RETRY_SET[k]`` (no tracked offset, or
+``j`` out of range) updates nothing. An update that arrives while one is held replaces it (the
+older is lost; the two are at least one decode apart, so this takes two retry successes of one
+channel within the few cycles of the read, which the recovery controller's one-report-per-cycle
+pipeline allows only in principle). Because ``j`` is computed from the entry at the update, an
+entry changed between the re-read and its success gives ``j`` relative to the new entry.
+
+Registers (0x0E00)
+------------------
+
+The register block of the read-level tracking (the Registers page, "Blocks of the next
+release's units"); the other offsets of 0x0E00 .. 0x0EFF answer PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -199,55 +301,63 @@ Registers (proposal, 0x0700)
      - name
      - access
      - fields (reset)
-   * - 0x700
+   * - 0xE00
      - RLT_CTRL
      - RW
-     - ``[3:0]`` ``sweep_num`` (8), ``[4]`` ``tie_hi`` (0), ``[5]`` ``trk_en`` (0), ``[6]``
-       ``retry_update`` (0)
-   * - 0x704
+     - ``[3:0]`` ``sweep_num`` (8; values above 8 act as 8), ``[4]`` ``tie_hi`` (0), ``[5]``
+       ``trk_en`` (0), ``[6]`` ``retry_update`` (0)
+   * - 0xE04
      - RLT_CLEAR
-     - DB
-     - a write pulses ``tb_clr``
-   * - 0x708
+     - WO
+     - a write pulses ``tb_clr`` of every channel's table (reads as zero)
+   * - 0xE08
      - RLT_TRK_SEL
      - RW
-     - ``[7:0]`` die, ``[11:8]`` block group: the entry RLT_TRK reads
-   * - 0x70C
+     - ``[7:0]`` die, ``[11:8]`` block group: the entry that RLT_TRK reads and writes
+   * - 0xE0C
      - RLT_TRK
-     - RO
-     - ``[2:0]`` idx, ``[3]`` trk of the selected entry
-   * - 0x720 + 4k
+     - RW
+     - ``[2:0]`` idx, ``[3]`` trk of the selected entry. A write sets the entry (firmware restores
+       saved tracked offsets after power-up, or removes one with ``trk = 0``). A read returns the
+       entry as the channel's table gave it at most four cycles before the read's setup phase
+       (the read port serves operation lookups first): write RLT_TRK_SEL, then read RLT_TRK in a
+       later APB transfer. A die not below ``NUM_DIES`` reads zero and its writes are ignored.
+   * - 0xE20 + 4k
      - RLT_SET[k]
      - RW
-     - ``rlt_set[k][31:0]``, k = 0 .. 7, ordered by reference voltage; reset: a signed offset in
-       the first byte, -4, -3, -2, -1, 0, +1, +2, +3, the other bytes 0
+     - ``rlt_set[k][31:0]``, k = 0 .. 7, ordered by reference voltage; reset: a signed offset
+       in the first byte, -4, -3, -2, -1, 0, +1, +2, +3, the other bytes 0
 
-Result report (proposal)
-------------------------
+The software header (``sw/bnf_regs.h``) gives the offsets and fields; the driver
+(``sw/bnf_drv.h``) has ``bnf_rlt_setup`` (sweep list, tie rule, enables), ``bnf_rlt_get`` and
+``bnf_rlt_set`` (one entry through RLT_TRK_SEL and RLT_TRK) and ``bnf_rlt_clear``.
 
-The completion of a sweep: status OK, or the status of a failed read (TIMEOUT, DIE_OFFLINE,
-ABORTED; nothing is applied then); word 1 ``[2:0]`` chosen index, ``[3]`` none, ``[4]`` applied,
-``[11:8]`` ``n``, ``[31:16]`` smallest difference. With a result address the 32-byte area gets
-``c_0 .. c_7`` as 16-bit little-endian values (zero above ``n - 1``) in bytes 0 .. 15, then
-byte 16 the index, byte 17 ``{applied, none}``, byte 18 ``n``, bytes 20 .. 21 the smallest
-difference; it is written before the completion.
+Die model for the tests
+-----------------------
 
-Die model for the tests (proposal)
-----------------------------------
+Unit generator: cell ``j`` of a codeword has the threshold
+``v = (bit ? -V0 : +V0) + noise(die, row, j) + drift(die, group)``, ``noise`` a deterministic
+hash of die, row and bit index mapped to ``-N .. +N``; a read at an offset set whose first byte is
+``o`` reads 1 when ``v < o * STEP``, with ``V0 = 64``, ``N = 63``, ``STEP = 8`` and drifts from -24
+to +24 (section "Verification").
 
-For the reference and, later, the top-level die model: cell ``j`` of a codeword has the
-threshold ``v = (bit ? -V0 : +V0) + noise(die, row, j) + drift(die, group)``, ``noise`` a
-deterministic hash of die, row and bit index mapped to ``-N .. +N``; a read at an offset set
-whose first byte is ``o`` reads 1 when ``v < o * STEP``. The unit generator uses
-``V0 = 64``, ``N = 63``, ``STEP = 8`` and drifts from -24 to +24 (section "Verification").
+Top-level NAND model (``bnf_nand_err``, mode ``ERR_RELIAB``): cell ``n`` of a page holds
+``V = (1 - 2b) + sigma * g(die, row, n) + drift(die, group)``, ``b`` the stored (randomized) bit,
+``g`` a standard normal value from a hash of the seed, die, row and bit, ``drift`` a voltage per
+die and block group that the test sets (default 0, which reproduces the model without drift bit
+for bit); a read at offset ``o`` (the signed first byte of the read-offset feature) returns 1
+when ``V < (o - opt) * step``. A drift of ``D * step`` moves the valley, and so the offset with
+the fewest errors, to ``opt + D``: the test's optimum is that offset, and the ones count of a
+read at ``o`` counts the cells of both distributions below the reference. The other modes
+(``ERR_FIXED``, ``ERR_ZERO``) ignore the drift.
 
 Parameters and checks
 ---------------------
 
 ``bnf_rlt_ones``: ``CNT_W`` (5 to 24). ``bnf_rlt_valley``: ``CNT_W`` (5 to 24), ``TAG_W``
-(at least 1). ``bnf_rlt_table``: ``NUM_DIES`` (2 to 256), ``OSET_W`` (3: eight sets). Checked at
-elaboration. Bound checkers ``dv/checkers/bnf_rlt_*_chk.sv`` (file list
-``dv/checkers/rlt_chk.f``, not in ``checkers.f`` until the wiring): the valley output is held
+(at least 1). ``bnf_rlt_table``: ``NUM_DIES`` (2 to 256; in ``bnf_top`` it is ``DIES_PER_CH``),
+``OSET_W`` (3: eight sets). Checked at elaboration. Bound checkers
+``dv/checkers/bnf_rlt_*_chk.sv`` (file list ``dv/checkers/rlt_chk.f``): the valley output is held
 stable until taken, the input side's hold rule, the output index names a valid difference and
 is the smallest, no count saturation, no table access with a die out of range, known control
 outputs after reset.
