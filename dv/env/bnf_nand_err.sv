@@ -12,6 +12,12 @@
 // every offset); ERR_ZERO flips nothing. The die model and the reference model call the same
 // function with the same stored bytes.
 //
+// Drift (read-level tracking): set_drift gives every cell of one die and block group (row[19:16])
+// a voltage offset that adds to V, so the valley between the two states, and with it the offset
+// with the fewest errors, moves by drift / step offset steps; drift_of reads it (0 unless set:
+// the model is then the same bit for bit as without drift). ERR_FIXED and ERR_ZERO ignore it.
+// ones() is the ones count of the raw bits a read returns (stored bits XOR flips).
+//
 // Per page, set_sigma gives the page its own cell noise (a worn page: errors at every offset),
 // and add_xor adds a fixed pattern to the cells of one byte range of a page (the cells hold the
 // programmed bits XOR the pattern, before the read errors): a valid non-zero codeword added
@@ -30,6 +36,8 @@ class bnf_nand_err;
   // Per page (key die << 20 | row): cell noise, and patterns added to the cells by first byte
   real           sigma_page[longint];
   byte unsigned  xor_pat[longint][int]                                                     [];
+  // Per die and block group (key die << 4 | group): cell voltage drift
+  real           drift[int];
 
   function new(int unsigned seed);
     this.seed    = seed;
@@ -90,6 +98,37 @@ class bnf_nand_err;
     end
   endfunction
 
+  function void set_drift(int die, int grp, real d);
+    drift[(die<<4)|(grp&15)] = d;
+  endfunction
+
+  function real drift_of(int die, int row);
+    int k;
+    k = (die << 4) | ((row >> 16) & 15);
+    return drift.exists(k) ? drift[k] : 0.0;
+  endfunction
+
+  // Offset with the fewest errors of a page: the optimum moved by the block group's drift, in
+  // whole offset steps (rounded to the nearest).
+  function int optimum_drift(int die, int row);
+    real d;
+    d = drift_of(die, row) / step;
+    return optimum(die, row) + ((d >= 0.0) ? int'($floor(d + 0.5)) : -int'($floor(-d + 0.5)));
+  endfunction
+
+  // Ones of the raw bits a read at offset returns for bytes [byte_lo, byte_lo + nbytes); data
+  // holds the stored bytes of that range.
+  function int ones(int die, int row, int offset, int byte_lo, int nbytes,
+                    const ref byte unsigned data[]);
+    int pos[$];
+    int n;
+    n = 0;
+    flips(die, row, offset, byte_lo, nbytes, data, pos);
+    for (int i = 0; i < nbytes; i++) n += $countones(data[i]);
+    foreach (pos[p]) n += data[pos[p]/8-byte_lo][pos[p]%8] ? -1 : 1;
+    return n;
+  endfunction
+
   function void set_optimum(int die, int row, int opt);
     opt_page[(longint'(die)<<20)|row] = opt;
   endfunction
@@ -110,8 +149,10 @@ class bnf_nand_err;
       ERR_RELIAB: begin
         real v;
         real sg;
+        real dr;
         v  = real'(offset - optimum(die, row)) * step;
         sg = sigma_of(die, row);
+        dr = drift_of(die, row);
         for (int i = 0; i < nbytes; i++) begin
           for (int k = 0; k < 8; k++) begin
             int  n;
@@ -119,7 +160,7 @@ class bnf_nand_err;
             real vt;
             n  = 8 * (byte_lo + i) + k;
             b  = data[i][k];
-            vt = (b ? -1.0 : 1.0) + sg * gauss(die, row, n);
+            vt = (b ? -1.0 : 1.0) + sg * gauss(die, row, n) + dr;
             if ((vt < v) != b) pos.push_back(n);
           end
         end
