@@ -119,14 +119,15 @@ run-$(1): $(TEST_BIN_$(1))
 endef
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call RUN_RULE,$(t))))
 
-# The outer BCH and read-level tracking units are not yet in rtl/bnf.f, so run_lint.py and the
-# elaboration of bnf_top do not read them; their own lint and structural checks
-# (dv/unit/bch/unit.mk, dv/unit/rlt/unit.mk) join lint and elab until they are wired in.
-lint: lint-bch lint-rlt
+# The outer BCH units are not yet in rtl/bnf.f, so run_lint.py and the elaboration of bnf_top
+# do not read them; their own lint and structural checks (dv/unit/bch/unit.mk) join lint and
+# elab until they are wired in. The read-level tracking units are in rtl/bnf.f (their own
+# checks, make lint-rlt and make elab-rlt, still run by hand).
+lint: lint-bch
 	@$(PYTHON) lint/run_lint.py --build $(BUILD) --jobs $(JOBS) \
 	  $(foreach c,$(CONFIGS),--config $(c))
 
-elab: $(foreach c,$(CONFIGS),elab-$(c)) elab-bch elab-rlt
+elab: $(foreach c,$(CONFIGS),elab-$(c)) elab-bch
 
 define ELAB_RULE
 .PHONY: elab-$(1)

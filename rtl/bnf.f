@@ -4,6 +4,7 @@
 -F axi/axi.f
 -F qm/qm.f
 -F sched/sched.f
+-F rlt/rlt.f
 -F chseq/chseq.f
 -F phy/phy.f
 -F buf/buf.f

@@ -302,3 +302,46 @@ int bnf_phy_pauses(struct bnf_dev *d, unsigned ch, uint32_t *count) {
 }
 
 void bnf_perf_clear(struct bnf_dev *d) { wr(d, BNF_PERF_CTRL, BNF_PERF_CTRL_CLEAR); }
+
+static unsigned num_dies(const struct bnf_dev *d) {
+  return (d->config0 & BNF_CONFIG0_NUM_CH_MASK) *
+         ((d->config0 & BNF_CONFIG0_DIES_MASK) >> BNF_CONFIG0_DIES_SHIFT);
+}
+
+int bnf_rlt_setup(struct bnf_dev *d, const uint32_t *sets, unsigned nsets, uint32_t ctrl_flags) {
+  unsigned k;
+  if (nsets > BNF_NUM_RLT_SETS || (ctrl_flags & BNF_RLT_CTRL_NUM_MASK) != 0)
+    return BNF_E_INVAL;
+  for (k = 0; k < nsets; k++)
+    wr(d, BNF_RLT_SET(k), sets[k]);
+  wr(d, BNF_RLT_CTRL, (uint32_t)nsets | ctrl_flags);
+  return BNF_OK;
+}
+
+static void rlt_select(struct bnf_dev *d, unsigned die, unsigned grp) {
+  wr(d, BNF_RLT_TRK_SEL, (uint32_t)die | ((uint32_t)grp << BNF_RLT_TRK_SEL_GRP_SHIFT));
+}
+
+int bnf_rlt_get(struct bnf_dev *d, unsigned die, unsigned grp, int *trk, unsigned *idx) {
+  uint32_t v;
+  if (die >= num_dies(d) || grp >= BNF_RLT_GROUPS)
+    return BNF_E_INVAL;
+  rlt_select(d, die, grp);
+  /* The entry reaches RLT_TRK a few cycles after the selection: two transfers in between. */
+  (void)rd(d, BNF_RLT_TRK_SEL);
+  (void)rd(d, BNF_RLT_TRK_SEL);
+  v = rd(d, BNF_RLT_TRK);
+  *trk = (v & BNF_RLT_TRK_TRK) != 0;
+  *idx = v & BNF_RLT_TRK_IDX_MASK;
+  return BNF_OK;
+}
+
+int bnf_rlt_set(struct bnf_dev *d, unsigned die, unsigned grp, int trk, unsigned idx) {
+  if (die >= num_dies(d) || grp >= BNF_RLT_GROUPS || idx > 6)
+    return BNF_E_INVAL;
+  rlt_select(d, die, grp);
+  wr(d, BNF_RLT_TRK, (trk ? BNF_RLT_TRK_TRK : 0u) | (uint32_t)idx);
+  return BNF_OK;
+}
+
+void bnf_rlt_clear(struct bnf_dev *d) { wr(d, BNF_RLT_CLEAR, 1u); }

@@ -139,4 +139,12 @@ int bnf_die_stat(struct bnf_dev *d, unsigned die, struct bnf_die_stat *s);
 int bnf_phy_pauses(struct bnf_dev *d, unsigned ch, uint32_t *count);
 void bnf_perf_clear(struct bnf_dev *d);
 
+/* Read-level tracking: the sweep list (nsets offset sets, lowest reference first, each the four
+ * read-offset feature bytes) and RLT_CTRL; one tracked offset (die, block group) read or set
+ * (trk = 0: none) through RLT_TRK_SEL and RLT_TRK; every tracked offset cleared. */
+int bnf_rlt_setup(struct bnf_dev *d, const uint32_t *sets, unsigned nsets, uint32_t ctrl_flags);
+int bnf_rlt_get(struct bnf_dev *d, unsigned die, unsigned grp, int *trk, unsigned *idx);
+int bnf_rlt_set(struct bnf_dev *d, unsigned die, unsigned grp, int trk, unsigned idx);
+void bnf_rlt_clear(struct bnf_dev *d);
+
 #endif /* BNF_DRV_H */

@@ -168,6 +168,24 @@
 #define BNF_CTAB_STATUS_LOADED_SHIFT 8
 #define BNF_CTAB_STATUS_LOADED_MASK 0x00000F00u
 
+/* Read-level tracking (0x0E00 block) */
+#define BNF_RLT_CTRL                0x0E00u
+#define BNF_RLT_CTRL_NUM_MASK       0x0000000Fu /* sets of the sweep list, up to 8 */
+#define BNF_RLT_CTRL_TIE_HI         0x00000010u /* equal differences: the highest index wins */
+#define BNF_RLT_CTRL_TRK_EN         0x00000020u /* reads use the tracked offsets */
+#define BNF_RLT_CTRL_RETRY_UPD      0x00000040u /* a retry success moves the tracked offset */
+#define BNF_RLT_CLEAR               0x0E04u     /* write: every tracked offset to the default */
+#define BNF_RLT_TRK_SEL             0x0E08u
+#define BNF_RLT_TRK_SEL_DIE_MASK    0x000000FFu
+#define BNF_RLT_TRK_SEL_GRP_SHIFT   8
+#define BNF_RLT_TRK_SEL_GRP_MASK    0x00000F00u /* block group: block[11:8] */
+#define BNF_RLT_TRK                 0x0E0Cu
+#define BNF_RLT_TRK_IDX_MASK        0x00000007u /* sweep-list index */
+#define BNF_RLT_TRK_TRK             0x00000008u /* a tracked offset is set */
+#define BNF_RLT_SET(k)              (0x0E20u + 4u * (unsigned)(k))
+#define BNF_NUM_RLT_SETS            8u
+#define BNF_RLT_GROUPS              16u
+
 /* Error log */
 #define BNF_LOG_COUNT               0x0800u
 #define BNF_LOG_COUNT_MASK          0x0000001Fu

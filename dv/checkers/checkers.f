@@ -4,6 +4,7 @@
 -F flash_chk.f
 -F bufrcv_chk.f
 -F codec_chk.f
+-F rlt_chk.f
 bnf_axi_protocol_chk.sv
 bnf_apb_protocol_chk.sv
 bnf_phy_protocol_chk.sv

@@ -138,7 +138,22 @@ module bnf_chseq #(
     input  wire [                                              7:0] cfg_feat_read_offset,
     input  wire [                                              2:0] cfg_stat_susp_bit,
     input  wire [                                            255:0] cfg_retry_set,
-    input  wire [                                             11:0] cfg_soft_set
+    input  wire [                                             11:0] cfg_soft_set,
+    // read-level tracking: update on retry success, table access, the sweep list
+    input  wire                                                     rl_upd_valid,
+    input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] rl_upd_ce,
+    input  wire [                                              3:0] rl_upd_grp,
+    input  wire [                                              2:0] rl_upd_step,
+    input  wire                                                     rl_clr,
+    input  wire                                                     rl_wr_valid,
+    input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] rl_sel_ce,
+    input  wire [                                              3:0] rl_sel_grp,
+    input  wire [                                              3:0] rl_wr_ent,
+    output wire [                                              3:0] rl_sel_ent,
+    input  wire                                                     cfg_rlt_trk_en,
+    input  wire                                                     cfg_rlt_retry_upd,
+    input  wire [                                              3:0] cfg_rlt_num,
+    input  wire [                                            255:0] cfg_rlt_set
 );
   // Shared encodings: each module uses a subset of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -373,6 +388,37 @@ module bnf_chseq #(
     end
   end
 
+  // ================================================================ read-level tracking
+  // The tracked offset of a read's die and block group, looked up as the operation register
+  // takes it; the engines load the translated offset set.
+  wire [3:0] op_oset_eff;
+
+  bnf_chseq_rlt #(
+      .DIES_PER_CH(DIES_PER_CH)
+  ) u_rlt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_take          (op_take),
+      .sd_op_ce         (sd_op_ce),
+      .sd_op_grp        (sd_op_row[19:16]),
+      .op_kind_q        (op_kind_q),
+      .op_oset_q        (op_oset_q),
+      .op_oset_eff      (op_oset_eff),
+      .upd_valid        (rl_upd_valid),
+      .upd_ce           (rl_upd_ce),
+      .upd_grp          (rl_upd_grp),
+      .upd_step         (rl_upd_step),
+      .rg_clr           (rl_clr),
+      .rg_wr_valid      (rl_wr_valid),
+      .rg_sel_ce        (rl_sel_ce),
+      .rg_sel_grp       (rl_sel_grp),
+      .rg_wr_ent        (rl_wr_ent),
+      .sel_ent          (rl_sel_ent),
+      .cfg_rlt_trk_en   (cfg_rlt_trk_en),
+      .cfg_rlt_retry_upd(cfg_rlt_retry_upd),
+      .cfg_rlt_num      (cfg_rlt_num)
+  );
+
   // ================================================================ dispatch and die state
   bnf_chseq_die #(
       .DIES_PER_CH(DIES_PER_CH),
@@ -438,7 +484,7 @@ module bnf_chseq #(
           .op_cw_start         (op_cw_start_q),
           .op_cw_cnt           (op_cw_cnt_q),
           .op_code             (op_code_q),
-          .op_oset             (op_oset_q),
+          .op_oset             (op_oset_eff),
           .op_nreads           (op_nreads_q),
           .op_rctx             (op_rctx_q),
           .op_rctx_vld         (op_rctx_vld_q),
@@ -648,6 +694,7 @@ module bnf_chseq #(
       .cfg_opc_resume      (cfg_opc_resume),
       .cfg_feat_read_offset(cfg_feat_read_offset),
       .cfg_retry_set       (cfg_retry_set),
+      .cfg_rlt_set         (cfg_rlt_set),
       .cs_uop_valid        (cs_uop_valid),
       .cs_uop_ready        (cs_uop_ready),
       .cs_uop_type         (cs_uop_type),

@@ -289,9 +289,11 @@ module bnf_chseq_ctx #(
   // ---------------------------------------------------------------- field selection
   assign w_ld = op_ld && (cx_state_q == CX_IDLE);
 
-  // Wanted read offset set; any index of 8 or more is the power-on default.
+  // Wanted read offset set. A soft sub-read's index of 8 or more is the power-on default; the
+  // operation's set is 0 .. 7 (retry sets), 8 .. 14 (sweep-list entries of a tracked offset) or
+  // the default.
   assign w_want_raw = cx_soft_q ? cfg_soft_set[cx_sub_q*4+:4] : cx_oset_q;
-  assign w_want = w_want_raw[3] ? OSET_DEFAULT : w_want_raw;
+  assign w_want = (cx_soft_q && w_want_raw[3]) ? OSET_DEFAULT : w_want_raw;
   assign w_need_ofs = !die_ofs_known || (die_ofs != w_want);
 
   assign w_seg_hi   = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_SUSPEND) ||

@@ -74,6 +74,7 @@ module bnf_chseq_gen #(
     input  wire [                                              7:0] cfg_opc_resume,
     input  wire [                                              7:0] cfg_feat_read_offset,
     input  wire [                                            255:0] cfg_retry_set,
+    input  wire [                                            255:0] cfg_rlt_set,
     // micro-ops to the PHY adapter
     output wire                                                     cs_uop_valid,
     input  wire                                                     cs_uop_ready,
@@ -256,8 +257,11 @@ module bnf_chseq_gen #(
   assign sg_slot_idx = sg_slot_base_q + sg_cwi_q;
   assign sg_u_slot = sg_slots_q[sg_slot_idx*SLOT_W+:SLOT_W];
   assign sg_u_cw = sg_cw_first_q + sg_cwi_q;
-  // Offset set bytes: the default set is the power-on value, zero in all four bytes.
-  assign sg_ofs_bytes = sg_ofs_idx_q[3] ? 32'h0 : cfg_retry_set[sg_ofs_idx_q[2:0]*32+:32];
+  // Offset set bytes: the default set is the power-on value, zero in all four bytes; sets 0 .. 7
+  // are the retry sets, 8 .. 14 the sweep-list entries 0 .. 6 (read-level tracking).
+  assign sg_ofs_bytes = (sg_ofs_idx_q == OSET_DEFAULT) ? 32'h0 :
+                        (sg_ofs_idx_q[3] ? cfg_rlt_set[sg_ofs_idx_q[2:0]*32+:32] :
+                                           cfg_retry_set[sg_ofs_idx_q[2:0]*32+:32]);
 
   // The four data-in bytes of a feature write are steps 3 .. 6: byte index = step - 3.
   always @* begin

@@ -10,6 +10,7 @@ bnf_chseq_ctx_op.v
 bnf_chseq_ctx_flow.v
 bnf_chseq_ctx.v
 bnf_chseq_die.v
+bnf_chseq_rlt.v
 bnf_chseq_bus.v
 bnf_chseq_ret.v
 bnf_chseq_done.v

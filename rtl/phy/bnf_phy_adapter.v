@@ -93,6 +93,7 @@ module bnf_phy_adapter #(
     output wire                                                     ph_cw_rctx_vld,
     output wire [                                             19:0] ph_cw_row,
     output wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ph_cw_ce,
+    output wire [                   $clog2(BC_MAX * Z_MAX + 1)-1:0] ph_cw_ones,
     // configuration
     input  wire                                                     cfg_rand_en,
     input  wire [                                             22:0] cfg_rand_seed
@@ -216,6 +217,7 @@ module bnf_phy_adapter #(
       .ph_cw_rctx_vld (ph_cw_rctx_vld),
       .ph_cw_row      (ph_cw_row),
       .ph_cw_ce       (ph_cw_ce),
+      .ph_cw_ones     (ph_cw_ones),
       .cfg_rand_en    (cfg_rand_en),
       .cfg_rand_seed  (cfg_rand_seed)
   );

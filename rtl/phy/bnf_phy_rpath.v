@@ -5,7 +5,8 @@
 //   belongs to the head read job: for the sequencer it is pulsed on ph_st_*; for a slot it is
 //   de-randomized (cfg_rand_en), packed into a W-bit word and written to the slot (ph_wr_*).
 //   After the buffer has accepted a codeword's last word, the codeword is reported on ph_cw_*
-//   (two-entry FIFO). A marker is taken only when no slot write or codeword report is pending,
+//   (two-entry FIFO) with its ones count (bnf_rlt_ones on the raw words before the
+//   de-randomizer, a two-entry count FIFO beside the report FIFO). A marker is taken only when no slot write or codeword report is pending,
 //   then pulsed on ph_sync_*: a SYNC after a data-out means every codeword before it has been
 //   handed over.
 // Latency: one read-FIFO entry per cycle, one bubble per slot codeword for the PRBS load.
@@ -63,6 +64,7 @@ module bnf_phy_rpath #(
     output wire                                                      ph_cw_rctx_vld,
     output wire [                                              19:0] ph_cw_row,
     output wire [ ((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ph_cw_ce,
+    output wire [                    $clog2(BC_MAX * Z_MAX + 1)-1:0] ph_cw_ones,
     // configuration
     input  wire                                                      cfg_rand_en,
     input  wire [                                              22:0] cfg_rand_seed,
@@ -80,6 +82,8 @@ module bnf_phy_rpath #(
   localparam [SUB_W-1:0] SUB_LAST = NSUB[SUB_W-1:0] - 1'b1;
   // codeword report: tag, slot, cw, code, rctx, rctx_vld, row, ce
   localparam integer CWQ_W = TAG_W + SLOT_W + 3 + 2 + SLOT_W + 1 + 20 + CE_W;
+  // ones count of a codeword (the Read-level tracking page, CNT_W)
+  localparam integer CNT_W = $clog2(BC_MAX * Z_MAX + 1);
 
   `BNF_ELAB_CHECK(g_chk_w, (W % 16) == 0 && NSUB >= 2 && (1 << SUB_W) == NSUB)
 
@@ -116,6 +120,12 @@ module bnf_phy_rpath #(
   wire               cwq_push;
   wire [  CWQ_W-1:0] cwq_rd_data;
   wire [$clog2(2):0] cwq_count;
+  wire               cwq_valid;
+  wire               on_cnt_valid;
+  wire [  CNT_W-1:0] on_cnt;
+  wire               cnq_wr_ready;
+  wire               cnq_valid;
+  wire [$clog2(2):0] cnq_count;
 
   assign {rf_marker, rf_ce, rf_word} = rf_data;
 
@@ -227,11 +237,45 @@ module bnf_phy_rpath #(
       .wr_valid(cwq_push),
       .wr_ready(cwq_wr_ready),
       .wr_data (wr_cw_q),
-      .rd_valid(ph_cw_valid),
-      .rd_ready(ph_cw_ready),
+      .rd_valid(cwq_valid),
+      .rd_ready(ph_cw_ready && cnq_valid),
       .rd_data (cwq_rd_data),
       .count   (cwq_count)
   );
+
+  // ---------------------------------------------------------------- ones count
+  // Raw words of a slot data-out, before the de-randomizer: the count of the bits as the die
+  // returned them. The count of a codeword is pushed 4 cycles after its last word; a codeword's
+  // last word is taken only when the report FIFO is empty, and a report leaves only with its
+  // count, so the count FIFO holds at most one entry and the two stay in step.
+  bnf_rlt_ones #(
+      .CNT_W(CNT_W)
+  ) u_ones (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .on_in_valid (rp_take_slot),
+      .on_in_data  (rf_word),
+      .on_in_last  (rp_job_last),
+      .on_cnt_valid(on_cnt_valid),
+      .on_cnt      (on_cnt)
+  );
+
+  bnf_fifo_sync #(
+      .WIDTH(CNT_W),
+      .DEPTH(2)
+  ) u_cnt_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(on_cnt_valid),
+      .wr_ready(cnq_wr_ready),
+      .wr_data (on_cnt),
+      .rd_valid(cnq_valid),
+      .rd_ready(ph_cw_ready && cwq_valid),
+      .rd_data (ph_cw_ones),
+      .count   (cnq_count)
+  );
+
+  assign ph_cw_valid = cwq_valid && cnq_valid;
 
   assign {ph_cw_tag,
           ph_cw_slot,
@@ -268,6 +312,8 @@ module bnf_phy_rpath #(
   assign ph_sync_ce    = sy_ce_q;
 
   // Not needed: the report FIFO's write ready (a report is pushed only into an empty FIFO).
-  wire unused_ok = &{1'b0, cwq_wr_ready};
+  // Not needed: the FIFOs' write readies (each is pushed only with room, see above) and the
+  // count FIFO's level.
+  wire unused_ok = &{1'b0, cwq_wr_ready, cnq_wr_ready, cnq_count};
 
 endmodule

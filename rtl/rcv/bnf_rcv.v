@@ -114,7 +114,12 @@ module bnf_rcv #(
     input  wire [                                    $clog2(NUM_TAGS)-1:0] qm_abort_tag,
     input  wire [                                                     3:0] cfg_retry_steps,
     output wire [                                                     3:0] rc_ev_tier,
-    output wire                                                            rc_ev_uncorr
+    output wire                                                            rc_ev_uncorr,
+    // read-level tracking: update on retry success
+    output wire                                                            rc_rlt_upd_valid,
+    output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] rc_rlt_upd_die,
+    output wire [                                                     3:0] rc_rlt_upd_grp,
+    output wire [                                                     2:0] rc_rlt_upd_step
 );
   // The shared encodings are included whole; this module uses the tier codes.
   /* verilator lint_off UNUSEDPARAM */
@@ -389,7 +394,11 @@ module bnf_rcv #(
       .fa_push          (ev_fa_push),
       .fa_slot          (ev_fa_slot),
       .fb_push          (ev_fb_push),
-      .fb_slot          (ev_fb_slot)
+      .fb_slot          (ev_fb_slot),
+      .rl_upd_valid     (rc_rlt_upd_valid),
+      .rl_upd_die       (rc_rlt_upd_die),
+      .rl_upd_grp       (rc_rlt_upd_grp),
+      .rl_upd_step      (rc_rlt_upd_step)
   );
 
   // ---------------------------------------------------------------- queues

@@ -124,7 +124,12 @@ module bnf_rcv_evt #(
     output wire                                                            fa_push,
     output wire [                                   $clog2(BUF_SLOTS)-1:0] fa_slot,
     output wire                                                            fb_push,
-    output wire [                                   $clog2(BUF_SLOTS)-1:0] fb_slot
+    output wire [                                   $clog2(BUF_SLOTS)-1:0] fb_slot,
+    // read-level tracking: update on retry success (registered pulse)
+    output wire                                                            rl_upd_valid,
+    output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] rl_upd_die,
+    output wire [                                                     3:0] rl_upd_grp,
+    output wire [                                                     2:0] rl_upd_step
 );
   // The shared encodings are included whole; this module uses the status codes and tiers.
   /* verilator lint_off UNUSEDPARAM */
@@ -587,6 +592,38 @@ module bnf_rcv_evt #(
   assign fa_slot = d_fa_slot;
   assign fb_push = d_ms_soft;
   assign fb_slot = s_sb_q;
+
+  // ---------------------------------------------------------------- read-level tracking
+  // A ladder re-read's codeword decoded (bit-flip or hard min-sum on retry step k, the current
+  // read's offset set being k): the channel sequencer may move the tracked offset to that step.
+  reg              rl_upd_vld_q;
+  reg  [DIE_W-1:0] rl_upd_die_q;
+  reg  [      3:0] rl_upd_grp_q;
+  reg  [      2:0] rl_upd_step_q;
+  wire             rl_upd_go;
+
+  assign rl_upd_go = (d_bf_ok || d_ms_ok) && (s_tier_q == TIER_RETRY) && !s_oset_q[3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rl_upd_vld_q <= 1'b0;
+    end else begin
+      rl_upd_vld_q <= rl_upd_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rl_upd_go) begin
+      rl_upd_die_q  <= s_die_q;
+      rl_upd_grp_q  <= s_row_q[19:16];
+      rl_upd_step_q <= s_oset_q[2:0];
+    end
+  end
+
+  assign rl_upd_valid = rl_upd_vld_q;
+  assign rl_upd_die   = rl_upd_die_q;
+  assign rl_upd_grp   = rl_upd_grp_q;
+  assign rl_upd_step  = rl_upd_step_q;
 
   // The upper bit of the iteration maximum is not needed; the group requests and grants are
   // for the checker.

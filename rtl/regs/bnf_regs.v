@@ -165,7 +165,19 @@ module bnf_regs #(
     input  wire [$clog2(NUM_CH*DIES_PER_CH)-1:0] sd_perf_susp_die,
     input  wire                                  sd_perf_susp_cross,
     // die state from the channel sequencers (DIE_STATE; die d in [d*16 +: 16])
-    input  wire [     NUM_CH*DIES_PER_CH*16-1:0] cs_die_state
+    input  wire [     NUM_CH*DIES_PER_CH*16-1:0] cs_die_state,
+    // read-level tracking (0x0E00 block): fields, table access pulses, the selected entry
+    output wire [                           3:0] cfg_rlt_num,
+    output wire                                  cfg_rlt_tie_hi,
+    output wire                                  cfg_rlt_trk_en,
+    output wire                                  cfg_rlt_retry_upd,
+    output wire [                      8*32-1:0] cfg_rlt_set,
+    output wire [                           7:0] cfg_rlt_sel_die,
+    output wire [                           3:0] cfg_rlt_sel_grp,
+    output wire                                  rg_rlt_clr,
+    output wire                                  rg_rlt_trk_wr,
+    output wire [                           3:0] rg_rlt_trk_wdata,
+    input  wire [                           3:0] sts_rlt_trk
 );
 
   // Register byte offsets the APB side needs (the Registers page; the blocks hold the others)
@@ -222,6 +234,8 @@ module bnf_regs #(
   wire                cd_hit;
   wire                cd_ro;
   wire [        31:0] cd_data;
+  wire                rl_hit;
+  wire [        31:0] rl_data;
 
   // Block outputs used here
   wire [ERR_BITS-1:0] iq_err_status;
@@ -242,9 +256,9 @@ module bnf_regs #(
   // Setup phase: hit, read-only flag and word of the addressed register, error
   // ---------------------------------------------------------------------------------------------
   // The blocks decode disjoint offsets, so their hits and words are ORed.
-  assign rd_hit  = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit;
+  assign rd_hit  = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit || rl_hit;
   assign rd_ro   = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro);
-  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data;
+  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data | rl_data;
 
   // A CTAB_DATA write without another error takes one wait state (ap_ctw_q); a refused one
   // answers PSLVERR after it like the other errors.
@@ -536,6 +550,32 @@ module bnf_regs #(
       .code_busy      (code_busy),
       .code_reject    (code_reject),
       .rg_code_loaded (rg_code_loaded)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Read-level tracking register block
+  // ---------------------------------------------------------------------------------------------
+  bnf_regs_rlt u_rlt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr               (ap_wr),
+      .wr_addr          (ap_addr_q),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .rd_addr          (ap_rd_addr),
+      .rd_hit           (rl_hit),
+      .rd_data          (rl_data),
+      .cfg_rlt_num      (cfg_rlt_num),
+      .cfg_rlt_tie_hi   (cfg_rlt_tie_hi),
+      .cfg_rlt_trk_en   (cfg_rlt_trk_en),
+      .cfg_rlt_retry_upd(cfg_rlt_retry_upd),
+      .cfg_rlt_set      (cfg_rlt_set),
+      .cfg_rlt_sel_die  (cfg_rlt_sel_die),
+      .cfg_rlt_sel_grp  (cfg_rlt_sel_grp),
+      .rg_rlt_clr       (rg_rlt_clr),
+      .rg_rlt_trk_wr    (rg_rlt_trk_wr),
+      .rg_rlt_trk_wdata (rg_rlt_trk_wdata),
+      .sts_rlt_trk      (sts_rlt_trk)
   );
 
 endmodule

@@ -5,4 +5,5 @@ bnf_regs_glob.v
 bnf_regs_log.v
 bnf_regs_chan.v
 bnf_regs_codec.v
+bnf_regs_rlt.v
 bnf_regs.v

@@ -1,4 +1,4 @@
-// Read-level tracking units (paths relative to this file); not yet part of rtl/bnf.f.
+// Read-level tracking units (paths relative to this file); part of rtl/bnf.f.
 // bnf_rlt_ones needs bnf_popcount from rtl/common/common.f.
 +incdir+.
 bnf_rlt_ones.v

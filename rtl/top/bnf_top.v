@@ -131,6 +131,7 @@ module bnf_top #(
   localparam integer CE_W = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
   localparam integer WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW);
   localparam integer CTAB_AW = 13;  // code-table image word address (the LDPC codec page)
+  localparam integer CNT_W = $clog2(BC_MAX * Z_MAX + 1);  // ones count of a codeword
   localparam integer STRB_W = AXI_DW / 8;
 
   // --------------------------------------------------------------------------------------------
@@ -205,6 +206,18 @@ module bnf_top #(
   wire    [                 3:0] cfg_retry_steps;
   wire    [                11:0] cfg_soft_set;
   wire    [            8*32-1:0] cfg_retry_set;
+  // Read-level tracking: fields, table access, the entry RLT_TRK_SEL selects
+  wire    [                 3:0] cfg_rlt_num;
+  wire                           cfg_rlt_tie_hi;
+  wire                           cfg_rlt_trk_en;
+  wire                           cfg_rlt_retry_upd;
+  wire    [            8*32-1:0] cfg_rlt_set;
+  wire    [                 7:0] cfg_rlt_sel_die;
+  wire    [                 3:0] cfg_rlt_sel_grp;
+  wire                           rg_rlt_clr;
+  wire                           rg_rlt_trk_wr;
+  wire    [                 3:0] rg_rlt_trk_wdata;
+  wire    [                 3:0] sts_rlt_trk;
   wire                           ctab_wr_valid;
   wire    [                 1:0] ctab_wr_code;
   wire    [         CTAB_AW-1:0] ctab_wr_addr;
@@ -498,6 +511,7 @@ module bnf_top #(
   wire [            NUM_CH-1:0] ph_cw_rctx_vld;
   wire [         NUM_CH*20-1:0] ph_cw_row;
   wire [       NUM_CH*CE_W-1:0] ph_cw_ce;
+  wire [      NUM_CH*CNT_W-1:0] ph_cw_ones;
 
   // Codec buffer ports and jobs
   wire                          enc_rreq_valid;
@@ -768,8 +782,38 @@ module bnf_top #(
       .sd_perf_susp_valid  (sd_perf_susp_valid),
       .sd_perf_susp_die    (sd_perf_susp_die),
       .sd_perf_susp_cross  (sd_perf_susp_cross),
-      .cs_die_state        (cs_die_state)
+      .cs_die_state        (cs_die_state),
+      .cfg_rlt_num         (cfg_rlt_num),
+      .cfg_rlt_tie_hi      (cfg_rlt_tie_hi),
+      .cfg_rlt_trk_en      (cfg_rlt_trk_en),
+      .cfg_rlt_retry_upd   (cfg_rlt_retry_upd),
+      .cfg_rlt_set         (cfg_rlt_set),
+      .cfg_rlt_sel_die     (cfg_rlt_sel_die),
+      .cfg_rlt_sel_grp     (cfg_rlt_sel_grp),
+      .rg_rlt_clr          (rg_rlt_clr),
+      .rg_rlt_trk_wr       (rg_rlt_trk_wr),
+      .rg_rlt_trk_wdata    (rg_rlt_trk_wdata),
+      .sts_rlt_trk         (sts_rlt_trk)
   );
+
+  // ============================================================================================
+  // Read-level tracking: the tracked-offset tables sit in the channel sequencers (die = {channel,
+  // chip enable}); the register selection, the register write and the update on retry success
+  // go to the channel of their die.
+  // ============================================================================================
+  wire                  rc_rlt_upd_valid;
+  wire [     DIE_W-1:0] rc_rlt_upd_die;
+  wire [           3:0] rc_rlt_upd_grp;
+  wire [           2:0] rc_rlt_upd_step;
+  wire [  NUM_CH*4-1:0] cs_rlt_sel_ent;
+  wire                  rl_sel_in_range;
+  wire [     DIE_W-1:0] rl_sel_die;
+  wire [DIE_W-CE_W-1:0] rl_sel_ch;
+
+  assign rl_sel_in_range = ({24'd0, cfg_rlt_sel_die} < NDIE);
+  assign rl_sel_die      = cfg_rlt_sel_die[DIE_W-1:0];
+  assign rl_sel_ch       = rl_sel_die[DIE_W-1:CE_W];
+  assign sts_rlt_trk     = rl_sel_in_range ? cs_rlt_sel_ent[rl_sel_ch*4+:4] : 4'd0;
 
   // ============================================================================================
   // AXI master
@@ -1126,6 +1170,12 @@ module bnf_top #(
       wire                   ph_crc_valid;
       wire                   ph_crc_ok;
       wire [DIES_PER_CH-1:0] ph_rb_n;
+      // read-level tracking requests of this channel's dies
+      localparam [DIE_W-CE_W-1:0] CH_ID = c;
+      wire rl_upd_here;
+      wire rl_wr_here;
+      assign rl_upd_here = rc_rlt_upd_valid && (rc_rlt_upd_die[DIE_W-1:CE_W] == CH_ID);
+      assign rl_wr_here  = rg_rlt_trk_wr && rl_sel_in_range && (rl_sel_ch == CH_ID);
 
       bnf_chseq #(
           .DIES_PER_CH(DIES_PER_CH),
@@ -1234,7 +1284,21 @@ module bnf_top #(
           .cfg_feat_read_offset(cfg_feat_read_offset),
           .cfg_stat_susp_bit   (cfg_stat_susp_bit),
           .cfg_retry_set       (cfg_retry_set),
-          .cfg_soft_set        (cfg_soft_set)
+          .cfg_soft_set        (cfg_soft_set),
+          .rl_upd_valid        (rl_upd_here),
+          .rl_upd_ce           (rc_rlt_upd_die[CE_W-1:0]),
+          .rl_upd_grp          (rc_rlt_upd_grp),
+          .rl_upd_step         (rc_rlt_upd_step),
+          .rl_clr              (rg_rlt_clr),
+          .rl_wr_valid         (rl_wr_here),
+          .rl_sel_ce           (rl_sel_die[CE_W-1:0]),
+          .rl_sel_grp          (cfg_rlt_sel_grp),
+          .rl_wr_ent           (rg_rlt_trk_wdata),
+          .rl_sel_ent          (cs_rlt_sel_ent[c*4+:4]),
+          .cfg_rlt_trk_en      (cfg_rlt_trk_en),
+          .cfg_rlt_retry_upd   (cfg_rlt_retry_upd),
+          .cfg_rlt_num         (cfg_rlt_num),
+          .cfg_rlt_set         (cfg_rlt_set)
       );
 
       bnf_phy_adapter #(
@@ -1311,6 +1375,7 @@ module bnf_top #(
           .ph_cw_rctx_vld (ph_cw_rctx_vld[c]),
           .ph_cw_row      (ph_cw_row[c*20+:20]),
           .ph_cw_ce       (ph_cw_ce[c*CE_W+:CE_W]),
+          .ph_cw_ones     (ph_cw_ones[c*CNT_W+:CNT_W]),
           .cfg_rand_en    (cfg_rand_en),
           .cfg_rand_seed  (cfg_rand_seed)
       );
@@ -1651,7 +1716,11 @@ module bnf_top #(
       .qm_abort_tag     (qm_abort_tag),
       .cfg_retry_steps  (cfg_retry_steps),
       .rc_ev_tier       (rc_ev_tier),
-      .rc_ev_uncorr     (rc_ev_uncorr)
+      .rc_ev_uncorr     (rc_ev_uncorr),
+      .rc_rlt_upd_valid (rc_rlt_upd_valid),
+      .rc_rlt_upd_die   (rc_rlt_upd_die),
+      .rc_rlt_upd_grp   (rc_rlt_upd_grp),
+      .rc_rlt_upd_step  (rc_rlt_upd_step)
   );
 
   // ============================================================================================
@@ -1869,6 +1938,9 @@ module bnf_top #(
   // needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db};
+  // The sweep controller, which takes the ones counts and the tie rule, is not built yet (the
+  // Read-level tracking page, "Not implemented").
+  wire unused_rlt = &{1'b0, ph_cw_ones, cfg_rlt_tie_hi};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
