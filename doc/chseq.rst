@@ -650,6 +650,12 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
        resume pending, cache-read chain), resume start, immediate done, ``cs_ctx_busy``,
        ``cs_die_state``
      - yes
+   * - ``bnf_chseq_rlt``
+     - read-level tracking: the tracked-offset table of the channel's dies (``bnf_rlt_table``),
+       the lookup of each operation as the operation register takes it and the translation of
+       a read's offset set, the update on retry success, the RLT_TRK read-out (the Read-level
+       tracking page, "Use in reads and the retry ladder")
+     - the table's own (``bnf_rlt_table_chk``)
    * - ``bnf_chseq_bus``
      - bus arbiter: class priority, round robin per class, one data segment outstanding,
        registered grant

@@ -319,9 +319,13 @@ release's units"); the other offsets of 0x0E00 .. 0x0EFF answer PSLVERR.
      - RW
      - ``[2:0]`` idx, ``[3]`` trk of the selected entry. A write sets the entry (firmware restores
        saved tracked offsets after power-up, or removes one with ``trk = 0``). A read returns the
-       entry as the channel's table gave it at most four cycles before the read's setup phase
-       (the read port serves operation lookups first): write RLT_TRK_SEL, then read RLT_TRK in a
-       later APB transfer. A die not below ``NUM_DIES`` reads zero and its writes are ignored.
+       entry as the channel's table last gave it for the selection: three cycles after a
+       RLT_TRK_SEL write at the earliest, later when operation lookups or updates take the
+       table's read port in those cycles (each takes one cycle): software lets two other APB
+       transfers pass between the RLT_TRK_SEL write and the RLT_TRK read, on an idle channel. A
+       die not below ``NUM_DIES`` reads zero and its writes are ignored. An entry of index 7
+       (which only software can write; the valley never chooses it) reads at the default set,
+       since ``8 + 7`` is ``OSET_DEFAULT``; its ladder steps start at entry 6.
    * - 0xE20 + 4k
      - RLT_SET[k]
      - RW
@@ -401,16 +405,24 @@ the table faults fail the testbench's comparison with the table reference.
 Not implemented
 ---------------
 
-- The wiring: the units are not in ``bnf_top`` or ``rtl/bnf.f``; the bus engine has no counter,
-  the landing and read FIFOs carry no count entry, ``ph_cw`` has no ``ones`` field.
-- The sweep command: opcode, validation, the scheduler's queueing, the sequencer's micro-program
-  (``n`` set-features and reads, restoring the offset), the sweep controller that collects the
-  counts, applies the result and writes the report and the completion.
-- The use: the table read at read issue, the sequencer's per-die current offset and offset
-  step, the ladder start next to the tracked offset, the update on retry success.
-- The registers of section "Registers" and the software header.
-- The die model's drift in the top-level NAND model and the top-level tests (read-level sweep,
-  read-level retry, sweep abort, sweep on an offline die, sweep while the die has a suspended
-  program, reset under traffic), and the reference model's prediction of counts, chosen offset
-  and each read's offset set.
-- Synthesis and timing of the units on ASAP7 (``make synth`` covers ``rtl/bnf.f`` only).
+Built and wired at both configurations: the ones counter in each PHY adapter's read path with
+``ph_cw_ones`` on every codeword report; the per-channel tables with the lookup at operation
+take, the offset-set translation (tracked first reads, ladder steps next to the tracked
+offset) and the sequencer's offset step with the sweep-list bytes; the update on retry success
+from the recovery controller; the registers of section "Registers (0x0E00)" and the software
+header and driver calls. Not built:
+
+- The sweep command (section "Sweep command"): the queue manager still refuses opcode 09h as
+  INVALID; no ``OPK_SWEEP`` in the scheduler or the sequencer; no sweep controller, so
+  ``bnf_rlt_valley`` is not instantiated, ``ph_cw_ones`` and ``tie_hi`` are not used in
+  ``bnf_top``, and no sweep writes the table, a result area or a sweep completion. A tracked
+  offset is set today by software (RLT_TRK) or by the update on retry success.
+- The recovery controller does not take ``ph_cw_ones`` (it has no use for it; the port stops at
+  ``bnf_top``).
+- The top-level tests of the sweep (read-level sweep, sweep abort, sweep on an offline die,
+  sweep while the die has a suspended program, reset under traffic with sweeps) and the
+  reference model's prediction of a sweep's chosen offset; the model predicts the ones counts
+  and each read's offset set (section "Verification").
+- A cache-read chain across block groups reads at its first read's set (section "Use in reads
+  and the retry ladder").
+- Synthesis and timing of the new logic on ASAP7 (not run for this change).
