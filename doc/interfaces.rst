@@ -335,8 +335,14 @@ Channel sequencer buffer credits
 
 PHY adapter to recovery controller: codeword arrived (``ph_cw_*``)
   ``valid``, ``ready``, ``tag``, ``slot``, ``cw[2:0]``, ``code[1:0]``, ``rctx``, ``rctx_vld``,
-  ``row[19:0]``, ``ce``; the channel is the port index. Sent once the codeword's last word is
-  written to the slot.
+  ``row[19:0]``, ``ce``, ``ones[CNT_W-1:0]`` (the codeword's ones count on the raw read bits,
+  the Read-level tracking page, "Ones counter"; it ends at ``bnf_top`` until the sweep
+  controller is built); the channel is the port index. Sent once the codeword's last word is
+  written to the slot and its count is known.
+
+Recovery controller to channel sequencers: update on retry success (``rc_rlt_upd_*``)
+  ``valid`` (a pulse, no ready), ``die``, ``grp[3:0]``, ``step[2:0]``; ``bnf_top`` sends it to
+  the channel of ``die`` (the Read-level tracking page, "Use in reads and the retry ladder").
 
 Recovery controller to die scheduler: re-read (``rc_rd_*``)
   ``valid``, ``ready``, ``tag``, ``ctx``, ``die``, ``row[19:0]``, ``cw[2:0]``, ``code[1:0]``,

@@ -384,6 +384,30 @@ the valley pipeline, then every vector again). ``make lint-rlt`` runs Verilator 
 unit and slang with the checkers at both configurations; ``make elab-rlt`` the elaboration
 checks of ``make elab`` on each unit.
 
+Top level (``dv/tests``, both configurations). The NAND die model's drift (section "Die model for
+the tests") and the reference model's tracked-offset table (``bnf_tlm_model``: the first read's
+set, each ladder step's set, the update on retry success, the ones count of a read's raw bits)
+are written from this page; the scoreboard checks every array read's offset and feature bytes
+against the model, and that each change of them was preceded by its set features. A monitor
+bound to ``bnf_top`` (``bnf_ones_mon``) records every ``ph_cw`` report with its ones count, which
+the tests compare with the model's count at the read's offset. Tests:
+
+- ``read_level_track``: four dies, each with one block group of its own drift (-3, -2, +2, -1
+  offset steps) and one page of two codewords; every page read with no tracked offset, then
+  with each group's entry set through RLT_TRK to the model's optimum; no read-offset set
+  features in the first round (the dies are at the default) and exactly one per die in the
+  second; the share of codewords that bit-flip decoding corrects at tier 0 printed before and
+  after (``MEASURE``; it must rise); RLT_CLEAR, then every entry reads back empty; the decode
+  counters.
+- ``read_level_retry``: a group tracked at entry 4 with a drift that the model finds to need the
+  ladder; with ``retry_update`` the entry read back through RLT_TRK after the read is the step's
+  entry the model predicts, and a later read of another page of the group starts there; a second
+  group through the ladder with ``retry_update`` clear keeps its entry.
+
+Not tested at the top level: the sweep (not built), a tracked offset with cache-read chains
+across block groups, multi-plane reads with a tracked offset, abort and reset with an update
+held in a channel.
+
 Measured
 --------
 

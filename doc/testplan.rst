@@ -560,6 +560,21 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        decode becomes the specified ``ok = 0``, ``iter = 0``; every command, sector and
        codeword (decoder runs, re-reads, report) is checked against the prediction, then the
        error log and the decode counters; prints a ``MEASURE`` line for the window read
+   * - ``read_level_track`` (52)
+     - read-level tracking (the Read-level tracking page, "Verification"): four dies, each with
+       a block group of its own drift (-3, -2, +2, -1 offset steps, die model ``set_drift``)
+       and one page of two codewords, read whole with no tracked offset, then again with each
+       group's entry set through RLT_TRK to the model's optimum; every array read's offset and
+       feature bytes against the model, no read-offset set features in the first round and one
+       per die in the second; prints the tier-0 bit-flip share of both rounds as ``MEASURE``
+       lines and fails unless it rises; RLT_CLEAR empties the entries; every ``ph_cw`` ones
+       count against the model's; the decode counters
+   * - ``read_level_retry`` (51)
+     - read-level tracking: a group tracked at entry 4 whose model-picked drift needs the
+       ladder, which now reads at the neighbouring sweep-list entries; with ``retry_update`` the
+       entry read back is the decoding step's entry as the model predicts, and the next read of
+       the group starts there; a second group through the ladder with ``retry_update`` clear
+       keeps its entry; ones counts against the model; min-sum iteration limit 10
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets

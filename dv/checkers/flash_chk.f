@@ -6,6 +6,7 @@ bnf_chseq_done_chk.sv
 bnf_chseq_slot_chk.sv
 bnf_chseq_ctx_chk.sv
 bnf_chseq_gen_chk.sv
+bnf_chseq_rlt_chk.sv
 bnf_phy_adapter_chk.sv
 bnf_phy_engine_chk.sv
 bnf_phy_core_chk.sv

@@ -78,6 +78,12 @@ class bnf_firmware;
   int                            retry_steps;
   int                            soft_set         [        3];
   logic                   [31:0] retry_set        [        8];
+  // Read-level tracking: sweep list and control (the reference model is also given them)
+  logic                   [31:0] rlt_set          [        8];
+  int                            rlt_num;
+  bit                            rlt_tie_hi;
+  bit                            rlt_trk_en;
+  bit                            rlt_retry_upd;
   bit                            code_loaded      [        4];
   int                            ncodes;
 
@@ -149,6 +155,11 @@ class bnf_firmware;
     // the order the default SOFT_LLR table expects.
     soft_set = '{OSET_DEFAULT_FW, 0, 1};
     retry_set = '{32'hFF, 32'h01, 32'hFE, 32'h02, 32'hFD, 32'h03, 32'hFC, 32'h04};
+    for (int k = 0; k < 8; k++) rlt_set[k] = rlt_set_reset(k);
+    rlt_num       = 8;
+    rlt_tie_hi    = 1'b0;
+    rlt_trk_en    = 1'b0;
+    rlt_retry_upd = 1'b0;
     foreach (code_loaded[i]) code_loaded[i] = 1'b0;
   endfunction
 
@@ -238,6 +249,12 @@ class bnf_firmware;
     for (int k = 0; k < 8; k++)
       e.push_back('{R_RETRY_SET + 16'(4 * k), 32'hFFFF_FFFF, retry_set_reset(k),
                   $sformatf("RETRY_SET%0d", k)});
+    e.push_back('{R_RLT_CTRL, 32'h0000_007F, 32'h0000_0008, "RLT_CTRL"});
+    e.push_back('{R_RLT_TRK_SEL, 32'h0000_0FFF, 32'h0, "RLT_TRK_SEL"});
+    e.push_back('{R_RLT_TRK, 32'h0000_000F, 32'h0, "RLT_TRK"});
+    for (int k = 0; k < 8; k++)
+      e.push_back('{R_RLT_SET + 16'(4 * k), 32'hFFFF_FFFF, rlt_set_reset(k),
+                  $sformatf("RLT_SET%0d", k)});
     e.push_back('{R_BF_CTRL, 32'h0000_003F, 32'd12, "BF_CTRL"});
     e.push_back('{R_BF_THR_W01, 32'hFFFF_FFFF, {16'd16, 16'd48}, "BF_THR_W01"});
     e.push_back('{R_BF_THR_W2, 32'h0000_FFFF, 32'd10, "BF_THR_W2"});
@@ -275,6 +292,35 @@ class bnf_firmware;
     step = 8'((k >> 1) + 1);
     return {24'h0, (k % 2 == 0) ? -step : step};
   endfunction
+
+  // Reset value of RLT_SET[k]: -4 .. +3 in the first byte.
+  function logic [31:0] rlt_set_reset(int k);
+    return {24'h0, 8'(k - 4)};
+  endfunction
+
+  // Read-level tracking: writes the sweep list and RLT_CTRL from the fields above.
+  task rlt_setup();
+    for (int k = 0; k < 8; k++) wr(R_RLT_SET + 16'(4 * k), rlt_set[k]);
+    wr(R_RLT_CTRL, {25'd0, rlt_retry_upd, rlt_trk_en, rlt_tie_hi, 4'(rlt_num)});
+  endtask
+
+  // One tracked-offset entry through RLT_TRK_SEL and RLT_TRK: set {trk, idx}, or read it.
+  task rlt_set_entry(int die, int grp, bit trk, int idx);
+    wr(R_RLT_TRK_SEL, {20'd0, 4'(grp), 8'(die)});
+    wr(R_RLT_TRK, {28'd0, trk, 3'(idx)});
+  endtask
+
+  task rlt_get_entry(int die, int grp, output bit trk, output int idx);
+    logic [31:0] v;
+    wr(R_RLT_TRK_SEL, {20'd0, 4'(grp), 8'(die)});
+    // The entry reaches RLT_TRK three cycles after the selection at the earliest: two reads of
+    // the selection come between.
+    rd(R_RLT_TRK_SEL, v);
+    rd(R_RLT_TRK_SEL, v);
+    rd(R_RLT_TRK, v);
+    trk = v[3];
+    idx = int'(v[2:0]);
+  endtask
 
   // Free slot count (POOL[23:16]).
   task pool_free(output int n);

@@ -69,6 +69,15 @@ class bnf_tlm_model;
   // row do not use: a chain's read-ahead of the row whose page a time-out reset dropped.
   int rd_dropped[longint];
 
+  // Read-level tracking (the Read-level tracking page, "Use in reads and the retry ladder"):
+  // the tracked-offset table, key die << 4 | block group -> sweep-list index (absent: no tracked
+  // offset). The test sets it beside the design's (RLT_TRK writes); the predictions of reads
+  // update it on a retry success with fw.rlt_retry_upd. Predictions are made in submission
+  // order, so a test reads a group's codewords one at a time when an update is expected (two
+  // codewords of one read could see the update in either order in the design).
+  int rlt_trk[int];
+  int rlt_upd_j;  // predict_cw: the sweep-list entry of its retry success, or -1
+
   int unsigned n_pred;
 
   function new(bnf_firmware fw, bnf_axi_mem mem, bnf_nand_err err);
@@ -145,6 +154,71 @@ class bnf_tlm_model;
   function int offset_of_set(int set);
     if (set < 0 || set >= 8) return 0;
     return int'($signed(fw.retry_set[set][7:0]));
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Read-level tracking: offset set indices 0 .. 7 RETRY_SET[k], 8 .. 14 RLT_SET[set - 8],
+  // 15 the default
+  // ------------------------------------------------------------------------------------------
+  function void rlt_set_entry(int die, int grp, bit trk, int idx);
+    if (trk) rlt_trk[(die<<4)|(grp&15)] = idx & 7;
+    else if (rlt_trk.exists((die << 4) | (grp & 15))) rlt_trk.delete((die << 4) | (grp & 15));
+  endfunction
+
+  function void rlt_clear();
+    rlt_trk.delete();
+  endfunction
+
+  // Tracked index of a row's die and block group (-1: none, or tracking off).
+  function int rlt_tracked(int die, int row);
+    int k;
+    k = (die << 4) | ((row >> 16) & 15);
+    if (!fw.rlt_trk_en || !rlt_trk.exists(k)) return -1;
+    return rlt_trk[k];
+  endfunction
+
+  // Offset set of a row's first read: the tracked entry, or the default.
+  function int rlt_first_set(int die, int row);
+    int t;
+    t = rlt_tracked(die, row);
+    return (t < 0) ? 15 : 8 + t;
+  endfunction
+
+  // Offset set of retry step s: the sweep-list entry t + (-1, +1, -2, +2, ...)[s] next to the
+  // tracked entry t when it lies in 0 .. min(rlt_num, 8) - 1 and is at most 6, else RETRY_SET[s].
+  function int rlt_step_set(int die, int row, int s);
+    int t;
+    int j;
+    int n;
+    t = rlt_tracked(die, row);
+    if (t < 0) return s;
+    j = t + (((s & 1) != 0) ? (s / 2 + 1) : -(s / 2 + 1));
+    n = (fw.rlt_num > 8) ? 8 : fw.rlt_num;
+    return (j >= 0 && j < n && j <= 6) ? 8 + j : s;
+  endfunction
+
+  function int offset_of_oset(int set);
+    if (set >= 8 && set <= 14) return int'($signed(fw.rlt_set[set-8][7:0]));
+    return offset_of_set(set);
+  endfunction
+
+  function logic [31:0] feat_of_oset(int set);
+    if (set >= 8 && set <= 14) return fw.rlt_set[set-8];
+    return feat_of_set(set);
+  endfunction
+
+  // Ones count of codeword cw read at an offset: the raw bits as the die returns them, before
+  // the de-randomization (the PHY adapter's ones counter).
+  function int ones_of(int die, int row, int cw, int code, int offset);
+    byte unsigned b[];
+    int cwb;
+    longint k;
+    cwb = cw_bytes[code];
+    k   = key(die, row);
+    b   = new[cwb];
+    for (int i = 0; i < cwb; i++) b[i] = img.exists(k) ? img[k][cwb*cw+i] : 8'hFF;
+    if (img.exists(k)) err.cells(die, row, cwb * cw, b);
+    return err.ones(die, row, offset, cwb * cw, cwb, b);
   endfunction
 
   function void ws_from_bytes(int ws, const ref byte unsigned b[], input int lo, input int n);
@@ -287,8 +361,10 @@ class bnf_tlm_model;
     flips = 0;
     retry = 0;
     crc_bad = 1'b0;
-    // Tier 0: bit-flip on the first read, at the default offset
-    read_bits(die, row, cw, code, 0, WS_RAW);
+    rlt_upd_j = -1;
+    if (rlt_first_set(die, row) != 15) feat_unknown[longint'(die)] = 1'b1;
+    // Tier 0: bit-flip on the first read, at the default offset or the tracked one
+    read_bits(die, row, cw, code, offset_of_oset(rlt_first_set(die, row)), WS_RAW);
     tier = TIER_BF;
     ok   = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
     iter = (it > iter) ? it : iter;
@@ -304,13 +380,15 @@ class bnf_tlm_model;
     end
     // Tier 2: the retry ladder
     for (int s = 0; !ok && s < fw.retry_steps; s++) begin
+      int os;
       tier = TIER_RETRY;
       retry = s + 1;
+      os = rlt_step_set(die, row, s);
       feat_unknown[longint'(die)] = 1'b1;
       p.rrd_hist.push_back((32'(i) << 28) | 32'(s));
-      p.rd_off.push_back(offset_of_set(s));
-      p.rd_feat.push_back(feat_of_set(s));
-      read_bits(die, row, cw, code, offset_of_set(s), WS_RAW);
+      p.rd_off.push_back(offset_of_oset(os));
+      p.rd_feat.push_back(feat_of_oset(os));
+      read_bits(die, row, cw, code, offset_of_oset(os), WS_RAW);
       ok   = bnf_m_bf_decode(code, WS_RAW, WS_DEC, it, fl) == 1;
       iter = (it > iter) ? it : iter;
       flips += fl;
@@ -321,6 +399,8 @@ class bnf_tlm_model;
         iter = (it > iter) ? it : iter;
         p.dec_hist.push_back(dec_entry(i, DK_MS, ok, it, 0));
       end
+      // Update on retry success: only a step at a sweep-list entry moves the tracked offset.
+      if (ok && os >= 8 && fw.rlt_retry_upd) rlt_upd_j = os - 8;
     end
     // Tier 3: soft min-sum on three reads
     if (!ok) begin
@@ -468,11 +548,12 @@ class bnf_tlm_model;
     retry_max = 0;
     flips_sum = 0;
     crc_any   = 1'b0;
-    p.rd_off.push_back(0);
-    p.rd_feat.push_back(32'h0);
+    p.rd_off.push_back(offset_of_oset(rlt_first_set(d.die, int'(d.row))));
+    p.rd_feat.push_back(feat_of_oset(rlt_first_set(d.die, int'(d.row))));
     add_rd_repeats(p);
     for (int i = 0; i < d.cw_count; i++) begin
       predict_cw(d.die, int'(d.row), d.cw_start + i, d.code, p, i);
+      if (rlt_upd_j >= 0) rlt_set_entry(d.die, int'(d.row[19:16]), 1'b1, rlt_upd_j);
       if (p.cw_iter[i] > iter_max) iter_max = p.cw_iter[i];
       if (p.cw_tier[i] > tier_max) tier_max = p.cw_tier[i];
       if (p.cw_retry[i] > retry_max) retry_max = p.cw_retry[i];

@@ -34,4 +34,18 @@ package bnf_dec_mon_pkg;
   bit enable = 1'b0;
   dev_t ev_q[$];
 
+  // Ones counts of the codeword reports (bnf_ones_mon), recorded while ones_enable is set
+  typedef struct {
+    int              ch;
+    int              ce;
+    int              row;
+    int              cw;
+    bit              rctx_vld;
+    int              ones;
+    longint unsigned cycle;
+  } ones_t;
+
+  bit ones_enable = 1'b0;
+  ones_t ones_q[$];
+
 endpackage

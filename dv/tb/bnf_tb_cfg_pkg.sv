@@ -77,6 +77,12 @@ package bnf_tb_cfg_pkg;
   localparam logic [15:0] R_SOFT_LLR = 16'h0618;
   localparam logic [15:0] R_RETRY_LADDER = 16'h061C;
   localparam logic [15:0] R_RETRY_SET = 16'h0620;  // + 4 * k
+  // read-level tracking (the Read-level tracking page, "Registers (0x0E00)")
+  localparam logic [15:0] R_RLT_CTRL = 16'h0E00;
+  localparam logic [15:0] R_RLT_CLEAR = 16'h0E04;
+  localparam logic [15:0] R_RLT_TRK_SEL = 16'h0E08;
+  localparam logic [15:0] R_RLT_TRK = 16'h0E0C;
+  localparam logic [15:0] R_RLT_SET = 16'h0E20;  // + 4 * k
   localparam logic [15:0] R_CTAB_SEL = 16'h0640;
   localparam logic [15:0] R_CTAB_DATA = 16'h0644;
   localparam logic [15:0] R_CTAB_STATUS = 16'h0648;

@@ -15,4 +15,5 @@ bnf_dec_mon_pkg.sv
 ../env/bnf_env_pkg.sv
 ../tests/bnf_tests_pkg.sv
 bnf_dec_mon.sv
+bnf_ones_mon.sv
 bnf_tb.sv

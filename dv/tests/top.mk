@@ -30,6 +30,8 @@ TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_
 TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 # a program whose close of a chain left open times out: its staged slots are freed
 TOP_LIST  += cache_close_timeout:50
+# read-level tracking: tracked offsets in reads and the ladder, the update on retry success
+TOP_LIST  += read_level_retry:51 read_level_track:52
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1

@@ -147,12 +147,16 @@ overrides of `bnf_top`.
   search of 16 (4) positions per cycle, shared correction engine with a job queue and slot
   read-modify-write; unit testbench against galois's BCH (`make test-bch`, `make lint-bch`,
   `make elab-bch`; the Outer BCH code page).
-- Read-level tracking, units only, not wired (`rtl/rlt`, not yet in `rtl/bnf.f` or `bnf_top`):
-  ones counter of the raw 16-bit PHY words per codeword, valley search over up to 8 ones counts
-  of a sweep (absolute differences of consecutive counts, pipelined compare-select tree,
-  registered tie rule), tracked-offset table per die and block group (16 groups, flops); unit
-  testbench against vectors from the page's die model (`make test-rlt`, `make lint-rlt`,
-  `make elab-rlt`; the Read-level tracking page).
+- Read-level tracking (`rtl/rlt`, in `bnf_top`; the Read-level tracking page): ones count of the
+  raw read words of every codeword on its report from the PHY adapter's read path;
+  tracked-offset table per die and block group (16 groups, flops, one table per channel in the
+  sequencer) looked up as the sequencer takes each read; tracked first reads send the sweep-list
+  set of their entry and the retry ladder starts at its neighbours, through the existing offset
+  step (set features only when the die's set differs); update on retry success (register
+  enable); registers at 0x0E00 (sweep list, enables, table access through RLT_TRK_SEL/RLT_TRK,
+  clear) and driver calls. The sweep command (opcode 09h) and the valley search's use are not
+  built (see Known issues). Unit testbench of the units (`make test-rlt`), top-level tests
+  `read_level_track` and `read_level_retry`.
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
@@ -254,9 +258,9 @@ test-flash_smoke-enterprise`). Outer BCH units (`make test-bch`, unit testbench,
 encoder and syndrome check one bus word per cycle, results 4 cycles after the stream's last
 word; Berlekamp-Massey 3 t + 3 cycles; Chien search 1,048 cycles per codeword at enterprise-8ch
 (16 positions per cycle) and 4,176 at boot-2ch (4 per cycle); engine at most 1,140 and 4,224
-cycles from a job to its result. Read-level tracking units (`make test-rlt`, unit testbench,
-not wired): ones count 4 PHY cycles after a codeword's last word, valley 5 cycles after its
-sweep, table response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of the
+cycles from a job to its result. Read-level tracking units (`make test-rlt`, unit testbench):
+ones count 4 cycles after a codeword's last word, valley 5 cycles after its sweep, table
+response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of the
 tree one merge before the final one, empty HOME, `taskset -c 0-5`, so six job slots on the
 eight-core machine): lint, elab and formal passed (17 proofs); 278 tests passed, the listed
 known failure `read_throughput` failed as listed (82.1%), and five time-out tests
@@ -331,11 +335,12 @@ parallel RTL changes of this release were merged):
   cycles (random runs shortened where coverage shows the length adds nothing, which has not been
   shown for any run yet, or set-up shared between tests). `progress_lane` at enterprise-8ch
   (889 s) is the longest test: its re-reads all go to one die and one channel bus.
-- Read-level tracking is built as units only (the Read-level tracking page, "Not implemented"):
-  no counter in the PHY adapter and no ones field with a codeword's arrival, no sweep command
-  or sweep controller, no table read at read issue, no offset step in the sequencer, no ladder
-  start next to the tracked offset or update on retry success, no registers, no top-level die
-  drift, tests or reference-model prediction; the units are not synthesized.
+- Read-level tracking has no sweep (the Read-level tracking page, "Not implemented"): opcode 09h
+  is still refused as INVALID, there is no sweep controller, so the valley search is not
+  instantiated and the ones counts stop at `bnf_top`; tracked offsets come from software
+  (RLT_TRK) or the update on retry success. No top-level sweep tests (sweep, abort, offline
+  die, suspended program, reset under traffic) and no model prediction of a sweep's choice. A
+  cache-read chain across block groups reads at its first read's set. Not synthesized.
 - The outer BCH code is built as units only: no wiring into the DMA, the decoders, the buffer
   or `bnf_top`, no code-table field for t, no BCH-enabled LDPC codes, no recovery tier, no
   top-level tests; the reference model encodes and decodes (tests `bch_model_vectors`,
