@@ -24,8 +24,8 @@ DMA; ``rc_cw_*`` to the queue manager; ``rc_free_*`` to the buffer; ``qm_abort_*
 ``cfg_retry_steps[3:0]``; event pulses ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``.
 
 Read-level tracking (its own block of the controller): the update on retry success
-``rc_rlt_upd_valid``, ``rc_rlt_upd_die``, ``rc_rlt_upd_grp[3:0]`` (``row[19:16]``), ``rc_rlt_upd_step[2:0]``, a
-registered pulse without ready when a bit-flip or hard min-sum result is ok for a context whose
+``rc_rlt_upd_valid``, ``rc_rlt_upd_die``, ``rc_rlt_upd_grp[3:0]`` (``row[19:16]``),
+``rc_rlt_upd_step[2:0]``, a registered pulse without ready when a bit-flip or hard min-sum result is ok for a context whose
 current read is a ladder re-read (``oset`` = step ``k`` in 0 .. 7, not the default and not the
 soft read); the channel sequencers turn it into a table write (the Read-level tracking page,
 "Use in reads and the retry ladder"). The ladder itself is unchanged: a re-read still carries

@@ -276,8 +276,8 @@ Ladder start. By the translation above, with a tracked index ``t`` the ladder's 
 neighbours of the tracked offset, nearest first; without a tracked offset the ladder is
 unchanged. The recovery controller is unchanged in this: it still sends step ``k`` as ``oset = k``.
 
-Update on retry success (``retry_update``). When a re-read's codeword decodes in the ladder (bit-flip
-or hard min-sum on retry step ``k``), the recovery controller pulses an update (global die, row,
+Update on retry success (``retry_update``). When a re-read's codeword decodes in the ladder
+(bit-flip or hard min-sum on retry step ``k``), the recovery controller pulses an update (global die, row,
 step ``k``) to the table. The channel holds it in a one-entry register, reads the entry of the
 die and block group through the read port when the operation register does not need it, and
 computes ``j`` as above: when ``retry_update`` and ``trk_en`` are set, the entry is tracked and
@@ -418,6 +418,18 @@ valley 5 cycles after its sweep's transfer when the output is taken at once; eac
 85 codewords (24 full codewords of the die model, 18,432 bits each), 213 sweeps and about 18,000
 table reads. ``make lint-rlt`` and ``make elab-rlt`` pass at both configurations (they also run
 within ``make lint`` and ``make elab`` until the units are wired).
+
+Top level (RTL of 20 December 2026, fixed seeds, from random initial state with assertions on;
+CPU seconds on a loaded shared machine): ``make test-top-read_level_track-<cfg>`` passes at
+both configurations: tier-0 bit-flip share 6 of 8 codewords before tracking and 8 of 8 with
+the tracked offsets, 16 ones counts and 8 array reads' offset sets checked (152 s of CPU at
+enterprise-8ch, 41 s at boot-2ch); ``make test-top-read_level_retry-<cfg>`` passes at both:
+the ladder decodes at step 0 (entry 3, next to the tracked entry 4) and the update writes entry
+3, the next read of the group starts there, the group with the update off keeps entry 4 (120 s
+and 75 s of CPU). The ones count adds up to three cycles to each codeword report; boot-2ch
+``recovery_tiers`` passes on this RTL in 3,024,094 core cycles (the Test plan page gives
+3,015,220 for an earlier tree; the difference has not been broken down). No fault has been inserted by hand
+into the wiring yet.
 
 Faults inserted by hand into a copy of the RTL, each run against test ``rlt_units`` seed 1 at
 enterprise-8ch (not in ``make mutants``): the tie rule inverted, the absolute value dropped,

@@ -705,6 +705,15 @@ machine; the RTL of 19 December 2026):
      - passes (10 CTAB_STATUS reads checked; 26 completions; codewords corrected by min-sum per
        code 31, 29, 31, 8; 7.0 min)
      - passes (10 CTAB_STATUS reads; 10 completions; min-sum codewords 27, 7; 1.3 min)
+   * - ``read_level_track`` (RTL of 20 December 2026)
+     - passes (16 codewords and 8 array reads checked, 16 ones counts; tier-0 bit-flip share
+       6 of 8 before tracking, 8 of 8 with tracked offsets; 123,729 core cycles; 4.3 min, 2.5
+       min of CPU)
+     - passes (the same counts and shares; 225,407 core cycles; 1.8 min, 0.7 min of CPU)
+   * - ``read_level_retry`` (RTL of 20 December 2026)
+     - passes (3 codewords and 5 array reads checked, 5 ones counts; group 0 decoded at ladder
+       step 0, entry 4 to 3; 108,553 core cycles; 2.8 min, 2.0 min of CPU)
+     - passes (the same; 349,640 core cycles; 2.5 min, 1.3 min of CPU)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell

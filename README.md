@@ -260,8 +260,8 @@ word; Berlekamp-Massey 3 t + 3 cycles; Chien search 1,048 cycles per codeword at
 (16 positions per cycle) and 4,176 at boot-2ch (4 per cycle); engine at most 1,140 and 4,224
 cycles from a job to its result. Read-level tracking units (`make test-rlt`, unit testbench):
 ones count 4 cycles after a codeword's last word, valley 5 cycles after its sweep, table
-response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of the
-tree one merge before the final one, empty HOME, `taskset -c 0-5`, so six job slots on the
+response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of
+the tree one merge before the final one, empty HOME, `taskset -c 0-5`, so six job slots on the
 eight-core machine): lint, elab and formal passed (17 proofs); 278 tests passed, the listed
 known failure `read_throughput` failed as listed (82.1%), and five time-out tests
 (`cache_read_timeout`, `cache_read_timeout_array` at both configurations, `busy_timeout` at
