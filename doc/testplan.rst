@@ -579,6 +579,21 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        decode becomes the specified ``ok = 0``, ``iter = 0``; every command, sector and
        codeword (decoder runs, re-reads, report) is checked against the prediction, then the
        error log and the decode counters; prints a ``MEASURE`` line for the window read
+   * - ``read_level_track`` (52)
+     - read-level tracking (the Read-level tracking page, "Verification"): four dies, each with
+       a block group of its own drift (-3, -2, +2, -1 offset steps, die model ``set_drift``)
+       and one page of two codewords, read whole with no tracked offset, then again with each
+       group's entry set through RLT_TRK to the model's optimum; every array read's offset and
+       feature bytes against the model, no read-offset set features in the first round and one
+       per die in the second; prints the tier-0 bit-flip share of both rounds as ``MEASURE``
+       lines and fails unless it rises; RLT_CLEAR empties the entries; every ``ph_cw`` ones
+       count against the model's; the decode counters
+   * - ``read_level_retry`` (51)
+     - read-level tracking: a group tracked at entry 4 whose model-picked drift needs the
+       ladder, which now reads at the neighbouring sweep-list entries; with ``retry_update`` the
+       entry read back is the decoding step's entry as the model predicts, and the next read of
+       the group starts there; a second group through the ladder with ``retry_update`` clear
+       keeps its entry; ones counts against the model; min-sum iteration limit 10
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets
@@ -719,6 +734,15 @@ machine; the RTL of 19 December 2026):
      - passes (10 CTAB_STATUS reads checked; 26 completions; codewords corrected by min-sum per
        code 31, 29, 31, 8; 7.0 min)
      - passes (10 CTAB_STATUS reads; 10 completions; min-sum codewords 27, 7; 1.3 min)
+   * - ``read_level_track`` (RTL of 20 December 2026)
+     - passes (16 codewords and 8 array reads checked, 16 ones counts; tier-0 bit-flip share
+       6 of 8 before tracking, 8 of 8 with tracked offsets; 123,729 core cycles; 4.3 min, 2.5
+       min of CPU)
+     - passes (the same counts and shares; 225,407 core cycles; 1.8 min, 0.7 min of CPU)
+   * - ``read_level_retry`` (RTL of 20 December 2026)
+     - passes (3 codewords and 5 array reads checked, 5 ones counts; group 0 decoded at ladder
+       step 0, entry 4 to 3; 108,553 core cycles; 2.8 min, 2.0 min of CPU)
+     - passes (the same; 349,640 core cycles; 2.5 min, 1.3 min of CPU)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell

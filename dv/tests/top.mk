@@ -39,6 +39,8 @@ TOP_LIST  += bch_write:51
 TOP_LIST  += mixed_random_clk_per_ch:3
 TOP_TEST_mixed_random_clk_per_ch := mixed_random
 TOP_ARGS_mixed_random_clk_per_ch := +PHY_CLK_PER_CH
+# read-level tracking: tracked offsets in reads and the ladder, the update on retry success
+TOP_LIST  += read_level_retry:51 read_level_track:52
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
