@@ -84,6 +84,26 @@ Errors and abort (host to slot)
   allocation still allocates (a valid request is never withdrawn) and frees at once. An abort
   after the last ``dh_stg`` is ignored: the scheduler owns the staged slots then.
 
+Stripe members and parity programs (host to slot)
+  The job carries the descriptor's XOR mode, context and count (``qm_h2s_xmode``, ``xctx``,
+  ``xcnt``); the behaviour is the Cross-die XOR parity page's, section "Ordering and flow
+  control". Member record: every ``dh_wr`` write of its information words also drives the
+  accumulate pulse ``dh_xa_*`` in the same cycle (no ready, no stall); its last ``dh_stg`` sends
+  ``dh_xe_staged``, its error report ``dh_xe_mfail``. Each record notes at its fill whether the
+  other record holds an older job. Parity record: after its slots are granted, it waits while the
+  other record is an older member of the same context that has not settled (state not empty);
+  then it compares ``xs_count`` with ``xcnt`` and reads ``xs_broken``: on a mismatch it fails
+  like an errored record (slots freed, one ``dh_stg`` with ``err = 1`` and ``sinc = 1``) and
+  pulses ``dh_xe_sinc`` and ``dh_xe_clear``; otherwise its AR generator issues, per sector, one
+  context read (``dh_xr_req``, sector ``i``, ``IW`` words) instead of the data and metadata
+  bursts, pushing a burst descriptor marked "context" into the same FIFO. The R stage takes the
+  words of a context descriptor from ``xs_xr_*`` instead of ``dh_r_*`` (never both in a cycle:
+  the head descriptor names the source), so the CRC-32 of bytes 0 .. 2,075 is recomputed and
+  inserted as for host data. ``dh_xe_clear`` goes out when its last context read is accepted,
+  or when it fails (abort) before that. A younger member record of the same context issues no
+  burst until that clear. An abort of a parity record drains the words of its context reads in
+  flight like R beats of a failed record.
+
 Throughput: one beat per cycle on R (write stage and CRC in one cycle each); the running
 addresses need one 48-bit add per burst. With 16 bursts (256 beats, 4 KiB) in flight the
 staging rate covers an AXI read latency of 640 cycles at the 3.2 GB/s that eight channels of

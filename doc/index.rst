@@ -34,6 +34,7 @@ the integration notes and the test plan. Each page marks the parts that are not 
    ldpc_soft
    bch
    rlt
+   xor
    rcv
    common
 

@@ -140,7 +140,11 @@ A descriptor is invalid (status 01h, nothing sent to NAND) when: the opcode is u
 is not below ``NUM_CH * DIES_PER_CH``; a read has ``cw_count = 0`` or
 ``cw_start + cw_count > CW_PER_PAGE``; a program has ``cw_start != 0`` or
 ``cw_count != CW_PER_PAGE``; the code index is not below ``NUM_CODES`` or names a code that is not
-loaded; an address is misaligned or has bits set above ``AXI_AW``; a reserved field is nonzero.
+loaded; an address is misaligned or has bits set above ``AXI_AW``; a reserved field is nonzero;
+the word 8 and words 10-11 fields break the rules of the Cross-die XOR parity page (section
+"Descriptor and completion fields": XOR disabled, a mode on the wrong opcode, a context not below
+``XOR_CTX``, a count of 0 where one is needed or nonzero where none is, a misaligned or stray
+member-list address) or of the Read-level tracking page.
 
 Completion entry (16 bytes)
 ---------------------------
@@ -164,7 +168,8 @@ Completion entry (16 bytes)
        (bit ``i``: the command's ``i``-th codeword did not reach the host)
    * - 3
      - ``[15:0]`` the ring's head after this descriptor, ``[23:16]`` rebuild reads: index of
-       the failing member in the member list (FFh when none), ``[31:24]`` reserved
+       the failing member in the member list (FFh when none), 00h for every other command,
+       ``[31:24]`` reserved
 
 The phase bit starts at 1 and inverts at every wrap of the completion ring, so firmware tells new
 entries from old ones without reading a register. The block makes word 0, with the phase bit,
@@ -252,11 +257,15 @@ Die scheduler to queue manager: array operation done (``sd_done_*``)
 
 Queue manager to DMA: program staging job (``qm_h2s_*``)
   ``valid``, ``ready``, ``tag``, ``daddr[AXI_AW-1:0]``, ``maddr[AXI_AW-1:0]``, ``cw_cnt[3:0]``,
-  ``code[1:0]``. Sent with the command to the scheduler, in tag allocation order.
+  ``code[1:0]``, ``xmode[1:0]``, ``xctx[3:0]``, ``xcnt[4:0]`` (descriptor word 8: the
+  Cross-die XOR parity page). Sent with the command to the scheduler, in tag allocation order.
 
 DMA to die scheduler: staged codeword (``dh_stg_*``)
-  ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``slot``, ``err``. One per codeword once encoded in
-  its slot; on an AXI error one report with ``err = 1`` for the tag (its slots already freed).
+  ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``slot``, ``err``, ``sinc``. One per codeword once
+  encoded in its slot; on an AXI error one report with ``err = 1`` for the tag (its slots already
+  freed); ``sinc = 1`` with ``err = 1``: a parity program found its stripe incomplete (the
+  scheduler completes it with STRIPE_INCOMPLETE instead of HOST_RD_ERR; the Cross-die XOR parity
+  page).
   The scheduler keeps the slot list of each program and makes it eligible once all its codewords
   are staged. A program that leaves the scheduler without an array operation waits until its
   staging has settled (every codeword staged, or the error report); in the first case the

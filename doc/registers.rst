@@ -341,7 +341,8 @@ Record (128 bits, ``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, `
 ``[51:32]`` row address, ``[59:52]`` die, ``[63:60]`` ring and reserved, ``[71:64]`` failed
 codeword mask, ``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations,
 ``[85]`` CRC mismatch, ``[86]`` lost completion (the record of an entry whose completion write
-failed), ``[95:87]`` reserved, ``[127:96]`` core cycle count at logging (CYCLES_LO). The decode
+failed), ``[87]`` reserved, ``[95:88]`` failing member index of a rebuild read (FFh when none;
+00h for other commands; the Cross-die XOR parity page), ``[127:96]`` core cycle count at logging (CYCLES_LO). The decode
 history fields are zero for commands other than reads.
 
 Performance and per-die counters (0x0900, 0x0A00)
@@ -420,7 +421,8 @@ every offset of a block that a unit has not defined answers with ``pslverr`` as 
      - outer BCH code: enable, counters
      - Outer BCH code
    * - 0x0D00 .. 0x0DFF
-     - cross-die XOR parity: enable, context state, error counters
+     - cross-die XOR parity: XOR_CTRL (enable), XOR_INFO, XOR_CTX_STATE (per context: free,
+       accumulating or parity, broken, count), XOR_ERR_CNT, XOR_REB_CNT
      - Cross-die XOR parity
    * - 0x0E00 .. 0x0EFF
      - read-level tracking: sweep list, retry update enable, tracked-offset table access
