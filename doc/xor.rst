@@ -18,7 +18,7 @@ Notation
 
 - ``W``: buffer and AXI word width, ``AXI_DW`` (128 at enterprise-8ch, 64 at boot-2ch).
 - ``XOR_CTX``: stripe contexts, a ``bnf_top`` parameter (4 at enterprise-8ch, 2 at boot-2ch,
-  legal 1 to 16).
+  legal 2, 4, 8 or 16).
 - ``CWP``: the ``cw_per_page`` register (PAGE_CFG), codewords per page, 1 to 8.
 - Information part of a sector: bytes 0 .. 2,079 of the codeword (2,048 data bytes, 28
   metadata bytes, 4 CRC bytes at 2,076 .. 2,079), ``IW = 2080 / (W/8)`` words (130 at 128 bits,

@@ -10,4 +10,5 @@
 -F ldpc/ldpc.f
 -F ldpc/soft.f
 -F rcv/rcv.f
+-F xor/xor.f
 -F top/top.f

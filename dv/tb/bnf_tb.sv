@@ -78,7 +78,8 @@ module bnf_tb;
       .BR_MAX        (BR_MAX),
       .NUM_CODES     (NUM_CODES),
       .BUF_SLOTS     (BUF_SLOTS),
-      .BUF_BANKS     (BUF_BANKS)
+      .BUF_BANKS     (BUF_BANKS),
+      .XOR_CTX       (XOR_CTX)
   ) u_dut (
       // core clock, reset, scan
       .clk          (clk),

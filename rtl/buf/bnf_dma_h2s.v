@@ -15,8 +15,13 @@
 // Handshakes: valid/ready; dh_ar_* comes from a register (stable until accepted); dh_tt_req
 //   is held until dh_tt_gnt, dh_tt_aborted answers one cycle after the grant.
 // Latency: an R beat is written to the slot one cycle after it is accepted.
+// Stripes (the Cross-die XOR parity page): a member job's slot writes also go to the context
+//   store (dh_xa pulse); a parity job waits for the older member of its context in the other
+//   record, checks the context's count, and reads the context (dh_xr_req, xs_xr_*) instead of
+//   host memory, through the same burst descriptor FIFO, R stage and CRC insertion.
 `include "bnf_assert.vh"
 module bnf_dma_h2s #(
+    parameter integer XOR_CTX   = 4,
     parameter integer NUM_TAGS  = 64,
     parameter integer AXI_DW    = 128,
     parameter integer AXI_AW    = 48,
@@ -35,6 +40,9 @@ module bnf_dma_h2s #(
     input  wire [                     AXI_AW-1:0] qm_h2s_maddr,
     input  wire [                            3:0] qm_h2s_cw_cnt,
     input  wire [                            1:0] qm_h2s_code,
+    input  wire [                            1:0] qm_h2s_xmode,
+    input  wire [                            3:0] qm_h2s_xctx,
+    input  wire [                            4:0] qm_h2s_xcnt,
     // buffer agent dh: allocate, write, free
     output wire                                   dh_alloc_valid,
     input  wire                                   dh_alloc_ready,
@@ -79,6 +87,34 @@ module bnf_dma_h2s #(
     output wire [                            2:0] dh_stg_cw,
     output wire [          $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
     output wire                                   dh_stg_err,
+    output wire                                   dh_stg_sinc,
+    // XOR context store: accumulate pulse, readout request and words
+    output wire                                   dh_xa_valid,
+    output wire [                            3:0] dh_xa_ctx,
+    output wire [                            2:0] dh_xa_sec,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] dh_xa_word,
+    output wire [                     AXI_DW-1:0] dh_xa_data,
+    output wire                                   dh_xr_req_valid,
+    input  wire                                   dh_xr_req_ready,
+    output wire [                            3:0] dh_xr_req_ctx,
+    output wire [                            2:0] dh_xr_req_sec,
+    input  wire                                   xs_xr_valid,
+    output wire                                   xs_xr_ready,
+    input  wire [                     AXI_DW-1:0] xs_xr_data,
+    input  wire                                   xs_xr_last,
+    // XOR context state: events (pulses) and levels
+    output wire                                   dh_xe_staged,
+    output wire [                            3:0] dh_xe_staged_ctx,
+    output wire                                   dh_xe_mfail,
+    output wire [                            3:0] dh_xe_mfail_ctx,
+    output wire [                            1:0] dh_xe_clear,
+    output wire [                            7:0] dh_xe_clear_ctx,
+    output wire                                   dh_xe_sinc,
+    output wire [                            1:0] dh_xrec_live,
+    output wire [                            3:0] dh_xrec_mode,
+    output wire [                            7:0] dh_xrec_ctx,
+    input  wire [                  XOR_CTX*5-1:0] xs_count,
+    input  wire [                    XOR_CTX-1:0] xs_broken,
     // abort broadcast
     input  wire                                   qm_abort_valid,
     input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag,
@@ -103,7 +139,7 @@ module bnf_dma_h2s #(
   localparam integer INFO_WORDS = DATA_WORDS + META_BEATS;
   localparam integer CRC_OFF = SECTOR_CRC_BYTES % NBY;
   localparam integer MAX_OUT = 16;
-  localparam integer DW_ = 1 + 3 + WORD_W;
+  localparam integer DW_ = 2 + 3 + WORD_W;
   localparam integer LW = 10;
   localparam [LW-1:0] LEFT_INIT = DATA_WORDS[LW-1:0];
   localparam [LW-1:0] BURST_MAX = 16;
@@ -123,6 +159,7 @@ module bnf_dma_h2s #(
   `BNF_ELAB_CHECK(g_chk_dw, AXI_DW == 64 || AXI_DW == 128)
   `BNF_ELAB_CHECK(g_chk_crc_off, CRC_OFF + 4 == NBY)
   `BNF_ELAB_CHECK(g_chk_words, INFO_WORDS <= BC_MAX * Z_MAX / AXI_DW)
+  `BNF_ELAB_CHECK(g_chk_xor_ctx, XOR_CTX >= 2 && XOR_CTX <= 16 && (XOR_CTX & (XOR_CTX - 1)) == 0)
 
   // ---------------------------------------------------------------- declarations
   // Job records (two)
@@ -148,6 +185,34 @@ module bnf_dma_h2s #(
   reg                          jr_fill_q;
   wire                         jr_fill;
   reg  [                  1:0] jr_abort_hit;
+  // Stripe fields of the records
+  reg  [                  1:0] jr_xmode_q      [0:1];
+  reg  [                  3:0] jr_xctx_q       [0:1];
+  reg  [                  4:0] jr_xcnt_q       [0:1];
+  reg  [                  1:0] jr_older_q;
+  reg  [                  1:0] jr_go_q;
+  reg  [                  1:0] jr_sinc_q;
+  reg  [                  1:0] jr_xclr_q;
+  reg  [                  1:0] jr_is_mem;
+  reg  [                  1:0] jr_is_par;
+  reg  [                  1:0] x_pwait;
+  reg  [                  1:0] x_mwait;
+  reg  [                  1:0] x_chk;
+  reg  [                  1:0] x_bad;
+  reg  [                  1:0] x_clr_fail;
+  wire [                 79:0] xs_count16;
+  wire [                 15:0] xs_broken16;
+  // Context readout request
+  reg                          xr_valid_q;
+  reg  [                  3:0] xr_ctx_q;
+  reg  [                  2:0] xr_sec_q;
+  reg                          xr_rec_q;
+  wire                         xr_fire;
+  wire                         xr_last_req;
+  wire                         ar_src;
+  wire                         ar_slot_free;
+  wire [           WORD_W-1:0] ar_desc_word;
+  reg                          sg_sinc_q;
   // Abort-mark lookup: one per record, after its fill
   reg  [                  1:0] lk_pend_q;
   wire                         lk_rec;
@@ -182,6 +247,11 @@ module bnf_dma_h2s #(
   wire                         rs_desc_valid;
   wire [    $clog2(MAX_OUT):0] rs_desc_count;
   wire                         rs_rec;
+  wire                         rs_src;
+  wire                         rs_from_ctx;
+  wire                         rs_take_ok;
+  wire [                W-1:0] rs_data;
+  wire                         rs_last;
   wire [                  2:0] rs_sec;
   wire [           WORD_W-1:0] rs_word0;
   reg  [           WORD_W-1:0] rs_beat_q;
@@ -292,14 +362,14 @@ module bnf_dma_h2s #(
           end
         end
         JR_GRANT: begin
-          if (jr_got_q[s] == jr_cnt_q[s]) begin
+          if ((jr_got_q[s] == jr_cnt_q[s]) && !(jr_fail_q[s] && x_pwait[s])) begin
             jr_st_nxt[s] = jr_fail_q[s] ? JR_CLEAN : JR_RUN;
           end
         end
         JR_RUN: begin
           if (sg_load_ok && (eo_hit_rec == s[0]) && (jr_stg_q[s] + 4'd1 == jr_cnt_q[s])) begin
             jr_st_nxt[s] = JR_EMPTY;
-          end else if (jr_fail_q[s] && cl_drained[s]) begin
+          end else if (jr_fail_q[s] && cl_drained[s] && !x_pwait[s]) begin
             jr_st_nxt[s] = JR_CLEAN;
           end
         end
@@ -325,7 +395,8 @@ module bnf_dma_h2s #(
       if (jr_fill && (jr_fill_q == f[0])) begin
         jr_fail_nxt[f] = 1'b0;
       end else begin
-        jr_fail_nxt[f] = jr_fail_q[f] || jr_abort_hit[f] || (rs_fire && rs_err && (rs_rec == f[0]));
+        jr_fail_nxt[f] = jr_fail_q[f] || jr_abort_hit[f] || x_bad[f] ||
+            (rs_fire && rs_err && (rs_rec == f[0]));
       end
     end
   end
@@ -358,11 +429,112 @@ module bnf_dma_h2s #(
   // Record payload, written at fill.
   always @(posedge clk) begin
     if (jr_fill) begin
-      jr_tag_q[jr_fill_q]  <= qm_h2s_tag;
-      jr_cnt_q[jr_fill_q]  <= qm_h2s_cw_cnt;
-      jr_code_q[jr_fill_q] <= qm_h2s_code;
+      jr_tag_q[jr_fill_q]   <= qm_h2s_tag;
+      jr_cnt_q[jr_fill_q]   <= qm_h2s_cw_cnt;
+      jr_code_q[jr_fill_q]  <= qm_h2s_code;
+      jr_xmode_q[jr_fill_q] <= qm_h2s_xmode;
+      jr_xctx_q[jr_fill_q]  <= qm_h2s_xctx;
+      jr_xcnt_q[jr_fill_q]  <= qm_h2s_xcnt;
     end
   end
+
+  // ---------------------------------------------------------------- stripes
+  // Records fill in staging order, so a record filled while the other one is held is the
+  // younger. A parity record waits while the other record is an older member of its context,
+  // or an older parity of it that has not yet cleared it; a member record issues nothing while
+  // the other record is an older parity of its context that has not yet cleared it. Once the
+  // wait is over, a parity record compares the context's count and broken flag once.
+  assign xs_count16  = {{(80 - XOR_CTX * 5) {1'b0}}, xs_count};
+  assign xs_broken16 = {{(16 - XOR_CTX) {1'b0}}, xs_broken};
+
+  integer x;
+  always @* begin
+    for (x = 0; x < 2; x = x + 1) begin
+      jr_is_mem[x] = (jr_xmode_q[x] == XMODE_MEMBER);
+      jr_is_par[x] = (jr_xmode_q[x] == XMODE_PARITY);
+    end
+    for (x = 0; x < 2; x = x + 1) begin
+      x_pwait[x] = jr_is_par[x] && jr_older_q[x] && (jr_xctx_q[x] == jr_xctx_q[1-x]) &&
+          (jr_is_mem[1-x] || (jr_is_par[1-x] && !jr_xclr_q[1-x]));
+      x_mwait[x] = jr_is_mem[x] && jr_older_q[x] && (jr_xctx_q[x] == jr_xctx_q[1-x]) &&
+          jr_is_par[1-x] && !jr_xclr_q[1-x];
+      x_chk[x] = (jr_st_q[x] == JR_RUN) && jr_is_par[x] && !jr_fail_q[x] && !x_pwait[x] &&
+          !jr_go_q[x];
+      x_bad[x] = x_chk[x] && (xs_broken16[jr_xctx_q[x]] ||
+          (xs_count16[jr_xctx_q[x]*5+:5] != jr_xcnt_q[x]));
+      // A parity record that fails before its last context read clears the context as it
+      // leaves RUN (or GRANT) for CLEAN.
+      x_clr_fail[x] = jr_is_par[x] && !jr_xclr_q[x] && (jr_st_nxt[x] == JR_CLEAN) &&
+          (jr_st_q[x] != JR_CLEAN);
+    end
+  end
+
+  assign xr_fire     = xr_valid_q && dh_xr_req_ready;
+  assign xr_last_req = xr_fire && ({1'b0, xr_sec_q} + 4'd1 == jr_cnt_q[xr_rec_q]);
+
+  integer o;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jr_older_q <= 2'b00;
+      jr_go_q    <= 2'b00;
+      jr_sinc_q  <= 2'b00;
+      jr_xclr_q  <= 2'b00;
+    end else begin
+      for (o = 0; o < 2; o = o + 1) begin
+        if (jr_fill && (jr_fill_q == o[0])) begin
+          jr_older_q[o] <= (jr_st_nxt[1-o] != JR_EMPTY);
+          jr_go_q[o]    <= 1'b0;
+          jr_sinc_q[o]  <= 1'b0;
+          jr_xclr_q[o]  <= 1'b0;
+        end else begin
+          if (jr_st_nxt[1-o] == JR_EMPTY) begin
+            jr_older_q[o] <= 1'b0;
+          end
+          if (x_chk[o] && !x_bad[o]) begin
+            jr_go_q[o] <= 1'b1;
+          end
+          if (x_bad[o]) begin
+            jr_sinc_q[o] <= 1'b1;
+          end
+          if ((xr_last_req && (xr_rec_q == o[0])) || x_clr_fail[o]) begin
+            jr_xclr_q[o] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign dh_xe_clear[0] = (xr_last_req && !xr_rec_q) || x_clr_fail[0];
+  assign dh_xe_clear[1] = (xr_last_req && xr_rec_q) || x_clr_fail[1];
+  assign dh_xe_clear_ctx = {jr_xctx_q[1], jr_xctx_q[0]};
+  assign dh_xe_sinc = |x_bad;
+  assign dh_xe_staged       = sg_load_ok && jr_is_mem[eo_hit_rec] &&
+      (jr_stg_q[eo_hit_rec] + 4'd1 == jr_cnt_q[eo_hit_rec]);
+  assign dh_xe_staged_ctx = jr_xctx_q[eo_hit_rec];
+  assign dh_xe_mfail = sg_load_err && jr_is_mem[sg_err_rec];
+  assign dh_xe_mfail_ctx = jr_xctx_q[sg_err_rec];
+  assign dh_xrec_live[0] = (jr_st_q[0] != JR_EMPTY);
+  assign dh_xrec_live[1] = (jr_st_q[1] != JR_EMPTY);
+  assign dh_xrec_mode = {jr_xmode_q[1], jr_xmode_q[0]};
+  assign dh_xrec_ctx = {jr_xctx_q[1], jr_xctx_q[0]};
+
+  // Member words go to the context store as they are written to the slot.
+  assign dh_xa_valid = ws_fire && jr_is_mem[ws_rec_q];
+  assign dh_xa_ctx = jr_xctx_q[ws_rec_q];
+  assign dh_xa_sec = ws_sec_q;
+  assign dh_xa_word = ws_word_q;
+  assign dh_xa_data = ws_data_out;
+
+  // The STRIPE_INCOMPLETE mark of the staging report, loaded with the report register.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sg_sinc_q <= 1'b0;
+    end else if (sg_load_ok || sg_load_err) begin
+      sg_sinc_q <= sg_load_err && jr_sinc_q[sg_err_rec];
+    end
+  end
+
+  assign dh_stg_sinc = sg_sinc_q;
 
   // Granted slots, in grant order (sector i in slot[i]).
   always @(posedge clk) begin
@@ -382,7 +554,8 @@ module bnf_dma_h2s #(
   integer w;
   always @* begin
     for (w = 0; w < 2; w = w + 1) begin
-      ar_work[w] = (jr_st_q[w] == JR_RUN) && !jr_fail_q[w] && (jr_sec_q[w] < jr_cnt_q[w]);
+      ar_work[w] = (jr_st_q[w] == JR_RUN) && !jr_fail_q[w] && (jr_sec_q[w] < jr_cnt_q[w]) &&
+          (jr_is_par[w] ? jr_go_q[w] : !x_mwait[w]);
     end
     ar_sel = ar_work[ar_rec_q] ? ar_rec_q : (ar_work[!ar_rec_q] ? !ar_rec_q : ar_rec_q);
   end
@@ -403,27 +576,47 @@ module bnf_dma_h2s #(
     end
   end
 
-  assign ar_gen_len  = jr_meta_q[ar_sel] ? META_LEN : (ar_beats[7:0] - 8'd1);
-  assign ar_gen_word = jr_meta_q[ar_sel] ? WORD_META : jr_word_q[ar_sel];
-  assign ar_load     = (!ar_valid_q || ar_fire) && ar_work[ar_sel] && ar_credit && ar_desc_ready;
-  assign ar_fire     = ar_valid_q && dh_ar_ready;
+  assign ar_gen_len   = jr_meta_q[ar_sel] ? META_LEN : (ar_beats[7:0] - 8'd1);
+  assign ar_gen_word  = jr_meta_q[ar_sel] ? WORD_META : jr_word_q[ar_sel];
+  // A parity record's "burst" is one context read of a whole sector (dh_xr_req).
+  assign ar_src       = jr_is_par[ar_sel];
+  assign ar_slot_free = ar_src ? (!xr_valid_q || xr_fire) : (!ar_valid_q || ar_fire);
+  assign ar_load      = ar_slot_free && ar_work[ar_sel] && ar_credit && ar_desc_ready;
+  assign ar_fire      = ar_valid_q && dh_ar_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_q <= 1'b1;
-    end else if (ar_fire) begin
-      ar_valid_q <= 1'b0;
+      xr_valid_q <= 1'b0;
+    end else begin
+      if (ar_load && !ar_src) begin
+        ar_valid_q <= 1'b1;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+      if (ar_load && ar_src) begin
+        xr_valid_q <= 1'b1;
+      end else if (xr_fire) begin
+        xr_valid_q <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (ar_load) begin
+    if (ar_load && !ar_src) begin
       ar_addr_q <= ar_gen_addr;
       ar_len_q  <= ar_gen_len;
     end
+    if (ar_load && ar_src) begin
+      xr_ctx_q <= jr_xctx_q[ar_sel];
+      xr_sec_q <= jr_sec_q[ar_sel][2:0];
+      xr_rec_q <= ar_sel;
+    end
   end
+
+  assign dh_xr_req_valid = xr_valid_q;
+  assign dh_xr_req_ctx   = xr_ctx_q;
+  assign dh_xr_req_sec   = xr_sec_q;
 
   assign dh_ar_valid = ar_valid_q;
   assign dh_ar_id    = AXID_DMA_RD0;
@@ -442,7 +635,9 @@ module bnf_dma_h2s #(
         jr_left_q[p]  <= LEFT_INIT;
         jr_word_q[p]  <= {WORD_W{1'b0}};
       end else if (ar_load && (ar_sel == p[0])) begin
-        if (jr_meta_q[p]) begin
+        if (jr_is_par[p]) begin
+          jr_sec_q[p] <= jr_sec_q[p] + 4'd1;
+        end else if (jr_meta_q[p]) begin
           jr_mnext_q[p] <= jr_mnext_q[p] + META_STEP;
           jr_sec_q[p]   <= jr_sec_q[p] + 4'd1;
           jr_meta_q[p]  <= 1'b0;
@@ -471,7 +666,8 @@ module bnf_dma_h2s #(
   );
 
   // ---------------------------------------------------------------- burst descriptors, R stage
-  assign rs_desc_in = {ar_sel, jr_sec_q[ar_sel][2:0], ar_gen_word};
+  assign ar_desc_word = ar_src ? {WORD_W{1'b0}} : ar_gen_word;
+  assign rs_desc_in   = {ar_src, ar_sel, jr_sec_q[ar_sel][2:0], ar_desc_word};
 
   bnf_fifo_sync #(
       .WIDTH(DW_),
@@ -488,15 +684,23 @@ module bnf_dma_h2s #(
       .count   (rs_desc_count)
   );
 
-  assign rs_rec     = rs_desc[DW_-1];
-  assign rs_sec     = rs_desc[WORD_W+:3];
-  assign rs_word0   = rs_desc[WORD_W-1:0];
-  assign rs_word    = rs_word0 + rs_beat_q;
-  assign dh_r_ready = !ws_valid_q || ws_fire;
-  assign rs_fire    = dh_r_valid && dh_r_ready;
-  assign rs_err     = dh_r_resp[1];
-  assign rs_keep    = rs_fire && !rs_err && !jr_fail_q[rs_rec];
-  assign rs_end     = rs_fire && dh_r_last;
+  // The head descriptor names the source of the R stage's next beat: AXI R or the context
+  // store. Beats of the other source wait (AXI R beats only ever belong to later bursts).
+  assign rs_src      = rs_desc[DW_-1];
+  assign rs_rec      = rs_desc[DW_-2];
+  assign rs_sec      = rs_desc[WORD_W+:3];
+  assign rs_word0    = rs_desc[WORD_W-1:0];
+  assign rs_word     = rs_word0 + rs_beat_q;
+  assign rs_from_ctx = rs_desc_valid && rs_src;
+  assign rs_take_ok  = !ws_valid_q || ws_fire;
+  assign dh_r_ready  = rs_take_ok && !rs_from_ctx;
+  assign xs_xr_ready = rs_take_ok && rs_from_ctx;
+  assign rs_fire     = (dh_r_valid && dh_r_ready) || (xs_xr_valid && xs_xr_ready);
+  assign rs_data     = rs_from_ctx ? xs_xr_data : dh_r_data;
+  assign rs_last     = rs_from_ctx ? xs_xr_last : dh_r_last;
+  assign rs_err      = !rs_from_ctx && dh_r_resp[1];
+  assign rs_keep     = rs_fire && !rs_err && !jr_fail_q[rs_rec];
+  assign rs_end      = rs_fire && rs_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,7 +721,7 @@ module bnf_dma_h2s #(
       .init  (rs_keep && (rs_word == {WORD_W{1'b0}})),
       .en    (rs_keep),
       .nbytes((rs_word == WORD_LAST) ? NB_LAST : NB_FULL),
-      .data  (dh_r_data),
+      .data  (rs_data),
       .crc   (ws_crc)
   );
 
@@ -536,7 +740,7 @@ module bnf_dma_h2s #(
     if (rs_keep) begin
       ws_slot_q <= jr_slot_q[rs_rec][rs_sec];
       ws_word_q <= rs_word;
-      ws_data_q <= dh_r_data;
+      ws_data_q <= rs_data;
       ws_last_q <= (rs_word == WORD_LAST);
       ws_rec_q  <= rs_rec;
       ws_sec_q  <= rs_sec;

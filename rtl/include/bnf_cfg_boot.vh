@@ -20,3 +20,4 @@ localparam integer BR_MAX = 56;  // largest number of block rows
 localparam integer NUM_CODES = 2;  // resident codes
 localparam integer BUF_SLOTS = 16;  // codeword buffer slots
 localparam integer BUF_BANKS = 2;  // codeword buffer banks
+localparam integer XOR_CTX = 2;  // cross-die XOR stripe contexts

@@ -20,3 +20,4 @@ localparam integer BR_MAX = 14;  // largest number of block rows
 localparam integer NUM_CODES = 4;  // resident codes
 localparam integer BUF_SLOTS = 128;  // codeword buffer slots
 localparam integer BUF_BANKS = 4;  // codeword buffer banks
+localparam integer XOR_CTX = 4;  // cross-die XOR stripe contexts

@@ -8,7 +8,7 @@
 //   order into the completion ring (bnf_qm_cpl). Ports and formats: the Interfaces page; the
 //   microarchitecture: the Queue manager page.
 // Latency: a descriptor arrives in the prefetch buffer about 20 cycles after its doorbell plus
-//   the AXI read latency; it reaches qm_cmd_* 8 + 256/AXI_DW cycles later. A command's last
+//   the AXI read latency; it reaches qm_cmd_* 8 + 512/AXI_DW cycles later. A command's last
 //   piece report reaches the completion write (qc AW) about 6 cycles later.
 // Handshakes: valid/ready on every unit interface; qm_abort_*, ev_* and qm_cnt_* are pulses.
 `include "bnf_assert.vh"
@@ -21,7 +21,8 @@ module bnf_qm #(
     parameter integer AXI_DW      = 128,
     parameter integer AXI_IDW     = 4,
     parameter integer AXI_AW      = 48,
-    parameter integer NUM_CODES   = 4
+    parameter integer NUM_CODES   = 4,
+    parameter integer XOR_CTX     = 4
 ) (
     // clock and reset
     input  wire                                  clk,
@@ -40,6 +41,7 @@ module bnf_qm #(
     input  wire                                  rg_abort_valid,
     input  wire [                          15:0] cfg_abort_cid,
     input  wire [                 NUM_CODES-1:0] rg_code_loaded,
+    input  wire                                  cfg_xor_en,
     // status to the register file
     output wire [                      4*16-1:0] sts_sq_head,
     output wire [                          15:0] sts_cq_tail,
@@ -122,6 +124,9 @@ module bnf_qm #(
     output wire [                    AXI_AW-1:0] qm_h2s_maddr,
     output wire [                           3:0] qm_h2s_cw_cnt,
     output wire [                           1:0] qm_h2s_code,
+    output wire [                           1:0] qm_h2s_xmode,
+    output wire [                           3:0] qm_h2s_xctx,
+    output wire [                           4:0] qm_h2s_xcnt,
     // tag-table lookup by the DMA
     input  wire [          $clog2(NUM_TAGS)-1:0] ds_tt_tag,
     output wire [                    AXI_AW-1:0] qm_tt_daddr,
@@ -146,7 +151,7 @@ module bnf_qm #(
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
-  localparam integer UB_W = $clog2(256 / AXI_DW);
+  localparam integer UB_W = $clog2(512 / AXI_DW);
 
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && NUM_TAGS <= 256 && (1 << TAG_W) == NUM_TAGS)
   `BNF_ELAB_CHECK(g_chk_idw, AXI_IDW == 4)
@@ -189,6 +194,7 @@ module bnf_qm #(
   wire [              31:0] dp_fdata;
   wire                      dp_nopair;
   wire                      dp_nocache;
+  wire [              10:0] dp_xor;
   // Forced completion, abort marks, open tags
   wire                      fc_valid;
   wire                      fc_ready;
@@ -263,7 +269,8 @@ module bnf_qm #(
       .NUM_TAGS   (NUM_TAGS),
       .AXI_DW     (AXI_DW),
       .AXI_AW     (AXI_AW),
-      .NUM_CODES  (NUM_CODES)
+      .NUM_CODES  (NUM_CODES),
+      .XOR_CTX    (XOR_CTX)
   ) u_intake (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -272,6 +279,7 @@ module bnf_qm #(
       .cfg_sq_size    (cfg_sq_size),
       .cfg_cw_per_page(cfg_cw_per_page),
       .rg_code_loaded (rg_code_loaded),
+      .cfg_xor_en     (cfg_xor_en),
       .pf_avail       (pf_avail),
       .pf_err         (pf_err),
       .pf_rsv         (pf_rsv),
@@ -308,7 +316,8 @@ module bnf_qm #(
       .dp_faddr       (dp_faddr),
       .dp_fdata       (dp_fdata),
       .dp_nopair      (dp_nopair),
-      .dp_nocache     (dp_nocache)
+      .dp_nocache     (dp_nocache),
+      .dp_xor         (dp_xor)
   );
 
   bnf_qm_ttab #(
@@ -371,6 +380,7 @@ module bnf_qm #(
       .dp_fdata       (dp_fdata),
       .dp_nopair      (dp_nopair),
       .dp_nocache     (dp_nocache),
+      .dp_xor         (dp_xor),
       .dp_daddr       (tw_daddr),
       .dp_maddr       (tw_maddr),
       .ab_aborted     (ab_aborted),
@@ -397,7 +407,10 @@ module bnf_qm #(
       .qm_h2s_daddr   (qm_h2s_daddr),
       .qm_h2s_maddr   (qm_h2s_maddr),
       .qm_h2s_cw_cnt  (qm_h2s_cw_cnt),
-      .qm_h2s_code    (qm_h2s_code)
+      .qm_h2s_code    (qm_h2s_code),
+      .qm_h2s_xmode   (qm_h2s_xmode),
+      .qm_h2s_xctx    (qm_h2s_xctx),
+      .qm_h2s_xcnt    (qm_h2s_xcnt)
   );
 
   bnf_qm_piece #(

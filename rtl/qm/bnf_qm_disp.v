@@ -39,6 +39,7 @@ module bnf_qm_disp #(
     input  wire [                          31:0] dp_fdata,
     input  wire                                  dp_nopair,
     input  wire                                  dp_nocache,
+    input  wire [                          10:0] dp_xor,
     input  wire [                    AXI_AW-1:0] dp_daddr,
     input  wire [                    AXI_AW-1:0] dp_maddr,
     // abort marks
@@ -69,7 +70,10 @@ module bnf_qm_disp #(
     output wire [                    AXI_AW-1:0] qm_h2s_daddr,
     output wire [                    AXI_AW-1:0] qm_h2s_maddr,
     output wire [                           3:0] qm_h2s_cw_cnt,
-    output wire [                           1:0] qm_h2s_code
+    output wire [                           1:0] qm_h2s_code,
+    output wire [                           1:0] qm_h2s_xmode,
+    output wire [                           3:0] qm_h2s_xctx,
+    output wire [                           4:0] qm_h2s_xcnt
 );
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
@@ -77,7 +81,7 @@ module bnf_qm_disp #(
   localparam integer CMD_DEPTH = 2;
   localparam integer H2S_DEPTH = 8;
   localparam integer CMD_PW = TAG_W + 2 + 4 + 1 + DIE_W + 20 + 3 + 4 + 2 + 8 + 32 + 2;
-  localparam integer H2S_PW = TAG_W + 2 * AXI_AW + 4 + 2;
+  localparam integer H2S_PW = TAG_W + 2 * AXI_AW + 4 + 2 + 11;
 
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && (1 << TAG_W) == NUM_TAGS)
   `BNF_ELAB_CHECK(g_chk_dies, NUM_CH * DIES_PER_CH >= 2)
@@ -136,7 +140,7 @@ module bnf_qm_disp #(
       .rst_n   (rst_n),
       .wr_valid(dq_push && dp_is_prog),
       .wr_ready(dq_h2s_wr_ready),
-      .wr_data ({dp_tag, dp_daddr, dp_maddr, dp_cw_cnt, dp_code}),
+      .wr_data ({dp_tag, dp_daddr, dp_maddr, dp_cw_cnt, dp_code, dp_xor}),
       .rd_valid(qm_h2s_valid),
       .rd_ready(qm_h2s_ready),
       .rd_data (dq_h2s_rd_data),
@@ -144,10 +148,13 @@ module bnf_qm_disp #(
   );
 
   assign qm_h2s_tag    = dq_h2s_rd_data[H2S_PW-1-:TAG_W];
-  assign qm_h2s_daddr  = dq_h2s_rd_data[6+AXI_AW+:AXI_AW];
-  assign qm_h2s_maddr  = dq_h2s_rd_data[6+:AXI_AW];
-  assign qm_h2s_cw_cnt = dq_h2s_rd_data[5:2];
-  assign qm_h2s_code   = dq_h2s_rd_data[1:0];
+  assign qm_h2s_daddr  = dq_h2s_rd_data[17+AXI_AW+:AXI_AW];
+  assign qm_h2s_maddr  = dq_h2s_rd_data[17+:AXI_AW];
+  assign qm_h2s_cw_cnt = dq_h2s_rd_data[16:13];
+  assign qm_h2s_code   = dq_h2s_rd_data[12:11];
+  assign qm_h2s_xmode  = dq_h2s_rd_data[10:9];
+  assign qm_h2s_xctx   = dq_h2s_rd_data[8:5];
+  assign qm_h2s_xcnt   = dq_h2s_rd_data[4:0];
 
   // Command queue head fields.
   wire [TAG_W-1:0] hd_tag;

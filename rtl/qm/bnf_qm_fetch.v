@@ -4,9 +4,9 @@
 //   per ring are prefetched through the qf read requester (ID = ring number) in bursts of up to
 //   16 beats that never cross 4 KiB and end at the ring wrap; the prefetch space of a burst is
 //   reserved when it is issued, so qf_r_ready is always 1. Rings are served by weighted round
-//   robin (sq_weight descriptors per round, ring 0 first). Each arriving descriptor's first
-//   256 bits go to the prefetch RAM (bnf_ram_2p); words 8-15 are only checked for zero and a
-//   SLVERR/DECERR beat marks the descriptor as a fetch error. The head (SQ_HEAD) advances when
+//   robin (sq_weight descriptors per round, ring 0 first). Each arriving descriptor goes whole
+//   to the prefetch RAM (bnf_ram_2p; words 8-11 carry the XOR and sweep fields, the intake
+//   checks the reserved words) and a SLVERR/DECERR beat marks the descriptor as a fetch error. The head (SQ_HEAD) advances when
 //   a descriptor has arrived. The intake reads a ring's oldest descriptor beat by beat through
 //   pf_rd_* (data one cycle later) and releases it with pf_pop.
 // Pipeline: stage 1 registers per ring the burst limit from the tail, the wrap and the free
@@ -55,7 +55,7 @@ module bnf_qm_fetch #(
     output wire [              4*16-1:0] pf_slot,
     input  wire                          pf_rd_en,
     input  wire [                   1:0] pf_rd_ring,
-    input  wire [$clog2(256/AXI_DW)-1:0] pf_rd_beat,
+    input  wire [$clog2(512/AXI_DW)-1:0] pf_rd_beat,
     output wire [            AXI_DW-1:0] pf_rd_data,
     input  wire                          pf_pop,
     input  wire [                   1:0] pf_pop_ring
@@ -64,7 +64,7 @@ module bnf_qm_fetch #(
   localparam integer NR = 4;
   localparam integer DESC_BEATS = 512 / AXI_DW;
   localparam integer DB_W = $clog2(DESC_BEATS);
-  localparam integer USED_BEATS = 256 / AXI_DW;
+  localparam integer USED_BEATS = DESC_BEATS;
   localparam integer UB_W = $clog2(USED_BEATS);
   localparam integer MAX_BD = 16 / DESC_BEATS;
   localparam integer PF_W = $clog2(PREFETCH);
@@ -264,7 +264,8 @@ module bnf_qm_fetch #(
 
   assign fe_r1_beat   = fe_abeat_q[fe_r1_ring_q*DB_W+:DB_W];
   assign fe_r1_entry  = fe_aptr_q[fe_r1_ring_q*PF_W+:PF_W];
-  assign fe_r1_used   = (fe_r1_beat < UB_LIMIT);
+  // Every beat is kept (USED_BEATS = DESC_BEATS); pf_rsv stays 0.
+  assign fe_r1_used   = (USED_BEATS == DESC_BEATS) || (fe_r1_beat < UB_LIMIT);
   assign fe_r1_nz     = |fe_r1_data_q;
   assign fe_r1_done   = fe_r1_vld_q && (fe_r1_beat == DB_LAST);
   assign fe_ram_we    = fe_r1_vld_q && fe_r1_used;

@@ -4,7 +4,8 @@
 //   interrupt, scheduler and flash-global registers (bnf_regs_glob), per-channel timing
 //   (bnf_regs_chan), codec registers and the code-table window (bnf_regs_codec), the error log
 //   (bnf_regs_log), interrupt coalescing and error status (bnf_regs_irq), performance counters
-//   (bnf_regs_cnt) and per-die counters and state (bnf_regs_die).
+//   (bnf_regs_cnt), per-die counters and state (bnf_regs_die) and the cross-die XOR parity
+//   registers (bnf_regs_xor).
 // Handshakes: APB4 slave. The setup phase decodes the address and registers the read data
 //   and the error flag, so prdata and pslverr are flops in the access phase; the access phase
 //   performs the write and the read side effects (LOG_DATA3 pops the error log, CYCLES_LO
@@ -29,7 +30,8 @@ module bnf_regs #(
     parameter integer Z_MAX       = 128,
     parameter integer BC_MAX      = 144,
     parameter integer NUM_CODES   = 4,
-    parameter integer BUF_SLOTS   = 128
+    parameter integer BUF_SLOTS   = 128,
+    parameter integer XOR_CTX     = 4
 ) (
     // clock and reset
     input  wire                                  clk,
@@ -165,7 +167,13 @@ module bnf_regs #(
     input  wire [$clog2(NUM_CH*DIES_PER_CH)-1:0] sd_perf_susp_die,
     input  wire                                  sd_perf_susp_cross,
     // die state from the channel sequencers (DIE_STATE; die d in [d*16 +: 16])
-    input  wire [     NUM_CH*DIES_PER_CH*16-1:0] cs_die_state
+    input  wire [     NUM_CH*DIES_PER_CH*16-1:0] cs_die_state,
+    // cross-die XOR parity: enable, context state and counters (the Cross-die XOR parity page)
+    output wire                                  cfg_xor_en,
+    input  wire [                XOR_CTX*32-1:0] sts_xor_ctx_state,
+    input  wire [                          31:0] sts_xor_err_cnt,
+    input  wire [                          31:0] sts_xor_reb_cnt,
+    input  wire                                  sts_xor_rb_busy
 );
 
   // Register byte offsets the APB side needs (the Registers page; the blocks hold the others)
@@ -222,6 +230,9 @@ module bnf_regs #(
   wire                cd_hit;
   wire                cd_ro;
   wire [        31:0] cd_data;
+  wire                xo_hit;
+  wire                xo_ro;
+  wire [        31:0] xo_data;
 
   // Block outputs used here
   wire [ERR_BITS-1:0] iq_err_status;
@@ -233,23 +244,23 @@ module bnf_regs #(
   wire                lg_overflow;
   wire                lg_pop;
 
-  assign ap_setup    = psel && !penable;
-  assign ap_access   = psel && penable;
+  assign ap_setup = psel && !penable;
+  assign ap_access = psel && penable;
   assign ap_misalign = (paddr[1:0] != 2'b00);
-  assign ap_rd_addr  = {paddr[15:2], 2'b00};
+  assign ap_rd_addr = {paddr[15:2], 2'b00};
 
   // ---------------------------------------------------------------------------------------------
   // Setup phase: hit, read-only flag and word of the addressed register, error
   // ---------------------------------------------------------------------------------------------
   // The blocks decode disjoint offsets, so their hits and words are ORed.
-  assign rd_hit  = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit;
-  assign rd_ro   = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro);
-  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data;
+  assign rd_hit = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit || xo_hit;
+  assign rd_ro = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro) || (xo_hit && xo_ro);
+  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data | xo_data;
 
   // A CTAB_DATA write without another error takes one wait state (ap_ctw_q); a refused one
   // answers PSLVERR after it like the other errors.
-  assign ap_err_nxt   = ap_misalign || !rd_hit || (pwrite && rd_ro);
-  assign ap_ctw_nxt   = ap_setup && ap_ct_wait && !ap_err_nxt;
+  assign ap_err_nxt = ap_misalign || !rd_hit || (pwrite && rd_ro);
+  assign ap_ctw_nxt = ap_setup && ap_ct_wait && !ap_err_nxt;
   assign ap_ct_decide = ap_ctw_q && ap_access;
 
   always @(posedge clk or negedge rst_n) begin
@@ -536,6 +547,29 @@ module bnf_regs #(
       .code_busy      (code_busy),
       .code_reject    (code_reject),
       .rg_code_loaded (rg_code_loaded)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Cross-die XOR parity registers
+  // ---------------------------------------------------------------------------------------------
+  bnf_regs_xor #(
+      .XOR_CTX(XOR_CTX)
+  ) u_xor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr               (ap_wr),
+      .wr_addr          (ap_addr_q),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .rd_addr          (ap_rd_addr),
+      .rd_hit           (xo_hit),
+      .rd_ro            (xo_ro),
+      .rd_data          (xo_data),
+      .sts_xor_ctx_state(sts_xor_ctx_state),
+      .sts_xor_err_cnt  (sts_xor_err_cnt),
+      .sts_xor_reb_cnt  (sts_xor_reb_cnt),
+      .sts_xor_rb_busy  (sts_xor_rb_busy),
+      .cfg_xor_en       (cfg_xor_en)
   );
 
 endmodule

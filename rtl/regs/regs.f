@@ -6,3 +6,4 @@ bnf_regs_log.v
 bnf_regs_chan.v
 bnf_regs_codec.v
 bnf_regs.v
+bnf_regs_xor.v

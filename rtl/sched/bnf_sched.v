@@ -65,6 +65,7 @@ module bnf_sched #(
     input  wire [                                                     2:0] dh_stg_cw,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
     input  wire                                                            dh_stg_err,
+    input  wire                                                            dh_stg_sinc,
     // slots of a program that leaves without an operation, to the buffer pool
     output wire                                                            sd_free_valid,
     input  wire                                                            sd_free_ready,
@@ -211,6 +212,7 @@ module bnf_sched #(
   wire [NUM_TAGS*8*SLOT_W-1:0] t_slots;
   wire [NUM_TAGS*8-1:0] t_stg_mask;
   wire [NUM_TAGS-1:0] t_stg_err;
+  wire [NUM_TAGS-1:0] t_stg_sinc;
   wire [NUM_TAGS-1:0] t_bg;
   wire [NRR*TAG_W-1:0] r_tag;
   wire [NRR*CTX_W-1:0] r_ctx;
@@ -435,6 +437,7 @@ module bnf_sched #(
       .dh_stg_cw     (dh_stg_cw),
       .dh_stg_slot   (dh_stg_slot),
       .dh_stg_err    (dh_stg_err),
+      .dh_stg_sinc   (dh_stg_sinc),
       .qm_abort_valid(qm_abort_valid),
       .qm_abort_tag  (qm_abort_tag),
       .e_valid       (e_valid),
@@ -460,6 +463,7 @@ module bnf_sched #(
       .t_slots       (t_slots),
       .t_stg_mask    (t_stg_mask),
       .t_stg_err     (t_stg_err),
+      .t_stg_sinc    (t_stg_sinc),
       .t_bg          (t_bg),
       .r_tag         (r_tag),
       .r_ctx         (r_ctx),
@@ -713,6 +717,7 @@ module bnf_sched #(
       .e_abort          (e_abort),
       .e_kind           (e_kind),
       .t_stg_err        (t_stg_err),
+      .t_stg_sinc       (t_stg_sinc),
       .t_stg_mask       (t_stg_mask),
       .t_slots          (t_slots),
       .r_ctx            (r_ctx),

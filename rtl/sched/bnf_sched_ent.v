@@ -82,6 +82,7 @@ module bnf_sched_ent #(
     input  wire [                                    2:0] dh_stg_cw,
     input  wire [                  $clog2(BUF_SLOTS)-1:0] dh_stg_slot,
     input  wire                                           dh_stg_err,
+    input  wire                                           dh_stg_sinc,
     // abort broadcast
     input  wire                                           qm_abort_valid,
     input  wire [                   $clog2(NUM_TAGS)-1:0] qm_abort_tag,
@@ -112,6 +113,7 @@ module bnf_sched_ent #(
     output wire [       NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
     output wire [                         NUM_TAGS*8-1:0] t_stg_mask,
     output wire [                           NUM_TAGS-1:0] t_stg_err,
+    output wire [                           NUM_TAGS-1:0] t_stg_sinc,
     output wire [                           NUM_TAGS-1:0] t_bg,
     // an abort broadcast in this cycle or one of the last three (the arbitration stages may hold
     // a decision taken before its marks)
@@ -168,6 +170,8 @@ module bnf_sched_ent #(
   reg [3:0] t_stg_cnt_q[0:NUM_TAGS-1];
   reg [7:0] t_stg_mask_q[0:NUM_TAGS-1];  // codewords staged (by index within the page)
   reg [NUM_TAGS-1:0] t_stg_err_q;
+  // The staging failure is a parity program's incomplete stripe (the Cross-die XOR parity page).
+  reg [NUM_TAGS-1:0] t_stg_sinc_q;
   reg [NUM_TAGS-1:0] t_bg_q;  // command of the background ring (class of its re-reads)
   reg [RW_W-1:0] t_rw_cnt_q[0:NUM_TAGS-1];  // a program's or erase's reads not yet closed
   reg [NUM_TAGS-1:0] t_rh_q;  // a read whose close is counted off a program or erase
@@ -360,15 +364,16 @@ module bnf_sched_ent #(
   // ============================================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      e_valid_q   <= {NE{1'b0}};
-      e_predw_q   <= {NE{1'b0}};
-      e_latest_q  <= {NE{1'b0}};
-      e_succ_v_q  <= {NE{1'b0}};
-      e_succ_rd_q <= {NE{1'b0}};
-      e_iss_q     <= {NE{1'b0}};
-      e_abort_q   <= {NE{1'b0}};
-      t_stg_err_q <= {NUM_TAGS{1'b0}};
-      r_free_q    <= {NRR{1'b1}};
+      e_valid_q    <= {NE{1'b0}};
+      e_predw_q    <= {NE{1'b0}};
+      e_latest_q   <= {NE{1'b0}};
+      e_succ_v_q   <= {NE{1'b0}};
+      e_succ_rd_q  <= {NE{1'b0}};
+      e_iss_q      <= {NE{1'b0}};
+      e_abort_q    <= {NE{1'b0}};
+      t_stg_err_q  <= {NUM_TAGS{1'b0}};
+      t_stg_sinc_q <= {NUM_TAGS{1'b0}};
+      r_free_q     <= {NRR{1'b1}};
       for (i = 0; i < NUM_TAGS; i = i + 1) begin
         t_stg_cnt_q[i]  <= 4'd0;
         t_stg_mask_q[i] <= 8'd0;
@@ -391,6 +396,7 @@ module bnf_sched_ent #(
           e_abort_q[i]  <= 1'b0;
           if (i < NUM_TAGS) begin
             t_stg_err_q[i]  <= 1'b0;
+            t_stg_sinc_q[i] <= 1'b0;
             t_stg_cnt_q[i]  <= 4'd0;
             t_stg_mask_q[i] <= 8'd0;
           end else begin
@@ -416,8 +422,10 @@ module bnf_sched_ent #(
       end
       // Staging reports
       if (stg_live) begin
-        if (dh_stg_err) t_stg_err_q[dh_stg_tag] <= 1'b1;
-        else begin
+        if (dh_stg_err) begin
+          t_stg_err_q[dh_stg_tag]  <= 1'b1;
+          t_stg_sinc_q[dh_stg_tag] <= dh_stg_sinc;
+        end else begin
           t_stg_cnt_q[dh_stg_tag] <= t_stg_cnt_q[dh_stg_tag] + 4'd1;
           t_stg_mask_q[dh_stg_tag][dh_stg_cw] <= 1'b1;
         end
@@ -544,6 +552,7 @@ module bnf_sched_ent #(
   assign e_abort    = e_abort_q;
   assign e_aged     = e_aged_q;
   assign t_stg_err  = t_stg_err_q;
+  assign t_stg_sinc = t_stg_sinc_q;
   assign t_bg       = t_bg_q;
   assign r_soft     = r_soft_q;
   assign r_free     = r_free_q;

@@ -65,6 +65,7 @@ module bnf_sched_rpt #(
     input  wire [                                        NUM_TAGS+NRR-1:0] e_abort,
     input  wire [                                    (NUM_TAGS+NRR)*4-1:0] e_kind,
     input  wire [                                            NUM_TAGS-1:0] t_stg_err,
+    input  wire [                                            NUM_TAGS-1:0] t_stg_sinc,
     input  wire [                                          NUM_TAGS*8-1:0] t_stg_mask,
     input  wire [                        NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
     input  wire [                               NRR*$clog2(BUF_SLOTS)-1:0] r_ctx,
@@ -174,7 +175,8 @@ module bnf_sched_rpt #(
     // brought the die back since.
     if (e_abort[ex_entry]) lv_status = ST_ABORTED;
     else if (d_offline[ex_die]) lv_status = ST_DIE_OFFLINE;
-    else if (!ex_is_rr && t_stg_err[ex_entry[TAG_W-1:0]]) lv_status = ST_HOST_RD_ERR;
+    else if (!ex_is_rr && t_stg_err[ex_entry[TAG_W-1:0]])
+      lv_status = t_stg_sinc[ex_entry[TAG_W-1:0]] ? ST_STRIPE_INC : ST_HOST_RD_ERR;
     else lv_status = ST_DIE_OFFLINE;
   end
 

@@ -26,7 +26,8 @@ module bnf_top #(
     parameter integer BR_MAX = 14,  // largest number of block rows
     parameter integer NUM_CODES = 4,  // resident codes
     parameter integer BUF_SLOTS = 128,  // codeword buffer slots
-    parameter integer BUF_BANKS = 4  // codeword buffer banks
+    parameter integer BUF_BANKS = 4,  // codeword buffer banks
+    parameter integer XOR_CTX = 4  // cross-die XOR stripe contexts
 ) (
     // Core clock, reset, scan
     input wire clk,  // core clock
@@ -362,6 +363,9 @@ module bnf_top #(
   wire [            AXI_AW-1:0] qm_h2s_maddr;
   wire [                   3:0] qm_h2s_cw_cnt;
   wire [                   1:0] qm_h2s_code;
+  wire [                   1:0] qm_h2s_xmode;
+  wire [                   3:0] qm_h2s_xctx;
+  wire [                   4:0] qm_h2s_xcnt;
   wire [             TAG_W-1:0] ds_tt_tag;
   wire [            AXI_AW-1:0] qm_tt_daddr;
   wire [            AXI_AW-1:0] qm_tt_maddr;
@@ -385,6 +389,36 @@ module bnf_top #(
   wire [                   2:0] dh_stg_cw;
   wire [            SLOT_W-1:0] dh_stg_slot;
   wire                          dh_stg_err;
+  wire                          dh_stg_sinc;
+  // Cross-die XOR parity: the DMA's hooks into the context store and state
+  wire                          dh_xa_valid;
+  wire [                   3:0] dh_xa_ctx;
+  wire [                   2:0] dh_xa_sec;
+  wire [            WORD_W-1:0] dh_xa_word;
+  wire [            AXI_DW-1:0] dh_xa_data;
+  wire                          dh_xr_req_valid;
+  wire                          dh_xr_req_ready;
+  wire [                   3:0] dh_xr_req_ctx;
+  wire [                   2:0] dh_xr_req_sec;
+  wire                          xs_xr_valid;
+  wire                          xs_xr_ready;
+  wire [            AXI_DW-1:0] xs_xr_data;
+  wire                          xs_xr_last;
+  wire                          dh_xe_staged;
+  wire [                   3:0] dh_xe_staged_ctx;
+  wire                          dh_xe_mfail;
+  wire [                   3:0] dh_xe_mfail_ctx;
+  wire [                   1:0] dh_xe_clear;
+  wire [                   7:0] dh_xe_clear_ctx;
+  wire                          dh_xe_sinc;
+  wire [                   1:0] dh_xrec_live;
+  wire [                   3:0] dh_xrec_mode;
+  wire [                   7:0] dh_xrec_ctx;
+  wire [         XOR_CTX*5-1:0] xs_count;
+  wire [           XOR_CTX-1:0] xs_broken;
+  wire [        XOR_CTX*32-1:0] sts_xor_ctx_state;
+  wire [                  31:0] sts_xor_err_cnt;
+  wire                          cfg_xor_en;
   wire                          rc_rd_valid;
   wire                          rc_rd_ready;
   wire [             TAG_W-1:0] rc_rd_tag;
@@ -655,7 +689,8 @@ module bnf_top #(
       .Z_MAX      (Z_MAX),
       .BC_MAX     (BC_MAX),
       .NUM_CODES  (NUM_CODES),
-      .BUF_SLOTS  (BUF_SLOTS)
+      .BUF_SLOTS  (BUF_SLOTS),
+      .XOR_CTX    (XOR_CTX)
   ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
@@ -768,7 +803,12 @@ module bnf_top #(
       .sd_perf_susp_valid  (sd_perf_susp_valid),
       .sd_perf_susp_die    (sd_perf_susp_die),
       .sd_perf_susp_cross  (sd_perf_susp_cross),
-      .cs_die_state        (cs_die_state)
+      .cs_die_state        (cs_die_state),
+      .cfg_xor_en          (cfg_xor_en),
+      .sts_xor_ctx_state   (sts_xor_ctx_state),
+      .sts_xor_err_cnt     (sts_xor_err_cnt),
+      .sts_xor_reb_cnt     (32'd0),
+      .sts_xor_rb_busy     (1'b0)
   );
 
   // ============================================================================================
@@ -877,7 +917,8 @@ module bnf_top #(
       .AXI_DW     (AXI_DW),
       .AXI_IDW    (AXI_IDW),
       .AXI_AW     (AXI_AW),
-      .NUM_CODES  (NUM_CODES)
+      .NUM_CODES  (NUM_CODES),
+      .XOR_CTX    (XOR_CTX)
   ) u_qm (
       .clk            (clk),
       .rst_n          (rst_n_sync),
@@ -894,6 +935,7 @@ module bnf_top #(
       .rg_abort_valid (rg_abort_valid),
       .cfg_abort_cid  (cfg_abort_cid),
       .rg_code_loaded (rg_code_loaded),
+      .cfg_xor_en     (cfg_xor_en),
       .sts_sq_head    (sts_sq_head),
       .sts_cq_tail    (sts_cq_tail),
       .sts_cq_phase   (sts_cq_phase),
@@ -968,6 +1010,9 @@ module bnf_top #(
       .qm_h2s_maddr   (qm_h2s_maddr),
       .qm_h2s_cw_cnt  (qm_h2s_cw_cnt),
       .qm_h2s_code    (qm_h2s_code),
+      .qm_h2s_xmode   (qm_h2s_xmode),
+      .qm_h2s_xctx    (qm_h2s_xctx),
+      .qm_h2s_xcnt    (qm_h2s_xcnt),
       .ds_tt_tag      (ds_tt_tag),
       .qm_tt_daddr    (qm_tt_daddr),
       .qm_tt_maddr    (qm_tt_maddr),
@@ -1032,6 +1077,7 @@ module bnf_top #(
       .dh_stg_cw         (dh_stg_cw),
       .dh_stg_slot       (dh_stg_slot),
       .dh_stg_err        (dh_stg_err),
+      .dh_stg_sinc       (dh_stg_sinc),
       .sd_free_valid     (sd_free_valid),
       .sd_free_ready     (sd_free_ready),
       .sd_free_slot      (sd_free_slot),
@@ -1455,6 +1501,7 @@ module bnf_top #(
   );
 
   bnf_dma #(
+      .XOR_CTX  (XOR_CTX),
       .NUM_TAGS (NUM_TAGS),
       .AXI_DW   (AXI_DW),
       .AXI_AW   (AXI_AW),
@@ -1462,98 +1509,168 @@ module bnf_top #(
       .BC_MAX   (BC_MAX),
       .BUF_SLOTS(BUF_SLOTS)
   ) u_dma (
-      .clk           (clk),
-      .rst_n         (rst_n_sync),
-      .qm_h2s_valid  (qm_h2s_valid),
-      .qm_h2s_ready  (qm_h2s_ready),
-      .qm_h2s_tag    (qm_h2s_tag),
-      .qm_h2s_daddr  (qm_h2s_daddr),
-      .qm_h2s_maddr  (qm_h2s_maddr),
-      .qm_h2s_cw_cnt (qm_h2s_cw_cnt),
-      .qm_h2s_code   (qm_h2s_code),
-      .dh_alloc_valid(dh_alloc_valid),
-      .dh_alloc_ready(dh_alloc_ready),
-      .dh_alloc_pool (dh_alloc_pool),
-      .dh_alloc_n    (dh_alloc_n),
-      .dh_agnt_valid (dh_agnt_valid),
-      .dh_agnt_slot  (dh_agnt_slot),
-      .dh_wr_valid   (dh_wr_valid),
-      .dh_wr_ready   (dh_wr_ready),
-      .dh_wr_slot    (dh_wr_slot),
-      .dh_wr_word    (dh_wr_word),
-      .dh_wr_data    (dh_wr_data),
-      .dh_free_valid (dh_free_valid),
-      .dh_free_ready (dh_free_ready),
-      .dh_free_slot  (dh_free_slot),
-      .dh_ar_valid   (dh_ar_valid),
-      .dh_ar_ready   (dh_ar_ready),
-      .dh_ar_id      (dh_ar_id),
-      .dh_ar_addr    (dh_ar_addr),
-      .dh_ar_len     (dh_ar_len),
-      .dh_r_valid    (dh_r_valid),
-      .dh_r_ready    (dh_r_ready),
-      .dh_r_id       (dh_r_id),
-      .dh_r_data     (dh_r_data),
-      .dh_r_resp     (dh_r_resp),
-      .dh_r_last     (dh_r_last),
-      .enc_job_valid (enc_job_valid),
-      .enc_job_ready (enc_job_ready),
-      .enc_job_slot  (enc_job_slot),
-      .enc_job_code  (enc_job_code),
-      .enc_job_tag   (enc_job_tag),
-      .enc_done_valid(enc_done_valid),
-      .enc_done_ready(enc_done_ready),
-      .enc_done_slot (enc_done_slot),
-      .enc_done_tag  (enc_done_tag),
-      .dh_stg_valid  (dh_stg_valid),
-      .dh_stg_ready  (dh_stg_ready),
-      .dh_stg_tag    (dh_stg_tag),
-      .dh_stg_cw     (dh_stg_cw),
-      .dh_stg_slot   (dh_stg_slot),
-      .dh_stg_err    (dh_stg_err),
-      .rc_s2h_valid  (rc_s2h_valid),
-      .rc_s2h_ready  (rc_s2h_ready),
-      .rc_s2h_tag    (rc_s2h_tag),
-      .rc_s2h_ctx    (rc_s2h_ctx),
-      .rc_s2h_slot   (rc_s2h_slot),
-      .rc_s2h_cw     (rc_s2h_cw),
-      .ds_tt_tag     (ds_tt_tag),
-      .qm_tt_daddr   (qm_tt_daddr),
-      .qm_tt_maddr   (qm_tt_maddr),
-      .qm_tt_cw_start(qm_tt_cw_start),
-      .qm_tt_aborted (qm_tt_aborted),
-      .ds_rreq_valid (ds_rreq_valid),
-      .ds_rreq_ready (ds_rreq_ready),
-      .ds_rreq_slot  (ds_rreq_slot),
-      .ds_rreq_word  (ds_rreq_word),
-      .ds_rreq_len   (ds_rreq_len),
-      .ds_rdat_valid (ds_rdat_valid),
-      .ds_rdat_ready (ds_rdat_ready),
-      .ds_rdat_data  (ds_rdat_data),
-      .ds_rdat_last  (ds_rdat_last),
-      .ds_free_valid (ds_free_valid),
-      .ds_free_ready (ds_free_ready),
-      .ds_free_slot  (ds_free_slot),
-      .ds_aw_valid   (ds_aw_valid),
-      .ds_aw_ready   (ds_aw_ready),
-      .ds_aw_id      (ds_aw_id),
-      .ds_aw_addr    (ds_aw_addr),
-      .ds_aw_len     (ds_aw_len),
-      .ds_w_valid    (ds_w_valid),
-      .ds_w_ready    (ds_w_ready),
-      .ds_w_data     (ds_w_data),
-      .ds_w_strb     (ds_w_strb),
-      .ds_w_last     (ds_w_last),
-      .ds_b_valid    (ds_b_valid),
-      .ds_b_ready    (ds_b_ready),
-      .ds_b_id       (ds_b_id),
-      .ds_b_resp     (ds_b_resp),
-      .ds_done_valid (ds_done_valid),
-      .ds_done_ready (ds_done_ready),
-      .ds_done_ctx   (ds_done_ctx),
-      .ds_done_status(ds_done_status),
-      .qm_abort_valid(qm_abort_valid),
-      .qm_abort_tag  (qm_abort_tag)
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .qm_h2s_valid    (qm_h2s_valid),
+      .qm_h2s_ready    (qm_h2s_ready),
+      .qm_h2s_tag      (qm_h2s_tag),
+      .qm_h2s_daddr    (qm_h2s_daddr),
+      .qm_h2s_maddr    (qm_h2s_maddr),
+      .qm_h2s_cw_cnt   (qm_h2s_cw_cnt),
+      .qm_h2s_code     (qm_h2s_code),
+      .qm_h2s_xmode    (qm_h2s_xmode),
+      .qm_h2s_xctx     (qm_h2s_xctx),
+      .qm_h2s_xcnt     (qm_h2s_xcnt),
+      .dh_alloc_valid  (dh_alloc_valid),
+      .dh_alloc_ready  (dh_alloc_ready),
+      .dh_alloc_pool   (dh_alloc_pool),
+      .dh_alloc_n      (dh_alloc_n),
+      .dh_agnt_valid   (dh_agnt_valid),
+      .dh_agnt_slot    (dh_agnt_slot),
+      .dh_wr_valid     (dh_wr_valid),
+      .dh_wr_ready     (dh_wr_ready),
+      .dh_wr_slot      (dh_wr_slot),
+      .dh_wr_word      (dh_wr_word),
+      .dh_wr_data      (dh_wr_data),
+      .dh_free_valid   (dh_free_valid),
+      .dh_free_ready   (dh_free_ready),
+      .dh_free_slot    (dh_free_slot),
+      .dh_ar_valid     (dh_ar_valid),
+      .dh_ar_ready     (dh_ar_ready),
+      .dh_ar_id        (dh_ar_id),
+      .dh_ar_addr      (dh_ar_addr),
+      .dh_ar_len       (dh_ar_len),
+      .dh_r_valid      (dh_r_valid),
+      .dh_r_ready      (dh_r_ready),
+      .dh_r_id         (dh_r_id),
+      .dh_r_data       (dh_r_data),
+      .dh_r_resp       (dh_r_resp),
+      .dh_r_last       (dh_r_last),
+      .enc_job_valid   (enc_job_valid),
+      .enc_job_ready   (enc_job_ready),
+      .enc_job_slot    (enc_job_slot),
+      .enc_job_code    (enc_job_code),
+      .enc_job_tag     (enc_job_tag),
+      .enc_done_valid  (enc_done_valid),
+      .enc_done_ready  (enc_done_ready),
+      .enc_done_slot   (enc_done_slot),
+      .enc_done_tag    (enc_done_tag),
+      .dh_stg_valid    (dh_stg_valid),
+      .dh_stg_ready    (dh_stg_ready),
+      .dh_stg_tag      (dh_stg_tag),
+      .dh_stg_cw       (dh_stg_cw),
+      .dh_stg_slot     (dh_stg_slot),
+      .dh_stg_err      (dh_stg_err),
+      .dh_stg_sinc     (dh_stg_sinc),
+      .dh_xa_valid     (dh_xa_valid),
+      .dh_xa_ctx       (dh_xa_ctx),
+      .dh_xa_sec       (dh_xa_sec),
+      .dh_xa_word      (dh_xa_word),
+      .dh_xa_data      (dh_xa_data),
+      .dh_xr_req_valid (dh_xr_req_valid),
+      .dh_xr_req_ready (dh_xr_req_ready),
+      .dh_xr_req_ctx   (dh_xr_req_ctx),
+      .dh_xr_req_sec   (dh_xr_req_sec),
+      .xs_xr_valid     (xs_xr_valid),
+      .xs_xr_ready     (xs_xr_ready),
+      .xs_xr_data      (xs_xr_data),
+      .xs_xr_last      (xs_xr_last),
+      .dh_xe_staged    (dh_xe_staged),
+      .dh_xe_staged_ctx(dh_xe_staged_ctx),
+      .dh_xe_mfail     (dh_xe_mfail),
+      .dh_xe_mfail_ctx (dh_xe_mfail_ctx),
+      .dh_xe_clear     (dh_xe_clear),
+      .dh_xe_clear_ctx (dh_xe_clear_ctx),
+      .dh_xe_sinc      (dh_xe_sinc),
+      .dh_xrec_live    (dh_xrec_live),
+      .dh_xrec_mode    (dh_xrec_mode),
+      .dh_xrec_ctx     (dh_xrec_ctx),
+      .xs_count        (xs_count),
+      .xs_broken       (xs_broken),
+      .rc_s2h_valid    (rc_s2h_valid),
+      .rc_s2h_ready    (rc_s2h_ready),
+      .rc_s2h_tag      (rc_s2h_tag),
+      .rc_s2h_ctx      (rc_s2h_ctx),
+      .rc_s2h_slot     (rc_s2h_slot),
+      .rc_s2h_cw       (rc_s2h_cw),
+      .ds_tt_tag       (ds_tt_tag),
+      .qm_tt_daddr     (qm_tt_daddr),
+      .qm_tt_maddr     (qm_tt_maddr),
+      .qm_tt_cw_start  (qm_tt_cw_start),
+      .qm_tt_aborted   (qm_tt_aborted),
+      .ds_rreq_valid   (ds_rreq_valid),
+      .ds_rreq_ready   (ds_rreq_ready),
+      .ds_rreq_slot    (ds_rreq_slot),
+      .ds_rreq_word    (ds_rreq_word),
+      .ds_rreq_len     (ds_rreq_len),
+      .ds_rdat_valid   (ds_rdat_valid),
+      .ds_rdat_ready   (ds_rdat_ready),
+      .ds_rdat_data    (ds_rdat_data),
+      .ds_rdat_last    (ds_rdat_last),
+      .ds_free_valid   (ds_free_valid),
+      .ds_free_ready   (ds_free_ready),
+      .ds_free_slot    (ds_free_slot),
+      .ds_aw_valid     (ds_aw_valid),
+      .ds_aw_ready     (ds_aw_ready),
+      .ds_aw_id        (ds_aw_id),
+      .ds_aw_addr      (ds_aw_addr),
+      .ds_aw_len       (ds_aw_len),
+      .ds_w_valid      (ds_w_valid),
+      .ds_w_ready      (ds_w_ready),
+      .ds_w_data       (ds_w_data),
+      .ds_w_strb       (ds_w_strb),
+      .ds_w_last       (ds_w_last),
+      .ds_b_valid      (ds_b_valid),
+      .ds_b_ready      (ds_b_ready),
+      .ds_b_id         (ds_b_id),
+      .ds_b_resp       (ds_b_resp),
+      .ds_done_valid   (ds_done_valid),
+      .ds_done_ready   (ds_done_ready),
+      .ds_done_ctx     (ds_done_ctx),
+      .ds_done_status  (ds_done_status),
+      .qm_abort_valid  (qm_abort_valid),
+      .qm_abort_tag    (qm_abort_tag)
+  );
+
+  // ============================================================================================
+  // Cross-die XOR parity engine (stripe contexts fed by the DMA's host-to-slot half)
+  // ============================================================================================
+  bnf_xor #(
+      .XOR_CTX(XOR_CTX),
+      .AXI_DW (AXI_DW),
+      .Z_MAX  (Z_MAX),
+      .BC_MAX (BC_MAX)
+  ) u_xor (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .dh_xa_valid      (dh_xa_valid),
+      .dh_xa_ctx        (dh_xa_ctx),
+      .dh_xa_sec        (dh_xa_sec),
+      .dh_xa_word       (dh_xa_word),
+      .dh_xa_data       (dh_xa_data),
+      .dh_xr_req_valid  (dh_xr_req_valid),
+      .dh_xr_req_ready  (dh_xr_req_ready),
+      .dh_xr_req_ctx    (dh_xr_req_ctx),
+      .dh_xr_req_sec    (dh_xr_req_sec),
+      .xs_xr_valid      (xs_xr_valid),
+      .xs_xr_ready      (xs_xr_ready),
+      .xs_xr_data       (xs_xr_data),
+      .xs_xr_last       (xs_xr_last),
+      .dh_xe_staged     (dh_xe_staged),
+      .dh_xe_staged_ctx (dh_xe_staged_ctx),
+      .dh_xe_mfail      (dh_xe_mfail),
+      .dh_xe_mfail_ctx  (dh_xe_mfail_ctx),
+      .dh_xe_clear      (dh_xe_clear),
+      .dh_xe_clear_ctx  (dh_xe_clear_ctx),
+      .dh_xe_sinc       (dh_xe_sinc),
+      .dh_xrec_live     (dh_xrec_live),
+      .dh_xrec_mode     (dh_xrec_mode),
+      .dh_xrec_ctx      (dh_xrec_ctx),
+      .xs_count         (xs_count),
+      .xs_broken        (xs_broken),
+      .rg_perf_clear    (rg_perf_clear),
+      .sts_xor_ctx_state(sts_xor_ctx_state),
+      .sts_xor_err_cnt  (sts_xor_err_cnt)
   );
 
   // ============================================================================================
