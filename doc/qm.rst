@@ -79,9 +79,12 @@ previous AR was accepted.
 
 R beats are registered, then the first ``256 / AXI_DW`` beats of each descriptor (words 0-7)
 are written to the prefetch RAM (``bnf_ram_2p``, ``4 * PREFETCH * 256 / AXI_DW`` words of
-``AXI_DW`` bits) at ``{ring, entry, beat}``; the remaining beats (words 8-15, reserved) only
-set the entry's reserved-nonzero flag, and a SLVERR/DECERR on any beat sets its fetch-error
-flag. Beats of different rings may interleave; each ring counts its own beats and entries. The
+``AXI_DW`` bits) at ``{ring, entry, beat}``; of the remaining beats (words 8-15), word 8's
+bits [16:0] (XOR mode, stripe context, member count, sweep apply) go to flops per entry, a
+nonzero word 10 or 11 (the member-list address) sets the entry's list-address flag, and every
+other nonzero bit (word 8 [31:17], word 9, words 12-15) sets its reserved-nonzero flag; a
+SLVERR/DECERR on any beat sets its fetch-error flag. The intake takes these flags and word 8's
+bits with the grant, so it reads no more beats than before. Beats of different rings may interleave; each ring counts its own beats and entries. The
 last beat of a descriptor advances the head. An entry is read only after it has arrived and
 written only after it was released, so the RAM ports never meet on one address.
 
@@ -122,7 +125,12 @@ cw_per_page``; a program with ``cw_start != 0`` or ``cw_count != cw_per_page``; 
 programs a code not below ``NUM_CODES`` or not loaded (``rg_code_loaded``), a data address not
 aligned to ``AXI_DW / 8`` bytes, a metadata address not aligned to 32 bytes, or an address with
 bits above ``AXI_AW``; a nonzero reserved field (word 0 [15:10], word 1 [23:20], word 2 [3],
-[15:10], [31:24], words 8-15). The code and the addresses of other commands are not checked. An
+[15:10], [31:24], word 8 [31:17], words 9 and 12-15); word 8 and the list address against the
+rules of the Cross-die XOR parity page, section "Descriptor and completion fields" (XOR mode 3,
+rebuild, is invalid until the rebuild engine is built; word 8 [16] is reserved until the sweep
+opcode is decoded). The staging queue carries a program's XOR mode, context and count to the
+DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The code and the addresses of other commands are
+not checked. An
 invalid descriptor completes with INVALID; one with a fetch error completes with FETCH_ERR and
 command id FFFFh, row and die 0, naming its ring and slot.
 

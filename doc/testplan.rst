@@ -1270,6 +1270,36 @@ was placed in front of a re-read head when the queue's front entry might already
 scheduler unit runs of ``make test-sched`` and ``make test-sched_susp`` were not run for this
 change.
 
+Cross-die XOR parity unit tests
+-------------------------------
+
+``make test-xor`` (``dv/unit/xor/unit.mk``, both configurations: enterprise-8ch 4 contexts of
+128-bit words, boot-2ch 2 contexts of 64-bit words) runs two unit testbenches written from the
+Cross-die XOR parity page; the top-level XOR tests and the reference model's prediction of
+parity pages and rebuilds are the test plan's own entries and are not in this list.
+
+- ``bnf_xor_tb``: the context store ``bnf_xor_store`` with ``bnf_xor_store_chk`` against the
+  testbench's model of the contexts (``bnf_xor_ref``). ``random`` (seeds 1, 2): member sector
+  streams into one context at a time, back to back or with gaps, one in ten cut short, clears,
+  and sector readouts of the other contexts with back-to-back requests and random
+  ``xr_ready``; every readout word checked, a dropped write allowed only after a stream cut
+  short (its context then unchecked until cleared), the empty flags and the whole store read
+  out at the end. ``reset`` (seeds 1, 2): the same, then a reset at a random cycle under
+  traffic; afterwards every word of every context must read zero, then the mix again.
+  ``rate``: two back-to-back pages into one context (one word per cycle, no ready exists) and
+  the readout of a page with ``xr_ready`` high: at most ``8 * IW + 32`` cycles (MEASURE
+  ``xor_readout_cycles``).
+- ``bnf_xor_dma_tb``: ``bnf_dma_h2s`` with ``bnf_xor`` and the checkers ``bnf_dma_h2s_chk``,
+  ``bnf_dma_h2s_enc_chk``, ``bnf_dma_h2s_xor_chk``, ``bnf_xor_store_chk``,
+  ``bnf_xor_state_chk``; the testbench plays the queue manager, buffer, AXI memory (random
+  backpressure, SLVERR on chosen jobs), encoder and scheduler. Expected slot contents come from
+  the page: a member's host data with the CRC-32 (the testbench's own bitwise CRC), a matching
+  parity program's XOR of its stripe's members with the CRC-32 recomputed, one staging failure
+  with the STRIPE_INCOMPLETE mark otherwise. ``stripe``: a fixed list of 25 jobs (matching,
+  short and empty stripes, a member broken by an AXI error, interleaved contexts, a member after
+  a parity starting the next stripe, plain programs between); ``mixed`` (seeds 1, 2): 200
+  random jobs, one parity in five with a wrong count.
+
 Simulation cost
 ---------------
 

@@ -325,12 +325,15 @@ Units and interfaces
   Readout: requests of one sector each, in order; the store reads the sector's words in order
   into a 4-entry output FIFO, a word only in a cycle where its bank has no accumulate access,
   and returns zeros for an empty sector; the sector is marked empty when its request is
-  accepted.
+  accepted. The store holds the empty flags (``8 * XOR_CTX`` flops, reset to empty): a sector
+  turns non-empty with its last accumulated word, empty on its readout request or a clear of
+  its context (``xc_*``; two clears in one cycle reach it one cycle apart).
 
 ``bnf_xor_state``: per-context state
-  Count, broken flag, the empty flags (``8 * XOR_CTX`` flops), and the counts of member job
-  records per context, updated from the DMA's events; levels ``xs_count``, ``xs_broken`` to the
-  DMA and ``sts_xor_ctx_state`` to the register file; the XOR_ERR_CNT events.
+  Count and broken flag per context, updated from the DMA's events (and a dropped write of the
+  store, which breaks its context); levels ``xs_count``, ``xs_broken`` to the DMA and
+  ``sts_xor_ctx_state`` to the register file, built from these, the store's empty flags and the
+  DMA's job-record levels; the XOR_ERR_CNT counts.
 
 Interfaces (prefix ``dh`` the DMA host-to-slot half, ``xs`` the XOR unit):
 
@@ -349,10 +352,14 @@ DMA to context store: readout (``dh_xr_req_*`` valid/ready, ``xs_xr_*`` valid/re
 
 DMA to context state: events (``dh_xe_*``, pulses, each with its context)
   ``dh_xe_staged`` (a member's last codeword staged), ``dh_xe_mfail`` (a member's staging
-  failure report), ``dh_xe_clear`` (a parity program cleared the context: after its readout,
-  on STRIPE_INCOMPLETE, or on an abort before the end of its readout), ``dh_xe_sinc`` (a parity
-  program found the stripe incomplete), ``dh_xe_fill`` and ``dh_xe_free`` (a member or parity
-  job record taken and released, for XOR_CTX_STATE).
+  failure report), ``dh_xe_clear[1:0]`` with ``dh_xe_clear_ctx[7:0]`` (one per job record: a
+  parity program cleared its context, when its last context read is accepted, or as it fails
+  on STRIPE_INCOMPLETE or an abort before that), ``dh_xe_sinc`` (a parity program found the
+  stripe incomplete).
+
+DMA to context state: job records (levels)
+  ``dh_xrec_live[1:0]``, ``dh_xrec_mode[3:0]``, ``dh_xrec_ctx[7:0]``: per record, held, XOR
+  mode and context (for XOR_CTX_STATE).
 
 Context state to DMA (levels)
   ``xs_count[XOR_CTX*5-1:0]``, ``xs_broken[XOR_CTX-1:0]``.
@@ -381,11 +388,14 @@ Checks
 ------
 
 ``bnf_xor_store_chk``: the readout handshakes held stable until taken, the output FIFO never
-overflows, a readout word only after its request, no accumulate pulse with a context not below
-``XOR_CTX``, no two accesses of one bank in a cycle, accumulate words of a sector in order.
-``bnf_xor_state_chk``: no ``dh_xe_staged`` or ``dh_xe_mfail`` for a context without a member
-record, a count that only grows by one per staged member or clears. The DMA's checker
-(``bnf_dma_h2s_chk``) covers ``dh_xr_req`` and the wait of a parity record.
+overflows, a readout word only after its request and ``xr_last`` on every ``IW``-th, no context
+not below ``XOR_CTX``, no two accesses of one bank in a cycle, accumulate words of a sector in
+order. ``bnf_xor_state_chk``: no ``dh_xe_staged`` or ``dh_xe_mfail`` for a context without a
+member record, a count that only grows by one per staged member or clears.
+``bnf_dma_h2s_xor_chk`` (the DMA's stripe side): ``dh_xr_req`` held until taken and only from a
+parity record past its count check with no older unsettled member of its context in the other
+record, no member word accumulated before an older parity of its context has cleared it, the
+STRIPE_INCOMPLETE mark only with ``err``.
 
 Verification
 ------------
@@ -400,8 +410,19 @@ page.
 Not implemented
 ---------------
 
-(Kept current with the RTL.)
+(Kept current with the RTL.) In RTL: the context store and state, member accumulate, member
+counting, the parity program's wait, count check and readout with the CRC-32 recomputed,
+STRIPE_INCOMPLETE (scheduler status, error log through the queue manager's failed-command
+record), the abort and reset behaviour of member and parity programs, the descriptor checks of
+word 8 (modes 0 to 2), XOR_CTRL, XOR_INFO, XOR_CTX_STATE, XOR_ERR_CNT, the software calls; all
+of it wired into ``bnf_top`` at both configurations. Not yet in RTL:
 
-- The rebuild engine ``bnf_xor_rb`` (list fetch, member reads, rebuild context, host writes):
-  a descriptor with XOR mode 3 is invalid (INVALID 01h) until it is built.
-- Error-log bits ``[95:88]`` (no rebuild read can fail yet; they read 00h).
+- The rebuild engine ``bnf_xor_rb`` (list fetch, member reads and their tags, rebuild context,
+  host writes, REBUILT and the failing member index): a descriptor with XOR mode 3 is invalid
+  (INVALID 01h), the member list address is only checked to be zero, XOR_REB_CNT and XOR_INFO
+  ``[8]`` read 0, completion word 3 ``[23:16]`` and error-log bits ``[95:88]`` read 00h.
+- Word 8 bit ``[16]`` (sweep apply) is treated as reserved until the sweep opcode is decoded
+  (the Read-level tracking page).
+- The top-level tests, the reference model's prediction of stripes, and the program
+  throughput figure with stripes (the test plan's XOR entries) are not run yet; the unit tests
+  of the test plan, section "Cross-die XOR parity unit tests", are.

@@ -302,3 +302,38 @@ int bnf_phy_pauses(struct bnf_dev *d, unsigned ch, uint32_t *count) {
 }
 
 void bnf_perf_clear(struct bnf_dev *d) { wr(d, BNF_PERF_CTRL, BNF_PERF_CTRL_CLEAR); }
+
+void bnf_xor_enable(struct bnf_dev *d, int on) {
+  wr(d, BNF_XOR_CTRL, on ? BNF_XOR_CTRL_EN : 0u);
+}
+
+int bnf_desc_xor_member(struct bnf_desc *x, unsigned ctx) {
+  if (ctx > 15u) return BNF_E_INVAL;
+  x->w[8] = BNF_DESC_XMODE_MEMBER | (ctx << BNF_DESC_XCTX_SHIFT);
+  return BNF_OK;
+}
+
+int bnf_desc_xor_parity(struct bnf_desc *x, unsigned ctx, unsigned members) {
+  if (ctx > 15u || members == 0u || members > BNF_XOR_LIST_MAX) return BNF_E_INVAL;
+  x->w[8] = BNF_DESC_XMODE_PARITY | (ctx << BNF_DESC_XCTX_SHIFT) |
+            (members << BNF_DESC_XCNT_SHIFT);
+  return BNF_OK;
+}
+
+int bnf_desc_xor_rebuild(struct bnf_desc *x, uint64_t list_pa, unsigned n) {
+  if (n == 0u || n > BNF_XOR_LIST_MAX || (list_pa & (BNF_XOR_LIST_ALIGN - 1u)) != 0u)
+    return BNF_E_INVAL;
+  x->w[8] = BNF_DESC_XMODE_REBUILD | (n << BNF_DESC_XCNT_SHIFT);
+  x->w[10] = (uint32_t)list_pa;
+  x->w[11] = (uint32_t)(list_pa >> 32);
+  return BNF_OK;
+}
+
+void bnf_xor_list_entry(volatile uint32_t *entry, uint8_t die, uint32_t row, unsigned code) {
+  entry[0] = (row & BNF_DESC_ROW_MASK) | ((uint32_t)die << BNF_DESC_DIE_SHIFT);
+  entry[1] = code & 3u;
+}
+
+uint32_t bnf_xor_ctx_state(struct bnf_dev *d, unsigned ctx) {
+  return rd(d, BNF_XOR_CTX_STATE(ctx & 15u));
+}

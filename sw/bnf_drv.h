@@ -139,4 +139,14 @@ int bnf_die_stat(struct bnf_dev *d, unsigned die, struct bnf_die_stat *s);
 int bnf_phy_pauses(struct bnf_dev *d, unsigned ch, uint32_t *count);
 void bnf_perf_clear(struct bnf_dev *d);
 
+/* Cross-die XOR parity (the Cross-die XOR parity page). A member or parity descriptor is built
+ * by bnf_desc_program first, a rebuild by bnf_desc_read; the calls below add word 8 (and the
+ * member-list address). Arguments out of range return BNF_E_INVAL and change nothing. */
+void bnf_xor_enable(struct bnf_dev *d, int on);
+int bnf_desc_xor_member(struct bnf_desc *x, unsigned ctx);
+int bnf_desc_xor_parity(struct bnf_desc *x, unsigned ctx, unsigned members);
+int bnf_desc_xor_rebuild(struct bnf_desc *x, uint64_t list_pa, unsigned n);
+void bnf_xor_list_entry(volatile uint32_t *entry, uint8_t die, uint32_t row, unsigned code);
+uint32_t bnf_xor_ctx_state(struct bnf_dev *d, unsigned ctx);
+
 #endif /* BNF_DRV_H */

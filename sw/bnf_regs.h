@@ -264,6 +264,8 @@
 #define BNF_ST_INT_DATA_ERR         0x09u
 #define BNF_ST_ABORTED              0x0Au
 #define BNF_ST_DIE_OFFLINE          0x0Bu
+#define BNF_ST_STRIPE_INC           0x0Du /* parity program: member count differs */
+#define BNF_ST_REBUILT              0x0Eu /* rebuild read: success */
 
 /* Error-log record (LOG_DATA0..3 as words 0..3) */
 #define BNF_LOG_W0_CID_MASK         0x0000FFFFu
@@ -283,6 +285,43 @@
 #define BNF_LOG_W2_ITER_MASK        0x001F8000u
 #define BNF_LOG_W2_CRC              0x00200000u
 #define BNF_LOG_W2_LOST             0x00400000u
+
+/* Cross-die XOR parity (the Cross-die XOR parity page) */
+#define BNF_XOR_CTRL                0x0D00u
+#define BNF_XOR_CTRL_EN             0x00000001u
+#define BNF_XOR_INFO                0x0D04u
+#define BNF_XOR_INFO_CTX_MASK       0x0000000Fu
+#define BNF_XOR_INFO_RB_BUSY        0x00000100u
+#define BNF_XOR_CTX_STATE(c)        (0x0D10u + 4u * (unsigned)(c)) /* c = 0 .. 15 */
+#define BNF_XOR_CTX_ST_MASK         0x00000003u /* 0 free, 1 accumulating, 2 parity */
+#define BNF_XOR_CTX_ST_FREE         0u
+#define BNF_XOR_CTX_ST_ACCUM        1u
+#define BNF_XOR_CTX_ST_PARITY       2u
+#define BNF_XOR_CTX_BROKEN          0x00000004u
+#define BNF_XOR_CTX_COUNT_SHIFT     8
+#define BNF_XOR_CTX_COUNT_MASK      0x00001F00u
+#define BNF_XOR_CTX_RECS_SHIFT      16
+#define BNF_XOR_CTX_RECS_MASK       0x00030000u
+#define BNF_XOR_ERR_CNT             0x0D50u /* [15:0] stripe incomplete, [31:16] member fails */
+#define BNF_XOR_REB_CNT             0x0D54u /* [15:0] rebuilt, [31:16] rebuild failures */
+/* Descriptor word 8 and words 10-11 */
+#define BNF_DESC_XMODE_NONE         0u
+#define BNF_DESC_XMODE_MEMBER       1u
+#define BNF_DESC_XMODE_PARITY       2u
+#define BNF_DESC_XMODE_REBUILD      3u
+#define BNF_DESC_XMODE_MASK         0x00000003u
+#define BNF_DESC_XCTX_SHIFT         4
+#define BNF_DESC_XCTX_MASK          0x000000F0u
+#define BNF_DESC_XCNT_SHIFT         8
+#define BNF_DESC_XCNT_MASK          0x00001F00u
+#define BNF_XOR_LIST_ALIGN          256u /* member-list address alignment */
+#define BNF_XOR_LIST_MAX            31u
+/* Member-list entry: word 0 row [19:0], die [31:24]; word 1 code [1:0] */
+#define BNF_XOR_ENTRY_BYTES         8u
+/* Completion word 3 [23:16]: failing member of a rebuild (FFh when none) */
+#define BNF_CPL_MEMBER_SHIFT        16
+#define BNF_CPL_MEMBER_MASK         0x00FF0000u
+#define BNF_CPL_MEMBER_NONE         0xFFu
 
 /* Code-table image */
 #define BNF_CTAB_HDR0_NB_SHIFT      16

@@ -7,3 +7,4 @@
 bnf_axi_protocol_chk.sv
 bnf_apb_protocol_chk.sv
 bnf_phy_protocol_chk.sv
+-F xor_chk.f

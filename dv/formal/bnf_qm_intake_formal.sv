@@ -27,9 +27,12 @@ module bnf_qm_intake_formal #(
     input [            4*16-1:0] cfg_sq_size,
     input [                 3:0] cfg_cw_per_page,
     input [                 3:0] rg_code_loaded,
+    input                        cfg_xor_en,
     input [                 3:0] pf_avail,
     input [                 3:0] pf_err,
     input [                 3:0] pf_rsv,
+    input [            4*17-1:0] pf_x_w8,
+    input [                 3:0] pf_x_lnz,
     input [            4*16-1:0] pf_slot,
     input [          AXI_DW-1:0] pf_rd_data,
     input                        fr_valid,
@@ -66,9 +69,12 @@ module bnf_qm_intake_formal #(
       .cfg_sq_size    (cfg_sq_size),
       .cfg_cw_per_page(cfg_cw_per_page),
       .rg_code_loaded (rg_code_loaded),
+      .cfg_xor_en     (cfg_xor_en),
       .pf_avail       (pf_avail),
       .pf_err         (pf_err),
       .pf_rsv         (pf_rsv),
+      .pf_x_w8        (pf_x_w8),
+      .pf_x_lnz       (pf_x_lnz),
       .pf_slot        (pf_slot),
       .pf_rd_en       (),
       .pf_rd_ring     (),
@@ -102,7 +108,8 @@ module bnf_qm_intake_formal #(
       .dp_faddr       (),
       .dp_fdata       (),
       .dp_nopair      (),
-      .dp_nocache     ()
+      .dp_nocache     (),
+      .dp_xor         ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

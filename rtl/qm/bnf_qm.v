@@ -8,7 +8,7 @@
 //   order into the completion ring (bnf_qm_cpl). Ports and formats: the Interfaces page; the
 //   microarchitecture: the Queue manager page.
 // Latency: a descriptor arrives in the prefetch buffer about 20 cycles after its doorbell plus
-//   the AXI read latency; it reaches qm_cmd_* 8 + 512/AXI_DW cycles later. A command's last
+//   the AXI read latency; it reaches qm_cmd_* 8 + 256/AXI_DW cycles later. A command's last
 //   piece report reaches the completion write (qc AW) about 6 cycles later.
 // Handshakes: valid/ready on every unit interface; qm_abort_*, ev_* and qm_cnt_* are pulses.
 `include "bnf_assert.vh"
@@ -151,7 +151,7 @@ module bnf_qm #(
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
-  localparam integer UB_W = $clog2(512 / AXI_DW);
+  localparam integer UB_W = $clog2(256 / AXI_DW);
 
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && NUM_TAGS <= 256 && (1 << TAG_W) == NUM_TAGS)
   `BNF_ELAB_CHECK(g_chk_idw, AXI_IDW == 4)
@@ -161,6 +161,8 @@ module bnf_qm #(
   wire [               3:0] pf_avail;
   wire [               3:0] pf_err;
   wire [               3:0] pf_rsv;
+  wire [          4*17-1:0] pf_x_w8;
+  wire [               3:0] pf_x_lnz;
   wire [          4*16-1:0] pf_slot;
   wire                      pf_rd_en;
   wire [               1:0] pf_rd_ring;
@@ -254,6 +256,8 @@ module bnf_qm #(
       .pf_avail     (pf_avail),
       .pf_err       (pf_err),
       .pf_rsv       (pf_rsv),
+      .pf_x_w8      (pf_x_w8),
+      .pf_x_lnz     (pf_x_lnz),
       .pf_slot      (pf_slot),
       .pf_rd_en     (pf_rd_en),
       .pf_rd_ring   (pf_rd_ring),
@@ -283,6 +287,8 @@ module bnf_qm #(
       .pf_avail       (pf_avail),
       .pf_err         (pf_err),
       .pf_rsv         (pf_rsv),
+      .pf_x_w8        (pf_x_w8),
+      .pf_x_lnz       (pf_x_lnz),
       .pf_slot        (pf_slot),
       .pf_rd_en       (pf_rd_en),
       .pf_rd_ring     (pf_rd_ring),

@@ -4,9 +4,11 @@
 //   per ring are prefetched through the qf read requester (ID = ring number) in bursts of up to
 //   16 beats that never cross 4 KiB and end at the ring wrap; the prefetch space of a burst is
 //   reserved when it is issued, so qf_r_ready is always 1. Rings are served by weighted round
-//   robin (sq_weight descriptors per round, ring 0 first). Each arriving descriptor goes whole
-//   to the prefetch RAM (bnf_ram_2p; words 8-11 carry the XOR and sweep fields, the intake
-//   checks the reserved words) and a SLVERR/DECERR beat marks the descriptor as a fetch error. The head (SQ_HEAD) advances when
+//   robin (sq_weight descriptors per round, ring 0 first). Each arriving descriptor's first
+//   256 bits go to the prefetch RAM (bnf_ram_2p); of words 8-15, word 8's bits [16:0] (XOR
+//   and sweep fields) and a flag for a nonzero list address (words 10-11) are kept in flops per
+//   entry (pf_x_*), the rest is only checked for zero; a SLVERR/DECERR beat marks the
+//   descriptor as a fetch error. The head (SQ_HEAD) advances when
 //   a descriptor has arrived. The intake reads a ring's oldest descriptor beat by beat through
 //   pf_rd_* (data one cycle later) and releases it with pf_pop.
 // Pipeline: stage 1 registers per ring the burst limit from the tail, the wrap and the free
@@ -52,10 +54,12 @@ module bnf_qm_fetch #(
     output wire [                   3:0] pf_avail,
     output wire [                   3:0] pf_err,
     output wire [                   3:0] pf_rsv,
+    output wire [              4*17-1:0] pf_x_w8,
+    output wire [                   3:0] pf_x_lnz,
     output wire [              4*16-1:0] pf_slot,
     input  wire                          pf_rd_en,
     input  wire [                   1:0] pf_rd_ring,
-    input  wire [$clog2(512/AXI_DW)-1:0] pf_rd_beat,
+    input  wire [$clog2(256/AXI_DW)-1:0] pf_rd_beat,
     output wire [            AXI_DW-1:0] pf_rd_data,
     input  wire                          pf_pop,
     input  wire [                   1:0] pf_pop_ring
@@ -64,7 +68,7 @@ module bnf_qm_fetch #(
   localparam integer NR = 4;
   localparam integer DESC_BEATS = 512 / AXI_DW;
   localparam integer DB_W = $clog2(DESC_BEATS);
-  localparam integer USED_BEATS = DESC_BEATS;
+  localparam integer USED_BEATS = 256 / AXI_DW;
   localparam integer UB_W = $clog2(USED_BEATS);
   localparam integer MAX_BD = 16 / DESC_BEATS;
   localparam integer PF_W = $clog2(PREFETCH);
@@ -78,6 +82,10 @@ module bnf_qm_fetch #(
   localparam integer DB_LAST_I = DESC_BEATS - 1;
   localparam [DB_W-1:0] DB_LAST = DB_LAST_I[DB_W-1:0];
   localparam [DB_W-1:0] UB_LIMIT = USED_BEATS[DB_W-1:0];
+  // The beat holding word 8 (words 8-11 at 128 bits, 8-9 at 64 bits) and the one holding
+  // word 10 at 64 bits.
+  localparam [DB_W-1:0] W8_BEAT = UB_LIMIT;
+  localparam [DB_W-1:0] LA_BEAT = (AXI_DW == 64) ? UB_LIMIT + 1 : UB_LIMIT;
   localparam [PC_W-1:0] PF_FULL = PREFETCH[PC_W-1:0];
   localparam [6:0] PAGE_DESCS = 7'd64;  // descriptors per 4 KiB
 
@@ -108,22 +116,25 @@ module bnf_qm_fetch #(
   // ---------------------------------------------------------------------------------------------
   // Ring state
   // ---------------------------------------------------------------------------------------------
-  reg [      NR*16-1:0] fe_fp_q;
-  reg [      NR*16-1:0] fe_head_q;
-  reg [      NR*16-1:0] fe_cons_q;
-  reg [    NR*PC_W-1:0] fe_res_q;
-  reg [    NR*PC_W-1:0] fe_hold_q;
-  reg [    NR*PF_W-1:0] fe_aptr_q;
-  reg [    NR*PF_W-1:0] fe_rptr_q;
-  reg [    NR*DB_W-1:0] fe_abeat_q;
-  reg [NR*PREFETCH-1:0] fe_err_q;
-  reg [NR*PREFETCH-1:0] fe_rsv_q;
-  reg [         NR-1:0] fe_stale_q;
+  reg [         NR*16-1:0] fe_fp_q;
+  reg [         NR*16-1:0] fe_head_q;
+  reg [         NR*16-1:0] fe_cons_q;
+  reg [       NR*PC_W-1:0] fe_res_q;
+  reg [       NR*PC_W-1:0] fe_hold_q;
+  reg [       NR*PF_W-1:0] fe_aptr_q;
+  reg [       NR*PF_W-1:0] fe_rptr_q;
+  reg [       NR*DB_W-1:0] fe_abeat_q;
+  reg [   NR*PREFETCH-1:0] fe_err_q;
+  reg [   NR*PREFETCH-1:0] fe_rsv_q;
+  // Word 8 [16:0] and "list address nonzero" per entry (the Cross-die XOR parity page).
+  reg [NR*PREFETCH*17-1:0] fe_xw8_q;
+  reg [   NR*PREFETCH-1:0] fe_xlnz_q;
+  reg [            NR-1:0] fe_stale_q;
 
   // Stage 1, per ring
-  reg [         NR-1:0] fe_s1_ok_q;
-  reg [       NR*3-1:0] fe_s1_n_q;
-  reg [  NR*AXI_AW-1:0] fe_s1_addr_q;
+  reg [            NR-1:0] fe_s1_ok_q;
+  reg [          NR*3-1:0] fe_s1_n_q;
+  reg [     NR*AXI_AW-1:0] fe_s1_addr_q;
 
 
   always @(posedge clk) begin : p_loop1
@@ -264,8 +275,7 @@ module bnf_qm_fetch #(
 
   assign fe_r1_beat   = fe_abeat_q[fe_r1_ring_q*DB_W+:DB_W];
   assign fe_r1_entry  = fe_aptr_q[fe_r1_ring_q*PF_W+:PF_W];
-  // Every beat is kept (USED_BEATS = DESC_BEATS); pf_rsv stays 0.
-  assign fe_r1_used   = (USED_BEATS == DESC_BEATS) || (fe_r1_beat < UB_LIMIT);
+  assign fe_r1_used   = (fe_r1_beat < UB_LIMIT);
   assign fe_r1_nz     = |fe_r1_data_q;
   assign fe_r1_done   = fe_r1_vld_q && (fe_r1_beat == DB_LAST);
   assign fe_ram_we    = fe_r1_vld_q && fe_r1_used;
@@ -394,12 +404,33 @@ module bnf_qm_fetch #(
     end
   end
 
-  // Per-entry flags: fetch error (any beat with SLVERR or DECERR) and nonzero reserved words.
+  // Words 8-15 of a beat: the reserved bits (word 8 [31:17], word 9, words 12-15), word 8's
+  // fields and the list address (words 10-11).
+  wire [127:0] fe_r1_d128;
+  wire         fe_r1_rsv_nz;
+  wire         fe_r1_la_nz;
+  assign fe_r1_d128 = {{(128 - AXI_DW) {1'b0}}, fe_r1_data_q};
+  assign fe_r1_rsv_nz = (fe_r1_beat == W8_BEAT) ? ((fe_r1_d128[31:17] != 15'd0) ||
+      (fe_r1_d128[63:32] != 32'd0)) : ((fe_r1_beat == LA_BEAT) ? 1'b0 : fe_r1_nz);
+  assign fe_r1_la_nz = (AXI_DW == 64) ? (fe_r1_d128[63:0] != 64'd0) : (fe_r1_d128[127:64] != 64'd0);
+
+  always @(posedge clk) begin
+    if (fe_r1_vld_q && (fe_r1_beat == W8_BEAT)) begin
+      fe_xw8_q[{fe_r1_ring_q, fe_r1_entry}*17+:17] <= fe_r1_d128[16:0];
+    end
+  end
+
+  // Per-entry flags: fetch error (any beat with SLVERR or DECERR), nonzero reserved words and
+  // a nonzero list address.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_err_q <= {(NR * PREFETCH) {1'b0}};
-      fe_rsv_q <= {(NR * PREFETCH) {1'b0}};
+      fe_err_q  <= {(NR * PREFETCH) {1'b0}};
+      fe_rsv_q  <= {(NR * PREFETCH) {1'b0}};
+      fe_xlnz_q <= {(NR * PREFETCH) {1'b0}};
     end else if (fe_r1_vld_q) begin
+      if (fe_r1_beat == LA_BEAT) begin
+        fe_xlnz_q[{fe_r1_ring_q, fe_r1_entry}] <= fe_r1_la_nz;
+      end
       if (fe_r1_beat == {DB_W{1'b0}}) begin
         fe_err_q[{fe_r1_ring_q, fe_r1_entry}] <= fe_r1_err_q;
         fe_rsv_q[{fe_r1_ring_q, fe_r1_entry}] <= 1'b0;
@@ -409,7 +440,7 @@ module bnf_qm_fetch #(
         }] <= fe_err_q[{fe_r1_ring_q, fe_r1_entry}] || fe_r1_err_q;
         fe_rsv_q[{
           fe_r1_ring_q, fe_r1_entry
-        }] <= fe_rsv_q[{fe_r1_ring_q, fe_r1_entry}] || (!fe_r1_used && fe_r1_nz);
+        }] <= fe_rsv_q[{fe_r1_ring_q, fe_r1_entry}] || (!fe_r1_used && fe_r1_rsv_nz);
       end
     end
   end
@@ -417,8 +448,10 @@ module bnf_qm_fetch #(
   generate
     for (g = 0; g < NR; g = g + 1) begin : g_out
       assign pf_avail[g] = (fe_hold_q[g*PC_W+:PC_W] != {PC_W{1'b0}});
-      assign pf_err[g]   = fe_err_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
-      assign pf_rsv[g]   = fe_rsv_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
+      assign pf_err[g] = fe_err_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
+      assign pf_rsv[g] = fe_rsv_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
+      assign pf_x_w8[g*17+:17] = fe_xw8_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}*17+:17];
+      assign pf_x_lnz[g] = fe_xlnz_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
     end
   endgenerate
 

@@ -4,13 +4,13 @@
 //   A ring with a prefetched descriptor may take a tag only while the free tags outnumber the
 //   other rings' unused reserves (sq_tag_resv minus tags held, at least 0), so every ring finds
 //   its reserve; rings holding descriptors are served by weighted round robin (sq_weight,
-//   ring 0 first). The granted descriptor's 512 bits are read from the prefetch RAM beat
+//   ring 0 first). The granted descriptor's 256 used bits are read from the prefetch RAM beat
 //   by beat and decoded per the Interfaces page, "Descriptor". Every descriptor takes a tag: the
 //   tag-table write (tw_*) records it, a valid command goes to the dispatch queues (dp_*), and
 //   an invalid or fetch-error descriptor is marked for immediate completion (status INVALID or
 //   FETCH_ERR, cid FFFFh for a fetch error).
 // Pipeline: one descriptor at a time, IDLE (grant, tag) -> READ (beats) -> LAST -> DECODE ->
-//   WRITE, about 5 + 512/AXI_DW cycles; the reserve check is registered in two stages and is
+//   WRITE, about 5 + 256/AXI_DW cycles; the reserve check is registered in two stages and is
 //   fresh again when the next grant comes, since a grant is at least five cycles after the last.
 //   Its stage 2 compares a free count and unused reserves of the same cycle (the free count is
 //   registered alongside stage 1): a free of a reserving ring's tag raises both, and seeing only
@@ -42,10 +42,12 @@ module bnf_qm_intake #(
     input  wire [                   3:0] pf_avail,
     input  wire [                   3:0] pf_err,
     input  wire [                   3:0] pf_rsv,
+    input  wire [              4*17-1:0] pf_x_w8,
+    input  wire [                   3:0] pf_x_lnz,
     input  wire [              4*16-1:0] pf_slot,
     output reg                           pf_rd_en,
     output reg  [                   1:0] pf_rd_ring,
-    output reg  [$clog2(512/AXI_DW)-1:0] pf_rd_beat,
+    output reg  [$clog2(256/AXI_DW)-1:0] pf_rd_beat,
     input  wire [            AXI_DW-1:0] pf_rd_data,
     output reg                           pf_pop,
     output wire [                   1:0] pf_pop_ring,
@@ -88,7 +90,7 @@ module bnf_qm_intake #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer CNT_W = TAG_W + 1;
   localparam integer NUM_DIES = NUM_CH * DIES_PER_CH;
-  localparam integer USED_BEATS = 512 / AXI_DW;
+  localparam integer USED_BEATS = 256 / AXI_DW;
   localparam integer UB_W = $clog2(USED_BEATS);
   localparam integer ALIGN_W = $clog2(AXI_DW / 8);
   localparam integer UB_LAST_I = USED_BEATS - 1;
@@ -119,7 +121,9 @@ module bnf_qm_intake #(
   reg              in_err_q;
   reg              in_rsv_q;
   reg  [     15:0] in_slot_q;
-  reg  [    511:0] in_desc_q;
+  reg  [    255:0] in_desc_q;
+  reg  [     16:0] in_x_w8_q;
+  reg              in_x_lnz_q;
   reg  [ UB_W-1:0] in_dbeat_q;
   reg              in_dvld_q;
 
@@ -323,6 +327,8 @@ module bnf_qm_intake #(
       in_ring_q <= in_gnt_idx;
       in_err_q  <= pf_err[in_gnt_idx];
       in_rsv_q  <= pf_rsv[in_gnt_idx];
+      in_x_w8_q <= pf_x_w8[in_gnt_idx*17+:17];
+      in_x_lnz_q <= pf_x_lnz[in_gnt_idx];
       in_slot_q <= pf_slot[in_gnt_idx*16+:16];
       tw_tag    <= fl_rd_data;
     end
@@ -343,10 +349,7 @@ module bnf_qm_intake #(
   wire [         31:0] dc_w3;
   wire [         63:0] dc_daddr;
   wire [         63:0] dc_maddr;
-  wire [         31:0] dc_w8;
-  wire [         31:0] dc_w9;
-  wire [         63:0] dc_laddr;
-  wire [        127:0] dc_w12_15;
+  wire [         16:0] dc_w8;
   wire [          1:0] dc_xmode;
   wire [          3:0] dc_xctx;
   wire [          4:0] dc_xcnt;
@@ -378,10 +381,7 @@ module bnf_qm_intake #(
   assign dc_w3 = in_desc_q[127:96];
   assign dc_daddr = in_desc_q[191:128];
   assign dc_maddr = in_desc_q[255:192];
-  assign dc_w8 = in_desc_q[287:256];
-  assign dc_w9 = in_desc_q[319:288];
-  assign dc_laddr = in_desc_q[383:320];
-  assign dc_w12_15 = in_desc_q[511:384];
+  assign dc_w8 = in_x_w8_q;
   assign dc_opc = dc_w0[DESC_OPC_LSB+:8];
   assign dc_die = dc_w1[DESC_DIE_LSB+:8];
   assign dc_cws = dc_w2[DESC_CWS_LSB+:3];
@@ -392,28 +392,27 @@ module bnf_qm_intake #(
   assign dc_is_prog = (dc_opc == DOP_PROGRAM);
   assign dc_opc_ok = (dc_opc >= DOP_READ) && (dc_opc <= DOP_SET_FEAT);
   assign dc_die_ok = (dc_die < NUM_DIES8);
-  // Reserved fields: word 0 [15:10], word 1 [23:20], word 2 [3], [15:10], [31:24], words 9,
-  // 12-15.
+  // Reserved fields: word 0 [15:10], word 1 [23:20], word 2 [3], [15:10], [31:24], word 8
+  // [31:17], words 9, 12-15 (the last three flagged by the fetch in pf_rsv).
   assign dc_rsv_ok     = (dc_w0[15:10] == 6'd0) && (dc_w1[23:20] == 4'd0) && !dc_w2[3] &&
-      (dc_w2[15:10] == 6'd0) && (dc_w2[31:24] == 8'd0) && !in_rsv_q && (dc_w9 == 32'd0) &&
-      (dc_w12_15 == 128'd0);
+      (dc_w2[15:10] == 6'd0) && (dc_w2[31:24] == 8'd0) && !in_rsv_q;
   // Stripe fields (the Cross-die XOR parity page, "Descriptor and completion fields"). Word 8
   // [16] (sweep apply) is reserved until the sweep opcode is decoded. Rebuild reads are not
   // yet served: XOR mode 3 is invalid.
   assign dc_xmode = dc_w8[DESC_XMODE_LSB+:2];
   assign dc_xctx = dc_w8[DESC_XCTX_LSB+:4];
   assign dc_xcnt = dc_w8[DESC_XCNT_LSB+:5];
-  assign dc_x_rsv_ok = (dc_w8[3:2] == 2'd0) && (dc_w8[15:13] == 3'd0) && (dc_w8[31:16] == 16'd0);
+  assign dc_x_rsv_ok = (dc_w8[3:2] == 2'd0) && (dc_w8[15:13] == 3'd0) && !dc_w8[16];
   assign dc_x_ctx_ok = ({1'b0, dc_xctx} < XOR_CTX5);
   always @* begin
     case (dc_xmode)
-      XMODE_NONE: dc_x_ok = (dc_w8 == 32'd0) && (dc_laddr == 64'd0);
+      XMODE_NONE: dc_x_ok = (dc_w8 == 17'd0) && !in_x_lnz_q;
       XMODE_MEMBER:
       dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_prog && dc_x_ctx_ok && (dc_xcnt == 5'd0) &&
-          (dc_laddr == 64'd0);
+          !in_x_lnz_q;
       XMODE_PARITY:
       dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_prog && dc_x_ctx_ok && (dc_xcnt != 5'd0) &&
-          (dc_laddr == 64'd0);
+          !in_x_lnz_q;
       default: dc_x_ok = 1'b0;
     endcase
   end

@@ -68,6 +68,7 @@ module bnf_sched_tb;
       .dh_stg_cw        (sif.dh_stg_cw),
       .dh_stg_slot      (sif.dh_stg_slot),
       .dh_stg_err       (sif.dh_stg_err),
+      .dh_stg_sinc      (1'b0),
       // slots of a program that leaves without an operation
       .sd_free_valid    (sif.sd_free_valid),
       .sd_free_ready    (sif.sd_free_ready),
