@@ -44,34 +44,43 @@ module bnf_xor_state_chk #(
     chk_fail($sformatf("%m: member failure for context %0d without a member record", dh_xe_mfail_ctx
              ));
 
+  // The previous cycle's events and counts, kept in registers (not $past of generate-local
+  // signals) so that each context's check reads its own.
+  logic [XOR_CTX-1:0] clr_v;
+  logic [XOR_CTX-1:0] stg_v;
+  logic [XOR_CTX-1:0] clr_p;
+  logic [XOR_CTX-1:0] stg_p;
+  logic [XOR_CTX*5-1:0] cnt_p;
+  logic valid_p;
+  always_comb begin
+    for (int c = 0; c < XOR_CTX; c++) begin
+      clr_v[c] = (dh_xe_clear[0] && (dh_xe_clear_ctx[3:0] == 4'(c))) ||
+          (dh_xe_clear[1] && (dh_xe_clear_ctx[7:4] == 4'(c)));
+      stg_v[c] = dh_xe_staged && (dh_xe_staged_ctx == 4'(c));
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p <= 1'b0;
+    end else begin
+      valid_p <= 1'b1;
+      clr_p   <= clr_v;
+      stg_p   <= stg_v;
+      cnt_p   <= xs_count;
+    end
+  end
+
   genvar g;
   generate
     for (g = 0; g < XOR_CTX; g++) begin : g_ctx
-      logic clr;
-      logic stg;
-      assign clr = (dh_xe_clear[0] && (dh_xe_clear_ctx[3:0] == g)) ||
-          (dh_xe_clear[1] && (dh_xe_clear_ctx[7:4] == g));
-      assign stg = dh_xe_staged && (dh_xe_staged_ctx == g);
       a_count_step :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
-          rst_n
-      ) && (xs_count[g*5+:5] != $past(
-          xs_count[g*5+:5]
-      )) |-> ($past(
-          clr
-      ) && (xs_count[g*5+:5] == 5'd0)) || ($past(
-          stg
-      ) && (xs_count[g*5+:5] == $past(
-          xs_count[g*5+:5]
-      ) + 5'd1)))
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       valid_p && (xs_count[g*5+:5] != cnt_p[g*5+:5]) |->
+                       (clr_p[g] && (xs_count[g*5+:5] == 5'd0)) ||
+                       (stg_p[g] && (xs_count[g*5+:5] == cnt_p[g*5+:5] + 5'd1)))
       else
         chk_fail($sformatf(
-                 "%m: context %0d count stepped from %0d to %0d",
-                 g,
-                 $past(
-                     xs_count[g*5+:5]
-                 ),
-                 xs_count[g*5+:5]
+                 "%m: context %0d count stepped from %0d to %0d", g, cnt_p[g*5+:5], xs_count[g*5+:5]
                  ));
     end
   endgenerate

@@ -468,6 +468,9 @@ class bnf_xor_dma_test #(
     $display("MEASURE xor_dma jobs %0d checked %0d, slot words checked %0d, cycles %0d",
              jobs.size(), n_checks, n_words_checked, cyc);
     if (n_checks != jobs.size()) fail("not every job was checked");
+    if (bnf_chk_pkg::chk_errors != 0)
+      fail($sformatf(
+           "%0d checker failures, first: %s", bnf_chk_pkg::chk_errors, bnf_chk_pkg::chk_first_msg));
     if (n_fail == 0) $display("TEST PASSED: xor_dma %s", name);
     else $display("TEST FAILED: xor_dma %s: %0d errors", name, n_fail);
     $finish;

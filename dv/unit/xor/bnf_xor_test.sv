@@ -349,6 +349,9 @@ class bnf_xor_test #(
         "MEASURE xor_store streams %0d (cut short %0d), readouts %0d, drops %0d, words checked %0d",
         n_streams, n_truncated, n_readouts, n_drops, n_checks);
     if (n_checks == 0) fail("nothing checked");
+    if (bnf_chk_pkg::chk_errors != 0)
+      fail($sformatf(
+           "%0d checker failures, first: %s", bnf_chk_pkg::chk_errors, bnf_chk_pkg::chk_first_msg));
     if (n_fail == 0) $display("TEST PASSED: xor %s", name);
     else $display("TEST FAILED: xor %s: %0d errors", name, n_fail);
     $finish;
