@@ -53,14 +53,16 @@ module bnf_xor_store_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ro_ret_q |-> of_wr_ready)
   else chk_fail($sformatf("%m: readout word pushed into a full output FIFO"));
 
+  logic ctx_ok;
+  assign ctx_ok = (!xa_valid || (int'(xa_ctx) < XOR_CTX)) &&
+      (!xr_req_valid || (int'(xr_req_ctx) < XOR_CTX)) && (!xc_valid || (int'(xc_ctx) < XOR_CTX));
+
   a_ctx_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (!xa_valid || (xa_ctx < XOR_CTX)) && (!xr_req_valid || (xr_req_ctx < XOR_CTX))
-                   && (!xc_valid || (xc_ctx < XOR_CTX)))
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_ok)
   else chk_fail($sformatf("%m: context not below XOR_CTX"));
 
   a_word_range :
-  assert property (@(posedge clk) disable iff (!rst_n) xa_valid |-> (xa_word < IW))
+  assert property (@(posedge clk) disable iff (!rst_n) xa_valid |-> (int'(xa_word) < IW))
   else chk_fail($sformatf("%m: accumulate word %0d not below %0d", xa_word, IW));
 
   a_bank_ro :
@@ -88,9 +90,12 @@ module bnf_xor_store_chk #(
     end
   end
 
+  logic next_ok;
+  assign next_ok = pv_valid && (pv_ctx == xa_ctx) && (pv_sec == xa_sec) &&
+      (pv_word + 1'b1 == xa_word);
+
   a_word_order :
-  assert property (@(posedge clk) disable iff (!rst_n) xa_valid && (xa_word != '0) |->
-                   pv_valid && (pv_ctx == xa_ctx) && (pv_sec == xa_sec) && (pv_word + 1'b1 == xa_word))
+  assert property (@(posedge clk) disable iff (!rst_n) xa_valid && (xa_word != '0) |-> next_ok)
   else
     chk_fail(
         $sformatf(

@@ -2,9 +2,10 @@
 //
 // Function: per stripe context the member count (0 to 31) and the broken flag, updated from the
 //   DMA's events: a member staged counts (at 31 it breaks the context instead), a member's
-//   staging failure or a dropped accumulate write breaks it, a clear by a parity program (one per
-//   job record) resets both. Builds XOR_CTX_STATE per context from these, the store's empty flags and the DMA's job
-//   records, and counts the XOR_ERR_CNT events (saturating, cleared by perf_clear).
+//   staging failure or a dropped accumulate write breaks it, a clear by a parity program (one
+//   per job record) resets both. Builds XOR_CTX_STATE per context from these, the store's empty
+//   flags and the DMA's job records, and counts the XOR_ERR_CNT events (saturating, cleared by
+//   perf_clear).
 // Latency: an event is visible on xs_count / xs_broken the cycle after it.
 // Handshakes: every input event is a pulse; outputs are registers or logic of registers.
 `include "bnf_assert.vh"
