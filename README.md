@@ -153,6 +153,13 @@ overrides of `bnf_top`.
   registered tie rule), tracked-offset table per die and block group (16 groups, flops); unit
   testbench against vectors from the page's die model (`make test-rlt`, `make lint-rlt`,
   `make elab-rlt`; the Read-level tracking page).
+- Cross-die XOR parity (`rtl/xor`, in `bnf_top` at both configurations; the Cross-die XOR
+  parity page): 4 stripe contexts at enterprise-8ch, 2 at boot-2ch, each a page of information
+  parts in two banks of one-port SRAM; member programs XOR their staged words into their context
+  with no stall of the DMA; parity programs wait for their context's earlier members, check the
+  member count (STRIPE_INCOMPLETE on a mismatch or a failed member) and stage the context with
+  the CRC-32 recomputed; XOR registers and driver calls. Unit testbenches (`make test-xor`);
+  rebuild reads are not built yet.
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
@@ -331,6 +338,10 @@ parallel RTL changes of this release were merged):
   cycles (random runs shortened where coverage shows the length adds nothing, which has not been
   shown for any run yet, or set-up shared between tests). `progress_lane` at enterprise-8ch
   (889 s) is the longest test: its re-reads all go to one die and one channel bus.
+- Cross-die XOR parity: rebuild reads are not built (a descriptor with XOR mode 3 completes
+  INVALID), and no top-level test, reference-model prediction or program-throughput figure with
+  stripes exists yet (the Cross-die XOR parity page, "Not implemented"); the unit tests pass
+  (`make test-xor`). The XOR units are not synthesized yet.
 - Read-level tracking is built as units only (the Read-level tracking page, "Not implemented"):
   no counter in the PHY adapter and no ones field with a codeword's arrival, no sweep command
   or sweep controller, no table read at read issue, no offset step in the sequencer, no ladder
