@@ -12,4 +12,5 @@
 -F ldpc/soft.f
 -F rcv/rcv.f
 -F bch/bch.f
+-F xor/xor.f
 -F top/top.f

@@ -111,7 +111,8 @@ module bnf_tb;
       .BUF_SLOTS     (BUF_SLOTS),
       .BUF_BANKS     (BUF_BANKS),
       .BCH_T_MAX     (BCH_T_MAX),
-      .BCH_P         (BCH_P)
+      .BCH_P         (BCH_P),
+      .XOR_CTX       (XOR_CTX)
   ) u_dut (
       // core clock, reset, scan
       .clk          (clk),

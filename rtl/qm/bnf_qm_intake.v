@@ -25,7 +25,8 @@ module bnf_qm_intake #(
     parameter integer NUM_TAGS    = 64,
     parameter integer AXI_DW      = 128,
     parameter integer AXI_AW      = 48,
-    parameter integer NUM_CODES   = 4
+    parameter integer NUM_CODES   = 4,
+    parameter integer XOR_CTX     = 4
 ) (
     // clock and reset
     input  wire                          clk,
@@ -36,10 +37,13 @@ module bnf_qm_intake #(
     input  wire [              4*16-1:0] cfg_sq_size,
     input  wire [                   3:0] cfg_cw_per_page,
     input  wire [         NUM_CODES-1:0] rg_code_loaded,
+    input  wire                          cfg_xor_en,
     // prefetch buffer
     input  wire [                   3:0] pf_avail,
     input  wire [                   3:0] pf_err,
     input  wire [                   3:0] pf_rsv,
+    input  wire [              4*17-1:0] pf_x_w8,
+    input  wire [                   3:0] pf_x_lnz,
     input  wire [              4*16-1:0] pf_slot,
     output reg                           pf_rd_en,
     output reg  [                   1:0] pf_rd_ring,
@@ -76,7 +80,8 @@ module bnf_qm_intake #(
     output reg  [                   7:0] dp_faddr,
     output reg  [                  31:0] dp_fdata,
     output reg                           dp_nopair,
-    output reg                           dp_nocache
+    output reg                           dp_nocache,
+    output reg  [                  10:0] dp_xor
 );
 
   `include "bnf_defs.vh"
@@ -91,6 +96,7 @@ module bnf_qm_intake #(
   localparam integer UB_LAST_I = USED_BEATS - 1;
   localparam [UB_W-1:0] UB_LAST = UB_LAST_I[UB_W-1:0];
   localparam [7:0] NUM_DIES8 = NUM_DIES[7:0];
+  localparam [4:0] XOR_CTX5 = XOR_CTX[4:0];
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [CNT_W-1:0] TAGS_N = NUM_TAGS[CNT_W-1:0];
   // States
@@ -116,6 +122,8 @@ module bnf_qm_intake #(
   reg              in_rsv_q;
   reg  [     15:0] in_slot_q;
   reg  [    255:0] in_desc_q;
+  reg  [     16:0] in_x_w8_q;
+  reg              in_x_lnz_q;
   reg  [ UB_W-1:0] in_dbeat_q;
   reg              in_dvld_q;
 
@@ -319,6 +327,8 @@ module bnf_qm_intake #(
       in_ring_q <= in_gnt_idx;
       in_err_q  <= pf_err[in_gnt_idx];
       in_rsv_q  <= pf_rsv[in_gnt_idx];
+      in_x_w8_q <= pf_x_w8[in_gnt_idx*17+:17];
+      in_x_lnz_q <= pf_x_lnz[in_gnt_idx];
       in_slot_q <= pf_slot[in_gnt_idx*16+:16];
       tw_tag    <= fl_rd_data;
     end
@@ -339,6 +349,13 @@ module bnf_qm_intake #(
   wire [         31:0] dc_w3;
   wire [         63:0] dc_daddr;
   wire [         63:0] dc_maddr;
+  wire [         16:0] dc_w8;
+  wire [          1:0] dc_xmode;
+  wire [          3:0] dc_xctx;
+  wire [          4:0] dc_xcnt;
+  wire                 dc_x_rsv_ok;
+  wire                 dc_x_ctx_ok;
+  reg                  dc_x_ok;
   wire [          7:0] dc_opc;
   wire [          7:0] dc_die;
   wire [          2:0] dc_cws;
@@ -364,6 +381,7 @@ module bnf_qm_intake #(
   assign dc_w3 = in_desc_q[127:96];
   assign dc_daddr = in_desc_q[191:128];
   assign dc_maddr = in_desc_q[255:192];
+  assign dc_w8 = in_x_w8_q;
   assign dc_opc = dc_w0[DESC_OPC_LSB+:8];
   assign dc_die = dc_w1[DESC_DIE_LSB+:8];
   assign dc_cws = dc_w2[DESC_CWS_LSB+:3];
@@ -374,9 +392,30 @@ module bnf_qm_intake #(
   assign dc_is_prog = (dc_opc == DOP_PROGRAM);
   assign dc_opc_ok = (dc_opc >= DOP_READ) && (dc_opc <= DOP_SET_FEAT);
   assign dc_die_ok = (dc_die < NUM_DIES8);
-  // Reserved fields: word 0 [15:10], word 1 [23:20], word 2 [3], [15:10], [31:24], words 8-15.
+  // Reserved fields: word 0 [15:10], word 1 [23:20], word 2 [3], [15:10], [31:24], word 8
+  // [31:17], words 9, 12-15 (the last three flagged by the fetch in pf_rsv).
   assign dc_rsv_ok     = (dc_w0[15:10] == 6'd0) && (dc_w1[23:20] == 4'd0) && !dc_w2[3] &&
       (dc_w2[15:10] == 6'd0) && (dc_w2[31:24] == 8'd0) && !in_rsv_q;
+  // Stripe fields (the Cross-die XOR parity page, "Descriptor and completion fields"). Word 8
+  // [16] (sweep apply) is reserved until the sweep opcode is decoded. Rebuild reads are not
+  // yet served: XOR mode 3 is invalid.
+  assign dc_xmode = dc_w8[DESC_XMODE_LSB+:2];
+  assign dc_xctx = dc_w8[DESC_XCTX_LSB+:4];
+  assign dc_xcnt = dc_w8[DESC_XCNT_LSB+:5];
+  assign dc_x_rsv_ok = (dc_w8[3:2] == 2'd0) && (dc_w8[15:13] == 3'd0) && !dc_w8[16];
+  assign dc_x_ctx_ok = ({1'b0, dc_xctx} < XOR_CTX5);
+  always @* begin
+    case (dc_xmode)
+      XMODE_NONE: dc_x_ok = (dc_w8 == 17'd0) && !in_x_lnz_q;
+      XMODE_MEMBER:
+      dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_prog && dc_x_ctx_ok && (dc_xcnt == 5'd0) &&
+          !in_x_lnz_q;
+      XMODE_PARITY:
+      dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_prog && dc_x_ctx_ok && (dc_xcnt != 5'd0) &&
+          !in_x_lnz_q;
+      default: dc_x_ok = 1'b0;
+    endcase
+  end
   assign dc_cw_end = {2'd0, dc_cws} + {1'b0, dc_cwc};
   assign dc_rd_cnt_ok = (dc_cwc != 4'd0) && (dc_cw_end <= {1'b0, cfg_cw_per_page});
   assign dc_pg_cnt_ok = (dc_cws == 3'd0) && (dc_cwc == cfg_cw_per_page);
@@ -385,7 +424,7 @@ module bnf_qm_intake #(
   assign dc_align_ok   = (dc_daddr[ALIGN_W-1:0] == {ALIGN_W{1'b0}}) && (dc_maddr[4:0] == 5'd0) &&
       (dc_daddr[63:AXI_AW] == {(64 - AXI_AW) {1'b0}}) &&
       (dc_maddr[63:AXI_AW] == {(64 - AXI_AW) {1'b0}});
-  assign dc_valid      = dc_opc_ok && dc_die_ok && dc_rsv_ok &&
+  assign dc_valid      = dc_opc_ok && dc_die_ok && dc_rsv_ok && dc_x_ok &&
       (!(dc_is_read || dc_is_prog) || (dc_code_ok && dc_align_ok)) &&
       (!dc_is_read || dc_rd_cnt_ok) && (!dc_is_prog || dc_pg_cnt_ok);
 
@@ -426,6 +465,7 @@ module bnf_qm_intake #(
       dp_fdata <= dc_w3;
       dp_nopair <= dc_w0[DESC_FLAG_NOPAIR];
       dp_nocache <= dc_w0[DESC_FLAG_NOCACHE];
+      dp_xor <= {dc_xmode, dc_xctx, dc_xcnt};
     end
   end
 

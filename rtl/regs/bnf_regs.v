@@ -4,7 +4,8 @@
 //   interrupt, scheduler and flash-global registers (bnf_regs_glob), per-channel timing
 //   (bnf_regs_chan), codec registers and the code-table window (bnf_regs_codec), the error log
 //   (bnf_regs_log), interrupt coalescing and error status (bnf_regs_irq), performance counters
-//   (bnf_regs_cnt) and per-die counters and state (bnf_regs_die).
+//   (bnf_regs_cnt), per-die counters and state (bnf_regs_die) and the cross-die XOR parity
+//   registers (bnf_regs_xor).
 // Handshakes: APB4 slave. The setup phase decodes the address and registers the read data
 //   and the error flag, so prdata and pslverr are flops in the access phase; the access phase
 //   performs the write and the read side effects (LOG_DATA3 pops the error log, CYCLES_LO
@@ -30,7 +31,8 @@ module bnf_regs #(
     parameter integer BC_MAX      = 144,
     parameter integer NUM_CODES   = 4,
     parameter integer BUF_SLOTS   = 128,
-    parameter integer BCH_T_MAX   = 8
+    parameter integer BCH_T_MAX   = 8,
+    parameter integer XOR_CTX     = 4
 ) (
     // clock and reset
     input  wire                                  clk,
@@ -180,7 +182,13 @@ module bnf_regs #(
     output wire                                  rg_rlt_clr,
     output wire                                  rg_rlt_trk_wr,
     output wire [                           3:0] rg_rlt_trk_wdata,
-    input  wire [                           3:0] sts_rlt_trk
+    input  wire [                           3:0] sts_rlt_trk,
+    // cross-die XOR parity: enable, context state and counters (the Cross-die XOR parity page)
+    output wire                                  cfg_xor_en,
+    input  wire [                XOR_CTX*32-1:0] sts_xor_ctx_state,
+    input  wire [                          31:0] sts_xor_err_cnt,
+    input  wire [                          31:0] sts_xor_reb_cnt,
+    input  wire                                  sts_xor_rb_busy
 );
 
   // Register byte offsets the APB side needs (the Registers page; the blocks hold the others)
@@ -239,6 +247,9 @@ module bnf_regs #(
   wire [        31:0] cd_data;
   wire                rl_hit;
   wire [        31:0] rl_data;
+  wire                xo_hit;
+  wire                xo_ro;
+  wire [        31:0] xo_data;
 
   // Block outputs used here
   wire [ERR_BITS-1:0] iq_err_status;
@@ -250,23 +261,23 @@ module bnf_regs #(
   wire                lg_overflow;
   wire                lg_pop;
 
-  assign ap_setup    = psel && !penable;
-  assign ap_access   = psel && penable;
+  assign ap_setup = psel && !penable;
+  assign ap_access = psel && penable;
   assign ap_misalign = (paddr[1:0] != 2'b00);
-  assign ap_rd_addr  = {paddr[15:2], 2'b00};
+  assign ap_rd_addr = {paddr[15:2], 2'b00};
 
   // ---------------------------------------------------------------------------------------------
   // Setup phase: hit, read-only flag and word of the addressed register, error
   // ---------------------------------------------------------------------------------------------
   // The blocks decode disjoint offsets, so their hits and words are ORed.
-  assign rd_hit  = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit || rl_hit;
-  assign rd_ro   = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro);
-  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data | rl_data;
+  assign rd_hit = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit || rl_hit || xo_hit;
+  assign rd_ro = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro) || (xo_hit && xo_ro);
+  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data | rl_data | xo_data;
 
   // A CTAB_DATA write without another error takes one wait state (ap_ctw_q); a refused one
   // answers PSLVERR after it like the other errors.
-  assign ap_err_nxt   = ap_misalign || !rd_hit || (pwrite && rd_ro);
-  assign ap_ctw_nxt   = ap_setup && ap_ct_wait && !ap_err_nxt;
+  assign ap_err_nxt = ap_misalign || !rd_hit || (pwrite && rd_ro);
+  assign ap_ctw_nxt = ap_setup && ap_ct_wait && !ap_err_nxt;
   assign ap_ct_decide = ap_ctw_q && ap_access;
 
   always @(posedge clk or negedge rst_n) begin
@@ -581,6 +592,29 @@ module bnf_regs #(
       .rg_rlt_trk_wr    (rg_rlt_trk_wr),
       .rg_rlt_trk_wdata (rg_rlt_trk_wdata),
       .sts_rlt_trk      (sts_rlt_trk)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Cross-die XOR parity registers
+  // ---------------------------------------------------------------------------------------------
+  bnf_regs_xor #(
+      .XOR_CTX(XOR_CTX)
+  ) u_xor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr               (ap_wr),
+      .wr_addr          (ap_addr_q),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .rd_addr          (ap_rd_addr),
+      .rd_hit           (xo_hit),
+      .rd_ro            (xo_ro),
+      .rd_data          (xo_data),
+      .sts_xor_ctx_state(sts_xor_ctx_state),
+      .sts_xor_err_cnt  (sts_xor_err_cnt),
+      .sts_xor_reb_cnt  (sts_xor_reb_cnt),
+      .sts_xor_rb_busy  (sts_xor_rb_busy),
+      .cfg_xor_en       (cfg_xor_en)
   );
 
 endmodule

@@ -7,3 +7,4 @@ bnf_regs_chan.v
 bnf_regs_codec.v
 bnf_regs_rlt.v
 bnf_regs.v
+bnf_regs_xor.v

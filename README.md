@@ -161,6 +161,13 @@ overrides of `bnf_top`.
   clear) and driver calls. The sweep command (opcode 09h) and the valley search's use are not
   built (see Known issues). Unit testbench of the units (`make test-rlt`), top-level tests
   `read_level_track` and `read_level_retry`.
+- Cross-die XOR parity (`rtl/xor`, in `bnf_top` at both configurations; the Cross-die XOR
+  parity page): 4 stripe contexts at enterprise-8ch, 2 at boot-2ch, each a page of information
+  parts in two banks of one-port SRAM; member programs XOR their staged words into their context
+  with no stall of the DMA; parity programs wait for their context's earlier members, check the
+  member count (STRIPE_INCOMPLETE on a mismatch or a failed member) and stage the context with
+  the CRC-32 recomputed; XOR registers and driver calls. Unit testbenches (`make test-xor`);
+  rebuild reads are not built yet.
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
@@ -351,6 +358,10 @@ parallel RTL changes of this release were merged):
   while the decoders idle and up to about 28% more while seven channels idle, but it is a design
   change and was not made (Test plan page, "Simulation cost"). `progress_lane` at enterprise-8ch
   (889 s) is the longest test: its re-reads all go to one die and one channel bus.
+- Cross-die XOR parity: rebuild reads are not built (a descriptor with XOR mode 3 completes
+  INVALID), and no top-level test, reference-model prediction or program-throughput figure with
+  stripes exists yet (the Cross-die XOR parity page, "Not implemented"); the unit tests pass
+  (`make test-xor`). The XOR units are not synthesized yet.
 - Read-level tracking has no sweep (the Read-level tracking page, "Not implemented"): opcode 09h
   is still refused as INVALID, there is no sweep controller, so the valley search is not
   instantiated and the ones counts stop at `bnf_top`; tracked offsets come from software
