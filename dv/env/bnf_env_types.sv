@@ -22,6 +22,15 @@ typedef enum int {
   ERR_FIXED  = 2   // exactly n errors per codeword region at the offsets given
 } bnf_err_mode_e;
 
+// Failed-die modes of the NAND die model (bnf_nand_err::set_die_fail), for the cross-die XOR
+// parity tests: a failed die either returns reads far beyond every decoder tier or never ends
+// an array operation
+typedef enum int {
+  DF_NONE   = 0,  // the die works
+  DF_UNCORR = 1,  // every bit of every read is replaced by noise: no tier corrects a codeword
+  DF_STUCK  = 2   // every array operation holds ready/busy low until a die reset
+} bnf_die_fail_e;
+
 // Suspend events reported to the coverage class by the NAND die model (with the operation
 // kind, DS_PROGRAM or DS_ERASE, or DS_IDLE for a suspend that found nothing running)
 typedef enum int {

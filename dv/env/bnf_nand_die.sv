@@ -17,6 +17,10 @@
 // Faults: stuck busy (the next n array operations hold R/B low until a reset), program fail,
 // erase fail (the next n), and per plane a program fail of given rows and an erase fail of
 // given blocks (the FAIL bit of 78h for that plane only). Multi-plane erase (60h-D1h, 60h-D0h).
+// Failed-die mode (bnf_nand_err::set_die_fail, read by the die through err): DF_UNCORR makes
+// every read of the die noise (the error model's pattern), DF_STUCK holds ready/busy low on
+// every array operation (page, multi-plane and cache reads, programs, erases) until a die
+// reset, which the die still answers, so the controller's time-out retries end in TIMEOUT.
 // Protocol violations are reported as errors (bnf_report).
 class bnf_nand_die;
 
@@ -132,6 +136,7 @@ class bnf_nand_die;
   int unsigned n_cache_rand;  // 00h-address-31h with the chain open
   int unsigned n_cache_last;  // 3Fh
   int unsigned n_cache_stuck;
+  int unsigned n_fail_stuck;  // array operations held busy by the failed-die mode DF_STUCK
   int unsigned n_cache_reset;  // die resets with a chain open
   int plane_rd_row[$];  // every page read (30h), per plane read: its row
   bit plane_rd_mp[$];  // and whether it was part of a multi-plane read
@@ -385,7 +390,11 @@ class bnf_nand_die;
 
   // An array operation (read, program, erase) may be held stuck by the fault injection.
   function void maybe_stick();
-    if (stuck_busy_n > 0) begin
+    if (err != null && err.die_fail_of(die) == DF_STUCK) begin
+      stuck = 1'b1;
+      n_fail_stuck++;
+      bnf_report::info(2, name, "array operation stuck busy (failed die)");
+    end else if (stuck_busy_n > 0) begin
       stuck_busy_n--;
       stuck = 1'b1;
       bnf_report::info(2, name, "array operation stuck busy (fault injection)");
@@ -424,7 +433,11 @@ class bnf_nand_die;
     int pos[$];
     byte unsigned stored[];
     if (err == null) return;
-    if (err.mode == ERR_ZERO && !err.xor_pat.exists((longint'(die) << 20) | page_row[plane]))
+    if (err.mode == ERR_ZERO && !err.xor_pat.exists(
+            (longint'(die) << 20) | page_row[plane]
+        ) && err.die_fail_of(
+            die
+        ) == DF_NONE)
       return;
     r = b / err.region_bytes;
     if (region_done[plane].exists(r)) return;
@@ -805,6 +818,15 @@ class bnf_nand_die;
     out_mode = OM_DATA;
     // The copy waits for a background array read still running.
     start_busy(BK_CACHE_COPY, bg_left + t_cbsy);
+    maybe_stick_cache();
+  endfunction
+
+  // A failed die (DF_STUCK) holds a cache command busy too, before the copy.
+  function void maybe_stick_cache();
+    if (err == null || err.die_fail_of(die) != DF_STUCK) return;
+    stuck = 1'b1;
+    n_fail_stuck++;
+    bnf_report::info(2, name, "cache command stuck busy (failed die)");
   endfunction
 
   function void din_in(logic [15:0] w);

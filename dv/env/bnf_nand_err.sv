@@ -16,6 +16,13 @@
 // and add_xor adds a fixed pattern to the cells of one byte range of a page (the cells hold the
 // programmed bits XOR the pattern, before the read errors): a valid non-zero codeword added
 // this way leaves the syndrome zero while the CRC-32 no longer matches.
+//
+// Per die, set_die_fail marks the die failed. DF_UNCORR replaces the error pattern of every
+// read of the die, whatever the mode: each bit is inverted with probability one half, from a
+// hash of (die, row, read offset, bit), so every codeword reads as noise far beyond every
+// decoder tier and each offset of the retry ladder and the soft read reads other noise; erased
+// pages too. DF_STUCK is the die model's (every array operation stuck busy until a die reset);
+// it adds no read errors. The reference model reads the same modes.
 class bnf_nand_err;
 
   bnf_err_mode_e mode;
@@ -30,6 +37,8 @@ class bnf_nand_err;
   // Per page (key die << 20 | row): cell noise, and patterns added to the cells by first byte
   real           sigma_page[longint];
   byte unsigned  xor_pat[longint][int]                                                     [];
+  // Failed dies (die -> mode; a die not in the table works)
+  bnf_die_fail_e die_fail[int];
 
   function new(int unsigned seed);
     this.seed    = seed;
@@ -90,6 +99,19 @@ class bnf_nand_err;
     end
   endfunction
 
+  // Marks a die failed (DF_UNCORR, DF_STUCK) or working again (DF_NONE).
+  function void set_die_fail(int die, bnf_die_fail_e m);
+    if (m == DF_NONE) begin
+      if (die_fail.exists(die)) die_fail.delete(die);
+    end else begin
+      die_fail[die] = m;
+    end
+  endfunction
+
+  function bnf_die_fail_e die_fail_of(int die);
+    return die_fail.exists(die) ? die_fail[die] : DF_NONE;
+  endfunction
+
   function void set_optimum(int die, int row, int opt);
     opt_page[(longint'(die)<<20)|row] = opt;
   endfunction
@@ -106,6 +128,20 @@ class bnf_nand_err;
   function void flips(int die, int row, int offset, int byte_lo, int nbytes,
                       const ref byte unsigned data[], ref int pos[$]);
     pos.delete();
+    // A failed die's reads are noise: one hash per 32 bits of the page, a bit inverted where
+    // its hash bit is set.
+    if (die_fail_of(die) == DF_UNCORR) begin
+      for (int w = (8 * byte_lo) >> 5; (w << 5) < 8 * (byte_lo + nbytes); w++) begin
+        int unsigned h;
+        h = hash(die ^ 32'h6A09_E667, row ^ (offset << 24), 32'h2000_0000 | w);
+        for (int k = 0; k < 32; k++) begin
+          int n;
+          n = (w << 5) + k;
+          if (h[k] && n >= 8 * byte_lo && n < 8 * (byte_lo + nbytes)) pos.push_back(n);
+        end
+      end
+      return;
+    end
     case (mode)
       ERR_RELIAB: begin
         real v;
