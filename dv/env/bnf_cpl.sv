@@ -33,10 +33,14 @@ class bnf_cpl;
   function int head();
     return int'(w[3][15:0]);
   endfunction
+  // Rebuild reads: index of the failing member in the member list (FFh when none).
+  function logic [7:0] member();
+    return w[3][23:16];
+  endfunction
 
   function string sprint();
     return $sformatf(
-        "cid %04h status %02h ring %0d slot %0d tag %0d info %08h mask %02h head %0d",
+        "cid %04h status %02h ring %0d slot %0d tag %0d info %08h mask %02h head %0d member %02h",
         cid(),
         status(),
         ring(),
@@ -44,7 +48,8 @@ class bnf_cpl;
         tag(),
         info(),
         fail_mask(),
-        head()
+        head(),
+        member()
     );
   endfunction
 

@@ -10,6 +10,10 @@
 // report on rc_cw. take() hands a codeword's record over and forgets it; the scoreboard takes
 // the records of every read at its completion, and the queue manager reuses a tag only after
 // the command's completion, so keys never mix; clear() forgets everything (a reset of the block).
+// The member reads of a rebuild read (Cross-die XOR parity) hold tags of their own and complete
+// nothing, so nobody takes their records: an arrival for a codeword whose record already holds
+// its report starts a new record (the old one, of an earlier holder of the tag, is dropped and
+// counted in n_stale).
 class bnf_dec_track;
 
   typedef struct {
@@ -27,6 +31,7 @@ class bnf_dec_track;
   int rd_start[int];  // command id -> its die's read-log size at submission (scoreboard)
   int unsigned n_events;
   int unsigned n_orphans;
+  int unsigned n_stale;  // records dropped by a new arrival after their report
   string first_orphan;
 
   function new();
@@ -66,6 +71,10 @@ class bnf_dec_track;
       case (e.kind)
         bnf_dec_mon_pkg::DEV_ARRIVE: begin
           k = key(e.tag, e.cw);
+          if (recs.exists(k) && recs[k].n_rpt != 0) begin
+            recs.delete(k);
+            n_stale++;
+          end
           slot_key[e.slot] = k;
           touch(k);
           recs[k].n_arrive++;

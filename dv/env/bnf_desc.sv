@@ -21,6 +21,10 @@ class bnf_desc;
   logic            [31:0] fdata;
   longint unsigned        daddr;
   longint unsigned        maddr;
+  logic            [ 1:0] xmode;
+  int                     xctx;
+  int                     xcnt;
+  longint unsigned        xlist;
   logic            [31:0] rsvd         [16];  // ORed into the packed words
   byte unsigned           data         [];
   byte unsigned           meta         [];
@@ -32,19 +36,26 @@ class bnf_desc;
     ring = RING_MAINT;
     opc  = DOP_READ_STATUS;
     foreach (rsvd[i]) rsvd[i] = 32'd0;
-    slot = -1;
+    xmode = XMODE_NONE;
+    xctx  = 0;
+    xcnt  = 0;
+    xlist = 64'h0;
+    slot  = -1;
   endfunction
 
   function void pack(output logic [31:0] w[16]);
     foreach (w[i]) w[i] = 32'd0;
-    w[0] = {cid, 6'd0, nocache, nopair, opc};
-    w[1] = {die[7:0], 4'd0, row};
-    w[2] = {8'd0, faddr, 6'd0, code[1:0], cw_count[3:0], 1'b0, cw_start[2:0]};
-    w[3] = fdata;
-    w[4] = daddr[31:0];
-    w[5] = daddr[63:32];
-    w[6] = maddr[31:0];
-    w[7] = maddr[63:32];
+    w[0]  = {cid, 6'd0, nocache, nopair, opc};
+    w[1]  = {die[7:0], 4'd0, row};
+    w[2]  = {8'd0, faddr, 6'd0, code[1:0], cw_count[3:0], 1'b0, cw_start[2:0]};
+    w[3]  = fdata;
+    w[4]  = daddr[31:0];
+    w[5]  = daddr[63:32];
+    w[6]  = maddr[31:0];
+    w[7]  = maddr[63:32];
+    w[8]  = {19'd0, xcnt[4:0], xctx[3:0], 2'd0, xmode};
+    w[10] = xlist[31:0];
+    w[11] = xlist[63:32];
     foreach (w[i]) w[i] |= rsvd[i];
   endfunction
 
@@ -62,20 +73,32 @@ class bnf_desc;
     endcase
   endfunction
 
+  function string xor_name();
+    case (xmode)
+      XMODE_MEMBER: return $sformatf(" member ctx %0d", xctx);
+      XMODE_PARITY: return $sformatf(" parity ctx %0d of %0d", xctx, xcnt);
+      XMODE_REBUILD: return $sformatf(" rebuild of %0d members", xcnt);
+      default: return "";
+    endcase
+  endfunction
+
   function string sprint();
-    return $sformatf(
-        "cid %04h %s ring %0d slot %0d die %0d row %05h cw %0d+%0d code %0d faddr %02h",
-        cid,
-        opc_name(),
-        ring,
-        slot,
-        die,
-        row,
-        cw_start,
-        cw_count,
-        code,
-        faddr
-    );
+    return {
+      $sformatf(
+          "cid %04h %s ring %0d slot %0d die %0d row %05h cw %0d+%0d code %0d faddr %02h",
+          cid,
+          opc_name(),
+          ring,
+          slot,
+          die,
+          row,
+          cw_start,
+          cw_count,
+          code,
+          faddr
+      ),
+      xor_name()
+    };
   endfunction
 
 endclass

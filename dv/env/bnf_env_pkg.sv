@@ -19,6 +19,7 @@ package bnf_env_pkg;
   `include "bnf_phy_bus_mon.sv"
   `include "bnf_firmware.sv"
   `include "bnf_tlm_pred.sv"
+  `include "bnf_tlm_xor.sv"
   `include "bnf_tlm_model.sv"
   `include "bnf_dec_track.sv"
   `include "bnf_tlm_errlog.sv"

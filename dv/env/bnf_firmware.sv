@@ -79,6 +79,8 @@ class bnf_firmware;
   int                            soft_set         [        3];
   logic                   [31:0] retry_set        [        8];
   bit                            code_loaded      [        4];
+  // XOR_CTRL xor_en (Cross-die XOR parity)
+  bit                            xor_en;
   int                            ncodes;
 
   function new(bnf_apb_driver apb, bnf_axi_mem mem, virtual bnf_ctl_if ctl, string cfg_name);
@@ -150,6 +152,7 @@ class bnf_firmware;
     soft_set = '{OSET_DEFAULT_FW, 0, 1};
     retry_set = '{32'hFF, 32'h01, 32'hFE, 32'h02, 32'hFD, 32'h03, 32'hFC, 32'h04};
     foreach (code_loaded[i]) code_loaded[i] = 1'b0;
+    xor_en = 1'b0;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -416,8 +419,22 @@ class bnf_firmware;
     paused = 1'b0;
     program_settings();
     load_codes();
+    // XOR_CTRL resets to 0; written only by a test that uses the XOR parity engine
+    if (xor_en) wr(R_XOR_CTRL, 32'h1);
     enable(1'b1);
     initialized = 1'b1;
+  endtask
+
+  // XOR_CTRL xor_en (Cross-die XOR parity, "Registers"): descriptors with an XOR mode are
+  // accepted; the reference model reads xor_en from here.
+  task xor_enable(bit on);
+    wr(R_XOR_CTRL, {31'h0, on});
+    xor_en = on;
+  endtask
+
+  // XOR_CTX_STATE of context c.
+  task xor_ctx_state(int c, output logic [31:0] v);
+    rd(R_XOR_CTX_STATE + 16'(4 * c), v);
   endtask
 
   // After a reset of the block: the rings start again from slot 0.

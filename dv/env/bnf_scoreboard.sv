@@ -21,6 +21,15 @@
 // change preceded by its set features on the bus) are the page's, not the command's: they are
 // checked for a read that had its page to itself from submission to completion (no other read
 // of the die and row outstanding meanwhile), and counted as not checked otherwise.
+//
+// Cross-die XOR parity (its page): completion word 3 [23:16] against the predicted member index
+// (the failing member of a rebuild read, FFh when none, 00h for every other command); a parity
+// program's page on the die against the model's parity image (as any program); a rebuild read's
+// rebuilt sectors in host memory against the model's XOR of its members (also the sector of a
+// rebuilt CRC mismatch, which reaches the host). A rebuild's member reads carry tags of their
+// own and write no completion: their decoder runs are not checked per codeword (the rebuild's
+// word 1, their decode summary, is), and each member page counts as a page read while the
+// rebuild is outstanding, so the array reads of another read of it are not checked then.
 class bnf_scoreboard;
 
   bnf_axi_mem mem;
@@ -51,6 +60,7 @@ class bnf_scoreboard;
   // scheduler page, "Reads in recovery", R8). Zero unless a test expects such reads.
   int unsigned max_first_repeats;
   int unsigned n_first_repeats;  // repeats seen
+  int unsigned n_rebuilt_checked;  // rebuild reads completed REBUILT as predicted
 
   function new(bnf_axi_mem mem, bnf_firmware fw, bnf_cov cov);
     this.mem = mem;
@@ -66,7 +76,9 @@ class bnf_scoreboard;
   function void expect_cpl(bnf_tlm_pred p);
     pend.push_back(p);
     // (an invalid descriptor may name a die that does not exist: nothing is read for it)
-    if (p.d.opc == DOP_READ && p.d.die >= 0 && p.d.die < dies.size()) begin
+    if (p.is_rebuild) begin
+      foreach (p.mem_die[e]) page_open((longint'(p.mem_die[e]) << 20) | longint'(p.mem_row[e]));
+    end else if (p.d.opc == DOP_READ && p.d.die >= 0 && p.d.die < dies.size()) begin
       longint k;
       k = page_key(p.d);
       trk.rd_start[int'(p.d.cid)] = dies[p.d.die].read_log.size();
@@ -81,6 +93,20 @@ class bnf_scoreboard;
         rd_open[k] = 1;
       end
     end
+  endfunction
+
+  // A rebuild's member page k is read while the rebuild is outstanding: every read of it
+  // outstanding meanwhile shares its page.
+  function void page_open(longint k);
+    foreach (pend[i])
+    if (pend[i].d.opc == DOP_READ && !pend[i].is_rebuild && page_key(pend[i].d) == k)
+      rd_shared[int'(pend[i].d.cid)] = 1'b1;
+    if (rd_open.exists(k)) rd_open[k]++;
+    else rd_open[k] = 1;
+  endfunction
+
+  function void page_closed(longint k);
+    if (rd_open.exists(k) && rd_open[k] > 0) rd_open[k]--;
   endfunction
 
   // A read left the outstanding set (completed or dropped).
@@ -140,6 +166,10 @@ class bnf_scoreboard;
                "ring head %0d, expected %0d", c.head(), (d.slot + 1) % fw.sq_size[d.ring]));
     if (p.status != ST_FETCH_ERR && c.tag() >= NUM_TAGS)
       mismatch(p, $sformatf("tag %0d out of range", c.tag()));
+    if (c.member() != p.member)
+      mismatch(p, $sformatf(
+               "member index %02h, expected %02h (prediction %s)", c.member(), p.member, p.sprint()
+               ));
     if (p.chk_info && c.status() == p.status && ((c.info() ^ p.info) & p.info_mask) != 0)
       mismatch(p, $sformatf(
                "word 1 %08h, expected %08h under mask %08h (prediction %s)",
@@ -162,7 +192,13 @@ class bnf_scoreboard;
           if (cov != null) cov.cg_dec.sample(p.cw_tier[i], p.cw_iter[i]);
         end
       end
-      if (chk_cw && p.predictable && p.status == c.status()) begin
+      if (p.is_rebuild) begin
+        // The rebuilt sector of a CRC mismatch went to the host before the check.
+        for (int i = 0; i < p.n_cw; i++)
+        if (p.predictable && p.cw_crc[i] && p.status == c.status()) check_sector(p, i);
+        for (int i = 0; i < p.n_cw; i++) void'(trk.take(c.tag(), p.d.cw_start + i));
+        if (p.status == ST_REBUILT && c.status() == ST_REBUILT) n_rebuilt_checked++;
+      end else if (chk_cw && p.predictable && p.status == c.status()) begin
         check_cw(p, c);
       end else begin
         // Not checked: its records are dropped so that a later command with its tag starts clean.
@@ -170,7 +206,9 @@ class bnf_scoreboard;
         if (trk.rd_start.exists(int'(d.cid))) trk.rd_start.delete(int'(d.cid));
       end
     end
-    if (d.opc == DOP_READ) begin
+    if (p.is_rebuild) begin
+      foreach (p.mem_die[e]) page_closed((longint'(p.mem_die[e]) << 20) | longint'(p.mem_row[e]));
+    end else if (d.opc == DOP_READ) begin
       read_closed(d);
       if (rd_shared.exists(int'(d.cid))) rd_shared.delete(int'(d.cid));
     end

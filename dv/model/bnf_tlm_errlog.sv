@@ -7,8 +7,11 @@
 // with the lost bit (86) set; records go into a 16-entry FIFO, and a record that finds it full
 // is dropped and sets ERR_STATUS[10]. Each applied report sets the ERR_STATUS bit of its status;
 // program fails, erase fails, uncorrectable codewords and time-outs count per die, saturating at
-// 255. The model is fed, in completion order, with the predictions the scoreboard matched
-// (sync) and with the lost entries the test caused (lost); the test pops the records it reads.
+// 255. A rebuild read (Cross-die XOR parity, "Error log") is logged unless it completes
+// REBUILT, with its failing member index in bits [95:88] (FFh when none, 00h for every other
+// command); its members' uncorrectable codewords count on the members' dies. The model is fed,
+// in completion order, with the predictions the scoreboard matched (sync) and with the lost
+// entries the test caused (lost); the test pops the records it reads.
 class bnf_tlm_errlog;
 
   localparam int DEPTH = 16;
@@ -68,6 +71,11 @@ class bnf_tlm_errlog;
     if (p.status == ST_PROG_FAIL) count(p.d.die, 0);
     if (p.status == ST_ERASE_FAIL) count(p.d.die, 1);
     if (p.status == ST_TIMEOUT) count(p.d.die, 3);
+    // A rebuild's member codewords count on their own dies.
+    if (p.is_rebuild) begin
+      foreach (p.mem_uncorr_die[i]) count(p.mem_uncorr_die[i], 2);
+      return;
+    end
     // A read's codeword reports (present when its array operation succeeded).
     if (p.d.opc == DOP_READ && p.status != ST_FETCH_ERR && p.status != ST_INVALID &&
         p.status != ST_TIMEOUT && p.status != ST_DIE_OFFLINE && p.status != ST_ABORTED) begin
@@ -113,6 +121,7 @@ class bnf_tlm_errlog;
       end
     end
     rec[86] = lost;
+    rec[95:88] = p.member;
   endfunction
 
   function void push(logic [127:0] rec, logic [127:0] care, bnf_tlm_pred p, longint unsigned t_hi,
@@ -137,7 +146,7 @@ class bnf_tlm_errlog;
     logic [127:0] rec;
     logic [127:0] care;
     apply_reports(p);
-    if (c.status() == ST_OK) return;
+    if (c.status() == ST_OK || c.status() == ST_REBUILT) return;
     make(p, c, 1'b0, rec, care);
     push(rec, care, p, c.cycle, {"record of ", p.d.sprint()});
   endfunction
@@ -196,7 +205,9 @@ class bnf_tlm_errlog;
       };
     if (got[86] !== e.rec[86])
       s = {s, $sformatf(" lost bit %0b, expected %0b", got[86], e.rec[86])};
-    if (got[95:87] != 9'h0) s = {s, $sformatf(" reserved bits %03h", got[95:87])};
+    if (got[87] != 1'b0) s = {s, " reserved bit 87 set"};
+    if (got[95:88] !== e.rec[95:88])
+      s = {s, $sformatf(" member index %02h, expected %02h", got[95:88], e.rec[95:88])};
     if (e.care[31:24] == 8'h0 && int'(got[31:24]) >= NUM_TAGS)
       s = {s, $sformatf(" tag %0d out of range", got[31:24])};
     ts = longint'(got[127:96]) + cyc_ofs;

@@ -9,7 +9,8 @@
 // each), soft min-sum on three reads at SOFT_SET, else uncorrectable; a decode whose CRC-32
 // does not match is uncorrectable with the CRC flag. Tests keep the commands that change a
 // block in order by waiting for completions, so submission order is the order of the array
-// operations that matter.
+// operations that matter. The cross-die XOR parity operations (stripe members, parity programs,
+// rebuild reads) are predicted by its bnf_tlm_xor (xr).
 class bnf_tlm_model;
 
   localparam int WS_RAW = 0;  // read bits (de-randomized)
@@ -71,11 +72,15 @@ class bnf_tlm_model;
 
   int unsigned n_pred;
 
+  // Cross-die XOR parity: stripe contexts and rebuild reads
+  bnf_tlm_xor xr;
+
   function new(bnf_firmware fw, bnf_axi_mem mem, bnf_nand_err err);
     this.fw  = fw;
     this.mem = mem;
     this.err = err;
     foreach (loaded[i]) loaded[i] = 1'b0;
+    xr = new(this);
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -119,6 +124,8 @@ class bnf_tlm_model;
     feat.delete();
     feat_unknown.delete();
     last_fail.delete();
+    // every stripe context is free after a reset (Cross-die XOR parity, "Abort and reset")
+    xr.reset();
   endfunction
 
   function void mark_unknown(int die, int row);
@@ -173,7 +180,36 @@ class bnf_tlm_model;
   // ------------------------------------------------------------------------------------------
   // Program: page image
   // ------------------------------------------------------------------------------------------
+  // The CRC-32 of bytes 0 .. 2,075 of an information part.
+  function logic [31:0] crc_of(const ref byte unsigned info[]);
+    ws_from_bytes(WS_INFO, info, 0, SECTOR_CRC_BYTES);
+    return bnf_m_crc32(WS_INFO, SECTOR_CRC_BYTES);
+  endfunction
+
+  // The information part of sector i of program d as staged: data, metadata, CRC-32.
+  function void sector_info(bnf_desc d, int i, ref byte unsigned info[]);
+    logic [31:0] crc;
+    info = new[SECTOR_INFO_BYTES];
+    for (int b = 0; b < SECTOR_DATA_BYTES; b++) info[b] = d.data[SECTOR_DATA_BYTES*i+b];
+    for (int b = 0; b < SECTOR_META_BYTES; b++)
+    info[SECTOR_DATA_BYTES+b] = d.meta[SECTOR_META_BYTES*i+b];
+    crc = crc_of(info);
+    for (int k = 0; k < 4; k++) info[SECTOR_CRC_BYTES+k] = crc[8*k+:8];
+  endfunction
+
   function void encode_page(bnf_desc d, ref byte unsigned page[]);
+    byte unsigned infos[];
+    infos = new[SECTOR_INFO_BYTES * d.cw_count];
+    for (int i = 0; i < d.cw_count; i++) begin
+      byte unsigned info[];
+      sector_info(d, i, info);
+      foreach (info[b]) infos[SECTOR_INFO_BYTES*i+b] = info[b];
+    end
+    encode_infos(d, infos, page);
+  endfunction
+
+  // The page image of program d whose sectors' information parts (CRC-32 inserted) are infos.
+  function void encode_infos(bnf_desc d, const ref byte unsigned infos[], ref byte unsigned page[]);
     int cwb;
     int code;
     code = d.code;
@@ -182,15 +218,9 @@ class bnf_tlm_model;
     foreach (page[i]) page[i] = 8'hFF;
     for (int i = 0; i < d.cw_count; i++) begin
       byte unsigned info[];
-      byte unsigned cw[];
-      logic [31:0] crc;
+      byte unsigned cw  [];
       info = new[SECTOR_INFO_BYTES];
-      for (int b = 0; b < SECTOR_DATA_BYTES; b++) info[b] = d.data[SECTOR_DATA_BYTES*i+b];
-      for (int b = 0; b < SECTOR_META_BYTES; b++)
-      info[SECTOR_DATA_BYTES+b] = d.meta[SECTOR_META_BYTES*i+b];
-      ws_from_bytes(WS_INFO, info, 0, SECTOR_CRC_BYTES);
-      crc = bnf_m_crc32(WS_INFO, SECTOR_CRC_BYTES);
-      for (int k = 0; k < 4; k++) info[SECTOR_CRC_BYTES+k] = crc[8*k+:8];
+      foreach (info[b]) info[b] = infos[SECTOR_INFO_BYTES*i+b];
       ws_from_bytes(WS_INFO, info, 0, SECTOR_INFO_BYTES);
       bnf_m_encode(code, WS_INFO, WS_CW);
       if (bnf_m_check(code, WS_CW) != 1)
@@ -445,13 +475,9 @@ class bnf_tlm_model;
     return p;
   endfunction
 
-  function void predict_read(bnf_tlm_pred p);
+  // The per-codeword arrays of a read's prediction, sized for its codewords.
+  function void init_read_pred(bnf_tlm_pred p);
     bnf_desc d;
-    int iter_max;
-    int tier_max;
-    int retry_max;
-    int flips_sum;
-    bit crc_any;
     d = p.d;
     p.n_cw = d.cw_count;
     p.cw_status = new[d.cw_count];
@@ -462,6 +488,49 @@ class bnf_tlm_model;
     p.cw_crc = new[d.cw_count];
     p.exp_data = new[SECTOR_DATA_BYTES * d.cw_count];
     p.exp_rec = new[META_REC_BYTES * d.cw_count];
+    foreach (p.cw_status[i]) begin
+      p.cw_status[i] = ST_OK;
+      p.cw_tier[i] = 0;
+      p.cw_iter[i] = 0;
+      p.cw_flips[i] = 0;
+      p.cw_retry[i] = 0;
+      p.cw_crc[i] = 1'b0;
+    end
+  endfunction
+
+  // The codewords cw_start .. cw_start + n - 1 of (die, row) read by a rebuild's member read
+  // (Cross-die XOR parity, "Rebuild read"), through the ladder as a read's; the die's state
+  // (its read offset) changes as for a read.
+  function bnf_tlm_pred member_pred(int die, int row, int cw_start, int n, int code);
+    bnf_tlm_pred q;
+    bnf_desc d;
+    d = new();
+    d.opc = DOP_READ;
+    d.die = die;
+    d.row = row[19:0];
+    d.cw_start = cw_start;
+    d.cw_count = n;
+    d.code = code;
+    q = new(d);
+    init_read_pred(q);
+    for (int i = 0; i < n; i++) begin
+      predict_cw(die, row, cw_start + i, code, q, i);
+      // a member's codeword goes to the rebuild context, not to the host
+      if (q.cw_status[i] == ST_HOST_WR_ERR) q.cw_status[i] = ST_OK;
+    end
+    last_fail[die] = 1'b0;
+    return q;
+  endfunction
+
+  function void predict_read(bnf_tlm_pred p);
+    bnf_desc d;
+    int iter_max;
+    int tier_max;
+    int retry_max;
+    int flips_sum;
+    bit crc_any;
+    d = p.d;
+    init_read_pred(p);
     if (unknown.exists(key(d.die, int'(d.row)))) p.predictable = 1'b0;
     iter_max  = 0;
     tier_max  = 0;
@@ -518,8 +587,44 @@ class bnf_tlm_model;
     if (w[0][15:10] != 0 || w[1][23:20] != 0 || w[2][3] != 0 || w[2][15:10] != 0 ||
         w[2][31:24] != 0)
       bad = 1'b1;
-    for (int i = 8; i < 16; i++) if (w[i] != 0) bad = 1'b1;
+    if (w[9] != 0) bad = 1'b1;
+    for (int i = 12; i < 16; i++) if (w[i] != 0) bad = 1'b1;
+    if (xor_invalid(d, w)) bad = 1'b1;
     return bad;
+  endfunction
+
+  // Word 8 and words 10-11 (Cross-die XOR parity, "Descriptor and completion fields"; the
+  // read-level sweep's apply bit is not used by this model's commands).
+  function bit xor_invalid(bnf_desc d, const ref logic [31:0] w[16]);
+    logic [1:0] xm;
+    logic [3:0] xc;
+    logic [4:0] xn;
+    longint unsigned la;
+    xm = w[8][1:0];
+    xc = w[8][7:4];
+    xn = w[8][12:8];
+    la = {w[11], w[10]};
+    if (w[8][3:2] != 0 || w[8][15:13] != 0 || w[8][31:17] != 0) return 1'b1;
+    if (w[8][16] && d.opc != DOP_SWEEP) return 1'b1;
+    if (xm == XMODE_NONE) begin
+      if (w[8] != 0 && d.opc != DOP_SWEEP) return 1'b1;
+      if (la != 0) return 1'b1;
+      return 1'b0;
+    end
+    if (!fw.xor_en) return 1'b1;
+    if ((xm == XMODE_MEMBER || xm == XMODE_PARITY) && d.opc != DOP_PROGRAM) return 1'b1;
+    if (xm == XMODE_REBUILD && d.opc != DOP_READ) return 1'b1;
+    if ((xm == XMODE_MEMBER || xm == XMODE_PARITY) && int'(xc) >= XOR_NCTX) return 1'b1;
+    if (xm == XMODE_MEMBER && xn != 0) return 1'b1;
+    if ((xm == XMODE_PARITY || xm == XMODE_REBUILD) && xn == 0) return 1'b1;
+    if (xm == XMODE_REBUILD && xc != 0) return 1'b1;
+    if (xm == XMODE_REBUILD) begin
+      if ((la & 64'hFF) != 0) return 1'b1;
+      if ((la & ~((64'h1 << AXI_AW) - 1)) != 0) return 1'b1;
+    end else if (la != 0) begin
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -539,6 +644,24 @@ class bnf_tlm_model;
       return p;
     end
     k = key(d.die, int'(d.row));
+    // A rebuild read does not read its own die (Cross-die XOR parity, "Rebuild read").
+    if (d.opc == DOP_READ && d.xmode == XMODE_REBUILD) begin
+      xr.rebuild(p);
+      return p;
+    end
+    // Stripe members and parity programs: their staging comes before anything on the die.
+    if (d.opc == DOP_PROGRAM && d.xmode == XMODE_MEMBER)
+      xr.member(d, !(range_err(d.daddr, SECTOR_DATA_BYTES * d.cw_count, 1'b0) || range_err(
+                d.maddr, META_REC_BYTES * d.cw_count, 1'b0)));
+    if (d.opc == DOP_PROGRAM && d.xmode == XMODE_PARITY) begin
+      byte unsigned infos[];
+      if (!xr.parity(d, infos)) begin
+        // nothing goes to the die (an offline die ranks first by precedence)
+        p.status = (offline.exists(d.die) && offline[d.die]) ? ST_DIE_OFFLINE : ST_STRIPE_INC;
+        return p;
+      end
+      encode_infos(d, infos, p.page_img);
+    end
     // A die that went offline fails every command but a reset, which brings it back.
     if (offline.exists(d.die) && offline[d.die]) begin
       if (d.opc != DOP_RESET) begin
@@ -559,6 +682,17 @@ class bnf_tlm_model;
       if (d.opc == DOP_ERASE) mark_block_unknown(d.die, int'(d.row));
       return p;
     end
+    // A failed die that never ends an array operation (the error model's DF_STUCK): every
+    // attempt times out, so a read or an erase ends TIMEOUT after its retries and takes the die
+    // offline, a program ends TIMEOUT at once (its page unknown). The test marks the die failed
+    // with no command of it outstanding.
+    if (d.opc inside {DOP_READ, DOP_PROGRAM, DOP_ERASE} && err.die_fail_of(d.die) == DF_STUCK) begin
+      if (d.opc != DOP_PROGRAM) offline[d.die] = 1'b1;
+      fail_cmd(p, ST_TIMEOUT);
+      if (d.opc == DOP_PROGRAM) unknown[k] = 1'b1;
+      if (d.opc == DOP_ERASE) mark_block_unknown(d.die, int'(d.row));
+      return p;
+    end
     // A read that times out more often than RETRY.retry_max allows: TIMEOUT, the die offline.
     if (d.opc == DOP_READ && rd_timeouts.exists(k) && rd_timeouts[k] > int'(fw.retry_max)) begin
       rd_timeouts.delete(k);
@@ -571,7 +705,8 @@ class bnf_tlm_model;
     case (d.opc)
       DOP_READ: predict_read(p);
       DOP_PROGRAM: begin
-        if (range_err(
+        // a parity program's host addresses are not read
+        if (d.xmode != XMODE_PARITY && range_err(
                 d.daddr, SECTOR_DATA_BYTES * d.cw_count, 1'b0
             ) || range_err(
                 d.maddr, META_REC_BYTES * d.cw_count, 1'b0
@@ -592,7 +727,7 @@ class bnf_tlm_model;
           unknown[k] = 1'b1;
           last_fail[d.die] = 1'b1;
         end else begin
-          encode_page(d, p.page_img);
+          if (d.xmode != XMODE_PARITY) encode_page(d, p.page_img);
           img[k] = p.page_img;
           if (unknown.exists(k)) unknown.delete(k);
           last_fail[d.die] = 1'b0;

@@ -3,7 +3,10 @@
 // status and, where chk_info is set, word 1 of the entry (under info_mask); for reads the
 // failed-codeword mask and, per codeword of the command, its outcome (status, tier, most
 // iterations, flips, retry steps, CRC flag) and the sector data and host record expected in
-// host memory; for programs the page image the die must hold afterwards.
+// host memory; for programs the page image the die must hold afterwards. Completion word 3
+// [23:16] (member: the failing member index of a rebuild read, FFh when none; 00h for every
+// other command); for a rebuild read its member list as fetched and the dies of its members'
+// uncorrectable codewords (member reads carry tags of their own: not checked per codeword).
 class bnf_tlm_pred;
 
   bnf_desc d;
@@ -13,6 +16,14 @@ class bnf_tlm_pred;
   logic [31:0] info_mask;
   logic [7:0] fail_mask;
   bit predictable;  // false: the die content is unknown (checked loosely)
+  logic [7:0] member;  // completion word 3 [23:16]
+
+  // Rebuild reads (Cross-die XOR parity): the member list and the members' decode history
+  bit is_rebuild;
+  int mem_die[$];
+  int mem_row[$];
+  int mem_code[$];
+  int mem_uncorr_die[$];  // the die of every member codeword predicted uncorrectable
 
   // Reads, per codeword of the command
   int n_cw;
@@ -45,6 +56,8 @@ class bnf_tlm_pred;
     info_mask   = 32'hFFFF_FFFF;
     fail_mask   = 8'h00;
     predictable = 1'b1;
+    member      = 8'h00;
+    is_rebuild  = 1'b0;
     n_cw        = 0;
   endfunction
 
@@ -53,6 +66,7 @@ class bnf_tlm_pred;
     s = $sformatf("status %02h", status);
     if (chk_info) s = {s, $sformatf(" info %08h/%08h", info, info_mask)};
     if (n_cw != 0) s = {s, $sformatf(" mask %02h", fail_mask)};
+    if (is_rebuild) s = {s, $sformatf(" member %02h of %0d", member, mem_die.size())};
     for (int i = 0; i < n_cw; i++)
     s = {
       s,

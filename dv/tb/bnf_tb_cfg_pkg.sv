@@ -22,6 +22,11 @@ package bnf_tb_cfg_pkg;
   localparam integer CW_BYTES_MAX = 2304;  // longest codeword of the resident codes
   localparam integer INFO_BITS = SECTOR_INFO_BYTES * 8;  // information part of every code
   localparam integer TAG_W = $clog2(NUM_TAGS);
+  // Cross-die XOR parity (its page, "Notation" and "Rebuild read"): the specification's
+  // stripe contexts XOR_CTX and parallel member reads RB_PAR of each configuration, which the
+  // tests compare with XOR_INFO.
+  localparam integer XOR_NCTX = (NUM_CH >= 8) ? 4 : 2;
+  localparam integer XOR_RB_PAR = (NUM_CH >= 8) ? 8 : 2;
 
   // Core clock 500 MHz, PHY clocks 200 MHz (nanoseconds).
   localparam real CLK_PERIOD_NS = 2.0;
@@ -88,6 +93,11 @@ package bnf_tb_cfg_pkg;
   localparam logic [15:0] R_DEC_TIER = 16'h0948;  // + 4 * tier
   localparam logic [15:0] R_DEC_UNCORR = 16'h0958;
   localparam logic [15:0] R_DIE_ERR = 16'h0A00;  // + 4 * die
+  localparam logic [15:0] R_XOR_CTRL = 16'h0D00;
+  localparam logic [15:0] R_XOR_INFO = 16'h0D04;
+  localparam logic [15:0] R_XOR_CTX_STATE = 16'h0D10;  // + 4 * context
+  localparam logic [15:0] R_XOR_ERR_CNT = 16'h0D50;
+  localparam logic [15:0] R_XOR_REB_CNT = 16'h0D54;
 
   // ERR_STATUS bits
   localparam integer ERRB_FETCH = 0;
