@@ -47,12 +47,15 @@ are plain SystemVerilog classes (no UVM):
        program, block erase) and the vendor suspend, resume and read-offset commands, with
        opcodes and the feature address set by the test; page and cache registers per plane,
        programmable array times in PHY cycles, ready/busy, status bits; fault injection (stuck
-       busy, program fail, erase fail)
+       busy, program fail, erase fail); the failed-die mode of the XOR tests (every array
+       operation stuck busy until a die reset, which the die still answers)
    * - ``bnf_nand_err``
      - the read-error pattern: per-bit cell voltages from a hash of (seed, die, row, bit),
        compared with a reference that moves with the read offset, so errors fall as the offset
        nears the page's optimum and reads at neighbouring offsets carry soft information; or a
-       fixed number of errors per codeword; or none
+       fixed number of errors per codeword; or none; per die, the failed-die mode in which
+       every read of the die is noise (each bit inverted with probability one half, from a hash
+       of die, row, read offset and bit), far beyond every decoder tier
    * - ``bnf_tlm_model``
      - the transaction-level reference model: predicts every completion (status, word 1, the
        failed-codeword mask) in submission order from the descriptor, the settings, the injected
@@ -63,6 +66,9 @@ are plain SystemVerilog classes (no UVM):
      - the reference model's error log (16 records, dropped records, ERR_STATUS bits) and
        per-die error counters, fed in completion order with the matched predictions and the
        lost completion entries; compares a record read out field by field
+   * - ``bnf_tlm_xor``
+     - the reference model's cross-die XOR parity (below, "Cross-die XOR parity"): stripe
+       contexts, parity pages, rebuild reads
    * - ``bnf_tlm_abort``
      - the reference model's prediction of an aborted command by the stage it was aborted at
    * - ``bnf_scoreboard``
@@ -1269,6 +1275,88 @@ was placed in front of a re-read head when the queue's front entry might already
 ``sched_cache`` and ``sched_reread_order`` (seed 1) at enterprise-8ch: all pass. The other
 scheduler unit runs of ``make test-sched`` and ``make test-sched_susp`` were not run for this
 change.
+
+Cross-die XOR parity
+--------------------
+
+Tests of page "Cross-die XOR parity", written from that page (not from the RTL). Model
+(``bnf_tlm_xor``, called by ``bnf_tlm_model`` in submission order): per stripe context, CWP
+sectors of 2,080 information bytes, a member count and a broken flag. A member program that
+stages XORs the information parts of its sectors (data, metadata and the CRC-32 the DMA
+inserts) into its context and counts, or breaks the context at a count of 31; one whose host
+data read fails (HOST_RD_ERR) breaks it; an abort before its staging ends breaks it (the test
+tells the model). A parity program ends STRIPE_INCOMPLETE (nothing programmed, logged) when the
+context is broken or its count differs from the descriptor's, and otherwise takes bytes 0 ..
+2,075 of each context sector with the CRC-32 recomputed as its page (encoded and randomized as
+any program, and checked on the die); the context is free after either. A rebuild read does not
+read its own die: the model reads its member list from host memory (HOST_RD_ERR on a failed
+fetch, INVALID with the lowest invalid entry's index), predicts every requested codeword of
+every member through the recovery ladder on the bits the die model returns (a member on an
+offline die or a stuck die fails, and a stuck one takes its die offline), and predicts UNCORR
+with the lowest failing entry's index and every codeword in the failed mask, or the XOR of the
+members' information parts with the CRC field corrected by ``K0`` for an even list length:
+REBUILT, or UNCORR with member index FFh for a rebuilt sector whose CRC-32 does not match
+(its sector checked in host memory), or HOST_WR_ERR. Word 1 is the decode summary over every
+member codeword. Completion word 3 ``[23:16]`` is checked for every command (FFh or the index
+for rebuilds, 00h otherwise), error-log bits ``[95:88]`` likewise; REBUILT is not logged; a
+member's uncorrectable codewords count in its own die's DIE_ERR. The descriptor rules of the
+page's "Descriptor and completion fields" are the model's validity check.
+
+Not checked per codeword: the member reads' decoder runs (they carry tags of their own and
+write no completion, so the scoreboard cannot tie their monitor events to the rebuild; the
+rebuild's word 1 checks their summary). Their records are dropped: a new arrival for a tag and
+codeword whose record already holds its report starts a new record, and the XOR tests clear the
+records whenever nothing is outstanding. While a rebuild is outstanding, each member page counts
+as read, so the array reads of another read of that page are not checked. Each test also checks
+its own set-up: the model's rebuilt sectors against the data that was programmed.
+
+Failed-die mode (``bnf_nand_err::set_die_fail``): ``DF_UNCORR`` (reads are noise; the model
+predicts the whole ladder and UNCORR), ``DF_STUCK`` (every array operation busy until a die
+reset; the model predicts TIMEOUT and the die offline for a read or an erase, TIMEOUT for a
+program). A test marks a die failed with none of its commands outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test (seed)
+     - what it does
+   * - ``xor_stripe`` (51)
+     - two rounds of XOR_CTX stripes across all channels (8 pages at enterprise-8ch, 4 at
+       boot-2ch; round 1 one page fewer and its parity first, so that lists have even lengths),
+       every parity page checked on its die and every page read back; one die then failed as
+       noise and every page of it (members and parity pages) rebuilt, whole pages and one
+       codeword alone, lists in either order; no error-log record, XOR_REB_CNT, XOR_ERR_CNT,
+       every context free
+   * - ``xor_double_fail`` (52)
+     - host reads of a noise die (UNCORR through the whole ladder) and of a stuck die (TIMEOUT,
+       DIE_OFFLINE, back after a die reset), then rebuilds of a failed die's page with a second
+       member failed as noise, stuck, and both (the lower index); every error-log record and
+       DIE_ERR compared with the model; a last rebuild with sound members
+   * - ``xor_incomplete`` (53)
+     - parity programs expecting more and fewer members than staged; a member with SLVERR on
+       its host data (context broken, XOR_CTX_STATE); a complete stripe in the same context and
+       a rebuild from it; 32 members in one context (the count stops at 31, the 32nd breaks
+       it); rebuilds whose list fetch fails or whose list has invalid entries; descriptors
+       against every XOR rule and with XOR disabled (INVALID); XOR_ERR_CNT, the error log
+   * - ``xor_abort`` (54)
+     - a member aborted while its host data is held (ABORTED, context broken, the parity
+       STRIPE_INCOMPLETE); a parity program aborted while it waits in the DMA for a held member,
+       then that member (nothing programmed, context broken); a rebuild aborted once a member
+       read has a min-sum job (ABORTED once, member index FFh, engine idle, a rebuild of the
+       same page then REBUILT)
+   * - ``xor_mix`` (55)
+     - stripe B's members with long program times on the dies of stripe A, host reads of A's
+       pages and rebuilds of A's pages behind them (suspends required), B's parity; a failed
+       die's page of B rebuilt among host reads of B's other pages
+   * - ``xor_rebuild_latency`` (56)
+     - the rebuild target: two codewords from a list of 8 pages on 8 idle dies (enterprise-8ch;
+       3 on 3 at boot-2ch, no target), tR 5,000 PHY cycles, from the doorbell to the completion
+       entry's commit: ``MEASURE xor_rebuild_latency_core_cycles`` against
+       2 x (tR + one page of PAGE_CFG codewords of data-out) + 2,000 core cycles
+   * - ``xor_prog_throughput`` (57)
+     - program_throughput's window twice in one run, without and then with every program a
+       stripe member: ``MEASURE xor_member_phy_busy_drop_pts`` against at most one point
+       (enterprise-8ch; three pages per plane and die in each window)
 
 Simulation cost
 ---------------

@@ -21,33 +21,34 @@
 // the gap from a program's end to the next data-in split into its parts, and the DMA's host
 // read rate; printed as MEASURE lines.
 // +PAGES=<n> sets the pages per plane and die. At boot-2ch the run is shorter and has no
-// target. The scoreboard checks every programmed page image on the die.
+// target. The scoreboard checks every programmed page image on the die. +XOR_MEMBERS=1 makes
+// every program a stripe member (Cross-die XOR parity; context = die mod XOR_CTX, no parity
+// programs), the knob that xor_prog_throughput compares against the run without stripes.
 class bnf_test_program_throughput extends bnf_test_phy_busy_base;
 
   localparam int T_PROG = 50000;
   localparam int T_R = 5000;
 
-  function new(bnf_env env);
-    super.new("program_throughput", env);
+  real last_pct;  // the figure of the last window (report_busy_sum)
+  bit  target;
+  int  qd;
+  int  pages;
+
+  function new(bnf_env env, string name = "program_throughput");
+    super.new(name, env);
   endfunction
 
   virtual task body();
-    int qd;
-    int pages;
-    int n_progs;
-    int n_sub;
-    int mp0;
-    int n_mp;
-    int next_pg[NUM_DIES];
-    int next_pl[NUM_DIES];
-    logic [31:0] w0[NUM_CH];
-    logic [31:0] w1[NUM_CH];
-    longint unsigned pc0[NUM_CH];
-    longint unsigned pc1[NUM_CH];
-    bit win_open;
-    bit target;
-    bnf_prog_gap_mon gap;
-    logic [15:0] first_cids[NUM_DIES][$];
+    bit xor_members;
+    xor_members   = plusarg_int("XOR_MEMBERS", 0) != 0;
+    env.fw.xor_en = xor_members;
+    setup();
+    if (failed()) return;
+    run_window(xor_members, 40, "prog_phy_data_busy_pct");
+  endtask
+
+  // The settings of the run and the initialization.
+  task setup();
     env.set_array_times(T_R, T_PROG, 20000);
     env.err.mode = ERR_ZERO;
     env.misalign = 1'b0;
@@ -60,11 +61,32 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
     // A write-only workload keeps no read slots beyond the progress reserve (Buffer manager,
     // "Slot credits": a write leaves max(pool_read_min, PROG_MAX) slots free) ...
     env.fw.pool_read_min = 0;
-    n_progs = NUM_DIES * 2 * pages;
     init_env();
     if (failed()) return;
     // ... and no tags for host reads (ring 0 weight 8 as at reset, reserve 0).
     env.fw.wr(env.fw.sq_reg(RING_HOST_RD, SQ_ARB), {8'h00, 8'd0, 8'h00, 8'd8});
+  endtask
+
+  // One run of the sequential programs on blocks blk (plane 0) and blk + 1 (plane 1) of every
+  // die, members of stripes when xor_members is set; its figure is printed under key and kept
+  // in last_pct.
+  task run_window(bit xor_members, int blk, string key);
+    int n_progs;
+    int pg0;
+    int n_sub;
+    int mp0;
+    int n_mp;
+    int next_pg[NUM_DIES];
+    int next_pl[NUM_DIES];
+    logic [31:0] w0[NUM_CH];
+    logic [31:0] w1[NUM_CH];
+    longint unsigned pc0[NUM_CH];
+    longint unsigned pc1[NUM_CH];
+    bit win_open;
+    bnf_prog_gap_mon gap;
+    logic [15:0] first_cids[NUM_DIES][$];
+    n_progs = NUM_DIES * 2 * pages;
+    pg0 = env.sb.n_pages_checked;
     mp0 = 0;
     foreach (env.dies[k]) mp0 += env.dies[k].n_mp_prog;
     foreach (next_pg[k]) begin
@@ -98,7 +120,11 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
         int k;
         k = (n_sub / 2) % NUM_DIES;
         k = (k % NUM_CH) * DIES_PER_CH + k / NUM_CH;
-        d = env.new_program(RING_HOST_WR, k, env.make_row(2 * 20 + next_pl[k], next_pg[k]));
+        d = env.new_program(RING_HOST_WR, k, env.make_row(blk + next_pl[k], next_pg[k]));
+        if (xor_members) begin
+          d.xmode = XMODE_MEMBER;
+          d.xctx  = k % XOR_NCTX;
+        end
         env.submit(d);
         gap.note_submit(k);
         if (first_cids[k].size() < 2) first_cids[k].push_back(d.cid);
@@ -121,7 +147,7 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
     n_mp = -mp0;
     foreach (env.dies[k]) n_mp += env.dies[k].n_mp_prog;
     bnf_report::info(1, name, $sformatf("%0d programs, %0d multi-plane programs", n_progs, n_mp));
-    report_busy_sum("prog_phy_data_busy_pct", w0, w1, pc0, pc1, target);
+    report_busy_sum(key, w0, w1, pc0, pc1, target);
     gap.report(env.cfg_name);
     // The bus classes of the PHY bus monitors (their data cycles are a cross-check of the
     // figure, which comes from the PHY_WORDS counters).
@@ -131,8 +157,8 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
     // At boot-2ch eight tags over four dies leave no pair queued behind a die's program.
     if (target && 4 * n_mp < n_progs)
       fail($sformatf("%0d multi-plane programs of %0d plane pairs", n_mp, n_progs / 2));
-    if (env.sb.n_pages_checked != n_progs)
-      fail($sformatf("%0d pages checked, expected %0d", env.sb.n_pages_checked, n_progs));
+    if (env.sb.n_pages_checked - pg0 != n_progs)
+      fail($sformatf("%0d pages checked, expected %0d", env.sb.n_pages_checked - pg0, n_progs));
   endtask
 
   // Whether every die has completed the first two programs submitted to it.
@@ -172,6 +198,7 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
       if (p < pct_min) pct_min = p;
     end
     pct = 100.0 * words / cycles;
+    last_pct = pct;
     tgt = target ? " target >= 90" : "";
     $display("MEASURE %s %.1f%s (%s, %0d channels summed, %.0f PHY cycles of each)", key, pct, tgt,
              env.cfg_name, NUM_CH, cycles / NUM_CH);

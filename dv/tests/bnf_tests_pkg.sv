@@ -15,6 +15,7 @@ package bnf_tests_pkg;
   `include "bnf_tests_directed.svh"
   `include "bnf_tests_suspend.svh"
   `include "bnf_tests_mp.svh"
+  `include "bnf_tests_xor.svh"
 
   // The test named name, or null.
   function automatic bnf_test_base bnf_test_create(string name, bnf_env env);
@@ -51,6 +52,8 @@ package bnf_tests_pkg;
         bnf_test_base t = bnf_test_create_suspend(name, env);
         if (t != null) return t;
         t = bnf_test_create_mp(name, env);
+        if (t != null) return t;
+        t = bnf_test_create_xor(name, env);
         if (t != null) return t;
         return bnf_test_create_directed(name, env);
       end

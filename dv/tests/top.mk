@@ -30,6 +30,11 @@ TOP_LIST  += multiplane_program:41 multiplane_read:42 multiplane_erase:43 cache_
 TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 # a program whose close of a chain left open times out: its staged slots are freed
 TOP_LIST  += cache_close_timeout:50
+# cross-die XOR parity: stripes and rebuilds, failed members, incomplete stripes, aborts, a mix
+# with host reads and suspends, and the two targets (rebuild latency, member programs' PHY
+# data-busy against the same run without stripes)
+TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor_mix:55 \
+             xor_rebuild_latency:56 xor_prog_throughput:57
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
