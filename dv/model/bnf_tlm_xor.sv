@@ -34,6 +34,10 @@ class bnf_tlm_xor;
   bit ctx_empty[CTX_MAX][SEC_MAX];
   int ctx_cnt[CTX_MAX];
   bit ctx_broken[CTX_MAX];
+  // Clears of each context so far, and the clear count at which a member (by command id) was
+  // counted: an aborted member is taken out of its count only if no clear came in between.
+  int ctx_gen[CTX_MAX];
+  int counted_gen[int];
 
   // Statistics of the predictions (XOR_ERR_CNT, XOR_REB_CNT as the model expects them)
   int unsigned n_member;
@@ -54,6 +58,7 @@ class bnf_tlm_xor;
   endfunction
 
   function void clear(int c);
+    ctx_gen[c]++;
     ctx_cnt[c]    = 0;
     ctx_broken[c] = 1'b0;
     for (int i = 0; i < SEC_MAX; i++) ctx_empty[c][i] = 1'b1;
@@ -99,16 +104,25 @@ class bnf_tlm_xor;
         foreach (info[b]) ctx_sec[c][i][b] ^= info[b];
       end
     end
-    if (ctx_cnt[c] >= CNT_MAX) ctx_broken[c] = 1'b1;
-    else ctx_cnt[c]++;
+    if (ctx_cnt[c] >= CNT_MAX) begin
+      ctx_broken[c] = 1'b1;
+    end else begin
+      ctx_cnt[c]++;
+      counted_gen[int'(d.cid)] = ctx_gen[c];
+    end
   endfunction
 
   // The test aborted a member program before its last codeword was staged, after the model
-  // counted it: its context is broken (its data, partly in the context or not, is then never
-  // used: the next parity program of the context finds the stripe incomplete).
+  // counted it: it is not counted (unless a parity program cleared the context since) and its
+  // context is broken (its data, partly in the context or not, is then never used: the next
+  // parity program of the context finds the stripe incomplete).
   function void member_aborted(bnf_desc d);
+    int c;
+    c = d.xctx;
     n_member_fail++;
-    ctx_broken[d.xctx] = 1'b1;
+    if (counted_gen.exists(int'(d.cid)) && counted_gen[int'(d.cid)] == ctx_gen[c] && ctx_cnt[c] > 0)
+      ctx_cnt[c]--;
+    ctx_broken[c] = 1'b1;
   endfunction
 
   // A parity program: returns 1 with the information parts of its page in infos

@@ -90,6 +90,7 @@ class bnf_test_xor_abort extends bnf_test_xor_base;
     settle(1_000_000, "parity after the parity abort");
     if (failed()) return;
     check_ctx_free("after the parity abort");
+    if (!rebuild_on) return;
     // 3. a rebuild aborted while its member reads are in the decoders
     submit_stripe('{dies[0], dies[1]}, dies[2], env.make_row(92, 0), 0, mem, par);
     settle(1_000_000, "stripe for the rebuild abort");

@@ -8,7 +8,10 @@
 // into host memory (one 256-byte aligned area per list). The reference model predicts every
 // completion, the parity page image (checked on the die) and the rebuilt sectors (checked in
 // host memory); check_rebuild_model() also compares the model's rebuilt sectors with the data
-// that was programmed, so a wrong XOR in the model cannot pass unseen.
+// that was programmed, so a wrong XOR in the model cannot pass unseen. +XOR_REBUILD=0 leaves
+// out every rebuild read (and what only they check), to run the rest of a test on RTL without
+// the rebuild engine (the Cross-die XOR parity page, "Not implemented"); the tests' make
+// targets run everything.
 virtual class bnf_test_xor_base extends bnf_test_base;
 
   localparam longint unsigned LIST_BASE = 64'h0000_3800_0000;
@@ -17,11 +20,13 @@ virtual class bnf_test_xor_base extends bnf_test_base;
   longint unsigned list_ptr;
   bnf_tlm_errlog lm;  // the model's error log, fed with the completions in order
   longint cyc_ofs;  // CYCLES_LO to the harness's core cycle
+  bit rebuild_on;  // +XOR_REBUILD (default 1): the rebuild reads run
 
   function new(string name, bnf_env env);
     super.new(name, env);
     list_ptr = LIST_BASE;
     lm = new();
+    rebuild_on = plusarg_int("XOR_REBUILD", 1) != 0;
   endfunction
 
   // Initialization with the XOR parity engine enabled; XOR_INFO and the context states.

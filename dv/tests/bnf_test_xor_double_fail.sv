@@ -84,6 +84,7 @@ class bnf_test_xor_double_fail extends bnf_test_xor_base;
     submit_stripe('{dies[0], dies[1], dies[2]}, dies[3], env.make_row(71, 0), 0, mem, par);
     settle(2_000_000, "stripe programmed");
     if (failed()) return;
+    if (!rebuild_on) return;
     target = mem[0];
     others(mem, par, target, ps);
     env.err.set_die_fail(f, DF_UNCORR);

@@ -87,14 +87,18 @@ class bnf_test_xor_incomplete extends bnf_test_xor_base;
     submit_stripe('{dies[0], dies[1], dies[2]}, dies[3], env.make_row(82, 0), 0, mem, par);
     settle(1_000_000, "complete stripe after the incomplete ones");
     if (failed()) return;
-    others(mem, par, mem[1], ps);
-    la = write_list(ps);
-    d  = new_rebuild(mem[1].die, int'(mem[1].row), 0, 1, la, ps.size());
-    env.submit(d);
-    p = find_pred(d);
-    if (p != null) check_rebuild_model(p, mem[1], mem);
-    settle(1_000_000, "rebuild from the complete stripe");
-    if (failed()) return;
+    if (rebuild_on) begin
+      others(mem, par, mem[1], ps);
+      la = write_list(ps);
+      d  = new_rebuild(mem[1].die, int'(mem[1].row), 0, 1, la, ps.size());
+      env.submit(d);
+      p = find_pred(d);
+      if (p != null) check_rebuild_model(p, mem[1], mem);
+      settle(1_000_000, "rebuild from the complete stripe");
+      if (failed()) return;
+    end else begin
+      settle(1_000_000, "complete stripe");
+    end
     // 4. the member count's limit: 31 members count, the 32nd breaks the context
     mem.delete();
     blk = 83;
@@ -121,18 +125,20 @@ class bnf_test_xor_incomplete extends bnf_test_xor_base;
     others(mem, par, mem[0], ps);
     ps = ps[0:2];
     la = write_list(ps);
-    env.mem.add_err_range(la, la + 8, 2'b10, 1'b1, 1'b0);
-    env.submit(new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, 3));
-    settle(1_000_000, "rebuild whose list fetch fails");
-    env.mem.clear_err_ranges();
-    if (failed()) return;
-    la = write_list(ps);
-    env.mem.wr32(la + 8 * 2, {8'(NUM_DIES), 4'h0, ps[2].row});
-    env.mem.wr32(la + 8 * 1 + 4, 32'h4);
-    env.submit(new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, 3));
-    settle(1_000_000, "rebuild with invalid list entries");
-    if (failed()) return;
-    check_log("unusable lists");
+    if (rebuild_on) begin
+      env.mem.add_err_range(la, la + 8, 2'b10, 1'b1, 1'b0);
+      env.submit(new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, 3));
+      settle(1_000_000, "rebuild whose list fetch fails");
+      env.mem.clear_err_ranges();
+      if (failed()) return;
+      la = write_list(ps);
+      env.mem.wr32(la + 8 * 2, {8'(NUM_DIES), 4'h0, ps[2].row});
+      env.mem.wr32(la + 8 * 1 + 4, 32'h4);
+      env.submit(new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, 3));
+      settle(1_000_000, "rebuild with invalid list entries");
+      if (failed()) return;
+      check_log("unusable lists");
+    end
     // 6. descriptors against the XOR rules
     la = write_list(ps);
     d = env.new_read(RING_HOST_RD, dies[0], env.make_row(82, 0), 0, 1);

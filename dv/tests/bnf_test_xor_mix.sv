@@ -65,7 +65,7 @@ class bnf_test_xor_mix extends bnf_test_xor_base;
       env.wait_cycles(10000);
       t = pages_a[i];
       env.submit(env.new_read(RING_HOST_RD, t.die, int'(t.row), 0, 2));
-      if ((i % 2) == 0) begin
+      if (rebuild_on && (i % 2) == 0) begin
         t = pages_a[i+1];
         others(ma, pa, t, ps);
         la = write_list(ps);
@@ -87,6 +87,7 @@ class bnf_test_xor_mix extends bnf_test_xor_base;
     if (susp1 == susp0) fail("no program was suspended: the mix missed its purpose");
     foreach (env.dies[k]) env.dies[k].t_prog = 2500;
     check_ctx_free("after stripe B");
+    if (!rebuild_on) return;
     // Die F fails; its page of B is rebuilt among host reads of the other pages of B
     f = dies[1];
     env.err.set_die_fail(f, DF_UNCORR);

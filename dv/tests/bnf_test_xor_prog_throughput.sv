@@ -10,7 +10,8 @@
 // prints `MEASURE xor_member_phy_busy_drop_pts <base - stripes> target <= 1.0` with both
 // figures, and fails at enterprise-8ch when the drop is above one point (and, as
 // program_throughput, when either window is below 90%). At boot-2ch it prints the figures with
-// no target. +PAGES=<n> sets the pages per plane and die of each window (default 3).
+// no target. +PAGES=<n> sets the pages per plane and die of each window (default 3, at
+// boot-2ch 2).
 class bnf_test_xor_prog_throughput extends bnf_test_program_throughput;
 
   function new(bnf_env env);
@@ -22,7 +23,7 @@ class bnf_test_xor_prog_throughput extends bnf_test_program_throughput;
     real drop;
     setup();
     if (failed()) return;
-    pages = plusarg_int("PAGES", 3);
+    pages = plusarg_int("PAGES", target ? 3 : 2);
     run_window(1'b0, 40, "xor_base_phy_data_busy_pct");
     if (failed()) return;
     base = last_pct;

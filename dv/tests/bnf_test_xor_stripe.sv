@@ -74,6 +74,7 @@ class bnf_test_xor_stripe extends bnf_test_xor_base;
     end
     settle(3_000_000, "every page read back");
     if (failed()) return;
+    if (!rebuild_on) return;
     // Die F fails; every page of it is rebuilt.
     env.err.set_die_fail(f, DF_UNCORR);
     n_rb = 0;
