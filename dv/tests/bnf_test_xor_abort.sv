@@ -8,7 +8,8 @@
 // 2. During the parity staging: a member's host data read is held, the parity program of its
 //    context waits for it in the DMA and is aborted there (ABORTED, nothing programmed, the
 //    context cleared), then the held member is aborted too (ABORTED, the context broken by its
-//    staging failure); the next parity program of the context ends STRIPE_INCOMPLETE.
+//    staging failure, or free when that failure came before the parity's clear: the page does
+//    not order the two); the next parity program of the context ends STRIPE_INCOMPLETE.
 // 3. While member reads sit in the decoders: every read has many bit errors at every offset
 //    (the whole ladder runs), a rebuild read is aborted once a min-sum job of a member read has
 //    started: ABORTED once, member index FFh; the engine is idle afterwards (XOR_INFO) and a
@@ -85,7 +86,7 @@ class bnf_test_xor_abort extends bnf_test_xor_base;
     wait_cid_ok(m1);
     if (env.dies[par.die].is_programmed(int'(par.row)))
       fail("the parity program aborted in its wait programmed its page");
-    check_ctx_state(0, "after the parity abort");
+    check_two_aborts();
     run_one(new_parity(dies[2], env.make_row(91, 1), 0, 1));
     settle(1_000_000, "parity after the parity abort");
     if (failed()) return;
@@ -156,6 +157,23 @@ class bnf_test_xor_abort extends bnf_test_xor_base;
       return;
     end
     ok = 1'b1;
+  endtask
+
+  // After the aborts of a waiting parity program and of the older member it waits for: the
+  // page orders the parity's clear (at its abort) and the member's staging failure (breaks the
+  // context) but not the two aborts' effects against each other, so the context is either
+  // broken with no count (the clear first) or free (the failure first); anything else fails.
+  // The model takes the state read, which changes nothing after it: the next parity program
+  // of the context, expecting one member, ends STRIPE_INCOMPLETE either way.
+  task check_two_aborts();
+    logic [31:0] v;
+    env.fw.xor_ctx_state(0, v);
+    if (v == 32'h0) begin
+      env.model.xr.clear(0);
+      bnf_report::info(1, name, "after the parity abort: context 0 free (member failure first)");
+    end else if (v != 32'h5) begin
+      fail($sformatf("after the parity abort: XOR_CTX_STATE[0] %08h, expected 5 or 0", v));
+    end
   endtask
 
   task restore_latency();
