@@ -1358,6 +1358,29 @@ program). A test marks a die failed with none of its commands outstanding.
        stripe member: ``MEASURE xor_member_phy_busy_drop_pts`` against at most one point
        (enterprise-8ch; three pages per plane and die in each window)
 
+Runs (fixed seeds, random initial state, assertions on; the RTL of this release's first XOR
+landing, which has the member accumulate, the parity staging, the XOR registers and descriptor
+rules, and no rebuild engine, so every rebuild read completes INVALID; wall-clock seconds on a
+heavily loaded shared machine). With the rebuild reads left out (``+XOR_REBUILD=0``, run by
+hand with the make target's binary and arguments): ``xor_stripe`` passes at enterprise-8ch
+(60 programs, 8 parity pages and 120 sectors checked; 128,002 core cycles, 422 s) and boot-2ch
+(14 pages, 28 sectors; 201,776 cycles, 99 s); ``xor_incomplete`` passes at both (45 pages,
+every STRIPE_INCOMPLETE, XOR_CTX_STATE, XOR_ERR_CNT and error-log record as predicted;
+96,056 cycles, 297 s; 186,501 cycles, 94 s); ``xor_mix`` passes at both (7 and 3 suspends;
+298 s and 81 s); ``xor_abort`` passes its first phase and failed its second at both
+configurations on a check since relaxed (after the aborts of a waiting parity program and of
+its older member the design leaves the context free, the model expected it broken; the page
+does not order the two events, and the test now accepts either; not re-run);
+``xor_double_fail`` passes its host reads of failed dies (UNCORR through the whole ladder,
+TIMEOUT, DIE_OFFLINE, the error log and DIE_ERR) and its stripe at enterprise-8ch (132,608
+cycles, 266 s) and boot-2ch (278,551 cycles). ``xor_prog_throughput`` passes at boot-2ch (27.7% with and without stripes, drop 0.0
+points, no target; 569 s with three pages per window, now two); not run at enterprise-8ch.
+With the rebuild reads (the make targets): ``xor_double_fail``, ``xor_incomplete`` and
+``xor_rebuild_latency`` fail at boot-2ch, and ``xor_rebuild_latency`` at enterprise-8ch (its
+nine pages, parity included, checked on the dies; 144 s), at their first rebuild read
+(INVALID, expected from the model REBUILT or UNCORR), as the other tests must until the
+rebuild engine is built; ``xor_rebuild_latency`` has no figure yet.
+
 Simulation cost
 ---------------
 
