@@ -24,6 +24,11 @@ package bnf_tb_cfg_pkg;
   // information part of a BCH-enabled code (the Outer BCH code page, "Sector layout")
   localparam integer BCH_INFO_BITS = SECTOR_BCH_INFO_BYTES * 8;
   localparam integer TAG_W = $clog2(NUM_TAGS);
+  // Cross-die XOR parity (its page, "Notation" and "Rebuild read"): the specification's
+  // stripe contexts XOR_CTX and parallel member reads RB_PAR of each configuration, which the
+  // tests compare with XOR_INFO.
+  localparam integer XOR_NCTX = (NUM_CH >= 8) ? 4 : 2;
+  localparam integer XOR_RB_PAR = (NUM_CH >= 8) ? 8 : 2;
 
   // Core clock 500 MHz, PHY clocks 200 MHz (nanoseconds).
   localparam real CLK_PERIOD_NS = 2.0;
@@ -97,6 +102,11 @@ package bnf_tb_cfg_pkg;
   localparam logic [15:0] R_DEC_TIER = 16'h0948;  // + 4 * tier
   localparam logic [15:0] R_DEC_UNCORR = 16'h0958;
   localparam logic [15:0] R_DIE_ERR = 16'h0A00;  // + 4 * die
+  localparam logic [15:0] R_XOR_CTRL = 16'h0D00;
+  localparam logic [15:0] R_XOR_INFO = 16'h0D04;
+  localparam logic [15:0] R_XOR_CTX_STATE = 16'h0D10;  // + 4 * context
+  localparam logic [15:0] R_XOR_ERR_CNT = 16'h0D50;
+  localparam logic [15:0] R_XOR_REB_CNT = 16'h0D54;
 
   // ERR_STATUS bits
   localparam integer ERRB_FETCH = 0;
