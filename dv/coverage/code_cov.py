@@ -24,6 +24,7 @@ it cannot parse, and on a malformed exclusion.
 
 import argparse
 import concurrent.futures
+import fnmatch
 import glob
 import os
 import re
@@ -34,6 +35,8 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
 import run_tests  # noqa: E402  (durations, known failures and the verdict of a test log)
+sys.path.insert(0, HERE)
+import cov_report  # noqa: E402  (the covergroup points of a database)
 
 LINE_RE = re.compile(r"^C '(.*)' (\d+)$")
 EXCL_RE = re.compile(r"^(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
@@ -141,9 +144,48 @@ def is_branch(key):
     return key[3] == "branch" or key[4] in ARM_KINDS
 
 
+# The units of the Integration page's table of bnf_top's modules ("Synthesis and timing"): a
+# row is  ``bnf_<module>``  <instances>  <parameters>
+UNIT_ROW_RE = re.compile(r"^``(bnf_\w+)``\s+(\d+|``\w+``)\s+\S")
+
+
+def read_units(page):
+    """{folder: [module names]} of the folders that hold more than one unit of the Integration
+    page's table; a folder with one unit or none is one unit (the folder)."""
+    by_folder = {}
+    with open(page, encoding="utf-8") as f:
+        for text in f:
+            m = UNIT_ROW_RE.match(text)
+            if not m:
+                continue
+            found = glob.glob(os.path.join("rtl", "*", m.group(1) + ".v"))
+            if len(found) != 1:
+                raise CovError(f"{page}: unit {m.group(1)} has no single file rtl/*/{m.group(1)}.v")
+            by_folder.setdefault(found[0].split("/")[1], []).append(m.group(1))
+    if not by_folder:
+        raise CovError(f"{page}: no unit table (rows ``bnf_<module>``)")
+    return {d: sorted(ms, key=len, reverse=True) for d, ms in by_folder.items() if len(ms) > 1}
+
+
+UNITS = {}
+
+
 def unit_of(name):
+    """The unit of an RTL file: its folder (rtl/<folder>/), or in a folder that holds several
+    units of the Integration page, the unit module whose name the file's name starts with
+    (bnf_ldpc_ms_node.v: bnf_ldpc_ms), and <folder>/shared for the modules that several of
+    those units instantiate (the code table, the column packing)."""
     parts = name.split("/")
-    return parts[1] if len(parts) > 2 else "(top)"
+    if len(parts) <= 2:
+        return "(top)"
+    folder = parts[1]
+    if folder not in UNITS:
+        return folder
+    base = os.path.splitext(parts[-1])[0]
+    for mod in UNITS[folder]:
+        if base == mod or base.startswith(mod + "_"):
+            return folder + "/" + mod
+    return folder + "/shared"
 
 
 def summarize(points, excl):
@@ -209,22 +251,71 @@ def areas(uncovered, limit):
     return out
 
 
-def report(label, db, excl, outdir, cov_report, n_areas):
-    """Prints one database's figures; returns (lines %, branches %) of the total."""
+def covergroup_report(label, db, outdir):
+    """Prints the covergroups of the database (cov_report.py): bins hit of total per
+    covergroup and per coverpoint and cross, the ignored bins apart, then every bin not hit;
+    writes every bin with its count to covergroups_<label>.txt. Every configuration runs
+    top-level tests, so a database without covergroup points fails, as does any problem that
+    cov_report.py finds (a group never constructed, an ignored bin hit)."""
+    try:
+        groups, problems = cov_report.evaluate(db)
+    except (OSError, UnicodeDecodeError, cov_report.ParseError) as e:
+        raise CovError(f"covergroup read-out of {db}: {e}")
+    if not any(groups.values()):
+        raise CovError(f"{db}: no covergroup point (no top-level run wrote its database)")
+    out = os.path.join(outdir, f"covergroups_{label}.txt")
+    res = subprocess.run([sys.executable, cov_report.__file__, db], capture_output=True,
+                         text=True)
+    with open(out, "w", encoding="utf-8") as f:
+        f.write(res.stdout)
+    unhit = []
+    tot = [0, 0, 0]
+    print(f"  covergroups ({'group, point or cross':<28} bins hit of total, ignored):")
+    for g, rows in groups.items():
+        counted = [r for r in rows if r[4] == "bin"]
+        n_hit = sum(1 for r in counted if r[2] > 0)
+        tot = [tot[0] + n_hit, tot[1] + len(counted), tot[2] + len(rows) - len(counted)]
+        print(f"    {g:<32} {n_hit:>4} of {len(counted):<4} {len(rows) - len(counted):>3}")
+        for is_cross, p in sorted({(r[3], r[0]) for r in rows}):
+            pr = [r for r in counted if (r[3], r[0]) == (is_cross, p)]
+            kind = "cross" if is_cross else "point"
+            print(f"      {kind} {p:<24} {sum(1 for r in pr if r[2] > 0):>4} of {len(pr):<4}")
+            unhit += [f"{g}.{p}.{r[1]}" for r in pr if r[2] == 0]
+    print(f"    {'total':<32} {tot[0]:>4} of {tot[1]:<4} {tot[2]:>3}")
+    print(f"  covergroup bins not hit ({len(unhit)}){':' if unhit else ': none'}")
+    for u in unhit:
+        print(f"    {u}")
+    print(f"  every bin with its count, the ignored ones with their reasons: {out}")
+    if problems or res.returncode != 0:
+        for p in problems:
+            print(f"  covergroup problem: {p}")
+        raise CovError(f"covergroup read-out of {db} failed (see {out})")
+    return unhit
+
+
+def report(label, db, excl, outdir, n_areas, unit_min):
+    """Prints one database's figures; returns (lines %, branches %) of the total and the units
+    under unit_min percent of lines or branches."""
     points, raw = read_rtl_points(db)
     if not points:
         raise CovError(f"{db}: no line or branch point of the RTL")
     units, n_excl_pts, n_excl_lines, uncovered, used = summarize(points, excl)
     print(f"== code coverage, {label} ({db})")
-    print(f"  {'unit':<8} {'lines':>19} {'branches':>19}")
+    print(f"  {'unit':<24} {'lines':>19} {'branches':>19}")
     tot = [0, 0, 0, 0]
+    low = []
     for u in sorted(units):
         lh, lt, bh, bt = units[u]
         tot = [a + b for a, b in zip(tot, units[u])]
-        print(f"  rtl/{u + '/':<8}{lh:>7}/{lt:<6} {pct(lh, lt):5.1f}%"
-              f"{bh:>7}/{bt:<6} {pct(bh, bt):5.1f}%")
+        flag = ""
+        if pct(lh, lt) < unit_min or pct(bh, bt) < unit_min:
+            low.append(f"rtl/{u} ({label}): lines {pct(lh, lt):.1f}%, branches "
+                       f"{pct(bh, bt):.1f}%")
+            flag = f"  UNDER {unit_min:g}%"
+        print(f"  rtl/{u:<20}{lh:>7}/{lt:<6} {pct(lh, lt):5.1f}%"
+              f"{bh:>7}/{bt:<6} {pct(bh, bt):5.1f}%{flag}")
     lp, bp = pct(tot[0], tot[1]), pct(tot[2], tot[3])
-    print(f"  {'total':<12}{tot[0]:>7}/{tot[1]:<6} {lp:5.1f}%{tot[2]:>7}/{tot[3]:<6} {bp:5.1f}%")
+    print(f"  {'total':<24}{tot[0]:>7}/{tot[1]:<6} {lp:5.1f}%{tot[2]:>7}/{tot[3]:<6} {bp:5.1f}%")
     print(f"  excluded: {n_excl_pts} points and {n_excl_lines} lines, by "
           f"{len(used)} of {len(excl)} exclusions")
     for i, (f, lo, hi, why) in enumerate(excl):
@@ -249,19 +340,14 @@ def report(label, db, excl, outdir, cov_report, n_areas):
         print(f"  largest uncovered areas (uncovered lines, file:lines, first line):")
         for count, name, lo, hi, first in areas(uncovered, n_areas):
             print(f"    {count:>4}  {name}:{lo}-{hi}  {first}")
-    # the covergroups of the top-level runs, by the existing read-out
-    out = os.path.join(outdir, f"covergroups_{label}.txt")
-    res = subprocess.run([sys.executable, cov_report, db], capture_output=True, text=True)
-    with open(out, "w", encoding="utf-8") as f:
-        f.write(res.stdout)
-    tail = [ln for ln in res.stdout.splitlines() if ln.startswith(("covergroups:", "COVERAGE"))]
-    for ln in tail:
-        print(f"  {ln}")
-    print(f"  covergroup bins: {out}")
-    if res.returncode != 0:
-        raise CovError(f"covergroup read-out of {db} failed")
+    uncovered_list = os.path.join(outdir, f"uncovered_{label}.txt")
+    with open(uncovered_list, "w", encoding="utf-8") as f:
+        for name in sorted(uncovered):
+            f.write(f"{name}: {' '.join(str(n) for n in sorted(uncovered[name]))}\n")
+    print(f"  every uncovered line: {uncovered_list}")
+    covergroup_report(label, db, outdir)
     print()
-    return lp, bp
+    return lp, bp, low
 
 
 def run_make(args, targets, log, jobs):
@@ -310,16 +396,22 @@ def list_tests(args, cfg):
     return tests
 
 
-def run_cfg(args, cfg):
-    """Builds and runs one configuration's tests; returns their databases and the problems.
-    The models are built one at a time (the C++ compile of each takes --jobs), those of the
-    longest tests first, and a test starts as soon as its models are built."""
+def selected(args, test):
+    return not args.only or any(fnmatch.fnmatchcase(test, pat) for pat in args.only)
+
+
+def run_cfg(args, cfg, tests):
+    """Builds and runs the selected tests of one configuration (--only, default all); returns
+    the problems of the builds. The models are built one at a time (the C++ compile of each
+    takes --jobs), those of the longest tests first, and a test starts as soon as its models
+    are built."""
     logs = os.path.join(args.build, "logs")
     os.makedirs(logs, exist_ok=True)
-    tests = list_tests(args, cfg)
-    known = run_tests.read_known("dv/known_failures.txt")
     dur = run_tests.read_durations(run_tests.DURATIONS, os.path.join(logs, "test_durations.txt"))
-    order = sorted(tests, key=lambda t: (-dur.get(t, run_tests.guess_duration(t)), t))
+    order = sorted([t for t in tests if selected(args, t)],
+                   key=lambda t: (-dur.get(t, run_tests.guess_duration(t)), t))
+    if not order:
+        raise CovError(f"no test of {cfg} matches --only {' '.join(args.only)}")
     models = []
     for t in order:
         models += [m for m in tests[t] if m not in models]
@@ -327,7 +419,7 @@ def run_cfg(args, cfg):
         db = top_db(args, t, cfg)
         if db and os.path.exists(db):
             os.remove(db)
-    dbs, problems, built, broken = [], [], set(), set()
+    problems, built, broken = [], set(), set()
     futures = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for m in models:
@@ -343,23 +435,46 @@ def run_cfg(args, cfg):
                 else:
                     futures[t] = pool.submit(run_test, args, t, cfg)
         running = {f: t for t, f in futures.items() if f is not None}
+        known = run_tests.read_known("dv/known_failures.txt")
         for fut in concurrent.futures.as_completed(running):
             t = running[fut]
-            folder = fut.result()
+            fut.result()
             ok, why, _, secs = run_tests.result(args.build, t, known)
-            db = top_db(args, t, cfg)
-            found = [db] if db and os.path.exists(db) else sorted(
-                glob.glob(os.path.join(folder, "*.dat")))
             shown = "%6.1fs" % secs if secs is not None else "     - "
             tag = "PASS" if ok else ("KNOWN-FAIL" if t in known else "FAIL")
-            print(f"{tag:<10} {t:<48} {shown} {len(found)} database(s) {why}", flush=True)
-            if not ok and t not in known:
-                problems.append(f"{t}: {why}")
-            elif not found:
-                # A known failure writes its database too (the testbench writes it before $fatal).
-                problems.append(f"{t}: wrote no coverage database")
-            dbs += found
-    return dbs, problems
+            print(f"{tag:<10} {t:<48} {shown} {why}", flush=True)
+    return problems
+
+
+def collect(args, cfg, tests):
+    """The databases of the runs of one configuration in the build folder, the problems (a test
+    that failed other than a known failure, a run that wrote no database) and the tests with no
+    run (no run folder). Read after the runs and by --report-only alike, so the verdict of a
+    report is that of the runs it reads."""
+    known = run_tests.read_known("dv/known_failures.txt")
+    dbs, problems, not_run, n_known = [], [], [], 0
+    for t in sorted(tests):
+        folder = os.path.join(args.build, "runs", cfg, t)
+        if not os.path.isdir(folder):
+            not_run.append(t)
+            continue
+        ok, why, _, _ = run_tests.result(args.build, t, known)
+        db = top_db(args, t, cfg)
+        found = [db] if db and os.path.exists(db) else sorted(
+            glob.glob(os.path.join(folder, "*.dat")))
+        if not ok and t not in known:
+            problems.append(f"{t}: {why}")
+        elif not ok:
+            n_known += 1
+        if not found:
+            # A known failure writes its database too (the testbench writes it before $fatal).
+            problems.append(f"{t}: wrote no coverage database")
+        dbs += found
+    print(f"== runs, {cfg}: {len(tests) - len(not_run)} of {len(tests)} tests run "
+          f"({n_known} listed known failure(s)), {len(dbs)} database(s)")
+    if not_run:
+        print(f"  NOT RUN ({len(not_run)}): {' '.join(not_run)}")
+    return dbs, problems, not_run
 
 
 def merge(out, inputs):
@@ -384,44 +499,55 @@ def main():
     ap.add_argument("--areas", type=int, default=20, help="uncovered areas listed")
     ap.add_argument("--report-only", action="store_true",
                     help="report the databases of the last run; build and run nothing")
+    ap.add_argument("--only", action="append", default=[],
+                    help="run only the tests that match this pattern (repeatable); the "
+                    "tests not run make the run partial, which is not a pass")
+    ap.add_argument("--units", default="doc/integration.rst",
+                    help="the page whose table lists the units of bnf_top")
     args = ap.parse_args()
     args.make = args.make.split()[0]
-    cov_report = os.path.join(HERE, "cov_report.py")
     try:
         excl = read_exclusions(args.exclusions)
+        UNITS.update(read_units(args.units))
         os.makedirs(args.build, exist_ok=True)
-        merged, problems = [], []
+        merged, problems, partial = [], [], []
         for cfg in args.cfg:
             out = os.path.join(args.build, f"{cfg}.dat")
+            tests = list_tests(args, cfg)
             if not args.report_only:
-                dbs, probs = run_cfg(args, cfg)
-                problems += probs
-                if not dbs:
-                    raise CovError(f"no coverage database from the tests of {cfg}")
-                merge(out, dbs)
-            if not os.path.exists(out):
-                raise CovError(f"no merged database {out} (run make coverage first)")
+                problems += run_cfg(args, cfg, tests)
+            dbs, probs, not_run = collect(args, cfg, tests)
+            problems += probs
+            if not_run:
+                partial.append(f"{cfg}: {len(not_run)} of {len(tests)} tests not run")
+            if not dbs:
+                raise CovError(f"no coverage database from the tests of {cfg}")
+            merge(out, dbs)
             merged.append((cfg, out))
+        print()
         results = []
         for cfg, out in merged:
-            results.append((cfg, report(cfg, out, excl, args.build, cov_report, args.areas)))
+            results.append((cfg, report(cfg, out, excl, args.build, args.areas, args.min)))
         if len(merged) > 1:
             out = os.path.join(args.build, "all.dat")
             merge(out, [db for _, db in merged])
-            label = "all (" + " + ".join(c for c, _ in merged) + ")"
-            results.append(("all", report("all", out, excl, args.build, cov_report,
-                                          args.areas)))
-            print(f"(the figures of {label})")
+            results.append(("all", report("all", out, excl, args.build, args.areas,
+                                          args.min)))
     except (OSError, UnicodeDecodeError, CovError) as e:
         print(f"COVERAGE FAILED: {e}")
         return 1
-    label, (lp, bp) = results[-1]
+    label, (lp, bp, _) = results[-1]
     for p in problems:
         print(f"COVERAGE FAILED: test {p}")
-    verdict = lp >= args.min and bp >= args.min
-    print(f"code coverage ({label}): lines {lp:.1f}%, branches {bp:.1f}% "
-          f"(at least {args.min:g}% each): {'passed' if verdict else 'FAILED'}")
-    return 0 if verdict and not problems else 1
+    low = [u for _, (_, _, lows) in results for u in lows]
+    for u in low:
+        print(f"COVERAGE FAILED: unit under {args.min:g}%: {u}")
+    for p in partial:
+        print(f"COVERAGE INCOMPLETE: {p} (a partial run is not a pass)")
+    verdict = lp >= args.min and bp >= args.min and not low and not problems and not partial
+    print(f"code coverage ({label}): lines {lp:.1f}%, branches {bp:.1f}%, every unit at least "
+          f"{args.min:g}% of each: {'passed' if verdict else 'FAILED'}")
+    return 0 if verdict else 1
 
 
 if __name__ == "__main__":
