@@ -61,3 +61,9 @@ lint_off -rule UNUSEDPARAM -file "*dv/checkers/*"
 lint_off -rule UNUSEDPARAM -file "*dv/tb/bnf_tb_cfg_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/include/bnf_cfg_*.vh"
 
+
+// COVERIGN in the covergroups: Verilator 5.052 does not implement the explicit bins of a cross
+// and counts every combination; the ignore_bins of the crosses state the combinations that no
+// correct run makes, and the coverage read-out (dv/coverage/cov_report.py) reads them from the
+// source, leaves them out of the totals and fails when one of them is hit.
+lint_off -rule COVERIGN -file "*/coverage/bnf_cov.sv"

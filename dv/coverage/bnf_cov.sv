@@ -247,7 +247,43 @@ class bnf_cov;
       bins busy = {CD_BUSY};
       bins idle = {CD_IDLE};
     }
-    x_kind_dstate: cross cp_kind, cp_dstate;
+    // The combinations that no correct run makes (Verilator 5.052 does not implement the
+    // explicit bins of a cross and counts them all; dv/coverage/cov_report.py reads these
+    // declarations, leaves the bins out of the totals and fails when one of them is hit).
+    x_kind_dstate: cross cp_kind, cp_dstate{
+      // Only reads (default, retry and soft offsets), status, resume, reset and the set features
+      // of a read offset go to a die whose program or erase is suspended (Die scheduler and
+      // Channel sequencer pages, suspend and resume): a program or erase there would be a
+      // second array operation under a suspended one.
+      ignore_bins prog_suspended = binsof (cp_kind.prog) && binsof (cp_dstate.suspended);
+      // As above, for an erase.
+      ignore_bins erase_suspended = binsof (cp_kind.erase) && binsof (cp_dstate.suspended);
+      // While the array is busy the die takes only status and reset, and the suspend of a
+      // program or erase (ONFI; the command subset has no cache program).
+      ignore_bins prog_busy = binsof (cp_kind.prog) && binsof (cp_dstate.busy);
+      // As above, for an erase.
+      ignore_bins erase_busy = binsof (cp_kind.erase) && binsof (cp_dstate.busy);
+      // As above, for a read setup outside a cache-read chain.
+      ignore_bins read_busy = binsof (cp_kind.read) && binsof (cp_dstate.busy);
+      // As above, for read ID and get or set features.
+      ignore_bins other_busy = binsof (cp_kind.other) && binsof (cp_dstate.busy);
+      // The sequencer closes a cache-read chain left open (3Fh and its busy wait) before any
+      // other operation on the die (Channel sequencer page, "Cache reads").
+      ignore_bins prog_chain = binsof (cp_kind.prog) && binsof (cp_dstate.chain_open);
+      // As above, for an erase.
+      ignore_bins erase_chain = binsof (cp_kind.erase) && binsof (cp_dstate.chain_open);
+      // As above, for read ID and get or set features.
+      ignore_bins other_chain = binsof (cp_kind.other) && binsof (cp_dstate.chain_open);
+      // As above, for a suspend: a chain holds reads only, and reads are never suspended.
+      ignore_bins suspend_chain = binsof (cp_kind.suspend) && binsof (cp_dstate.chain_open);
+      // At most one suspend per operation, and none while one is held.
+      ignore_bins suspend_suspended = binsof (cp_kind.suspend) && binsof (cp_dstate.suspended);
+      // A resume follows a suspend of the same die before any other array operation: with the
+      // operation suspended, or idle after a suspend that crossed its completion.
+      ignore_bins resume_busy = binsof (cp_kind.resume) && binsof (cp_dstate.busy);
+      // As above: no cache-read chain opens between a suspend and its resume.
+      ignore_bins resume_chain = binsof (cp_kind.resume) && binsof (cp_dstate.chain_open);
+    }
   endgroup
 
   // Recovery tier by code, from the per-codeword checks: the tier each codeword ended at and
@@ -256,7 +292,10 @@ class bnf_cov;
     cp_tier: coverpoint tier {
       bins bit_flip = {0}; bins hard_min_sum = {1}; bins retry = {2}; bins soft_ms = {3};
     }
-    cp_code: coverpoint code {bins code[] = {[0 : 3]};}
+    // The configuration's resident codes: two at boot-2ch, four at enterprise-8ch
+    cp_code: coverpoint code {
+      bins code[] = {[0 : NUM_CODES - 1]};
+    }
     x_tier_code: cross cp_tier, cp_code;
   endgroup
 
@@ -269,7 +308,15 @@ class bnf_cov;
       bins first = {RC_FIRST}; bins reread = {RC_REREAD}; bins soft_read = {RC_SOFT};
     }
     cp_pos: coverpoint later {bins first_read = {0}; bins later_read = {1};}
-    x_kind_cls_pos: cross cp_kind, cp_cls, cp_pos;
+    x_kind_cls_pos: cross cp_kind, cp_cls, cp_pos{
+      // The soft-read class is the third of three reads of one row at three offsets, so it is
+      // never the first read of a suspend.
+      ignore_bins soft_first_prog = binsof(cp_kind.prog) && binsof(cp_cls.soft_read) &&
+          binsof(cp_pos.first_read);
+      // As above, under a suspended erase.
+      ignore_bins soft_first_erase = binsof(cp_kind.erase) && binsof(cp_cls.soft_read) &&
+          binsof(cp_pos.first_read);
+    }
   endgroup
 
   // The cross-coverage groups of a NAND controller's sign-off.

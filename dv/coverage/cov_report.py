@@ -109,6 +109,7 @@ def declared_ignores(path):
             out.setdefault((group, cross), []).append((m.group(1), spec, " ".join(comment),
                                                        points))
             stmt = ""
+            comment = []
     return out
 
 
