@@ -263,18 +263,39 @@ How it is measured:
   that the points name (their ``S`` field), a line covered when a covered point names it. Code
   that a configuration does not elaborate (a generate branch of the other configuration, a
   parameter value not used) has no points in that configuration's database.
-- Report: per unit folder (``rtl/<unit>/``) and in total, lines and branches covered of their
-  totals, for each configuration and merged over both; the same RTL points in
-  ``verilator_coverage``'s own per-instance summary; the sources annotated by
-  ``verilator_coverage --annotate`` (``$(BUILD)/cov/annotate_<cfg>``); the 20 largest runs of
-  uncovered lines; and the covergroup total of the top-level runs by
-  ``dv/coverage/cov_report.py`` (every bin in ``$(BUILD)/cov/covergroups_<cfg>.txt``).
-- Verdict: fails under 90% of lines or of branches in the total of the configurations run
-  (``COV_MIN``), on a test that fails (other than a listed known failure), on a test that wrote
-  no database (a listed known failure included: its run writes the database before it stops),
-  on a database line it cannot parse and on a malformed exclusion. The 90% per unit folder is
-  read from the report, not checked by the script. ``make coverage COV_CFGS=boot`` measures one configuration;
-  ``make coverage-report`` prints the report again from the last run's databases.
+- Units: the report counts per unit, a unit being an RTL folder (``rtl/<folder>/``), except
+  that a folder holding several of the modules of the Integration page's unit table
+  ("Synthesis and timing") is split by module: ``rtl/ldpc`` into ``bnf_ldpc_enc``,
+  ``bnf_ldpc_bf``, ``bnf_ldpc_ms``, ``bnf_ldpc_soft`` (each with the files whose names start
+  with the module's name) and ``ldpc/shared`` (the code table and the column packing, which
+  the encoder and the bit-flip decoders both instantiate), ``rtl/buf`` into ``bnf_buf`` and
+  ``bnf_dma``. ``code_cov.py`` reads the table from the page, so the units follow it.
+- Report: per unit and in total, lines and branches covered of their totals, for each
+  configuration and merged over both; the same RTL points in ``verilator_coverage``'s own
+  per-instance summary; the sources annotated by ``verilator_coverage --annotate``
+  (``$(BUILD)/cov/annotate_<cfg>``); the 20 largest runs of uncovered lines and every uncovered
+  line (``$(BUILD)/cov/uncovered_<cfg>.txt``); the covergroups (``dv/coverage/cov_report.py``):
+  bins hit of total per covergroup and per coverpoint and cross, the ignored bins apart, and
+  every bin not hit (every bin with its count in ``$(BUILD)/cov/covergroups_<cfg>.txt``).
+- Runs read: the report reads every test's run folder of the last run (``--report-only`` too)
+  and lists the tests of ``make test`` that have none as not run.
+- Verdict: fails under 90% (``COV_MIN``) of lines or of branches in the total of the
+  configurations run or in any unit of any configuration (the units under it are printed); on
+  a test that fails (other than a listed known failure); on a test that wrote no database (a
+  listed known failure included: its run writes the database before it stops); on a test of
+  ``make test`` that was not run (``COV_ONLY`` below: a partial run is reported, and is not a
+  pass); on a database line it cannot parse; on a malformed exclusion; on a covergroup with no
+  points (never constructed); and on a hit of an ignored cross bin. ``make coverage
+  COV_CFGS=boot`` measures one configuration; ``make coverage COV_CFGS=enterprise
+  COV_ONLY='<pattern> ...'`` runs only the tests that match a pattern (shell wildcards);
+  ``make coverage-report`` prints the report again from the run folders of the last runs.
+- Ignored cross bins: Verilator 5.052 does not implement the explicit bins of a cross (it warns
+  ``COVERIGN``, waived in ``lint/verilator_tb.vlt``, and counts every combination), so
+  ``cov_report.py`` reads each cross's ``ignore_bins ... = binsof(<point>.<bin>) && ...;`` from
+  ``bnf_cov.sv``, with the comment above it as the reason, leaves the bins it matches out of
+  the totals and lists them apart; a hit of one fails the report (the reason is wrong or the
+  design broke the rule it cites). The coverpoints' own ``ignore_bins`` and ``illegal_bins``
+  are marked by Verilator in the database (``bin_type``) and are treated the same way.
 
 Exclusions (``dv/coverage/exclusions.txt``): one entry per line, the file, a line range and the
 reason. The points and lines inside the range are counted as excluded (the report gives their

@@ -1,25 +1,31 @@
 #!/usr/bin/env python3
-"""Code coverage of the RTL: lines and branches per unit folder and in total (make coverage).
+"""Code coverage of the RTL: lines and branches per unit and in total, and the covergroups.
 
 For each configuration (--cfg <name>), lists its tests and their models (make cov-list-<cfg>),
 builds the models (make with BUILD set to the coverage build folder and VL_SIM with
---coverage-line), runs every test as `make test` runs it (make run-<test>: same seeds, arguments
-and time limit), one make per test so that each test's databases land in a folder of their own,
-and merges the databases with verilator_coverage -write into <build>/<cfg>.dat, then all
-configurations into <build>/all.dat.
+--coverage-line), runs every test (or those that match an --only pattern) as `make test` runs
+it (make run-<test>: same seeds, arguments and time limit), one make per test so that each
+test's databases land in a folder of their own, then reads the run folders of all the tests of
+the configuration and merges their databases with verilator_coverage -write into
+<build>/<cfg>.dat, then all configurations into <build>/all.dat. --report-only runs nothing and
+reads the run folders that the last runs left.
 
-The report reads the merged databases (Verilator's "SystemC::Coverage-3" text format, as
-cov_report.py does) and keeps the points of type line and branch whose file is under rtl/. A
-point is one block or branch of the source (file, line, column, kind): it is covered when any
-instance of its module hit it in any run. Branch points are the t=branch points (if/else arms,
-ternary arms) and the line points of an if or case arm (kinds if, else, elsif, case); a source
-line is a line that a point's S field names, covered when a covered point names it. Points on a
-line inside a range of the exclusions file, and the lines they name, are counted as excluded
-and left out of the totals. verilator_coverage also writes the RTL points annotated on the
-sources (--annotate) and prints its own per-instance summary.
-Fails under --min percent of lines or branches in total, on a test that failed (other than a
-known failure), on a test that wrote no database (a known failure included), on a database line
-it cannot parse, and on a malformed exclusion.
+The report reads the merged databases (Verilator's "SystemC::Coverage-3" text format) and keeps
+the points of type line and branch whose file is under rtl/. A point is one block or branch of
+the source (file, line, column, kind): it is covered when any instance of its module hit it in
+any run. Branch points are the t=branch points (if/else arms, ternary arms) and the line points
+of an if or case arm (kinds if, else, elsif, case); a source line is a line that a point's S
+field names, covered when a covered point names it. Points on a line inside a range of the
+exclusions file, and the lines they name, are counted as excluded and left out of the totals.
+A unit is an RTL folder, or, in a folder that holds several modules of the Integration page's
+unit table, one of those modules with the files named after it (the rest of the folder is
+<folder>/shared). verilator_coverage also writes the RTL points annotated on the sources
+(--annotate) and prints its own per-instance summary. The covergroups are read by
+cov_report.py (bins hit per group, coverpoint and cross; ignored cross bins from the source).
+Fails under --min percent of lines or branches in total or in any unit, on a test that failed
+(other than a known failure), on a test that wrote no database (a known failure included), on
+a test of the configuration not run, on a database line it cannot parse, on a malformed
+exclusion, and on any covergroup problem (a group never constructed, an ignored bin hit).
 """
 
 import argparse

@@ -14,18 +14,23 @@ $(foreach c,$(TOP_CFGS),$(eval $(call COV_REPORT_RULE,$(c))))
 # `make test` run on coverage models of their own:
 #   make coverage                   every configuration of COV_CFGS (boot, then enterprise)
 #   make coverage COV_CFGS=boot     one configuration
-#   make coverage-report            the report again, from the databases of the last run
+#   make coverage COV_CFGS=enterprise COV_ONLY='top-abort-* ms-*'
+#                                   only the tests that match a pattern (the report lists the
+#                                   tests not run, and a partial run is not a pass)
+#   make coverage-report            the report again, from the run folders of the last runs
 # The models are the test models built with --coverage-line into $(BUILD)/cov (the same rules
 # and file lists, run by a make with BUILD=$(BUILD)/cov), so the models of `make test` are
 # neither reused nor changed. dv/coverage/code_cov.py builds them, runs each test as `make test`
 # does (same seeds, arguments and time limit), merges the databases per configuration and over
 # all, and prints lines and branches per RTL unit folder and in total, with the exclusions of
-# dv/coverage/exclusions.txt. It fails under COV_MIN percent of lines or branches in total, on a
-# test run that failed (other than a listed known failure) or wrote no database, and on a
-# database or exclusion line it cannot parse.
+# dv/coverage/exclusions.txt, and the covergroups. It fails under COV_MIN percent of lines or
+# branches in total or in any unit, on a test run that failed (other than a listed known
+# failure) or wrote no database, on a test not run, and on a database or exclusion line it
+# cannot parse.
 COV_BUILD  := $(BUILD)/cov
 COV_CFGS   ?= boot enterprise
 COV_MIN    ?= 90
+COV_ONLY   ?=
 COV_VL_SIM := $(VL_SIM) --coverage-line
 # The code run once (VL_OPT_SLOW) holds the registration of every coverage point in a few very
 # large functions: at -O1 one of them (8.9 MB of C++) compiled for more than 17 minutes on a
@@ -56,7 +61,7 @@ COV_ARGS = --make "$(MAKE)" --build $(COV_BUILD) --jobs $(JOBS) --min $(COV_MIN)
            --timeout $(TEST_TIMEOUT) --vl-sim="$(COV_VL_SIM)" --opt-slow="$(COV_OPT_SLOW)" \
            --run-flags="$(RUN_FLAGS)" \
            --exclusions dv/coverage/exclusions.txt \
-           $(foreach c,$(COV_CFGS),--cfg $(c))
+           $(foreach c,$(COV_CFGS),--cfg $(c)) $(foreach p,$(COV_ONLY),--only '$(p)')
 .PHONY: coverage coverage-report
 coverage:
 	@$(PYTHON) dv/coverage/code_cov.py $(COV_ARGS)
