@@ -37,6 +37,8 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
@@ -364,8 +366,32 @@ def run_make(args, targets, log, jobs):
         return subprocess.run(cmd, stdout=f, stderr=subprocess.STDOUT).returncode
 
 
+SLOTS = {"lock": threading.Lock(), "busy": 0}
+
+
+def take_slot(args):
+    """Waits for a free simulation slot: --jobs slots, less the simulations of an earlier run
+    that are still going (--busy-pid)."""
+    while True:
+        with SLOTS["lock"]:
+            outside = sum(1 for pid in args.busy_pid if os.path.exists(f"/proc/{pid}"))
+            if SLOTS["busy"] + outside < max(1, args.jobs):
+                SLOTS["busy"] += 1
+                return
+        time.sleep(5)
+
+
 def run_test(args, test, cfg):
     """Runs one test with its databases in a folder of its own; returns that folder."""
+    take_slot(args)
+    try:
+        return run_one_test(args, test, cfg)
+    finally:
+        with SLOTS["lock"]:
+            SLOTS["busy"] -= 1
+
+
+def run_one_test(args, test, cfg):
     folder = os.path.join(args.build, "runs", cfg, test)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
@@ -403,6 +429,8 @@ def list_tests(args, cfg):
 
 
 def selected(args, test):
+    if any(fnmatch.fnmatchcase(test, pat) for pat in args.skip):
+        return False
     return not args.only or any(fnmatch.fnmatchcase(test, pat) for pat in args.only)
 
 
@@ -414,10 +442,18 @@ def run_cfg(args, cfg, tests):
     logs = os.path.join(args.build, "logs")
     os.makedirs(logs, exist_ok=True)
     dur = run_tests.read_durations(run_tests.DURATIONS, os.path.join(logs, "test_durations.txt"))
-    order = sorted([t for t in tests if selected(args, t)],
-                   key=lambda t: (-dur.get(t, run_tests.guess_duration(t)), t))
+    order = [t for t in tests if selected(args, t)]
     if not order:
         raise CovError(f"no test of {cfg} matches --only {' '.join(args.only)}")
+    if args.resume:
+        done = [t for t in order if finished(args, t, cfg)]
+        print(f"resume: {len(done)} test(s) of {cfg} kept from the last run: {' '.join(done)}",
+              flush=True)
+        order = [t for t in order if t not in done]
+    # The unit tests first when asked (--unit-first: a run that may not finish then has every
+    # unit's own tests), else the longest first
+    order.sort(key=lambda t: (args.unit_first and t.startswith("top-"),
+                              -dur.get(t, run_tests.guess_duration(t)), t))
     models = []
     for t in order:
         models += [m for m in tests[t] if m not in models]
@@ -433,8 +469,11 @@ def run_cfg(args, cfg, tests):
             (broken if run_make(args, [m], log, 1) else built).add(m)
             if m in broken:
                 print(f"FAIL       coverage model {m} failed to build (see {log})", flush=True)
-            for t in [t for t in order if t not in futures and all(
-                    x in built | broken for x in tests[t])]:
+            for t in [t for t in order if t not in futures]:
+                if not all(x in built | broken for x in tests[t]):
+                    if args.unit_first:
+                        break  # in order: nothing starts before the tests ahead of it
+                    continue
                 if any(x in broken for x in tests[t]):
                     futures[t] = None
                     problems.append(f"{t}: its coverage model failed to build")
@@ -450,6 +489,20 @@ def run_cfg(args, cfg, tests):
             tag = "PASS" if ok else ("KNOWN-FAIL" if t in known else "FAIL")
             print(f"{tag:<10} {t:<48} {shown} {why}", flush=True)
     return problems
+
+
+def finished(args, test, cfg):
+    """Whether the test's run of the last run is complete: its log has an exit status and it
+    left a database (the run is read again by collect)."""
+    log = os.path.join(args.build, "logs", test + ".log")
+    folder = os.path.join(args.build, "runs", cfg, test)
+    if not os.path.isdir(folder) or not os.path.exists(log):
+        return False
+    with open(log, errors="replace") as f:
+        if not re.search(r"^RUN EXIT \d+ MS \d+$", f.read(), re.M):
+            return False
+    db = top_db(args, test, cfg)
+    return bool(db and os.path.exists(db) or glob.glob(os.path.join(folder, "*.dat")))
 
 
 def collect(args, cfg, tests):
@@ -508,6 +561,16 @@ def main():
     ap.add_argument("--only", action="append", default=[],
                     help="run only the tests that match this pattern (repeatable); the "
                     "tests not run make the run partial, which is not a pass")
+    ap.add_argument("--resume", action="store_true",
+                    help="keep the finished runs of the last run and run the other tests")
+    ap.add_argument("--busy-pid", action="append", type=int, default=[],
+                    help="a simulation still going (of a run that was stopped): it holds one "
+                    "of the --jobs slots until it ends (repeatable)")
+    ap.add_argument("--unit-first", action="store_true",
+                    help="run the unit tests before the top-level tests")
+    ap.add_argument("--skip", action="append", default=[],
+                    help="run no test that matches this pattern (repeatable): a test of a "
+                    "stopped run that is still going, say; its run is read all the same")
     ap.add_argument("--units", default="doc/integration.rst",
                     help="the page whose table lists the units of bnf_top")
     args = ap.parse_args()

@@ -31,6 +31,17 @@ COV_BUILD  := $(BUILD)/cov
 COV_CFGS   ?= boot enterprise
 COV_MIN    ?= 90
 COV_ONLY   ?=
+# COV_RESUME=1 keeps the finished runs of the last run and runs the rest; COV_UNIT_FIRST=1 runs
+# the unit tests before the top-level tests (a run that may be cut short then has every unit's
+# own tests); by default the longest tests start first.
+COV_RESUME ?=
+COV_UNIT_FIRST ?=
+# COV_BUSY_PIDS: the simulations of a stopped run that are still going; each holds one of the
+# JOBS slots until it ends.
+COV_BUSY_PIDS ?=
+# COV_SKIP: tests not to run (shell wildcards), such as those of the simulations above; their
+# runs are read all the same.
+COV_SKIP ?=
 COV_VL_SIM := $(VL_SIM) --coverage-line
 # The code run once (VL_OPT_SLOW) holds the registration of every coverage point in a few very
 # large functions: at -O1 one of them (8.9 MB of C++) compiled for more than 17 minutes on a
@@ -61,7 +72,9 @@ COV_ARGS = --make "$(MAKE)" --build $(COV_BUILD) --jobs $(JOBS) --min $(COV_MIN)
            --timeout $(TEST_TIMEOUT) --vl-sim="$(COV_VL_SIM)" --opt-slow="$(COV_OPT_SLOW)" \
            --run-flags="$(RUN_FLAGS)" \
            --exclusions dv/coverage/exclusions.txt \
-           $(foreach c,$(COV_CFGS),--cfg $(c)) $(foreach p,$(COV_ONLY),--only '$(p)')
+           $(foreach c,$(COV_CFGS),--cfg $(c)) $(foreach p,$(COV_ONLY),--only '$(p)') \
+           $(if $(COV_RESUME),--resume) $(if $(COV_UNIT_FIRST),--unit-first) \
+           $(foreach p,$(COV_BUSY_PIDS),--busy-pid $(p)) $(foreach p,$(COV_SKIP),--skip '$(p)')
 .PHONY: coverage coverage-report
 coverage:
 	@$(PYTHON) dv/coverage/code_cov.py $(COV_ARGS)
