@@ -322,6 +322,10 @@ def report(label, db, excl, outdir, n_areas, unit_min):
             flag = f"  UNDER {unit_min:g}%"
         print(f"  rtl/{u:<20}{lh:>7}/{lt:<6} {pct(lh, lt):5.1f}%"
               f"{bh:>7}/{bt:<6} {pct(bh, bt):5.1f}%{flag}")
+    # A unit of the RTL with no point at all: no run of this database simulated it
+    for u in sorted({unit_of(f) for f in glob.glob("rtl/*/*.v")} - set(units)):
+        low.append(f"rtl/{u} ({label}): no line or branch point (no run simulated it)")
+        print(f"  rtl/{u:<20}{'no points':>19}{'':>20}  NOT SIMULATED")
     lp, bp = pct(tot[0], tot[1]), pct(tot[2], tot[3])
     print(f"  {'total':<24}{tot[0]:>7}/{tot[1]:<6} {lp:5.1f}%{tot[2]:>7}/{tot[3]:<6} {bp:5.1f}%")
     print(f"  excluded: {n_excl_pts} points and {n_excl_lines} lines, by "
