@@ -188,33 +188,29 @@ Cover points
 The suspend, multi-plane and cache-read groups (``cg_susp``, ``cg_mp``, ``cg_cache``,
 ``cg_cache_brk``, ``cg_cache_to``) are described with their tests below.
 
-Cross bins that no correct run can hit, by the rules cited (Verilator ignores ``binsof``, so
-they cannot be excluded in the group and are listed here; a hit of one of them would be a
-protocol error; the list is from the specification, not yet confirmed by a read-out):
+Cross bins that no correct run can hit are declared in the crosses as ``ignore_bins`` with the
+rule as the comment above each (``dv/coverage/bnf_cov.sv``; Verilator 5.052 counts them all the
+same, and ``dv/coverage/cov_report.py`` applies the declarations and fails when one is hit, the
+Code coverage section):
 
-- ``cg_cmd_die``: program or erase with a program or erase suspended (only reads, retry and soft
-  reads, status, resume and reset are sent to a suspended die: Die scheduler and Channel
-  sequencer pages, suspend and resume), or while the array is busy (an ONFI violation; the
-  subset has no cache program), or with a cache-read chain open (the sequencer closes a chain
-  left open with 3Fh and its busy wait before any other operation: Channel sequencer page,
-  "Cache reads"); read (00h) while the array is busy outside a chain (only status and reset are
-  accepted then); read ID or features while busy or in a chain (the sequencer closes the chain
-  first and issues them only to a die whose array is idle; set features while suspended is
-  reached: the read offset of a re-read or soft read); suspend while suspended (one suspend per
-  operation) or in a chain (reads and the chain close come first); resume with nothing
-  suspended other than after a suspend that crossed the operation's completion.
-- ``cg_tier_code``: codes 2 and 3 at boot-2ch (two resident codes).
-- ``cg_susp_rd``: a soft read as the suspend's first read (``soft_read_x_first_read``, for
-  program and erase): the soft-read class is the third of three reads of one row, never the
-  first read of a suspend.
+- ``cg_cmd_die`` (13 of its 32 cross bins): program or erase with a program or erase suspended
+  (only reads, retry and soft reads, status, resume and reset are sent to a suspended die: Die
+  scheduler and Channel sequencer pages, suspend and resume), or while the array is busy (an
+  ONFI violation; the subset has no cache program), or with a cache-read chain open (the
+  sequencer closes a chain left open with 3Fh and its busy wait before any other operation:
+  Channel sequencer page, "Cache reads"); read (00h) while the array is busy outside a chain
+  (only status and reset are accepted then); read ID or features while busy or in a chain (the
+  sequencer closes the chain first and issues them only to a die whose array is idle; set
+  features while suspended is reached: the read offset of a re-read or soft read); suspend
+  while suspended (one suspend per operation) or in a chain (a chain holds reads only); resume
+  while busy or in a chain (a resume follows its suspend before any other array operation).
+- ``cg_susp_rd`` (2 of its 12): a soft read as the suspend's first read, for program and
+  erase: the soft-read class is the third of three reads of one row, never the first read of a
+  suspend.
+- ``cg_tier_code``: its code bins are the configuration's resident codes (``NUM_CODES``: two at
+  boot-2ch, four at enterprise-8ch), so no bin stands for a code that the configuration lacks.
 
-Which of the other cross bins the suite hits has not been read out: the three groups were added
-after the last coverage run, and no complete ``make coverage`` run fitted in the time available
-(the Code coverage section). One boot-2ch run of ``suspend_soft`` (``make
-test-top-suspend_soft-boot``, then ``dv/coverage/cov_report.py`` on its database) hit 18 of the
-44 bins of ``cg_cmd_die`` (among them read, status, set features and resume with a program or
-erase suspended, suspend on a busy die), 9 of the 19 of ``cg_susp_rd`` and none of
-``cg_tier_code`` (that test makes no per-codeword checks).
+What the suite hits, and the bins it does not, are in the Code coverage section ("Figures").
 
 Read-out: every top-level run writes its coverage database to
 ``$(BUILD)/tb/<cfg>/cov/<test>.dat``; ``make cov-top-<cfg>`` merges those of one configuration
@@ -303,11 +299,14 @@ number) and leave the totals. An entry names code that no test can reach or that
 apply to a shipped configuration: an elaboration check or an assertion-only block, a parameter
 branch of a configuration that is not shipped, a defensive default that the encoding cannot
 reach (with why). A branch that is only hard to reach is a missing test, not an exclusion.
-The file holds five entries, all constant functions that only compute parameters (every call is
-in a localparam or a generate loop bound, so the compiler evaluates them at elaboration and no
-run executes their bodies): the macro tiling choice of ``bnf_ram_1p`` and ``bnf_ram_2p``, the
-matrix rows of ``bnf_crc32``, the levels of ``bnf_or_tree`` and the node counts of
-``bnf_popcount``.
+The file holds ten entries, all constant functions that only compute parameters (every call is
+in a localparam, a generate loop bound or a parameter value of an instance, so the compiler
+evaluates them at elaboration and no run executes their bodies): the macro tiling choice of
+``bnf_ram_1p`` and ``bnf_ram_2p``, the matrix rows of ``bnf_crc32``, the levels of
+``bnf_or_tree``, the node counts of ``bnf_popcount``, and in the outer BCH units the GF(2^15)
+arithmetic of ``bnf_bch_gf.vh``, the XOR matrices of the encoder and the syndrome units, the
+exponent counts of the Berlekamp-Massey unit and the negated exponents of the Chien search
+(each call site read: ``localparam`` or ``.EXP(...)`` of a generate block).
 
 Figures (boot-2ch, the tree of this branch on 19 December 2026, while other units were being
 changed on other branches; enterprise-8ch not run): the coverage runs took two to five times

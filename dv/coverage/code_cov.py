@@ -455,9 +455,11 @@ def run_cfg(args, cfg, tests):
               flush=True)
         order = [t for t in order if t not in done]
     # The unit tests first when asked (--unit-first: a run that may not finish then has every
-    # unit's own tests), else the longest first
+    # unit's own tests), then the longest first, or the shortest first (--short-first: the most
+    # tests in a run that may be cut short)
+    sign = 1 if args.short_first else -1
     order.sort(key=lambda t: (args.unit_first and t.startswith("top-"),
-                              -dur.get(t, run_tests.guess_duration(t)), t))
+                              sign * dur.get(t, run_tests.guess_duration(t)), t))
     models = []
     for t in order:
         models += [m for m in tests[t] if m not in models]
@@ -570,6 +572,8 @@ def main():
     ap.add_argument("--busy-pid", action="append", type=int, default=[],
                     help="a simulation still going (of a run that was stopped): it holds one "
                     "of the --jobs slots until it ends (repeatable)")
+    ap.add_argument("--short-first", action="store_true",
+                    help="start the shortest tests first (default: the longest)")
     ap.add_argument("--unit-first", action="store_true",
                     help="run the unit tests before the top-level tests")
     ap.add_argument("--skip", action="append", default=[],

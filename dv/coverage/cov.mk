@@ -36,6 +36,8 @@ COV_ONLY   ?=
 # own tests); by default the longest tests start first.
 COV_RESUME ?=
 COV_UNIT_FIRST ?=
+# COV_SHORT_FIRST=1 starts the shortest tests first (the most tests in a run cut short).
+COV_SHORT_FIRST ?=
 # COV_BUSY_PIDS: the simulations of a stopped run that are still going; each holds one of the
 # JOBS slots until it ends.
 COV_BUSY_PIDS ?=
@@ -74,6 +76,7 @@ COV_ARGS = --make "$(MAKE)" --build $(COV_BUILD) --jobs $(JOBS) --min $(COV_MIN)
            --exclusions dv/coverage/exclusions.txt \
            $(foreach c,$(COV_CFGS),--cfg $(c)) $(foreach p,$(COV_ONLY),--only '$(p)') \
            $(if $(COV_RESUME),--resume) $(if $(COV_UNIT_FIRST),--unit-first) \
+           $(if $(COV_SHORT_FIRST),--short-first) \
            $(foreach p,$(COV_BUSY_PIDS),--busy-pid $(p)) $(foreach p,$(COV_SKIP),--skip '$(p)')
 .PHONY: coverage coverage-report
 coverage:
