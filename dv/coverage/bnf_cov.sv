@@ -90,7 +90,14 @@ class bnf_cov;
       bins some = {[4 : 9]};
       bins many = {[10 : 63]};
     }
-    x_tier_iter: cross cp_tier, cp_iter;
+    x_tier_iter: cross cp_tier, cp_iter{
+      // A min-sum decode succeeds at the end of an iteration, with iter = k + 1 >= 1 (Layered
+      // min-sum decoder page, the decision); only a failed result has zero iterations, and
+      // this group samples corrected codewords only.
+      ignore_bins hard_ms_none = binsof (cp_tier.hard_min_sum) && binsof (cp_iter.none);
+      // As above, for the soft min-sum decode.
+      ignore_bins soft_ms_none = binsof (cp_tier.soft_ms) && binsof (cp_iter.none);
+    }
   endgroup
 
   // Recovery ladder, from the per-codeword checks: the tier each codeword ended at with its
