@@ -239,7 +239,8 @@ Code coverage
 How it is measured:
 
 - Models: every test's model (the top-level testbench and the unit testbenches that simulate
-  RTL: ``bf``, ``enc``, ``ms``, ``ms_smoke``, ``encbf_smoke``, ``sched``, ``buf_pool``,
+  RTL: ``bf``, ``enc``, ``ms``, ``ms_smoke``, ``encbf_smoke``, ``sched``, ``sched_susp``,
+  ``bch``, ``rlt``, ``buf_pool``,
   ``bufrcv_smoke``, ``host_smoke``, ``flash_smoke``, ``common_cells``, ``fifo_async``) is built
   again by its own make rule with Verilator's ``--coverage-line`` added, into
   ``$(BUILD)/cov`` (``$(BUILD)/cov/tb/<cfg>``, ``$(BUILD)/cov/unit/<name>/...``); the models
@@ -308,76 +309,123 @@ arithmetic of ``bnf_bch_gf.vh``, the XOR matrices of the encoder and the syndrom
 exponent counts of the Berlekamp-Massey unit and the negated exponents of the Chien search
 (each call site read: ``localparam`` or ``.EXP(...)`` of a generate block).
 
-Figures (boot-2ch, the tree of this branch on 19 December 2026, while other units were being
-changed on other branches; enterprise-8ch not run): the coverage runs took two to five times
-the time of ``make test`` on the shared machine (``suspend_mix`` 1,004 s against 209 s,
-``recovery_tiers`` 1,490 s against 419 s, ``program_throughput`` 340 s against 155 s), and a
-full ``make coverage COV_CFGS=boot`` did not finish in the time available. The figures below
-are of a partial run: all 69 boot-2ch (and configuration-free) unit test runs and 48 of the 49
-boot-2ch top-level runs (not part 0 of ``multiplane_read``), every one passing, each run by
-``code_cov.py``'s run step (its make target on the coverage models, as ``make coverage`` runs
-it, in several batches), merged with ``verilator_coverage -write`` and read by ``code_cov.py``'s
-report, with those exclusions (74 points, 136 lines):
+Figures (boot-2ch, partial run; enterprise-8ch not run). Command: ``make JOBS=2 TEST_TIMEOUT=7200
+coverage COV_CFGS=boot``, stopped and resumed with ``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then
+``COV_SHORT_FIRST=1``), read by ``make coverage-report COV_CFGS=boot``. On the shared machine
+each coverage simulation got about a quarter to a third of a core, so the run did not finish in
+the time available and was stopped: 110 of the 140 boot-2ch tests of ``make test`` ran (all 85
+unit test runs and 25 of the 55 top-level runs), every one that finished passed. Of the
+top-level runs, ``suspend_mix`` and 19 short runs finished (``abort`` part 0, ``axi_errors``,
+``basic_cmds``, ``busy_timeout``, ``busy_timeout_window``, ``cache_close_timeout``,
+``cache_read``, ``cache_read_timeout``, ``cq_full``, ``ctab_reject`` part 0,
+``die_interleave``, ``die_susp_regs`` part 1, ``fetch_err``, ``host_err``, ``invalid_desc``,
+``irq_coalesce``, ``mixed_random``, ``multiplane_erase``, ``multiplane_read`` part 0);
+``recovery_tiers`` was stopped by the 3,600 s time limit of ``make test`` (after 20 minutes of
+CPU); ``program_throughput``, ``suspend_read``, ``onfi_cmds`` and ``multiplane_read`` part 1 were
+stopped unfinished when the run was restarted or stopped; the other 30 top-level runs did not start (the report lists them). The
+verdict of that report is therefore FAILED (incomplete), whatever the figures. Figures, with
+the ten exclusions (95 points, 218 lines):
 
 .. list-table::
    :header-rows: 1
 
-   * - unit folder
+   * - unit
      - lines covered
      - branches covered
    * - ``rtl/axi``
      - 45 of 45 (100.0%)
      - 25 of 25 (100.0%)
-   * - ``rtl/buf``
-     - 631 of 634 (99.5%)
-     - 298 of 299 (99.7%)
+   * - ``rtl/bch``
+     - 335 of 339 (98.8%)
+     - 169 of 175 (96.6%)
+   * - ``rtl/buf/bnf_buf``
+     - 189 of 189 (100.0%)
+     - 77 of 77 (100.0%)
+   * - ``rtl/buf/bnf_dma``
+     - 442 of 445 (99.3%)
+     - 221 of 222 (99.5%)
    * - ``rtl/chseq``
-     - 1,208 of 1,245 (97.0%)
-     - 586 of 606 (96.7%)
+     - 1,239 of 1,276 (97.1%)
+     - 603 of 619 (97.4%)
    * - ``rtl/common``
      - 275 of 275 (100.0%)
      - 110 of 110 (100.0%)
-   * - ``rtl/ldpc``
-     - 1,287 of 1,291 (99.7%)
-     - 772 of 782 (98.7%)
+   * - ``rtl/ldpc/bnf_ldpc_bf``
+     - 395 of 395 (100.0%)
+     - 242 of 244 (99.2%)
+   * - ``rtl/ldpc/bnf_ldpc_enc``
+     - 119 of 119 (100.0%)
+     - 76 of 76 (100.0%)
+   * - ``rtl/ldpc/bnf_ldpc_ms``
+     - 589 of 593 (99.3%)
+     - 360 of 367 (98.1%)
+   * - ``rtl/ldpc/bnf_ldpc_soft``
+     - 98 of 98 (100.0%)
+     - 43 of 43 (100.0%)
+   * - ``rtl/ldpc/shared``
+     - 93 of 93 (100.0%)
+     - 55 of 56 (98.2%)
    * - ``rtl/phy``
-     - 230 of 230 (100.0%)
+     - 228 of 230 (99.1%)
      - 122 of 123 (99.2%)
    * - ``rtl/qm``
-     - 647 of 649 (99.7%)
-     - 291 of 302 (96.4%)
+     - 646 of 649 (99.5%)
+     - 290 of 302 (96.0%)
    * - ``rtl/rcv``
      - 369 of 371 (99.5%)
      - 154 of 157 (98.1%)
    * - ``rtl/regs``
-     - 520 of 527 (98.7%)
-     - 238 of 241 (98.8%)
+     - 530 of 544 (97.4%)
+     - 243 of 249 (97.6%)
+   * - ``rtl/rlt``
+     - 109 of 109 (100.0%)
+     - 68 of 70 (97.1%)
    * - ``rtl/sched``
-     - 662 of 663 (99.8%)
-     - 314 of 315 (99.7%)
+     - 742 of 743 (99.9%)
+     - 357 of 358 (99.7%)
    * - ``rtl/top``
      - 6 of 6 (100.0%)
      - none
    * - total
-     - 5,880 of 5,936 (99.1%)
-     - 2,910 of 2,960 (98.3%)
+     - 6,449 of 6,519 (98.9%)
+     - 3,215 of 3,273 (98.2%)
 
-``verilator_coverage``'s own summary of the same RTL points, counted per instance and per
-testbench (a unit testbench's instance of a module counts apart from the top level's, and no
-exclusion applies): line points 79.0% (4,571 of 5,785), branch points 94.2% (6,343 of 6,730).
-The covergroups of the 48 top-level runs: 188 of 222 bins hit. The largest uncovered areas left
-are a few lines each: the slot free on a start in the sequencer (``bnf_chseq_ctx_slot.v``
-103-108, ``bnf_chseq_slot.v`` 141-151, ``bnf_chseq_ctx.v`` 480-481), the close of a
-get-features segment (``bnf_chseq_ctx_flow.v`` 447-452), the register read-out of the vendor
-opcodes (``bnf_regs_glob.v`` 484-488), the multi-plane and time-out arms of the status
-evaluation (``bnf_chseq_ctx_flow.v`` 319-332), the reset of a die by an immediate command
-(``bnf_chseq_die.v`` 309-312, 321-322), an abort during a slot-to-host transfer
-(``bnf_dma_s2h.v`` 312-314), the last free slot of a data phase (``bnf_chseq_ctx_flow.v``
-358-359), the third resident code's table base (``bnf_ldpc_ms_ctab.v`` 98-99: no third code at
-boot-2ch), the rank of a fetch error (``bnf_qm_piece.v`` 119-120), the recovery report's
-second owner (``bnf_rcv_rpt.v`` 118-119), and the cycle counter's carry and a pause count of the
-performance counters (``bnf_regs_cnt.v`` 75-76). The whole suite in one
-``make coverage`` run, and enterprise-8ch, are still to be run.
+Every unit is above 90% of lines and of branches. ``verilator_coverage``'s own summary of the
+same RTL points, per instance and per testbench, no exclusion: line points 77.8% (4,795 of
+6,161), branch points 93.3% (6,647 of 7,126). The largest uncovered areas are a few lines each
+(``$(BUILD)/cov/uncovered_boot.txt`` lists every one); none was read for an exclusion, since no
+unit is under 90% and most lie in paths of the tests that did not run.
+
+Covergroups of the 20 finished top-level runs: 199 of 282 bins hit, 17 ignored and none of them
+hit. Bins not hit (83), by the tests that target them:
+
+- Tests not run in this run: ``cg_log`` (all 5: ``error_log``); ``cg_abort`` stage ``reread``
+  (``abort`` part 1); ``cg_mp`` program and read with one plane failed (``multiplane_program``,
+  ``multiplane_read`` part 1); ``cg_cache_to`` empty cache register and array still reading
+  (``cache_read_timeout_array``); ``cg_cpl`` ``int_data_err``, ``prog_fail``, ``uncorr``
+  (``wcrc_err``, ``pe_fail``, ``crc_miscorrect``); ``cg_rcv`` six outcomes, ``cg_ladder``
+  seven steps and ``corrected``, ``cg_soft_llr`` entries 1 and 6, ``cg_dec`` tier ``retry``
+  and nine tier-by-iteration bins, ``cg_tier_code`` tier ``retry`` (``recovery_tiers``,
+  stopped by the time limit; ``crc_miscorrect``, ``reread_erase``, ``suspend_soft``);
+  ``cg_susp`` erase with re-read and soft read, program ended by count and die reset while
+  suspended, ``cg_susp_rd`` four erase and program re-read bins (``reread_erase``,
+  ``suspend_soft``, ``suspend_read``, ``suspend_bound``); ``cg_cmd_die`` resume and suspend on
+  an idle die (a suspend that crossed its operation's completion: ``suspend_cross``).
+- No test aims at them (stimulus wanted, not written): 23 of the 36 ``cg_desc`` opcode-by-ring
+  bins (erase on rings 0 to 2, program on rings 0 and 3, read on rings 1 and 3, reset, read ID,
+  read status and features on rings 0 to 2, an unknown opcode on ring 1: the queue manager does
+  not check the ring of an opcode, the tests submit each kind on its usual ring); code 1 in
+  ``cg_tier_code`` (the recovery-ladder tests read code 0 only: a short test or a code knob of
+  ``recovery_tiers`` reading code 1 at each tier is wanted; ``ctab_reject`` part 1 and
+  ``ctab_window``, not run, may give its bit-flip bin); ``cg_cmd_die`` status while busy and
+  with a chain open (whether the sequencer polls a busy die with 70h/78h in a shipped setting
+  was not read out).
+
+The earlier partial run (the tree before the outer BCH and read-level tracking units' tests,
+48 of 49 top-level runs) hit 188 of the 222 bins of the groups then declared. The whole suite in
+one ``make coverage`` run, and enterprise-8ch (its unit tests included), are still to be run;
+at the share of a core seen here a boot-2ch run takes about two and a half hours on two job
+slots.
 
 Top-level tests
 ---------------

@@ -172,7 +172,7 @@ seeds. Targets are the requirements' (enterprise-8ch).
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
-| RTL lines and branches covered by the suite, boot-2ch (5 exclusions, 136 lines of constant functions) | at least 90% each | 99.1% of lines, 98.3% of branches, 188 of 222 covergroup bins (partial run: 48 of 49 top-level runs, every unit run; enterprise-8ch not run) | `make coverage COV_CFGS=boot` |
+| RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 98.9% of lines, 98.2% of branches in total, every unit above 90%; 199 of 282 covergroup bins, 17 ignored (partial run: all 85 unit runs, 20 of 55 top-level runs finished; enterprise-8ch not run) | `make coverage COV_CFGS=boot` |
 | SymbiYosys proofs (FIFOs, arbiter, credit counter, slot credits, tag free list) | every task a full proof | 17 of 17 tasks proved (abc pdr or k-induction), 423 s for `make -j2 formal` on the shared machine, longest task 241 s | `make formal` |
 | one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived | `make mutants` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
@@ -357,14 +357,13 @@ parallel RTL changes of this release were merged):
   one flow slot went to the layouts. The requirements' check that the synthesized netlist
   leaves reset with every control output known is therefore not met.
 - `make coverage` and `make mutants` exist but are not in the CI command. `make
-  coverage` has not had one complete run: its figures (boot-2ch, lines 99.1%, branches 98.3%)
-  come from its own per-test runs in several batches, 48 of the 49 boot-2ch top-level runs
-  (`multiplane_read` part 0 did not run) and every boot-2ch unit run, on the tree before the last
-  merges; enterprise-8ch was not run (the coverage models simulate two to five times slower).
-  Code that a configuration does not elaborate has no points. A run that ends in `$fatal` (a
-  known failure) now writes its coverage database first; the three cross groups added for
-  sign-off (command kind by die state, recovery tier by code, suspend by operation by read
-  class) have not been read out of a complete run.
+  coverage` has not had one complete run: the last boot-2ch run, on a shared machine where each
+  coverage simulation got a quarter to a third of a core, was stopped after all 85 unit runs and
+  20 of the 55 top-level runs had finished (`recovery_tiers` ran into the 3,600 s time limit;
+  the Test plan page, "Code coverage", lists what ran); its figures are 98.9% of lines and
+  98.2% of branches, every unit above 90%, 199 of 282 covergroup bins. Enterprise-8ch was not
+  run. Code that a configuration does not elaborate has no points. A run that ends in `$fatal`
+  (a known failure) writes its coverage database first.
 - A first read refused its slots gives its die back only for a re-read at a read-queue head
   of the die (Die scheduler page, "Reads in recovery", R8): a re-read queued behind a first read
   of its own queue does not make the die's waiting first read give way, so a pool held entirely
