@@ -43,9 +43,10 @@ Rules
    (section "Reads in recovery"). A predecessor issued in the update cycle may still count as
    queued; the read then waits in its queue only for that operation's done. A placed read does
    not request a suspend (S1 looks at the read queues), never chains (C2 looks at the read
-   queues) and pairs only with a read placed in the same queue (P2); once its predecessor's
-   operation has ended it can wait behind one aged program or erase of the die's other class
-   (rule 5), one more than S9 bounds for reads in read queues.
+   queues) and pairs only with a read placed in the same queue (P2). It makes its die take, of
+   the write and erase classes, only the entries it waits for until it has been issued, and
+   those from anywhere in their queue (section "Reads behind a program or erase of their
+   block").
 2. Same-block order. On insertion the entry's (die, block) is compared, in parallel, with every
    valid entry whose "latest for its block" bit is set (block = ``row[19:8]``). At most one
    matches. If one does, the new entry's predecessor-wait bit is set, the matching entry's
@@ -101,7 +102,10 @@ Rules
    head of ``C_HRD`` that is not a re-read (re-reads go before first reads: the recovery
    contexts they serve hold slots, and a first read refused its slots gives its die back for
    them, section "Reads in recovery", R8). Only queue heads are candidates: an ineligible head
-   blocks the entries behind it in its class (not the other classes).
+   blocks the entries behind it in its class (not the other classes). Exception: a die that
+   holds a read placed behind a program or erase of its block (rule 1) takes its write and
+   erase candidates by D2 and D3 (section "Reads behind a program or erase of their block"),
+   one of them from behind its queue's head.
 6. Per channel, a round robin over the channel's dies that have a candidate and whose sequencer
    context is free (``cs_ctx_busy`` low) picks one die; its candidate is removed from the queue
    head, the die becomes busy with that entry, and the operation goes to ``sd_op_*``. At most one
@@ -161,6 +165,8 @@ Rules
     rule 7 wait; a channel's ``cs_done_ready`` falls once its stage holds two dones.
 11. Suspend, multi-plane pairing and cache-read chaining extend rules 5 and 6: see "Extensions".
 12. Reads in recovery extend rules 3 and 7 for programs and erases: see the next section.
+13. Reads placed behind a program or erase of their block extend rules 5 to 7: see section
+    "Reads behind a program or erase of their block".
 
 Reads in recovery
 -----------------
@@ -262,6 +268,96 @@ R8. Requeue. The scheduler reserves no slots for a read: the sequencer reserves 
     first read of its own queue) does not set ``sd_rr_wait`` (page "Buffer manager", "Not
     implemented").
 
+Reads behind a program or erase of their block
+----------------------------------------------
+
+A read placed in a write or erase queue (rule 1) waits for the program or erase of its block in
+front of it: it has to read what that operation wrote, so it does not suspend it (S1 looks only
+at the read queues) and is not served while it is suspended. That operation is the read's
+dependency, not one of the waits that S9 bounds. So that the read waits behind no other, the
+die's programs and erases are ordered around it: its dependency goes next on the die, ahead of
+any other program or erase whatever its age, and no other is issued on the die until the read
+has been.
+
+D1. Dependency entries. A tag entry queued in a ``C_WR`` or ``C_ER`` queue is a dependency entry
+    when it is a placed read, or when its same-block successor (rule 2, while the link is kept)
+    is a dependency entry. The program or erase that a placed read waits for is one, and so is
+    every queued entry of its block in front of it in those queues. ``bnf_sched_dep`` marks them
+    from the entry flops, one link per cycle: a placed read in the cycle after its insertion
+    update, its predecessor one cycle later, and so on; a mark clears when its entry is issued
+    or leaves.
+D2. Dependency mode. A die that holds a dependency entry is in dependency mode (a register per
+    die, one cycle after the marks). In that mode the die takes, of the ``C_WR`` and ``C_ER``
+    classes, only dependency entries: a write or erase head that is not one is no candidate,
+    whatever its age, except under D5. The read queues are not affected: their heads go as in
+    rule 5 (before the dependency entries unless one of those is aged), and a dependency
+    program or erase on the die is suspended by them as any other (S1). The mode ends when the
+    die's last placed read has been issued or has left.
+D3. Designated entry. Per die ``bnf_sched_dep`` registers one designated entry: the lowest
+    numbered placed read that is eligible (rule 3) or must leave (rule 7), else the lowest
+    numbered other dependency entry that is, with its queue class. In dependency mode the
+    candidate of a die that is not busy (rule 5) is: a dependency entry heading ``C_WR`` or
+    ``C_ER`` that is aged (``C_WR`` first), else the designated entry if it is aged, else the
+    read-queue heads as in rule 5, else a dependency entry heading ``C_WR``, then ``C_ER``,
+    else the designated entry, else a ``C_WR`` head under D5. A dependency entry at its queue's
+    head goes as a head (it pairs, P4, and the pairing hold P7 applies to it); the designated
+    entry is taken from wherever it sits in its queue. The candidate stage checks the
+    designated entry against the current entry state (queued, eligible), since it is
+    registered from the cycle before. A designated entry that must leave (aborted, staging
+    error, offline die) leaves from where it sits once the die is not busy, after the heads
+    that leave (rule 7), so that an aborted dependency never waits behind the entries that the
+    mode holds back.
+D4. Leaving from behind the head. An entry chosen from behind its queue's head is unlinked:
+    ``bnf_sched_queue`` finds the entry before it by one compare over the entries (the queued
+    entry of the same die and class, other than the queue's tail, whose next pointer names it;
+    only the tail and entries that are not queued hold stale pointers), that entry takes its
+    next pointer, and a chosen tail gives the tail to it. Such an entry never pairs (the
+    queue's partner result belongs to its head) and is not popped in a cycle in which its queue
+    takes an insertion (the decision is dropped and taken again, as after an abort, rule 8).
+    The pairing walker takes the unlink as a change of the queue's head (P1): the queue's
+    result and its walks in flight are void.
+D5. Staging. While a dependency program of the die waits for its staging, a ``C_WR`` head that
+    is not a dependency entry is still a candidate, after every other: the DMA stages programs
+    in the queue manager's order, the programs staged before the dependency program hold write
+    slots that it may need, and holding them back could stop the write pool. A program issued
+    so is one more that the read waits behind.
+D6. Bound. From its arrival to its issue a placed read waits for the program or erase that was
+    on the die when it arrived (if any; a suspend would not help it), for the dependency
+    entries of its block, and for no other program or erase, except:
+
+    - under D5, a program staged before a dependency program that was not yet staged when the
+      die became free;
+    - with placed reads of two blocks on one die at the same time, each waits for the other's
+      dependency entries too (the designated entries go lowest number first); no order avoids
+      that for both;
+    - a program or erase decided in the cycles before the read's die is in dependency mode
+      (three to four cycles from the read's insertion update for a dependency right in front,
+      one more per link) goes first, as if it had been on the die when the read arrived;
+    - a read with more than one program or erase of its block queued in front of it waits for
+      all of them: they are its block's.
+
+    Its own block's operation counts as the read's one wait of S9 only when no other program
+    or erase was on the die when the read arrived.
+D7. Progress. A dependency entry waits for its predecessor (a dependency entry itself when it is
+    queued in ``C_WR`` or ``C_ER``; otherwise a read of a read queue or an operation on the
+    die), for its staging (D5 keeps the write slots moving) and for the reads it counted (R2),
+    which sit in read queues or in recovery and wait for no program or erase (R5). The entries
+    that the mode holds back wait only until the die's placed reads have been issued. Re-reads,
+    the re-reads of the reads a dependency counted, and the reads of the read queues are never
+    held by the mode; a placed read that gives its die back (R8) returns to the head of its
+    ``C_WR`` or ``C_ER`` queue and is a dependency entry again. So nothing that a dependency
+    entry waits for waits for an entry that the mode holds.
+D8. Cost. A mark per tag entry; per die the mode, a staging bit and the designated entry (an
+    ``NE``-way priority select per die into a register); the compare of D4 over ``NE`` entries
+    in the cycle of the pop, from flops. The mode adds no cycle to a decision.
+
+The bound checker ``bnf_sched_dep_chk`` checks at every pop: an entry taken from behind its
+queue's head is not the head, has no partner and meets no insertion into its queue, and every
+other popped entry is its queue's head; at every issue of a write- or erase-class entry to a die
+that was in dependency mode when its candidate was computed, that the entry was a dependency
+entry then, or a write head while a dependency program of the die was staging; and that a die's
+designated entry is an entry of that die.
+
 Pipeline and timing
 -------------------
 
@@ -320,7 +416,8 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     valid when the entry before it was not the tail read in the second stage.
 
     The dirty bit of a queue is set when its head changes or it becomes empty or non-empty (a
-    pop, with or without a partner unlinked, or an insertion into an empty queue), when its
+    pop, with or without a partner unlinked, or an insertion into an empty queue), when an
+    entry is taken from behind its head (D4; counted as a head change), when its
     tail changes while its result is not known to be of a full window (an insertion into a
     queue with fewer than ``PAIR_WIN`` entries), and when the waiting partner of its result
     becomes eligible; it is cleared in the cycle the walker reads the queue's head, and an
@@ -331,9 +428,10 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     ends. An insertion appends at the tail and changes only the tail entry's next pointer, so
     every valid position of a result stays what it was; the window can only grow, which sets the
     dirty bit. The middle of a queue changes only when a pair's partner is unlinked, and that
-    happens only with the pop of its head (P4); a partner unlinked at the tail makes the entry
-    before it the tail in the same pop. So while the head is unchanged, the entries of a result
-    are still in their positions. A head change clears the result's valid bit in the next cycle
+    happens only with the pop of its head (P4; a partner unlinked at the tail makes the entry
+    before it the tail in the same pop), or when an entry is taken from behind the head (D4),
+    which is seen as a head change. So while the head is unchanged and no entry has been taken
+    from behind it, the entries of a result are still in their positions. A head change clears the result's valid bit in the next cycle
     and cancels every walk of the queue that read its head before the change, and the users
     compare the head with the one the result was computed for, so a result is never applied to
     another head (also not to the same entry returning to the head later). The fields compared
@@ -648,7 +746,11 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
     - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
       any program or erase: aging is off on that die until no eligible read is waiting at its
       read queue heads (on a die idle for two cycles, as in S4). So a read that waited behind a
-      resumed operation is not overtaken by a second, aged one.
+      resumed operation is not overtaken by a second, aged one;
+    - a read placed behind a program or erase of its block (rule 1) waits for that operation,
+      which it does not suspend, and the die takes no other program or erase until the read
+      has been issued (section "Reads behind a program or erase of their block", D6 for its
+      limits).
 
     With ``cfg_susp_en = 0`` there is no suspend, and a read can wait behind the operation on
     the die and an aged one.
@@ -689,7 +791,8 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        (rule 3), the counts and holds of reads in recovery (R2, R3), staging (rule 4), abort
        marks (rule 8), the age bits and the eligibility flags of every entry
    * - ``bnf_sched_queue``
-     - the queues (head, tail, non-empty per die and class; next pointers through the entries),
+     - the queues (head, tail, non-empty per die and class; next pointers through the entries;
+       the unlink of an entry taken from behind its head, D4),
        the die state (busy, offline, the entry on the die), the requeue register and
        ``sd_rr_wait`` (R8)
    * - ``bnf_sched_pick``
@@ -702,6 +805,10 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        re-qualified partners, the pairing hold, the entry behind each read-queue head, the
        second-plane fields of the operation register, the split of a multi-plane done (section
        "Multi-plane pairing")
+   * - ``bnf_sched_dep``
+     - reads behind a program or erase of their block: the dependency marks, per die the
+       dependency mode, the staging bit and the designated entry (section "Reads behind a
+       program or erase of their block")
    * - ``bnf_sched_chain``
      - cache-read chaining: chain state per die, the chain candidate restriction, the
        ``sd_op_cache`` field (section "Cache-read chaining")
