@@ -9,9 +9,24 @@
 // between its descriptor fetch (the AXI beat that completes it) and the write of its
 // completion entry are counted from the die model's records; a read with more than one fails
 // the test (the requirements: a read suspends the program or erase it meets, at most once per
-// operation, and after the resume waits only for that one). Printed as "MEASURE
-// suspend_bound_max_pe_per_read <n> target <= 1". Every completion is checked by the
-// scoreboard and every page programmed by the stream reads back correct at the end.
+// operation, and after the resume waits only for that one).
+// Then reads queued behind a program of their own block (Die scheduler, "Reads behind a
+// program or erase of their block"), die by die at boot-2ch (8 tags), on every die at once at
+// enterprise-8ch:
+//   A: on an idle die, a program, a read of its page once the program is fetched, and an
+//      erase of another block once the read is fetched, while the program is still staging;
+//   B: on a die busy with a long erase, a program of another block, then a program and a read
+//      of its page (the read's program is behind the other program in the write queue);
+//   C: on an idle die, a multi-plane pair of programs (blocks 2b and 2b + 1, one page), a read
+//      of each page, then an erase of another block; the programs and the reads must each leave
+//      as one multi-plane operation (the die model's counts).
+// For these reads the read's own program counts only when no other program or erase was on
+// the die at its fetch (the die model's state then): the count is the ends in the window less
+// one when the die was busy with another program or erase. Each case checks that premise.
+// Printed, over all reads, as "MEASURE suspend_bound_max_pe_per_read <n> target <= 1". Every
+// completion is checked by the scoreboard and every page programmed by the stream reads back
+// correct at the end. At boot-2ch a page is four codewords, so that two staged programs fit in
+// the write pool (case B).
 class bnf_test_suspend_bound extends bnf_test_suspend_base;
 
   function new(bnf_env env);
@@ -34,6 +49,7 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
     int n_zero;
     int unsigned cyc;
     env.set_array_times(500, 1500, 2000);
+    env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
     env.err.mode = ERR_FIXED;
     env.err.fixed_n[0] = 3;
     env.mem.ready_pct = plusarg_int("READY_PCT", 80);
@@ -105,7 +121,7 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
                 10, env.rng.range(0, 1)
             ),
             2 * env.rng.range(
-                0, 3
+                0, env.fw.cw_per_page / 2 - 1
             ),
             2
         );
@@ -148,7 +164,6 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
              )
              ));
     end
-    $display("MEASURE suspend_bound_max_pe_per_read %0d target <= 1", worst);
     bnf_report::info(1, name, $sformatf(
                      "%0d reads, %0d programs and erases; %0d reads saw none end, %0d saw one",
                      reads.size(),
@@ -156,6 +171,11 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
                      n_zero,
                      n_hit
                      ));
+    // reads behind a program of their own block
+    env.set_array_times(500, 4000, 5000);
+    dep_cases(worst);
+    if (failed()) return;
+    $display("MEASURE suspend_bound_max_pe_per_read %0d target <= 1", worst);
     // every page programmed by the stream reads back correct
     l.delete();
     env.set_array_times(500, 1500, 2000);
@@ -163,6 +183,175 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
       l.push_back(env.new_read(RING_HOST_RD, progs[i].die, int'(progs[i].row), 0, 2));
     foreach (l[i]) env.submit(l[i]);
     wait_all(4_000_000);
+  endtask
+
+  // Erase time of case B (PHY clocks): long enough to stage both programs behind it (four
+  // codewords each at boot-2ch, about 2,150 core cycles per encode).
+  localparam int T_BERS_B = 12000;
+
+  // reads behind a program of their own block: the read, its submission time, whether the die
+  // was to be busy with another program or erase at its fetch, and its case
+  bnf_desc dep_rd[$];
+  realtime dep_t0[$];
+  bit dep_busy[$];
+  string dep_case[$];
+  int dep_blk;
+
+  // Submits d and waits until its descriptor has been fetched; returns the fetch time.
+  task submit_fetched(bnf_desc d, output realtime tf);
+    realtime t0;
+    int unsigned n;
+    t0 = $realtime;
+    env.submit(d);
+    tf = 0;
+    n  = 0;
+    while (tf == 0 && n < 100_000) begin
+      env.wait_cycles(2);
+      n += 2;
+      tf = fetch_time(d, t0);
+    end
+    if (tf == 0) fail($sformatf("%s: descriptor not fetched", d.sprint()));
+  endtask
+
+  // Submits read r (behind a program of its block) and records it; at its fetch the die must
+  // be busy with another program or erase exactly when busy is set.
+  task submit_dep_read(bnf_desc r, bit busy, string tag);
+    realtime tf;
+    bnf_die_state_e st;
+    bit pe;
+    dep_t0.push_back($realtime);
+    submit_fetched(r, tf);
+    st = env.dies[r.die].state();
+    pe = (st == DS_PROGRAM || st == DS_ERASE || st == DS_SUSPENDING || st == DS_SUSPENDED);
+    if (pe != busy)
+      fail(
+          $sformatf(
+          "case %s: %s fetched with its die in state %s (set-up broken)", tag, r.sprint(), st.name()
+          ));
+    dep_rd.push_back(r);
+    dep_busy.push_back(busy);
+    dep_case.push_back(tag);
+  endtask
+
+  // Case A on die: the program stages while the read and then an erase arrive.
+  task case_a(int die);
+    bnf_desc p;
+    bnf_desc y;
+    realtime tf;
+    p = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk, 0));
+    submit_fetched(p, tf);
+    submit_dep_read(env.new_read(RING_HOST_RD, die, int'(p.row), 0, 2), 1'b0, "A");
+    y = env.new_erase(RING_MAINT, die, env.make_row(dep_blk + 1, 0));
+    env.submit(y);
+  endtask
+
+  // Case B on die (busy with a long erase): a program of another block, then the read's
+  // program and the read.
+  task case_b_queue(int die, int pg);
+    bnf_desc y;
+    bnf_desc p;
+    realtime tf;
+    // another page than the read's program: the two must not pair
+    y = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 2, pg + 1));
+    submit_fetched(y, tf);
+    p = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 3, pg));
+    submit_fetched(p, tf);
+    submit_dep_read(env.new_read(RING_BG, die, int'(p.row), 2, 2), 1'b1, "B");
+  endtask
+
+  // Case C on die: a plane pair of programs and a read of each, then an erase.
+  task case_c(int die);
+    bnf_desc p0;
+    bnf_desc p1;
+    bnf_desc y;
+    realtime tf;
+    p0 = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 4, 0));
+    submit_fetched(p0, tf);
+    p1 = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 5, 0));
+    submit_fetched(p1, tf);
+    submit_dep_read(env.new_read(RING_HOST_RD, die, int'(p0.row), 0, 2), 1'b0, "C");
+    submit_dep_read(env.new_read(RING_HOST_RD, die, int'(p1.row), 0, 2), 1'b0, "C");
+    y = env.new_erase(RING_MAINT, die, env.make_row(dep_blk + 6, 0));
+    env.submit(y);
+  endtask
+
+  // Runs the three cases on groups of dies (one die at a time when tags are few) and counts,
+  // for each read, the programs and erases it waited behind; the worst goes into worst.
+  task dep_cases(inout int worst);
+    int dies[$];
+    int groups[$][$];
+    int unsigned mp_prog0[int];
+    int unsigned mp_read0[int];
+    if (NUM_DIES >= 8) dies = '{0, 1, DIES_PER_CH, DIES_PER_CH + 1};
+    else dies = '{0, DIES_PER_CH};
+    if (NUM_TAGS >= 32) groups.push_back(dies);
+    else foreach (dies[i]) groups.push_back('{dies[i]});
+    dep_blk = 200;
+    foreach (groups[g]) begin
+      bnf_desc x[$];
+      bit ok;
+      foreach (groups[g][i]) case_a(groups[g][i]);
+      if (failed()) return;
+      wait_all(2_000_000);
+      if (failed()) return;
+      env.set_array_times(500, 4000, T_BERS_B);
+      foreach (groups[g][i]) begin
+        bnf_desc d;
+        start_pe(1'b1, groups[g][i], env.make_row(dep_blk + 7, 0), d, ok);
+        if (!ok) return;
+      end
+      env.set_array_times(500, 4000, 5000);
+      foreach (groups[g][i]) case_b_queue(groups[g][i], 0);
+      if (failed()) return;
+      wait_all(2_000_000);
+      if (failed()) return;
+      foreach (groups[g][i]) begin
+        mp_prog0[groups[g][i]] = env.dies[groups[g][i]].n_mp_prog;
+        mp_read0[groups[g][i]] = env.dies[groups[g][i]].n_mp_read;
+        case_c(groups[g][i]);
+      end
+      if (failed()) return;
+      wait_all(2_000_000);
+      if (failed()) return;
+      foreach (groups[g][i]) begin
+        int d;
+        d = groups[g][i];
+        if (env.dies[d].n_mp_prog != mp_prog0[d] + 1 || env.dies[d].n_mp_read != mp_read0[d] + 1)
+          fail($sformatf(
+               "case C on die %0d: %0d multi-plane programs and %0d multi-plane reads, expected one each",
+               d,
+               env.dies[d].n_mp_prog - mp_prog0[d],
+               env.dies[d].n_mp_read - mp_read0[d]
+               ));
+      end
+      dep_blk += 8;
+    end
+    foreach (dep_rd[i]) begin
+      realtime tf;
+      realtime tc;
+      int n;
+      tf = fetch_time(dep_rd[i], dep_t0[i]);
+      tc = cpl_time(dep_rd[i], dep_t0[i]);
+      if (tf == 0 || tc == 0) begin
+        fail($sformatf(
+             "%s: fetch (%0t) or completion write (%0t) not seen", dep_rd[i].sprint(), tf, tc));
+        return;
+      end
+      n = pe_ends(dep_rd[i].die, tf, tc) - (dep_busy[i] ? 1 : 0);
+      if (n > worst) worst = n;
+      if (n > 1)
+        fail($sformatf(
+             "case %s: %s waited behind %0d programs or erases besides its own block's; die:%s",
+             dep_case[i],
+             dep_rd[i].sprint(),
+             n,
+             die_story(
+                 dep_rd[i].die, tf - 60_000, tc
+             )
+             ));
+    end
+    bnf_report::info(1, name, $sformatf(
+                     "%0d reads behind a program of their block (cases A, B, C)", dep_rd.size()));
   endtask
 
 endclass
