@@ -233,46 +233,52 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
     dep_case.push_back(tag);
   endtask
 
-  // Case A on die: the program stages while the read and then an erase arrive.
-  task case_a(int die);
-    bnf_desc p;
-    bnf_desc y;
+  // Case A on the dies of g: the programs stage while the reads and then the erases arrive.
+  task case_a(int g[$]);
+    bnf_desc p  [$];
     realtime tf;
-    p = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk, 0));
-    submit_fetched(p, tf);
-    submit_dep_read(env.new_read(RING_HOST_RD, die, int'(p.row), 0, 2), 1'b0, "A");
-    y = env.new_erase(RING_MAINT, die, env.make_row(dep_blk + 1, 0));
-    env.submit(y);
+    foreach (g[i]) begin
+      p.push_back(env.new_program(RING_HOST_WR, g[i], env.make_row(dep_blk, 0)));
+      submit_fetched(p[i], tf);
+    end
+    foreach (g[i])
+      submit_dep_read(env.new_read(RING_HOST_RD, g[i], int'(p[i].row), 0, 2), 1'b0, "A");
+    foreach (g[i]) env.submit(env.new_erase(RING_MAINT, g[i], env.make_row(dep_blk + 1, 0)));
   endtask
 
-  // Case B on die (busy with a long erase): a program of another block, then the read's
-  // program and the read.
-  task case_b_queue(int die, int pg);
-    bnf_desc y;
-    bnf_desc p;
+  // Case B on the dies of g (each busy with a long erase): a program of another block, then the
+  // read's program and the read.
+  task case_b(int g[$]);
+    bnf_desc p  [$];
     realtime tf;
     // another page than the read's program: the two must not pair
-    y = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 2, pg + 1));
-    submit_fetched(y, tf);
-    p = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 3, pg));
-    submit_fetched(p, tf);
-    submit_dep_read(env.new_read(RING_BG, die, int'(p.row), 2, 2), 1'b1, "B");
+    foreach (g[i])
+      submit_fetched(env.new_program(RING_HOST_WR, g[i], env.make_row(dep_blk + 2, 1)), tf);
+    foreach (g[i]) begin
+      p.push_back(env.new_program(RING_HOST_WR, g[i], env.make_row(dep_blk + 3, 0)));
+      submit_fetched(p[i], tf);
+    end
+    foreach (g[i]) submit_dep_read(env.new_read(RING_BG, g[i], int'(p[i].row), 2, 2), 1'b1, "B");
   endtask
 
-  // Case C on die: a plane pair of programs and a read of each, then an erase.
-  task case_c(int die);
-    bnf_desc p0;
-    bnf_desc p1;
-    bnf_desc y;
+  // Case C on the dies of g: a plane pair of programs and a read of each, then an erase.
+  task case_c(int g[$]);
+    bnf_desc p0 [$];
+    bnf_desc p1 [$];
     realtime tf;
-    p0 = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 4, 0));
-    submit_fetched(p0, tf);
-    p1 = env.new_program(RING_HOST_WR, die, env.make_row(dep_blk + 5, 0));
-    submit_fetched(p1, tf);
-    submit_dep_read(env.new_read(RING_HOST_RD, die, int'(p0.row), 0, 2), 1'b0, "C");
-    submit_dep_read(env.new_read(RING_HOST_RD, die, int'(p1.row), 0, 2), 1'b0, "C");
-    y = env.new_erase(RING_MAINT, die, env.make_row(dep_blk + 6, 0));
-    env.submit(y);
+    foreach (g[i]) begin
+      p0.push_back(env.new_program(RING_HOST_WR, g[i], env.make_row(dep_blk + 4, 0)));
+      submit_fetched(p0[i], tf);
+    end
+    foreach (g[i]) begin
+      p1.push_back(env.new_program(RING_HOST_WR, g[i], env.make_row(dep_blk + 5, 0)));
+      submit_fetched(p1[i], tf);
+    end
+    foreach (g[i])
+      submit_dep_read(env.new_read(RING_HOST_RD, g[i], int'(p0[i].row), 0, 2), 1'b0, "C");
+    foreach (g[i])
+      submit_dep_read(env.new_read(RING_HOST_RD, g[i], int'(p1[i].row), 0, 2), 1'b0, "C");
+    foreach (g[i]) env.submit(env.new_erase(RING_MAINT, g[i], env.make_row(dep_blk + 6, 0)));
   endtask
 
   // Runs the three cases on groups of dies (one die at a time when tags are few) and counts,
@@ -282,15 +288,19 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
     int groups[$][$];
     int unsigned mp_prog0[int];
     int unsigned mp_read0[int];
+    int unsigned n_mp_prog[int];
+    int unsigned n_mp_read[int];
     if (NUM_DIES >= 8) dies = '{0, 1, DIES_PER_CH, DIES_PER_CH + 1};
     else dies = '{0, DIES_PER_CH};
     if (NUM_TAGS >= 32) groups.push_back(dies);
     else foreach (dies[i]) groups.push_back('{dies[i]});
     dep_blk = 200;
+    // the reset age limit: an aged write head takes no pairing hold (Die scheduler, P7), and the
+    // pair of case C stages one program after the other; the cases do not rest on aging
+    env.fw.wr(R_AGE_LIMIT, 2048);
     foreach (groups[g]) begin
-      bnf_desc x[$];
       bit ok;
-      foreach (groups[g][i]) case_a(groups[g][i]);
+      case_a(groups[g]);
       if (failed()) return;
       wait_all(2_000_000);
       if (failed()) return;
@@ -301,28 +311,23 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
         if (!ok) return;
       end
       env.set_array_times(500, 4000, 5000);
-      foreach (groups[g][i]) case_b_queue(groups[g][i], 0);
+      case_b(groups[g]);
       if (failed()) return;
       wait_all(2_000_000);
       if (failed()) return;
       foreach (groups[g][i]) begin
         mp_prog0[groups[g][i]] = env.dies[groups[g][i]].n_mp_prog;
         mp_read0[groups[g][i]] = env.dies[groups[g][i]].n_mp_read;
-        case_c(groups[g][i]);
       end
+      case_c(groups[g]);
       if (failed()) return;
       wait_all(2_000_000);
       if (failed()) return;
       foreach (groups[g][i]) begin
         int d;
         d = groups[g][i];
-        if (env.dies[d].n_mp_prog != mp_prog0[d] + 1 || env.dies[d].n_mp_read != mp_read0[d] + 1)
-          fail($sformatf(
-               "case C on die %0d: %0d multi-plane programs and %0d multi-plane reads, expected one each",
-               d,
-               env.dies[d].n_mp_prog - mp_prog0[d],
-               env.dies[d].n_mp_read - mp_read0[d]
-               ));
+        n_mp_prog[d] = env.dies[d].n_mp_prog - mp_prog0[d];
+        n_mp_read[d] = env.dies[d].n_mp_read - mp_read0[d];
       end
       dep_blk += 8;
     end
@@ -348,6 +353,16 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
              die_story(
                  dep_rd[i].die, tf - 60_000, tc
              )
+             ));
+    end
+    // case C: each pair of programs and of reads left as one multi-plane operation
+    foreach (n_mp_prog[d]) begin
+      if (n_mp_prog[d] != 1 || n_mp_read[d] != 1)
+        fail($sformatf(
+             "case C on die %0d: %0d multi-plane programs and %0d multi-plane reads, expected one each",
+             d,
+             n_mp_prog[d],
+             n_mp_read[d]
              ));
     end
     bnf_report::info(1, name, $sformatf(
