@@ -18,8 +18,10 @@
 //   B: on a die busy with a long erase, a program of another block, then a program and a read
 //      of its page (the read's program is behind the other program in the write queue);
 //   C: on an idle die, a multi-plane pair of programs (blocks 2b and 2b + 1, one page), a read
-//      of each page, then an erase of another block; the programs and the reads must each leave
-//      as one multi-plane operation (the die model's counts).
+//      of each page, then an erase of another block; the programs must leave as one multi-plane
+//      program (the die model's count), so that each read waits for that one operation; the
+//      reads, released by its done, pair only when the pairing walk finds them in time (P1,
+//      P3), and the multi-plane reads are reported, not required.
 // For these reads the read's own program counts only when no other program or erase was on
 // the die at its fetch (the die model's state then): the count is the ends in the window less
 // one when the die was busy with another program or erase. Each case checks that premise.
@@ -290,6 +292,7 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
     int unsigned mp_read0[int];
     int unsigned n_mp_prog[int];
     int unsigned n_mp_read[int];
+    int unsigned n_mpr;
     if (NUM_DIES >= 8) dies = '{0, 1, DIES_PER_CH, DIES_PER_CH + 1};
     else dies = '{0, DIES_PER_CH};
     if (NUM_TAGS >= 32) groups.push_back(dies);
@@ -355,18 +358,20 @@ class bnf_test_suspend_bound extends bnf_test_suspend_base;
              )
              ));
     end
-    // case C: each pair of programs and of reads left as one multi-plane operation
+    // case C: each pair of programs left as one multi-plane program
+    n_mpr = 0;
     foreach (n_mp_prog[d]) begin
-      if (n_mp_prog[d] != 1 || n_mp_read[d] != 1)
-        fail($sformatf(
-             "case C on die %0d: %0d multi-plane programs and %0d multi-plane reads, expected one each",
-             d,
-             n_mp_prog[d],
-             n_mp_read[d]
+      n_mpr += n_mp_read[d];
+      if (n_mp_prog[d] != 1)
+        fail($sformatf("case C on die %0d: %0d multi-plane programs, expected one", d, n_mp_prog[d]
              ));
     end
     bnf_report::info(1, name, $sformatf(
-                     "%0d reads behind a program of their block (cases A, B, C)", dep_rd.size()));
+                     "%0d reads behind a program of their block (cases A, B, C); %0d %s",
+                     dep_rd.size(),
+                     n_mpr,
+                     "multi-plane reads in case C"
+                     ));
   endtask
 
 endclass
