@@ -301,7 +301,9 @@ D3. Designated entry. Per die ``bnf_sched_dep`` registers one designated entry: 
     read-queue heads as in rule 5, else a dependency entry heading ``C_WR``, then ``C_ER``,
     else the designated entry, else a ``C_WR`` head under D5. A dependency entry at its queue's
     head goes as a head (it pairs, P4, and the pairing hold P7 applies to it); the designated
-    entry is taken from wherever it sits in its queue. The candidate stage checks the
+    entry is taken from wherever it sits in its queue, and is held with the write class while
+    the pairing hold of its die is set (which the mode ends for a write head that is not a
+    dependency entry, P7). The candidate stage checks the
     designated entry against the current entry state (queued, eligible), since it is
     registered from the cycle before. A designated entry that must leave (aborted, staging
     error, offline die) leaves from where it sits once the die is not busy, after the heads
@@ -512,6 +514,8 @@ P7. Pairing hold (``cfg_pair_hold``, SCHED_CTRL). The DMA stages programs one af
     - no waiting partner is found any more (it was aborted, had a staging error, or left);
     - the die is suspended (``held``, ``swait``, ``rwait``) or has an open cache-read chain
       (the cases in which P4 forms no pair);
+    - the die is in dependency mode and the head is not a dependency entry (D2: it cannot go
+      before the die's placed reads, and its hold would keep the dependency entries waiting);
     - the head is aged (older than ``cfg_age_limit``, rule 5), or ``cfg_mp_en`` is 0;
     - the head has been held, while eligible, for ``cfg_pair_hold`` core cycles: a counter
       per die counts the cycles in which its eligible write head is held and restarts only
