@@ -7,7 +7,8 @@
 //   (queues and die state), bnf_sched_pick (arbitration), bnf_sched_susp (suspend and resume),
 //   bnf_sched_dnin (done input FIFOs), bnf_sched_rpt (done and leave reports, slot free),
 //   bnf_sched_opreg (operation registers), bnf_sched_pair (multi-plane pairing),
-//   bnf_sched_chain (cache-read chaining).
+//   bnf_sched_chain (cache-read chaining), bnf_sched_dep (reads behind a program or erase of
+//   their block).
 // Pipeline: insertion takes two cycles (block compare, then update) and accepts every other
 //   cycle at most; arbitration is bnf_sched_pick (three registered stages); its decision is
 //   acted on in the next cycle (queue pop, die busy, op register load or drain report); a done
@@ -142,6 +143,7 @@ module bnf_sched #(
   // Shared encodings: the scheduler uses a few of the rings, operation kinds and statuses.
   /* verilator lint_off UNUSEDPARAM */
   `include "bnf_defs.vh"
+  `include "bnf_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NDIE = NUM_CH * DIES_PER_CH;
@@ -238,8 +240,13 @@ module bnf_sched #(
   // An issue decided from the state before an abort's marks is dropped (the entry stays at its
   // head; an aborted one leaves later with ABORTED), so that an aborted command never reaches its
   // die, in whatever cycle of the insertion or arbitration pipeline the abort met it.
-  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent;
-  wire ex_leave = ex_valid && ex_drain && !ex_aux_q;
+  // An entry that leaves from behind its queue's head (a designated dependency entry) is not
+  // popped in a cycle in which its queue takes an insertion (the entry may be the tail that the
+  // insertion links to): the decision is dropped and taken again, as after an abort.
+  wire ex_mid_q;
+  wire ex_mid_drop = ex_mid_q && ins_upd_q && ({ins_die_q, ins_cls_upd} == {ex_die, ex_cls});
+  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop;
+  wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop;
   wire ex_pop = ex_issue || ex_leave;
   wire sp_go;  // the suspend or resume decision is confirmed
   wire ex_res = sp_go && ex_aux_res;
@@ -291,6 +298,17 @@ module bnf_sched #(
   wire [NDIE*4-1:0] ch_cls_ok;
   wire [NE*EW-1:0] e_succ;
   wire [NE-1:0] e_succ_rar;
+  // reads behind a program or erase of their block
+  wire [NE-1:0] e_queued;
+  wire [NE-1:0] e_succ_v;
+  wire [NE*2-1:0] e_cls;
+  wire [NE-1:0] dp_dep;
+  wire [NDIE-1:0] dp_mode;
+  wire [NDIE-1:0] dp_stg;
+  wire [NDIE-1:0] dp_v;
+  wire [NDIE*EW-1:0] dp_e;
+  wire [NDIE*2-1:0] dp_cls;
+  wire [NDIE*4-1:0] q_mchg;
   wire [NDIE*2-1:0] cn_v;
   wire [NDIE*2*EW-1:0] cn_e;
   wire ex_cn_v;
@@ -305,6 +323,15 @@ module bnf_sched #(
   wire ex_pair = ex_issue && ex_pair_q && !ex_push_hit;
   wire ex_load = ex_issue || sp_go;
   wire [NDIE-1:0] no_pair = sp_no_pe | ch_open;
+  // A write head that dependency mode holds back (it is no dependency entry) is not held for
+  // its plane partner either: the hold would only keep the die's dependency entries waiting.
+  reg [NDIE-1:0] no_hold;
+  integer nd;
+  always @(*) begin
+    for (nd = 0; nd < NDIE; nd = nd + 1) begin
+      no_hold[nd] = dp_mode[nd] && !dp_dep[q_head[(nd*4+{30'd0, CLS_WR})*EW+:EW]];
+    end
+  end
   wire dn_sub;
   wire [NUM_CH-1:0] pr_sub;
   wire [NUM_CH*EW-1:0] pr_sub_entry;
@@ -450,6 +477,9 @@ module bnf_sched #(
       .e_code        (e_code),
       .e_succ        (e_succ),
       .e_succ_rar    (e_succ_rar),
+      .e_queued      (e_queued),
+      .e_succ_v      (e_succ_v),
+      .e_cls         (e_cls),
       .f_elig        (f_elig),
       .f_drain       (f_drain),
       .f_free        (f_free),
@@ -496,6 +526,11 @@ module bnf_sched #(
       .ex_unl_pos (ex_pos),
       .ex_unl_e   (ex_e2),
       .ex_unl_prev(ex_prev),
+      .ex_mid     (ex_mid_q),
+      .e_queued   (e_queued),
+      .e_die      (e_die),
+      .e_cls      (e_cls),
+      .q_mchg_q   (q_mchg),
       .dn_rel     (dn_rel),
       .dn_busy_clr(dn_busy_clr),
       .dn_die     (dn_die),
@@ -557,6 +592,13 @@ module bnf_sched #(
       .ch_cls_ok  (ch_cls_ok),
       .cn_v       (cn_v),
       .cn_e       (cn_e),
+      .dp_dep     (dp_dep),
+      .dp_mode    (dp_mode),
+      .dp_stg     (dp_stg),
+      .dp_v       (dp_v),
+      .dp_e       (dp_e),
+      .dp_cls     (dp_cls),
+      .e_queued   (e_queued),
       .ex_valid   (ex_valid),
       .ex_ch      (ex_ch),
       .ex_ce      (ex_ce),
@@ -570,7 +612,36 @@ module bnf_sched #(
       .ex_pos     (ex_pos),
       .ex_prev    (ex_prev),
       .ex_cn_v    (ex_cn_v),
-      .ex_cn_e    (ex_cn_e)
+      .ex_cn_e    (ex_cn_e),
+      .ex_mid     (ex_mid_q)
+  );
+
+  // ============================================================================================
+  // Reads behind a program or erase of their block: dependency entries and per-die mode
+  // ============================================================================================
+  bnf_sched_dep #(
+      .NDIE (NDIE),
+      .NE   (NE),
+      .NTAGS(NUM_TAGS)
+  ) u_dep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .e_queued  (e_queued),
+      .e_kind    (e_kind),
+      .e_cls     (e_cls),
+      .e_succ    (e_succ),
+      .e_succ_v  (e_succ_v),
+      .e_die     (e_die),
+      .f_elig    (f_elig),
+      .f_free    (f_free),
+      .f_drain   (f_drain),
+      .f_stg_wait(f_stg_wait),
+      .dp_dep    (dp_dep),
+      .dp_mode_q (dp_mode),
+      .dp_stg_q  (dp_stg),
+      .dp_v_q    (dp_v),
+      .dp_e_q    (dp_e),
+      .dp_cls_q  (dp_cls)
   );
 
   // ============================================================================================
@@ -803,6 +874,7 @@ module bnf_sched #(
       .q_head         (q_head),
       .q_tail         (q_tail),
       .e_next         (e_next),
+      .q_mchg         (q_mchg),
       .e_valid        (e_valid),
       .e_kind         (e_kind),
       .e_row          (e_row),
@@ -814,6 +886,7 @@ module bnf_sched #(
       .e_aged         (e_aged),
       .t_slots        (t_slots),
       .no_pair        (no_pair),
+      .no_hold        (no_hold),
       .pr_ok          (pr_ok),
       .pr_e2          (pr_e2),
       .pr_pos         (pr_pos),

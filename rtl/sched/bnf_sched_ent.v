@@ -100,6 +100,10 @@ module bnf_sched_ent #(
     // successor links: the successor and whether a read-after-read link to it is kept
     output wire [(NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_succ,
     output wire [                       NUM_TAGS+NRR-1:0] e_succ_rar,
+    // queued (valid, not issued), the successor link bit, the queue the entry was written into
+    output wire [                       NUM_TAGS+NRR-1:0] e_queued,
+    output wire [                       NUM_TAGS+NRR-1:0] e_succ_v,
+    output wire [                   (NUM_TAGS+NRR)*2-1:0] e_cls,
     // per-entry flags for the arbitration
     output wire [                       NUM_TAGS+NRR-1:0] f_elig,
     output wire [                       NUM_TAGS+NRR-1:0] f_drain,
@@ -501,6 +505,7 @@ module bnf_sched_ent #(
       assign e_cwc[g*4+:4]         = e_cwc_q[g];
       assign e_code[g*2+:2]        = e_code_q[g];
       assign e_succ[g*EW+:EW]      = e_succ_q[g];
+      assign e_cls[g*2+:2]         = e_cls_q[g];
       if (g < NUM_TAGS) begin : g_tag
         // A program or erase waits for the reads of its block it counted to close.
         wire rw_zero = (t_rw_cnt_q[g] == {RW_W{1'b0}});
@@ -540,6 +545,8 @@ module bnf_sched_ent #(
   assign e_valid    = e_valid_q;
   assign dn_cls     = e_cls_q[dn_entry];
   assign e_succ_rar = e_succ_v_q & e_succ_rd_q;
+  assign e_succ_v   = e_succ_v_q;
+  assign e_queued   = e_valid_q & ~e_iss_q;
   assign e_latest   = e_latest_q;
   assign e_abort    = e_abort_q;
   assign e_aged     = e_aged_q;

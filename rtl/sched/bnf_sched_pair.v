@@ -41,6 +41,8 @@ module bnf_sched_pair #(
     input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] q_head,
     input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] q_tail,
     input  wire [      (NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_next,
+    // an entry left from behind the queue's head in the cycle before (its window changed)
+    input  wire [                     NUM_CH*DIES_PER_CH*4-1:0] q_mchg,
     // entries
     input  wire [                             NUM_TAGS+NRR-1:0] e_valid,
     input  wire [                         (NUM_TAGS+NRR)*4-1:0] e_kind,
@@ -54,6 +56,8 @@ module bnf_sched_pair #(
     input  wire [             NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
     // dies that take no pair (suspended, or an open cache-read chain)
     input  wire [                       NUM_CH*DIES_PER_CH-1:0] no_pair,
+    // dies whose write head takes no pairing hold (dependency mode, the head not a dependency)
+    input  wire [                       NUM_CH*DIES_PER_CH-1:0] no_hold,
     // partner of each queue's head, to the pick stages
     output wire [                     NUM_CH*DIES_PER_CH*4-1:0] pr_ok,
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] pr_e2,
@@ -161,6 +165,7 @@ module bnf_sched_pair #(
           .q_ne      (q_ne[gc*NQC+:NQC]),
           .q_head    (q_head[gc*NQC*EW+:NQC*EW]),
           .q_tail    (q_tail[gc*NQC*EW+:NQC*EW]),
+          .q_mchg    (q_mchg[gc*NQC+:NQC]),
           .e_next    (e_next),
           .e_kind    (e_kind),
           .e_row     (e_row),
@@ -273,6 +278,7 @@ module bnf_sched_pair #(
       wire [16:0] cnt_nx = {1'b0, hd_cnt_q[gd]} + {16'd0, inc};
       wire left = !same || (cnt_nx < {1'b0, cfg_pair_hold});
       wire arm = cfg_mp_en && (cfg_pair_hold != 16'd0) && pw_live[QW] && !no_pair[gd] &&
+          !no_hold[gd] &&
           !e_aged[head] && left;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -7,7 +7,8 @@
 //   position, compares them (P2, P3, and the waiting partner of P7) and writes the queue's
 //   result registers. A queue is dirty from a change of its head or of its non-empty bit, a
 //   change of its tail while its result is not of a full window, or a wake request; a head
-//   change cancels the walks of the queue in flight and clears its result.
+//   change (or an entry unlinked from behind the head) cancels the walks of the queue in
+//   flight and clears its result.
 // Latency: a queue chosen in cycle t (dirty from cycle t - 1) has its head read in t + 1 and its
 //   result written at the end of cycle t + PAIR_WIN + 2; changes are seen one cycle after the
 //   queue registers update.
@@ -28,6 +29,8 @@ module bnf_sched_pair_walk #(
     input  wire [           NQC-1:0] q_ne,
     input  wire [NQC*$clog2(NE)-1:0] q_head,
     input  wire [NQC*$clog2(NE)-1:0] q_tail,
+    // an entry left from behind the head in the cycle before: void as a head change
+    input  wire [           NQC-1:0] q_mchg,
     // next pointers and the fields of every entry
     input  wire [ NE*$clog2(NE)-1:0] e_next,
     input  wire [          NE*4-1:0] e_kind,
@@ -105,7 +108,7 @@ module bnf_sched_pair_walk #(
   genvar gi;
   generate
     for (gi = 0; gi < NQC; gi = gi + 1) begin : g_chg
-      assign chg[gi] = (q_ne[gi] != pn_q[gi]) ||
+      assign chg[gi] = (q_ne[gi] != pn_q[gi]) || q_mchg[gi] ||
           (q_ne[gi] && (q_head[gi*EW+:EW] != ph_q[gi*EW+:EW]));
       assign grow[gi] = (q_tail[gi*EW+:EW] != pt_q[gi*EW+:EW]) && !(res_v_q[gi] && res_full_q[gi]);
     end

@@ -7,10 +7,12 @@
 //   no write or erase class while the suspend controller blocks them, no aging while it says
 //   reads first; only chain reads on a die with an open cache-read chain; the queue's partner
 //   when the head pairs, the chain successor when it is a read; no write head that the pairing
-//   hold holds) and the die's "read waiting" bit for the suspend controller; stage 2 registers
-//   one pick per channel: a die's suspend or resume request first (lowest die), else the round
-//   robin over its dies; stage 3 chooses one channel per cycle (round robin over channels) and
-//   registers the decision on ex_* (ex_aux for a suspend or resume).
+//   hold holds; in dependency mode only dependency entries of the write and erase classes, the
+//   designated one from anywhere in its queue, ex_mid) and the die's "read waiting" bit for the
+//   suspend controller; stage 2 registers one pick per channel: a die's suspend or resume
+//   request first (lowest die), else the round robin over its dies; stage 3 chooses one channel
+//   per cycle (round robin over channels) and registers the decision on ex_* (ex_aux for a
+//   suspend or resume).
 // Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
 //   its pick have been recomputed from the state after the pop, so a stale candidate is never
 //   executed. The sequencer's context-busy flag and the op register are checked at stage 3.
@@ -63,6 +65,16 @@ module bnf_sched_pick #(
     // chaining: the successor of each die's read-queue heads (r = 0 host, 1 background)
     input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] cn_v,
     input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] cn_e,
+    // reads behind a program or erase of their block (bnf_sched_dep): dependency entries, per
+    // die the mode, a dependency program staging, the designated entry and its queue class;
+    // the queued entries
+    input  wire [                                           NE-1:0] dp_dep,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] dp_mode,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] dp_stg,
+    input  wire [                           NUM_CH*DIES_PER_CH-1:0] dp_v,
+    input  wire [                NUM_CH*DIES_PER_CH*$clog2(NE)-1:0] dp_e,
+    input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] dp_cls,
+    input  wire [                                           NE-1:0] e_queued,
     // decision
     output reg                                                      ex_valid,
     output reg  [          ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
@@ -77,7 +89,9 @@ module bnf_sched_pick #(
     output reg  [                                              1:0] ex_pos,
     output reg  [                                   $clog2(NE)-1:0] ex_prev,
     output reg                                                      ex_cn_v,
-    output reg  [                                   $clog2(NE)-1:0] ex_cn_e
+    output reg  [                                   $clog2(NE)-1:0] ex_cn_e,
+    // the entry leaves its queue from behind the head (a designated dependency entry)
+    output reg                                                      ex_mid
 );
 
   `include "bnf_sched_defs.vh"
@@ -134,6 +148,9 @@ module bnf_sched_pick #(
   reg [NDIE-1:0] cand_cn_v_q;
   reg [NDIE*EW-1:0] cand_cn_e_q;
   reg [NDIE-1:0] cand_cn_v_d;
+  // the candidate is a designated entry behind its queue's head
+  reg [NDIE-1:0] cand_mid_q;
+  reg [NDIE-1:0] cand_mid_d;
 
   integer d;
   integer c;
@@ -147,6 +164,17 @@ module bnf_sched_pick #(
   reg sel_v;
   reg sel_drain;
   reg rr_first;  // a re-read heads the background-read queue and a first read the host one
+  reg [NQ_PER_DIE-1:0] m_elig;  // c_elig, c_aged under the dependency mode
+  reg [NQ_PER_DIE-1:0] m_aged;
+  reg [NQ_PER_DIE-1:0] h_dep;  // the head is a dependency entry
+  reg [EW-1:0] de_e;  // designated dependency entry, its class, state
+  reg [1:0] de_cls;
+  reg de_q;
+  reg de_head;
+  reg de_drain;
+  reg de_ok;
+  reg de_aged;
+  reg sel_de;
 
   always @(*) begin
     cand_v_d     = {NDIE{1'b0}};
@@ -156,15 +184,16 @@ module bnf_sched_pick #(
     rd_wait_d    = {NDIE{1'b0}};
     cand_pair_d  = {NDIE{1'b0}};
     cand_cn_v_d  = {NDIE{1'b0}};
+    cand_mid_d   = {NDIE{1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       // A die whose program or erase is suspended starts only reads.
       c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
       c_ok[CLS_WR] = !sp_no_pe[d] && !sp_no_op[d];
       c_ok[CLS_ER] = !sp_no_pe[d] && !sp_no_op[d];
-      // A write head held for its plane partner's staging is no candidate (pairing hold).
-      if (pr_hold[d]) c_ok[CLS_WR] = 1'b0;
       // A die with an open cache-read chain takes only its chain reads.
       if (ch_only[d]) c_ok = c_ok & ch_cls_ok[d*NQ_PER_DIE+:NQ_PER_DIE];
+      // A write head held for its plane partner's staging is no candidate (pairing hold).
+      if (pr_hold[d]) c_ok[CLS_WR] = 1'b0;
       for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
         h[c] = q_head[(d*NQ_PER_DIE+c)*EW+:EW];
         c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] &&
@@ -174,17 +203,59 @@ module bnf_sched_pick #(
         c_aged[c] = c_elig[c] && f_aged[h[c]] && !sp_no_age[d];
       end
       rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
+      // Dependency mode: of the write and erase classes the die takes only dependency entries
+      // (their heads, or the designated entry from behind its head), and a write head that is
+      // not one only while a dependency program waits for its staging: the programs staged
+      // before it hold the slots it may need. The designated entry is re-checked here against
+      // the entry state (it is registered from the cycle before).
+      de_e = dp_e[d*EW+:EW];
+      de_cls = dp_cls[d*2+:2];
+      de_q = dp_v[d] && e_queued[de_e];
+      de_head = q_ne[d*NQ_PER_DIE+{30'd0, de_cls}] && (h[de_cls] == de_e);
+      de_drain = de_q && !d_busy[d] && f_free[de_e] &&
+          (f_drain[de_e] || (d_offline[d] && !f_reset[de_e]));
+      de_ok = de_q && f_elig[de_e] && c_ok[de_cls];
+      de_aged = de_ok && f_aged[de_e] && !sp_no_age[d];
+      h_dep = {NQ_PER_DIE{1'b0}};
+      h_dep[CLS_WR] = dp_dep[h[CLS_WR]];
+      h_dep[CLS_ER] = dp_dep[h[CLS_ER]];
+      m_elig = c_elig;
+      m_aged = c_aged;
+      m_elig[CLS_WR] = c_elig[CLS_WR] && (h_dep[CLS_WR] || dp_stg[d]);
+      m_elig[CLS_ER] = c_elig[CLS_ER] && h_dep[CLS_ER];
+      m_aged[CLS_WR] = c_aged[CLS_WR] && h_dep[CLS_WR];
+      m_aged[CLS_ER] = c_aged[CLS_ER] && h_dep[CLS_ER];
+      sel_de = 1'b0;
       // Re-reads go before first reads: the recovery contexts they serve hold slots, and a
       // first read refused its slots gives its die back for them (rule 5).
-      rr_first     = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E);
-      sel_v        = 1'b0;
-      sel_drain    = 1'b0;
-      sel_cls      = CLS_HRD;
+      rr_first = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E);
+      sel_v = 1'b0;
+      sel_drain = 1'b0;
+      sel_cls = CLS_HRD;
       if (|c_drain) begin
         sel_v = 1'b1;
         sel_drain = 1'b1;
         sel_cls   = c_drain[CLS_HRD] ? CLS_HRD : c_drain[CLS_BRD] ? CLS_BRD :
                     c_drain[CLS_WR] ? CLS_WR : CLS_ER;
+      end else if (dp_mode[d] && de_drain) begin
+        // A designated entry that must leave without an operation (an aborted one leaves
+        // from behind its head, or it would wait behind the entries that it holds back).
+        sel_v = 1'b1;
+        sel_drain = 1'b1;
+        sel_de = 1'b1;
+        sel_cls = de_cls;
+      end else if (!d_busy[d] && !d_offline[d] && dp_mode[d]) begin
+        sel_v = (|m_elig) || de_ok;
+        if (m_aged[CLS_WR]) sel_cls = CLS_WR;
+        else if (m_aged[CLS_ER]) sel_cls = CLS_ER;
+        else if (de_aged) sel_de = 1'b1;
+        else if (m_elig[CLS_HRD] && !rr_first) sel_cls = CLS_HRD;
+        else if (m_elig[CLS_BRD]) sel_cls = CLS_BRD;
+        else if (m_elig[CLS_WR] && h_dep[CLS_WR]) sel_cls = CLS_WR;
+        else if (m_elig[CLS_ER]) sel_cls = CLS_ER;
+        else if (de_ok) sel_de = 1'b1;
+        else sel_cls = CLS_WR;
+        if (sel_de) sel_cls = de_cls;
       end else if (!d_busy[d] && !d_offline[d]) begin
         sel_v = |c_elig;
         if (c_aged[CLS_WR]) sel_cls = CLS_WR;
@@ -202,8 +273,12 @@ module bnf_sched_pick #(
       cand_v_d[d] = sel_v;
       cand_drain_d[d] = sel_drain;
       cand_cls_d[d*2+:2] = sel_cls;
-      cand_entry_d[d*EW+:EW] = h[sel_cls];
-      cand_pair_d[d] = sel_v && !sel_drain && pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
+      cand_entry_d[d*EW+:EW] = sel_de ? de_e : h[sel_cls];
+      cand_mid_d[d] = sel_v && sel_de && !de_head;
+      // The partner of a queue's result belongs to its head: a designated entry behind the
+      // head leaves alone.
+      cand_pair_d[d] = sel_v && !sel_drain && !(sel_de && !de_head) &&
+          pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
       cand_cn_v_d[d]         = sel_v && !sel_drain && (sel_cls == CLS_HRD || sel_cls == CLS_BRD) &&
                                cn_v[d*2+{31'd0, sel_cls[0]}];
     end
@@ -215,11 +290,13 @@ module bnf_sched_pick #(
       rd_wait_q   <= {NDIE{1'b0}};
       cand_pair_q <= {NDIE{1'b0}};
       cand_cn_v_q <= {NDIE{1'b0}};
+      cand_mid_q  <= {NDIE{1'b0}};
     end else begin
       cand_v_q    <= cand_v_d;
       rd_wait_q   <= rd_wait_d;
       cand_pair_q <= cand_pair_d;
       cand_cn_v_q <= cand_cn_v_d;
+      cand_mid_q  <= cand_mid_d;
     end
   end
 
@@ -251,6 +328,7 @@ module bnf_sched_pick #(
   reg [NUM_CH*EW-1:0] pick_prev_q;
   reg [NUM_CH-1:0] pick_cn_v_q;
   reg [NUM_CH*EW-1:0] pick_cn_e_q;
+  reg [NUM_CH-1:0] pick_mid_q;
 
   reg [NUM_CH-1:0] pick_v_d;
   reg [NUM_CH*CEW-1:0] pick_ce_d;
@@ -317,6 +395,7 @@ module bnf_sched_pick #(
           pick_prev_q[c*EW+:EW] <= cand_prev_q[(c*DIES_PER_CH+k)*EW+:EW];
           pick_cn_v_q[c] <= cand_cn_v_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
           pick_cn_e_q[c*EW+:EW] <= cand_cn_e_q[(c*DIES_PER_CH+k)*EW+:EW];
+          pick_mid_q[c] <= cand_mid_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
         end
       end
     end
@@ -405,6 +484,7 @@ module bnf_sched_pick #(
       ex_prev <= pick_prev_q[win_ch*EW+:EW];
       ex_cn_v <= pick_cn_v_q[win_ch] && !pick_drain_q[win_ch];
       ex_cn_e <= pick_cn_e_q[win_ch*EW+:EW];
+      ex_mid <= pick_mid_q[win_ch];
     end
   end
 

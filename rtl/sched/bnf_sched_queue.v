@@ -9,7 +9,10 @@
 //   a requeued read (a done with ST_REQUEUE: the first read gave its die back) goes back to the
 //   head of its queue, behind the head when that is a re-read, from a one-entry requeue
 //   register that waits for a cycle without an insertion or pop on that queue, and only then
-//   ends the die's busy state; per die, whether a re-read is at a read-queue head.
+//   ends the die's busy state; per die, whether a re-read is at a read-queue head; an entry
+//   that leaves from behind its queue's head (a designated dependency entry, ex_mid) is
+//   unlinked: the entry before it, found by a compare of the next pointers of the queue's
+//   queued entries, takes its next pointer (and becomes the tail in its place).
 // Latency: updates land at the end of the cycle of the push, pop, issue or done; a requeue one
 //   or two cycles after its done.
 // Handshakes: none (rq_busy_q holds the done arbiter while a requeue waits).
@@ -42,6 +45,14 @@ module bnf_sched_queue #(
     input  wire [                  1:0] ex_unl_pos,
     input  wire [       $clog2(NE)-1:0] ex_unl_e,
     input  wire [       $clog2(NE)-1:0] ex_unl_prev,
+    // the popped entry is behind its queue's head (never with a pair, nor with a push to the
+    // same queue); the entries' queue state for the compare that finds the entry before it
+    input  wire                         ex_mid,
+    input  wire [               NE-1:0] e_queued,
+    input  wire [  NE*$clog2(NDIE)-1:0] e_die,
+    input  wire [             NE*2-1:0] e_cls,
+    // per queue: an entry left from behind the head in the cycle before (registered)
+    output reg  [           NDIE*4-1:0] q_mchg_q,
     // an accepted done: of an entry (dn_rel), of the operation on the die (dn_busy_clr)
     input  wire                         dn_rel,
     input  wire                         dn_busy_clr,
@@ -89,6 +100,31 @@ module bnf_sched_queue #(
   wire [QW-1:0] ex_q = {ex_die, ex_cls};
 
   // ============================================================================================
+  // The entry before a popped entry that is not its queue's head: the queued entry of the same
+  // die and class, other than the queue's tail (whose next pointer is stale), that points to
+  // it. Entries that are not queued, and tails, hold stale pointers; a queued entry that is not
+  // its queue's tail points to the next entry of its own queue, so exactly one matches.
+  // ============================================================================================
+  wire mid = ex_pop && ex_mid;
+  reg [NE-1:0] mid_hit;
+  reg [EW-1:0] mid_prev;
+  integer ei;
+  always @(*) begin
+    mid_prev = {EW{1'b0}};
+    for (ei = 0; ei < NE; ei = ei + 1) begin
+      mid_hit[ei] = e_queued[ei] && (e_die[ei*DW+:DW] == ex_die) && (e_cls[ei*2+:2] == ex_cls) &&
+          (ei[EW-1:0] != q_tail_q[ex_q*EW+:EW]) && (ei[EW-1:0] != ex_entry) &&
+          (e_next_q[ei] == ex_entry);
+      if (mid_hit[ei]) mid_prev = mid_prev | ei[EW-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) q_mchg_q <= {NQ{1'b0}};
+    else q_mchg_q <= mid ? ({{(NQ - 1) {1'b0}}, 1'b1} << ex_q) : {NQ{1'b0}};
+  end
+
+  // ============================================================================================
   // Requeue register: a read that gave its die back returns to its queue's head in the first
   // cycle without an insertion or a pop on that queue (insertions come every other cycle at
   // most; a pop of its queue can only be a leave, the die being busy). The done arbiter takes
@@ -129,7 +165,8 @@ module bnf_sched_queue #(
   genvar gq;
   generate
     for (gq = 0; gq < NQ; gq = gq + 1) begin : g_queue
-      wire pop = ex_pop && (ex_q == gq[QW-1:0]);
+      wire pop = ex_pop && !ex_mid && (ex_q == gq[QW-1:0]);
+      wire mpop = mid && (ex_q == gq[QW-1:0]);
       wire push = ins_upd_q && (push_q == gq[QW-1:0]);
       // A partner unlinked with the pop (never with a push to the same queue): right behind
       // the head, the head moves past both; further back, a partner at the tail makes the
@@ -149,6 +186,10 @@ module bnf_sched_queue #(
           if (!q_ne_q[gq] || (rq_behind && q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]))
             q_tail_q[gq*EW+:EW] <= rq_e_q;
           q_ne_q[gq] <= 1'b1;
+        end else if (mpop) begin
+          // From behind the head: the head stays; a tail that leaves gives its place to the
+          // entry before it.
+          if (ex_entry == q_tail_q[gq*EW+:EW]) q_tail_q[gq*EW+:EW] <= mid_prev;
         end else if (pop && push) begin
           // Pop and push together: the new entry becomes the head if it was the only one.
           if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_head_q[gq*EW+:EW] <= ins_e_q;
@@ -178,6 +219,9 @@ module bnf_sched_queue #(
     end
     if (ex_pop && ex_unl && ex_unl_pos != 2'd1) begin
       e_next_q[ex_unl_prev] <= e_next_q[ex_unl_e];
+    end
+    if (mid) begin
+      e_next_q[mid_prev] <= e_next_q[ex_entry];
     end
     // A requeued read: in front of the head, or between a re-read head and its next entry.
     if (rq_apply && rq_behind) begin

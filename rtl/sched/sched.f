@@ -11,4 +11,5 @@ bnf_sched_opreg.v
 bnf_sched_pair_walk.v
 bnf_sched_pair.v
 bnf_sched_chain.v
+bnf_sched_dep.v
 bnf_sched.v
