@@ -189,6 +189,10 @@ class bnf_sched_model;
   int n_cw_rep;  // codeword reports
   int n_rcv_hold;  // programs and erases issued after waiting for a read in recovery
   int n_requeue;  // first reads that gave their die back and were requeued
+  int n_dep_mid;  // dependency entries issued from behind their queue's head
+  int n_dep_pass;  // dependency entries issued while an eligible other write or erase head waited
+  int n_dep_ops;  // programs and erases issued as dependency entries
+  longint dep_stg_t[MAX_DIE];  // last cycle with a dependency program of the die staging
   bit rcv_seen[256];  // the tag's program or erase waited for a read in recovery
 
   function new(int num_ch, int dies_per_ch, int num_tags);
@@ -236,6 +240,9 @@ class bnf_sched_model;
     n_cw_rep = 0;
     n_rcv_hold = 0;
     n_requeue = 0;
+    n_dep_mid = 0;
+    n_dep_pass = 0;
+    n_dep_ops = 0;
     for (int c = 0; c < NCLS; c++) begin
       n_ops_cls[c] = 0;
       max_wait[c]  = 0;
@@ -249,6 +256,8 @@ class bnf_sched_model;
     for (int k = 0; k < MAX_DIE * NCLS; k++) q[k].delete();
     for (int d = 0; d < MAX_DIE; d++) begin
       busy[d] = 1'b0;
+      dep_seen_t[d] = -1;
+      dep_stg_t[d] = -1;
       offline[d] = 1'b0;
       d_entry[d] = -1;
       def_ready[d] = 1'b0;
@@ -409,8 +418,109 @@ class bnf_sched_model;
     return -1;
   endfunction
 
-  // Every candidate entry that die d may have now; definite = no uncertain flag.
+  // Reads behind a program or erase of their block (Die scheduler page, "Reads behind a program
+  // or erase of their block"): a dependency entry is a queued tag entry of a write or erase
+  // queue that is a placed read, or whose same-block successor is a dependency entry. NO, MAYBE
+  // (a dual placement) or YES.
+  function int dep_of(int x, int depth = 0);
+    int r;
+    if (x < 0 || x >= num_tags || !e[x].valid || e[x].on_die || e[x].is_rr) return NO;
+    if (e[x].cls != C_WR && e[x].cls != C_ER) return NO;
+    if (depth > MAX_E) return NO;
+    if (e[x].kind == OPK_READ) return e[x].dual ? MAYBE : YES;
+    r = NO;
+    for (int y = 0; y < num_tags; y++) begin
+      if (e[y].valid && !e[y].on_die && e[y].pred == x) begin
+        int v;
+        v = dep_of(y, depth + 1);
+        if (v > r) r = v;
+      end
+    end
+    return r;
+  endfunction
+
+  // Whether die d is in dependency mode: YES, NO, or MAYBE while the unit's registered view
+  // may differ (a placed read of the last DEP_LAT cycles, a mode that ended within them, a dual
+  // placement). The unit marks a chain one link per cycle and registers the mode after that.
+  localparam int DEP_LAT = 16;
+  longint dep_seen_t[MAX_DIE];
+  bit any_placed;  // some read is placed (end_cycle): otherwise no die is in dependency mode
+  function int die_dep(int d);
+    int r;
+    r = NO;
+    // The mode follows the placed reads: on from a few cycles after a read's insertion (its
+    // mark, then the mode register), off a few cycles after the last one's issue or leave.
+    for (int c = C_WR; c <= C_ER && any_placed; c++) begin
+      foreach (q[qidx(
+          d, c
+      )][k]) begin
+        int x;
+        int v;
+        x = q[qidx(d, c)][k];
+        if (x < num_tags && !e[x].is_rr && e[x].kind == OPK_READ) begin
+          v = (e[x].dual || now - e[x].t_ins <= DEP_LAT) ? MAYBE : YES;
+          if (v > r) r = v;
+        end
+      end
+    end
+    if (r != NO) dep_seen_t[d] = now;
+    else if (dep_seen_t[d] >= 0 && now - dep_seen_t[d] <= DEP_LAT) r = MAYBE;
+    return r;
+  endfunction
+
+  // A program of die d's dependency entries waits for its staging (the unit then lets a write
+  // head that is not one go: the programs staged before it hold the slots it needs).
+  function bit die_dep_stg(int d);
+    for (int c = C_WR; c <= C_ER; c++) begin
+      foreach (q[qidx(
+          d, c
+      )][k]) begin
+        int x;
+        x = q[qidx(d, c)][k];
+        if (dep_of(
+                x
+            ) != NO && e[x].kind == OPK_PROGRAM && !e[x].stg_err && e[x].stg_cnt != e[x].cwc)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit in_set(int set[$], int x);
+    foreach (set[i]) if (set[i] == x) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every candidate entry that die d may have now; definite = no uncertain flag. In dependency
+  // mode the write and erase heads that are not dependency entries are no candidates (a write
+  // head still is while a dependency program stages), and every dependency entry that may be
+  // eligible is one, wherever it sits in its queue (the designated entry).
   function void candidates(int d, ref int set[$], output bit definite);
+    int dm;
+    int s2[$];
+    bit def2;
+    dm = busy[d] ? NO : die_dep(d);
+    if (dm != YES) cand_set(d, 1'b0, set, definite);
+    else set.delete();
+    if (dm == NO) return;
+    definite = 1'b0;
+    cand_set(d, 1'b1, s2, def2);
+    foreach (s2[i]) if (!in_set(set, s2[i])) set.push_back(s2[i]);
+    if (offline[d]) return;
+    for (int c = C_WR; c <= C_ER; c++) begin
+      foreach (q[qidx(
+          d, c
+      )][k]) begin
+        int x;
+        x = q[qidx(d, c)][k];
+        if (dep_of(x) != NO && elig3(x) != NO && !in_set(set, x)) set.push_back(x);
+      end
+    end
+  endfunction
+
+  // The candidates of rule 5 (dmask: under the dependency mode's mask of the write and erase
+  // heads).
+  function void cand_set(int d, bit dmask, ref int set[$], output bit definite);
     int h   [NCLS];
     int st  [NCLS];
     int ag  [NCLS];
@@ -452,6 +562,12 @@ class bnf_sched_model;
       end
       // an offline die takes only a die reset from the head of its erase and maintenance queue
       if (offline[d] && (c != C_ER || (h[c] >= 0 && !is_reset(h[c])))) h[c] = -1;
+      if (dmask && !offline[d] && h[c] >= 0 && (c == C_WR || c == C_ER) && dep_of(
+              h[c]
+          ) == NO && !(c == C_WR && die_dep_stg(
+              d
+          )))
+        h[c] = -1;
       if (h[c] >= 0) begin
         st[c] = elig3(h[c]);
         if (behind && st[c] == YES) st[c] = MAYBE;
@@ -913,6 +1029,35 @@ class bnf_sched_model;
     // queue head (rules 5 and 6: only heads; a stale candidate is never issued)
     qq = qidx(e[x].die, e[x].cls);
     k  = e[x].dual ? 0 : find_in_queue(x);
+    // a dependency entry goes from anywhere in its queue (the designated entry)
+    if (dep_of(x) != NO) begin
+      if (k > 0) n_dep_mid++;
+      k = 0;
+      if (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE) n_dep_ops++;
+      for (int c = C_WR; c <= C_ER; c++) begin
+        int hd;
+        hd = (q[qidx(d, c)].size() != 0) ? q[qidx(d, c)][0] : -1;
+        if (hd >= 0 && hd != x && dep_of(hd) == NO && elig3(hd) == YES) begin
+          n_dep_pass++;
+          break;
+        end
+      end
+    end else begin
+      bit pe_cls;
+      bit stg_ok;
+      pe_cls = !e[x].is_rr && (kind == OPK_PROGRAM || kind == OPK_ERASE || e[x].cls == C_ER);
+      stg_ok = e[x].cls == C_WR && dep_stg_t[d] >= 0 && now - dep_stg_t[d] <= DEP_LAT;
+      if (pe_cls && !offline[d] && !stg_ok && die_dep(d) == YES) begin
+        // the read behind a program or erase of its block waits for that one only
+        fail("dependency", $sformatf(
+             "%s (kind %0d) issued to die %0d, which holds a read behind a %s",
+             nx,
+             kind,
+             d,
+             "program or erase of its block"
+             ));
+      end
+    end
     for (int i = 0; i < k; i++) begin
       // a dual entry ahead may be in its other queue
       if (!maybe_gone(q[qq][i]) && !e[q[qq][i]].dual) begin
@@ -1115,8 +1260,8 @@ class bnf_sched_model;
       fail("rule 7", $sformatf("%s: %s is not queued", what, nx));
       return;
     end
-    // a dual entry's position is not known
-    if (e[x].dual) k = 0;
+    // a dual entry's position is not known; a dependency entry leaves from anywhere
+    if (e[x].dual || dep_of(x) != NO) k = 0;
     if (!e[x].is_rr && (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE) && reads3(x) == NO)
       fail("Reads in recovery", $sformatf(
            "%s: %s left while an older read of its block is open", what, nx));
@@ -1324,12 +1469,19 @@ class bnf_sched_model;
     h = int'(now % HIST);
     if (trace && ctx_busy != ctx_h[(now-1)%HIST]) tr($sformatf("ctx busy %h", ctx_busy));
     note_rcv_wait();
-    ctx_h[h]  = ctx_busy;
-    en_h[h]   = enable;
+    ctx_h[h] = ctx_busy;
+    en_h[h] = enable;
     cand_t[h] = now;
+    any_placed = 1'b0;
+    for (int x = 0; x < num_tags; x++) begin
+      if (e[x].valid && !e[x].on_die && !e[x].is_rr && e[x].kind == OPK_READ &&
+          (e[x].cls == C_WR || e[x].cls == C_ER))
+        any_placed = 1'b1;
+    end
     for (int d = 0; d < ndie; d++) begin
       bit definite;
       bit rdy;
+      if (any_placed && die_dep_stg(d)) dep_stg_t[d] = now;
       candidates(d, cand_h[h][d], definite);
       rdy = definite && !die_has_leave(d) && enable && en_h[(now-1)%HIST] && en_h[(now-2)%HIST] &&
           !ctx_busy[d] && !ctx_h[(now-1)%HIST][d] && !ctx_h[(now-2)%HIST][d];
@@ -1741,11 +1893,15 @@ class bnf_sched_model;
       ch = d / dies_per_ch;
       if (sp_read_head(d, 1'b1) < 0) sp_hrd_t[d] = -1;
       else if (sp_hrd_t[d] < 0) sp_hrd_t[d] = now;
+      // A dual read (placed in a write or erase queue or not, rule 1) may be a placed read,
+      // which requests no suspend (S1): only a read surely in a read queue makes one due.
       if (busy[d] && sp_is_pe(
               d_entry[d]
           ) && !sp_once[d_entry[d]] && sp_state[d] == SP_NONE && !offline[d] && sp_read_head(
               d, 1'b0
-          ) >= 0) begin
+          ) >= 0 && !e[sp_read_head(
+              d, 1'b0
+          )].dual) begin
         if (sp_wait_t[d] < 0) sp_wait_t[d] = now;
         if (op_busy[ch]) sp_wait_t[d]++;  // the channel's operation register is taken
         if (now - sp_wait_t[d] > SP_LAT) begin

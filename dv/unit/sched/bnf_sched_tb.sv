@@ -2,8 +2,8 @@
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_reread_order,
 // sched_offline, sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit,
-// sched_pair, sched_cache, sched_pair_abort, sched_pair_done. The common cells inside the unit
-// carry their bound checkers. The result is one line, TEST PASSED: <name> or TEST FAILED:
+// sched_pair, sched_cache, sched_pair_abort, sched_pair_done, sched_dep. The common cells
+// inside the unit carry their bound checkers. The result is one line, TEST PASSED: <name> or TEST FAILED:
 // <name>: <reason>; a failure ends with $fatal. A watchdog on simulated time stops a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
@@ -188,6 +188,11 @@ module bnf_sched_tb;
       end
       "sched_reread_order": begin
         bnf_sched_test_reread_order t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_dep": begin
+        bnf_sched_test_dep t;
         t = new(tname, sif);
         test = t;
       end

@@ -43,6 +43,7 @@ package bnf_sched_tb_pkg;
   `include "bnf_sched_test_reread.sv"
   `include "bnf_sched_test_requeue.sv"
   `include "bnf_sched_test_reread_order.sv"
+  `include "bnf_sched_test_dep.sv"
   `include "bnf_sched_test_offline.sv"
   `include "bnf_sched_test_random.sv"
   `include "bnf_sched_test_reset.sv"
