@@ -106,7 +106,9 @@ overrides of `bnf_top`.
   command aborted while it is being issued, or aborted behind its queue's head, never reaches
   its die; a program or erase waits until every earlier read of its block has closed (no
   codeword left in recovery, so a re-read never reads an erased or reprogrammed page), and a
-  read behind a queued program or erase of its block waits in that entry's queue; the
+  read behind a queued program or erase of its block waits in that entry's queue, and that
+  operation goes next on its die, ahead of any other program or erase, none of which is
+  issued there until the read has been (dependency mode, taken from anywhere in the queue); the
   sequencers' dones enter a two-word FIFO per channel before the done arbiter; a first read
   that gives its die back (refused its slots while a re-read of the die waits) is requeued at
   its queue's head, behind that re-read, and reads its page again later, and re-reads heading
@@ -411,11 +413,15 @@ parallel RTL changes of this release were merged):
   `-Wall` (the top-level testbench is, in `make lint`); a trial on the bit-flip unit testbench
   gave about 170 warnings, mostly unconnected outputs of its register-file instance and unused
   interface signals.
-- A read queued behind a queued program or erase of its block waits in that entry's queue
-  (Die scheduler page, rule 1): it requests no suspend and can wait behind one aged program or
-  erase of the die's other class, one more than the read bound of the suspend rules; not
-  measured. A multi-plane pair of two such reads is not tested. An aborted program or erase that
-  waits for reads of its block in recovery completes only once their codewords are reported.
+- A read queued behind a queued program or erase of its block waits for that operation, which
+  then goes next on its die (Die scheduler page, "Reads behind a program or erase of their
+  block"); the read can still wait behind a second program or erase in the cases listed there
+  (D6): a program staged before its own program when that one was not yet staged as the die
+  became free (holding it could stop the write pool), placed reads of two blocks on one die at
+  once, and a program or erase decided in the few cycles before the read's die enters the mode.
+  `suspend_bound` measures such reads, a multi-plane pair of them included, in the cases where
+  the bound holds. An aborted program or erase that waits for reads of its block in recovery
+  completes only once their codewords are reported.
 - The channel-sequencer smoke test's NAND model (`flash_smoke`) answers a sequential 31h with
   the page after the last completed array read, not after the read-ahead; the test does not
   drive chained reads with a successor row (the top-level die model has the ONFI behaviour).
