@@ -810,8 +810,20 @@ read channel in ``bnf_test_suspend_base``) and from the completion entry's write
      - four dies (two at boot-2ch), programs and erases kept two deep per die, random host and
        background reads, AGE_LIMIT of 16 units so that queued programs and erases pass reads;
        for each read, the programs and erases that ended on its die between its fetch and its
-       completion: prints ``MEASURE suspend_bound_max_pe_per_read <n> target <= 1`` and fails a
-       read with more than one; the pages programmed by the stream read back correct
+       completion; then reads queued behind a program of their own block (Die scheduler, "Reads
+       behind a program or erase of their block"), one die at a time at boot-2ch, on the four
+       dies at once at enterprise-8ch: (A) on an idle die a program, a read of its page once
+       the program is fetched and an erase of another block once the read is fetched, while
+       the program still stages; (B) on a die busy with a long erase, a program of another
+       block, then the read's program and the read (its program behind the other in the write
+       queue); (C) on an idle die a multi-plane pair of programs, a read of each page, then an
+       erase (the programs must leave as one multi-plane program, the die model's count; the
+       reads, both released by its done, pair only when the walk of P1 finds them in time, and
+       are reported); for these reads the own program counts only when no other program or erase
+       was on the die at the fetch (the die model's state, checked against each case's set-up);
+       prints ``MEASURE suspend_bound_max_pe_per_read <n> target <= 1`` over all reads and fails
+       a read with more than one; the pages programmed by the stream read back correct; pages
+       of four codewords at boot-2ch, so that two staged programs fit the write pool
    * - ``suspend_soft`` (34)
      - a one-codeword read whose codeword (cell noise chosen with the reference model's ladder)
        needs the whole retry ladder and then soft decoding, during a long erase of the same die,
@@ -906,6 +918,29 @@ its pairing and chaining were turned off, run again by ``make test-top-suspend_r
    * - ``suspend_mix`` (``make test-top-suspend_mix-<cfg>``, not in that CI run)
      - passes (40 completions, 45 sectors and 19 pages checked; 807,202 core cycles)
      - passes (40 completions, 45 sectors and 19 pages checked; 1,477,494 core cycles)
+
+``suspend_bound`` with the reads behind a program of their own block (the RTL of 20 December
+2026): at boot-2ch it passes, ``MEASURE suspend_bound_max_pe_per_read 1 target <= 1``, 32
+stream reads and 8 reads of cases A, B and C (no multi-plane read in case C: the two reads
+went one at a time, each after the one multi-plane program), 767,259 core cycles
+(1,534 us simulated; the extension adds about 840 us), 376 s wall on a loaded machine
+(154 s of processor time). On the tree before the change, with this test (which then also required a multi-plane read in
+case C, a check since dropped), it fails at boot-2ch
+with every one of the 8 reads waiting behind two programs or erases besides its own block's:
+in case A the erase that arrived after the read and then the read's program, in case B the
+erase on the die, the other block's program ahead in the write queue and the read's program,
+in case C the erase and then the multi-plane program. At enterprise-8ch it passes,
+``MEASURE suspend_bound_max_pe_per_read 1 target <= 1``, 40 stream reads and 16 reads of cases
+A, B and C on the four dies at once (no multi-plane read in case C), 752,807 core cycles
+(1,506 us simulated; the extension adds about 770 us), 1,199 s wall on a loaded machine (849 s
+of processor time). The extension about doubles the test's run time (estimated from the
+simulated time: about 130 s at boot-2ch and 550 s at enterprise-8ch on a quiet core, against
+73 s and 269 s); not shortened yet (shorter array times in the dependent-read phase and a
+case-B erase sized per configuration would cut most of it). Not run at enterprise-8ch on the
+tree before the change. With the change, at boot-2ch: ``reread_erase``, ``suspend_read``,
+``suspend_cross`` (parts 0 and 1), ``suspend_latency``, ``die_susp_regs`` (parts 0 and 1),
+``progress_same_die``, ``multiplane_program`` (parts 0, 1, 2) and ``suspend_mix`` pass; at
+enterprise-8ch ``reread_erase`` passes.
 
 Scheduler unit tests (``make test-sched_susp``): ``sched_susp`` (seeds 1 and 2),
 ``sched_susp_cross`` and ``sched_susp_limit`` pass in both configurations (boot-2ch seed 2 of
@@ -1250,7 +1285,32 @@ wait for a read in recovery and places 16 to 42 reads, and the suspend tests 3 t
 ``reread_erase`` (section "Top-level tests").
 
 Not covered: a multi-plane pair of two placed reads (``sched_pair`` queues none, and the other
-scheduler tests run with ``cfg_mp_en`` off).
+scheduler tests run with ``cfg_mp_en`` off); the top-level test ``suspend_bound`` sends one
+(case C).
+
+``sched_dep`` (seeds 1, 2; page "Die scheduler", "Reads behind a program or erase of their
+block"): groups on four dies, each with programs and erases of other blocks around it: a program
+or erase of another block, a program of a block, a read of it, an erase of another block; an
+erase of a block and two reads of it, then a program of another block; a program, a read, a
+second program and a read of one block (two links); a program of a block, two programs or erases
+of other blocks, then a read of the block. Slow staging, aborts, failures and
+suspend are on. The model marks the dependency entries (a placed read, or a queued write- or
+erase-class entry whose same-block successor is one), takes every dependency entry that may be
+eligible as a candidate wherever it sits in its queue, masks the write and erase heads that are
+not (a write head stays a candidate while a dependency program stages), and fails the test when
+a program, an erase or a maintenance command that is not a dependency entry is issued to a die
+that holds a placed read (certain for the model: inserted more than 16 cycles before). The test
+requires at least 40 placed reads (15 at boot-2ch), as many programs and erases issued as
+dependency entries, and a quarter of that of dependency entries issued while an eligible other
+write or erase head waited, and issued from behind their queue's head. ``bnf_sched_dep_chk``
+runs in every scheduler test. Runs at boot-2ch (the RTL of 20 December 2026): seed 1 passes with 63
+placed reads, 57 programs and erases issued as dependency entries, 65 dependency entries issued
+while another eligible write or erase head waited and 33 issued from behind their queue's head;
+seed 2 with 66, 60, 69 and 35. The other scheduler unit tests (``make test-sched-boot``,
+``make test-sched_susp`` at boot-2ch) pass with the change. Not run at enterprise-8ch. On the tree before the change (this
+model and test, without ``bnf_sched_dep_chk``, which needs the new signals) both seeds fail at
+boot-2ch: seed 1 at cycle 200 ("dependency: tag 3 (kind 1) issued to die 3, which holds a read
+behind a program or erase of its block"), seed 2 at cycle 278 (tag 4 to die 1).
 
 ``sched_requeue`` (seeds 1, 2; page "Die scheduler", "Reads in recovery", R8): the sequencer
 model answers a quarter of the first reads with the requeue report, at random times, with
