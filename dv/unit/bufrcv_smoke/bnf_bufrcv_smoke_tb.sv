@@ -494,7 +494,12 @@ module bnf_bufrcv_smoke_tb;
       .qm_abort_tag     (vif.qm_abort_tag),
       .cfg_retry_steps  (vif.cfg_retry_steps),
       .rc_ev_tier       (vif.rc_ev_tier),
-      .rc_ev_uncorr     (vif.rc_ev_uncorr)
+      .rc_ev_uncorr     (vif.rc_ev_uncorr),
+      // ports of units added beside this one, not used by this testbench
+      .rc_rlt_upd_valid (),
+      .rc_rlt_upd_die   (),
+      .rc_rlt_upd_grp   (),
+      .rc_rlt_upd_step  ()
   );
 
   // Clock: 10 ns; the agents drive at the falling edge and sample 4 ns later.

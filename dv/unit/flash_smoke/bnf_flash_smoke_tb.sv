@@ -267,7 +267,22 @@ module bnf_flash_smoke_tb;
       .cfg_feat_read_offset(cfg_feat_read_offset),
       .cfg_stat_susp_bit   (cfg_stat_susp_bit),
       .cfg_retry_set       (cfg_retry_set),
-      .cfg_soft_set        (cfg_soft_set)
+      .cfg_soft_set        (cfg_soft_set),
+      // ports of units added beside this one, not used by this testbench
+      .rl_upd_valid        ('0),
+      .rl_upd_ce           ('0),
+      .rl_upd_grp          ('0),
+      .rl_upd_step         ('0),
+      .rl_clr              ('0),
+      .rl_wr_valid         ('0),
+      .rl_sel_ce           ('0),
+      .rl_sel_grp          ('0),
+      .rl_wr_ent           ('0),
+      .rl_sel_ent          (),
+      .cfg_rlt_trk_en      ('0),
+      .cfg_rlt_retry_upd   ('0),
+      .cfg_rlt_num         ('0),
+      .cfg_rlt_set         ('0)
   );
 
   bnf_phy_adapter #(
@@ -345,7 +360,9 @@ module bnf_flash_smoke_tb;
       .ph_cw_row      (ph_cw_row),
       .ph_cw_ce       (ph_cw_ce),
       .cfg_rand_en    (cfg_rand_en),
-      .cfg_rand_seed  (cfg_rand_seed)
+      .cfg_rand_seed  (cfg_rand_seed),
+      // ports of units added beside this one, not used by this testbench
+      .ph_cw_ones     ()
   );
 
   // ---------------------------------------------------------------- models

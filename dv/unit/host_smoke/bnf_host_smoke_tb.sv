@@ -211,7 +211,25 @@ module bnf_host_smoke_tb;
       .sd_perf_susp_valid  (1'b0),
       .sd_perf_susp_die    ('0),
       .sd_perf_susp_cross  (1'b0),
-      .cs_die_state        ('0)
+      .cs_die_state        ('0),
+      // ports of units added beside this one, not used by this testbench
+      .cfg_bch_t           (),
+      .cfg_rlt_num         (),
+      .cfg_rlt_tie_hi      (),
+      .cfg_rlt_trk_en      (),
+      .cfg_rlt_retry_upd   (),
+      .cfg_rlt_set         (),
+      .cfg_rlt_sel_die     (),
+      .cfg_rlt_sel_grp     (),
+      .rg_rlt_clr          (),
+      .rg_rlt_trk_wr       (),
+      .rg_rlt_trk_wdata    (),
+      .sts_rlt_trk         ('0),
+      .cfg_xor_en          (),
+      .sts_xor_ctx_state   ('0),
+      .sts_xor_err_cnt     ('0),
+      .sts_xor_reb_cnt     ('0),
+      .sts_xor_rb_busy     ('0)
   );
 
   bnf_qm #(

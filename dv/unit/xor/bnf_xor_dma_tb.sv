@@ -153,7 +153,11 @@ module bnf_xor_dma_tb;
       .dh_tt_req       (vif.dh_tt_req),
       .dh_tt_gnt       (dh_tt_gnt),
       .dh_tt_tag       (dh_tt_tag),
-      .dh_tt_aborted   (vif.dh_tt_aborted)
+      .dh_tt_aborted   (vif.dh_tt_aborted),
+      // ports of units added beside this one, not used by this testbench
+      .cfg_bch_t       ('0),
+      .ctab_hold       ('0),
+      .dh_code_busy    ()
   );
 
   bnf_xor #(
