@@ -238,9 +238,16 @@ module bnf_sched #(
   // An issue decided from the state before an abort's marks is dropped (the entry stays at its
   // head; an aborted one leaves later with ABORTED), so that an aborted command never reaches its
   // die, in whatever cycle of the insertion or arbitration pipeline the abort met it.
-  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent;
+  // A chain read behind its queue's head (ex_mid_q) is unlinked from the queue instead of a
+  // pop; it is dropped like a stale decision when its queue takes an insertion in the same
+  // cycle (it may be the tail that the insertion links to).
+  wire ex_mid_q;
+  wire [EW-1:0] ex_mprev;
+  wire ex_mid_hit;
+  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !(ex_mid_q && ex_mid_hit);
   wire ex_leave = ex_valid && ex_drain && !ex_aux_q;
-  wire ex_pop = ex_issue || ex_leave;
+  wire ex_mid = ex_issue && ex_mid_q;
+  wire ex_pop = (ex_issue && !ex_mid_q) || ex_leave;
   wire sp_go;  // the suspend or resume decision is confirmed
   wire ex_res = sp_go && ex_aux_res;
   wire [3:0] ex_kind = e_kind[ex_entry*4+:4];
@@ -289,6 +296,9 @@ module bnf_sched #(
   wire [NDIE-1:0] ch_open;
   wire [NDIE-1:0] ch_only;
   wire [NDIE*4-1:0] ch_cls_ok;
+  wire [NDIE*2*EW-1:0] ch_e;
+  wire [NDIE*2-1:0] ch_mid;
+  wire [NDIE*2*EW-1:0] ch_prev;
   wire [NE*EW-1:0] e_succ;
   wire [NE-1:0] e_succ_rar;
   wire [NDIE*2-1:0] cn_v;
@@ -303,6 +313,7 @@ module bnf_sched #(
   // be the tail that the insertion links to).
   wire ex_push_hit = ins_upd_q && ({ins_die_q, ins_cls_upd} == {ex_die, ex_cls});
   wire ex_pair = ex_issue && ex_pair_q && !ex_push_hit;
+  assign ex_mid_hit = ex_push_hit;
   wire ex_load = ex_issue || sp_go;
   wire [NDIE-1:0] no_pair = sp_no_pe | ch_open;
   wire dn_sub;
@@ -496,6 +507,8 @@ module bnf_sched #(
       .ex_unl_pos (ex_pos),
       .ex_unl_e   (ex_e2),
       .ex_unl_prev(ex_prev),
+      .ex_mid     (ex_mid),
+      .ex_mid_prev(ex_mprev),
       .dn_rel     (dn_rel),
       .dn_busy_clr(dn_busy_clr),
       .dn_die     (dn_die),
@@ -555,6 +568,9 @@ module bnf_sched #(
       .pr_hold    (pr_hold),
       .ch_only    (ch_only),
       .ch_cls_ok  (ch_cls_ok),
+      .ch_e       (ch_e),
+      .ch_mid     (ch_mid),
+      .ch_prev    (ch_prev),
       .cn_v       (cn_v),
       .cn_e       (cn_e),
       .ex_valid   (ex_valid),
@@ -570,7 +586,9 @@ module bnf_sched #(
       .ex_pos     (ex_pos),
       .ex_prev    (ex_prev),
       .ex_cn_v    (ex_cn_v),
-      .ex_cn_e    (ex_cn_e)
+      .ex_cn_e    (ex_cn_e),
+      .ex_mid     (ex_mid_q),
+      .ex_mprev   (ex_mprev)
   );
 
   // ============================================================================================
@@ -823,6 +841,9 @@ module bnf_sched #(
       .w1_e           (w1_e),
       .ex_load        (ex_load),
       .ex_pair        (ex_pair),
+      .ex_mid         (ex_mid),
+      .ex_die         (ex_die),
+      .ex_cls         (ex_cls),
       .ex_ch          (ex_ch),
       .ex_e2          (ex_e2),
       .sd_op_mp       (sd_op_mp),
@@ -858,6 +879,8 @@ module bnf_sched #(
       .qm_cmd_nocache(qm_cmd_nocache),
       .q_ne          (q_ne),
       .q_head        (q_head),
+      .q_tail        (q_tail),
+      .e_next        (e_next),
       .w1_v          (w1_v),
       .w1_e          (w1_e),
       .e_valid       (e_valid),
@@ -876,9 +899,14 @@ module bnf_sched #(
       .ch_open       (ch_open),
       .ch_only       (ch_only),
       .ch_cls_ok     (ch_cls_ok),
+      .ch_e          (ch_e),
+      .ch_mid        (ch_mid),
+      .ch_prev       (ch_prev),
       .cn_v          (cn_v),
       .cn_e          (cn_e),
       .ex_issue      (ex_issue),
+      .ex_mid        (ex_mid),
+      .ex_pop        (ex_pop),
       .ex_load       (ex_load),
       .ex_pair       (ex_pair),
       .ex_ch         (ex_ch),

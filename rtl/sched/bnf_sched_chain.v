@@ -1,19 +1,18 @@
 // bnf_sched_chain: cache-read chaining of the die scheduler (the Die scheduler page, "Cache-read
 // chaining").
 //
-// Function: registers per die the chainable read heads of its two read queues (tag entry, read,
-//   no no-cache flag, eligible), their planes and successors (the entry behind the head in its
-//   queue, or the other read queue's head: chainable, not aborted, same plane, eligible or
-//   waiting only for the head over a read-after-read link), and whether a write or erase head
-//   is due by aging; keeps per die the chain state (open, plane); restricts the candidates of a
-//   die with an open chain to its chainable read heads on the chain's plane (ch_only,
-//   ch_cls_ok); at each issue sets the read's cache field (FIRST, NEXT, LAST or NONE) from the
-//   successor that came with the decision (ex_cn_*) and the new chain state; holds the cache
-//   field and the successor row of each channel's operation register.
-// Latency: the per-die registers lag the queue state by one cycle (a pop is followed by the
-//   pick stages' channel hold, so a decision never sees them stale); the successors reach the
-//   decision through the pick stages with the die's candidate; the cache field and the
-//   successor row load with the operation register.
+// Function: follows the window of each read queue (positions 0 to 3: the head, the entry behind
+//   it, two more one stage each later) and registers per die the chain read of each read queue
+//   on the open chain's plane (the first eligible chainable read, behind the head only if it
+//   passes no aged entry or is the named successor), the successor of the read each queue would
+//   issue (the first other chainable read of the die's window on its plane, not aborted,
+//   eligible or waiting only for it, passing no aged entry) and whether a write or erase head
+//   is due by aging; keeps per die the chain state (open, plane, named successor); restricts a
+//   die with an open chain to its chain reads (ch_only, ch_cls_ok, ch_e, ch_mid, ch_prev); at
+//   each issue sets the read's cache field and the successor row of the operation register.
+// Latency: window positions follow a queue change within three cycles and are not used until
+//   then (a die with an open chain takes nothing meanwhile); the per-die registers lag them by
+//   one cycle; the successors reach the decision through the pick stages with the candidate.
 // Handshakes: none.
 `include "bnf_assert.vh"
 
@@ -34,6 +33,8 @@ module bnf_sched_chain #(
     // queues (q = die * 4 + class) and window position 1 of each
     input  wire [                     NUM_CH*DIES_PER_CH*4-1:0] q_ne,
     input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] q_head,
+    input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] q_tail,
+    input  wire [      (NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_next,
     input  wire [                     NUM_CH*DIES_PER_CH*4-1:0] w1_v,
     input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] w1_e,
     // entries
@@ -56,11 +57,19 @@ module bnf_sched_chain #(
     output wire [                       NUM_CH*DIES_PER_CH-1:0] ch_open,
     output wire [                       NUM_CH*DIES_PER_CH-1:0] ch_only,
     output wire [                     NUM_CH*DIES_PER_CH*4-1:0] ch_cls_ok,
+    // the chain read of each die's read queues (r = 0 host, 1 background): entry, behind the
+    // head, the entry before it
+    output wire [NUM_CH*DIES_PER_CH*2*$clog2(NUM_TAGS+NRR)-1:0] ch_e,
+    output wire [                     NUM_CH*DIES_PER_CH*2-1:0] ch_mid,
+    output wire [NUM_CH*DIES_PER_CH*2*$clog2(NUM_TAGS+NRR)-1:0] ch_prev,
     // successor of each die's read-queue heads (r = 0 host, 1 background), to the pick stages
     output wire [                     NUM_CH*DIES_PER_CH*2-1:0] cn_v,
     output wire [NUM_CH*DIES_PER_CH*2*$clog2(NUM_TAGS+NRR)-1:0] cn_e,
-    // the decision: an issue (ex_issue) or any operation register load (ex_load)
+    // the decision: an issue (ex_issue; ex_mid: of an entry behind its queue's head, which is
+    // unlinked), a pop of a queue head (ex_pop), or any operation register load (ex_load)
     input  wire                                                 ex_issue,
+    input  wire                                                 ex_mid,
+    input  wire                                                 ex_pop,
     input  wire                                                 ex_load,
     input  wire                                                 ex_pair,
     input  wire [      ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
@@ -119,80 +128,236 @@ module bnf_sched_chain #(
   endgenerate
   assign e_chs = e_chn & ~e_abort;
 
-  // ============================================================================================
-  // Per die: read heads, successors, aged write or erase, chain state
-  // ============================================================================================
+  // Chain state per die: open, and the plane of the chain
   reg [NDIE-1:0] open_q;
   reg [NDIE-1:0] plane_q;
-  reg [NDIE*2-1:0] hc_q;  // [2d + r]: read queue r's head is an eligible chainable read
-  reg [NDIE*2-1:0] hp_q;  // its plane
-  reg [NDIE*2-1:0] succ_q;  // it has a successor
-  reg [NDIE*2*EW-1:0] succ_e_q;  // the successor's entry
-  reg [NDIE-1:0] due_q;  // a write or erase head is eligible and aged
 
-  genvar gd;
+  // ============================================================================================
+  // Window of each read queue (positions 0 to WIN - 1): the head, position 1 from the head's
+  // next pointer (w1), positions 2 and 3 one register stage each behind it. A position is
+  // valid when the entry before it was not the tail when its next pointer was read. A pop, an
+  // unlink from the middle or a head change of the queue makes the positions behind the head
+  // stale until the stages have followed it: they are not used in the cycle of the event and
+  // in the SETTLE cycles after it (quiet).
+  // ============================================================================================
+  localparam integer WIN = 4;
+  localparam integer NRQ = NDIE * 2;  // read queues: [2d + r], r = 0 host, 1 background
+  localparam [1:0] SETTLE = 2'd3;
+
+  wire [NRQ*WIN-1:0] wv;  // [(2d + r) * WIN + k]: position k holds an entry
+  wire [NRQ*WIN*EW-1:0] we;  // its entry
+  wire [NRQ-1:0] quiet;
+
+  genvar gr;
   generate
-    for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_die
-      wire [EW-1:0] hh = q_head[(gd*4+QHRD)*EW+:EW];
-      wire [EW-1:0] bh = q_head[(gd*4+QBRD)*EW+:EW];
-      wire [EW-1:0] wh = q_head[(gd*4+QWR)*EW+:EW];
-      wire [EW-1:0] eh = q_head[(gd*4+QER)*EW+:EW];
-      wire [EW-1:0] h1 = w1_e[(gd*4+QHRD)*EW+:EW];
-      wire [EW-1:0] b1 = w1_e[(gd*4+QBRD)*EW+:EW];
-      wire hne = q_ne[gd*4+QHRD];
-      wire bne = q_ne[gd*4+QBRD];
-      wire hc = hne && e_chn[hh] && f_elig[hh];
-      wire bc = bne && e_chn[bh] && f_elig[bh];
-      wire hp = e_row[hh*20+8];
-      wire bp = e_row[bh*20+8];
-      // Read-after-read links of the two heads (their successors wait only for them)
-      wire [EW-1:0] hs = e_succ[hh*EW+:EW];
-      wire [EW-1:0] bs = e_succ[bh*EW+:EW];
-      wire hrar = hne && e_succ_rar[hh];
-      wire brar = bne && e_succ_rar[bh];
-      // Successors of the host-read head: the entry behind it, else the background-read head
-      wire h1s = w1_v[gd*4+QHRD] && e_chs[h1] && (e_row[h1*20+8] == hp) &&
-          (f_elig[h1] || (hrar && hs == h1));
-      wire hbs = hne && bne && e_chs[bh] && (bp == hp) && (f_elig[bh] || (hrar && hs == bh));
-      // Successors of the background-read head: the host-read head (C4 takes it first), else
-      // the entry behind it
-      wire bhs = hne && bne && e_chs[hh] && (hp == bp) && (f_elig[hh] || (brar && bs == hh));
-      wire b1s = w1_v[gd*4+QBRD] && e_chs[b1] && (e_row[b1*20+8] == bp) &&
-          (f_elig[b1] || (brar && bs == b1));
-      wire due = !sp_no_age[gd] &&
-          ((q_ne[gd*4+QWR] && f_elig[wh] && e_aged[wh]) ||
-           (q_ne[gd*4+QER] && f_elig[eh] && e_aged[eh]));
+    for (gr = 0; gr < NRQ; gr = gr + 1) begin : g_rq
+      // queue index: die * 4 + class
+      localparam integer QI = (gr / 2) * 4 + (((gr % 2) == 0) ? QHRD : QBRD);
+      localparam [$clog2(NDIE)+1:0] QIV = QI[$clog2(NDIE)+1:0];
+      wire [EW-1:0] hd = q_head[QI*EW+:EW];
+      wire [EW-1:0] tl = q_tail[QI*EW+:EW];
+      wire ne = q_ne[QI];
+      wire v1 = w1_v[QI];
+      wire [EW-1:0] p1 = w1_e[QI*EW+:EW];
+      reg [EW-1:0] p2_q;
+      reg [EW-1:0] p3_q;
+      reg v2_q;
+      reg v3_q;
+      reg [EW-1:0] ph_q;
+      reg pn_q;
+      reg [1:0] st_q;
+      wire ev_x = (ex_pop || ex_mid) && ({ex_die, ex_cls} == QIV);
+      wire ev = ev_x || (ne != pn_q) || (ne && hd != ph_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          hc_q[gd*2+:2]   <= 2'b00;
-          succ_q[gd*2+:2] <= 2'b00;
-          due_q[gd]       <= 1'b0;
+          v2_q <= 1'b0;
+          v3_q <= 1'b0;
+          pn_q <= 1'b0;
+          ph_q <= {EW{1'b0}};
+          st_q <= 2'd0;
         end else begin
-          hc_q[gd*2+:2]   <= {bc, hc};
-          succ_q[gd*2+:2] <= {bhs || b1s, h1s || hbs};
-          due_q[gd]       <= due;
+          v2_q <= v1 && (p1 != tl);
+          v3_q <= v2_q && (p2_q != tl);
+          pn_q <= ne;
+          ph_q <= hd;
+          if (ev) st_q <= SETTLE;
+          else if (st_q != 2'd0) st_q <= st_q - 2'd1;
         end
       end
 
       always @(posedge clk) begin
-        hp_q[gd*2+:2] <= {bp, hp};
-        succ_e_q[(gd*2)*EW+:EW] <= h1s ? h1 : bh;
-        succ_e_q[(gd*2+1)*EW+:EW] <= bhs ? hh : b1;
+        p2_q <= e_next[p1*EW+:EW];
+        p3_q <= e_next[p2_q*EW+:EW];
       end
 
-      // An open chain takes only its chainable read heads on its plane; none left (an aborted
-      // successor) lets the die go on as usual.
-      wire ok_h = hc_q[gd*2] && (hp_q[gd*2] == plane_q[gd]);
-      wire ok_b = hc_q[gd*2+1] && (hp_q[gd*2+1] == plane_q[gd]);
-      assign ch_only[gd] = open_q[gd] && (ok_h || ok_b);
-      assign ch_cls_ok[gd*4+:4] = {2'b00, ok_b, ok_h};
+      assign quiet[gr] = !ev && (st_q == 2'd0);
+      assign wv[gr*WIN+:WIN] = {v3_q, v2_q, v1, ne};
+      assign we[gr*WIN*EW+:WIN*EW] = {p3_q, p2_q, p1, hd};
     end
   endgenerate
 
-  assign ch_open = open_q;
-  assign cn_v    = succ_q;
-  assign cn_e    = succ_e_q;
+  // ============================================================================================
+  // Per die: the chain read of each read queue on the open chain's plane, the read each queue
+  // would issue (its chain read while a chain is open, else its head), that read's successor,
+  // and whether a write or erase head is due by aging. Order of the window slots (C2, C4):
+  // host-read positions 0 to 3, then background-read positions 0 to 3.
+  // A slot may be taken from behind other entries (C2) only while none of the entries it would
+  // pass is aged (older than cfg_age_limit): the entries ahead of it in its queue and, for a
+  // background read, the host-read head. That bounds the time a read is passed by the chain.
+  // ============================================================================================
+  reg [NDIE*2-1:0] cr_q;  // [2d + r]: queue r has a chain read on the open chain's plane
+  reg [NDIE*2*EW-1:0] cr_e_q;  // its entry
+  reg [NDIE*2-1:0] cr_mid_q;  // it is behind the head
+  reg [NDIE*2*EW-1:0] cr_prev_q;  // the entry before it
+  reg [NDIE*2-1:0] succ_q;  // the read queue r would issue has a successor
+  reg [NDIE*2*EW-1:0] succ_e_q;  // the successor's entry
+  reg [NDIE-1:0] due_q;  // a write or erase head is eligible and aged
+  reg [NDIE*EW-1:0] nm_q;  // the successor named at the die's last chained read
+
+  integer dd;
+  integer r;
+  integer s;
+  integer k;
+  integer j;
+  reg [EW-1:0] sl_e[0:2*WIN-1];  // window slots of one die: s * WIN + k
+  reg sl_v[0:2*WIN-1];
+  reg sl_ag[0:2*WIN-1];  // the slot's entry is aged
+  reg sl_pl[0:2*WIN-1];  // its plane
+  reg [NDIE*2-1:0] cr_d;
+  reg [NDIE*2*EW-1:0] cr_e_d;
+  reg [NDIE*2-1:0] cr_mid_d;
+  reg [NDIE*2*EW-1:0] cr_prev_d;
+  reg [NDIE*2-1:0] succ_d;
+  reg [NDIE*2*EW-1:0] succ_e_d;
+  reg [NDIE-1:0] due_d;
+  reg found;
+  reg pass_ag;  // an aged entry would be passed
+  reg ok;
+  reg [EW-1:0] xe;  // the read queue r would issue
+  reg xv;
+  reg xp;  // its plane
+  reg x_rar;  // its successor link is a read-after-read link
+  reg [EW-1:0] x_succ;
+  reg [EW-1:0] y;
+
+  always @(*) begin
+    cr_d      = {(NDIE * 2) {1'b0}};
+    cr_e_d    = {(NDIE * 2 * EW) {1'b0}};
+    cr_mid_d  = {(NDIE * 2) {1'b0}};
+    cr_prev_d = {(NDIE * 2 * EW) {1'b0}};
+    succ_d    = {(NDIE * 2) {1'b0}};
+    succ_e_d  = {(NDIE * 2 * EW) {1'b0}};
+    due_d     = {NDIE{1'b0}};
+    for (dd = 0; dd < NDIE; dd = dd + 1) begin
+      for (s = 0; s < 2; s = s + 1) begin
+        for (k = 0; k < WIN; k = k + 1) begin
+          sl_e[s*WIN+k] = we[((dd*2+s)*WIN+k)*EW+:EW];
+          // positions behind the head only while the queue is quiet
+          sl_v[s*WIN+k] = wv[(dd*2+s)*WIN+k] && (k == 0 || quiet[dd*2+s]);
+          sl_ag[s*WIN+k] = e_aged[sl_e[s*WIN+k]];
+          sl_pl[s*WIN+k] = e_row[sl_e[s*WIN+k]*20+8];
+        end
+      end
+      // Chain reads (C4): the first eligible chainable read of the queue on the chain's plane
+      // (an aborted head still counts: it leaves first, as a drain); behind the head only a
+      // read that is not aborted and passes no aged entry, or the named successor.
+      for (r = 0; r < 2; r = r + 1) begin
+        found   = 1'b0;
+        pass_ag = (r == 1) && sl_v[0] && sl_ag[0];
+        for (k = 0; k < WIN; k = k + 1) begin
+          y  = sl_e[r*WIN+k];
+          ok = sl_v[r*WIN+k] && e_chn[y] && f_elig[y] && (sl_pl[r*WIN+k] == plane_q[dd]) &&
+              (k == 0 || (e_chs[y] && (!pass_ag || y == nm_q[dd*EW+:EW])));
+          if (ok && !found) begin
+            found = 1'b1;
+            cr_d[dd*2+r] = 1'b1;
+            cr_e_d[(dd*2+r)*EW+:EW] = y;
+            cr_mid_d[dd*2+r] = (k != 0);
+            cr_prev_d[(dd*2+r)*EW+:EW] = sl_e[r*WIN+((k+WIN-1)%WIN)];
+          end
+          if (sl_v[r*WIN+k] && sl_ag[r*WIN+k]) pass_ag = 1'b1;
+        end
+      end
+      // The read each queue would issue and its successor (C2): the first slot, other than
+      // that read, holding a chainable read that is not aborted, on its plane, eligible or
+      // waiting only for it (its read-after-read link), and passing no aged entry but it.
+      for (r = 0; r < 2; r = r + 1) begin
+        if (open_q[dd]) begin
+          xv = cr_d[dd*2+r];
+          xe = cr_e_d[(dd*2+r)*EW+:EW];
+        end else begin
+          xv = sl_v[r*WIN] && e_chn[sl_e[r*WIN]] && f_elig[sl_e[r*WIN]];
+          xe = sl_e[r*WIN];
+        end
+        xp     = e_row[xe*20+8];
+        x_rar  = e_succ_rar[xe];
+        x_succ = e_succ[xe*EW+:EW];
+        found  = 1'b0;
+        for (s = 0; s < 2; s = s + 1) begin
+          pass_ag = (s == 1) && sl_v[0] && sl_ag[0] && (sl_e[0] != xe);
+          for (j = 0; j < WIN; j = j + 1) begin
+            y  = sl_e[s*WIN+j];
+            ok = xv && sl_v[s*WIN+j] && (y != xe) && e_chs[y] && (sl_pl[s*WIN+j] == xp) &&
+                (f_elig[y] || (x_rar && x_succ == y)) && !pass_ag;
+            if (ok && !found) begin
+              found = 1'b1;
+              succ_d[dd*2+r] = 1'b1;
+              succ_e_d[(dd*2+r)*EW+:EW] = y;
+            end
+            if (sl_v[s*WIN+j] && sl_ag[s*WIN+j] && (y != xe)) pass_ag = 1'b1;
+          end
+        end
+      end
+      due_d[dd] = !sp_no_age[dd] &&
+          ((q_ne[dd*4+QWR] && f_elig[q_head[(dd*4+QWR)*EW+:EW]] &&
+            e_aged[q_head[(dd*4+QWR)*EW+:EW]]) ||
+           (q_ne[dd*4+QER] && f_elig[q_head[(dd*4+QER)*EW+:EW]] &&
+            e_aged[q_head[(dd*4+QER)*EW+:EW]]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_q     <= {(NDIE * 2) {1'b0}};
+      cr_mid_q <= {(NDIE * 2) {1'b0}};
+      succ_q   <= {(NDIE * 2) {1'b0}};
+      due_q    <= {NDIE{1'b0}};
+    end else begin
+      cr_q     <= cr_d;
+      cr_mid_q <= cr_mid_d;
+      succ_q   <= succ_d;
+      due_q    <= due_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    cr_e_q    <= cr_e_d;
+    cr_prev_q <= cr_prev_d;
+    succ_e_q  <= succ_e_d;
+  end
+
+  // An open chain takes only its chain reads; while a read queue of the die settles it takes
+  // nothing (the chain read may be behind the head), and with no chain read left (an aborted
+  // successor) the die goes on as usual. A queue event of the current cycle voids the
+  // registered results of the die (they were computed before it).
+  genvar gd;
+  generate
+    for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_die
+      wire qt = quiet[gd*2] && quiet[gd*2+1];
+      wire ok_h = qt && cr_q[gd*2];
+      wire ok_b = qt && cr_q[gd*2+1];
+      assign ch_only[gd] = open_q[gd] && (ok_h || ok_b || !qt);
+      assign ch_cls_ok[gd*4+:4] = {2'b00, ok_b, ok_h};
+      assign cn_v[gd*2+:2] = qt ? succ_q[gd*2+:2] : 2'b00;
+    end
+  endgenerate
+
+  assign ch_open  = open_q;
+  assign cn_e     = succ_e_q;
+  assign ch_e     = cr_e_q;
+  assign ch_mid   = cr_mid_q;
+  assign ch_prev  = cr_prev_q;
 
   // ============================================================================================
   // The decision: cache field and chain state of the issued read
@@ -235,8 +400,11 @@ module bnf_sched_chain #(
     end
   end
 
+  // The plane of a chain, and the successor named at each chained read: the chain read that
+  // C4 takes next may be behind an aged entry only when it is the named one.
   always @(posedge clk) begin
     if (ex_issue && ex_cache == CACHE_FIRST) plane_q[ex_die] <= ex_plane;
+    if (ex_issue && ex_open_d) nm_q[ex_die*EW+:EW] <= ex_cn_e;
   end
 
   integer c;
@@ -264,7 +432,7 @@ module bnf_sched_chain #(
 
   // Re-reads never chain, and the write and erase queues have no window use here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_valid, e_kind, w1_v, w1_e};
+  wire unused_ok = &{1'b0, e_valid, e_kind, q_tail, w1_v, w1_e};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

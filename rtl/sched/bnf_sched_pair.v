@@ -67,6 +67,10 @@ module bnf_sched_pair #(
     // the decision: operation register load of channel ex_ch; ex_pair: a pair is issued
     input  wire                                                 ex_load,
     input  wire                                                 ex_pair,
+    // a chained read unlinked from behind the head of queue {ex_die, ex_cls}
+    input  wire                                                 ex_mid,
+    input  wire [                 $clog2(NUM_CH*DIES_PER_CH)-1:0] ex_die,
+    input  wire [                                          1:0] ex_cls,
     input  wire [      ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
     input  wire [                     $clog2(NUM_TAGS+NRR)-1:0] ex_e2,
     // second-plane fields of the operation registers
@@ -146,6 +150,20 @@ module bnf_sched_pair #(
   wire [   NQ-1:0] wk_w1v;
   wire [NQ*EW-1:0] wk_w1e;
   wire [   NQ-1:0] wake;
+  // A chained read unlinked from the middle of a queue changes its window but not its head: it
+  // voids the queue's result and walks in flight as a head change does, seen one cycle after
+  // the queue registers update, as the walker sees a head change.
+  reg  [   NQ-1:0] mid_chg_q;
+  integer qi;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_chg_q <= {NQ{1'b0}};
+    end else begin
+      for (qi = 0; qi < NQ; qi = qi + 1) begin
+        mid_chg_q[qi] <= ex_mid && ({ex_die, ex_cls} == qi[$clog2(NQ)-1:0]);
+      end
+    end
+  end
 
   genvar gc;
   generate
@@ -170,6 +188,7 @@ module bnf_sched_pair #(
           .f_elig    (f_elig),
           .f_stg_wait(f_stg_wait),
           .wake      (wake[gc*NQC+:NQC]),
+          .kill      (mid_chg_q[gc*NQC+:NQC]),
           .r_v       (wk_v[gc*NQC+:NQC]),
           .r_head    (wk_head[gc*NQC*EW+:NQC*EW]),
           .r_pr      (wk_pr[gc*NQC+:NQC]),

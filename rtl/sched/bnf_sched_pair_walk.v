@@ -39,6 +39,9 @@ module bnf_sched_pair_walk #(
     input  wire [            NE-1:0] f_stg_wait,
     // walk request: the waiting partner of a queue's result has become eligible
     input  wire [           NQC-1:0] wake,
+    // the window of a queue changed behind its head (a read unlinked from the middle), seen
+    // like a head change
+    input  wire [           NQC-1:0] kill,
     // result per queue: valid, the head it belongs to, a partner (P3) or a waiting partner
     // (P7) with its position and the entry before it, the entry at position 1
     output wire [           NQC-1:0] r_v,
@@ -105,7 +108,7 @@ module bnf_sched_pair_walk #(
   genvar gi;
   generate
     for (gi = 0; gi < NQC; gi = gi + 1) begin : g_chg
-      assign chg[gi] = (q_ne[gi] != pn_q[gi]) ||
+      assign chg[gi] = (q_ne[gi] != pn_q[gi]) || kill[gi] ||
           (q_ne[gi] && (q_head[gi*EW+:EW] != ph_q[gi*EW+:EW]));
       assign grow[gi] = (q_tail[gi*EW+:EW] != pt_q[gi*EW+:EW]) && !(res_v_q[gi] && res_full_q[gi]);
     end

@@ -60,6 +60,10 @@ module bnf_sched_pick #(
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] pr_hold,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] ch_only,
     input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] ch_cls_ok,
+    // chaining: the chain read of each die's read queues (entry, behind the head, entry before)
+    input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] ch_e,
+    input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] ch_mid,
+    input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] ch_prev,
     // chaining: the successor of each die's read-queue heads (r = 0 host, 1 background)
     input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] cn_v,
     input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] cn_e,
@@ -77,7 +81,10 @@ module bnf_sched_pick #(
     output reg  [                                              1:0] ex_pos,
     output reg  [                                   $clog2(NE)-1:0] ex_prev,
     output reg                                                      ex_cn_v,
-    output reg  [                                   $clog2(NE)-1:0] ex_cn_e
+    output reg  [                                   $clog2(NE)-1:0] ex_cn_e,
+    // a chain read behind its queue's head (unlinked, not popped) and the entry before it
+    output reg                                                      ex_mid,
+    output reg  [                                   $clog2(NE)-1:0] ex_mprev
 );
 
   `include "bnf_sched_defs.vh"
@@ -134,10 +141,16 @@ module bnf_sched_pick #(
   reg [NDIE-1:0] cand_cn_v_q;
   reg [NDIE*EW-1:0] cand_cn_e_q;
   reg [NDIE-1:0] cand_cn_v_d;
+  // a chain read behind its queue's head, and the entry before it
+  reg [NDIE-1:0] cand_mid_q;
+  reg [NDIE*EW-1:0] cand_mprev_q;
+  reg [NDIE-1:0] cand_mid_d;
+  reg [NDIE*EW-1:0] cand_mprev_d;
 
   integer d;
   integer c;
   reg [EW-1:0] h[0:NQ_PER_DIE-1];
+  reg [EW-1:0] hx[0:NQ_PER_DIE-1];  // the entry a class would issue (a chain read, else h)
   reg [NQ_PER_DIE-1:0] c_drain;
   reg [NQ_PER_DIE-1:0] c_elig;
   reg [NQ_PER_DIE-1:0] c_aged;
@@ -156,6 +169,8 @@ module bnf_sched_pick #(
     rd_wait_d    = {NDIE{1'b0}};
     cand_pair_d  = {NDIE{1'b0}};
     cand_cn_v_d  = {NDIE{1'b0}};
+    cand_mid_d   = {NDIE{1'b0}};
+    cand_mprev_d = {(NDIE * EW) {1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       // A die whose program or erase is suspended starts only reads.
       c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
@@ -174,9 +189,19 @@ module bnf_sched_pick #(
         c_aged[c] = c_elig[c] && f_aged[h[c]] && !sp_no_age[d];
       end
       rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
+      // An open chain's read of a read queue may be behind its head: its eligibility is the
+      // chain stage's (c_ok carries it), its entry replaces the head's.
+      for (c = 0; c < NQ_PER_DIE; c = c + 1) hx[c] = h[c];
+      if (ch_only[d]) begin
+        c_elig = c_ok & {1'b0, 1'b0, 1'b1, 1'b1};
+        c_aged = {NQ_PER_DIE{1'b0}};
+        hx[CLS_HRD] = ch_e[(d*2)*EW+:EW];
+        hx[CLS_BRD] = ch_e[(d*2+1)*EW+:EW];
+      end
       // Re-reads go before first reads: the recovery contexts they serve hold slots, and a
-      // first read refused its slots gives its die back for them (rule 5).
-      rr_first     = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E);
+      // first read refused its slots gives its die back for them (rule 5). An open chain takes
+      // no re-read.
+      rr_first = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E) && !ch_only[d];
       sel_v        = 1'b0;
       sel_drain    = 1'b0;
       sel_cls      = CLS_HRD;
@@ -202,10 +227,13 @@ module bnf_sched_pick #(
       cand_v_d[d] = sel_v;
       cand_drain_d[d] = sel_drain;
       cand_cls_d[d*2+:2] = sel_cls;
-      cand_entry_d[d*EW+:EW] = h[sel_cls];
+      cand_entry_d[d*EW+:EW] = sel_drain ? h[sel_cls] : hx[sel_cls];
       cand_pair_d[d] = sel_v && !sel_drain && pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
       cand_cn_v_d[d]         = sel_v && !sel_drain && (sel_cls == CLS_HRD || sel_cls == CLS_BRD) &&
                                cn_v[d*2+{31'd0, sel_cls[0]}];
+      cand_mid_d[d] = sel_v && !sel_drain && ch_only[d] && !sel_cls[1] &&
+          ch_mid[d*2+{31'd0, sel_cls[0]}];
+      cand_mprev_d[d*EW+:EW] = ch_prev[(d*2+{31'd0, sel_cls[0]})*EW+:EW];
     end
   end
 
@@ -215,11 +243,13 @@ module bnf_sched_pick #(
       rd_wait_q   <= {NDIE{1'b0}};
       cand_pair_q <= {NDIE{1'b0}};
       cand_cn_v_q <= {NDIE{1'b0}};
+      cand_mid_q  <= {NDIE{1'b0}};
     end else begin
       cand_v_q    <= cand_v_d;
       rd_wait_q   <= rd_wait_d;
       cand_pair_q <= cand_pair_d;
       cand_cn_v_q <= cand_cn_v_d;
+      cand_mid_q  <= cand_mid_d;
     end
   end
 
@@ -227,6 +257,7 @@ module bnf_sched_pick #(
     cand_drain_q <= cand_drain_d;
     cand_cls_q   <= cand_cls_d;
     cand_entry_q <= cand_entry_d;
+    cand_mprev_q <= cand_mprev_d;
     for (d = 0; d < NDIE; d = d + 1) begin
       cand_e2_q[d*EW+:EW]   <= pr_e2[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*EW+:EW];
       cand_pos_q[d*2+:2]    <= pr_pos[(d*NQ_PER_DIE+{30'd0, cand_cls_d[d*2+:2]})*2+:2];
@@ -251,6 +282,8 @@ module bnf_sched_pick #(
   reg [NUM_CH*EW-1:0] pick_prev_q;
   reg [NUM_CH-1:0] pick_cn_v_q;
   reg [NUM_CH*EW-1:0] pick_cn_e_q;
+  reg [NUM_CH-1:0] pick_mid_q;
+  reg [NUM_CH*EW-1:0] pick_mprev_q;
 
   reg [NUM_CH-1:0] pick_v_d;
   reg [NUM_CH*CEW-1:0] pick_ce_d;
@@ -317,6 +350,8 @@ module bnf_sched_pick #(
           pick_prev_q[c*EW+:EW] <= cand_prev_q[(c*DIES_PER_CH+k)*EW+:EW];
           pick_cn_v_q[c] <= cand_cn_v_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
           pick_cn_e_q[c*EW+:EW] <= cand_cn_e_q[(c*DIES_PER_CH+k)*EW+:EW];
+          pick_mid_q[c] <= cand_mid_q[c*DIES_PER_CH+k] && !pick_aux_d[c];
+          pick_mprev_q[c*EW+:EW] <= cand_mprev_q[(c*DIES_PER_CH+k)*EW+:EW];
         end
       end
     end
@@ -405,6 +440,8 @@ module bnf_sched_pick #(
       ex_prev <= pick_prev_q[win_ch*EW+:EW];
       ex_cn_v <= pick_cn_v_q[win_ch] && !pick_drain_q[win_ch];
       ex_cn_e <= pick_cn_e_q[win_ch*EW+:EW];
+      ex_mid <= pick_mid_q[win_ch] && !pick_drain_q[win_ch];
+      ex_mprev <= pick_mprev_q[win_ch*EW+:EW];
     end
   end
 

@@ -3,7 +3,7 @@
 //
 // Function: one linked-list queue per die and class (head, tail, non-empty; the next pointers
 //   through the entries) with a push at the insertion's update stage and a pop at a decision;
-//   per die the busy bit (from an issue to its done; cleared by a suspend, set again by the
+//   a chained read behind its queue's head is unlinked without a pop; per die the busy bit (from an issue to its done; cleared by a suspend, set again by the
 //   resume), the entry on the die, and the offline bit (set by a done with offline, cleared by
 //   a die reset's done with status OK); a pair's partner is unlinked with the pop of its head;
 //   a requeued read (a done with ST_REQUEUE: the first read gave its die back) goes back to the
@@ -42,6 +42,10 @@ module bnf_sched_queue #(
     input  wire [                  1:0] ex_unl_pos,
     input  wire [       $clog2(NE)-1:0] ex_unl_e,
     input  wire [       $clog2(NE)-1:0] ex_unl_prev,
+    // a chained read behind the head is issued: entry ex_entry is unlinked from queue
+    // {ex_die, ex_cls} without a pop (ex_mid_prev: the entry before it)
+    input  wire                         ex_mid,
+    input  wire [       $clog2(NE)-1:0] ex_mid_prev,
     // an accepted done: of an entry (dn_rel), of the operation on the die (dn_busy_clr)
     input  wire                         dn_rel,
     input  wire                         dn_busy_clr,
@@ -99,7 +103,8 @@ module bnf_sched_queue #(
   reg [QW-1:0] rq_qi_q;
   reg [EW-1:0] rq_e_q;
   reg rq_clr_q;  // the head of a pair (or a single read): ends the die's busy state
-  wire rq_apply = rq_busy_q && !(ins_upd_q && push_q == rq_qi_q) && !(ex_pop && ex_q == rq_qi_q);
+  wire rq_apply = rq_busy_q && !(ins_upd_q && push_q == rq_qi_q) &&
+      !((ex_pop || ex_mid) && ex_q == rq_qi_q);
   wire [DW-1:0] rq_die = rq_qi_q[QW-1:2];
   wire [EW-1:0] rq_head = q_head_q[rq_qi_q*EW+:EW];
   wire rq_behind = q_ne_q[rq_qi_q] && (rq_head >= NT_E);  // behind a re-read head
@@ -138,6 +143,10 @@ module bnf_sched_queue #(
       wire unl_tail = unl && (ex_unl_e == q_tail_q[gq*EW+:EW]);
       // A requeue never meets a push or a pop of its queue (rq_apply).
       wire rq = rq_apply && (rq_qi_q == gq[QW-1:0]);
+      // A chained read unlinked from behind the head (never with a push to the same queue, nor
+      // with a pop: its die issues one operation): at the tail, the entry before it becomes
+      // the tail; the head stays.
+      wire mid_tail = ex_mid && (ex_q == gq[QW-1:0]) && (ex_entry == q_tail_q[gq*EW+:EW]);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           q_ne_q[gq]          <= 1'b0;
@@ -166,6 +175,8 @@ module bnf_sched_queue #(
           if (!q_ne_q[gq]) q_head_q[gq*EW+:EW] <= ins_e_q;
           q_tail_q[gq*EW+:EW] <= ins_e_q;
           q_ne_q[gq] <= 1'b1;
+        end else if (mid_tail) begin
+          q_tail_q[gq*EW+:EW] <= ex_mid_prev;
         end
       end
     end
@@ -178,6 +189,9 @@ module bnf_sched_queue #(
     end
     if (ex_pop && ex_unl && ex_unl_pos != 2'd1) begin
       e_next_q[ex_unl_prev] <= e_next_q[ex_unl_e];
+    end
+    if (ex_mid) begin
+      e_next_q[ex_mid_prev] <= e_next_q[ex_entry];
     end
     // A requeued read: in front of the head, or between a re-read head and its next entry.
     if (rq_apply && rq_behind) begin
