@@ -101,7 +101,9 @@ Rules
    head of ``C_HRD`` that is not a re-read (re-reads go before first reads: the recovery
    contexts they serve hold slots, and a first read refused its slots gives its die back for
    them, section "Reads in recovery", R8). Only queue heads are candidates: an ineligible head
-   blocks the entries behind it in its class (not the other classes).
+   blocks the entries behind it in its class (not the other classes). The one exception is a
+   die with an open cache-read chain, whose candidate may be a read from behind the head of a
+   read queue (C4).
 6. Per channel, a round robin over the channel's dies that have a candidate and whose sequencer
    context is free (``cs_ctx_busy`` low) picks one die; its candidate is removed from the queue
    head, the die becomes busy with that entry, and the operation goes to ``sd_op_*``. At most one
@@ -328,7 +330,9 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     cycle after the update.
 
     A result is not stale in a way that matters: the queue's entries change only at its two
-    ends. An insertion appends at the tail and changes only the tail entry's next pointer, so
+    ends, except for a chained read taken from behind the head (C4), which counts as a head
+    change: it sets the dirty bit, cancels the walks in flight and clears the result, one cycle
+    after the queue registers update as for a head change. An insertion appends at the tail and changes only the tail entry's next pointer, so
     every valid position of a result stays what it was; the window can only grow, which sets the
     dirty bit. The middle of a queue changes only when a pair's partner is unlinked, and that
     happens only with the pop of its head (P4); a partner unlinked at the tail makes the entry
@@ -363,7 +367,8 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     successor of the next read must be known by then. The walker cannot give it as early: it
     sees a pop only in the
     queue registers and reads the new head's next pointer two stages later. For the write and
-    erase queues position 1 is the walker's.
+    erase queues position 1 is the walker's. The chain stage reads positions 2 and 3 of each
+    read queue the same way, each one register stage behind the one before it (C2).
 P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
     flag, and they are on opposite planes of the die (the queue is the die's) with the same
     code:
@@ -458,35 +463,68 @@ C1. Chainable read: a tag entry of kind read without the no-cache flag (so ``mp 
     ``nreads = 1`` and the default offset set). Re-reads (with an offset set or soft) never
     chain. A chain stays on one plane (the cache register of a plane: a cache read that
     continues on the other plane is refused by the die).
-C2. Successor. For the head of a read queue, a successor is a chainable read that is not
-    aborted, on the same plane, at one of two places: the entry behind the head in its queue
-    (window position 1) or the head of the die's other read queue; and that is eligible, or
-    waits only for this head: the head's successor link (rule 2) is a read-after-read link to
-    it, so the head's issue makes it eligible (rule 3). The entry behind the head may be a read
-    of the head's block, or one that waits for a read of its own block in the other read
-    queue; only the head's own link counts. When both places hold a successor, the one that C4
-    takes after the head is named: for a host-read head the entry behind it, for a
-    background-read head the host-read head. The successor of each read-queue head is
-    registered per die and travels with the die's candidate through the arbitration stages
-    (as a pair's partner does), so the decision uses the successor found with its candidate.
+C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_WIN - 1``
+    (the head and the three behind it) of its host-read queue, then those of its
+    background-read queue, in that order. For the read ``X`` that a read queue would issue (its
+    head, or its chain read of C4 while the die's chain is open), a successor is the first
+    entry of the window, other than ``X``, that is a chainable read, not aborted, on ``X``'s
+    plane, eligible or waiting only for ``X`` (``X``'s successor link, rule 2, is a
+    read-after-read link to it, so ``X``'s issue makes it eligible, rule 3), and that passes no
+    aged entry: none of the entries ahead of it in its queue other than ``X`` and, for a
+    background read, not the host-read head (unless that is ``X``) is older than
+    ``cfg_age_limit`` (the age of rule 5). The successor may be a read of ``X``'s block, or one
+    that waits for a read of its own block elsewhere; only ``X``'s own link counts. The first
+    entry in window order is the one that C4 takes after ``X``. The successor of each read
+    queue's ``X`` is registered per die and travels with the die's candidate through the
+    arbitration stages (as a pair's partner does), so the decision uses the successor found
+    with its candidate.
+
+    Ordering. A successor taken from behind other entries keeps every ordering rule: it is
+    eligible (or released by ``X``'s issue), so no older operation of its block is waiting
+    (rules 2 and 3; the entries it passes are of other blocks, or reads of its block that it
+    does not wait for, as for a pair's partner, P3); placed reads (rule 1) are in the write and
+    erase queues and never in the window; completions are out of order anyway (tags). Aging
+    bounds the wait of a passed read: once an entry ahead of it is aged, no successor is named
+    from behind that entry, so a chain passes an aged read at most once more (the successor
+    named before it aged, C4) and then ends or continues only with reads that pass nothing
+    aged. A condition that holds a read back (for example that it must wait for a program or
+    erase of its die) is one more term of the per-slot candidate mask, ANDed with the ones
+    above.
+
+    Timing. Positions 1 to 3 come from the head's next pointer and then one register stage per
+    position (P1), so they follow a change of the queue within three cycles: a pop, an unlink
+    from the middle or a change of the head or of the non-empty bit makes the queue unsettled
+    in the cycle it is seen and in the three cycles after it, and positions behind the head
+    are not used meanwhile (for successors as for C4). A result registered before such a
+    change is not used in the cycle in which the change is seen.
 C3. Opening. With ``cfg_cache_en``, a chainable read that is not paired, on a die that is not
     suspended (``held``, ``swait``, ``rwait``), goes as ``CACHE_FIRST`` when it has a successor
     and no write or erase head of the die is eligible and aged; the chain is then open on its
     plane. Otherwise it goes as ``CACHE_NONE``.
-C4. While a chain is open the die takes only a chainable read on the chain's plane that is at
-    the head of a read queue (host read first), and no other candidate (no write, erase,
-    maintenance, re-read, read of the other plane, pair, and no aging). It goes as
-    ``CACHE_NEXT`` when it has a successor and no write or erase head is eligible and aged,
-    else as ``CACHE_LAST``, which closes the chain. So a chain is ``CACHE_FIRST``,
-    ``CACHE_NEXT`` any number of times, ``CACHE_LAST``, with no other operation of the die in
-    between, and it ends when the die's read queues hold no further chainable read or a
-    program or erase is due by aging. The first ``CACHE_LAST`` after ``cfg_cache_en`` is
-    cleared still closes an open chain.
+C4. While a chain is open the die takes only a chain read, and no other candidate (no write,
+    erase, maintenance, re-read, read of the other plane, pair, and no aging). The chain read
+    of a read queue is the first entry of its window (positions 0 to 3) that is an eligible
+    chainable read on the chain's plane; behind the head, it must also be not aborted and pass
+    no aged entry (C2) or be the successor named at the chain's last decision (``nm``,
+    registered per die: so the successor named for the read on the die is always taken, even
+    if an entry ahead of it aged meanwhile). The host-read queue's chain read goes first. A
+    chain read behind its queue's head leaves by an unlink (the entry before it takes its next
+    pointer; at the tail, that entry becomes the tail), the head stays; the unlink is dropped
+    like a stale decision, and decided again, when its queue takes an insertion in the same
+    cycle. While a read queue of the die is unsettled (C2) the die takes no candidate (its chain
+    read may be behind the head), which costs a few cycles after each chained read's issue,
+    when the die is busy anyway. The read goes as ``CACHE_NEXT`` when it has a successor and no
+    write or erase head is eligible and aged, else as ``CACHE_LAST``, which closes the chain.
+    So a chain is ``CACHE_FIRST``, ``CACHE_NEXT`` any number of times, ``CACHE_LAST``, with no
+    other operation of the die in between, and it ends when the die's read windows hold no
+    further chainable read on the chain's plane that C2 lets it take or a program or erase is
+    due by aging. The first ``CACHE_LAST`` after ``cfg_cache_en`` is cleared still closes an
+    open chain.
 
-    Timing of a successor that waits for the head: the head's issue clears the successor's
-    predecessor-wait bit at the end of the decision cycle, and the pop makes the entry behind
-    the head the queue's head at the same edge (the other queue's head stays one), so the
-    successor is an eligible read-queue head from the next cycle on. The chain's per-die
+    Timing of a successor that waits for the read before it: that read's issue clears the
+    successor's predecessor-wait bit at the end of the decision cycle, and the pop or unlink
+    changes the queue at the same edge, so the successor is an eligible entry of the window from
+    the next cycle on, and its position is known once the queue has settled (C2). The chain's per-die
     registers follow one cycle later. The operation reaches ``sd_op`` one cycle after the
     decision, the sequencer returns the die's done at the earliest one cycle after taking it,
     and the scheduler takes that done from its done input stage one cycle after the port
@@ -500,8 +538,8 @@ C4. While a chain is open the die takes only a chainable read on the chain's pla
     context may read free while the done still waits at the port or in the input stage, and
     the busy bit is what holds the read back. So
     when C4 first looks at the die after the done, the successor is already registered as an
-    eligible chainable head: there is no cycle in which the chain finds no successor for want of
-    time.
+    eligible chain read, or the die's queues are still settling and the die waits for them
+    (C4): there is no cycle in which the chain finds no successor for want of time.
 C5. A successor can only disappear by an abort (it leaves its queue head, rule 7) or when the
     die goes offline; an entry already aborted when its predecessor is decided is no successor
     (C2). An offline die closes the scheduler's chain (the sequencer's die reset closed the
@@ -539,8 +577,9 @@ for reads, ``cache = CACHE_NONE``, and both entries were valid and eligible when
 per die that chained reads form ``CACHE_FIRST``, ``CACHE_NEXT``..., ``CACHE_LAST`` with no other
 operation of the die between them (a suspend or resume included), all on one plane, with
 ``mp = 0``, ``nreads = 1`` and no re-read context; that ``nrow_vld`` is set exactly for
-``CACHE_FIRST`` and ``CACHE_NEXT``, with ``nrow`` on the read's plane; and that an operation
-outside an open chain comes only after an abort since the chain opened, on a die that went
+``CACHE_FIRST`` and ``CACHE_NEXT``, with ``nrow`` on the read's plane; that a read issued from
+behind its queue's head is a ``CACHE_NEXT`` or ``CACHE_LAST`` of an open chain on its plane,
+eligible and not aborted; and that an operation outside an open chain comes only after an abort since the chain opened, on a die that went
 offline, or after a done with REQUEUE of the die (C5).
 
 Suspend and resume
@@ -689,7 +728,8 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        (rule 3), the counts and holds of reads in recovery (R2, R3), staging (rule 4), abort
        marks (rule 8), the age bits and the eligibility flags of every entry
    * - ``bnf_sched_queue``
-     - the queues (head, tail, non-empty per die and class; next pointers through the entries),
+     - the queues (head, tail, non-empty per die and class; next pointers through the entries;
+       the unlink of a chained read from behind a head),
        the die state (busy, offline, the entry on the die), the requeue register and
        ``sd_rr_wait`` (R8)
    * - ``bnf_sched_pick``
@@ -703,8 +743,9 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        second-plane fields of the operation register, the split of a multi-plane done (section
        "Multi-plane pairing")
    * - ``bnf_sched_chain``
-     - cache-read chaining: chain state per die, the chain candidate restriction, the
-       ``sd_op_cache`` field (section "Cache-read chaining")
+     - cache-read chaining: the read windows (positions 2 and 3), chain state per die, the
+       chain reads and successors, the chain candidate restriction, the ``sd_op_cache`` field
+       (section "Cache-read chaining")
    * - ``bnf_sched_rtrk``
      - the read codewords in recovery, per tag and per die (section "Suspend and resume", S4;
        section "Reads in recovery", R1)

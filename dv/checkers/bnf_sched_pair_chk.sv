@@ -10,9 +10,11 @@
 // one plane, with no other operation of the die between them. An operation outside the chain
 // is allowed only after an abort since the chain opened (the chain's successor may have been
 // aborted) or on a die that went offline (the sequencer's die reset closed the chain); a done
-// with the requeue report (a chained read that gave its die back) closes the chain. The
-// successor row: nrow_vld exactly with CACHE_FIRST and CACHE_NEXT, nrow on the read's plane, and
-// both held until ready; pairing hold: set only with cfg_mp_en and a nonzero cfg_pair_hold, at
+// with the requeue report (a chained read that gave its die back) closes the chain. A read
+// issued from behind its queue's head (ex_mid) is a valid, eligible, unaborted tag read of a
+// read queue of its die, not the head, on the plane of the die's open chain, and goes as
+// CACHE_NEXT or CACHE_LAST. The successor row: nrow_vld exactly with CACHE_FIRST and
+// CACHE_NEXT, nrow on the read's plane, and both held until ready; pairing hold: set only with cfg_mp_en and a nonzero cfg_pair_hold, at
 // most cfg_pair_hold eligible cycles per head, and no program issued from a candidate computed
 // while its die's hold was set. At the end of the simulation it prints the number of
 // multi-plane operations and chained reads.
@@ -47,6 +49,9 @@ module bnf_sched_pair_chk #(
     input logic                               ex_issue,
     input logic [                        1:0] ex_cls,
     input logic [                  DIE_W-1:0] ex_die,
+    // chain reads issued from behind their queue's head
+    input logic                               ex_mid,
+    input logic [                     NE-1:0] e_abort,
     // operations to the sequencers
     input logic [                 NUM_CH-1:0] sd_op_valid,
     input logic [                 NUM_CH-1:0] sd_op_ready,
@@ -167,12 +172,42 @@ module bnf_sched_pair_chk #(
   logic [NDIE-1:0] loose;  // an abort or offline since the chain opened
   int unsigned n_mp_ops;  // accepted operations with mp = 1
   int unsigned n_chain_ops;  // accepted reads with cache != CACHE_NONE
+  int unsigned n_mid_ops;  // chain reads issued from behind their queue's head
+  logic [NUM_CH-1:0] mid_pend;  // the channel's next operation is such a read
+
+  // A read from behind its queue's head, at its decision (C4).
+  always @(posedge clk) begin
+    if (rst_n && ex_mid) begin
+      int q;
+      q = int'(ex_die) * 4 + int'(ex_cls);
+      if (!(ex_cls == 2'd0 || ex_cls == 2'd1) || int'(ex_entry) >= NUM_TAGS ||
+          e_kind[ex_entry*4+:4] != K_READ || !e_valid[ex_entry] || !f_elig[ex_entry] ||
+          e_abort[ex_entry] || e_die[ex_entry*DIE_W+:DIE_W] != ex_die)
+        chk_fail($sformatf(
+                 "%m: entry %0d issued from behind a head is no chainable read of die %0d",
+                 ex_entry,
+                 ex_die
+                 ));
+      if (!q_ne[q] || q_head[q*EW+:EW] == ex_entry)
+        chk_fail(
+            $sformatf(
+            "%m: entry %0d issued as behind the head of its queue, but it is the head", ex_entry));
+      if (!open[ex_die] || e_row[ex_entry*20+8] != plane[ex_die])
+        chk_fail($sformatf(
+                 "%m: entry %0d issued from behind a head outside a chain on its plane", ex_entry));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open  <= '0;
-      loose <= '0;
+      open     <= '0;
+      loose    <= '0;
+      mid_pend <= '0;
     end else begin
+      if (ex_mid) begin
+        mid_pend[int'(ex_die)/DIES_PER_CH] <= 1'b1;
+        n_mid_ops++;
+      end
       for (int c = 0; c < NUM_CH; c++) begin
         if (sd_op_valid[c] && sd_op_ready[c]) begin
           if (sd_op_mp[c]) n_mp_ops++;
@@ -234,6 +269,9 @@ module bnf_sched_pair_chk #(
           end else if (ca == C_NEXT || ca == C_LAST) begin
             chk_fail($sformatf("%m: cache %0d to die %0d without an open chain", ca, d));
           end
+          if (mid_pend[c] && !(ca == C_NEXT || ca == C_LAST))
+            chk_fail($sformatf("%m: read from behind a head sent with cache %0d (die %0d)", ca, d));
+          mid_pend[c] <= 1'b0;
           open[d] <= (ca == C_FIRST) || (ca == C_NEXT);
           if (ca == C_FIRST) begin
             plane[d] <= r[8];
@@ -261,9 +299,16 @@ module bnf_sched_pair_chk #(
   initial begin
     n_mp_ops = 0;
     n_chain_ops = 0;
+    n_mid_ops = 0;
   end
 
-  final $display("%m: %0d multi-plane operations, %0d chained reads", n_mp_ops, n_chain_ops);
+  final
+    $display(
+        "%m: %0d multi-plane operations, %0d chained reads, %0d of them from behind a head",
+        n_mp_ops,
+        n_chain_ops,
+        n_mid_ops
+    );
 
 endmodule
 
@@ -295,6 +340,8 @@ bind bnf_sched bnf_sched_pair_chk #(
     .ex_issue       (ex_issue),
     .ex_cls         (ex_cls),
     .ex_die         (ex_die),
+    .ex_mid         (ex_mid),
+    .e_abort        (e_abort),
     .sd_op_valid    (sd_op_valid),
     .sd_op_ready    (sd_op_ready),
     .sd_op_kind     (sd_op_kind),

@@ -252,9 +252,9 @@ module bnf_sched_chain #(
     for (dd = 0; dd < NDIE; dd = dd + 1) begin
       for (s = 0; s < 2; s = s + 1) begin
         for (k = 0; k < WIN; k = k + 1) begin
-          sl_e[s*WIN+k] = we[((dd*2+s)*WIN+k)*EW+:EW];
+          sl_e[s*WIN+k]  = we[((dd*2+s)*WIN+k)*EW+:EW];
           // positions behind the head only while the queue is quiet
-          sl_v[s*WIN+k] = wv[(dd*2+s)*WIN+k] && (k == 0 || quiet[dd*2+s]);
+          sl_v[s*WIN+k]  = wv[(dd*2+s)*WIN+k] && (k == 0 || quiet[dd*2+s]);
           sl_ag[s*WIN+k] = e_aged[sl_e[s*WIN+k]];
           sl_pl[s*WIN+k] = e_row[sl_e[s*WIN+k]*20+8];
         end
@@ -266,7 +266,7 @@ module bnf_sched_chain #(
         found   = 1'b0;
         pass_ag = (r == 1) && sl_v[0] && sl_ag[0];
         for (k = 0; k < WIN; k = k + 1) begin
-          y  = sl_e[r*WIN+k];
+          y = sl_e[r*WIN+k];
           ok = sl_v[r*WIN+k] && e_chn[y] && f_elig[y] && (sl_pl[r*WIN+k] == plane_q[dd]) &&
               (k == 0 || (e_chs[y] && (!pass_ag || y == nm_q[dd*EW+:EW])));
           if (ok && !found) begin
@@ -297,7 +297,7 @@ module bnf_sched_chain #(
         for (s = 0; s < 2; s = s + 1) begin
           pass_ag = (s == 1) && sl_v[0] && sl_ag[0] && (sl_e[0] != xe);
           for (j = 0; j < WIN; j = j + 1) begin
-            y  = sl_e[s*WIN+j];
+            y = sl_e[s*WIN+j];
             ok = xv && sl_v[s*WIN+j] && (y != xe) && e_chs[y] && (sl_pl[s*WIN+j] == xp) &&
                 (f_elig[y] || (x_rar && x_succ == y)) && !pass_ag;
             if (ok && !found) begin
@@ -353,11 +353,11 @@ module bnf_sched_chain #(
     end
   endgenerate
 
-  assign ch_open  = open_q;
-  assign cn_e     = succ_e_q;
-  assign ch_e     = cr_e_q;
-  assign ch_mid   = cr_mid_q;
-  assign ch_prev  = cr_prev_q;
+  assign ch_open = open_q;
+  assign cn_e    = succ_e_q;
+  assign ch_e    = cr_e_q;
+  assign ch_mid  = cr_mid_q;
+  assign ch_prev = cr_prev_q;
 
   // ============================================================================================
   // The decision: cache field and chain state of the issued read

@@ -69,7 +69,7 @@ module bnf_sched_pair #(
     input  wire                                                 ex_pair,
     // a chained read unlinked from behind the head of queue {ex_die, ex_cls}
     input  wire                                                 ex_mid,
-    input  wire [                 $clog2(NUM_CH*DIES_PER_CH)-1:0] ex_die,
+    input  wire [               $clog2(NUM_CH*DIES_PER_CH)-1:0] ex_die,
     input  wire [                                          1:0] ex_cls,
     input  wire [      ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
     input  wire [                     $clog2(NUM_TAGS+NRR)-1:0] ex_e2,

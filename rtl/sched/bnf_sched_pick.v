@@ -201,10 +201,10 @@ module bnf_sched_pick #(
       // Re-reads go before first reads: the recovery contexts they serve hold slots, and a
       // first read refused its slots gives its die back for them (rule 5). An open chain takes
       // no re-read.
-      rr_first = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E) && !ch_only[d];
-      sel_v        = 1'b0;
-      sel_drain    = 1'b0;
-      sel_cls      = CLS_HRD;
+      rr_first  = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E) && !ch_only[d];
+      sel_v     = 1'b0;
+      sel_drain = 1'b0;
+      sel_cls   = CLS_HRD;
       if (|c_drain) begin
         sel_v = 1'b1;
         sel_drain = 1'b1;

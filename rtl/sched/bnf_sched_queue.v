@@ -3,9 +3,10 @@
 //
 // Function: one linked-list queue per die and class (head, tail, non-empty; the next pointers
 //   through the entries) with a push at the insertion's update stage and a pop at a decision;
-//   a chained read behind its queue's head is unlinked without a pop; per die the busy bit (from an issue to its done; cleared by a suspend, set again by the
-//   resume), the entry on the die, and the offline bit (set by a done with offline, cleared by
-//   a die reset's done with status OK); a pair's partner is unlinked with the pop of its head;
+//   a chained read behind its queue's head is unlinked without a pop; per die the busy bit
+//   (from an issue to its done; cleared by a suspend, set again by the resume), the entry on
+//   the die, and the offline bit (set by a done with offline, cleared by a die reset's done
+//   with status OK); a pair's partner is unlinked with the pop of its head;
 //   a requeued read (a done with ST_REQUEUE: the first read gave its die back) goes back to the
 //   head of its queue, behind the head when that is a re-read, from a one-entry requeue
 //   register that waits for a cycle without an insertion or pop on that queue, and only then

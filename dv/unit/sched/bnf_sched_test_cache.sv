@@ -16,6 +16,13 @@
 //     which waits only for b0): h0 FIRST (nrow b0), b0 NEXT (nrow h1), h1 LAST.
 //   program behind: host reads t0, t1, program t2, host read t3, all of block 50: t0 FIRST
 //     (nrow t1), t1 LAST (t3 waits for the program), t2, t3.
+//   window: host reads h0 (block 70, plane 0), h1 (block 71, plane 1), h2 (block 72, plane 0),
+//     h3 (block 73, plane 1), pages 1 to 4 (no pairs). h0's successor is h2, two places behind
+//     it on its plane (C2), taken from behind the head h1 (C4): h0 FIRST (nrow h2), h2 LAST,
+//     then h1 FIRST (nrow h3), h3 LAST.
+//   window of the other queue: host read h0 (block 80, plane 0), background reads b0 (block
+//     81, plane 1), b1 (block 82, plane 0): h0 FIRST (nrow b1), b1 from behind b0 LAST, b0
+//     CACHE_NONE.
 //   pair: host reads h0 (block 60, page 5, plane 0), h1 (block 61, page 5, plane 1), h2 (block
 //     60, page 6), background read b3 (block 61, page 6), operations of 300 cycles. h0 and h1
 //     pair; their issue releases h2 (behind h0) and b3 (behind the partner h1). b3, the head of
@@ -145,6 +152,21 @@ class bnf_sched_test_cache extends bnf_sched_test_pair;
     expect_op(OPK_PROGRAM, 2, 0, 0, CACHE_NONE, -1);
     expect_op(OPK_READ, 3, 0, 0, CACHE_NONE, -1);
     phase("program behind");
+    // a successor further back in the window, taken from behind the head
+    for (int t = 0; t < 4; t++) send(t, RING_HOST_RD, OPK_READ, d, 70 + t, 1 + t, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(72, 3));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_LAST, -1);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_FIRST, row_of(73, 4));
+    expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
+    phase("window");
+    // the successor behind the other queue's head
+    send(0, RING_HOST_RD, OPK_READ, d, 80, 1, 2, 0, 0);
+    send(1, RING_BG, OPK_READ, d, 81, 2, 2, 0, 0);
+    send(2, RING_BG, OPK_READ, d, 82, 3, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(82, 3));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_LAST, -1);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_NONE, -1);
+    phase("window of the other queue");
     // a pair's issue releases the reads behind both of its entries
     send(0, RING_HOST_RD, OPK_READ, d, 60, 5, 2, 0, 0);
     send(1, RING_HOST_RD, OPK_READ, d, 61, 5, 2, 0, 0);
