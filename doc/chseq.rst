@@ -137,7 +137,7 @@ Engine states
    * - ``CX_SYNC``
      - waiting for the segment's ``UOP_SYNC`` to come back
    * - ``CX_BUSY``
-     - the die is busy: watch ``ph_rb_n`` (after a 4-cycle guard) or count down the poll
+     - the die is busy: watch ``ph_rb_n`` (after the guard) or count down the poll
        interval; the busy timer runs
    * - ``CX_ST``
      - waiting for the segment's status, ID or feature bytes
@@ -170,7 +170,7 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
    * - ``SEG_RDCMD``
      - [ofs: EFh, ``cfg_feat_read_offset``, WAIT tADL, DIN P1..P4 (the offset set), WAIT tFEAT]
        00h, column (2 cycles, low byte first), row (3 cycles, low byte first), 30h (32h in the
-       multi-plane form), WAIT tWB, SYNC
+       multi-plane form), [poll: WAIT tWB], SYNC
      - high
    * - ``SEG_RDDATA``
      - [poll: 00h], WAIT tRR, DOUT of each codeword (one micro-op per codeword, with its slot),
@@ -216,14 +216,24 @@ and step. Each step is one micro-op (or a repeated data micro-op, one per codewo
      - high
    * - ``SEG_CACHE``
      - [random form: 00h, column (2), row (3): the read's ``row`` to bring its page, or ``nrow``
-       to read ahead] 31h, WAIT tWB, SYNC
+       to read ahead] 31h, [poll: WAIT tWB], SYNC
      - high
    * - ``SEG_CACHE_END``
-     - 3Fh, WAIT tWB, SYNC (no random form)
+     - 3Fh, [poll: WAIT tWB], SYNC (no random form)
      - high
    * - ``SEG_RDDATA_C``
      - [poll: 00h], 05h, column (2), E0h, WAIT tCCS, DOUT of each codeword, WAIT tRHW, SYNC
      - low
+
+A read's confirm (30h, 32h, 31h, 3Fh) is followed by WAIT tWB only in poll mode ("poll: WAIT
+tWB"; the first poll must not come before tWB). With ready/busy the segment ends with its SYNC
+right after the confirm, so the bus goes to the next segment, of another die, while tWB runs
+on this one: tWB is the time before the die's ready/busy is valid, and nothing on the bus is
+required of that die meanwhile (ONFI); the die itself gets no strobe before its busy wait ends.
+The engine instead hides ``ph_rb_n`` for ``3 * cfg_t_wb`` core cycles more at the start of the
+busy wait (section "Busy wait, polling and time-outs"). The program, erase, set-features,
+get-features and resume confirms keep their WAIT tWB: their array times are long, and they
+are not where the read throughput is measured.
 
 The program confirm waits inside its segment: the generator stalls at the confirm step until the
 engine has every verdict. The PHY adapter gives a verdict before the codeword's last word enters
@@ -307,7 +317,7 @@ operation of both planes. The multi-plane form changes one table step: the confi
        ``row2`` (60h, 3 row cycles, D0h), busy wait (tBERS), then the two ``SEG_POLL`` status
        reads as for a program; each plane's fail bit gives that plane's ``ERASE_FAIL``
    * - ``OPK_READ``
-     - ``SEG_RDCMD`` in the multi-plane form ([ofs part] 00h, column, ``row``, 32h, tWB, SYNC),
+     - ``SEG_RDCMD`` in the multi-plane form ([ofs part] 00h, column, ``row``, 32h, SYNC),
        busy wait (tDBSY),
        ``SEG_RDCMD`` for ``row2`` (00h ... 30h; no offset part: the die's set is already right),
        busy wait (tR), one slot reservation of ``cw_cnt + cw_cnt2`` slots (plane one's in list
@@ -381,7 +391,7 @@ read-ahead row into the data register.
      - the read-ahead command, busy wait, slot reservation, ``SEG_RDDATA_C``; the chain's
        read-ahead row is this read's read-ahead row
    * - ``CACHE_LAST``, chain open, ``row`` is the read-ahead row
-     - ``SEG_CACHE_END`` (3Fh, tWB, SYNC: the page goes to the cache register, no further array
+     - ``SEG_CACHE_END`` (3Fh, SYNC: the page goes to the cache register, no further array
        read), busy wait, slot reservation, ``SEG_RDDATA_C``; the chain closes
    * - any, chain open, another row on the plane of the read-ahead row (the hint was wrong)
      - ``SEG_CACHE`` in the random form with the address of ``row`` (the read-ahead page is
@@ -429,8 +439,15 @@ Busy wait, polling and time-outs
 
 After a busy-making segment's SYNC comes back, the engine enters ``CX_BUSY``:
 
-- ``cfg_poll_mode = 0``: after a guard of 4 core cycles (the synchronized ready/busy lags the
-  pin by two core cycles, the SYNC marker by more), ready is ``ph_rb_n[ce] = 1``. Program and
+- ``cfg_poll_mode = 0``: after a guard of ``3 + 3 * cfg_t_wb`` core cycles, ready is
+  ``ph_rb_n[ce] = 1``. The 3 cycles cover the synchronized ready/busy, which lags the pin by two
+  core cycles (the SYNC marker by more); ``3 * cfg_t_wb`` covers tWB after a read's confirm,
+  which the segment does not wait on the bus: the SYNC follows the confirm, so at its return
+  the confirm is on the bus, and the die's ready/busy falls within tWB PHY cycles of it. Three
+  core cycles per PHY cycle hold for a core clock of up to three times the PHY clock (500 and
+  200 MHz: 2.5 times). The guard is taken at every entry into the busy wait; after the segments
+  that keep their WAIT tWB it costs at most ``3 * cfg_t_wb`` core cycles, against array times of
+  thousands. Program and
   erase then read status with ``SEG_STATUS``.
 - ``cfg_poll_mode = 1``: every ``cfg_poll_interval`` core cycles a ``SEG_POLL`` (78h with the
   row address, so only this die answers); ready is status bit 6, and that status byte is the

@@ -476,6 +476,7 @@ module bnf_chseq #(
           .upd_offline_clr     (e_upd_offline_clr[ge]),
           .code_cwb            (ct_cwb_q),
           .cfg_poll_mode       (cfg_poll_mode),
+          .cfg_t_wb            (cfg_t_wb),
           .cfg_poll_interval   (cfg_poll_interval),
           .cfg_to_read         (cfg_to_read),
           .cfg_to_prog         (cfg_to_prog),

@@ -77,6 +77,7 @@ module bnf_chseq_ctx #(
     input  wire [       NUM_CODES*16-1:0] code_cwb,
     // configuration
     input  wire                           cfg_poll_mode,
+    input  wire [                    7:0] cfg_t_wb,
     input  wire [                   15:0] cfg_poll_interval,
     input  wire [                   15:0] cfg_to_read,
     input  wire [                   15:0] cfg_to_prog,
@@ -536,6 +537,7 @@ module bnf_chseq_ctx #(
       .tick             (tick),
       .rb_n             (rb_n),
       .cfg_poll_mode    (cfg_poll_mode),
+      .cfg_t_wb         (cfg_t_wb),
       .cfg_poll_interval(cfg_poll_interval),
       .cfg_to_read      (cfg_to_read),
       .cfg_to_prog      (cfg_to_prog),

@@ -3,9 +3,10 @@
 // Function: the busy timer counts ticks of the shared 1,024-cycle prescaler while the engine's
 //   busy wait lasts (polls included, not while the operation is suspended) and compares it with
 //   the limit of the operation's class (cfg_to_read / prog / erase / other; a time-out reset
-//   always uses cfg_to_other); the ready/busy guard hides the pin for RB_GUARD cycles after a
-//   busy wait starts; the poll counter gives the poll interval in poll mode (specification:
-//   "Channel sequencer", "Busy wait, polling and time-outs").
+//   always uses cfg_to_other); the ready/busy guard hides the pin for RB_GUARD + 3 * cfg_t_wb
+//   cycles after a busy wait starts (the tWB of a read confirm is not waited on the bus); the
+//   poll counter gives the poll interval in poll mode (specification: "Channel sequencer",
+//   "Busy wait, polling and time-outs").
 // Handshakes: none; bt_restart clears the timer at the end of a busy-making segment, bt_start
 //   starts it when the engine enters its busy wait after the SYNC, bt_stop stops it, bt_enter
 //   reloads the guard and the poll interval at every entry into the busy wait.
@@ -33,6 +34,7 @@ module bnf_chseq_ctx_busy (
     input  wire        rb_n,
     // configuration
     input  wire        cfg_poll_mode,
+    input  wire [ 7:0] cfg_t_wb,
     input  wire [15:0] cfg_poll_interval,
     input  wire [15:0] cfg_to_read,
     input  wire [15:0] cfg_to_prog,
@@ -53,12 +55,17 @@ module bnf_chseq_ctx_busy (
 
   localparam [15:0] TIMER_MAX = 16'hFFFF;
 
-  reg  [15:0] bt_timer_q;
-  reg         bt_inbusy_q;  // busy timer running
-  reg  [ 1:0] bt_guard_q;
-  reg  [15:0] bt_poll_q;
+  reg [15:0] bt_timer_q;
+  reg bt_inbusy_q;  // busy timer running
+  reg [RB_GUARD_W-1:0] bt_guard_q;
+  // tWB in PHY cycles as core cycles: three per PHY cycle covers a core clock of up to three
+  // times the PHY clock (500 and 200 MHz); the synchronized pin lags by two more core cycles,
+  // which RB_GUARD covers.
+  wire [RB_GUARD_W-1:0] bt_guard_ld = {1'b0, cfg_t_wb, 1'b0} + {2'b00, cfg_t_wb} +
+      {{(RB_GUARD_W - 2) {1'b0}}, RB_GUARD};
+  reg [15:0] bt_poll_q;
   wire [15:0] bt_limit;
-  wire        bt_timer_run;
+  wire bt_timer_run;
 
   assign bt_limit = bt_recov ? cfg_to_other :
                     (bt_kind == OPK_READ) ? cfg_to_read :
@@ -91,14 +98,14 @@ module bnf_chseq_ctx_busy (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bt_guard_q <= 2'd0;
+      bt_guard_q <= {RB_GUARD_W{1'b0}};
       bt_poll_q  <= 16'h0;
     end else if (bt_enter) begin
-      bt_guard_q <= RB_GUARD;
+      bt_guard_q <= bt_guard_ld;
       bt_poll_q  <= cfg_poll_interval;
     end else if (bt_in_busy) begin
-      if (bt_guard_q != 2'd0) begin
-        bt_guard_q <= bt_guard_q - 2'd1;
+      if (bt_guard_q != {RB_GUARD_W{1'b0}}) begin
+        bt_guard_q <= bt_guard_q - {{(RB_GUARD_W - 1) {1'b0}}, 1'b1};
       end
       if (bt_poll_q != 16'h0) begin
         bt_poll_q <= bt_poll_q - 16'd1;
@@ -111,7 +118,7 @@ module bnf_chseq_ctx_busy (
   // limit * 1,024 and (limit + 1) * 1,024 cycles. A limit of 0xFFFF never times out (the timer
   // saturates there).
   assign bt_timeout  = (bt_timer_q > bt_limit);
-  assign bt_rb_ready = !cfg_poll_mode && (bt_guard_q == 2'd0) && rb_n;
+  assign bt_rb_ready = !cfg_poll_mode && (bt_guard_q == {RB_GUARD_W{1'b0}}) && rb_n;
   assign bt_poll_due = (bt_poll_q == 16'd0);
   assign bt_inbusy   = bt_inbusy_q;
 

@@ -45,6 +45,9 @@ localparam [2:0] COND_POLL = 3'd2;  // only in poll mode, without the column cha
 localparam [2:0] COND_SUSP = 3'd3;  // only in SEG_SUSPEND (shared rows with SEG_STATUS)
 localparam [2:0] COND_CC = 3'd4;  // only with the column change (multi-plane data-out)
 localparam [2:0] COND_NCC = 3'd5;  // only without the column change
+// only in poll mode: the tWB after a read's confirm (30h, 32h, 31h, 3Fh); with ready/busy the
+// busy wait's guard covers tWB and the bus is free meanwhile
+localparam [2:0] COND_PWB = 3'd6;
 
 // Address byte selects
 localparam [7:0] ASEL_ZERO = 8'd0;
@@ -92,5 +95,7 @@ localparam [3:0] CX_SUSP = 4'd13;  // holding a suspended program or erase
 // Row address bit that selects the plane (plane = block[0], "Interfaces")
 localparam integer ROW_PLANE_BIT = 8;
 
-// Busy-wait guard after a SYNC in ready/busy mode, core cycles
+// Busy-wait guard after a SYNC in ready/busy mode, core cycles, to which the busy wait adds three
+// core cycles per PHY cycle of cfg_t_wb (the read confirms' tWB is not waited on the bus)
 localparam [1:0] RB_GUARD = 2'd3;
+localparam integer RB_GUARD_W = 10;

@@ -232,7 +232,8 @@ module bnf_chseq_gen #(
                       ((sg_cond == COND_POLL) && sg_poll_q && !sg_mpf_q) ||
                       ((sg_cond == COND_SUSP) && (sg_seg_q == SEG_SUSPEND)) ||
                       ((sg_cond == COND_CC) && sg_mpf_q) ||
-                      ((sg_cond == COND_NCC) && !sg_mpf_q);
+                      ((sg_cond == COND_NCC) && !sg_mpf_q) ||
+                      ((sg_cond == COND_PWB) && sg_poll_q);
 
   assign sg_repeat = (sg_act == ACT_DOUT_SLOT) || (sg_act == ACT_DIN_SLOT);
   assign sg_cwi_last = ({1'b0, sg_cwi_q} + 4'd1 >= sg_cw_n_q);

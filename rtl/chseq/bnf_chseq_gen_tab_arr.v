@@ -91,9 +91,12 @@ module bnf_chseq_gen_tab_arr (
             tb_act = ACT_CMD_MP;
             tb_par = NAND_READ1;
           end
+          // tWB only in poll mode: with ready/busy the engine's guard covers it, and the bus
+          // serves other dies meanwhile.
           5'd15: begin
-            tb_act = ACT_WAIT;
-            tb_par = TSEL_WB;
+            tb_act  = ACT_WAIT;
+            tb_par  = TSEL_WB;
+            tb_cond = COND_PWB;
           end
           default: begin
             tb_act  = ACT_SYNC;
@@ -209,8 +212,9 @@ module bnf_chseq_gen_tab_arr (
             tb_par = (tb_seg == SEG_CACHE) ? NAND_CACHE_SEQ : NAND_CACHE_END;
           end
           5'd7: begin
-            tb_act = ACT_WAIT;
-            tb_par = TSEL_WB;
+            tb_act  = ACT_WAIT;
+            tb_par  = TSEL_WB;
+            tb_cond = COND_PWB;
           end
           default: begin
             tb_act  = ACT_SYNC;
