@@ -938,8 +938,14 @@ pair of two pages; each command's ``sd_done`` status is its plane's code from th
 the partner's staging; with 100 the head leaves alone between 100 and 120 cycles after its
 staging; with 5,000 and the partner aborted (its staging ended by an error report) the head
 leaves alone within 20 cycles of the abort and the partner ends ABORTED; with 0 the head leaves
-alone within 20 cycles. The other scheduler unit tests run with ``cfg_mp_en`` and
-``cfg_cache_en`` off.
+alone within 20 cycles. ``sched_cache`` (both configurations) drives the unit the same way with
+chains (page "Die scheduler", C2 to C4 and C8) and checks every operation's cache field and
+successor row: a chain of one block, a successor that is not the head's, the other queue's head,
+a program behind two reads, three window phases (the successor two places behind the head on its
+plane, issued from behind the head, then the chain of the passed reads; a successor behind the
+background-read queue's head; with every entry aged, no successor named from behind the aged
+entry) and a pair whose issue releases reads behind both entries. The
+other scheduler unit tests run with ``cfg_mp_en`` and ``cfg_cache_en`` off.
 
 Multi-plane operations and cache reads
 --------------------------------------
