@@ -224,6 +224,9 @@ module bnf_sched_chain #(
   reg sl_v[0:2*WIN-1];
   reg sl_ag[0:2*WIN-1];  // the slot's entry is aged
   reg sl_pl[0:2*WIN-1];  // its plane
+  reg sl_rar[0:2*WIN-1];  // its successor link is a read-after-read link
+  reg [EW-1:0] sl_sc[0:2*WIN-1];  // its successor link
+  reg [1:0] cr_k[0:1];  // position of each queue's chain read
   reg [NDIE*2-1:0] cr_d;
   reg [NDIE*2*EW-1:0] cr_e_d;
   reg [NDIE*2-1:0] cr_mid_d;
@@ -234,7 +237,7 @@ module bnf_sched_chain #(
   reg found;
   reg pass_ag;  // an aged entry would be passed
   reg ok;
-  reg [EW-1:0] xe;  // the read queue r would issue
+  integer xs;  // the slot of the read queue r would issue
   reg xv;
   reg xp;  // its plane
   reg x_rar;  // its successor link is a read-after-read link
@@ -252,11 +255,13 @@ module bnf_sched_chain #(
     for (dd = 0; dd < NDIE; dd = dd + 1) begin
       for (s = 0; s < 2; s = s + 1) begin
         for (k = 0; k < WIN; k = k + 1) begin
-          sl_e[s*WIN+k]  = we[((dd*2+s)*WIN+k)*EW+:EW];
+          sl_e[s*WIN+k]   = we[((dd*2+s)*WIN+k)*EW+:EW];
           // positions behind the head only while the queue is quiet
-          sl_v[s*WIN+k]  = wv[(dd*2+s)*WIN+k] && (k == 0 || quiet[dd*2+s]);
-          sl_ag[s*WIN+k] = e_aged[sl_e[s*WIN+k]];
-          sl_pl[s*WIN+k] = e_row[sl_e[s*WIN+k]*20+8];
+          sl_v[s*WIN+k]   = wv[(dd*2+s)*WIN+k] && (k == 0 || quiet[dd*2+s]);
+          sl_ag[s*WIN+k]  = e_aged[sl_e[s*WIN+k]];
+          sl_pl[s*WIN+k]  = e_row[sl_e[s*WIN+k]*20+8];
+          sl_rar[s*WIN+k] = e_succ_rar[sl_e[s*WIN+k]];
+          sl_sc[s*WIN+k]  = e_succ[sl_e[s*WIN+k]*EW+:EW];
         end
       end
       // Chain reads (C4): the first eligible chainable read of the queue on the chain's plane
@@ -264,6 +269,7 @@ module bnf_sched_chain #(
       // read that is not aborted and passes no aged entry, or the named successor.
       for (r = 0; r < 2; r = r + 1) begin
         found   = 1'b0;
+        cr_k[r] = 2'd0;
         pass_ag = (r == 1) && sl_v[0] && sl_ag[0];
         for (k = 0; k < WIN; k = k + 1) begin
           y = sl_e[r*WIN+k];
@@ -271,6 +277,7 @@ module bnf_sched_chain #(
               (k == 0 || (e_chs[y] && (!pass_ag || y == nm_q[dd*EW+:EW])));
           if (ok && !found) begin
             found = 1'b1;
+            cr_k[r] = k[1:0];
             cr_d[dd*2+r] = 1'b1;
             cr_e_d[(dd*2+r)*EW+:EW] = y;
             cr_mid_d[dd*2+r] = (k != 0);
@@ -280,32 +287,34 @@ module bnf_sched_chain #(
         end
       end
       // The read each queue would issue and its successor (C2): the first slot, other than
-      // that read, holding a chainable read that is not aborted, on its plane, eligible or
-      // waiting only for it (its read-after-read link), and passing no aged entry but it.
+      // that read's, holding a chainable read that is not aborted, on its plane, eligible or
+      // waiting only for it (its read-after-read link), and passing no aged entry but it. The
+      // read's fields are taken by its slot (an entry is in one slot at most), so no entry
+      // select follows another.
       for (r = 0; r < 2; r = r + 1) begin
         if (open_q[dd]) begin
           xv = cr_d[dd*2+r];
-          xe = cr_e_d[(dd*2+r)*EW+:EW];
+          xs = r * WIN + {30'd0, cr_k[r]};
         end else begin
           xv = sl_v[r*WIN] && e_chn[sl_e[r*WIN]] && f_elig[sl_e[r*WIN]];
-          xe = sl_e[r*WIN];
+          xs = r * WIN;
         end
-        xp     = e_row[xe*20+8];
-        x_rar  = e_succ_rar[xe];
-        x_succ = e_succ[xe*EW+:EW];
+        xp     = sl_pl[xs];
+        x_rar  = sl_rar[xs];
+        x_succ = sl_sc[xs];
         found  = 1'b0;
         for (s = 0; s < 2; s = s + 1) begin
-          pass_ag = (s == 1) && sl_v[0] && sl_ag[0] && (sl_e[0] != xe);
+          pass_ag = (s == 1) && sl_v[0] && sl_ag[0] && (xs != 0);
           for (j = 0; j < WIN; j = j + 1) begin
             y = sl_e[s*WIN+j];
-            ok = xv && sl_v[s*WIN+j] && (y != xe) && e_chs[y] && (sl_pl[s*WIN+j] == xp) &&
-                (f_elig[y] || (x_rar && x_succ == y)) && !pass_ag;
+            ok = xv && sl_v[s*WIN+j] && (s * WIN + j != xs) && e_chs[y] &&
+                (sl_pl[s*WIN+j] == xp) && (f_elig[y] || (x_rar && x_succ == y)) && !pass_ag;
             if (ok && !found) begin
               found = 1'b1;
               succ_d[dd*2+r] = 1'b1;
               succ_e_d[(dd*2+r)*EW+:EW] = y;
             end
-            if (sl_v[s*WIN+j] && sl_ag[s*WIN+j] && (y != xe)) pass_ag = 1'b1;
+            if (sl_v[s*WIN+j] && sl_ag[s*WIN+j] && (s * WIN + j != xs)) pass_ag = 1'b1;
           end
         end
       end
