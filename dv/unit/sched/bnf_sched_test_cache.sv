@@ -23,10 +23,10 @@
 //   window of the other queue: host read h0 (block 80, plane 0), background reads b0 (block
 //     81, plane 1), b1 (block 82, plane 0): h0 FIRST (nrow b1), b1 from behind b0 LAST, b0
 //     CACHE_NONE.
-//   aged: as "window", with blocks 90 to 93 and pages 5 to 8, queued with an age limit of one
-//     unit and left for 300 cycles, so every entry is aged: h0's successor on its plane would
-//     pass the aged h1, so none is named (C2): h0 and h1 CACHE_NONE, then h2 FIRST (nrow h3),
-//     h3 LAST.
+//   aged: host reads h0 (block 90, plane 0), h1 (block 91, plane 1), h2 (block 92, plane 0),
+//     h3 (block 94, plane 0), pages 5 to 8, queued with an age limit of one unit and left for
+//     300 cycles, so every entry is aged: h0's successors on its plane would pass the aged h1,
+//     so none is named (C2): h0 and h1 CACHE_NONE, then h2 FIRST (nrow h3), h3 LAST.
 //   pair: host reads h0 (block 60, page 5, plane 0), h1 (block 61, page 5, plane 1), h2 (block
 //     60, page 6), background read b3 (block 61, page 6), operations of 300 cycles. h0 and h1
 //     pair; their issue releases h2 (behind h0) and b3 (behind the partner h1). b3, the head of
@@ -173,11 +173,12 @@ class bnf_sched_test_cache extends bnf_sched_test_pair;
     phase("window of the other queue");
     // no successor from behind an aged entry
     vif.cfg_age_limit = 16'd1;
-    for (int t = 0; t < 4; t++) send(t, RING_HOST_RD, OPK_READ, d, 90 + t, 5 + t, 2, 0, 0);
+    for (int t = 0; t < 4; t++)
+      send(t, RING_HOST_RD, OPK_READ, d, (t == 3) ? 94 : 90 + t, 5 + t, 2, 0, 0);
     repeat (300) step();
     expect_op(OPK_READ, 0, 0, 0, CACHE_NONE, -1);
     expect_op(OPK_READ, 1, 0, 0, CACHE_NONE, -1);
-    expect_op(OPK_READ, 2, 0, 0, CACHE_FIRST, row_of(93, 8));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_FIRST, row_of(94, 8));
     expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
     phase("aged");
     vif.cfg_age_limit = 16'hFFFF;
