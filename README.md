@@ -198,7 +198,8 @@ Where the PHY bus time goes in `make test-top-read_throughput-enterprise` (the P
 monitor's classes, summed over the eight channels: percent of the PHY cycles of the window and
 PHY cycles per data transfer of two codewords; one run on the test's fixed seed, on the
 sequencer and PHY adapter RTL of this release before its multi-plane status-read change, which
-does not touch single-plane reads):
+does not touch single-plane reads; not re-measured since the chain successors from the read
+windows and the read confirms without a bus-held tWB, see "Known issues"):
 
 | class | share | per transfer |
 |---|---|---|
@@ -293,9 +294,15 @@ parallel RTL changes of this release were merged):
   86.9 PHY cycles per transfer) but the figure did not rise (81.8%), and that change is not in
   this tree (it was run at enterprise-8ch only, and it lets a high-priority segment wait behind
   two transfers in one case). The bus waits for pages: 13.5% of the PHY cycles are idle with
-  every die of the channel in array time, because only about a third of the reads chain. Not
-  yet done: a chain successor found anywhere in the die's four-entry queue window on the
-  chain's plane, and freeing the bus during tWB after a confirm.
+  every die of the channel in array time, because only about a third of the reads chain. Since
+  that run, a chain's successor is found anywhere in the die's read windows (four entries per
+  read queue) on the chain's plane, issued from behind its queue's head (Die scheduler page,
+  C2 and C4), and a read confirm (30h, 32h, 31h, 3Fh) no longer holds the bus through tWB in
+  ready/busy mode (Channel sequencer page, "Segments and the micro-program table"); `make
+  test-top-read_throughput-enterprise` has not been run to its end on that RTL (the one run
+  with the chain change alone was stopped by the 3,600 s wall-clock limit on a loaded machine),
+  so the figure above and the breakdown in "Measured results" are still those of the earlier
+  RTL.
 - Sequential multi-plane programs meet the target (93.4%, `make
   test-top-program_throughput-enterprise`), but plane two of a pair is staged before the pair is issued:
   the architecture allows it to stage while plane one transfers, which is not built (it costs
