@@ -250,6 +250,10 @@ module bnf_sched #(
   wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop;
   wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop;
   wire ex_pop = ex_issue || ex_leave;
+  // The same departure seen by the chain stage: from behind its queue's head (a designated
+  // dependency entry or an open chain's read) or as the head's pop.
+  wire ex_mid = ex_pop && ex_mid_q;
+  wire ex_head_pop = ex_pop && !ex_mid_q;
   wire sp_go;  // the suspend or resume decision is confirmed
   wire ex_res = sp_go && ex_aux_res;
   wire [3:0] ex_kind = e_kind[ex_entry*4+:4];
@@ -298,6 +302,8 @@ module bnf_sched #(
   wire [NDIE-1:0] ch_open;
   wire [NDIE-1:0] ch_only;
   wire [NDIE*4-1:0] ch_cls_ok;
+  wire [NDIE*2*EW-1:0] ch_e;
+  wire [NDIE*2-1:0] ch_mid;
   wire [NE*EW-1:0] e_succ;
   wire [NE-1:0] e_succ_rar;
   // reads behind a program or erase of their block
@@ -594,6 +600,8 @@ module bnf_sched #(
       .pr_hold    (pr_hold),
       .ch_only    (ch_only),
       .ch_cls_ok  (ch_cls_ok),
+      .ch_e       (ch_e),
+      .ch_mid     (ch_mid),
       .cn_v       (cn_v),
       .cn_e       (cn_e),
       .dp_dep     (dp_dep),
@@ -936,6 +944,8 @@ module bnf_sched #(
       .qm_cmd_nocache(qm_cmd_nocache),
       .q_ne          (q_ne),
       .q_head        (q_head),
+      .q_tail        (q_tail),
+      .e_next        (e_next),
       .w1_v          (w1_v),
       .w1_e          (w1_e),
       .e_valid       (e_valid),
@@ -954,9 +964,13 @@ module bnf_sched #(
       .ch_open       (ch_open),
       .ch_only       (ch_only),
       .ch_cls_ok     (ch_cls_ok),
+      .ch_e          (ch_e),
+      .ch_mid        (ch_mid),
       .cn_v          (cn_v),
       .cn_e          (cn_e),
       .ex_issue      (ex_issue),
+      .ex_mid        (ex_mid),
+      .ex_pop        (ex_head_pop),
       .ex_load       (ex_load),
       .ex_pair       (ex_pair),
       .ex_ch         (ex_ch),

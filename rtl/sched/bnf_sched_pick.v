@@ -8,7 +8,8 @@
 //   reads first; only chain reads on a die with an open cache-read chain; the queue's partner
 //   when the head pairs, the chain successor when it is a read; no write head that the pairing
 //   hold holds; in dependency mode only dependency entries of the write and erase classes, the
-//   designated one from anywhere in its queue, ex_mid) and the die's "read waiting" bit for the
+//   designated one from anywhere in its queue; ex_mid marks an entry taken from behind its
+//   queue's head, a designated one or a chain read) and the die's "read waiting" bit for the
 //   suspend controller; stage 2 registers one pick per channel: a die's suspend or resume
 //   request first (lowest die), else the round robin over its dies; stage 3 chooses one channel
 //   per cycle (round robin over channels) and registers the decision on ex_* (ex_aux for a
@@ -62,6 +63,9 @@ module bnf_sched_pick #(
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] pr_hold,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] ch_only,
     input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] ch_cls_ok,
+    // chaining: the chain read of each die's read queues (entry, behind the head)
+    input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] ch_e,
+    input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] ch_mid,
     // chaining: the successor of each die's read-queue heads (r = 0 host, 1 background)
     input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] cn_v,
     input  wire [              NUM_CH*DIES_PER_CH*2*$clog2(NE)-1:0] cn_e,
@@ -155,6 +159,7 @@ module bnf_sched_pick #(
   integer d;
   integer c;
   reg [EW-1:0] h[0:NQ_PER_DIE-1];
+  reg [EW-1:0] hx[0:NQ_PER_DIE-1];  // the entry a class would issue (a chain read, else h)
   reg [NQ_PER_DIE-1:0] c_drain;
   reg [NQ_PER_DIE-1:0] c_elig;
   reg [NQ_PER_DIE-1:0] c_aged;
@@ -203,6 +208,15 @@ module bnf_sched_pick #(
         c_aged[c] = c_elig[c] && f_aged[h[c]] && !sp_no_age[d];
       end
       rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
+      // An open chain's read of a read queue may be behind its head: its eligibility is the
+      // chain stage's (c_ok carries it), its entry replaces the head's.
+      for (c = 0; c < NQ_PER_DIE; c = c + 1) hx[c] = h[c];
+      if (ch_only[d]) begin
+        c_elig = c_ok & {1'b0, 1'b0, 1'b1, 1'b1};
+        c_aged = {NQ_PER_DIE{1'b0}};
+        hx[CLS_HRD] = ch_e[(d*2)*EW+:EW];
+        hx[CLS_BRD] = ch_e[(d*2+1)*EW+:EW];
+      end
       // Dependency mode: of the write and erase classes the die takes only dependency entries
       // (their heads, or the designated entry from behind its head), and a write head that is
       // not one only while a dependency program waits for its staging: the programs staged
@@ -227,8 +241,9 @@ module bnf_sched_pick #(
       m_aged[CLS_ER] = c_aged[CLS_ER] && h_dep[CLS_ER];
       sel_de = 1'b0;
       // Re-reads go before first reads: the recovery contexts they serve hold slots, and a
-      // first read refused its slots gives its die back for them (rule 5).
-      rr_first = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E);
+      // first read refused its slots gives its die back for them (rule 5). An open chain takes
+      // no re-read.
+      rr_first = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E) && !ch_only[d];
       sel_v = 1'b0;
       sel_drain = 1'b0;
       sel_cls = CLS_HRD;
@@ -273,11 +288,13 @@ module bnf_sched_pick #(
       cand_v_d[d] = sel_v;
       cand_drain_d[d] = sel_drain;
       cand_cls_d[d*2+:2] = sel_cls;
-      cand_entry_d[d*EW+:EW] = sel_de ? de_e : h[sel_cls];
-      cand_mid_d[d] = sel_v && sel_de && !de_head;
-      // The partner of a queue's result belongs to its head: a designated entry behind the
-      // head leaves alone.
-      cand_pair_d[d] = sel_v && !sel_drain && !(sel_de && !de_head) &&
+      cand_entry_d[d*EW+:EW] = sel_de ? de_e : (sel_drain ? h[sel_cls] : hx[sel_cls]);
+      // Behind its queue's head: a designated dependency entry, or an open chain's read.
+      cand_mid_d[d] = (sel_v && sel_de && !de_head) || (sel_v && !sel_drain && ch_only[d] &&
+          !sel_cls[1] && ch_mid[d*2+{31'd0, sel_cls[0]}]);
+      // The partner of a queue's result belongs to its head: an entry from behind the head
+      // leaves alone.
+      cand_pair_d[d] = sel_v && !sel_drain && !cand_mid_d[d] &&
           pr_ok[d*NQ_PER_DIE+{30'd0, sel_cls}];
       cand_cn_v_d[d]         = sel_v && !sel_drain && (sel_cls == CLS_HRD || sel_cls == CLS_BRD) &&
                                cn_v[d*2+{31'd0, sel_cls[0]}];
