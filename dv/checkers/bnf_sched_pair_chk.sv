@@ -340,7 +340,9 @@ bind bnf_sched bnf_sched_pair_chk #(
     .ex_issue       (ex_issue),
     .ex_cls         (ex_cls),
     .ex_die         (ex_die),
-    .ex_mid         (ex_mid),
+    // chain reads only: a designated dependency entry (write or erase class) also leaves from
+    // behind its head
+    .ex_mid         (ex_issue && ex_mid_q && !ex_cls[1]),
     .e_abort        (e_abort),
     .sd_op_valid    (sd_op_valid),
     .sd_op_ready    (sd_op_ready),
