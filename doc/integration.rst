@@ -163,8 +163,9 @@ Build
   the decoding statistics is a test of its own, and so is each part of the long top-level tests
   that are sequences of independent phases (``top-<test>-p<k>-<cfg>``; Test plan, "Top-level
   tests", "Parts").
-- ``make lint`` runs its checks (Verilator and slang per configuration, the Verible format
-  check) in parallel; ``make elab`` has one target per configuration.
+- ``make lint`` runs its checks (Verilator and slang per configuration, Verilator on every
+  unit testbench model with the sources and options of its build, the Verible format check) in
+  parallel; ``make elab`` has one target per configuration.
 - The CI command (``.ci/run``) is ``make -k -j<slots> lint test elab formal``: lint,
   elaboration, builds, test runs and the proofs (one make target per SymbiYosys task, the
   longest about four minutes; Test plan, "Formal proofs") share one set of job slots, one per

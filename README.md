@@ -26,9 +26,11 @@ completion ring. Registers sit behind APB4. The specification is in `doc/` (star
                                     # runs it with make -j (one job slot per core)
 
 - `make lint`: Verilator `-Wall` on the RTL, Verilator `-Wall` on the top-level testbench with
-  the RTL and every bound checker, and slang on the RTL with every bound checker, per
-  configuration; Verible format check of every RTL and testbench source (waivers with their
-  reasons in `lint/verilator.vlt`, `lint/verilator_tb.vlt`, `lint/slang.flags`).
+  the RTL and every bound checker, Verilator `-Wall` on every unit testbench model with the
+  sources, defines and parameters of its own build (read from the build's `make -n`), and slang
+  on the RTL with every bound checker, per configuration; Verible format check of every RTL and
+  testbench source (waivers with their reasons in `lint/verilator.vlt`,
+  `lint/verilator_tb.vlt`, `lint/verilator_unit.vlt`, `lint/slang.flags`).
 - `make test`: every self-checking unit, model and top-level test; prints `N passed, N failed`
   and the `MEASURE` lines. Tests listed in `dv/known_failures.txt` run but do not fail the target.
   The simulation models build and the tests run in one make with `JOBS` job slots (default:
@@ -448,10 +450,6 @@ parallel RTL changes of this release were merged):
 - `sched_random` seed 3 at enterprise-8ch passes its idle-channel bound (rule 6) by one cycle: a
   change of the testbench's process structure that changed its random stream made it fail;
   not yet understood.
-- The unit testbenches (`dv/unit`) are formatted and built but not linted with Verilator
-  `-Wall` (the top-level testbench is, in `make lint`); a trial on the bit-flip unit testbench
-  gave about 170 warnings, mostly unconnected outputs of its register-file instance and unused
-  interface signals.
 - A read queued behind a queued program or erase of its block waits for that operation, which
   then goes next on its die (Die scheduler page, "Reads behind a program or erase of their
   block"); the read can still wait behind a second program or erase in the cases listed there
