@@ -3,7 +3,7 @@
 # The error limit is raised so that a bound checker failure reaches the test's own
 # TEST FAILED line, which names the first failure. The +HOLD_SELFTEST runs inject payload
 # changes on held ports and expect the bound checkers' hold properties to fire.
-FLASH_SMOKE_SRC := -F rtl/common/common.f -F rtl/chseq/chseq.f -F rtl/phy/phy.f \
+FLASH_SMOKE_SRC := -F rtl/common/common.f -F rtl/chseq/chseq.f -F rtl/phy/phy.f -F rtl/rlt/rlt.f \
                    -F dv/checkers/common_chk.f -F dv/checkers/flash_chk.f \
                    -F dv/unit/flash_smoke/tb.f
 FLASH_SMOKE_RUN := $(RUN_FLAGS) +verilator+error+limit+1000

@@ -68,7 +68,10 @@ module bnf_xor_dma_tb;
       .AXI_AW   (48),
       .Z_MAX    (Z_MAX),
       .BC_MAX   (BC_MAX),
-      .BUF_SLOTS(BUF_SLOTS)
+      .BUF_SLOTS(BUF_SLOTS),
+      // the configuration's largest outer BCH strength (no code of this test uses BCH)
+      .NUM_CODES(4),
+      .BCH_T_MAX((AXI_DW == 64) ? 4 : 8)
   ) u_h2s (
       .clk             (clk),
       .rst_n           (vif.rst_n),

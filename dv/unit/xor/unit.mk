@@ -24,9 +24,11 @@ PREBUILD += $(XOR_DIR)/$(1)/dma/Vbnf_xor_dma_tb
 $(XOR_DIR)/$(1)/dma/Vbnf_xor_dma_tb: $(call sim_deps,dv/unit/xor)
 	@mkdir -p $$(@D)
 	@$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module bnf_xor_dma_tb -Mdir $$(@D) \
-	  $(XOR_G_$(1)) -Irtl/include -F rtl/common/common.f rtl/buf/bnf_dma_h2s_enc.v \
+	  $(XOR_G_$(1)) -Irtl/include -F rtl/common/common.f -F rtl/bch/bch.f rtl/buf/bnf_dma_h2s_bch.v \
+	  rtl/buf/bnf_dma_h2s_enc.v \
 	  rtl/buf/bnf_dma_h2s.v -F rtl/xor/xor.f -F dv/checkers/common_chk.f \
-	  dv/checkers/bnf_dma_h2s_chk.sv dv/checkers/bnf_dma_h2s_enc_chk.sv -F dv/checkers/xor_chk.f \
+	  dv/checkers/bnf_dma_h2s_chk.sv dv/checkers/bnf_dma_h2s_enc_chk.sv \
+	  dv/checkers/bnf_dma_h2s_bch_chk.sv -F dv/checkers/bch_chk.f -F dv/checkers/xor_chk.f \
 	  -F dv/unit/xor/tb_dma.f > $$(@D)/build.log 2>&1 && \
 	  $$(call vl_cxx,$$(@D),bnf_xor_dma_tb) >> $$(@D)/build.log 2>&1 || { \
 	  cat $$(@D)/build.log; echo "TEST FAILED: xor_dma: build failed"; exit 1; }
