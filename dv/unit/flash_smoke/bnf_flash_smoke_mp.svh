@@ -108,8 +108,13 @@ task automatic mp_tests(inout int tag);
     fail("mp program: plane one with CRC programmed");
   if (nand_m.pages.exists(nand_m.pkey(1, r1 + 2)))
     fail("mp program: plane two programmed after plane one's CRC mismatch");
-  if (buf_m.allocated.exists(s0) || buf_m.allocated.exists(s2))
+  // Plane two's slot: released by the sequencer on cs_free before the done (the Channel
+  // sequencer page), then in the buffer once the PHY adapter's free register passes it on.
+  if (buf_m.allocated.exists(s0) || !cs_released(s2))
     fail("mp program, plane one CRC: a slot still taken after the done");
+  repeat (16) @(posedge clk);
+  if (buf_m.allocated.exists(s2))
+    fail("mp program, plane one CRC: plane two's slot not back in the buffer");
   tag += 2;
   // In plane two: the reset also drops plane one's page, both planes fail.
   bnf_fs_ref::make_cw(CWB, 1, bad);

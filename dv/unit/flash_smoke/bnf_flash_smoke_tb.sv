@@ -614,6 +614,18 @@ module bnf_flash_smoke_tb;
     cw_q.delete();
   endfunction
 
+  // Slots the sequencer released on its cs_free port (the PHY adapter's free register passes
+  // each to the buffer a cycle or more later, behind the write path's frees).
+  int cs_freed_log[$];
+  always @(posedge clk) begin
+    if (rst_n && cs_free_valid && cs_free_ready) cs_freed_log.push_back(int'(cs_free_slot));
+  end
+
+  function automatic bit cs_released(int slot);
+    foreach (cs_freed_log[i]) if (cs_freed_log[i] == slot) return 1;
+    return 0;
+  endfunction
+
   function automatic bit freed(int slot);
     foreach (buf_m.freed_log[i]) if (buf_m.freed_log[i] == slot) return 1;
     return 0;
