@@ -171,7 +171,11 @@ overrides of `bnf_top`.
   with no stall of the DMA; parity programs wait for their context's earlier members, check the
   member count (STRIPE_INCOMPLETE on a mismatch or a failed member) and stage the context with
   the CRC-32 recomputed; XOR registers and driver calls. Unit testbenches (`make test-xor`);
-  rebuild reads are not built yet.
+  the die model's failed-die mode (every read noise, or the die stuck busy), the reference
+  model's parity pages, rebuilt sectors and statuses, and the top-level tests `xor_stripe`,
+  `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix`, `xor_rebuild_latency` and
+  `xor_prog_throughput` (the Test plan page, "Cross-die XOR parity top-level tests"). Rebuild
+  reads are not built yet, so every test that reaches one fails there (see Known issues).
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
@@ -370,9 +374,15 @@ parallel RTL changes of this release were merged):
   change and was not made (Test plan page, "Simulation cost"). `progress_lane` at enterprise-8ch
   (889 s) is the longest test: its re-reads all go to one die and one channel bus.
 - Cross-die XOR parity: rebuild reads are not built (a descriptor with XOR mode 3 completes
-  INVALID), and no top-level test, reference-model prediction or program-throughput figure with
-  stripes exists yet (the Cross-die XOR parity page, "Not implemented"); the unit tests pass
-  (`make test-xor`). The XOR units are not synthesized yet.
+  INVALID; the Cross-die XOR parity page, "Not implemented"), so `xor_stripe`,
+  `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix` and `xor_rebuild_latency` fail at
+  their first rebuild read at both configurations (listed in `dv/known_failures.txt`; with
+  `+XOR_REBUILD=0` they leave the rebuilds out, and `xor_stripe`, `xor_incomplete`, `xor_mix`
+  and `xor_double_fail` passed that way at both configurations on the RTL before the last XOR
+  commits, not since); the rebuild-latency target has no figure. A member aborted after it was
+  staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
+  and the outer BCH stages at 976 lines, past the 600-line mark (to be split). The XOR units
+  are not synthesized yet.
 - Read-level tracking has no sweep (the Read-level tracking page, "Not implemented"): opcode 09h
   is still refused as INVALID, there is no sweep controller, so the valley search is not
   instantiated and the ones counts stop at `bnf_top`; tracked offsets come from software
