@@ -407,10 +407,27 @@ the routed timing. The cross-domain paths are timed under their maximum delays a
 their capture clock. Power is the flow's estimate with its default switching activity, not of
 a simulated workload.
 
-Not laid out: ``bnf_chseq``, ``bnf_ldpc_ms``, ``bnf_sched``, ``bnf_buf``, ``bnf_qm`` and the
-other units (a layout of ``bnf_chseq``, 19,257 cells after the flow's synthesis, was started
-after the adapter's and stopped unfinished, to free the machine for the test runs). The boot-2ch sizes of the
-other units have not been measured; at the adapter's rate on
+Then ``bnf_chseq`` (one channel's sequencer) at boot-2ch, ``make pnr PNR_UNITS=bnf_chseq``,
+on the tree of the next release's start (before the read confirms' tWB change and the
+tracked-offset table were merged into the sequencer): 2 hours 55 minutes on the shared machine,
+detailed routing 1 hour 49 minutes (five iterations: 5,709, 836, 521, 8, 0 violations), peak
+memory 7.2 GB.
+
+=====================================  =====================================================
+``bnf_chseq`` (``make pnr``)           measured
+=====================================  =====================================================
+die, core                              6,953.1 um^2, 6,275.5 um^2
+cells, macros                          21,232 standard cells (2,661.3 um^2), 0 macros
+utilization                            42 %
+router DRC violations                  0
+antenna violations                     0 nets, 0 pins
+setup, WC / BC: ``clk``                worst 544.5 ps / 1,089.8 ps; WNS 0, TNS 0 (3,357 endpoints)
+hold, WC / BC: ``clk``                 worst 81.2 ps / 37.1 ps; WNS 0, TNS 0
+power (default switching activity)     6.18 mW at WC, 9.83 mW at BC
+=====================================  =====================================================
+
+Not laid out: ``bnf_ldpc_ms``, ``bnf_sched``, ``bnf_buf``, ``bnf_qm`` and the other units. The
+boot-2ch sizes of the other units have not been measured; at the adapter's rate on
 this machine (about 7,500 cells an hour) a unit of more than about 30,000 cells would not
 finish within the four hours of one run. ``make pnr`` as a whole has therefore not passed. The
 gate-level run is not written (Test plan, "Status").

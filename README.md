@@ -305,7 +305,8 @@ parallel RTL changes of this release were merged):
 | unit | result | make target |
 |---|---|---|
 | `bnf_phy_adapter` (one channel, both clocks and their crossings) | routed, 0 DRC and 0 antenna violations; setup worst slack 535.0 ps (`clk`) and 1,141.9 ps (`phy_clk_0`) at WC, 728.0 / 1,338.7 ps at BC; hold 59.1 / 60.5 ps at WC, 27.0 / 26.9 ps at BC (no negative slack, TNS 0); 15,426 cells, no macros, die 5,702.5 um^2, 42% utilization; 4.57 mW at WC, 7.36 mW at BC (default activity) | `make pnr PNR_UNITS=bnf_phy_adapter` |
-| `bnf_chseq`, `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf`, `bnf_qm` | not laid out yet (see the known issues) | `make pnr` |
+| `bnf_chseq` (one channel's sequencer) | routed, 0 DRC and 0 antenna violations; setup worst slack 544.5 ps at WC, 1,089.8 ps at BC; hold 81.2 ps at WC, 37.1 ps at BC (no negative slack, TNS 0); 21,232 cells, no macros, die 6,953.1 um^2, 42% utilization; 6.18 mW at WC, 9.83 mW at BC (default activity); laid out on the tree of this release's start, before its sequencer changes (the read confirms' tWB and the tracked-offset table) were merged | `make pnr PNR_UNITS=bnf_chseq` |
+| `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf`, `bnf_qm` | not laid out yet (see the known issues) | `make pnr` |
 
 ## Known issues
 
@@ -398,13 +399,13 @@ parallel RTL changes of this release were merged):
   are not synthesized; `make lint` and `make elab` check the encoder as part of `bnf_top` and
   the other units through `make lint-bch` and `make elab-bch` (unit by unit). The correction engine takes about 1,100 cycles per codeword at
   enterprise-8ch (4,200 at boot-2ch), so it keeps up with at most about one codeword in three.
-- `make pnr` has laid out one unit only, `bnf_phy_adapter`; `bnf_chseq` (19,257 cells after
-  synthesis; its layout was started after the adapter's and stopped unfinished at the end of the
-  session), `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf` and `bnf_qm` have not been laid out: one layout
-  of the adapter's 14,465 cells took 2 hours 1 minute on the shared machine (detailed routing alone most of it), and one
-  flow run at a time fits. Whether any of the other units is small enough for one run is not
-  measured at boot-2ch (no boot-2ch synthesis per unit has been run). `make pnr` as a whole has
-  therefore not passed.
+- `make pnr` has laid out two units, `bnf_phy_adapter` and `bnf_chseq` (one channel), both
+  on trees that predate later RTL changes of theirs and neither laid out again since;
+  `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf` and `bnf_qm` have not been laid out: the sequencer's
+  21,232 cells took 2 hours 55 minutes on the shared machine (detailed routing 1 hour 49
+  minutes, five iterations), and one flow run at a time fits. Whether the other units are small
+  enough for one run is not measured at boot-2ch (no boot-2ch synthesis per unit has been run).
+  `make pnr` as a whole has therefore not passed.
 - The gate-level run (`make gls`: the boot-2ch netlist with the ASAP7 cell models and the
   testbench's fakeram models, `program_read` and `recovery_tiers` from random initial state) is
   not written and has not been run: it needs a synthesis of the whole boot-2ch top, and the
