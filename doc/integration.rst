@@ -408,7 +408,7 @@ their capture clock. Power is the flow's estimate with its default switching act
 a simulated workload.
 
 Then ``bnf_chseq`` (one channel's sequencer) at boot-2ch, ``make pnr PNR_UNITS=bnf_chseq``,
-on the tree of the next release's start (before the read confirms' tWB change and the
+on an earlier tree (before the read confirms' tWB change and the
 tracked-offset table were merged into the sequencer): 2 hours 55 minutes on the shared machine,
 detailed routing 1 hour 49 minutes (five iterations: 5,709, 836, 521, 8, 0 violations), peak
 memory 7.2 GB.
