@@ -82,6 +82,7 @@ class bnf_sched_model;
     int            oset;
     bit            is_soft;
     longint        t_ins;
+    longint        t_req;       // cycle of its last requeue (-1: never requeued)
     bit            blk;
     bit            latest;
     int            pred;        // predecessor entry (rule 2), -1 when none or released (rule 3)
@@ -458,7 +459,10 @@ class bnf_sched_model;
         int v;
         x = q[qidx(d, c)][k];
         if (x < num_tags && !e[x].is_rr && e[x].kind == OPK_READ) begin
-          v = (e[x].dual || now - e[x].t_ins <= DEP_LAT) ? MAYBE : YES;
+          // a requeued read is placed again when its requeue register lets it in, a few
+          // cycles after the done: the mode follows as after an insertion
+          v = (e[x].dual || now - e[x].t_ins <= DEP_LAT ||
+               (e[x].t_req >= 0 && now - e[x].t_req <= DEP_LAT)) ? MAYBE : YES;
           if (v > r) r = v;
         end
       end
@@ -756,6 +760,7 @@ class bnf_sched_model;
     e[x].fdata = fdata;
     e[x].tag = tag;
     e[x].t_ins = now;
+    e[x].t_req = -1;
     e[x].pred = -1;
     e[x].seq = seq_next++;
     case (kind)
@@ -859,6 +864,7 @@ class bnf_sched_model;
     e[x].oset = oset;
     e[x].is_soft = is_soft;
     e[x].t_ins = now;
+    e[x].t_req = -1;
     e[x].pred = -1;
     e[x].seq = seq_next++;
     e[x].cls = tag_bg[tag] ? C_BRD : C_HRD;
@@ -1202,6 +1208,7 @@ class bnf_sched_model;
         fail("Reads in recovery", $sformatf("requeue of %s, which is not a first read", ename(x)));
       e[x].on_die   = 1'b0;
       e[x].requeued = 1'b1;
+      e[x].t_req    = now;
       // marked on the die, it leaves with ABORTED from its queue's head (rule 7)
       if (e[x].ab_die) e[x].aborted = 1'b1;
       // Entries at the front that may have left already (their report not yet seen) are

@@ -51,7 +51,6 @@ module bnf_sched_dep #(
   `BNF_ELAB_CHECK(g_chk_dies, NDIE >= 2 && (NDIE & (NDIE - 1)) == 0)
 
   integer e;
-  integer d;
 
   // ============================================================================================
   // Dependency marks. Re-reads are never placed (they sit in read queues). The mark of an
@@ -84,18 +83,15 @@ module bnf_sched_dep #(
   // ============================================================================================
   reg [NDIE-1:0] mode_d;
   reg [NDIE-1:0] stg_d;
-  reg [NDIE-1:0] v_d;
-  reg [NDIE*EW-1:0] e_d;
-  reg [NDIE*2-1:0] cls_d;
+  wire [NDIE-1:0] v_d;
+  wire [NDIE*EW-1:0] e_d;
+  wire [NDIE*2-1:0] cls_d;
   reg [NE-1:0] ready;  // eligible, or free to leave without an operation
   reg [DW-1:0] de;
 
   always @(*) begin
     mode_d = {NDIE{1'b0}};
     stg_d  = {NDIE{1'b0}};
-    v_d    = {NDIE{1'b0}};
-    e_d    = {(NDIE * EW) {1'b0}};
-    cls_d  = {(NDIE * 2) {1'b0}};
     for (e = 0; e < NE; e = e + 1) ready[e] = f_elig[e] || (f_free[e] && f_drain[e]);
     for (e = NE - 1; e >= 0; e = e - 1) begin
       de = e_die[e*DW+:DW];
@@ -104,24 +100,42 @@ module bnf_sched_dep #(
         if (f_stg_wait[e]) stg_d[de] = 1'b1;
       end
     end
-    // Two passes from the highest index down, so the lowest one found is kept: any ready
-    // dependency entry, then placed reads over it.
-    for (d = 0; d < NDIE; d = d + 1) begin
-      for (e = NE - 1; e >= 0; e = e - 1) begin
-        if (dep_q[e] && ready[e] && e_die[e*DW+:DW] == d[DW-1:0]) begin
-          v_d[d] = 1'b1;
-          e_d[d*EW+:EW] = e[EW-1:0];
-          cls_d[d*2+:2] = e_cls[e*2+:2];
-        end
-      end
-      for (e = NE - 1; e >= 0; e = e - 1) begin
-        if (dep_q[e] && ready[e] && placed[e] && e_die[e*DW+:DW] == d[DW-1:0]) begin
-          e_d[d*EW+:EW] = e[EW-1:0];
-          cls_d[d*2+:2] = e_cls[e*2+:2];
-        end
-      end
-    end
   end
+
+  // The designated entry of each die: two passes from the highest index down, so the lowest
+  // one found is kept: any ready dependency entry, then placed reads over it (one select per
+  // die, each its own block).
+  genvar gd;
+  generate
+    for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_des
+      localparam [DW-1:0] DIE_ID = gd;
+      reg              des_v;
+      reg     [EW-1:0] des_e;
+      reg     [   1:0] des_cls;
+      integer          k;
+      always @(*) begin
+        des_v   = 1'b0;
+        des_e   = {EW{1'b0}};
+        des_cls = 2'd0;
+        for (k = NE - 1; k >= 0; k = k - 1) begin
+          if (dep_q[k] && ready[k] && e_die[k*DW+:DW] == DIE_ID) begin
+            des_v   = 1'b1;
+            des_e   = k[EW-1:0];
+            des_cls = e_cls[k*2+:2];
+          end
+        end
+        for (k = NE - 1; k >= 0; k = k - 1) begin
+          if (dep_q[k] && ready[k] && placed[k] && e_die[k*DW+:DW] == DIE_ID) begin
+            des_e   = k[EW-1:0];
+            des_cls = e_cls[k*2+:2];
+          end
+        end
+      end
+      assign v_d[gd]        = des_v;
+      assign e_d[gd*EW+:EW] = des_e;
+      assign cls_d[gd*2+:2] = des_cls;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
