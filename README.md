@@ -192,7 +192,7 @@ latency (36 and 37 core cycles) have been run again; the PHY data-busy figures h
 | figure | target | measured | make target |
 |---|---|---|---|
 | clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 351 core cycles | `make test-top-read_latency-enterprise` |
-| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy (data cycles of the eight channels over their PHY cycles, window from completion 128 to the last submission, 1,048 reads inside it) | at least 90% | 82.1% (lowest channel 76.4%, information): missed | `make test-top-read_throughput-enterprise` |
+| 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy (data cycles of the eight channels over their PHY cycles, window from completion 128 to the last submission, 1,048 reads inside it) | at least 90% | 84.6% (lowest channel 78.9%, information): missed | `make test-top-read_throughput-enterprise` |
 | read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
@@ -222,33 +222,30 @@ between a die's two 78h reads put the second one behind a whole page transfer.
 
 Where the PHY bus time goes in `make test-top-read_throughput-enterprise` (the PHY bus
 monitor's classes, summed over the eight channels: percent of the PHY cycles of the window and
-PHY cycles per data transfer of two codewords; one run on the test's fixed seed, on the
-sequencer and PHY adapter RTL of this release before its multi-plane status-read change, which
-does not touch single-plane reads; not re-measured since the chain successors from the read
-windows and the read confirms without a bus-held tWB, see "Known issues"):
+PHY cycles per data transfer of two codewords; the test's fixed seed; "before": the RTL before
+the chain successors from the read windows and the read confirms without a bus-held tWB, whose
+monitor counted every bus-held wait as tRR; "after": this tree, in the CI run below):
 
-| class | share | per transfer |
-|---|---|---|
-| data-out | 82.05% | 2,310.5 |
-| command and address | 0.32% | 9.1 |
-| timing waits with the bus held (tWB, tRR, tCCS, tRHW; that run's monitor counted them all as tRR, fixed since and not re-run) | 3.32% | 93.4 |
-| SYNC hold, data pause, chip-enable change | 0.26% | 7.0 |
-| idle with a page ready: micro-ops on their way (grant, generator, FIFOs) | 0.22% | 6.2 |
-| idle with a page ready: arbitration, closing SYNC, slot reservation, ready/busy detection, other | 0.08% | 2.4 |
-| idle with a page ready: read-path (decoder or DMA) backpressure | 0.00% | 0 |
-| idle, no page ready, dies in array time | 13.50% | 380.3 |
-| idle, nothing queued | 0.25% | 7.1 |
+| class | before: share | before: per transfer | after: share | after: per transfer |
+|---|---|---|---|---|
+| data-out | 82.05% | 2,310.5 | 84.59% | 2,306.6 |
+| command and address | 0.32% | 9.1 | 0.34% | 9.3 |
+| timing waits with the bus held | 3.32% | 93.4 | 2.74% (tRHW 1.43%, tCCS 1.18%, tRR 0.13%, tWB 0) | 74.7 |
+| SYNC hold, data pause, chip-enable change | 0.26% | 7.0 | 0.22% | 5.9 |
+| idle with a page ready: micro-ops on their way (grant, generator, FIFOs) | 0.22% | 6.2 | 0.24% | 6.6 |
+| idle with a page ready: arbitration, closing SYNC, slot reservation, ready/busy detection, other | 0.08% | 2.4 | 0.18% | 4.4 |
+| idle with a page ready: read-path (decoder or DMA) backpressure | 0.00% | 0 | 0.00% | 0 |
+| idle, no page ready, dies in array time | 13.50% | 380.3 | 11.48% | 312.9 |
+| idle, nothing queued | 0.25% | 7.1 | 0.23% | 6.1 |
 
-The loss is array time: with uniform random dies a channel's four dies often all sit in tR with
-no page ready. Only about a third of the reads chain as cache reads (in the window: 715 page
-reads 00h-30h, 366 read-aheads 00h-address-31h, 169 3Fh, no sequential 31h, for 1,044
-transfers): a chain's successor must be on the same plane (the die model's cache register is
-per plane) and, in the scheduler, either the entry right behind the head in its queue or the
-head of the die's other read queue (Die scheduler page, rule C2), so a die whose next read is on
-the other plane reads with a full tR. The bit-flip decoders were busy 28.3% and 16.8% of the
-window's core cycles, a codeword waited with both busy in 0.7% of them, and no status poll ran
-on the ready/busy channels. The run checked all 2,480 sectors; it took about 39 minutes on the
-shared machine (about 23 minutes of CPU), against 170 s for the earlier 256-read test.
+The loss is still array time: with uniform random dies a channel's four dies often all sit in
+tR with no page ready. More reads chain now (in the window: 651 page reads 00h-30h, 430
+read-aheads 00h-address-31h, 170 3Fh, for 1,047 transfers; before: 715, 366 and 169 for 1,044),
+and no wait holds the bus through tWB, but each chained read's cache data-out pays a column
+change (tRHW and tCCS, about 71 PHY cycles per transfer between them). A chain's successor must
+be on the same plane (the die model's cache register is per plane). The bit-flip decoders were
+busy 28.8% and 17.6% of the window's core cycles, and a codeword waited with both busy in 0.6%
+of them. The run took 946 s in the CI run below.
 
 Synthesis and static timing (`make synth`, enterprise-8ch, ASAP7, stock OpenROAD flow
 synthesis, unit by unit: the units add up to about 2.3 million cells, far past one run on this
@@ -310,26 +307,20 @@ parallel RTL changes of this release were merged):
 
 ## Known issues
 
-- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 82.1% over the
-  eight channels (lowest channel 76.4%), over the requirement's window from completion 128 to
+- PHY data-busy on 4 KiB random reads at queue depth 64 misses its 90% target: 84.6% over the
+  eight channels (lowest channel 78.9%), over the requirement's window from completion 128 to
   the last submission (`make test-top-read_throughput-enterprise`, listed in
   `dv/known_failures.txt`; the breakdown is in "Measured results"). Attempts: 61.5% lowest
   before cache-read chaining, 69.7% with chaining, 67.8% (average 76.0% to 81.7%, old window)
-  with the read-ahead of the chain successor's row; then, over the new window, the next data
-  segment queued in the PHY adapter with a high-priority micro-op queue served first, and no
-  column change for a cache data-out of column 0: the bus's own overhead fell (waits from 93.4 to
-  86.9 PHY cycles per transfer) but the figure did not rise (81.8%), and that change is not in
-  this tree (it was run at enterprise-8ch only, and it lets a high-priority segment wait behind
-  two transfers in one case). The bus waits for pages: 13.5% of the PHY cycles are idle with
-  every die of the channel in array time, because only about a third of the reads chain. Since
-  that run, a chain's successor is found anywhere in the die's read windows (four entries per
-  read queue) on the chain's plane, issued from behind its queue's head (Die scheduler page,
-  C2 and C4), and a read confirm (30h, 32h, 31h, 3Fh) no longer holds the bus through tWB in
-  ready/busy mode (Channel sequencer page, "Segments and the micro-program table"); `make
-  test-top-read_throughput-enterprise` has not been run to its end on that RTL (the one run
-  with the chain change alone was stopped by the 3,600 s wall-clock limit on a loaded machine),
-  so the figure above and the breakdown in "Measured results" are still those of the earlier
-  RTL.
+  with the read-ahead of the chain successor's row; over the requirement's window 82.1%; the
+  next data segment queued in the PHY adapter with a high-priority micro-op queue (81.8%, not in
+  this tree); then the chain successor from anywhere in the die's read windows on the chain's
+  plane and read confirms that free the bus during tWB: 84.6%. The rest is array time with
+  every die of a channel in tR (11.5% of the PHY cycles) and the cache data-out's column change
+  (tRHW and tCCS, about 71 PHY cycles per chained transfer). An event model of the controller
+  (not committed) puts this design at about 84% and even chaining with no plane rule at 88 to
+  90%, so the target looks out of reach with uniform random dies and a per-plane cache
+  register; the miss is listed here after these attempts.
 - Sequential multi-plane programs meet the target (93.4%, `make
   test-top-program_throughput-enterprise`), but plane two of a pair is staged before the pair is issued:
   the architecture allows it to stage while plane one transfers, which is not built (it costs
