@@ -1322,10 +1322,11 @@ multi-plane and cache-read commands of 19 December 2026):
        current pair's 10h, and the pairing hold (16,384 cycles at reset) expires first; one
        run with the firmware's ``pair_hold`` at 65,535 instead: 27.7%, every program paired
    * - ``read_throughput``
-     - fails: ``MEASURE phy_data_busy_pct 82.1 target >= 90`` (aggregate of the eight
+     - fails: ``MEASURE phy_data_busy_pct 84.6 target >= 90`` (aggregate of the eight
        channels over the window from completion 128 to the last submission, 1,048 reads
-       inside it), lowest channel 76.4 (the breakdown by class is in the README's measured
-       results); over the earlier window (completion 64 to the last of 256 submissions, the
+       inside it), lowest channel 78.9 (the breakdown by class is in the README's measured
+       results; 82.1 and 76.4 before the chain successors from the read windows and the read
+       confirms without a bus-held tWB); over the earlier window (completion 64 to the last of 256 submissions, the
        minimum over channels as the figure): 67.9, average 81.7
      - not run
 
