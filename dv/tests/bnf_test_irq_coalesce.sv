@@ -176,6 +176,10 @@ class bnf_test_irq_coalesce extends bnf_test_base;
     // While set: n - 1 more entries are not counted.
     submit_n(n - 1, more);
     wait_cmds(more);
+    // An entry counts on its write response, which can follow the entry seen in memory: the
+    // clear comes after every response of these entries, so that none is counted after it.
+    resp_times(more, t);
+    if (failed()) return;
     if (env.ctl_vif.irq_cmpl !== 1'b1) fail("irq_cmpl fell without a clear");
     clear_cmpl($sformatf("count %0d", n));
     t_clr = $realtime;
