@@ -280,20 +280,20 @@ word; Berlekamp-Massey 3 t + 3 cycles; Chien search 1,048 cycles per codeword at
 (16 positions per cycle) and 4,176 at boot-2ch (4 per cycle); engine at most 1,140 and 4,224
 cycles from a job to its result. Read-level tracking units (`make test-rlt`, unit testbench):
 ones count 4 cycles after a codeword's last word, valley 5 cycles after its sweep, table
-response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of
-the tree one merge before the final one, empty HOME, `taskset -c 0-5`, so six job slots on the
-eight-core machine): lint, elab and formal passed (17 proofs); 278 tests passed, the listed
-known failure `read_throughput` failed as listed (82.1%), and five time-out tests
-(`cache_read_timeout`, `cache_read_timeout_array` at both configurations, `busy_timeout` at
-enterprise-8ch and boot-2ch; the boot `cache_read_timeout` was listed then) failed the new
-per-codeword checks on the reference model's gap that the final merge closes; on the final tree
-those four tests pass at both configurations (`make test-top-<name>-<cfg>`, run one by one).
-The test runs added up to about 19,600 s; the longest were `progress_same_die` (1,869 s) and
-`progress_lane` (1,451 s) at enterprise-8ch, `read_throughput` (1,012 s) and
-`program_throughput` (786 s); the run took 86 minutes of wall time (5,182 s), bounded by
-`progress_same_die`, which had no measured duration and started last. On two cores (`taskset -c 0,1 bash .ci/run`) the CI command has not been run: from those
-test seconds it would take about three hours, against a target of 60 minutes (Test
-plan page, "Simulation cost").
+response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of the tree before the last four
+commits, empty HOME, `taskset -c 0-6`, so seven job slots on the eight-core machine): lint,
+elab and formal passed (17 proofs); every test passed except the listed known failures
+(`read_throughput` at 84.6%, and the twelve XOR runs that reach a rebuild read) and
+`irq_coalesce` at boot-2ch, whose clear raced its entries' write responses once the boot-2ch
+PHY clock moved to -90 ppm; that test was corrected afterwards and passes at both
+configurations (`make test-top-irq_coalesce-<cfg>`, run one by one), and the commits after the
+run change only that test, the README, the test plan and the test durations. The test runs
+added up to about 22,700 s (enterprise-8ch 17,100 s, boot-2ch 5,300 s); the longest were
+`progress_same_die` (1,903 s) and `progress_lane` (1,532 s) at enterprise-8ch, `read_throughput`
+(945 s) and `program_throughput` (744 s); the run took about 85 minutes of wall time. On two
+cores (`taskset -c 0,1 bash .ci/run`) the CI command has not been run: from those test seconds
+it would take over three hours, against a target of 60 minutes (Test plan page, "Simulation
+cost").
 Layout (`make pnr`, boot-2ch, ASAP7, stock OpenROAD flow through detailed routing, unit by
 unit: boot-2ch synthesizes whole to 446,405 cells, past one layout run on this machine; core
 clock 500 MHz, PHY clocks 200 MHz; run on the tree of this release's start, before the
@@ -337,34 +337,22 @@ parallel RTL changes of this release were merged):
   queue heads. The scheduler is 739,649 cells; its per-tag counts of reads in recovery (a 64-bit
   population count in the insertion update, three 64-to-1 selects in the close stage) are new
   in this release.
-- CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: 86
-  minutes on six job slots at the last run (about 19,600 s of test runs, about three hours
-  estimated on two cores, not run); 54 minutes on eight cores shared with a synthesis (30 minutes 22 seconds, 31 minutes 25 seconds,
-  40 and 51 at earlier landings), about 21,000 s of test runs; on two cores not run, estimated at
-  over three hours, so it would not land within a 120-minute limit. Attempts: one make with
-  every build and test run longest first; the rotators' next-state logic under their enable and
-  a quieter PHY model drive (about 30% faster enterprise-8ch simulation); long tests split into
-  parts; the multi-plane tests' dies given their commands channel first (`multiplane_program`
-  part 0 split into parts 0 and 2 of about 380 s each, was 1,400 s; `multiplane_read` part 0
-  from 1,057 s to 140 s); then the sequencer-engine, FIFO and round-robin checkers sampled
-  through one vector each and an AXI model that drives only changes, 2 to 4% less CPU time on the
-  three longest enterprise-8ch tests (same windows, run side by side; Test plan page,
-  "Simulation cost"). A profile of those tests puts about two thirds of the time in the design's
-  own evaluation, about 20% in the bound checkers (8 to 9% of it in the assertions' sampled
-  values, now halved), 4 to 5% in the testbench classes and under 1% in the codec model's DPI
-  calls, so cheaper checkers cannot reach the target: that needs fewer simulated enterprise-8ch
-  cycles (random runs shortened where coverage shows the length adds nothing, which has not been
-  shown for any run yet, or set-up shared between tests). Then the channels given two shared PHY clocks
-  by default instead of eight (`bnf_tb`; `+PHY_CLK_PER_CH` keeps one per channel, run in the
-  suite as `mixed_random_clk_per_ch`): about 8% less CPU time per enterprise-8ch run (2 to 16%
-  in runs on a loaded machine), so the test sum goes from about 17,400 s to about 16,500 s
-  (estimated; the CI command was not run): still about 2.3 hours two at a time. A
-  per-unit profile shows why the levers are small: an idle unit costs what a busy one does
-  (each channel's sequencer 3.2 to 4.1% of the samples whether its channel is busy or not, the
-  idle decoders 15.5%); gating the clocks of idle units would save up to about 15% of a run
-  while the decoders idle and up to about 28% more while seven channels idle, but it is a design
-  change and was not made (Test plan page, "Simulation cost"). `progress_lane` at enterprise-8ch
-  (889 s) is the longest test: its re-reads all go to one die and one channel bus.
+- CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: about
+  85 minutes on seven job slots at the last run (about 22,700 s of test runs, so over three
+  hours estimated on two cores, not run), up from 86 minutes on six slots (19,600 s) at the
+  landing before, as this release's tests were added. Attempts: one make with every build and
+  test run longest first; the rotators' next-state logic under their enable and a quieter PHY
+  model drive; long tests split into parts; the multi-plane tests' dies given their commands
+  channel first; the sequencer-engine, FIFO and round-robin checkers sampled through one vector
+  each and an AXI model that drives only changes (2 to 4% less CPU); then the channels given two
+  shared PHY clocks by default instead of eight (`+PHY_CLK_PER_CH` keeps one per channel, run as
+  `mixed_random_clk_per_ch`): about 8% less CPU per enterprise-8ch run. A per-unit profile shows
+  why these levers are small: an idle unit costs what a busy one does (each channel's sequencer
+  3.2 to 4.1% of the samples whether its channel is busy or not, the idle decoders 15.5%).
+  Gating the clocks of idle units would save up to about 15% of a run while the decoders idle and
+  up to about 28% more while seven channels idle, but it is a design change and was not made;
+  shortening the random and progress tests needs a coverage comparison that has not been run
+  (Test plan page, "Simulation cost"). The miss is listed here after these attempts.
 - Cross-die XOR parity: rebuild reads are not built (a descriptor with XOR mode 3 completes
   INVALID; the Cross-die XOR parity page, "Not implemented"), so `xor_stripe`,
   `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix` and `xor_rebuild_latency` fail at
