@@ -196,6 +196,7 @@ latency (36 and 37 core cycles) have been run again; the PHY data-busy figures h
 | read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
+| sequential multi-plane programs with every program a member of a cross-die XOR stripe: drop of PHY data-busy against the same run without stripes | at most one point | 0.0 points (93.4% with and without stripes, lowest channel 93.3%) | `make test-top-xor_prog_throughput-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 98.9% of lines, 98.2% of branches in total, every unit above 90%; 199 of 282 covergroup bins, 17 ignored (partial run: all 85 unit runs, 20 of 55 top-level runs finished; enterprise-8ch not run) | `make coverage COV_CFGS=boot` |
@@ -290,7 +291,7 @@ configurations (`make test-top-irq_coalesce-<cfg>`, run one by one), and the com
 run change only that test, the README, the test plan and the test durations. The test runs
 added up to about 22,700 s (enterprise-8ch 17,100 s, boot-2ch 5,300 s); the longest were
 `progress_same_die` (1,903 s) and `progress_lane` (1,532 s) at enterprise-8ch, `read_throughput`
-(945 s) and `program_throughput` (744 s); the run took about 85 minutes of wall time. On two
+(945 s) and `program_throughput` (744 s); the run took 82 minutes of wall time (4,925 s for the builds and tests). On two
 cores (`taskset -c 0,1 bash .ci/run`) the CI command has not been run: from those test seconds
 it would take over three hours, against a target of 60 minutes (Test plan page, "Simulation
 cost").
@@ -338,7 +339,7 @@ parallel RTL changes of this release were merged):
   population count in the insertion update, three 64-to-1 selects in the close stage) are new
   in this release.
 - CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: about
-  85 minutes on seven job slots at the last run (about 22,700 s of test runs, so over three
+  82 minutes on seven job slots at the last run (about 22,700 s of test runs, so over three
   hours estimated on two cores, not run), up from 86 minutes on six slots (19,600 s) at the
   landing before, as this release's tests were added. Attempts: one make with every build and
   test run longest first; the rotators' next-state logic under their enable and a quieter PHY
