@@ -289,7 +289,7 @@ elab and formal passed (17 proofs); every test passed except the listed known fa
 PHY clock moved to -90 ppm; that test was corrected afterwards and passes at both
 configurations (`make test-top-irq_coalesce-<cfg>`, run one by one), and the commits after the
 run change only that test, the README, the test plan and the test durations. The test runs
-added up to about 22,700 s (enterprise-8ch 17,100 s, boot-2ch 5,300 s); the longest were
+added up to about 24,100 s (enterprise-8ch 18,500 s, boot-2ch 5,300 s; `xor_prog_throughput` at enterprise-8ch 1,388 s of it); the longest were
 `progress_same_die` (1,903 s) and `progress_lane` (1,532 s) at enterprise-8ch, `read_throughput`
 (945 s) and `program_throughput` (744 s); the run took 82 minutes of wall time (4,925 s for the builds and tests). On two
 cores (`taskset -c 0,1 bash .ci/run`) the CI command has not been run: from those test seconds
@@ -339,7 +339,7 @@ parallel RTL changes of this release were merged):
   population count in the insertion update, three 64-to-1 selects in the close stage) are new
   in this release.
 - CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: about
-  82 minutes on seven job slots at the last run (about 22,700 s of test runs, so over three
+  82 minutes on seven job slots at the last run (about 24,100 s of test runs, so over three
   hours estimated on two cores, not run), up from 86 minutes on six slots (19,600 s) at the
   landing before, as this release's tests were added. Attempts: one make with every build and
   test run longest first; the rotators' next-state logic under their enable and a quieter PHY
