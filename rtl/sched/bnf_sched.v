@@ -242,18 +242,15 @@ module bnf_sched #(
   // An issue decided from the state before an abort's marks is dropped (the entry stays at its
   // head; an aborted one leaves later with ABORTED), so that an aborted command never reaches its
   // die, in whatever cycle of the insertion or arbitration pipeline the abort met it.
-  // An entry that leaves from behind its queue's head (a designated dependency entry) is not
-  // popped in a cycle in which its queue takes an insertion (the entry may be the tail that the
-  // insertion links to): the decision is dropped and taken again, as after an abort.
+  // An entry that leaves from behind its queue's head (a designated dependency entry or an open
+  // chain's read) is not popped in a cycle in which its queue takes an insertion (the entry may
+  // be the tail that the insertion links to): the decision is dropped and taken again, as after
+  // an abort.
   wire ex_mid_q;
   wire ex_mid_drop = ex_mid_q && ins_upd_q && ({ins_die_q, ins_cls_upd} == {ex_die, ex_cls});
   wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop;
   wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop;
   wire ex_pop = ex_issue || ex_leave;
-  // The same departure seen by the chain stage: from behind its queue's head (a designated
-  // dependency entry or an open chain's read) or as the head's pop.
-  wire ex_mid = ex_pop && ex_mid_q;
-  wire ex_head_pop = ex_pop && !ex_mid_q;
   wire sp_go;  // the suspend or resume decision is confirmed
   wire ex_res = sp_go && ex_aux_res;
   wire [3:0] ex_kind = e_kind[ex_entry*4+:4];
@@ -969,8 +966,7 @@ module bnf_sched #(
       .cn_v          (cn_v),
       .cn_e          (cn_e),
       .ex_issue      (ex_issue),
-      .ex_mid        (ex_mid),
-      .ex_pop        (ex_head_pop),
+      .ex_pop        (ex_pop),
       .ex_load       (ex_load),
       .ex_pair       (ex_pair),
       .ex_ch         (ex_ch),

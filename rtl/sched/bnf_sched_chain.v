@@ -64,10 +64,9 @@ module bnf_sched_chain #(
     // successor of each die's read-queue heads (r = 0 host, 1 background), to the pick stages
     output wire [                     NUM_CH*DIES_PER_CH*2-1:0] cn_v,
     output wire [NUM_CH*DIES_PER_CH*2*$clog2(NUM_TAGS+NRR)-1:0] cn_e,
-    // the decision: an issue (ex_issue; ex_mid: of an entry behind its queue's head, which is
-    // unlinked), a pop of a queue head (ex_pop), or any operation register load (ex_load)
+    // the decision: an issue (ex_issue), an entry leaving queue {ex_die, ex_cls} from its head
+    // or from behind it (ex_pop), or any operation register load (ex_load)
     input  wire                                                 ex_issue,
-    input  wire                                                 ex_mid,
     input  wire                                                 ex_pop,
     input  wire                                                 ex_load,
     input  wire                                                 ex_pair,
@@ -165,7 +164,7 @@ module bnf_sched_chain #(
       reg [EW-1:0] ph_q;
       reg pn_q;
       reg [1:0] st_q;
-      wire ev_x = (ex_pop || ex_mid) && ({ex_die, ex_cls} == QIV);
+      wire ev_x = ex_pop && ({ex_die, ex_cls} == QIV);
       wire ev = ev_x || (ne != pn_q) || (ne && hd != ph_q);
 
       always @(posedge clk or negedge rst_n) begin
