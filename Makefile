@@ -128,9 +128,16 @@ $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call RUN_RULE,$(t))))
 # of bnf_top check only it; the units' own lint and structural checks (dv/unit/bch/unit.mk)
 # join lint and elab until the read path is wired in. The read-level tracking units are in
 # bnf_top (their own checks, make lint-rlt and make elab-rlt, are run by hand).
-lint: lint-bch
+lint: lint-bch lint-sw
 	@$(PYTHON) lint/run_lint.py --build $(BUILD) --jobs $(JOBS) \
 	  $(foreach c,$(CONFIGS),--config $(c))
+
+# The register header and the driver compile as C99 without a warning.
+CC ?= cc
+.PHONY: lint-sw
+lint-sw:
+	@$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -fsyntax-only sw/bnf_drv.c && \
+	  echo "lint sw: passed" || { echo "lint sw: FAILED"; exit 1; }
 
 elab: $(foreach c,$(CONFIGS),elab-$(c)) elab-bch
 

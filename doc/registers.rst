@@ -32,7 +32,7 @@ Identification and global control (0x0000)
    * - 0x004
      - VERSION
      - RO
-     - ``[15:0]`` minor 0x0001, ``[31:16]`` major 0x0001
+     - ``[15:0]`` minor 0x0000, ``[31:16]`` major 0x0001 (release 1.0)
    * - 0x008
      - CONFIG0
      - RO

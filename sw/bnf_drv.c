@@ -19,6 +19,9 @@ int bnf_init(struct bnf_dev *d, volatile uint32_t *regs) {
   if (d == NULL || regs == NULL) return BNF_E_INVAL;
   d->regs = regs;
   if (rd(d, BNF_ID) != BNF_ID_VALUE) return BNF_E_NODEV;
+  if ((rd(d, BNF_VERSION) & BNF_VERSION_MAJOR_MASK) >> BNF_VERSION_MAJOR_SHIFT !=
+      BNF_VERSION_MAJOR_VALUE)
+    return BNF_E_NODEV;
   d->config0 = rd(d, BNF_CONFIG0);
   d->config1 = rd(d, BNF_CONFIG1);
   wr(d, BNF_CTRL, rd(d, BNF_CTRL) & ~BNF_CTRL_ENABLE);

@@ -75,7 +75,7 @@ struct bnf_log_rec {
 
 enum {
   BNF_OK = 0,
-  BNF_E_NODEV = -1,   /* wrong ID register */
+  BNF_E_NODEV = -1,   /* wrong ID register or major version */
   BNF_E_INVAL = -2,   /* bad argument */
   BNF_E_FULL = -3,    /* submission ring full */
   BNF_E_BUSY = -4,    /* code-table write refused: a job uses the code */

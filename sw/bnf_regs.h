@@ -17,6 +17,10 @@
 #define BNF_VERSION_MINOR_MASK      0x0000FFFFu
 #define BNF_VERSION_MAJOR_SHIFT     16
 #define BNF_VERSION_MAJOR_MASK      0xFFFF0000u
+/* Release of the block this header describes: 1.0 */
+#define BNF_VERSION_MAJOR_VALUE     1u
+#define BNF_VERSION_MINOR_VALUE     0u
+#define BNF_VERSION_VALUE           0x00010000u
 #define BNF_CONFIG0                 0x0008u
 #define BNF_CONFIG0_NUM_CH_MASK     0x0000000Fu
 #define BNF_CONFIG0_DIES_SHIFT      4

@@ -200,7 +200,7 @@ class bnf_firmware;
     exp_t e[$];
     logic [31:0] v;
     e.push_back('{R_ID, 32'hFFFF_FFFF, 32'h424E_4643, "ID"});
-    e.push_back('{R_VERSION, 32'hFFFF_FFFF, 32'h0001_0001, "VERSION"});
+    e.push_back('{R_VERSION, 32'hFFFF_FFFF, 32'h0001_0000, "VERSION"});
     e.push_back('{R_CONFIG0, 32'hFFFF_FFFF,
                 {CPC[3:0], NUM_BF[3:0], AXI_SB[7:0], NUM_TAGS[7:0], DIES_PER_CH[3:0], NUM_CH[3:0]},
                 "CONFIG0"});

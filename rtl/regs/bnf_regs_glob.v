@@ -132,7 +132,7 @@ module bnf_regs_glob #(
   localparam [15:0] A_PERF_CTRL = 16'h0900;
   localparam integer NUM_RINGS = 4;
   localparam [31:0] ID_VALUE = 32'h424E_4643;
-  localparam [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam [31:0] CONFIG0_VALUE = {
     CPC[3:0], NUM_BF[3:0], AXI_DW[10:3], NUM_TAGS[7:0], DIES_PER_CH[3:0], NUM_CH[3:0]
   };

@@ -355,7 +355,7 @@ class bnf_hs_test;
     logic [31:0] d;
     cfg0 = {4'(CPC), 4'(NUM_BF), 8'(AXI_DW / 8), 8'(NUM_TAGS), 4'(DIES_PER_CH), 4'(NUM_CH)};
     expect_rd(R_ID, 32'h424E_4643);
-    expect_rd(R_VERSION, 32'h0001_0001);
+    expect_rd(R_VERSION, 32'h0001_0000);
     expect_rd(R_CONFIG0, cfg0);
     expect_rd(R_CONFIG1, {8'(BUF_SLOTS / 4), 12'(BC_MAX), 4'(NUM_CODES), 8'(Z_MAX)});
     expect_rd(R_CTRL, 32'h2);
