@@ -270,6 +270,16 @@ code-table wait state and the codec units' code-table hold (`bnf_chseq`, `bnf_ph
 `bnf_sched`, `bnf_regs`, `bnf_ldpc_*`), and the outer BCH and read-level tracking units, which
 have never been synthesized.
 
+Synthesis of the whole boot-2ch top as one run (`make synth SYNTH_CFG=boot SYNTH_MODE=top`,
+same flow and corners, timed before placement, on the tree of this release's start, 26 minutes
+of wall time): 475,450 cells, 129,626 um^2, 19% sequential; 70 fakeram7_128x64, 19
+fakeram7_256x32 and 129 fakeregfile_128x64 macros. Setup passes at both corners (least slack
+382.6 ps on the core clock at WC, from the min-sum decoder's issue stage into its sign store's
+macro address pins; 1,260.1 ps on the PHY clocks); hold passes at WC (47.7 ps) and fails at BC
+on the core clock by 2.0 ps at 480 endpoints (TNS -656.9 ps; the paths the report lists are
+flops of the min-sum decoder wired straight into its Q store's macro data pins, as in the known
+issues). This netlist is the one the gate-level run uses.
+
 Other figures: boot-2ch sequential multi-plane programs 27.7% PHY data-busy (both channels),
 every program paired (`make test-top-program_throughput-boot`, no target at boot; run with plane
 one's slots freed at data-in, before the status-read change); boot-2ch clean read latency 2,543 core cycles (`make test-top-read_latency-boot`,
@@ -330,7 +340,9 @@ parallel RTL changes of this release were merged):
 - Hold at the fast corner before clock-tree synthesis misses by 2.0 ps at 3,289 endpoints
   (`bnf_ldpc_ms`, `bnf_qm`; `make synth`): flops wired straight into macro data pins whose hold
   time (50 ps) is above a flop's fastest clock-to-output with ideal clocks; hold repair after
-  clock-tree synthesis is the layout flow's, and no layout has been run.
+  clock-tree synthesis is the layout flow's, and no layout of these units has been run. The
+  whole boot-2ch top shows the same at 480 endpoints (`make synth SYNTH_CFG=boot
+  SYNTH_MODE=top`).
 - The scheduler meets setup at the slow corner by 11.8 ps only (`make synth`): the least-slack
   paths run 32 levels from its `qm_abort_valid` input port (the unit's SDC gives input ports 500
   ps of the 2 ns period; inside the whole chip the port is driven by a flop of the queue
