@@ -81,7 +81,8 @@ cost"). The classes of ``dv/env``, one per file, are plain SystemVerilog classes
    * - ``bnf_cov``
      - covergroups (below)
 
-Bound to ``bnf_top`` are three protocol checkers (``dv/checkers``), besides every unit's own:
+Bound to ``bnf_top`` are three protocol checkers and one checker of completion fields
+(``dv/checkers``), besides every unit's own:
 
 - ``bnf_axi_protocol_chk``: AW, W and AR stable while valid and not ready; INCR, full-width,
   aligned bursts of at most 16 beats that never cross 4 KiB; cache and protection values; IDs
@@ -95,6 +96,16 @@ Bound to ``bnf_top`` are three protocol checkers (``dv/checkers``), besides ever
   exactly one with a strobe and unchanged from the previous cycle; address and data-in cycles
   after their command under the same chip enable; tWB, tWHR, tADL, tRR and tRHW against the
   channel timing registers the test wrote.
+- ``bnf_xor_cpl_chk``: the cross-die XOR parity fields of every completion entry, from the
+  AXI port alone (the rebuild engine's ports are not fixed by its page): descriptor words 0
+  and 8 as the descriptor fetch (IDs 0-3) returns them, completion entries as the completion
+  writer (ID 4) writes them, the two halves of a 64-bit entry joined. No status outside the
+  Interfaces page's codes; word 3 ``[31:24]`` zero; REBUILT only with member index FFh, an
+  empty failed mask and for a rebuild read; STRIPE_INCOMPLETE only with index 00h and for a
+  parity program; an index other than 00h and FFh only with UNCORR or INVALID; FFh only with
+  REBUILT, UNCORR, HOST_RD_ERR, HOST_WR_ERR, ABORTED or INVALID; index 00h for every command
+  but a rebuild read, whose index is FFh or below its list length, FFh when aborted. An entry
+  whose descriptor was not seen gets only the checks that need none.
 
 Checks
 ------
@@ -1518,7 +1529,23 @@ REBUILT, or UNCORR with member index FFh for a rebuilt sector whose CRC-32 does 
 member codeword. Completion word 3 ``[23:16]`` is checked for every command (FFh or the index
 for rebuilds, 00h otherwise), error-log bits ``[95:88]`` likewise; REBUILT is not logged; a
 member's uncorrectable codewords count in its own die's DIE_ERR. The descriptor rules of the
-page's "Descriptor and completion fields" are the model's validity check.
+page's "Descriptor and completion fields" are the model's validity check. A rebuild read that
+fails at its list (HOST_RD_ERR, or INVALID from an entry) is a valid read none of whose
+codewords reached the host: the model gives it every codeword in the failed mask and word 1
+zero, in the completion and in its error-log record (the Interfaces page's definition of the
+mask; the Cross-die XOR parity page does not name the mask of step 1). A descriptor that is
+invalid with XOR mode 3 is not a rebuild read: member index 00h. A member read that times out
+(a stuck die) is not counted in DIE_ERR by the model (the page counts a member's codewords,
+and a time-out is not one of them); no test reads DIE_ERR after one.
+
+The scoreboard's checks of a rebuild read besides its prediction: no array read of its own
+page (die and row of word 1) while it is outstanding, when no other read of that page and no
+list entry naming it overlapped it ("whose die is not read"); and, for a rebuild that
+completed as predicted with a failing member (UNCORR with an index other than FFh), with an
+invalid entry (INVALID) or with a list fetch error (HOST_RD_ERR), host data and metadata
+buffers that still hold the fill they were given (nothing written to the host). A status
+mismatch of a valid rebuild read answered INVALID with index 00h names the RTL without the
+rebuild engine as its cause.
 
 Not checked per codeword: the member reads' decoder runs (they carry tags of their own and
 write no completion, so the scoreboard cannot tie their monitor events to the rebuild; the
@@ -1553,15 +1580,30 @@ program). A test marks a die failed with none of its commands outstanding.
    * - ``xor_incomplete`` (53)
      - parity programs expecting more and fewer members than staged; a member with SLVERR on
        its host data (context broken, XOR_CTX_STATE); a complete stripe in the same context and
-       a rebuild from it; 32 members in one context (the count stops at 31, the 32nd breaks
-       it); rebuilds whose list fetch fails or whose list has invalid entries; descriptors
-       against every XOR rule and with XOR disabled (INVALID); XOR_ERR_CNT, the error log
+       a rebuild from it; a stripe with two pages on one die and a rebuild whose list names its
+       own die (valid, REBUILT); 32 members in one context (the count stops at 31, the 32nd
+       breaks it); rebuilds whose list fetch answers SLVERR or DECERR (HOST_RD_ERR, FFh) or
+       whose list has invalid entries (a die not below NUM_CH * DIES_PER_CH, reserved bits of
+       words 0 and 1, at boot-2ch a code not below NUM_CODES; INVALID with the lowest invalid
+       index, 0, 1 or 2); descriptors against every XOR rule and with XOR disabled (INVALID);
+       XOR_ERR_CNT, the error log
    * - ``xor_abort`` (54)
-     - a member aborted while its host data is held (ABORTED, context broken, the parity
-       STRIPE_INCOMPLETE); a parity program aborted while it waits in the DMA for a held member,
-       then that member (nothing programmed, context broken); a rebuild aborted once a member
-       read has a min-sum job (ABORTED once, member index FFh, engine idle, a rebuild of the
-       same page then REBUILT)
+     - a member aborted while its host data is held (XOR_CTX_STATE accumulating with one
+       member job record before; ABORTED, context broken, the parity STRIPE_INCOMPLETE); a
+       parity program aborted while it waits in the DMA for a held member (XOR_CTX_STATE state
+       parity with one member job record before), then that member (nothing programmed,
+       context broken or free); a rebuild aborted once a member read has a min-sum job
+       (ABORTED once, member index FFh, engine idle, a rebuild of the same page then REBUILT);
+       every context free after each phase. Not produced: an abort during a parity program's
+       readout itself (IW cycles per sector)
+   * - ``xor_reset`` (58)
+     - a reset of the block (``rst_n`` and every ``phy_rst_n``) while context 0 accumulates (two
+       members staged), context 1's parity program waits in the DMA for a member whose host
+       data is held, and a rebuild read's member reads run the whole ladder; right after it
+       XOR_CTX_STATE 0 for every context, XOR_INFO (XOR_CTX, engine idle), XOR_ERR_CNT and
+       XOR_REB_CNT 0; after the set-up and die resets, stripes in both contexts (parity pages
+       checked on the dies, so a context left with a count, a broken flag or data fails) and a
+       rebuild (REBUILT); every context and buffer slot free at the end
    * - ``xor_mix`` (55)
      - stripe B's members with long program times on the dies of stripe A, host reads of A's
        pages and rebuilds of A's pages behind them (suspends required), B's parity; a failed
@@ -1570,7 +1612,13 @@ program). A test marks a die failed with none of its commands outstanding.
      - the rebuild target: two codewords from a list of 8 pages on 8 idle dies (enterprise-8ch;
        3 on 3 at boot-2ch, no target), tR 5,000 PHY cycles, from the doorbell to the completion
        entry's commit: ``MEASURE xor_rebuild_latency_core_cycles`` against
-       2 x (tR + one page of PAGE_CFG codewords of data-out) + 2,000 core cycles
+       2 x (tR + one page of PAGE_CFG codewords of data-out) + 2,000 core cycles, "one page"
+       read as the whole page (PAGE_CFG 8 codewords), tR from the die model's setting, PHY
+       cycles converted by the testbench's clock periods; the terms printed as
+       ``MEASURE xor_rebuild_latency_tr_phy_cycles`` and
+       ``MEASURE xor_rebuild_latency_page_dout_phy_cycles``, and for information (no target)
+       the figure against the bound with only the two codewords' data-out
+       (``MEASURE xor_rebuild_latency_read_dout_bound_core_cycles``)
    * - ``xor_prog_throughput`` (57)
      - program_throughput's window twice in one run, without and then with every program a
        stripe member: ``MEASURE xor_member_phy_busy_drop_pts`` against at most one point

@@ -9,4 +9,5 @@
 bnf_axi_protocol_chk.sv
 bnf_apb_protocol_chk.sv
 bnf_phy_protocol_chk.sv
+bnf_xor_cpl_chk.sv
 -F xor_chk.f

@@ -61,6 +61,11 @@ class bnf_scoreboard;
   int unsigned max_first_repeats;
   int unsigned n_first_repeats;  // repeats seen
   int unsigned n_rebuilt_checked;  // rebuild reads completed REBUILT as predicted
+  // Rebuild reads' own pages (rebuild_expect, rebuild_check): the index into their die's read
+  // log at submission, and whether another read of that page overlapped them.
+  int rb_rd_start[int];
+  bit rb_shared[int];
+  int unsigned n_rb_quiet_checked;  // failed rebuild reads whose host buffers were checked
 
   function new(bnf_axi_mem mem, bnf_firmware fw, bnf_cov cov);
     this.mem = mem;
@@ -74,6 +79,7 @@ class bnf_scoreboard;
   endfunction
 
   function void expect_cpl(bnf_tlm_pred p);
+    rebuild_expect(p);
     pend.push_back(p);
     // (an invalid descriptor may name a die that does not exist: nothing is read for it)
     if (p.is_rebuild) begin
@@ -153,11 +159,14 @@ class bnf_scoreboard;
     bnf_report::info(2, "scoreboard", $sformatf("%s -> %s", d.sprint(), c.sprint()));
     if (c.status() != p.status)
       mismatch(p, $sformatf(
-               "status %02h, expected %02h (entry %s; prediction %s)",
+               "status %02h, expected %02h (entry %s; prediction %s)%s",
                c.status(),
                p.status,
                c.sprint(),
-               p.sprint()
+               p.sprint(),
+               rebuild_hint(
+                   p, c
+               )
                ));
     if (c.ring() != d.ring) mismatch(p, $sformatf("ring %0d, expected %0d", c.ring(), d.ring));
     if (c.slot() != d.slot) mismatch(p, $sformatf("slot %0d, expected %0d", c.slot(), d.slot));
@@ -178,7 +187,10 @@ class bnf_scoreboard;
                p.info_mask,
                p.sprint()
                ));
-    if (d.opc == DOP_READ && p.status != ST_FETCH_ERR && p.status != ST_INVALID) begin
+    // (a rebuild read refused for an invalid list entry is a valid read whose codewords all
+    // failed: its mask is checked)
+    if (d.opc == DOP_READ && p.status != ST_FETCH_ERR && (p.status != ST_INVALID || p.is_rebuild))
+    begin
       if (p.predictable && c.fail_mask() != p.fail_mask)
         mismatch(p, $sformatf(
                  "failed-codeword mask %02h, expected %02h (prediction %s)",
@@ -207,6 +219,7 @@ class bnf_scoreboard;
       end
     end
     if (p.is_rebuild) begin
+      rebuild_check(p, c);
       foreach (p.mem_die[e]) page_closed((longint'(p.mem_die[e]) << 20) | longint'(p.mem_row[e]));
     end else if (d.opc == DOP_READ) begin
       read_closed(d);
@@ -471,11 +484,96 @@ class bnf_scoreboard;
     end
   endfunction
 
+  // ------------------------------------------------------------------------------------------
+  // Rebuild reads (Cross-die XOR parity, "Rebuild read")
+  // ------------------------------------------------------------------------------------------
+  // At the submission of any command: a rebuild read records where its die's read log stands;
+  // a read of a page, or a rebuild whose list names it, marks every outstanding rebuild of that
+  // page (and a new rebuild finds an outstanding read of its page) as shared.
+  function void rebuild_expect(bnf_tlm_pred p);
+    longint k;
+    if (p.d.opc != DOP_READ) return;
+    if (p.is_rebuild && p.d.die >= 0 && p.d.die < dies.size()) begin
+      k = page_key(p.d);
+      rb_rd_start[int'(p.d.cid)] = dies[p.d.die].read_log.size();
+      rb_shared[int'(p.d.cid)] = rd_open.exists(k) && rd_open[k] > 0;
+      foreach (p.mem_die[e])
+      if (((longint'(p.mem_die[e]) << 20) | longint'(p.mem_row[e])) == k)
+        rb_shared[int'(p.d.cid)] = 1'b1;
+    end
+    foreach (pend[i]) begin
+      if (!pend[i].is_rebuild || !rb_shared.exists(int'(pend[i].d.cid))) continue;
+      k = page_key(pend[i].d);
+      if (!p.is_rebuild && page_key(p.d) == k) rb_shared[int'(pend[i].d.cid)] = 1'b1;
+      foreach (p.mem_die[e])
+      if (((longint'(p.mem_die[e]) << 20) | longint'(p.mem_row[e])) == k)
+        rb_shared[int'(pend[i].d.cid)] = 1'b1;
+    end
+  endfunction
+
+  // What a rebuild read that the block refused as an invalid descriptor means.
+  function string rebuild_hint(bnf_tlm_pred p, bnf_cpl c);
+    if (!p.is_rebuild || c.status() != ST_INVALID || c.member() != 8'h00) return "";
+    return {
+      ": INVALID with member index 00h for a valid rebuild read (XOR mode 3) is the ",
+      "answer of an RTL without the rebuild engine (Cross-die XOR parity, section Not ",
+      "implemented)"
+    };
+  endfunction
+
+  // At a rebuild read's completion: (1) it did not read its own page (step 1: the page being
+  // rebuilt, whose die is not read), checked when no other read of that page overlapped it;
+  // (2) a rebuild that completed as predicted with a failing member (UNCORR with an index other
+  // than FFh), an invalid list entry (INVALID) or a list fetch error (HOST_RD_ERR) wrote
+  // nothing to the host (steps 1 and 4): its data and metadata buffers still hold the fill
+  // they were given when the descriptor was made (A5h, 5Ah).
+  function void rebuild_check(bnf_tlm_pred p, bnf_cpl c);
+    int cid;
+    cid = int'(p.d.cid);
+    if (rb_rd_start.exists(cid)) begin
+      if (!rb_shared[cid]) begin
+        bnf_nand_die die;
+        int n;
+        die = dies[p.d.die];
+        n   = 0;
+        for (int i = rb_rd_start[cid]; i < die.read_log.size(); i++)
+        if (die.read_log[i].row == int'(p.d.row)) n++;
+        if (n != 0)
+          mismatch(p, $sformatf(
+                   "%0d array reads of the rebuilt page itself (die %0d row %05h) while it ran",
+                   n,
+                   p.d.die,
+                   p.d.row
+                   ));
+      end
+      rb_rd_start.delete(cid);
+      rb_shared.delete(cid);
+    end
+    if (c.status() != p.status || !p.predictable) return;
+    if ((p.status == ST_UNCORR && p.member != 8'hFF) || p.status == ST_INVALID ||
+        p.status == ST_HOST_RD_ERR) begin
+      int bad;
+      bad = 0;
+      for (int b = 0; b < SECTOR_DATA_BYTES * p.d.cw_count; b++)
+      if (mem.rd8(p.d.daddr + b) != 8'hA5) bad++;
+      for (int b = 0; b < META_REC_BYTES * p.d.cw_count; b++)
+      if (mem.rd8(p.d.maddr + b) != 8'h5A) bad++;
+      if (bad != 0)
+        mismatch(
+            p, $sformatf(
+            "%0d bytes of its host buffers written, expected none (completion %s)", bad, c.sprint()
+            ));
+      n_rb_quiet_checked++;
+    end
+  endfunction
+
   // Commands dropped by a reset of the block complete never.
   // The decode records of the dropped commands go with them (their tags are reused).
   function void drop_pending(ref bnf_tlm_pred dropped[$]);
     dropped = pend;
     pend.delete();
+    rb_rd_start.delete();
+    rb_shared.delete();
     rd_open.delete();
     rd_shared.delete();
     trk.clear();

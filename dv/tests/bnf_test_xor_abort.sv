@@ -2,14 +2,17 @@
 // parity, "Abort and reset").
 //
 // Pages of one codeword (PAGE_CFG 1), stripes of three pages (two members and the parity).
-// 1. During accumulation: a member's host data read is held 3,000 cycles and the member is
-//    aborted while its data is outstanding: ABORTED once, its context broken (XOR_CTX_STATE),
-//    and the parity program of that stripe ends STRIPE_INCOMPLETE.
+// 1. During accumulation: a member's host data read is held 3,000 cycles (XOR_CTX_STATE:
+//    accumulating, count 1, one member job record) and the member is aborted while its data
+//    is outstanding: ABORTED once, its context broken (XOR_CTX_STATE), and the parity program
+//    of that stripe ends STRIPE_INCOMPLETE.
 // 2. During the parity staging: a member's host data read is held, the parity program of its
-//    context waits for it in the DMA and is aborted there (ABORTED, nothing programmed, the
-//    context cleared), then the held member is aborted too (ABORTED, the context broken by its
-//    staging failure, or free when that failure came before the parity's clear: the page does
-//    not order the two); the next parity program of the context ends STRIPE_INCOMPLETE.
+//    context waits for it in the DMA (XOR_CTX_STATE: state parity, count 1, one member job
+//    record) and is aborted there (ABORTED, nothing programmed, the context cleared), then
+//    the held member is aborted too (ABORTED, the context broken by its staging failure, or
+//    free when that failure came before the parity's clear: the page does not order the two);
+//    the next parity program of the context ends STRIPE_INCOMPLETE. (An abort during the
+//    parity's readout itself, a window of IW cycles per sector, is not produced.)
 // 3. While member reads sit in the decoders: every read has many bit errors at every offset
 //    (the whole ladder runs), a rebuild read is aborted once a min-sum job of a member read has
 //    started: ABORTED once, member index FFh; the engine is idle afterwards (XOR_INFO) and a
@@ -54,6 +57,8 @@ class bnf_test_xor_abort extends bnf_test_xor_base;
     m1 = new_member(dies[1], env.make_row(90, 0), 0);
     submit_held(m1, ok);
     if (!ok) return;
+    // accumulating: one member counted, the held one in a DMA job record
+    check_ctx_word(0, 32'h0001_0101, "member held in its staging");
     abort_cmd(m1, 1'b0);
     if (failed()) return;
     env.model.xr.member_aborted(m1);
@@ -78,6 +83,8 @@ class bnf_test_xor_abort extends bnf_test_xor_base;
       fail("the parity program completed before the member it waits for: the window was lost");
       return;
     end
+    // the parity program's job record holds the context (state 2), the held member its own
+    check_ctx_word(0, 32'h0001_0102, "parity program waiting for a held member");
     abort_cmd(par, 1'b0);
     abort_cmd(m1, 1'b0);
     if (failed()) return;
@@ -174,6 +181,27 @@ class bnf_test_xor_abort extends bnf_test_xor_base;
     end else if (v != 32'h5) begin
       fail($sformatf("after the parity abort: XOR_CTX_STATE[0] %08h, expected 5 or 0", v));
     end
+  endtask
+
+  // XOR_CTX_STATE[c] against e, fields named on a mismatch: [1:0] state, [2] broken, [12:8]
+  // count, [17:16] member programs holding a DMA job record (Cross-die XOR parity, Registers).
+  task check_ctx_word(int c, logic [31:0] e, string when);
+    logic [31:0] v;
+    env.fw.xor_ctx_state(c, v);
+    if (v != e)
+      fail($sformatf(
+           "%s: XOR_CTX_STATE[%0d] %08h (state %0d broken %0d count %0d member records %0d), %s",
+           when,
+           c,
+           v,
+           v[1:0],
+           v[2],
+           v[12:8],
+           v[17:16],
+           $sformatf(
+               "expected %08h", e
+           )
+           ));
   endtask
 
   task restore_latency();

@@ -238,6 +238,22 @@ virtual class bnf_test_xor_base extends bnf_test_base;
     end
   endfunction
 
+  // The model's prediction of rebuild d must be status st with member index idx (a check of the
+  // test's own set-up; the scoreboard checks the completion against the prediction).
+  function void expect_pred(bnf_desc d, logic [7:0] st, logic [7:0] idx);
+    bnf_tlm_pred p;
+    p = find_pred(d);
+    if (p == null) return;
+    if (p.status != st || p.member != idx)
+      fail($sformatf(
+           "model: rebuild %s predicted %s, expected status %02h with member index %02h",
+           d.sprint(),
+           p.sprint(),
+           st,
+           idx
+           ));
+  endfunction
+
   // Waits for every command, then drops the decode records nobody takes (those of member
   // reads), which is safe with nothing outstanding.
   task settle(int unsigned max_cycles, string what);

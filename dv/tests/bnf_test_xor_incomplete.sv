@@ -9,11 +9,15 @@
 //    (XOR_CTX_STATE), so the parity program expecting every member, and one expecting only the
 //    staged ones, end STRIPE_INCOMPLETE;
 // 3. the same context then carries a complete stripe: its parity page is checked on the die and
-//    one member is rebuilt from it (REBUILT);
+//    one member is rebuilt from it (REBUILT); then a stripe with two pages on one die, one of
+//    them rebuilt from a list that names the rebuild's own die (valid: REBUILT);
 // 4. 32 members in one context: the count stops at 31 (XOR_CTX_STATE) and the 32nd breaks the
 //    context, so the parity program expecting 31 ends STRIPE_INCOMPLETE;
-// 5. rebuild reads whose list fetch answers SLVERR (HOST_RD_ERR, member index FFh) or whose
-//    list holds an invalid entry (INVALID with the lowest invalid entry's index);
+// 5. rebuild reads whose list fetch answers SLVERR or DECERR (HOST_RD_ERR, member index FFh)
+//    or whose list holds invalid entries (a die not below NUM_CH * DIES_PER_CH, reserved bits
+//    of word 0 and of word 1, at boot-2ch a code not below NUM_CODES; INVALID with the lowest
+//    invalid entry's index: 0, 1 or 2); the scoreboard checks that none of them wrote to the
+//    host;
 // 6. descriptors that break the XOR rules, each INVALID: a mode on the wrong opcode, a context
 //    not below XOR_CTX, a count where none belongs and none where one does, a rebuild with a
 //    context, a misaligned or stray list address, reserved word 8 bits, and any XOR mode with
@@ -96,6 +100,30 @@ class bnf_test_xor_incomplete extends bnf_test_xor_base;
       if (p != null) check_rebuild_model(p, mem[1], mem);
       settle(1_000_000, "rebuild from the complete stripe");
       if (failed()) return;
+      // 3b. a stripe with two pages on one die: the list of the rebuild of one of them names
+      // the rebuild's own die (a valid entry: the page lets entries name any die)
+      mem.delete();
+      d = new_member(dies[0], env.make_row(85, 0), 0);
+      env.submit(d);
+      mem.push_back(d);
+      d = new_member(dies[0], env.make_row(85, 1), 0);
+      env.submit(d);
+      mem.push_back(d);
+      d = new_member(dies[1], env.make_row(85, 0), 0);
+      env.submit(d);
+      mem.push_back(d);
+      par = new_parity(dies[2], env.make_row(85, 0), 0, 3);
+      env.submit(par);
+      settle(1_000_000, "stripe with two pages on one die");
+      if (failed()) return;
+      others(mem, par, mem[0], ps);
+      la = write_list(ps);
+      d  = new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, ps.size());
+      env.submit(d);
+      p = find_pred(d);
+      if (p != null) check_rebuild_model(p, mem[0], mem);
+      settle(1_000_000, "rebuild from a list naming its own die");
+      if (failed()) return;
     end else begin
       settle(1_000_000, "complete stripe");
     end
@@ -127,15 +155,38 @@ class bnf_test_xor_incomplete extends bnf_test_xor_base;
     la = write_list(ps);
     if (rebuild_on) begin
       env.mem.add_err_range(la, la + 8, 2'b10, 1'b1, 1'b0);
-      env.submit(new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, 3));
+      submit_rebuild_exp(mem[0], la, ST_HOST_RD_ERR, 8'hFF);
       settle(1_000_000, "rebuild whose list fetch fails");
       env.mem.clear_err_ranges();
       if (failed()) return;
+      // DECERR on the second entry of a list of valid entries
+      la = write_list(ps);
+      env.mem.add_err_range(la + 8, la + 16, 2'b11, 1'b1, 1'b0);
+      submit_rebuild_exp(mem[0], la, ST_HOST_RD_ERR, 8'hFF);
+      settle(1_000_000, "rebuild whose list fetch answers DECERR");
+      env.mem.clear_err_ranges();
+      if (failed()) return;
+      // invalid entries, the lowest one's index: a die not below NUM_CH * DIES_PER_CH (entry
+      // 2) and a reserved bit of word 1 (entry 1): index 1
       la = write_list(ps);
       env.mem.wr32(la + 8 * 2, {8'(NUM_DIES), 4'h0, ps[2].row});
       env.mem.wr32(la + 8 * 1 + 4, 32'h4);
-      env.submit(new_rebuild(mem[0].die, int'(mem[0].row), 0, 1, la, 3));
-      settle(1_000_000, "rebuild with invalid list entries");
+      submit_rebuild_exp(mem[0], la, ST_INVALID, 8'h01);
+      // a reserved bit of word 0 ([23:20]) at entry 1, a code not below NUM_CODES at entry 2
+      // (boot-2ch: two codes): index 1
+      la = write_list(ps);
+      env.mem.wr32(la + 8 * 1, {8'(ps[1].die), 4'h8, ps[1].row});
+      if (NUM_CODES < 4) env.mem.wr32(la + 8 * 2 + 4, 32'h3);
+      submit_rebuild_exp(mem[0], la, ST_INVALID, 8'h01);
+      // the top reserved bit of word 1 at entry 0: index 0
+      la = write_list(ps);
+      env.mem.wr32(la + 4, 32'h8000_0000);
+      submit_rebuild_exp(mem[0], la, ST_INVALID, 8'h00);
+      // only the last entry invalid (a die not below NUM_CH * DIES_PER_CH): index 2
+      la = write_list(ps);
+      env.mem.wr32(la + 8 * 2, {8'hFF, 4'h0, ps[2].row});
+      submit_rebuild_exp(mem[0], la, ST_INVALID, 8'h02);
+      settle(1_000_000, "rebuilds with invalid list entries");
       if (failed()) return;
       check_log("unusable lists");
     end
@@ -192,6 +243,15 @@ class bnf_test_xor_incomplete extends bnf_test_xor_base;
            env.model.xr.n_sinc
            ));
     check_ctx_free("at the end");
+  endtask
+
+  // A rebuild of the first codeword of t from the 3-entry list at la, whose prediction must be
+  // status st with member index idx.
+  task submit_rebuild_exp(bnf_desc t, longint unsigned la, logic [7:0] st, logic [7:0] idx);
+    bnf_desc d;
+    d = new_rebuild(t.die, int'(t.row), 0, 1, la, 3);
+    env.submit(d);
+    expect_pred(d, st, idx);
   endtask
 
   task submit_invalid(bnf_desc d, string what);

@@ -7,6 +7,7 @@
 `include "bnf_test_xor_double_fail.sv"
 `include "bnf_test_xor_incomplete.sv"
 `include "bnf_test_xor_abort.sv"
+`include "bnf_test_xor_reset.sv"
 `include "bnf_test_xor_mix.sv"
 `include "bnf_test_xor_rebuild_latency.sv"
 `include "bnf_test_xor_prog_throughput.sv"
@@ -28,6 +29,10 @@ function automatic bnf_test_base bnf_test_create_xor(string name, bnf_env env);
     end
     "xor_abort": begin
       bnf_test_xor_abort t = new(env);
+      return t;
+    end
+    "xor_reset": begin
+      bnf_test_xor_reset t = new(env);
       return t;
     end
     "xor_mix": begin
