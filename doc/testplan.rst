@@ -1604,6 +1604,13 @@ program). A test marks a die failed with none of its commands outstanding.
        XOR_REB_CNT 0; after the set-up and die resets, stripes in both contexts (parity pages
        checked on the dies, so a context left with a count, a broken flag or data fails) and a
        rebuild (REBUILT); every context and buffer slot free at the end
+   * - ``xor_rebuild_tags`` (59)
+     - NUM_TAGS + 4 rebuild reads of the pages of one stripe submitted back to back to the
+       host-read ring, so that rebuilds waiting with their tags hold every tag the ring can
+       take while the first needs tags for its member reads: every one completes REBUILT (no
+       hang), XOR_REB_CNT counts them, the engine idle at the end. The page does not say how a
+       member read finds a tag then (rebuild reads wait with their tags, member reads take tags
+       under the ring's rules): this test holds the design to completing
    * - ``xor_mix`` (55)
      - stripe B's members with long program times on the dies of stripe A, host reads of A's
        pages and rebuilds of A's pages behind them (suspends required), B's parity; a failed
@@ -1646,6 +1653,25 @@ With the rebuild reads (the make targets): ``xor_double_fail``, ``xor_incomplete
 nine pages, parity included, checked on the dies; 144 s), at their first rebuild read
 (INVALID, expected from the model REBUILT or UNCORR), as the other tests must until the
 rebuild engine is built; ``xor_rebuild_latency`` has no figure yet.
+
+Runs of this plan's additions (``xor_reset``, ``xor_rebuild_tags``, the further member lists
+of ``xor_incomplete``, the context states of ``xor_abort``, the scoreboard's rebuild checks,
+``bnf_xor_cpl_chk``), on the same RTL. boot-2ch: with ``+XOR_REBUILD=0`` (by hand, the make
+target's binary and arguments) ``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``,
+``xor_abort``, ``xor_mix``, ``xor_reset`` and ``xor_rebuild_tags`` pass, and
+``xor_rebuild_latency`` passes its stripe; the make targets
+``test-top-xor_prog_throughput-boot`` and ``test-top-program_read-boot`` pass; the make targets
+of ``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``, ``xor_mix``,
+``xor_rebuild_latency`` and ``xor_reset``, and ``xor_rebuild_tags`` by hand, fail at their
+first rebuild read (INVALID with member index 00h), with the scoreboard's note that this is
+the answer of an RTL without the rebuild engine. enterprise-8ch, by hand: ``program_read``
+passes; with ``+XOR_REBUILD=0`` ``xor_reset``, ``xor_incomplete``, ``xor_abort`` pass and
+``xor_rebuild_latency`` passes its stripe of nine pages; ``xor_reset`` with its rebuild fails
+as above. ``bnf_xor_cpl_chk`` saw and checked every completion entry of these runs and
+found nothing; no run made it fail, so its failure paths have not been exercised. The boot-2ch
+figures of ``xor_prog_throughput`` come from a window of a few PHY cycles (with eight tags
+every program is submitted before each die has completed two, when the window opens), so
+they say nothing; the target is enterprise-8ch's.
 
 Simulation cost
 ---------------

@@ -8,6 +8,7 @@
 `include "bnf_test_xor_incomplete.sv"
 `include "bnf_test_xor_abort.sv"
 `include "bnf_test_xor_reset.sv"
+`include "bnf_test_xor_rebuild_tags.sv"
 `include "bnf_test_xor_mix.sv"
 `include "bnf_test_xor_rebuild_latency.sv"
 `include "bnf_test_xor_prog_throughput.sv"
@@ -33,6 +34,10 @@ function automatic bnf_test_base bnf_test_create_xor(string name, bnf_env env);
     end
     "xor_reset": begin
       bnf_test_xor_reset t = new(env);
+      return t;
+    end
+    "xor_rebuild_tags": begin
+      bnf_test_xor_rebuild_tags t = new(env);
       return t;
     end
     "xor_mix": begin
