@@ -1665,9 +1665,11 @@ of ``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``, ``xor
 ``xor_rebuild_latency`` and ``xor_reset``, and ``xor_rebuild_tags`` by hand, fail at their
 first rebuild read (INVALID with member index 00h), with the scoreboard's note that this is
 the answer of an RTL without the rebuild engine. enterprise-8ch, by hand: ``program_read``
-passes; with ``+XOR_REBUILD=0`` ``xor_reset``, ``xor_incomplete``, ``xor_abort`` pass and
-``xor_rebuild_latency`` passes its stripe of nine pages; ``xor_reset`` with its rebuild fails
-as above. ``bnf_xor_cpl_chk`` saw and checked every completion entry of these runs and
+passes; with ``+XOR_REBUILD=0`` ``xor_reset``, ``xor_incomplete``, ``xor_abort`` and
+``xor_rebuild_tags`` pass and ``xor_rebuild_latency`` passes its stripe of nine pages;
+``xor_reset`` and ``xor_rebuild_tags`` with their rebuilds fail as above. Not run with this
+change: ``xor_stripe``, ``xor_double_fail`` and ``xor_mix`` at enterprise-8ch, and
+``xor_prog_throughput`` at enterprise-8ch. ``bnf_xor_cpl_chk`` saw and checked every completion entry of these runs and
 found nothing; no run made it fail, so its failure paths have not been exercised. The boot-2ch
 figures of ``xor_prog_throughput`` come from a window of a few PHY cycles (with eight tags
 every program is submitted before each die has completed two, when the window opens), so
