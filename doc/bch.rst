@@ -555,9 +555,43 @@ random syndrome sets in a separate run): for syndromes of a binary word it seems
 decide alone. No vector makes the BM unit fail (``bmfail`` is 0 in every vector); the random
 sets of ``bch_model_vectors`` do. The top-level reference model (``bnf_tlm_model``) calls
 ``bnf_m_bch_encode`` for the programs of a BCH-enabled code, so the page image it predicts holds
-the BCH parity of this page's layout. Not yet in the model: the decode history and its
-"corrected by BCH" flag, the recovery step and the top-level prediction of a BCH correction;
-the cycle timing of the units is not modelled.
+the BCH parity of this page's layout.
+
+Top-level prediction of the read path (``dv/model/bnf_tlm_bch.sv``, called by the top-level
+model's ladder). With ``BCH_CTRL.en`` set and ``t > 0`` every decoder result that the table of
+section "Recovery with BCH" checks (a bit-flip or min-sum success, a min-sum stop at its
+iteration limit, whose hard decisions the model's min-sum decoder gives as the RTL writes them
+back) goes through ``bnf_bch_model``'s decode of its bits ``0 .. K + 15 t - 1``: zero syndromes
+take the result as the table says, an engine success corrects the model's copy of the slot and
+makes the result a success with the "corrected by BCH" flag (then the CRC-32 decides), an
+engine failure makes it the decoder's failure and the ladder goes on. After a bit-flip success
+whose engine job fails the model's hard min-sum tier decodes the bit-flip decoder's information
+part over the raw read's parity (section "Read path": the bit-flip decoder writes back only the
+information part, the slot is not restored). It predicts completion word 1 ``[13]`` (compared
+for reads of BCH-enabled codes), error-log bit ``[87]``, and the counters of section "Registers",
+counted only while ``BCH_CTRL.en`` is set (this page does not say whether the syndrome checks
+count ``BCH_SYN_NZ`` while the engine is disabled; the tests do not compare it then). With
+``BCH_CTRL.en`` clear the prediction is the LDPC ladder alone. It also records, per codeword,
+the residual errors that each checked result leaves in bits ``0 .. K + 15 t - 1`` against the
+programmed codeword. The cycle timing of the units is not modelled.
+
+Top-level tests (``make test-top-<test>-<cfg>``, both configurations):
+
+- ``bch_floor``: pages of the BCH-enabled code read with exactly N bit errors per codeword
+  (the same at every read offset), bit-flip limit 2 passes, min-sum limit 3 iterations, no retry
+  step; two phases (N = 48 and 60), each reading every page with ``BCH_CTRL.en`` clear and then
+  set. With BCH on, every codeword for which a checked decoder result left 1 to ``t`` residual
+  errors must complete good with its programmed data, and at least a quarter of the codewords
+  must be such; ``MEASURE`` lines give the uncorrectable codewords with BCH off and on and the
+  codewords left with 1 to ``t`` residual errors. Register checks: ``BCH_CTRL``'s reset value
+  and read-back, the engine counters unchanged with BCH off, PERF_CTRL's clear, the counters
+  against the model after the BCH-on reads.
+- ``bch_miscorrect``: crafted LDPC codewords of the BCH-enabled code added to the cells of four
+  codewords of a page read without read errors: a BCH codeword plus ``t`` flipped bits (the
+  engine miscorrects by construction, the CRC-32 catches it), a BCH codeword (zero syndromes,
+  CRC mismatch), a BCH codeword plus ``t + 2`` flipped bits, random bits without BCH parity; each
+  must complete UNCORR, never good, with the CRC and BCH flags in completion word 1 and the error
+  log as the model predicts, and the counters as the model's.
 
 Measured
 --------
@@ -642,10 +676,7 @@ Not implemented
 - The recovery step (section "Recovery with BCH"), the "corrected by BCH" flag in the decode
   history, the completion (word 1 ``[13]`` stays 0) and the error log, and the registers of
   section "Registers" other than BCH_STATUS (they answer as unmapped).
-- The reference model's top-level prediction of the BCH step and its flag: the model encodes
-  BCH-enabled programs bit-exactly (parity from ``bnf_bch_model``) and predicts their reads as
-  LDPC decodes only, which is what the RTL does today.
-- The top-level tests of the error floor (``bch_floor``: the same sectors read with BCH off and
-  on at low iteration limits, failures printed as ``MEASURE`` lines) and of a miscorrection
-  caught by the CRC (``bch_miscorrect``); both need the read path. The write path and the
-  code-table field are covered by ``bch_write``.
+- The top-level tests ``bch_floor`` and ``bch_miscorrect`` (section "Verification") and the
+  model's prediction of the BCH step are written; on the RTL without the read path both tests
+  fail (the reads come back as LDPC decodes alone, the registers other than BCH_STATUS answer
+  PSLVERR).

@@ -591,6 +591,27 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        staged back to back) and read back with 8 bit errors per codeword; the scoreboard checks
        both pages against the model's image (BCH parity from the outer BCH model) and every
        sector
+   * - ``bch_floor`` (58)
+     - the outer BCH code's read path at the error floor (the Outer BCH code page, "Recovery
+       with BCH"): two pages of the BCH-enabled code, exactly N bit errors per codeword at
+       every read offset, bit-flip limit 2 passes, min-sum limit 3 iterations, no retry step;
+       N chosen by the model's probes (the count among 40, 48, 56, 64 that leaves the most
+       codewords with 1 to ``t`` residual errors), then N + 8; each page read with
+       ``BCH_CTRL.en`` clear, then set, against the model (which runs the BCH step with the
+       outer BCH model when the bit is set); with BCH on every codeword that a checked decoder
+       result left with 1 to ``t`` residual errors must complete good with its programmed data,
+       and at least a quarter of the codewords must be such; ``BCH_CTRL`` reset value and
+       read-back, the engine counters unchanged with BCH off, PERF_CTRL's clear, the four
+       counters against the model; ``MEASURE`` lines with the uncorrectable codewords with BCH
+       off and on and the codewords at 1 to ``t`` residual errors
+   * - ``bch_miscorrect`` (59)
+     - crafted LDPC codewords of the BCH-enabled code added to four codewords of a page read
+       without read errors (one retry step): a BCH codeword plus ``t`` flipped bits (the engine
+       corrects to another BCH codeword, the CRC-32 does not match), a BCH codeword (zero BCH
+       syndromes, CRC mismatch), a BCH codeword plus ``t + 2`` flipped bits, random bits
+       without BCH parity; each must complete UNCORR, never good, the four untouched codewords
+       good; completion word 1 ``[15]`` and ``[13]``, error-log bits 85 and 87, the four BCH
+       counters against the model
    * - ``reread_erase`` (49)
      - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
        model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard

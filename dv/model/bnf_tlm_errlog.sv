@@ -9,7 +9,9 @@
 // program fails, erase fails, uncorrectable codewords and time-outs count per die, saturating at
 // 255. A rebuild read (Cross-die XOR parity, "Error log") is logged unless it completes
 // REBUILT, with its failing member index in bits [95:88] (FFh when none, 00h for every other
-// command); its members' uncorrectable codewords count on the members' dies. The model is fed,
+// command); its members' uncorrectable codewords count on the members' dies. Bit [87] of a
+// read's record is the "corrected by BCH" flag of its decode history (the Outer BCH code page,
+// "Recovery with BCH"; the Registers page still calls the bit reserved). The model is fed,
 // in completion order, with the predictions the scoreboard matched (sync) and with the lost
 // entries the test caused (lost); the test pops the records it reads.
 class bnf_tlm_errlog;
@@ -116,8 +118,12 @@ class bnf_tlm_errlog;
         rec[85] = p.info[15];
         care[85:72] = care[85:72] & {p.info_mask[15], p.info_mask[12:9], p.info_mask[8:6],
                                      p.info_mask[5:0]};
+        // corrected by the outer BCH code (the Outer BCH code page, "Recovery with BCH");
+        // zero for the reads of codes without BCH parity
+        rec[87] = p.info[13] & p.info_mask[13];
       end else begin
         care[85:72] = 14'h0;
+        care[87] = 1'b0;
       end
     end
     rec[86] = lost;
@@ -205,7 +211,8 @@ class bnf_tlm_errlog;
       };
     if (got[86] !== e.rec[86])
       s = {s, $sformatf(" lost bit %0b, expected %0b", got[86], e.rec[86])};
-    if (got[87] != 1'b0) s = {s, " reserved bit 87 set"};
+    if (((got[87] ^ e.rec[87]) & e.care[87]) != 0)
+      s = {s, $sformatf(" corrected-by-BCH bit 87 %0b, expected %0b", got[87], e.rec[87])};
     if (got[95:88] !== e.rec[95:88])
       s = {s, $sformatf(" member index %02h, expected %02h", got[95:88], e.rec[95:88])};
     if (e.care[31:24] == 8'h0 && int'(got[31:24]) >= NUM_TAGS)

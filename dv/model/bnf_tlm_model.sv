@@ -9,8 +9,11 @@
 // each), soft min-sum on three reads at SOFT_SET, else uncorrectable; a decode whose CRC-32
 // does not match is uncorrectable with the CRC flag. A code with an outer BCH strength
 // (bch_t > 0) gets its BCH parity and padding after the CRC before the LDPC encode (the Outer
-// BCH code page, "Sector layout"); its reads are predicted without the BCH step, which is not
-// yet in the design. Tests keep the commands that change a
+// BCH code page, "Sector layout"); with BCH_CTRL.en set, each decoder result of its reads
+// passes the outer BCH step of that page's "Recovery with BCH" (bnf_tlm_bch, bch), which can
+// end the ladder early with the "corrected by BCH" flag (completion word 1 [13]) or make a
+// result a failure; with BCH_CTRL.en clear its reads are LDPC decodes only. Tests keep the
+// commands that change a
 // block in order by waiting for completions, so submission order is the order of the array
 // operations that matter. The cross-die XOR parity operations (stripe members, parity programs,
 // rebuild reads) are predicted by its bnf_tlm_xor (xr).
@@ -88,13 +91,16 @@ class bnf_tlm_model;
 
   // Cross-die XOR parity: stripe contexts and rebuild reads
   bnf_tlm_xor xr;
+  // Outer BCH step of the reads of BCH-enabled codes, BCH_CTRL and the BCH counters
+  bnf_tlm_bch bch;
 
   function new(bnf_firmware fw, bnf_axi_mem mem, bnf_nand_err err);
     this.fw  = fw;
     this.mem = mem;
     this.err = err;
     foreach (loaded[i]) loaded[i] = 1'b0;
-    xr = new(this);
+    xr  = new(this);
+    bch = new(this);
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -150,6 +156,8 @@ class bnf_tlm_model;
     last_fail.delete();
     // every stripe context is free after a reset (Cross-die XOR parity, "Abort and reset")
     xr.reset();
+    // BCH_CTRL back to its reset value, the BCH counters zero
+    bch.reset();
   endfunction
 
   function void mark_unknown(int die, int row);
@@ -406,6 +414,7 @@ class bnf_tlm_model;
     bit ok;
     bit crc_bad;
     byte unsigned info[];
+    bch.cw_begin(die, row, cw, code);
     iter = 0;
     flips = 0;
     retry = 0;
@@ -419,6 +428,7 @@ class bnf_tlm_model;
     iter = (it > iter) ? it : iter;
     flips += fl;
     p.dec_hist.push_back(dec_entry(i, DK_BF, ok, it, fl));
+    ok = bch.step(code, WS_DEC, WS_RAW, 1'b0, ok, 1'b0);
     // Tier 1: hard min-sum on the same read
     if (!ok) begin
       tier = TIER_MS_HARD;
@@ -426,6 +436,7 @@ class bnf_tlm_model;
       ok   = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
       iter = (it > iter) ? it : iter;
       p.dec_hist.push_back(dec_entry(i, DK_MS, ok, it, 0));
+      ok = bch.step(code, WS_DEC, WS_RAW, 1'b1, ok, ms_lim(ok, it));
     end
     // Tier 2: the retry ladder
     for (int s = 0; !ok && s < fw.retry_steps; s++) begin
@@ -442,11 +453,13 @@ class bnf_tlm_model;
       iter = (it > iter) ? it : iter;
       flips += fl;
       p.dec_hist.push_back(dec_entry(i, DK_BF, ok, it, fl));
+      ok = bch.step(code, WS_DEC, WS_RAW, 1'b0, ok, 1'b0);
       if (!ok) begin
         bnf_m_hard_llr(code, WS_RAW, LW_0);
         ok   = bnf_m_ms_decode(code, 0, LW_0, WS_DEC, it) == 1;
         iter = (it > iter) ? it : iter;
         p.dec_hist.push_back(dec_entry(i, DK_MS, ok, it, 0));
+        ok = bch.step(code, WS_DEC, WS_RAW, 1'b1, ok, ms_lim(ok, it));
       end
       // Update on retry success: only a step at a sweep-list entry moves the tracked offset.
       if (ok && os >= 8 && fw.rlt_retry_upd) rlt_upd_j = os - 8;
@@ -468,12 +481,14 @@ class bnf_tlm_model;
       ok   = bnf_m_ms_decode(code, 1, LW_0, WS_DEC, it) == 1;
       iter = (it > iter) ? it : iter;
       p.dec_hist.push_back(dec_entry(i, DK_SOFT, ok, it, 0));
+      ok = bch.step(code, WS_DEC, WS_S0, 1'b1, ok, ms_lim(ok, it));
     end
     if (flips > 65535) flips = 65535;
     p.cw_tier[i]  = tier;
     p.cw_iter[i]  = iter;
     p.cw_flips[i] = flips;
     p.cw_retry[i] = retry;
+    bch.cw_end(p, i);
     if (!ok) begin
       p.cw_status[i] = ST_UNCORR;
       p.cw_crc[i] = 1'b0;
@@ -492,6 +507,12 @@ class bnf_tlm_model;
           ))
         p.cw_status[i] = ST_HOST_WR_ERR;
     end
+  endfunction
+
+  // A min-sum result that stopped at its iteration limit (not a job ended at once with zero
+  // iterations, as for a code that is not loaded).
+  function bit ms_lim(bit ok, int it);
+    return !ok && it > 0 && it >= fw.ms_max_iter;
   endfunction
 
   function int unsigned dec_entry(int i, int kind, bit ok, int it, int fl);
@@ -550,6 +571,7 @@ class bnf_tlm_model;
     bnf_desc d;
     bit fu_had;
     bit fu_val;
+    int unsigned bch_cnt[4];
     d = new();
     d.die = die;
     d.row = row[19:0];
@@ -568,7 +590,13 @@ class bnf_tlm_model;
     p.exp_rec = new[META_REC_BYTES];
     fu_had = feat_unknown.exists(longint'(die));
     fu_val = fu_had ? feat_unknown[longint'(die)] : 1'b0;
+    bch_cnt = '{bch.n_syn_nz, bch.n_corr, bch.n_fail, bch.n_bits};
     predict_cw(die, row, cw, code, p, 0);
+    // a probe leaves the BCH counters as they were
+    bch.n_syn_nz = bch_cnt[0];
+    bch.n_corr   = bch_cnt[1];
+    bch.n_fail   = bch_cnt[2];
+    bch.n_bits   = bch_cnt[3];
     if (fu_had) feat_unknown[longint'(die)] = fu_val;
     else if (feat_unknown.exists(longint'(die))) feat_unknown.delete(longint'(die));
     return p;
@@ -628,6 +656,7 @@ class bnf_tlm_model;
     int retry_max;
     int flips_sum;
     bit crc_any;
+    bit bch_any;
     d = p.d;
     init_read_pred(p);
     if (unknown.exists(key(d.die, int'(d.row)))) p.predictable = 1'b0;
@@ -636,6 +665,7 @@ class bnf_tlm_model;
     retry_max = 0;
     flips_sum = 0;
     crc_any   = 1'b0;
+    bch_any   = 1'b0;
     p.rd_off.push_back(offset_of_oset(rlt_first_set(d.die, int'(d.row))));
     p.rd_feat.push_back(feat_of_oset(rlt_first_set(d.die, int'(d.row))));
     add_rd_repeats(p);
@@ -647,6 +677,7 @@ class bnf_tlm_model;
       if (p.cw_retry[i] > retry_max) retry_max = p.cw_retry[i];
       flips_sum += p.cw_flips[i];
       crc_any |= p.cw_crc[i];
+      bch_any |= p.bch_of(i);
       if (p.cw_status[i] != ST_OK) p.fail_mask[i] = 1'b1;
     end
     if (flips_sum > 65535) flips_sum = 65535;
@@ -656,8 +687,11 @@ class bnf_tlm_model;
     for (int i = 0; i < d.cw_count; i++)
     if (p.cw_status[i] == ST_HOST_WR_ERR) p.status = ST_HOST_WR_ERR;
     p.chk_info = p.predictable;
-    p.info = {flips_sum[15:0], crc_any, 2'b00, retry_max[3:0], tier_max[2:0], iter_max[5:0]};
-    p.info_mask = 32'hFFFF_9FFF;
+    p.info = {
+      flips_sum[15:0], crc_any, 1'b0, bch_any, retry_max[3:0], tier_max[2:0], iter_max[5:0]
+    };
+    // [13], corrected by the outer BCH code, is compared for the reads of BCH-enabled codes
+    p.info_mask = (bch_t[d.code] > 0) ? 32'hFFFF_BFFF : 32'hFFFF_9FFF;
     last_fail[d.die] = 1'b0;
   endfunction
 

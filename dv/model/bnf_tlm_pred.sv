@@ -35,6 +35,12 @@ class bnf_tlm_pred;
   bit cw_crc[];
   byte unsigned exp_data[];  // n_cw * 2048
   byte unsigned exp_rec[];  // n_cw * 32
+  // Outer BCH step (bnf_tlm_bch), per codeword of a read of a BCH-enabled code: corrected by
+  // BCH, the residual errors of the first result the step checked (-1: none), and whether a
+  // checked result had 1 .. t residual errors. Empty when no codeword was predicted.
+  bit cw_bch[];
+  int cw_resid[];
+  bit cw_elig[];
 
   // Reads, the decode history of every codeword in decode order: the decoder runs, the
   // re-read requests and the array reads the die performs (the recovery ladder of the
@@ -61,6 +67,18 @@ class bnf_tlm_pred;
     n_cw        = 0;
   endfunction
 
+  function bit bch_of(int i);
+    return i < cw_bch.size() ? cw_bch[i] : 1'b0;
+  endfunction
+
+  function int resid_of(int i);
+    return i < cw_resid.size() ? cw_resid[i] : -1;
+  endfunction
+
+  function bit elig_of(int i);
+    return i < cw_elig.size() ? cw_elig[i] : 1'b0;
+  endfunction
+
   function string sprint();
     string s;
     s = $sformatf("status %02h", status);
@@ -71,14 +89,15 @@ class bnf_tlm_pred;
     s = {
       s,
       $sformatf(
-          " [cw%0d %02h t%0d i%0d f%0d r%0d%s]",
+          " [cw%0d %02h t%0d i%0d f%0d r%0d%s%s]",
           d.cw_start + i,
           cw_status[i],
           cw_tier[i],
           cw_iter[i],
           cw_flips[i],
           cw_retry[i],
-          cw_crc[i] ? " crc" : ""
+          cw_crc[i] ? " crc" : "",
+          (i < cw_bch.size() && cw_bch[i]) ? " bch" : ""
       )
     };
     return s;

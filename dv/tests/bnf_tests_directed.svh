@@ -25,6 +25,9 @@
 `include "bnf_test_recovery_tiers.sv"
 `include "bnf_test_crc_miscorrect.sv"
 `include "bnf_test_bch_write.sv"
+`include "bnf_test_bch_base.sv"
+`include "bnf_test_bch_floor.sv"
+`include "bnf_test_bch_miscorrect.sv"
 `include "bnf_test_reread_erase.sv"
 `include "bnf_test_progress_lane.sv"
 `include "bnf_test_progress_same_die.sv"
@@ -122,6 +125,14 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "bch_write": begin
       bnf_test_bch_write t = new(env);
+      return t;
+    end
+    "bch_floor": begin
+      bnf_test_bch_floor t = new(env);
+      return t;
+    end
+    "bch_miscorrect": begin
+      bnf_test_bch_miscorrect t = new(env);
       return t;
     end
     "reread_erase": begin
