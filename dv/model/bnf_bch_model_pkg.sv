@@ -4,7 +4,7 @@
 //
 // ws: bit workspace 0..15, information-part bit n in word n / 32 bit n % 32.
 // t: the code's strength, 0 (BCH off) to T_MAX. The configuration starts at enterprise-8ch
-// (W 128, T_MAX 8). Not yet used by a testbench.
+// (W 128, T_MAX 8). Used by the top-level reference model (bnf_tlm_model, bnf_tlm_bch).
 package bnf_bch_model_pkg;
 
   // W and T_MAX of the configuration; 0 = ok.

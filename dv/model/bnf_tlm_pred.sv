@@ -2,11 +2,12 @@
 //
 // status and, where chk_info is set, word 1 of the entry (under info_mask); for reads the
 // failed-codeword mask and, per codeword of the command, its outcome (status, tier, most
-// iterations, flips, retry steps, CRC flag) and the sector data and host record expected in
-// host memory; for programs the page image the die must hold afterwards. Completion word 3
-// [23:16] (member: the failing member index of a rebuild read, FFh when none; 00h for every
-// other command); for a rebuild read its member list as fetched and the dies of its members'
-// uncorrectable codewords (member reads carry tags of their own: not checked per codeword).
+// iterations, flips, retry steps, CRC flag, the outer BCH step's flag and residual errors) and
+// the sector data and host record expected in host memory; for programs the page image the die
+// must hold afterwards. Completion word 3 [23:16] (member: the failing member index of a
+// rebuild read, FFh when none; 00h for every other command); for a rebuild read its member
+// list as fetched and the dies of its members' uncorrectable codewords (member reads carry tags
+// of their own: not checked per codeword).
 class bnf_tlm_pred;
 
   bnf_desc d;

@@ -17,6 +17,12 @@
 // codeword, the residual errors that each checked decoder result leaves in the covered and BCH
 // parity bits against the programmed codeword.
 //
+// Before the reads, the model's own probes of every codeword at each candidate N (printed as
+// MEASURE lines: the model's uncorrectable codewords with BCH off and on, and those left with
+// 1 to t residual errors) must predict
+// each codeword at 1 to t residual errors good with its programmed data and metadata (a check
+// of the model's BCH step against the program, not against the design).
+//
 // The test fails unless, with BCH on, every codeword for which some checked decoder result left
 // 1 to t residual errors completes good with the sector's programmed data and metadata in host
 // memory (checked against the program's own data, besides the scoreboard); and unless at least
@@ -44,6 +50,17 @@ class bnf_test_bch_floor extends bnf_test_bch_base;
     env.err.fixed_n[3]  = n;
   endfunction
 
+  // Whether prediction q (one codeword) is good with the data and metadata of codeword cw of
+  // program w.
+  function bit pred_is_programmed(bnf_tlm_pred q, bnf_desc w, int cw);
+    if (q.cw_status[0] != ST_OK) return 1'b0;
+    for (int b = 0; b < SECTOR_DATA_BYTES; b++)
+    if (q.exp_data[b] != w.data[SECTOR_DATA_BYTES*cw+b]) return 1'b0;
+    for (int b = 0; b < SECTOR_META_BYTES; b++)
+    if (q.exp_rec[b] != w.meta[SECTOR_META_BYTES*cw+b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // The error count, among 40, 48, 56 and 64 per codeword, at which the model (BCH on) finds
   // the most codewords of the pages left with 1 .. t residual errors by a checked decoder
   // result (the lowest count on a tie). Probes change no state of the model.
@@ -59,18 +76,45 @@ class bnf_test_bch_floor extends bnf_test_bch_base;
     env.model.bch.en = 1'b1;
     foreach (cand[k]) begin
       int n;
+      int u_on;
+      int u_off;
       n = 0;
+      u_on = 0;
+      u_off = 0;
       set_errors(cand[k]);
       foreach (w[p]) begin
         for (int i = 0; i < env.fw.cw_per_page; i++) begin
           bnf_tlm_pred q;
+          env.model.bch.en = 1'b0;
           q = env.model.probe_cw(w[p].die, int'(w[p].row), i, cb);
+          u_off += (q.cw_status[0] != ST_OK) ? 1 : 0;
+          env.model.bch.en = 1'b1;
+          q = env.model.probe_cw(w[p].die, int'(w[p].row), i, cb);
+          u_on += (q.cw_status[0] != ST_OK) ? 1 : 0;
           n += q.elig_of(0) ? 1 : 0;
+          // the model itself: a codeword at 1 .. t residual errors is predicted good with
+          // the data and metadata that were programmed
+          if (q.elig_of(0) && !pred_is_programmed(q, w[p], i))
+            fail($sformatf(
+                 "model: die %0d row %05h cw %0d at %0d errors, %0d residual: predicted %s, %s",
+                 w[p].die,
+                 w[p].row,
+                 i,
+                 cand[k],
+                 q.resid_of(
+                     0
+                 ),
+                 q.sprint(),
+                 "expected good with the programmed data"
+                 ));
         end
       end
-      $display("MEASURE bch_floor %s probe: %0d errors per codeword, %0d of %0d codewords %s",
-               CFG_NAME, cand[k], n, w.size() * env.fw.cw_per_page,
-               "left with 1..t residual errors (model)");
+      $display(
+          "MEASURE bch_floor %s model: %0d errors per codeword, %0d codewords: %s", CFG_NAME,
+          cand[k], w.size() * env.fw.cw_per_page,
+          $sformatf(
+              "uncorrectable with BCH off %0d, with BCH on %0d, left with 1..t residual errors %0d",
+              u_off, u_on, n));
       if (n > best_n) begin
         best   = cand[k];
         best_n = n;

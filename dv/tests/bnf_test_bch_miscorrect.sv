@@ -16,8 +16,10 @@
 //   cw 3  random covered bits without BCH parity: thousands of residual errors; uncorrectable;
 //   cw 4 .. 7 untouched: good.
 // BCH_CTRL.en is at its reset value (1). The ladder has one retry step, so an engine failure
-// goes through hard min-sum, the retry step and the soft read before UNCORR. The model must
-// predict each case as listed (else the case was not set up and the test fails); the
+// goes through hard min-sum, the retry step and the soft read before UNCORR. The model's
+// probes of the codewords, before the read, must predict each case as listed (cw 0: UNCORR
+// with the CRC and BCH flags; cw 1: UNCORR with the CRC flag at tier 0, no BCH flag; cw 2, 3:
+// UNCORR; the others good), else the case was not set up and the test fails; the
 // scoreboard compares every completion, decoder run, report and sector with the prediction;
 // the test also requires that no crafted codeword completes good, that the untouched ones
 // return their programmed data, that the read's error-log record carries the CRC bit [85] and
@@ -84,6 +86,25 @@ class bnf_test_bch_miscorrect extends bnf_test_bch_base;
       env.model.bch.make_pattern(cb, env.rng.next32(), k != 3, pos, pat);
       env.err.add_xor(die, row, cwb * k, pat);
     end
+    // The cases as set up, in the model's probes of each codeword (before the read)
+    for (int k = 0; k < env.fw.cw_per_page; k++) begin
+      bnf_tlm_pred pk;
+      bit ok;
+      pk = env.model.probe_cw(die, row, k, cb);
+      case (k)
+        0: ok = pk.cw_status[0] == ST_UNCORR && pk.cw_crc[0] && pk.bch_of(0);
+        1:
+        ok = pk.cw_status[0] == ST_UNCORR && pk.cw_crc[0] && !pk.bch_of(0) &&
+            pk.cw_tier[0] == TIER_BF;
+        2, 3: ok = pk.cw_status[0] == ST_UNCORR;
+        default: ok = pk.cw_status[0] == ST_OK;
+      endcase
+      if (!ok)
+        fail($sformatf(
+             "cw %0d (%s): the model predicts %s", k, (k < 4) ? what[k] : "untouched", pk.sprint()
+             ));
+    end
+    if (failed()) return;
     r = env.new_read(RING_HOST_RD, die, row, 0, env.fw.cw_per_page, cb);
     env.submit(r);
     wait_all(plusarg_int("MAX_CYCLES", 8_000_000));
@@ -96,19 +117,6 @@ class bnf_test_bch_miscorrect extends bnf_test_bch_base;
     c = env.cpl_of[int'(r.cid)];
     fm = c.fail_mask();
     info = c.info();
-    // The cases as set up, in the model's prediction
-    if (q.cw_status[0] != ST_UNCORR || !q.cw_crc[0] || !q.bch_of(0))
-      fail($sformatf("%s: predicted %s, not UNCORR with the CRC and BCH flags", what[0], q.sprint()
-           ));
-    if (q.cw_status[1] != ST_UNCORR || !q.cw_crc[1] || q.bch_of(1) || q.cw_tier[1] != TIER_BF)
-      fail($sformatf("%s: predicted %s, not UNCORR with the CRC flag at tier 0", what[1], q.sprint()
-           ));
-    for (int k = 2; k < 4; k++)
-      if (q.cw_status[k] != ST_UNCORR)
-        fail($sformatf("%s: predicted %s, not UNCORR", what[k], q.sprint()));
-    for (int k = 4; k < env.fw.cw_per_page; k++)
-      if (q.cw_status[k] != ST_OK) fail($sformatf("cw %0d: predicted %s, not good", k, q.sprint()));
-    if (failed()) return;
     // What came back
     for (int k = 0; k < 4; k++)
       if (!fm[k])
