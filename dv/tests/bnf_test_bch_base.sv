@@ -94,11 +94,17 @@ virtual class bnf_test_bch_base extends bnf_test_base;
     for (int k = (syn_nz_too ? 0 : 1); k < 4; k++)
       if (ok[k] && v[k] !== 32'(e[k]))
         reg_fail($sformatf("%s: %s %0d, the model expects %0d", what, nm[k], v[k], e[k]));
-    $display("MEASURE %s counters %s: BCH_SYN_NZ %0d BCH_CORR %0d BCH_FAIL %0d BCH_BITS %0d", name,
-             what, v[0], v[1], v[2], v[3]);
+    $display("MEASURE %s counters %s: BCH_SYN_NZ %s BCH_CORR %s BCH_FAIL %s BCH_BITS %s", name,
+             what, cnt_str(v[0], ok[0]), cnt_str(v[1], ok[1]), cnt_str(v[2], ok[2]), cnt_str(
+             v[3], ok[3]));
     $display("MEASURE %s model counters %s: BCH_SYN_NZ %0d BCH_CORR %0d BCH_FAIL %0d BCH_BITS %0d",
              name, what, e[0], e[1], e[2], e[3]);
   endtask
+
+  // A counter's value as read, or PSLVERR.
+  function string cnt_str(logic [31:0] v, bit ok);
+    return ok ? $sformatf("%0d", v) : "PSLVERR";
+  endfunction
 
   // PERF_CTRL's clear: the four counters zero, in the block and in the model.
   task clear_counters();
