@@ -593,6 +593,13 @@ Top-level tests (``make test-top-<test>-<cfg>``, both configurations):
   must complete UNCORR, never good, with the CRC and BCH flags in completion word 1 and the error
   log as the model predicts, and the counters as the model's.
 
+Figures of the model's probes in ``make test-top-bch_floor-<cfg>`` (two pages, 16 codewords,
+bit-flip limit 2, min-sum limit 3; uncorrectable with BCH off, with BCH on, left with 1 to
+``t`` residual errors), 20 December 2026: enterprise-8ch at 40, 48, 56, 64 errors per codeword
+14/11/3, 15/3/12, 16/3/13, 16/11/5; boot-2ch 7/6/1, 14/6/8, 16/4/12, 16/11/5. Both tests fail
+on the RTL without the read path (section "Not implemented"); the test plan's Status section
+gives what came back.
+
 Measured
 --------
 

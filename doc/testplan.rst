@@ -780,6 +780,23 @@ machine; the RTL of 19 December 2026):
        1.9 min of CPU)
      - passes (4 completions, 16 sectors and 2 pages checked, the BCH-enabled page's 8
        parity words among them; 188,140 core cycles; 79 s, 39 s of CPU)
+   * - ``bch_floor``
+     - fails on the RTL of 20 December 2026 (no BCH read path): the model's probes pick 56
+       errors per codeword (16 codewords: 16 uncorrectable with BCH off, 3 with BCH on, 13
+       left with 1 to 8 residual errors, each predicted good with its programmed data); the
+       BCH-off reads of that phase match the model; the first BCH-on read completes UNCORR
+       with codewords that the model predicts good after the BCH step (word 1 ``012900c3``,
+       expected ``012920c3``); BCH_CTRL and the counters answer PSLVERR
+     - fails the same way: 56 errors (16 codewords: 16 uncorrectable with BCH off, 4 with BCH
+       on, 12 left with 1 to 4 residual errors); word 1 ``013a00c3``, expected ``013a20c3``
+   * - ``bch_miscorrect``
+     - fails on the RTL of 20 December 2026 (no BCH read path): the model's probes give the
+       four cases as listed (cw 0 UNCORR with the CRC and BCH flags, cw 1 UNCORR with the CRC
+       flag at tier 0, cw 2 and 3 UNCORR after the ladder, the rest good); the read completes
+       with word 1 ``00008000`` where the model expects ``0000a2c1`` (the BCH flag, and the
+       ladder that the engine's failures start), and no crafted codeword returns good
+     - fails the same way; there the model's engine also miscorrects cw 3 (random bits without
+       BCH parity, a case the test accepts as UNCORR with the CRC flag)
    * - ``reread_erase``
      - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
        its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of
