@@ -602,6 +602,27 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        staged back to back) and read back with 8 bit errors per codeword; the scoreboard checks
        both pages against the model's image (BCH parity from the outer BCH model) and every
        sector
+   * - ``bch_floor`` (58)
+     - the outer BCH code's read path at the error floor (the Outer BCH code page, "Recovery
+       with BCH"): two pages of the BCH-enabled code, exactly N bit errors per codeword at
+       every read offset, bit-flip limit 2 passes, min-sum limit 3 iterations, no retry step;
+       N chosen by the model's probes (the count among 40, 48, 56, 64 that leaves the most
+       codewords with 1 to ``t`` residual errors), then N + 8; each page read with
+       ``BCH_CTRL.en`` clear, then set, against the model (which runs the BCH step with the
+       outer BCH model when the bit is set); with BCH on every codeword that a checked decoder
+       result left with 1 to ``t`` residual errors must complete good with its programmed data,
+       and at least a quarter of the codewords must be such; ``BCH_CTRL`` reset value and
+       read-back, the engine counters unchanged with BCH off, PERF_CTRL's clear, the four
+       counters against the model; ``MEASURE`` lines with the uncorrectable codewords with BCH
+       off and on and the codewords at 1 to ``t`` residual errors
+   * - ``bch_miscorrect`` (59)
+     - crafted LDPC codewords of the BCH-enabled code added to four codewords of a page read
+       without read errors (one retry step): a BCH codeword plus ``t`` flipped bits (the engine
+       corrects to another BCH codeword, the CRC-32 does not match), a BCH codeword (zero BCH
+       syndromes, CRC mismatch), a BCH codeword plus ``t + 2`` flipped bits, random bits
+       without BCH parity; each must complete UNCORR, never good, the four untouched codewords
+       good; completion word 1 ``[15]`` and ``[13]``, error-log bits 85 and 87, the four BCH
+       counters against the model
    * - ``reread_erase`` (49)
      - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
        model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard
@@ -770,6 +791,23 @@ machine; the RTL of 19 December 2026):
        1.9 min of CPU)
      - passes (4 completions, 16 sectors and 2 pages checked, the BCH-enabled page's 8
        parity words among them; 188,140 core cycles; 79 s, 39 s of CPU)
+   * - ``bch_floor``
+     - fails on the RTL of 20 December 2026 (no BCH read path): the model's probes pick 56
+       errors per codeword (16 codewords: 16 uncorrectable with BCH off, 3 with BCH on, 13
+       left with 1 to 8 residual errors, each predicted good with its programmed data); the
+       BCH-off reads of that phase match the model; the first BCH-on read completes UNCORR
+       with codewords that the model predicts good after the BCH step (word 1 ``012900c3``,
+       expected ``012920c3``); BCH_CTRL and the counters answer PSLVERR
+     - fails the same way: 56 errors (16 codewords: 16 uncorrectable with BCH off, 4 with BCH
+       on, 12 left with 1 to 4 residual errors); word 1 ``013a00c3``, expected ``013a20c3``
+   * - ``bch_miscorrect``
+     - fails on the RTL of 20 December 2026 (no BCH read path): the model's probes give the
+       four cases as listed (cw 0 UNCORR with the CRC and BCH flags, cw 1 UNCORR with the CRC
+       flag at tier 0, cw 2 and 3 UNCORR after the ladder, the rest good); the read completes
+       with word 1 ``00008000`` where the model expects ``0000a2c1`` (the BCH flag, and the
+       ladder that the engine's failures start), and no crafted codeword returns good
+     - fails the same way; there the model's engine also miscorrects cw 3 (random bits without
+       BCH parity, a case the test accepts as UNCORR with the CRC flag)
    * - ``reread_erase``
      - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
        its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of

@@ -2,11 +2,12 @@
 //
 // status and, where chk_info is set, word 1 of the entry (under info_mask); for reads the
 // failed-codeword mask and, per codeword of the command, its outcome (status, tier, most
-// iterations, flips, retry steps, CRC flag) and the sector data and host record expected in
-// host memory; for programs the page image the die must hold afterwards. Completion word 3
-// [23:16] (member: the failing member index of a rebuild read, FFh when none; 00h for every
-// other command); for a rebuild read its member list as fetched and the dies of its members'
-// uncorrectable codewords (member reads carry tags of their own: not checked per codeword).
+// iterations, flips, retry steps, CRC flag, the outer BCH step's flag and residual errors) and
+// the sector data and host record expected in host memory; for programs the page image the die
+// must hold afterwards. Completion word 3 [23:16] (member: the failing member index of a
+// rebuild read, FFh when none; 00h for every other command); for a rebuild read its member
+// list as fetched and the dies of its members' uncorrectable codewords (member reads carry tags
+// of their own: not checked per codeword).
 class bnf_tlm_pred;
 
   bnf_desc d;
@@ -35,6 +36,12 @@ class bnf_tlm_pred;
   bit cw_crc[];
   byte unsigned exp_data[];  // n_cw * 2048
   byte unsigned exp_rec[];  // n_cw * 32
+  // Outer BCH step (bnf_tlm_bch), per codeword of a read of a BCH-enabled code: corrected by
+  // BCH, the residual errors of the first result the step checked (-1: none), and whether a
+  // checked result had 1 .. t residual errors. Empty when no codeword was predicted.
+  bit cw_bch[];
+  int cw_resid[];
+  bit cw_elig[];
 
   // Reads, the decode history of every codeword in decode order: the decoder runs, the
   // re-read requests and the array reads the die performs (the recovery ladder of the
@@ -61,6 +68,18 @@ class bnf_tlm_pred;
     n_cw        = 0;
   endfunction
 
+  function bit bch_of(int i);
+    return i < cw_bch.size() ? cw_bch[i] : 1'b0;
+  endfunction
+
+  function int resid_of(int i);
+    return i < cw_resid.size() ? cw_resid[i] : -1;
+  endfunction
+
+  function bit elig_of(int i);
+    return i < cw_elig.size() ? cw_elig[i] : 1'b0;
+  endfunction
+
   function string sprint();
     string s;
     s = $sformatf("status %02h", status);
@@ -71,14 +90,15 @@ class bnf_tlm_pred;
     s = {
       s,
       $sformatf(
-          " [cw%0d %02h t%0d i%0d f%0d r%0d%s]",
+          " [cw%0d %02h t%0d i%0d f%0d r%0d%s%s]",
           d.cw_start + i,
           cw_status[i],
           cw_tier[i],
           cw_iter[i],
           cw_flips[i],
           cw_retry[i],
-          cw_crc[i] ? " crc" : ""
+          cw_crc[i] ? " crc" : "",
+          (i < cw_bch.size() && cw_bch[i]) ? " bch" : ""
       )
     };
     return s;
