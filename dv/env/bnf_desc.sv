@@ -1,10 +1,10 @@
 // bnf_desc: one command descriptor (Interfaces, "Descriptor"), the ring it goes to and,
 // for a program, the host data it carries.
 //
-// pack() gives the 16 little-endian words written into the ring. data and meta hold a
-// program's sectors (2,048 bytes each) and metadata (28 bytes each, the host record's bytes
-// 28 .. 31 are not used on programs). rsvd lets a test set reserved bits (an invalid
-// descriptor).
+// pack() gives the 16 little-endian words written into the ring (apply: word 8 [16], the
+// read-level sweep's apply bit). data and meta hold a program's sectors (2,048 bytes each)
+// and metadata (28 bytes each, the host record's bytes 28 .. 31 are not used on programs).
+// rsvd lets a test set reserved bits (an invalid descriptor).
 class bnf_desc;
 
   int                     ring;
@@ -25,6 +25,7 @@ class bnf_desc;
   int                     xctx;
   int                     xcnt;
   longint unsigned        xlist;
+  bit                     apply;
   logic            [31:0] rsvd         [16];  // ORed into the packed words
   byte unsigned           data         [];
   byte unsigned           meta         [];
@@ -40,6 +41,7 @@ class bnf_desc;
     xctx  = 0;
     xcnt  = 0;
     xlist = 64'h0;
+    apply = 1'b0;
     slot  = -1;
   endfunction
 
@@ -53,7 +55,7 @@ class bnf_desc;
     w[5]  = daddr[63:32];
     w[6]  = maddr[31:0];
     w[7]  = maddr[63:32];
-    w[8]  = {19'd0, xcnt[4:0], xctx[3:0], 2'd0, xmode};
+    w[8]  = {15'd0, apply, 3'd0, xcnt[4:0], xctx[3:0], 2'd0, xmode};
     w[10] = xlist[31:0];
     w[11] = xlist[63:32];
     foreach (w[i]) w[i] |= rsvd[i];
@@ -69,6 +71,7 @@ class bnf_desc;
       DOP_READ_STATUS: return "read_status";
       DOP_GET_FEAT: return "get_features";
       DOP_SET_FEAT: return "set_features";
+      DOP_SWEEP: return "sweep";
       default: return $sformatf("opcode_%02h", opc);
     endcase
   endfunction

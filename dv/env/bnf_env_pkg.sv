@@ -21,6 +21,7 @@ package bnf_env_pkg;
   `include "bnf_firmware.sv"
   `include "bnf_tlm_pred.sv"
   `include "bnf_tlm_xor.sv"
+  `include "bnf_tlm_rlt.sv"
   `include "bnf_tlm_model.sv"
   `include "bnf_dec_track.sv"
   `include "bnf_tlm_errlog.sv"

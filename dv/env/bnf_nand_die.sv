@@ -229,6 +229,8 @@ class bnf_nand_die;
   int prog_reset_row[$];  // row of every program whose data-in a reset (FFh) ended, unconfirmed
   int unsigned n_errors;
   int last_state;
+  // Bus cycles addressed to this die (command, address, data-in and data-out cycles)
+  int unsigned n_bus;
 
   function new(int die, bnf_nand_err err, bnf_cov cov);
     this.die = die;
@@ -488,6 +490,7 @@ class bnf_nand_die;
   endfunction
 
   function void cmd_in(logic [7:0] b);
+    n_bus++;
     if (cov != null) cov.cg_phy.sample(int'(b));
     // A 00h inside an open sequence (the second 00h of a multi-plane read, 00h-address-31h of
     // a cache read) or after a status read (back to data output) starts no operation of its own
@@ -603,6 +606,7 @@ class bnf_nand_die;
   endfunction
 
   function void addr_in(logic [7:0] a);
+    n_bus++;
     if (seq != SQ_ADDR || addr_cnt >= addr_need) begin
       fail($sformatf("address cycle %02h without a command expecting it (command %02hh)", a, cmd));
       return;
@@ -830,6 +834,7 @@ class bnf_nand_die;
   endfunction
 
   function void din_in(logic [15:0] w);
+    n_bus++;
     case (seq)
       SQ_PROG_DATA: begin
         if (col + 1 >= PAGE_BYTES) begin
@@ -854,6 +859,7 @@ class bnf_nand_die;
   endfunction
 
   function logic [15:0] dout_out();
+    n_bus++;
     if (seq == SQ_ADDR && cmd == NAND_READ0 && addr_cnt == 0) begin
       // 00h then data: back from status output to the output mode in force before the status
       // command (page data, or the feature bytes of a get features that was polled)

@@ -17,6 +17,8 @@
 // with the fewest errors, moves by drift / step offset steps; drift_of reads it (0 unless set:
 // the model is then the same bit for bit as without drift). ERR_FIXED and ERR_ZERO ignore it.
 // ones() is the ones count of the raw bits a read returns (stored bits XOR flips).
+// optimum_cells() is the offset with the fewest raw bit errors of a byte range, counted from
+// the cells at every offset of a range (the optimum of a drifted group as the cells give it).
 //
 // Per page, set_sigma gives the page its own cell noise (a worn page: errors at every offset),
 // and add_xor adds a fixed pattern to the cells of one byte range of a page (the cells hold the
@@ -123,6 +125,27 @@ class bnf_nand_err;
     real d;
     d = drift_of(die, row) / step;
     return optimum(die, row) + ((d >= 0.0) ? int'($floor(d + 0.5)) : -int'($floor(-d + 0.5)));
+  endfunction
+
+  // Offset in [lo, hi] with the fewest raw bit errors of a read of page bytes
+  // [byte_lo, byte_lo + data.size()), data holding the stored bytes of that range: the errors
+  // are counted from the cells (flips) at every offset, the lowest offset of the fewest taken.
+  // The read-level sweep tests take it as the optimum of a drifted block group, independently
+  // of the ones counts and of the valley search.
+  function int optimum_cells(int die, int row, int byte_lo, const ref byte unsigned data[],
+                             input int lo, input int hi, output int nerr);
+    int best;
+    best = lo;
+    nerr = -1;
+    for (int o = lo; o <= hi; o++) begin
+      int pos[$];
+      flips(die, row, o, byte_lo, data.size(), data, pos);
+      if (nerr < 0 || pos.size() < nerr) begin
+        nerr = pos.size();
+        best = o;
+      end
+    end
+    return best;
   endfunction
 
   // Ones of the raw bits a read at offset returns for bytes [byte_lo, byte_lo + nbytes); data

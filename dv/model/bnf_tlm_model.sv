@@ -13,7 +13,8 @@
 // yet in the design. Tests keep the commands that change a
 // block in order by waiting for completions, so submission order is the order of the array
 // operations that matter. The cross-die XOR parity operations (stripe members, parity programs,
-// rebuild reads) are predicted by its bnf_tlm_xor (xr).
+// rebuild reads) are predicted by its bnf_tlm_xor (xr), the read-level sweeps (opcode 09h)
+// by its bnf_tlm_rlt (rl).
 class bnf_tlm_model;
 
   localparam int WS_RAW = 0;  // read bits (de-randomized)
@@ -88,6 +89,8 @@ class bnf_tlm_model;
 
   // Cross-die XOR parity: stripe contexts and rebuild reads
   bnf_tlm_xor xr;
+  // Read-level sweeps (opcode 09h)
+  bnf_tlm_rlt rl;
 
   function new(bnf_firmware fw, bnf_axi_mem mem, bnf_nand_err err);
     this.fw  = fw;
@@ -95,6 +98,7 @@ class bnf_tlm_model;
     this.err = err;
     foreach (loaded[i]) loaded[i] = 1'b0;
     xr = new(this);
+    rl = new(this);
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -150,6 +154,8 @@ class bnf_tlm_model;
     last_fail.delete();
     // every stripe context is free after a reset (Cross-die XOR parity, "Abort and reset")
     xr.reset();
+    // the tracked-offset table is cleared by reset (Read-level tracking, "Sweep command")
+    rlt_clear();
   endfunction
 
   function void mark_unknown(int die, int row);
@@ -670,7 +676,7 @@ class bnf_tlm_model;
     longint unsigned amask;
     d.pack(w);
     bad = 1'b0;
-    if (!(d.opc inside {[DOP_READ : DOP_SET_FEAT]})) bad = 1'b1;
+    if (!(d.opc inside {[DOP_READ : DOP_SWEEP]})) bad = 1'b1;
     if (d.die >= NUM_DIES) bad = 1'b1;
     if (d.opc == DOP_READ && (d.cw_count == 0 || d.cw_start + d.cw_count > fw.cw_per_page))
       bad = 1'b1;
@@ -690,11 +696,12 @@ class bnf_tlm_model;
     if (w[9] != 0) bad = 1'b1;
     for (int i = 12; i < 16; i++) if (w[i] != 0) bad = 1'b1;
     if (xor_invalid(d, w)) bad = 1'b1;
+    if (d.opc == DOP_SWEEP && rl.invalid(d, w)) bad = 1'b1;
     return bad;
   endfunction
 
   // Word 8 and words 10-11 (Cross-die XOR parity, "Descriptor and completion fields"; the
-  // read-level sweep's apply bit is not used by this model's commands).
+  // read-level sweep's word 8 is checked by bnf_tlm_rlt).
   function bit xor_invalid(bnf_desc d, const ref logic [31:0] w[16]);
     logic [1:0] xm;
     logic [3:0] xc;
@@ -803,7 +810,8 @@ class bnf_tlm_model;
       return p;
     end
     case (d.opc)
-      DOP_READ: predict_read(p);
+      DOP_READ:  predict_read(p);
+      DOP_SWEEP: rl.predict(p);
       DOP_PROGRAM: begin
         // a parity program's host addresses are not read
         if (d.xmode != XMODE_PARITY && range_err(
@@ -881,7 +889,7 @@ class bnf_tlm_model;
         if (d.faddr == fw_feat_read_offset() && feat_unknown.exists(longint'(d.die)))
           feat_unknown.delete(longint'(d.die));
       end
-      default:  ;
+      default:   ;
     endcase
     return p;
   endfunction
