@@ -668,6 +668,38 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        entry read back is the decoding step's entry as the model predicts, and the next read of
        the group starts there; a second group through the ladder with ``retry_update`` clear
        keeps its entry; ones counts against the model; min-sum iteration limit 10
+   * - ``read_level_sweep`` (53)
+     - the read-level sweep (the Read-level tracking page, "Sweep command", "Valley search"):
+       five block groups (dies 0 to 3 and a second group of die 0) with drifts of -3, +2, -2.5,
+       -1 and +2.5 offset steps, one page of two codewords each, read whole with no tracked
+       offset; then one sweep per group (apply, result area) at the eight sets of the sweep
+       list: completion status and word 1, the 32-byte result area (written once, before the
+       completion entry) against the reference model's ones counts and valley, the sweep's
+       array reads (each set's set features before its read), the entry read back through
+       RLT_TRK; the tracked offset must lie within one step of the offset with the fewest raw
+       errors that the die model's cells give for the page (independent of the valley search);
+       the pages read again at the tracked offsets; prints the tier-0 bit-flip share of both
+       rounds as ``MEASURE`` lines and fails unless it rises. Then a sweep without apply over
+       five sets whose last is the all-zero default (tie rule high): the entry keeps its value,
+       and the next read of an untracked group of the die still sends its set features (the
+       die's set is unknown after a sweep); a sweep of one set (none, nothing applied); the
+       decode counters count the reads only
+   * - ``read_level_sweep_err`` (54)
+     - sweeps that fail or wait, in five parts: (0) INVALID for another ring (three), cw_count
+       0 and 2, cw_start ``CW_PER_PAGE`` and 7, an unloaded code, a code index not below
+       ``NUM_CODES`` (boot-2ch), a result address 16 past a 32-byte boundary or above
+       ``AXI_AW``, nonzero reserved fields (word 3, words 6-7, word 2 [23:16], word 8 XOR mode
+       and count), with no bus cycle on any die, no result area written and the entry kept,
+       then a valid sweep; (1) abort once the first array read is on the die (ABORTED once,
+       fewer array reads than sets, nothing applied, no result area) and abort while queued
+       behind a long erase (no array read), then a sweep of the same codeword as the model
+       says; (2) a sweep to a die taken offline by a read stuck on every attempt: DIE_OFFLINE,
+       no bus cycle on the die, nothing applied; after a die reset a sweep completes; (3) a
+       sweep submitted while its die holds a program suspended for a read: its first array
+       read after the resume and the program's end, one suspend; (4) reset with sweeps (apply,
+       result areas), a read and a program in flight: no completion of before the reset
+       afterwards, no result-area write after it, every entry empty after re-initialization,
+       then sweeps and tracked reads of the same groups as the model says
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets

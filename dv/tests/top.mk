@@ -39,8 +39,10 @@ TOP_LIST  += bch_write:51
 TOP_LIST  += mixed_random_clk_per_ch:3
 TOP_TEST_mixed_random_clk_per_ch := mixed_random
 TOP_ARGS_mixed_random_clk_per_ch := +PHY_CLK_PER_CH
-# read-level tracking: tracked offsets in reads and the ladder, the update on retry success
-TOP_LIST  += read_level_retry:51 read_level_track:52
+# read-level tracking: tracked offsets in reads and the ladder, the update on retry success;
+# the sweep (opcode 09h): tracked offsets from sweeps, and sweeps refused, aborted, to an
+# offline die, behind a suspended program, cut by reset
+TOP_LIST  += read_level_retry:51 read_level_track:52 read_level_sweep:53 read_level_sweep_err:54
 # cross-die XOR parity: stripes and rebuilds, failed members, incomplete stripes, aborts, a mix
 # with host reads and suspends, and the two targets (rebuild latency, member programs' PHY
 # data-busy against the same run without stripes)
@@ -53,6 +55,7 @@ TOP_PARTS_ctab_reject        := 0 1
 TOP_PARTS_abort              := 0 1
 TOP_PARTS_suspend_cross      := 0 1
 TOP_PARTS_die_susp_regs      := 0 1
+TOP_PARTS_read_level_sweep_err := 0 1 2 3 4
 top_name  = $(word 1,$(subst :, ,$(1)))
 top_seed  = $(word 2,$(subst :, ,$(1)))
 # The test names of one TOP_LIST entry: the test, or each of its parts.
