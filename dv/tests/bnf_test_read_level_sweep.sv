@@ -27,6 +27,7 @@ class bnf_test_read_level_sweep extends bnf_test_read_level_sweep_base;
   int die[NGRP];
   int grp[NGRP];
   int row[NGRP];
+  int n_feat_checked;  // dies whose set-features count was checked in a round of reads
 
   function new(bnf_env env);
     super.new("read_level_sweep", env);
@@ -37,8 +38,10 @@ class bnf_test_read_level_sweep extends bnf_test_read_level_sweep_base;
   task read_all(output int n_bf, output int n_cw, input int feat_exp[4]);
     bnf_desc cmds[$];
     int fmark[4];
-    n_bf = 0;
-    n_cw = 0;
+    bit ladder[4];
+    ladder = '{0, 0, 0, 0};
+    n_bf   = 0;
+    n_cw   = 0;
     for (int d = 0; d < 4; d++) fmark[d] = env.dies[d].feat_log.size();
     for (int g = 0; g < NGRP; g++) begin
       submit_solo_read(die[g], row[g], 0, 2);
@@ -47,16 +50,6 @@ class bnf_test_read_level_sweep extends bnf_test_read_level_sweep_base;
     wait_all(plusarg_int("MAX_CYCLES", 3_000_000));
     if (failed()) return;
     check_ones(cmds);
-    for (int d = 0; d < 4; d++)
-      if (offset_feats_since(d, fmark[d]) != feat_exp[d])
-        fail($sformatf(
-             "die %0d: %0d read-offset set features during the reads, expected %0d",
-             d,
-             offset_feats_since(
-                 d, fmark[d]
-             ),
-             feat_exp[d]
-             ));
     foreach (cmds[i]) begin
       bnf_tlm_pred pr;
       pr = pred_of(cmds[i]);
@@ -67,7 +60,26 @@ class bnf_test_read_level_sweep extends bnf_test_read_level_sweep_base;
       for (int k = 0; k < pr.n_cw; k++) begin
         n_cw++;
         if (pr.cw_status[k] == ST_OK && pr.cw_tier[k] == TIER_BF) n_bf++;
+        if (pr.cw_tier[k] > TIER_MS_HARD) ladder[cmds[i].die] = 1'b1;
       end
+    end
+    // The set features of the reads' own sets; a die whose codewords went to the ladder also
+    // gets the ladder's, and is not counted.
+    for (int d = 0; d < 4; d++) begin
+      if (ladder[d]) begin
+        bnf_report::info(1, name, $sformatf("die %0d: set features not counted (ladder)", d));
+        continue;
+      end
+      if (offset_feats_since(d, fmark[d]) != feat_exp[d])
+        fail($sformatf(
+             "die %0d: %0d read-offset set features during the reads, expected %0d",
+             d,
+             offset_feats_since(
+                 d, fmark[d]
+             ),
+             feat_exp[d]
+             ));
+      else n_feat_checked++;
     end
   endtask
 
@@ -231,8 +243,8 @@ class bnf_test_read_level_sweep extends bnf_test_read_level_sweep_base;
     check_counters();
     $display("MEASURE %s %0d sweeps checked, %0d result areas, %0d sweep array reads, %s", name,
              n_sweeps_checked, n_res_checked, n_sweep_reads_checked,
-             $sformatf("%0d sweep ones counts, %0d read ones counts", n_sweep_ones_checked,
-                       n_ones_checked));
+             $sformatf("%0d sweep ones counts, %0d read ones counts, %0d set-features counts",
+                       n_sweep_ones_checked, n_ones_checked, n_feat_checked));
   endtask
 
 endclass

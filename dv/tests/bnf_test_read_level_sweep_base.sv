@@ -169,7 +169,10 @@ virtual class bnf_test_read_level_sweep_base extends bnf_test_rlt_base;
         sg  = "";
         sx  = "";
         foreach (got[i]) begin
-          if (got[i] != env.model.rl.sw[cid].res[i]) bad = 1'b1;
+          // with none the page gives no smallest difference (bytes 20 .. 21)
+          if (got[i] != env.model.rl.sw[cid].res[i] &&
+              !(env.model.rl.sw[cid].none && (i == 20 || i == 21)))
+            bad = 1'b1;
           sg = {sg, $sformatf("%02h", got[i])};
           sx = {sx, $sformatf("%02h", env.model.rl.sw[cid].res[i])};
         end

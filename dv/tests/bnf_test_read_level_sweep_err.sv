@@ -373,7 +373,12 @@ class bnf_test_read_level_sweep_err extends bnf_test_read_level_sweep_base;
     bnf_tlm_pred dropped[$];
     bit ok;
     int mark;
+    int xrow;
     realtime t_rst;
+    // a page of die 1 that no sweep reads, for the read beside the sweeps
+    xrow = env.make_row(((grp[1] + 5) & 15) * 256 + 2 * env.rng.range(0, 127), 3);
+    program_page(die[1], xrow);
+    if (failed()) return;
     set_entry(die[0], grp[0], 1'b1, 6);
     set_entry(die[3], (grp[3] + 1) & 15, 1'b1, 1);
     mark = env.dies[die[0]].read_cmd_t.size();
@@ -381,7 +386,7 @@ class bnf_test_read_level_sweep_err extends bnf_test_read_level_sweep_base;
       ds[i] = new_sweep(die[i], row[i], i & 1, 1'b1);
       submit_sweep(ds[i]);
     end
-    submit_solo_read(die[1], row[1], 0, 2);
+    submit_solo_read(die[1], xrow, 0, 2);
     begin
       bnf_desc pg;
       pg = env.new_program(RING_HOST_WR, die[2], env.make_row(((grp[2] + 3) & 15) * 256, 7));
