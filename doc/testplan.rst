@@ -851,16 +851,18 @@ machine; the RTL of 19 December 2026):
      - passes (the same; 349,640 core cycles; 2.5 min, 1.3 min of CPU)
    * - ``read_level_sweep`` (RTL of 20 December 2026, without the sweep)
      - fails where the sweep is needed: the first sweep completes INVALID (``status 01,
-       expected 00``), the queue manager refusing opcode 09h
-     - fails the same way, after the first round: ``MEASURE`` tier-0 bit-flip share before
-       the sweeps 5 of 10; the reference model's valleys (offsets -3, +2, -3, -1, +2) lie
-       within one step of the cells' optima (-3, +2, -2, -1, +3)
+       expected 00``), the queue manager refusing opcode 09h; printed before that: ``MEASURE``
+       tier-0 bit-flip share before the sweeps 5 of 10; the reference model's valleys (offsets
+       -4, +2, -3, -1, +2) lie within one step of the cells' optima (-3, +2, -2, -1, +3)
+     - fails the same way; tier-0 share before the sweeps 5 of 10; the model's valleys (-3,
+       +2, -3, -1, +2) within one step of the cells' optima (-3, +2, -2, -1, +3)
    * - ``read_level_sweep_err`` (RTL of 20 December 2026, without the sweep)
-     - SWEEP_ERR_ENT
-     - part 0: the 16 invalid sweeps complete INVALID with no bus cycle on any die, then the
+     - part 0: the 15 invalid sweeps complete INVALID with no bus cycle on any die, then the
        valid sweep completes INVALID where OK is expected; parts 1 to 4 fail at their first
-       sweep (INVALID where OK or, in part 2, DIE_OFFLINE is expected); part 3's program is
-       suspended for the read before its sweep is submitted
+       sweep (INVALID where OK or, in part 2, DIE_OFFLINE is expected)
+     - part 0: 16 invalid sweeps (the code index not below ``NUM_CODES`` among them), then as
+       at enterprise-8ch; parts 1 to 4 as at enterprise-8ch; part 3's program is suspended for
+       the read before its sweep is submitted (at both configurations)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
