@@ -700,6 +700,38 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        entry read back is the decoding step's entry as the model predicts, and the next read of
        the group starts there; a second group through the ladder with ``retry_update`` clear
        keeps its entry; ones counts against the model; min-sum iteration limit 10
+   * - ``read_level_sweep`` (53)
+     - the read-level sweep (the Read-level tracking page, "Sweep command", "Valley search"):
+       five block groups (dies 0 to 3 and a second group of die 0) with drifts of -3, +2, -2.5,
+       -1 and +2.5 offset steps, one page of two codewords each, read whole with no tracked
+       offset; then one sweep per group (apply, result area) at the eight sets of the sweep
+       list: completion status and word 1, the 32-byte result area (written once, before the
+       completion entry) against the reference model's ones counts and valley, the sweep's
+       array reads (each set's set features before its read), the entry read back through
+       RLT_TRK; the tracked offset must lie within one step of the offset with the fewest raw
+       errors that the die model's cells give for the page (independent of the valley search);
+       the pages read again at the tracked offsets; prints the tier-0 bit-flip share of both
+       rounds as ``MEASURE`` lines and fails unless it rises. Then a sweep without apply over
+       five sets whose last is the all-zero default (tie rule high): the entry keeps its value,
+       and the next read of an untracked group of the die still sends its set features (the
+       die's set is unknown after a sweep); a sweep of one set (none, nothing applied); the
+       decode counters count the reads only
+   * - ``read_level_sweep_err`` (54)
+     - sweeps that fail or wait, in five parts: (0) INVALID for another ring (three), cw_count
+       0 and 2, cw_start ``CW_PER_PAGE`` and 7, an unloaded code, a code index not below
+       ``NUM_CODES`` (boot-2ch), a result address 16 past a 32-byte boundary or above
+       ``AXI_AW``, nonzero reserved fields (word 3, words 6-7, word 2 [23:16], word 8 XOR mode
+       and count), with no bus cycle on any die, no result area written and the entry kept,
+       then a valid sweep; (1) abort once the first array read is on the die (ABORTED once,
+       fewer array reads than sets, nothing applied, no result area) and abort while queued
+       behind a long erase (no array read), then a sweep of the same codeword as the model
+       says; (2) a sweep to a die taken offline by a read stuck on every attempt: DIE_OFFLINE,
+       no bus cycle on the die, nothing applied; after a die reset a sweep completes; (3) a
+       sweep submitted while its die holds a program suspended for a read: its first array
+       read after the resume and the program's end, one suspend; (4) reset with sweeps (apply,
+       result areas), a read and a program in flight: no completion of before the reset
+       afterwards, no result-area write after it, every entry empty after re-initialization,
+       then sweeps and tracked reads of the same groups as the model says
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets
@@ -866,6 +898,20 @@ machine; the RTL of 19 December 2026):
      - passes (3 codewords and 5 array reads checked, 5 ones counts; group 0 decoded at ladder
        step 0, entry 4 to 3; 108,553 core cycles; 2.8 min, 2.0 min of CPU)
      - passes (the same; 349,640 core cycles; 2.5 min, 1.3 min of CPU)
+   * - ``read_level_sweep`` (RTL of 20 December 2026, without the sweep)
+     - fails where the sweep is needed: the first sweep completes INVALID (``status 01,
+       expected 00``), the queue manager refusing opcode 09h; printed before that: ``MEASURE``
+       tier-0 bit-flip share before the sweeps 5 of 10; the reference model's valleys (offsets
+       -4, +2, -3, -1, +2) lie within one step of the cells' optima (-3, +2, -2, -1, +3)
+     - fails the same way; tier-0 share before the sweeps 5 of 10; the model's valleys (-3,
+       +2, -3, -1, +2) within one step of the cells' optima (-3, +2, -2, -1, +3)
+   * - ``read_level_sweep_err`` (RTL of 20 December 2026, without the sweep)
+     - part 0: the 15 invalid sweeps complete INVALID with no bus cycle on any die, then the
+       valid sweep completes INVALID where OK is expected; parts 1 to 4 fail at their first
+       sweep (INVALID where OK or, in part 2, DIE_OFFLINE is expected)
+     - part 0: 16 invalid sweeps (the code index not below ``NUM_CODES`` among them), then as
+       at enterprise-8ch; parts 1 to 4 as at enterprise-8ch; part 3's program is suspended for
+       the read before its sweep is submitted (at both configurations)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
