@@ -63,7 +63,9 @@ module bnf_bch_eng #(
     output wire [                          3:0] bc_res_nerr,
     output wire [                   SLOT_W-1:0] bc_res_slot,
     output wire [                    CTX_W-1:0] bc_res_ctx,
-    output wire [          $clog2(NUM_SRC)-1:0] bc_res_src
+    output wire [          $clog2(NUM_SRC)-1:0] bc_res_src,
+    // status: jobs in the queue
+    output wire [              $clog2(Q_DEPTH):0] bc_q_count
 );
 
   `include "bnf_bch_defs.vh"
@@ -89,11 +91,11 @@ module bnf_bch_eng #(
   // Job ports, arbiter and queue
   // ---------------------------------------------------------------------------------------------
   wire [      NUM_SRC-1:0] eg_gnt;
-  // The grant index and the queue count are observed by the checkers only.
+  // The grant index is observed by the checkers only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [        SRC_W-1:0] eg_gnt_idx;
-  wire [$clog2(Q_DEPTH):0] eg_q_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [$clog2(Q_DEPTH):0] eg_q_count;
   wire                     eg_q_wr_ready;
   wire                     eg_q_push;
   reg  [        JOB_W-1:0] eg_q_wr_data;
@@ -131,6 +133,8 @@ module bnf_bch_eng #(
       end
     end
   end
+
+  assign bc_q_count = eg_q_count;
 
   bnf_fifo_sync #(
       .WIDTH(JOB_W),

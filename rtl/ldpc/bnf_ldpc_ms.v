@@ -10,6 +10,7 @@
 //   per beat; none for 0: the code was never loaded). On success the K_b * Z / AXI_DW words go
 //   to ms_wr_* (slot wb_slot) before the result; ms_res_* carries ctx, ok, iter in completion
 //   order (match by ctx).
+//   A stop at the iteration limit (ms_res_lim, ok = 0) writes its hard decisions back as well.
 // Abort: ms_abort_map[ctx] ends a loading job at once (the rest of its stream is dropped) and a
 //   decoding job at its next iteration decision (ok = 0, ms_res_abort = 1, nothing written).
 // Code table: from the ctab_wr_* broadcast (row-major view); ms_code_busy[k] from a job's
@@ -65,6 +66,7 @@ module bnf_ldpc_ms #(
     output wire [              $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     output wire                                       ms_res_ok,
     output wire                                       ms_res_abort,
+    output wire                                       ms_res_lim,
     output wire [                                5:0] ms_res_iter,
     // buffer write port
     output wire                                       ms_wr_valid,
@@ -278,6 +280,7 @@ module bnf_ldpc_ms #(
       .ms_res_ctx    (ms_res_ctx),
       .ms_res_ok     (ms_res_ok),
       .ms_res_abort  (ms_res_abort),
+      .ms_res_lim    (ms_res_lim),
       .ab_map        (ms_abort_map),
       .ms_res_iter   (ms_res_iter),
       .hd_usable     (ms_hd_usable),

@@ -1,20 +1,22 @@
 // bnf_ldpc_ms_ctx: codeword contexts, termination decision and result port of the decoder.
 //
-// Function: two contexts, each IDLE -> LOAD -> DEC -> DRAIN -> OUTW -> OUT -> RES -> IDLE (a
-//   failed decode goes DRAIN -> RES). A job is accepted while no context loads, the loader is
+// Function: two contexts, each IDLE -> LOAD -> DEC -> DRAIN -> OUTW -> OUT -> RES -> IDLE (an
+//   aborted decode goes DRAIN -> RES). A job is accepted while no context loads, the loader is
 //   idle, a context is idle and the combiner holds the pair's record (pr_valid); it takes the
 //   lowest idle context, latches the code's header fields, the iteration limit and the offset,
 //   and loads pr_n_b columns. ld_done moves it to DEC (cx_start restarts the read side). Layer
 //   parity results (f_*) set the parity-fail flag of their iteration (two flags, by iteration
 //   parity); each pair at W3 adds its sign change to the change flag; at W3 of an iteration's
 //   last pair the context decides: success, limit, or continue; then it is squashed and leaves
-//   DRAIN when its layers have passed W3. A job on a rejected code is loaded, then LOAD -> RES
+//   DRAIN when its layers have passed W3; a success or a stop at the iteration limit then
+//   writes the information part back (OUTW, OUT). A job on a rejected code is loaded, then LOAD -> RES
 //   (ok = 0, iter = 0); with pr_n_b = 0 (the combiner found the code never loaded) IDLE -> RES
 //   without a stream. Abort (ab_map[ctx], a level): a loading job goes LOAD -> RES at once
 //   (iter = 0) and ld_cut makes the loader drop the rest of its stream; a decoding job ends at
 //   its iteration decision (DEC -> DRAIN, no write-back); ms_res_abort.
 // Handshakes: ms_job_* (not ready while ctab_hold marks the job's code) and ms_res_* valid/
 //   ready (pr_take: the job is taken); the result holds ctx, ok and iter while ms_res_valid.
+//   ms_res_lim marks a stop at the iteration limit (ok = 0, hard decisions written back).
 // Latency: result register loaded the cycle after the context reaches RES.
 `include "bnf_assert.vh"
 
@@ -45,6 +47,7 @@ module bnf_ldpc_ms_ctx #(
     output wire [                          $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
     output wire                                                   ms_res_ok,
     output wire                                                   ms_res_abort,
+    output wire                                                   ms_res_lim,
     // abort: bit c set while recovery context c is aborted
     input  wire [                                  BUF_SLOTS-1:0] ab_map,
     output wire [                                            5:0] ms_res_iter,
@@ -138,6 +141,7 @@ module bnf_ldpc_ms_ctx #(
   reg               cx_chg_q      [0:1];
   reg  [   LCW-1:0] cx_lay_q      [0:1];
   reg               cx_ok_q       [0:1];
+  reg               cx_lim_q      [0:1];  // stopped at the iteration limit, not aborted
   reg  [   ITW-1:0] cx_iter_q     [0:1];
   reg  [   ITW-1:0] cx_mi_q       [0:1];
   reg  [       2:0] cx_off_q      [0:1];
@@ -200,6 +204,7 @@ module bnf_ldpc_ms_ctx #(
   reg  [SLOT_W-1:0] cx_res_ctx_q;
   reg               cx_res_ok_q;
   reg               cx_res_ab_q;
+  reg               cx_res_lim_q;
   reg  [   ITW-1:0] cx_res_iter_q;
   reg  [ CODEW-1:0] cx_res_code_q;
 
@@ -229,6 +234,7 @@ module bnf_ldpc_ms_ctx #(
       cx_res_ctx_q  <= cx_rctx_q[cx_res_sel];
       cx_res_ok_q   <= cx_ok_q[cx_res_sel];
       cx_res_ab_q   <= cx_rab_q[cx_res_sel];
+      cx_res_lim_q  <= cx_lim_q[cx_res_sel];
       cx_res_iter_q <= cx_iter_q[cx_res_sel];
       cx_res_code_q <= cx_code_q[cx_res_sel];
     end
@@ -238,6 +244,7 @@ module bnf_ldpc_ms_ctx #(
   assign ms_res_ctx   = cx_res_ctx_q;
   assign ms_res_ok    = cx_res_ok_q;
   assign ms_res_abort = cx_res_ab_q;
+  assign ms_res_lim   = cx_res_lim_q;
   assign ms_res_iter  = cx_res_iter_q;
 
   // ---------------------------------------------------------------------------------------------
@@ -300,7 +307,7 @@ module bnf_ldpc_ms_ctx #(
             ST_DEC: if (cx_decide && (cx_success || cx_limit || cx_ab_q[c])) cx_st_q[c] <= ST_DRAIN;
             ST_DRAIN: begin
               if (cx_lay_q[c] == {LCW{1'b0}}) begin
-                cx_st_q[c] <= cx_ok_q[c] ? ST_OUTW : ST_RES;
+                cx_st_q[c] <= (cx_ok_q[c] || cx_lim_q[c]) ? ST_OUTW : ST_RES;
               end
             end
             ST_OUTW: if (out_go && (cx_out_sel == c)) cx_st_q[c] <= ST_OUT;
@@ -385,6 +392,18 @@ module bnf_ldpc_ms_ctx #(
         end else if (cx_decide) begin
           cx_ok_q[c]   <= cx_success;
           cx_iter_q[c] <= cx_success ? cx_next_iter[ITW-1:0] : cx_mi_q[c];
+        end
+      end
+
+      // A stop at the limit: decided without success, not aborted, at the last iteration. Its
+      // hard decisions are written back like a success's (the BCH check reads them).
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cx_lim_q[c] <= 1'b0;
+        end else if (cx_take || cx_to_res) begin
+          cx_lim_q[c] <= 1'b0;
+        end else if (cx_decide) begin
+          cx_lim_q[c] <= !cx_ab_q[c] && !cx_success && cx_limit;
         end
       end
 

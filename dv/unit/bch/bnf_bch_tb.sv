@@ -97,7 +97,9 @@ module bnf_bch_tb;
       .bc_res_nerr  (tb.res_nerr),
       .bc_res_slot  (tb.res_slot),
       .bc_res_ctx   (tb.res_ctx),
-      .bc_res_src   (tb.res_src)
+      .bc_res_src   (tb.res_src),
+      // queue status (observed by the top level's status register only)
+      .bc_q_count   ()
   );
 
   // The engine's locator handshake and the search's outputs, observed for the locator check

@@ -5,8 +5,9 @@
 // codeword through the soft channel, combined by the model (bnf_m_combine). The model decodes
 // (bnf_m_ms_decode) with the test's settings, which are also driven into cfg_ms_*. The result
 // must carry the job's ctx and the model's ok and iter; on success the write-back slot's
-// information words must hold the model's hard decisions, each written once, and on failure
-// nothing may be written. Results may come in any order (matched by ctx). A job that the test
+// information words must hold the model's hard decisions, each written once, and so must they
+// after a stop at the iteration limit (the model's final hard decisions); a job that is not
+// decoded or is aborted writes nothing. Results may come in any order (matched by ctx). A job that the test
 // does not abort must not report abort.
 virtual class bnf_ms_test_base extends bnf_tb_unit_test;
   localparam int WS_INFO = 0;
@@ -143,7 +144,8 @@ virtual class bnf_ms_test_base extends bnf_tb_unit_test;
     j.exp_iter = iter;
     mem.fill_random(slot);
     j.snapshot(mem);
-    if (ok) j.expect_words(WS_DEC, 0, codes.info_words(c));
+    // a success and a stop at the iteration limit both write the hard decisions back
+    j.expect_words(WS_DEC, 0, codes.info_words(c));
     if (is_soft) n_soft++;
     if (!ok && iter == int'(set.ms_max_iter)) n_limit++;
     if (ok && iter == 1) n_iter1++;

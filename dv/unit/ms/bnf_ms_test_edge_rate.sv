@@ -91,7 +91,7 @@ class bnf_ms_test_edge_rate extends bnf_ms_test_base;
     for (int e = 0; e < int'(codes.n_row[0]); e++) if (codes.row_entry(0, e) [30]) nv++;
     last = (pushed[0].done_cycle > pushed[1].done_cycle) ? pushed[0] : pushed[1];
     // a successful decode writes its information words back before its result
-    t_end = last.done_cycle - (last.exp_ok ? longint'(codes.info_words(0)) : 0);
+    t_end = last.done_cycle - (last.exp_iter > 0 ? longint'(codes.info_words(0)) : 0);
     est = real'(pushed[0].exp_iter + pushed[1].exp_iter) * real'(nv) * real'(codes.z[0]) /
         real'(t_end - t_start);
     $display("%s", $sformatf(

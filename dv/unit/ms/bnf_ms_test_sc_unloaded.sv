@@ -159,7 +159,8 @@ class bnf_ms_test_sc_unloaded extends bnf_ms_test_base;
       mem.load_ws(slot, WS_RX, codes.cw_words(c));
     end
     j.snapshot(mem);
-    if (ok) j.expect_words(WS_DEC, 0, codes.info_words(c));
+    // a success and a stop at the iteration limit both write the hard decisions back
+    j.expect_words(WS_DEC, 0, codes.info_words(c));
     j.exp_rreq_len = int'(codes.cw_words(c)) - 1;
     expect_beats(c);
     if (is_soft) n_soft++;

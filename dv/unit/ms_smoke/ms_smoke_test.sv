@@ -3,8 +3,8 @@
 // Loads every resident code of the configuration, runs directed jobs (clean, sparse, heavy,
 // soft, iteration limit, a clean codeword beside a noisy one, every code) with random gaps on the
 // LLR stream and random stalls on the result and write ports, and checks each result (ok, iter)
-// and each written-back word against the model; a failed decode must write nothing; register
-// writes while jobs run must not reach them. Then it measures the edge-update rate over one
+// and each written-back word against the model (a stop at the iteration limit writes its final
+// hard decisions back as a success does); register writes while jobs run must not reach them. Then it measures the edge-update rate over one
 // iteration span with two codewords in flight (and with one), from the decoder's own counters.
 class ms_smoke_test;
 
@@ -91,9 +91,11 @@ class ms_smoke_test;
            ));
       return;
     end
-    if (!j.exp_ok) begin
+    // a decode that ends at the iteration limit writes its final hard decisions back, as a
+    // success does; one that was not decoded (no iteration) writes nothing
+    if (!j.exp_ok && j.exp_iter == 0) begin
       if (mon.writes.exists(j.slot)) begin
-        fail($sformatf("failed decode (seed %0d) wrote to slot %0d", j.seed, j.slot));
+        fail($sformatf("undecoded job (seed %0d) wrote to slot %0d", j.seed, j.slot));
       end
       return;
     end
