@@ -16,21 +16,21 @@ module bnf_buf_chk #(
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    input logic [                              NUM_CH+NUM_BF+5-1:0] bu_rq_valid,
-    input logic [                              NUM_CH+NUM_BF+5-1:0] bu_rq_ready,
-    input logic [          (NUM_CH+NUM_BF+5)*$clog2(BUF_SLOTS)-1:0] bu_rq_slot,
-    input logic [(NUM_CH+NUM_BF+5)*$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bu_rq_word,
-    input logic [(NUM_CH+NUM_BF+5)*$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bu_rq_len,
-    input logic [                              NUM_CH+NUM_BF+5-1:0] bu_rd_valid,
-    input logic [                              NUM_CH+NUM_BF+5-1:0] bu_rd_ready,
-    input logic [                     (NUM_CH+NUM_BF+5)*AXI_DW-1:0] bu_rd_data,
-    input logic [                              NUM_CH+NUM_BF+3-1:0] bu_wq_valid,
-    input logic [                              NUM_CH+NUM_BF+3-1:0] bu_wq_ready,
-    input logic [          (NUM_CH+NUM_BF+3)*$clog2(BUF_SLOTS)-1:0] bu_wq_slot,
-    input logic [(NUM_CH+NUM_BF+3)*$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bu_wq_word,
-    input logic [                     (NUM_CH+NUM_BF+3)*AXI_DW-1:0] bu_wq_data,
+    input logic [                              NUM_CH+NUM_BF+6-1:0] bu_rq_valid,
+    input logic [                              NUM_CH+NUM_BF+6-1:0] bu_rq_ready,
+    input logic [          (NUM_CH+NUM_BF+6)*$clog2(BUF_SLOTS)-1:0] bu_rq_slot,
+    input logic [(NUM_CH+NUM_BF+6)*$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bu_rq_word,
+    input logic [(NUM_CH+NUM_BF+6)*$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bu_rq_len,
+    input logic [                              NUM_CH+NUM_BF+6-1:0] bu_rd_valid,
+    input logic [                              NUM_CH+NUM_BF+6-1:0] bu_rd_ready,
+    input logic [                     (NUM_CH+NUM_BF+6)*AXI_DW-1:0] bu_rd_data,
+    input logic [                              NUM_CH+NUM_BF+4-1:0] bu_wq_valid,
+    input logic [                              NUM_CH+NUM_BF+4-1:0] bu_wq_ready,
+    input logic [          (NUM_CH+NUM_BF+4)*$clog2(BUF_SLOTS)-1:0] bu_wq_slot,
+    input logic [(NUM_CH+NUM_BF+4)*$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bu_wq_word,
+    input logic [                     (NUM_CH+NUM_BF+4)*AXI_DW-1:0] bu_wq_data,
     input logic [                                    BUF_BANKS-1:0] bu_bk_ret_valid,
-    input logic [                      $clog2(NUM_CH+NUM_BF+5)-1:0] bu_bk_ret_owner[BUF_BANKS],
+    input logic [                      $clog2(NUM_CH+NUM_BF+6)-1:0] bu_bk_ret_owner[BUF_BANKS],
     // the grants of the sequencers' two lanes: first reads in [NUM_CH-1:0], progress requests
     // above them
     input logic [                                     2*NUM_CH-1:0] cs_agnt_valid,
@@ -43,8 +43,8 @@ module bnf_buf_chk #(
   localparam int SW = $clog2(BUF_SLOTS);
   localparam int WPS = BC_MAX * Z_MAX / AXI_DW;
   localparam int WW = $clog2(WPS);
-  localparam int NRD = NUM_CH + NUM_BF + 5;
-  localparam int NWR = NUM_CH + NUM_BF + 3;
+  localparam int NRD = NUM_CH + NUM_BF + 6;
+  localparam int NWR = NUM_CH + NUM_BF + 4;
 
   logic seen_reset;
 

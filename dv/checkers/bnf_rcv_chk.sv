@@ -2,7 +2,8 @@
 //
 // Checks the handshakes the unit drives (bit-flip, combiner and min-sum jobs, re-reads,
 // sector releases, frees: valid and payload held until ready), the one-hot decoder choice, that
-// every decoder result and DMA report names a context with a job outstanding there, that a
+// every decoder result and DMA report names a context with a job outstanding there (and every
+// BCH engine result a live context waiting for the engine), that a
 // re-read arrival names a live context waiting for it and a first read a slot whose context is
 // not live, that a context opens only at a free index and is updated only while live, that no
 // queue is pushed while full, and that there are never more reports than opened codewords.
@@ -38,6 +39,9 @@ module bnf_rcv_chk #(
     input logic                                ms_res_valid,
     input logic                                ms_res_ready,
     input logic [       $clog2(BUF_SLOTS)-1:0] ms_res_ctx,
+    input logic                                bc_res_valid,
+    input logic                                bc_res_ready,
+    input logic [       $clog2(BUF_SLOTS)-1:0] bc_res_ctx,
     input logic                                rc_rd_valid,
     input logic                                rc_rd_ready,
     input logic [       $clog2(BUF_SLOTS)-1:0] rc_rd_ctx,
@@ -72,6 +76,7 @@ module bnf_rcv_chk #(
 
   localparam int SW = $clog2(BUF_SLOTS);
   localparam logic [1:0] PH_WAIT = 2'd1;
+  localparam logic [1:0] PH_BCH = 2'd3;
 
   logic seen_reset;
 
@@ -117,6 +122,11 @@ module bnf_rcv_chk #(
         else ms_out.delete(int'(ms_res_ctx));
       end
       if (ms_job_valid && ms_job_ready) ms_out[int'(ms_job_ctx)] = 1;
+      // an engine result names a live context waiting for the engine
+      if (bc_res_valid && bc_res_ready) begin
+        if (!cx_live_q[bc_res_ctx] || cx_phase_q[bc_res_ctx] != PH_BCH)
+          chk_fail($sformatf("%m: bc_res for context %0d, which waits for no engine", bc_res_ctx));
+      end
       if (ds_done_valid && ds_done_ready) begin
         if (!dma_out.exists(int'(ds_done_ctx)))
           chk_fail($sformatf("%m: ds_done for context %0d without a release", ds_done_ctx));
@@ -244,6 +254,9 @@ bind bnf_rcv bnf_rcv_chk #(
     .ms_res_valid  (ms_res_valid),
     .ms_res_ready  (ms_res_ready),
     .ms_res_ctx    (ms_res_ctx),
+    .bc_res_valid  (bc_res_valid),
+    .bc_res_ready  (bc_res_ready),
+    .bc_res_ctx    (bc_res_ctx),
     .rc_rd_valid   (rc_rd_valid),
     .rc_rd_ready   (rc_rd_ready),
     .rc_rd_ctx     (rc_rd_ctx),

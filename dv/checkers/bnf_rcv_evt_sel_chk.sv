@@ -21,6 +21,9 @@ module bnf_rcv_evt_sel_chk #(
     input logic                         ds_done_valid,
     input logic                         ds_done_ready,
     input logic [$clog2(BUF_SLOTS)-1:0] ds_done_ctx,
+    input logic                         bc_res_valid,
+    input logic                         bc_res_ready,
+    input logic [$clog2(BUF_SLOTS)-1:0] bc_res_ctx,
     input logic                         sd_rd_drop_valid,
     input logic                         sd_rd_drop_ready,
     input logic [$clog2(BUF_SLOTS)-1:0] sd_rd_drop_ctx,
@@ -29,8 +32,8 @@ module bnf_rcv_evt_sel_chk #(
     input logic                         b_valid,
     input logic [$clog2(BUF_SLOTS)-1:0] b_i0,
     input logic [$clog2(BUF_SLOTS)-1:0] b_i1,
-    input logic [                  5:0] a_g_req,
-    input logic [                  5:0] a_g_sel,
+    input logic [                  6:0] a_g_req,
+    input logic [                  6:0] a_g_sel,
     input logic                         a_fire,
     input logic [                  2:0] a_type,
     input logic [$clog2(BUF_SLOTS)-1:0] a_i0
@@ -39,15 +42,15 @@ module bnf_rcv_evt_sel_chk #(
   import bnf_chk_pkg::chk_fail;
 
   localparam int SW = $clog2(BUF_SLOTS);
-  // event type of each group: drops, ds_done, ms_res, bf_res, sd_rd_drop, ph_cw
-  localparam logic [2:0] GROUP_TYPE[6] = '{3'd5, 3'd3, 3'd2, 3'd1, 3'd4, 3'd0};
+  // event type of each group: drops, ds_done, ms_res, bc_res, bf_res, sd_rd_drop, ph_cw
+  localparam logic [2:0] GROUP_TYPE[7] = '{3'd5, 3'd3, 3'd2, 3'd6, 3'd1, 3'd4, 3'd0};
 
   logic chk_off;
   assign chk_off = !rst_n;
 
   function automatic int n_taken();
     int n = $countones(ph_cw_ready) + $countones(bf_res_ready) + $countones(dd_ready);
-    n += int'(ms_res_ready) + int'(ds_done_ready) + int'(sd_rd_drop_ready);
+    n += int'(ms_res_ready) + int'(ds_done_ready) + int'(sd_rd_drop_ready) + int'(bc_res_ready);
     return n;
   endfunction
 
@@ -64,7 +67,8 @@ module bnf_rcv_evt_sel_chk #(
   assert property (@(posedge clk) disable iff (chk_off)
       (ph_cw_ready & ~ph_cw_valid) == '0 && (bf_res_ready & ~bf_res_valid) == '0
       && (dd_ready & ~dd_valid) == '0 && !(ms_res_ready && !ms_res_valid)
-      && !(ds_done_ready && !ds_done_valid) && !(sd_rd_drop_ready && !sd_rd_drop_valid))
+      && !(ds_done_ready && !ds_done_valid) && !(sd_rd_drop_ready && !sd_rd_drop_valid)
+      && !(bc_res_ready && !bc_res_valid))
   else chk_fail($sformatf("%m: a source taken without an event"));
 
   a_group :
@@ -86,7 +90,9 @@ module bnf_rcv_evt_sel_chk #(
       ds_done_ctx
   )) && !(sd_rd_drop_ready && hazard(
       sd_rd_drop_ctx
-  )) && !((a_g_sel[3] || a_g_sel[0]) && hazard(
+  )) && !(bc_res_ready && hazard(
+      bc_res_ctx
+  )) && !((a_g_sel[4] || a_g_sel[0]) && hazard(
       a_i0
   )))
   else chk_fail($sformatf("%m: event of context %0d taken while stage B holds it", a_i0));
@@ -110,6 +116,9 @@ bind bnf_rcv_evt_sel bnf_rcv_evt_sel_chk #(
     .ds_done_valid   (ds_done_valid),
     .ds_done_ready   (ds_done_ready),
     .ds_done_ctx     (ds_done_ctx),
+    .bc_res_valid    (bc_res_valid),
+    .bc_res_ready    (bc_res_ready),
+    .bc_res_ctx      (bc_res_ctx),
     .sd_rd_drop_valid(sd_rd_drop_valid),
     .sd_rd_drop_ready(sd_rd_drop_ready),
     .sd_rd_drop_ctx  (sd_rd_drop_ctx),

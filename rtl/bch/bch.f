@@ -7,3 +7,5 @@ bnf_bch_syn.v
 bnf_bch_bm.v
 bnf_bch_chien.v
 bnf_bch_eng.v
+bnf_bch_join.v
+bnf_bch_rd.v

@@ -126,6 +126,11 @@ module bnf_bch_join #(
   reg           wb_pend_gen_q;
   wire          ig_res_hit;
   wire          wb_res_hit;
+  // the entries keep t themselves
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [T_W-1:0] ig_res_t;
+  wire [T_W-1:0] wb_res_t;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ig_res_hit = ig_res_valid && bj_ent_v_q[ig_pend_ent_q] &&
       (bj_ent_gen_q[ig_pend_ent_q] == ig_pend_gen_q);
@@ -225,7 +230,7 @@ module bnf_bch_join #(
           .syn_res_ready(1'b1),
           .syn_res_nz   (ig_res_nz),
           .syn_res_syn  (ig_res_syn),
-          .syn_res_t    ()
+          .syn_res_t    (ig_res_t)
       );
     end else begin : g_no_ing
       // the min-sum decoder has no ingest check
@@ -233,6 +238,7 @@ module bnf_bch_join #(
       wire unused_ig = &{1'b0, ig_valid, ig_data};
       /* verilator lint_on UNUSEDSIGNAL */
       assign ig_res_valid = 1'b0;
+      assign ig_res_t     = {T_W{1'b0}};
       assign ig_res_nz    = 1'b0;
       assign ig_res_syn   = {SW{1'b0}};
       always @(posedge clk) begin
@@ -284,7 +290,7 @@ module bnf_bch_join #(
       .syn_res_ready(1'b1),
       .syn_res_nz   (wb_res_nz),
       .syn_res_syn  (wb_res_syn),
-      .syn_res_t    ()
+      .syn_res_t    (wb_res_t)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -117,6 +117,21 @@ module bnf_buf #(
     input  wire [                 $clog2(BUF_SLOTS)-1:0] ms_wr_slot,
     input  wire [       $clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] ms_wr_word,
     input  wire [                            AXI_DW-1:0] ms_wr_data,
+    // BCH correction engine: read request, read data, write (single words)
+    input  wire                                          bc_rreq_valid,
+    output wire                                          bc_rreq_ready,
+    input  wire [                 $clog2(BUF_SLOTS)-1:0] bc_rreq_slot,
+    input  wire [       $clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bc_rreq_word,
+    input  wire [       $clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bc_rreq_len,
+    output wire                                          bc_rdat_valid,
+    input  wire                                          bc_rdat_ready,
+    output wire [                            AXI_DW-1:0] bc_rdat_data,
+    output wire                                          bc_rdat_last,
+    input  wire                                          bc_wr_valid,
+    output wire                                          bc_wr_ready,
+    input  wire [                 $clog2(BUF_SLOTS)-1:0] bc_wr_slot,
+    input  wire [       $clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] bc_wr_word,
+    input  wire [                            AXI_DW-1:0] bc_wr_data,
     // DMA host to slot: write, allocate, free
     input  wire                                          dh_wr_valid,
     output wire                                          dh_wr_ready,
@@ -165,8 +180,8 @@ module bnf_buf #(
   localparam integer BKW = $clog2(BUF_BANKS);
   localparam integer DEPTH = BUF_SLOTS * WPB;
   localparam integer ADDR_W = $clog2(DEPTH);
-  localparam integer NRD = NUM_CH + NUM_BF + 5;
-  localparam integer NWR = NUM_CH + NUM_BF + 3;
+  localparam integer NRD = NUM_CH + NUM_BF + 6;
+  localparam integer NWR = NUM_CH + NUM_BF + 4;
   // Allocators: [cs | cs_rc | dh]
   localparam integer NA = 2 * NUM_CH + 1;
   localparam integer NF = NUM_CH + 4;
@@ -180,7 +195,8 @@ module bnf_buf #(
   `BNF_ELAB_CHECK(g_chk_wps, WPS * AXI_DW == BC_MAX * Z_MAX && WPB * BUF_BANKS == WPS)
   `BNF_ELAB_CHECK(g_chk_ch, NUM_CH >= 1 && NUM_BF >= 1)
 
-  // Requester vectors: reads [ph | enc | bf | sc0 sc1 sc2 | ds], writes [ph | enc | bf | ms | dh]
+  // Requester vectors: reads [ph | enc | bf | sc0 sc1 sc2 | bc | ds],
+  // writes [ph | enc | bf | ms | bc | dh]
   wire [       NRD-1:0] bu_rq_valid;
   wire [       NRD-1:0] bu_rq_ready;
   wire [NRD*SLOT_W-1:0] bu_rq_slot;
@@ -235,6 +251,7 @@ module bnf_buf #(
   // ---------------------------------------------------------------- agent ports to requesters
   assign bu_rq_valid = {
     ds_rreq_valid,
+    bc_rreq_valid,
     sc2_rreq_valid,
     sc1_rreq_valid,
     sc0_rreq_valid,
@@ -244,6 +261,7 @@ module bnf_buf #(
   };
   assign bu_rq_slot = {
     ds_rreq_slot,
+    bc_rreq_slot,
     sc2_rreq_slot,
     sc1_rreq_slot,
     sc0_rreq_slot,
@@ -253,6 +271,7 @@ module bnf_buf #(
   };
   assign bu_rq_word = {
     ds_rreq_word,
+    bc_rreq_word,
     sc2_rreq_word,
     sc1_rreq_word,
     sc0_rreq_word,
@@ -261,10 +280,11 @@ module bnf_buf #(
     ph_rreq_word
   };
   assign bu_rq_len = {
-    ds_rreq_len, sc2_rreq_len, sc1_rreq_len, sc0_rreq_len, bf_rreq_len, enc_rreq_len, ph_rreq_len
+    ds_rreq_len, bc_rreq_len, sc2_rreq_len, sc1_rreq_len, sc0_rreq_len, bf_rreq_len, enc_rreq_len, ph_rreq_len
   };
   assign bu_rd_ready = {
     ds_rdat_ready,
+    bc_rdat_ready,
     sc2_rdat_ready,
     sc1_rdat_ready,
     sc0_rdat_ready,
@@ -279,6 +299,7 @@ module bnf_buf #(
   assign sc0_rreq_ready = bu_rq_ready[NUM_CH+1+NUM_BF+0];
   assign sc1_rreq_ready = bu_rq_ready[NUM_CH+1+NUM_BF+1];
   assign sc2_rreq_ready = bu_rq_ready[NUM_CH+1+NUM_BF+2];
+  assign bc_rreq_ready = bu_rq_ready[NRD-2];
   assign ds_rreq_ready = bu_rq_ready[NRD-1];
   assign ph_rdat_valid = bu_rd_valid[NUM_CH-1:0];
   assign enc_rdat_valid = bu_rd_valid[NUM_CH];
@@ -286,6 +307,7 @@ module bnf_buf #(
   assign sc0_rdat_valid = bu_rd_valid[NUM_CH+1+NUM_BF+0];
   assign sc1_rdat_valid = bu_rd_valid[NUM_CH+1+NUM_BF+1];
   assign sc2_rdat_valid = bu_rd_valid[NUM_CH+1+NUM_BF+2];
+  assign bc_rdat_valid = bu_rd_valid[NRD-2];
   assign ds_rdat_valid = bu_rd_valid[NRD-1];
   assign ph_rdat_last = bu_rd_last[NUM_CH-1:0];
   assign enc_rdat_last = bu_rd_last[NUM_CH];
@@ -293,6 +315,7 @@ module bnf_buf #(
   assign sc0_rdat_last = bu_rd_last[NUM_CH+1+NUM_BF+0];
   assign sc1_rdat_last = bu_rd_last[NUM_CH+1+NUM_BF+1];
   assign sc2_rdat_last = bu_rd_last[NUM_CH+1+NUM_BF+2];
+  assign bc_rdat_last = bu_rd_last[NRD-2];
   assign ds_rdat_last = bu_rd_last[NRD-1];
   assign ph_rdat_data = bu_rd_data[0+:NUM_CH*W];
   assign enc_rdat_data = bu_rd_data[NUM_CH*W+:W];
@@ -300,17 +323,21 @@ module bnf_buf #(
   assign sc0_rdat_data = bu_rd_data[(NUM_CH+1+NUM_BF+0)*W+:W];
   assign sc1_rdat_data = bu_rd_data[(NUM_CH+1+NUM_BF+1)*W+:W];
   assign sc2_rdat_data = bu_rd_data[(NUM_CH+1+NUM_BF+2)*W+:W];
+  assign bc_rdat_data = bu_rd_data[(NRD-2)*W+:W];
   assign ds_rdat_data = bu_rd_data[(NRD-1)*W+:W];
 
-  assign bu_wq_valid = {dh_wr_valid, ms_wr_valid, bf_wr_valid, enc_wr_valid, ph_wr_valid};
-  assign bu_wq_slot = {dh_wr_slot, ms_wr_slot, bf_wr_slot, enc_wr_slot, ph_wr_slot};
-  assign bu_wq_word = {dh_wr_word, ms_wr_word, bf_wr_word, enc_wr_word, ph_wr_word};
-  assign bu_wq_data = {dh_wr_data, ms_wr_data, bf_wr_data, enc_wr_data, ph_wr_data};
+  assign bu_wq_valid = {
+    dh_wr_valid, bc_wr_valid, ms_wr_valid, bf_wr_valid, enc_wr_valid, ph_wr_valid
+  };
+  assign bu_wq_slot = {dh_wr_slot, bc_wr_slot, ms_wr_slot, bf_wr_slot, enc_wr_slot, ph_wr_slot};
+  assign bu_wq_word = {dh_wr_word, bc_wr_word, ms_wr_word, bf_wr_word, enc_wr_word, ph_wr_word};
+  assign bu_wq_data = {dh_wr_data, bc_wr_data, ms_wr_data, bf_wr_data, enc_wr_data, ph_wr_data};
 
   assign ph_wr_ready = bu_wq_ready[NUM_CH-1:0];
   assign enc_wr_ready = bu_wq_ready[NUM_CH];
   assign bf_wr_ready = bu_wq_ready[NUM_CH+1+:NUM_BF];
-  assign ms_wr_ready = bu_wq_ready[NWR-2];
+  assign ms_wr_ready = bu_wq_ready[NWR-3];
+  assign bc_wr_ready = bu_wq_ready[NWR-2];
   assign dh_wr_ready = bu_wq_ready[NWR-1];
 
   // ---------------------------------------------------------------- requesters

@@ -144,6 +144,7 @@ module bnf_qm #(
     input  wire [                          15:0] rc_cw_flips,
     input  wire [                           3:0] rc_cw_retry,
     input  wire                                  rc_cw_crc_err,
+    input  wire                                  rc_cw_bch,
     // abort broadcast
     output wire                                  qm_abort_valid,
     output wire [          $clog2(NUM_TAGS)-1:0] qm_abort_tag
@@ -449,6 +450,7 @@ module bnf_qm #(
       .rc_cw_flips   (rc_cw_flips),
       .rc_cw_retry   (rc_cw_retry),
       .rc_cw_crc_err (rc_cw_crc_err),
+      .rc_cw_bch     (rc_cw_bch),
       .tt_cws_vec    (tt_cws_vec),
       .tt_die_vec    (tt_die_vec),
       .pc_open       (pc_open),

@@ -287,6 +287,7 @@ module bnf_qm_cpl #(
   wire [ 2:0] cw_sum_tier;
   wire [ 3:0] cw_sum_retry;
   wire        cw_sum_crc;
+  wire        cw_sum_bch;
 
   assign cw_status = ab_aborted[cw_tag_q] ? ST_ABORTED : pr_status;
   assign cw_tag8 = {{(8 - TAG_W) {1'b0}}, cw_tag_q};
@@ -298,6 +299,7 @@ module bnf_qm_cpl #(
   assign cw_sum_tier = pr_is_read ? pr_word1[8:6] : 3'd0;
   assign cw_sum_retry = pr_is_read ? pr_word1[12:9] : 4'd0;
   assign cw_sum_crc = pr_is_read && pr_word1[15];
+  assign cw_sum_bch = pr_is_read && pr_word1[13];
 
   always @(posedge clk) begin
     if (cr_en) begin
@@ -308,10 +310,11 @@ module bnf_qm_cpl #(
       cw_ring_q <= cr_ring;
       cw_fail_q <= (cw_status != ST_OK);
       // Record [95:0]: cid, status, tag, row, die, ring, failed mask, highest tier, retry
-      // steps, most iterations, CRC flag (the Registers page, section Error log); bit 86 is
-      // the lost flag, set on a write error.
+      // steps, most iterations, CRC flag, BCH flag [87] (the Registers page, section Error
+      // log); bit 86 is the lost flag, set on a write error.
       cw_rec_q <= {
-        9'd0,
+        8'd0,
+        cw_sum_bch,
         1'b0,
         cw_sum_crc,
         cw_sum_iter,

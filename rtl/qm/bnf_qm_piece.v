@@ -7,7 +7,7 @@
 //   completes on sd_done alone with every codeword failed: no codeword of it reached the
 //   recovery controller. The status keeps the first failure in the order of the Interfaces page,
 //   section Status codes; a read accumulates its summary (most iterations,
-//   highest tier, most retry steps, CRC-mismatch flag, saturating flip count) and failed
+//   highest tier, most retry steps, CRC-mismatch and BCH flags, saturating flip count) and failed
 //   codeword mask; other commands keep the sd_done data word. A completing tag goes to the
 //   completion queue (cq_*). Error events (ev_*) and per-die counter events (qm_cnt_*) follow
 //   the reported statuses.
@@ -54,6 +54,8 @@ module bnf_qm_piece #(
     input  wire [                                   15:0] rc_cw_flips,
     input  wire [                                    3:0] rc_cw_retry,
     input  wire                                           rc_cw_crc_err,
+    // the codeword was corrected by the outer BCH code
+    input  wire                                           rc_cw_bch,
     // tag-table flops
     input  wire [                         NUM_TAGS*3-1:0] tt_cws_vec,
     input  wire [NUM_TAGS*$clog2(NUM_CH*DIES_PER_CH)-1:0] tt_die_vec,
@@ -105,6 +107,7 @@ module bnf_qm_piece #(
   localparam integer SM_ITER_LSB = 0;
   localparam integer SM_TIER_LSB = 6;
   localparam integer SM_RETRY_LSB = 9;
+  localparam integer SM_BCH = 13;
   localparam integer SM_CRC = 15;
   localparam integer SM_FLIPS_LSB = 16;
 
@@ -181,6 +184,7 @@ module bnf_qm_piece #(
   reg [     15:0] p1_flips_q;
   reg [      3:0] p1_retry_q;
   reg             p1_crc_q;
+  reg             p1_bch_q;
   reg             p1_imm_q;
   reg [      3:0] p1_cwexp_q;
   reg [TAG_W-1:0] p0_tag;
@@ -227,6 +231,7 @@ module bnf_qm_piece #(
       p1_flips_q  <= rc_cw_flips;
       p1_retry_q  <= rc_cw_retry;
       p1_crc_q    <= rc_cw_crc_err;
+      p1_bch_q    <= rc_cw_bch;
       p1_imm_q    <= tw_immediate;
       p1_cwexp_q  <= tw_cw_expect;
     end
@@ -246,6 +251,7 @@ module bnf_qm_piece #(
   reg  [     15:0] p2_flips_q;
   reg  [      3:0] p2_retry_q;
   reg              p2_crc_q;
+  reg              p2_bch_q;
   reg              p2_imm_q;
   reg  [      3:0] p2_cwexp_q;
   reg              p2_cur_open_q;
@@ -292,6 +298,7 @@ module bnf_qm_piece #(
       p2_flips_q  <= p1_flips_q;
       p2_retry_q  <= p1_retry_q;
       p2_crc_q    <= p1_crc_q;
+      p2_bch_q    <= p1_bch_q;
       p2_imm_q    <= p1_imm_q;
       p2_cwexp_q  <= p1_cwexp_q;
       p2_cws_q    <= tt_cws_vec[p1_tag_q*3+:3];
@@ -341,11 +348,12 @@ module bnf_qm_piece #(
   // Bits 0 .. cw_cnt - 1 (cw_cnt is 1 to 8).
   assign p2_all_mask = ~(8'hFF << p2_cur_cwexp_q);
   // Read summary: maxima of iterations, tier (a codeword not decoded does not count) and retry
-  // steps; OR of the CRC flag; saturating sum of the flips.
+  // steps; OR of the CRC flag and of the BCH flag; saturating sum of the flips.
   assign p2_summary = {
     p2_flips_sum[16] ? 16'hFFFF : p2_flips_sum[15:0],
     p2_cur_word1_q[SM_CRC] || p2_crc_q,
-    2'b00,
+    1'b0,
+    p2_cur_word1_q[SM_BCH] || p2_bch_q,
     (p2_retry_q > p2_cur_word1_q[SM_RETRY_LSB+:4]) ? p2_retry_q : p2_cur_word1_q[SM_RETRY_LSB+:4],
     (p2_tier_q != TIER_NONE && p2_tier_q > p2_cur_tier) ? p2_tier_q : p2_cur_tier,
     (p2_iter_q > p2_cur_word1_q[SM_ITER_LSB+:6]) ? p2_iter_q : p2_cur_word1_q[SM_ITER_LSB+:6]

@@ -5,7 +5,10 @@
 //   with offset set k = 0 .. cfg_retry_steps - 1, bit-flip then hard min-sum on the new slot),
 //   then a soft read (three slots, combiner, soft min-sum), then uncorrectable. Decoded sectors
 //   go to the DMA; every codeword is reported once on rc_cw with its decode history. Abort
-//   marks the tag's contexts, which leave at their next boundary reporting ABORTED.
+//   marks the tag's contexts, which leave at their next boundary reporting ABORTED. A result
+//   that the decoder's BCH result stage sent to the correction engine (bf_res_bch, ms_res_bch)
+//   waits for the engine's bc_res: success goes to the DMA with the BCH flag, failure as the
+//   decoder's failure.
 // Structure: context table (flops, here), event pipeline bnf_rcv_evt, queues of context ids
 //   (bnf_fifo_sync, one entry per context so they never overflow), the dispatchers bnf_rcv_jobs
 //   (bit-flip, combiner + min-sum, re-read, DMA), report unit bnf_rcv_rpt.
@@ -47,6 +50,8 @@ module bnf_rcv #(
     output wire [                                           BUF_SLOTS-1:0] rc_cx_aborted,
     input  wire [                                            NUM_BF*6-1:0] bf_res_iter,
     input  wire [                                           NUM_BF*16-1:0] bf_res_flips,
+    // a correction job of the BCH engine follows the result (from the decoder's result stage)
+    input  wire [                                              NUM_BF-1:0] bf_res_bch,
     // soft-read combiner job
     output wire                                                            sc_job_valid,
     input  wire                                                            sc_job_ready,
@@ -68,6 +73,13 @@ module bnf_rcv #(
     input  wire                                                            ms_res_ok,
     input  wire                                                            ms_res_abort,
     input  wire [                                                     5:0] ms_res_iter,
+    input  wire                                                            ms_res_bch,
+    // BCH correction engine result (ms: its job came from the min-sum decoder)
+    input  wire                                                            bc_res_valid,
+    output wire                                                            bc_res_ready,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] bc_res_ctx,
+    input  wire                                                            bc_res_ok,
+    input  wire                                                            bc_res_ms,
     // re-read request to the die scheduler, and re-reads it removed
     output wire                                                            rc_rd_valid,
     input  wire                                                            rc_rd_ready,
@@ -105,6 +117,7 @@ module bnf_rcv #(
     output wire [                                                    15:0] rc_cw_flips,
     output wire [                                                     3:0] rc_cw_retry,
     output wire                                                            rc_cw_crc_err,
+    output wire                                                            rc_cw_bch,
     // slot free to the buffer
     output wire                                                            rc_free_valid,
     input  wire                                                            rc_free_ready,
@@ -160,6 +173,7 @@ module bnf_rcv #(
   reg     [            5:0] cx_iter_q     [0:NCTX-1];
   reg     [           15:0] cx_flips_q    [0:NCTX-1];
   reg                       cx_crc_q      [0:NCTX-1];
+  reg                       cx_bch_q      [0:NCTX-1];
   reg     [            7:0] cx_status_q   [0:NCTX-1];
   // Event pipeline write, close and read ports
   wire                      ev_wr_en;
@@ -184,6 +198,7 @@ module bnf_rcv #(
   wire    [            5:0] ev_wr_iter;
   wire    [           15:0] ev_wr_flips;
   wire                      ev_wr_crc;
+  wire                      ev_wr_bch;
   wire    [            7:0] ev_wr_status;
   wire                      ev_cl_en;
   wire    [      CTX_W-1:0] ev_cl_idx;
@@ -272,6 +287,7 @@ module bnf_rcv #(
         cx_iter_q[w]   <= ev_wr_iter;
         cx_flips_q[w]  <= ev_wr_flips;
         cx_crc_q[w]    <= ev_wr_crc;
+        cx_bch_q[w]    <= ev_wr_bch;
         cx_status_q[w] <= ev_wr_status;
       end
     end
@@ -324,12 +340,19 @@ module bnf_rcv #(
       .bf_res_abort     (bf_res_abort),
       .bf_res_iter      (bf_res_iter),
       .bf_res_flips     (bf_res_flips),
+      .bf_res_bch       (bf_res_bch),
       .ms_res_valid     (ms_res_valid),
       .ms_res_ready     (ms_res_ready),
       .ms_res_ctx       (ms_res_ctx),
       .ms_res_ok        (ms_res_ok),
       .ms_res_abort     (ms_res_abort),
       .ms_res_iter      (ms_res_iter),
+      .ms_res_bch       (ms_res_bch),
+      .bc_res_valid     (bc_res_valid),
+      .bc_res_ready     (bc_res_ready),
+      .bc_res_ctx       (bc_res_ctx),
+      .bc_res_ok        (bc_res_ok),
+      .bc_res_ms        (bc_res_ms),
       .ds_done_valid    (ds_done_valid),
       .ds_done_ready    (ds_done_ready),
       .ds_done_ctx      (ds_done_ctx),
@@ -362,6 +385,7 @@ module bnf_rcv #(
       .cb_iter          (cx_iter_q[ev_cb_idx]),
       .cb_flips         (cx_flips_q[ev_cb_idx]),
       .cb_crc           (cx_crc_q[ev_cb_idx]),
+      .cb_bch           (cx_bch_q[ev_cb_idx]),
       .cc_idx           (ev_cc_idx),
       .cc_aborted       (cx_abort_q[ev_cc_idx]),
       .cx_wr_en         (ev_wr_en),
@@ -386,6 +410,7 @@ module bnf_rcv #(
       .cx_wr_iter       (ev_wr_iter),
       .cx_wr_flips      (ev_wr_flips),
       .cx_wr_crc        (ev_wr_crc),
+      .cx_wr_bch        (ev_wr_bch),
       .cx_wr_status     (ev_wr_status),
       .cx_cl_en         (ev_cl_en),
       .cx_cl_idx        (ev_cl_idx),
@@ -528,6 +553,7 @@ module bnf_rcv #(
       .rd_flips     (cx_flips_q[rp_rd_idx]),
       .rd_step      (cx_step_q[rp_rd_idx]),
       .rd_crc       (cx_crc_q[rp_rd_idx]),
+      .rd_bch       (cx_bch_q[rp_rd_idx]),
       .rd_cur       (cx_cur_q[rp_rd_idx]),
       .rd_sa        (cx_sa_q[rp_rd_idx]),
       .rd_sb        (cx_sb_q[rp_rd_idx]),
@@ -547,6 +573,7 @@ module bnf_rcv #(
       .rc_cw_flips  (rc_cw_flips),
       .rc_cw_retry  (rc_cw_retry),
       .rc_cw_crc_err(rc_cw_crc_err),
+      .rc_cw_bch    (rc_cw_bch),
       .rc_ev_tier   (rc_ev_tier),
       .rc_ev_uncorr (rc_ev_uncorr)
   );

@@ -1,9 +1,8 @@
 // bnf_rcv_evt: event pipeline of the recovery controller.
 //
 // Function: stage A (bnf_rcv_evt_sel) selects one event per cycle (fixed priority: dispatcher
-//   drops, ds_done, ms_res, bf_res round robin, sd_rd_drop, ph_cw round robin); stage B registers
-//   it and reads
-//   the context record; stage C decides the codeword's next step, writes the record (or opens a
+//   drops, ds_done, ms_res, bc_res, bf_res round robin, sd_rd_drop, ph_cw round robin); stage B
+//   registers it and reads the context record; stage C decides the codeword's next step, writes the record (or opens a
 //   moved context and closes the old one), pushes the context into at most one queue and up to
 //   two slots into the free FIFOs. Stage C never stalls (the queues cannot overflow).
 // Hazards: stage C writes a record the cycle after stage B read it, so stage A holds an event
@@ -11,6 +10,9 @@
 //   The aborted bit is read again in stage C and ORed with an abort pulse of that cycle.
 // Arrivals: a ph_cw waits one cycle after its payload appears, for the registered check that the
 //   context of its slot is not live (a finished context may still be waiting for its report).
+// BCH: a decoder result with bch set waits for the correction engine (phase BCH, no queue);
+//   the engine's result (bc_res) is then taken as a success with the BCH flag or as the
+//   decoder's failure.
 // Handshakes: each source's ready is its selection in stage A.
 // Latency: event accepted in cycle t, record written and queue pushed at the end of t+2.
 `include "bnf_assert.vh"
@@ -44,6 +46,7 @@ module bnf_rcv_evt #(
     input  wire [                                              NUM_BF-1:0] bf_res_abort,
     input  wire [                                            NUM_BF*6-1:0] bf_res_iter,
     input  wire [                                           NUM_BF*16-1:0] bf_res_flips,
+    input  wire [                                              NUM_BF-1:0] bf_res_bch,
     // min-sum result
     input  wire                                                            ms_res_valid,
     output wire                                                            ms_res_ready,
@@ -51,6 +54,13 @@ module bnf_rcv_evt #(
     input  wire                                                            ms_res_ok,
     input  wire                                                            ms_res_abort,
     input  wire [                                                     5:0] ms_res_iter,
+    input  wire                                                            ms_res_bch,
+    // BCH correction engine result
+    input  wire                                                            bc_res_valid,
+    output wire                                                            bc_res_ready,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] bc_res_ctx,
+    input  wire                                                            bc_res_ok,
+    input  wire                                                            bc_res_ms,
     // DMA sector written
     input  wire                                                            ds_done_valid,
     output wire                                                            ds_done_ready,
@@ -88,6 +98,7 @@ module bnf_rcv_evt #(
     input  wire [                                                     5:0] cb_iter,
     input  wire [                                                    15:0] cb_flips,
     input  wire                                                            cb_crc,
+    input  wire                                                            cb_bch,
     // aborted bit read by stage C
     output wire [                                   $clog2(BUF_SLOTS)-1:0] cc_idx,
     input  wire                                                            cc_aborted,
@@ -114,6 +125,7 @@ module bnf_rcv_evt #(
     output wire [                                                     5:0] cx_wr_iter,
     output wire [                                                    15:0] cx_wr_flips,
     output wire                                                            cx_wr_crc,
+    output wire                                                            cx_wr_bch,
     output wire [                                                     7:0] cx_wr_status,
     // close of the context a codeword moved away from
     output wire                                                            cx_cl_en,
@@ -144,6 +156,7 @@ module bnf_rcv_evt #(
   localparam [1:0] PH_ACTIVE = 2'd0;  // in a queue, a decoder or the DMA
   localparam [1:0] PH_WAIT = 2'd1;  // waiting for re-read data
   localparam [1:0] PH_REPORT = 2'd2;  // waiting for its report
+  localparam [1:0] PH_BCH = 2'd3;  // waiting for the BCH correction engine
   // Queue bits of q_push
   localparam integer QB_BF = 0;
   localparam integer QB_MS = 1;
@@ -158,8 +171,8 @@ module bnf_rcv_evt #(
 
   // ---------------------------------------------------------------- declarations
   // Stage A (bnf_rcv_evt_sel)
-  wire [       5:0] a_g_req;
-  wire [       5:0] a_g_sel;
+  wire [       6:0] a_g_req;
+  wire [       6:0] a_g_sel;
   wire              a_fire;
   wire [       2:0] a_type;
   wire [SLOT_W-1:0] a_i0;
@@ -176,6 +189,8 @@ module bnf_rcv_evt #(
   wire [       5:0] a_iter;
   wire [      15:0] a_flips;
   wire [       7:0] a_status;
+  wire              a_bch;
+  wire              a_bcms;
   // Stage B
   reg               b_valid_q;
   reg  [       2:0] b_type_q;
@@ -193,6 +208,8 @@ module bnf_rcv_evt #(
   reg  [       5:0] b_iter_q;
   reg  [      15:0] b_flips_q;
   reg  [       7:0] b_status_q;
+  reg               b_bch_q;
+  reg               b_bcms_q;
   // Stage C: event and context snapshot
   reg               c_valid_q;
   reg  [       2:0] c_type_q;
@@ -209,6 +226,8 @@ module bnf_rcv_evt #(
   reg  [       5:0] c_iter_q;
   reg  [      15:0] c_flips_q;
   reg  [       7:0] c_status_q;
+  reg               c_bch_q;
+  reg               c_bcms_q;
   reg  [ TAG_W-1:0] s_tag_q;
   reg  [       2:0] s_cw_q;
   reg  [       1:0] s_code_q;
@@ -226,6 +245,7 @@ module bnf_rcv_evt #(
   reg  [       5:0] s_iter_q;
   reg  [      15:0] s_flips_q;
   reg               s_crc_q;
+  reg               s_bch_q;
   // Stage C decisions
   wire              d_ab;
   wire              d_ab_new;
@@ -252,6 +272,14 @@ module bnf_rcv_evt #(
   wire              d_ms_unc;
   wire              d_ms_retry;
   wire              d_ms_tosoft;
+  wire              d_bf_bch;
+  wire              d_ms_bch;
+  wire              d_bc;
+  wire              d_bc_ab;
+  wire              d_bc_ok;
+  wire              d_bc_bf_fail;
+  wire              d_bc_ms_fail;
+  wire              d_msf;
   wire              d_ds;
   wire              d_rpt_abort;
   wire              d_drop_fail;
@@ -297,12 +325,19 @@ module bnf_rcv_evt #(
       .bf_res_abort     (bf_res_abort),
       .bf_res_iter      (bf_res_iter),
       .bf_res_flips     (bf_res_flips),
+      .bf_res_bch       (bf_res_bch),
       .ms_res_valid     (ms_res_valid),
       .ms_res_ready     (ms_res_ready),
       .ms_res_ctx       (ms_res_ctx),
       .ms_res_ok        (ms_res_ok),
       .ms_res_abort     (ms_res_abort),
       .ms_res_iter      (ms_res_iter),
+      .ms_res_bch       (ms_res_bch),
+      .bc_res_valid     (bc_res_valid),
+      .bc_res_ready     (bc_res_ready),
+      .bc_res_ctx       (bc_res_ctx),
+      .bc_res_ok        (bc_res_ok),
+      .bc_res_ms        (bc_res_ms),
       .ds_done_valid    (ds_done_valid),
       .ds_done_ready    (ds_done_ready),
       .ds_done_ctx      (ds_done_ctx),
@@ -334,7 +369,9 @@ module bnf_rcv_evt #(
       .a_rab            (a_rab),
       .a_iter           (a_iter),
       .a_flips          (a_flips),
-      .a_status         (a_status)
+      .a_status         (a_status),
+      .a_bch            (a_bch),
+      .a_bcms           (a_bcms)
   );
 
   // ---------------------------------------------------------------- stage B
@@ -365,6 +402,8 @@ module bnf_rcv_evt #(
       b_iter_q   <= a_iter;
       b_flips_q  <= a_flips;
       b_status_q <= a_status;
+      b_bch_q    <= a_bch;
+      b_bcms_q   <= a_bcms;
     end
   end
 
@@ -387,6 +426,8 @@ module bnf_rcv_evt #(
       c_iter_q   <= b_iter_q;
       c_flips_q  <= b_flips_q;
       c_status_q <= b_status_q;
+      c_bch_q    <= b_bch_q;
+      c_bcms_q   <= b_bcms_q;
       s_tag_q    <= cb_tag;
       s_cw_q     <= cb_cw;
       s_code_q   <= cb_code;
@@ -404,6 +445,7 @@ module bnf_rcv_evt #(
       s_iter_q   <= cb_iter;
       s_flips_q  <= cb_flips;
       s_crc_q    <= cb_crc;
+      s_bch_q    <= cb_bch;
     end
   end
 
@@ -432,22 +474,35 @@ module bnf_rcv_evt #(
   assign d_ms = c_valid_q && (c_type_q == EV_MS);
   // A decoder result of a job ended by abort (bf_res_abort, ms_res_abort) counts as aborted.
   assign d_bf_ab = d_bf && (d_ab || c_rab_q);
-  assign d_bf_ok = d_bf && !d_bf_ab && c_ok_q;
-  assign d_bf_fail = d_bf && !d_bf_ab && !c_ok_q;
+  // A result whose correction job went to the BCH engine (c_bch_q) waits for the engine.
+  assign d_bf_bch = d_bf && !d_bf_ab && c_bch_q;
+  assign d_bf_ok = d_bf && !d_bf_ab && !c_bch_q && c_ok_q;
+  assign d_bf_fail = (d_bf && !d_bf_ab && !c_bch_q && !c_ok_q) || d_bc_bf_fail;
   assign d_ms_soft = d_ms && (s_tier_q == TIER_SOFT);
   assign d_ms_ab = d_ms && (d_ab || c_rab_q);
-  assign d_ms_ok = d_ms && !d_ms_ab && c_ok_q;
-  assign d_ms_fail = d_ms && !d_ms_ab && !c_ok_q;
-  assign d_ms_unc = d_ms_fail && d_ms_soft;
-  assign d_ms_retry = d_ms_fail && !d_ms_soft && (s_step_q < cfg_retry_steps);
-  assign d_ms_tosoft = d_ms_fail && !d_ms_soft && !(s_step_q < cfg_retry_steps);
+  assign d_ms_bch = d_ms && !d_ms_ab && c_bch_q;
+  assign d_ms_ok = d_ms && !d_ms_ab && !c_bch_q && c_ok_q;
+  assign d_ms_fail = d_ms && !d_ms_ab && !c_bch_q && !c_ok_q;
+  // Engine results: success as a decoder success with the BCH flag; failure as the failure of
+  // the decoder whose result it followed; an aborted context reports ABORTED.
+  assign d_bc = c_valid_q && (c_type_q == EV_BC);
+  assign d_bc_ab = d_bc && d_ab;
+  assign d_bc_ok = d_bc && !d_ab && c_ok_q;
+  assign d_bc_bf_fail = d_bc && !d_ab && !c_ok_q && !c_bcms_q;
+  assign d_bc_ms_fail = d_bc && !d_ab && !c_ok_q && c_bcms_q;
+  // A min-sum failure, from the decoder or from the engine after a min-sum result; a soft job
+  // is one whose context reached tier 3 (its extra slots were freed at the decoder's result).
+  assign d_msf = d_ms_fail || d_bc_ms_fail;
+  assign d_ms_unc = d_msf && (s_tier_q == TIER_SOFT);
+  assign d_ms_retry = d_msf && (s_tier_q != TIER_SOFT) && (s_step_q < cfg_retry_steps);
+  assign d_ms_tosoft = d_msf && (s_tier_q != TIER_SOFT) && !(s_step_q < cfg_retry_steps);
   assign d_ds = c_valid_q && (c_type_q == EV_DS);
 
   // Reports
   // A re-read the scheduler removed for an aborted context ends it ABORTED; removed for any other
   // reason the codeword reports the drop's status (TIMEOUT, DIE_OFFLINE as the scheduler gives
   // it; a drop status of OK would claim data that was never decoded and is reported UNCORR).
-  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || d_bf_ab || d_ms_ab
+  assign d_rpt_abort = d_hard_ab || d_soft_ab_end || d_bf_ab || d_ms_ab || d_bc_ab
       || (c_valid_q && ((c_type_q == EV_DROP && d_ab) || c_type_q == EV_ABQ));
   assign d_drop_fail = c_valid_q && (c_type_q == EV_DROP) && !d_ab;
   assign d_drop_st = (c_status_q == ST_OK) ? ST_UNCORR : c_status_q;
@@ -496,6 +551,8 @@ module bnf_rcv_evt #(
       d_phase = PH_REPORT;
     end else if (d_ms_retry || d_ms_tosoft || d_soft_ab_mid || d_soft_st1 || d_soft_st2) begin
       d_phase = PH_WAIT;
+    end else if (d_bf_bch || d_ms_bch) begin
+      d_phase = PH_BCH;
     end else begin
       d_phase = PH_ACTIVE;
     end
@@ -562,6 +619,7 @@ module bnf_rcv_evt #(
   assign cx_wr_flips  = d_new ? 16'd0
       : (d_bf ? (d_flips_sum[16] ? 16'hFFFF : d_flips_sum[15:0]) : s_flips_q);
   assign cx_wr_crc = d_new ? 1'b0 : (d_ds ? (c_status_q == ST_UNCORR) : s_crc_q);
+  assign cx_wr_bch = !d_new && (d_bc_ok || s_bch_q);
   assign cx_wr_status = d_status;
 
   // The context a codeword moves away from closes; its slot is freed.
@@ -572,7 +630,7 @@ module bnf_rcv_evt #(
   assign q_push[QB_BF] = d_new || d_hard_mv;
   assign q_push[QB_MS] = d_bf_fail || d_soft_mv;
   assign q_push[QB_RD] = d_ms_retry || d_ms_tosoft;
-  assign q_push[QB_DMA] = d_bf_ok || d_ms_ok;
+  assign q_push[QB_DMA] = d_bf_ok || d_ms_ok || d_bc_ok;
   assign q_push[QB_RPT] = d_rpt;
   assign q_ctx = d_idx;
 
@@ -602,7 +660,7 @@ module bnf_rcv_evt #(
   reg  [      2:0] rl_upd_step_q;
   wire             rl_upd_go;
 
-  assign rl_upd_go = (d_bf_ok || d_ms_ok) && (s_tier_q == TIER_RETRY) && !s_oset_q[3];
+  assign rl_upd_go = (d_bf_ok || d_ms_ok || d_bc_ok) && (s_tier_q == TIER_RETRY) && !s_oset_q[3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

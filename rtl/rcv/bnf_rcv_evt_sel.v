@@ -1,7 +1,7 @@
 // bnf_rcv_evt_sel: stage A of the recovery controller's event pipeline.
 //
 // Function: selects one event per cycle, fixed priority: dispatcher drops, ds_done, ms_res,
-//   bf_res (round robin over decoders), sd_rd_drop, ph_cw (round robin over channels), and
+//   bc_res, bf_res (round robin over decoders), sd_rd_drop, ph_cw (round robin over channels), and
 //   presents its payload (AND-OR multiplexers over the one-hot grants). A source whose context
 //   (or, for an arrival, whose slot) is the event's in stage B (b_*) is held one cycle: stage C
 //   writes that context the next cycle. A ph_cw is also held until the cycle after its payload
@@ -39,6 +39,7 @@ module bnf_rcv_evt_sel #(
     input  wire [                                              NUM_BF-1:0] bf_res_abort,
     input  wire [                                            NUM_BF*6-1:0] bf_res_iter,
     input  wire [                                           NUM_BF*16-1:0] bf_res_flips,
+    input  wire [                                              NUM_BF-1:0] bf_res_bch,
     // min-sum result
     input  wire                                                            ms_res_valid,
     output wire                                                            ms_res_ready,
@@ -46,6 +47,13 @@ module bnf_rcv_evt_sel #(
     input  wire                                                            ms_res_ok,
     input  wire                                                            ms_res_abort,
     input  wire [                                                     5:0] ms_res_iter,
+    input  wire                                                            ms_res_bch,
+    // BCH correction engine result (ms: the job came from the min-sum decoder)
+    input  wire                                                            bc_res_valid,
+    output wire                                                            bc_res_ready,
+    input  wire [                                   $clog2(BUF_SLOTS)-1:0] bc_res_ctx,
+    input  wire                                                            bc_res_ok,
+    input  wire                                                            bc_res_ms,
     // DMA sector written
     input  wire                                                            ds_done_valid,
     output wire                                                            ds_done_ready,
@@ -65,8 +73,8 @@ module bnf_rcv_evt_sel #(
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] b_i0,
     input  wire [                                   $clog2(BUF_SLOTS)-1:0] b_i1,
     // selected event: group requests and grant, fire, payload
-    output wire [                                                     5:0] a_g_req,
-    output wire [                                                     5:0] a_g_sel,
+    output wire [                                                     6:0] a_g_req,
+    output wire [                                                     6:0] a_g_sel,
     output wire                                                            a_fire,
     output reg  [                                                     2:0] a_type,
     output reg  [                                   $clog2(BUF_SLOTS)-1:0] a_i0,
@@ -82,14 +90,16 @@ module bnf_rcv_evt_sel #(
     output reg                                                             a_rab,
     output reg  [                                                     5:0] a_iter,
     output reg  [                                                    15:0] a_flips,
-    output reg  [                                                     7:0] a_status
+    output reg  [                                                     7:0] a_status,
+    output reg                                                             a_bch,
+    output reg                                                             a_bcms
 );
   `include "bnf_rcv_defs.vh"
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
   localparam integer CE_W = (DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1;
-  localparam integer NG = 6;
+  localparam integer NG = 7;
   `BNF_ELAB_CHECK(g_chk_ch, NUM_CH >= 2)
   `BNF_ELAB_CHECK(g_chk_bf, NUM_BF >= 1)
 
@@ -105,6 +115,7 @@ module bnf_rcv_evt_sel #(
   wire [               3:0] a_dd_gnt;
   wire [               1:0] a_dd_idx;
   wire                      a_ms_req;
+  wire                      a_bc_req;
   wire                      a_ds_req;
   wire                      a_drop_req;
   wire [    $clog2(NG)-1:0] a_g_idx;
@@ -154,11 +165,12 @@ module bnf_rcv_evt_sel #(
   end
 
   assign a_ms_req = ms_res_valid && !f_hazard(ms_res_ctx, ms_res_ctx);
+  assign a_bc_req = bc_res_valid && !f_hazard(bc_res_ctx, bc_res_ctx);
   assign a_ds_req = ds_done_valid && !f_hazard(ds_done_ctx, ds_done_ctx);
   assign a_drop_req = sd_rd_drop_valid && !f_hazard(sd_rd_drop_ctx, sd_rd_drop_ctx);
 
   // ---------------------------------------------------------------- stage A: selection
-  assign a_g_req = {|a_ar_req, a_drop_req, |a_bf_req, a_ms_req, a_ds_req, |a_dd_req};
+  assign a_g_req = {|a_ar_req, a_drop_req, |a_bf_req, a_bc_req, a_ms_req, a_ds_req, |a_dd_req};
 
   bnf_arb_prio #(
       .N(NG)
@@ -184,7 +196,7 @@ module bnf_rcv_evt_sel #(
       .req    (a_ar_req),
       .gnt    (a_ar_gnt),
       .gnt_idx(a_ar_idx),
-      .adv    (a_g_sel[5])
+      .adv    (a_g_sel[6])
   );
 
   generate
@@ -198,7 +210,7 @@ module bnf_rcv_evt_sel #(
           .req    (a_bf_req),
           .gnt    (a_bf_gnt),
           .gnt_idx(a_bf_idx),
-          .adv    (a_g_sel[3])
+          .adv    (a_g_sel[4])
       );
       wire a_bf_unused;
       assign a_bf_unused = ^a_bf_idx;
@@ -211,9 +223,10 @@ module bnf_rcv_evt_sel #(
   assign dd_ready         = a_dd_gnt & {4{a_g_sel[0]}};
   assign ds_done_ready    = a_g_sel[1];
   assign ms_res_ready     = a_g_sel[2];
-  assign bf_res_ready     = a_bf_gnt & {NUM_BF{a_g_sel[3]}};
-  assign sd_rd_drop_ready = a_g_sel[4];
-  assign ph_cw_ready      = a_ar_gnt & {NUM_CH{a_g_sel[5]}};
+  assign bc_res_ready     = a_g_sel[3];
+  assign bf_res_ready     = a_bf_gnt & {NUM_BF{a_g_sel[4]}};
+  assign sd_rd_drop_ready = a_g_sel[5];
+  assign ph_cw_ready      = a_ar_gnt & {NUM_CH{a_g_sel[6]}};
 
   // Payload of the selected event: AND-OR multiplexers over the one-hot grants.
   integer m;
@@ -233,6 +246,8 @@ module bnf_rcv_evt_sel #(
     a_iter   = 6'd0;
     a_flips  = 16'd0;
     a_status = 8'd0;
+    a_bch    = 1'b0;
+    a_bcms   = 1'b0;
     for (m = 0; m < NUM_CH; m = m + 1) begin
       if (a_ar_gnt[m]) begin
         a_i0 = a_i0 | a_ar_i0[m*SLOT_W+:SLOT_W];
@@ -247,7 +262,7 @@ module bnf_rcv_evt_sel #(
         a_rvld = a_rvld | ph_cw_rctx_vld[m];
       end
     end
-    if (!a_g_sel[5]) begin
+    if (!a_g_sel[6]) begin
       a_i0   = {SLOT_W{1'b0}};
       a_i1   = {SLOT_W{1'b0}};
       a_tag  = {TAG_W{1'b0}};
@@ -258,7 +273,7 @@ module bnf_rcv_evt_sel #(
       a_row  = 20'd0;
       a_rvld = 1'b0;
     end
-    if (a_g_sel[3]) begin
+    if (a_g_sel[4]) begin
       a_type = EV_BF;
       for (m = 0; m < NUM_BF; m = m + 1) begin
         if (a_bf_gnt[m]) begin
@@ -267,6 +282,7 @@ module bnf_rcv_evt_sel #(
           a_rab   = a_rab | bf_res_abort[m];
           a_iter  = a_iter | bf_res_iter[m*6+:6];
           a_flips = a_flips | bf_res_flips[m*16+:16];
+          a_bch   = a_bch | bf_res_bch[m];
         end
       end
     end
@@ -276,13 +292,20 @@ module bnf_rcv_evt_sel #(
       a_ok   = ms_res_ok;
       a_rab  = ms_res_abort;
       a_iter = ms_res_iter;
+      a_bch  = ms_res_bch;
+    end
+    if (a_g_sel[3]) begin
+      a_type = EV_BC;
+      a_i0   = bc_res_ctx;
+      a_ok   = bc_res_ok;
+      a_bcms = bc_res_ms;
     end
     if (a_g_sel[1]) begin
       a_type   = EV_DS;
       a_i0     = ds_done_ctx;
       a_status = ds_done_status;
     end
-    if (a_g_sel[4]) begin
+    if (a_g_sel[5]) begin
       a_type   = EV_DROP;
       a_i0     = sd_rd_drop_ctx;
       a_status = sd_rd_drop_status;
@@ -295,7 +318,7 @@ module bnf_rcv_evt_sel #(
         end
       end
     end
-    if (!a_g_sel[5]) begin
+    if (!a_g_sel[6]) begin
       a_i1 = a_i0;
     end
   end

@@ -31,6 +31,7 @@ module bnf_rcv_rpt #(
     input  wire [     15:0] rd_flips,
     input  wire [      3:0] rd_step,
     input  wire             rd_crc,
+    input  wire             rd_bch,
     input  wire [CTX_W-1:0] rd_cur,
     input  wire [CTX_W-1:0] rd_sa,
     input  wire [CTX_W-1:0] rd_sb,
@@ -52,6 +53,7 @@ module bnf_rcv_rpt #(
     output wire [     15:0] rc_cw_flips,
     output wire [      3:0] rc_cw_retry,
     output wire             rc_cw_crc_err,
+    output wire             rc_cw_bch,
     // decode counters
     output wire [      3:0] rc_ev_tier,
     output wire             rc_ev_uncorr
@@ -74,6 +76,7 @@ module bnf_rcv_rpt #(
   reg  [     15:0] rp_flips_q;
   reg  [      3:0] rp_step_q;
   reg              rp_crc_q;
+  reg              rp_bch_q;
   reg  [CTX_W-1:0] rp_cur_q;
   reg  [CTX_W-1:0] rp_sa_q;
   reg  [CTX_W-1:0] rp_sb_q;
@@ -147,6 +150,7 @@ module bnf_rcv_rpt #(
       rp_flips_q  <= rd_flips;
       rp_step_q   <= rd_step;
       rp_crc_q    <= rd_crc;
+      rp_bch_q    <= rd_bch;
       rp_cur_q    <= rd_cur;
       rp_sa_q     <= rd_sa;
       rp_sb_q     <= rd_sb;
@@ -171,6 +175,7 @@ module bnf_rcv_rpt #(
   assign rc_cw_flips   = rp_flips_q;
   assign rc_cw_retry   = rp_step_q;
   assign rc_cw_crc_err = rp_crc_q;
+  assign rc_cw_bch     = rp_bch_q;
 
   // Counter events, one cycle after the report.
   assign rp_decoded    = (rp_status_q == ST_OK) || (rp_status_q == ST_HOST_WR_ERR);

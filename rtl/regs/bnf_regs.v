@@ -4,8 +4,8 @@
 //   interrupt, scheduler and flash-global registers (bnf_regs_glob), per-channel timing
 //   (bnf_regs_chan), codec registers and the code-table window (bnf_regs_codec), the error log
 //   (bnf_regs_log), interrupt coalescing and error status (bnf_regs_irq), performance counters
-//   (bnf_regs_cnt), per-die counters and state (bnf_regs_die) and the cross-die XOR parity
-//   registers (bnf_regs_xor).
+//   (bnf_regs_cnt), per-die counters and state (bnf_regs_die), the cross-die XOR parity
+//   registers (bnf_regs_xor) and the outer BCH registers (bnf_regs_bch).
 // Handshakes: APB4 slave. The setup phase decodes the address and registers the read data
 //   and the error flag, so prdata and pslverr are flops in the access phase; the access phase
 //   performs the write and the read side effects (LOG_DATA3 pops the error log, CYCLES_LO
@@ -147,6 +147,13 @@ module bnf_regs #(
     output wire [                 NUM_CODES-1:0] rg_code_loaded,
     // outer BCH strength of each code (header word 2 [19:16]), code c in [4c+3:4c]
     output wire [               4*NUM_CODES-1:0] cfg_bch_t,
+    // outer BCH: BCH_CTRL.en, the engine's queue, the counter events (one of each per cycle)
+    output wire                                  cfg_bch_en,
+    input  wire [                           2:0] sts_bch_queue,
+    input  wire                                  ev_bch_nz,
+    input  wire                                  ev_bch_corr,
+    input  wire                                  ev_bch_fail,
+    input  wire [                           3:0] ev_bch_nerr,
     // error log
     input  wire                                  qm_log_valid,
     output wire                                  qm_log_ready,
@@ -250,6 +257,9 @@ module bnf_regs #(
   wire                xo_hit;
   wire                xo_ro;
   wire [        31:0] xo_data;
+  wire                bc_hit;
+  wire                bc_ro;
+  wire [        31:0] bc_data;
 
   // Block outputs used here
   wire [ERR_BITS-1:0] iq_err_status;
@@ -270,9 +280,12 @@ module bnf_regs #(
   // Setup phase: hit, read-only flag and word of the addressed register, error
   // ---------------------------------------------------------------------------------------------
   // The blocks decode disjoint offsets, so their hits and words are ORed.
-  assign rd_hit = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit || rl_hit || xo_hit;
-  assign rd_ro = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro) || (xo_hit && xo_ro);
-  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data | rl_data | xo_data;
+  assign rd_hit = gl_hit || lg_hit || cn_hit || dc_hit || ch_hit || cd_hit || rl_hit || xo_hit
+      || bc_hit;
+  assign rd_ro = gl_ro || lg_hit || cn_hit || dc_hit || (cd_hit && cd_ro) || (xo_hit && xo_ro)
+      || (bc_hit && bc_ro);
+  assign rd_word = gl_data | lg_data | cn_data | dc_data | ch_data | cd_data | rl_data | xo_data
+      | bc_data;
 
   // A CTAB_DATA write without another error takes one wait state (ap_ctw_q); a refused one
   // answers PSLVERR after it like the other errors.
@@ -565,7 +578,30 @@ module bnf_regs #(
       .code_busy      (code_busy),
       .code_reject    (code_reject),
       .rg_code_loaded (rg_code_loaded),
-      .cfg_bch_t      (cfg_bch_t)
+      .cfg_bch_t      (cfg_bch_t),
+      .sts_bch_queue  (sts_bch_queue)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Outer BCH registers (BCH_STATUS is in the codec block)
+  // ---------------------------------------------------------------------------------------------
+  bnf_regs_bch u_bch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr        (ap_wr),
+      .wr_addr   (ap_addr_q),
+      .pwdata    (pwdata),
+      .pstrb     (pstrb),
+      .rd_addr   (ap_rd_addr),
+      .rd_hit    (bc_hit),
+      .rd_ro     (bc_ro),
+      .rd_data   (bc_data),
+      .ev_nz     (ev_bch_nz),
+      .ev_corr   (ev_bch_corr),
+      .ev_fail   (ev_bch_fail),
+      .ev_nerr   (ev_bch_nerr),
+      .perf_clear(rg_perf_clear),
+      .cfg_bch_en(cfg_bch_en)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -63,7 +63,9 @@ module bnf_regs_codec #(
     input  wire [  NUM_CODES-1:0] code_reject,
     output wire [  NUM_CODES-1:0] rg_code_loaded,
     // outer BCH strength per code (header word 2 [19:16]), code c in [4c+3:4c]
-    output wire [4*NUM_CODES-1:0] cfg_bch_t
+    output wire [4*NUM_CODES-1:0] cfg_bch_t,
+    // jobs in the BCH correction engine's queue (BCH_STATUS [18:16])
+    input  wire [            2:0] sts_bch_queue
 );
 
   localparam integer NUM_RETRY_SETS = 8;
@@ -370,7 +372,7 @@ module bnf_regs_codec #(
   endgenerate
 
   wire [31:0] im_bch_status;
-  assign im_bch_status = {20'd0, ct_bch_bad_pad[3:0], 4'd0, BCH_T_LIMIT};
+  assign im_bch_status = {13'd0, sts_bch_queue, 4'd0, ct_bch_bad_pad[3:0], 4'd0, BCH_T_LIMIT};
 
   // ---------------------------------------------------------------------------------------------
   // Read decode

@@ -8,3 +8,4 @@ bnf_regs_codec.v
 bnf_regs_rlt.v
 bnf_regs.v
 bnf_regs_xor.v
+bnf_regs_bch.v

@@ -402,6 +402,7 @@ module bnf_top #(
   wire [                  15:0] rc_cw_flips;
   wire [                   3:0] rc_cw_retry;
   wire                          rc_cw_crc_err;
+  wire                          rc_cw_bch;
   wire                          qm_abort_valid;
   wire [             TAG_W-1:0] qm_abort_tag;
   wire                          dh_stg_valid;
@@ -606,6 +607,16 @@ module bnf_top #(
   wire [         BUF_SLOTS-1:0] rc_cx_aborted;
   wire [          NUM_BF*6-1:0] bf_res_iter;
   wire [         NUM_BF*16-1:0] bf_res_flips;
+  // bf_res_* go from the BCH result stages to the recovery controller; bfd_res_* are the
+  // decoders' own results
+  wire [            NUM_BF-1:0] bf_res_bch;
+  wire [            NUM_BF-1:0] bfd_res_valid;
+  wire [            NUM_BF-1:0] bfd_res_ready;
+  wire [      NUM_BF*CTX_W-1:0] bfd_res_ctx;
+  wire [            NUM_BF-1:0] bfd_res_ok;
+  wire [            NUM_BF-1:0] bfd_res_abort;
+  wire [          NUM_BF*6-1:0] bfd_res_iter;
+  wire [         NUM_BF*16-1:0] bfd_res_flips;
   wire                          sc0_rreq_valid;
   wire                          sc0_rreq_ready;
   wire [            SLOT_W-1:0] sc0_rreq_slot;
@@ -660,6 +671,40 @@ module bnf_top #(
   wire                          ms_res_ok;
   wire                          ms_res_abort;
   wire [                   5:0] ms_res_iter;
+  wire                          ms_res_bch;
+  wire                          msd_res_valid;
+  wire                          msd_res_ready;
+  wire [             CTX_W-1:0] msd_res_ctx;
+  wire                          msd_res_ok;
+  wire                          msd_res_abort;
+  wire                          msd_res_lim;
+  wire [                   5:0] msd_res_iter;
+  // outer BCH correction engine: buffer agent port bc, result, counters and status
+  wire                          bc_rreq_valid;
+  wire                          bc_rreq_ready;
+  wire [            SLOT_W-1:0] bc_rreq_slot;
+  wire [            WORD_W-1:0] bc_rreq_word;
+  wire [            WORD_W-1:0] bc_rreq_len;
+  wire                          bc_rdat_valid;
+  wire                          bc_rdat_ready;
+  wire [            AXI_DW-1:0] bc_rdat_data;
+  wire                          bc_rdat_last;
+  wire                          bc_wr_valid;
+  wire                          bc_wr_ready;
+  wire [            SLOT_W-1:0] bc_wr_slot;
+  wire [            WORD_W-1:0] bc_wr_word;
+  wire [            AXI_DW-1:0] bc_wr_data;
+  wire                          bc_res_valid;
+  wire                          bc_res_ready;
+  wire [             CTX_W-1:0] bc_res_ctx;
+  wire                          bc_res_ok;
+  wire                          bc_res_ms;
+  wire                          cfg_bch_en;
+  wire                          ev_bch_nz;
+  wire                          ev_bch_corr;
+  wire                          ev_bch_fail;
+  wire [                   3:0] ev_bch_nerr;
+  wire [                   2:0] sts_bch_queue;
   wire                          ms_wr_valid;
   wire                          ms_wr_ready;
   wire [            SLOT_W-1:0] ms_wr_slot;
@@ -811,6 +856,12 @@ module bnf_top #(
       .code_reject         (ms_code_reject),
       .rg_code_loaded      (rg_code_loaded),
       .cfg_bch_t           (cfg_bch_t),
+      .cfg_bch_en          (cfg_bch_en),
+      .sts_bch_queue       (sts_bch_queue),
+      .ev_bch_nz           (ev_bch_nz),
+      .ev_bch_corr         (ev_bch_corr),
+      .ev_bch_fail         (ev_bch_fail),
+      .ev_bch_nerr         (ev_bch_nerr),
       .qm_log_valid        (qm_log_valid),
       .qm_log_ready        (qm_log_ready),
       .qm_log_data         (qm_log_data),
@@ -1082,6 +1133,7 @@ module bnf_top #(
       .rc_cw_flips    (rc_cw_flips),
       .rc_cw_retry    (rc_cw_retry),
       .rc_cw_crc_err  (rc_cw_crc_err),
+      .rc_cw_bch      (rc_cw_bch),
       .qm_abort_valid (qm_abort_valid),
       .qm_abort_tag   (qm_abort_tag)
   );
@@ -1539,6 +1591,20 @@ module bnf_top #(
       .ms_wr_slot       (ms_wr_slot),
       .ms_wr_word       (ms_wr_word),
       .ms_wr_data       (ms_wr_data),
+      .bc_rreq_valid    (bc_rreq_valid),
+      .bc_rreq_ready    (bc_rreq_ready),
+      .bc_rreq_slot     (bc_rreq_slot),
+      .bc_rreq_word     (bc_rreq_word),
+      .bc_rreq_len      (bc_rreq_len),
+      .bc_rdat_valid    (bc_rdat_valid),
+      .bc_rdat_ready    (bc_rdat_ready),
+      .bc_rdat_data     (bc_rdat_data),
+      .bc_rdat_last     (bc_rdat_last),
+      .bc_wr_valid      (bc_wr_valid),
+      .bc_wr_ready      (bc_wr_ready),
+      .bc_wr_slot       (bc_wr_slot),
+      .bc_wr_word       (bc_wr_word),
+      .bc_wr_data       (bc_wr_data),
       .dh_wr_valid      (dh_wr_valid),
       .dh_wr_ready      (dh_wr_ready),
       .dh_wr_slot       (dh_wr_slot),
@@ -1788,6 +1854,7 @@ module bnf_top #(
       .rc_cx_aborted    (rc_cx_aborted),
       .bf_res_iter      (bf_res_iter),
       .bf_res_flips     (bf_res_flips),
+      .bf_res_bch       (bf_res_bch),
       .sc_job_valid     (sc_job_valid),
       .sc_job_ready     (sc_job_ready),
       .sc_job_soft      (sc_job_soft),
@@ -1807,6 +1874,12 @@ module bnf_top #(
       .ms_res_ok        (ms_res_ok),
       .ms_res_abort     (ms_res_abort),
       .ms_res_iter      (ms_res_iter),
+      .ms_res_bch       (ms_res_bch),
+      .bc_res_valid     (bc_res_valid),
+      .bc_res_ready     (bc_res_ready),
+      .bc_res_ctx       (bc_res_ctx),
+      .bc_res_ok        (bc_res_ok),
+      .bc_res_ms        (bc_res_ms),
       .rc_rd_valid      (rc_rd_valid),
       .rc_rd_ready      (rc_rd_ready),
       .rc_rd_tag        (rc_rd_tag),
@@ -1841,6 +1914,7 @@ module bnf_top #(
       .rc_cw_flips      (rc_cw_flips),
       .rc_cw_retry      (rc_cw_retry),
       .rc_cw_crc_err    (rc_cw_crc_err),
+      .rc_cw_bch        (rc_cw_bch),
       .rc_free_valid    (rc_free_valid),
       .rc_free_ready    (rc_free_ready),
       .rc_free_slot     (rc_free_slot),
@@ -1930,13 +2004,13 @@ module bnf_top #(
           .bf_job_code    (bf_job_code[b*2+:2]),
           .bf_job_ctx     (bf_job_ctx[b*CTX_W+:CTX_W]),
           .bf_abort_map   (rc_cx_aborted),
-          .bf_res_valid   (bf_res_valid[b]),
-          .bf_res_ready   (bf_res_ready[b]),
-          .bf_res_ctx     (bf_res_ctx[b*CTX_W+:CTX_W]),
-          .bf_res_ok      (bf_res_ok[b]),
-          .bf_res_abort   (bf_res_abort[b]),
-          .bf_res_iter    (bf_res_iter[b*6+:6]),
-          .bf_res_flips   (bf_res_flips[b*16+:16]),
+          .bf_res_valid   (bfd_res_valid[b]),
+          .bf_res_ready   (bfd_res_ready[b]),
+          .bf_res_ctx     (bfd_res_ctx[b*CTX_W+:CTX_W]),
+          .bf_res_ok      (bfd_res_ok[b]),
+          .bf_res_abort   (bfd_res_abort[b]),
+          .bf_res_iter    (bfd_res_iter[b*6+:6]),
+          .bf_res_flips   (bfd_res_flips[b*16+:16]),
           .bf_rreq_valid  (bf_rreq_valid[b]),
           .bf_rreq_ready  (bf_rreq_ready[b]),
           .bf_rreq_slot   (bf_rreq_slot[b*SLOT_W+:SLOT_W]),
@@ -2046,12 +2120,13 @@ module bnf_top #(
       .sc_llr_ready    (sc_llr_ready),
       .sc_llr_data     (sc_llr_data),
       .sc_llr_last     (sc_llr_last),
-      .ms_res_valid    (ms_res_valid),
-      .ms_res_ready    (ms_res_ready),
-      .ms_res_ctx      (ms_res_ctx),
-      .ms_res_ok       (ms_res_ok),
-      .ms_res_abort    (ms_res_abort),
-      .ms_res_iter     (ms_res_iter),
+      .ms_res_valid    (msd_res_valid),
+      .ms_res_ready    (msd_res_ready),
+      .ms_res_ctx      (msd_res_ctx),
+      .ms_res_ok       (msd_res_ok),
+      .ms_res_abort    (msd_res_abort),
+      .ms_res_lim      (msd_res_lim),
+      .ms_res_iter     (msd_res_iter),
       .ms_wr_valid     (ms_wr_valid),
       .ms_wr_ready     (ms_wr_ready),
       .ms_wr_slot      (ms_wr_slot),
@@ -2064,6 +2139,96 @@ module bnf_top #(
       .perf_clear      (rg_perf_clear),
       .ms_edges_used   (ms_edges_used),
       .ms_edges_offered(ms_edges_offered)
+  );
+
+  // ============================================================================================
+  // Outer BCH read path: result stages of the decoders and the correction engine
+  // ============================================================================================
+  bnf_bch_rd #(
+      .NUM_BF   (NUM_BF),
+      .NUM_CODES(NUM_CODES),
+      .AXI_DW   (AXI_DW),
+      .T_MAX    (BCH_T_MAX),
+      .P        (BCH_P),
+      .WORD_W   (WORD_W),
+      .SLOT_W   (SLOT_W),
+      .CTX_W    (CTX_W)
+  ) u_bch_rd (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .cfg_en        (cfg_bch_en),
+      .cfg_bch_t     (cfg_bch_t),
+      .bf_job_fire   (bf_job_valid & bf_job_ready),
+      .bf_job_slot   (bf_job_slot),
+      .bf_job_code   (bf_job_code),
+      .bf_job_ctx    (bf_job_ctx),
+      .bf_rdat_fire  (bf_rdat_valid & bf_rdat_ready),
+      .bf_rdat_data  (bf_rdat_data),
+      .bf_wr_fire    (bf_wr_valid & bf_wr_ready),
+      .bf_wr_slot    (bf_wr_slot),
+      .bf_wr_word    (bf_wr_word),
+      .bf_wr_data    (bf_wr_data),
+      .bfd_res_valid (bfd_res_valid),
+      .bfd_res_ready (bfd_res_ready),
+      .bfd_res_ctx   (bfd_res_ctx),
+      .bfd_res_ok    (bfd_res_ok),
+      .bfd_res_abort (bfd_res_abort),
+      .bfd_res_iter  (bfd_res_iter),
+      .bfd_res_flips (bfd_res_flips),
+      .bf_res_valid  (bf_res_valid),
+      .bf_res_ready  (bf_res_ready),
+      .bf_res_ctx    (bf_res_ctx),
+      .bf_res_ok     (bf_res_ok),
+      .bf_res_abort  (bf_res_abort),
+      .bf_res_iter   (bf_res_iter),
+      .bf_res_flips  (bf_res_flips),
+      .bf_res_bch    (bf_res_bch),
+      .ms_job_fire   (ms_job_valid && ms_job_ready),
+      .ms_job_wb_slot(ms_job_wb_slot),
+      .ms_job_code   (ms_job_code),
+      .ms_job_ctx    (ms_job_ctx),
+      .ms_wr_fire    (ms_wr_valid && ms_wr_ready),
+      .ms_wr_slot    (ms_wr_slot),
+      .ms_wr_word    (ms_wr_word),
+      .ms_wr_data    (ms_wr_data),
+      .msd_res_valid (msd_res_valid),
+      .msd_res_ready (msd_res_ready),
+      .msd_res_ctx   (msd_res_ctx),
+      .msd_res_ok    (msd_res_ok),
+      .msd_res_abort (msd_res_abort),
+      .msd_res_lim   (msd_res_lim),
+      .msd_res_iter  (msd_res_iter),
+      .ms_res_valid  (ms_res_valid),
+      .ms_res_ready  (ms_res_ready),
+      .ms_res_ctx    (ms_res_ctx),
+      .ms_res_ok     (ms_res_ok),
+      .ms_res_abort  (ms_res_abort),
+      .ms_res_iter   (ms_res_iter),
+      .ms_res_bch    (ms_res_bch),
+      .bc_rreq_valid (bc_rreq_valid),
+      .bc_rreq_ready (bc_rreq_ready),
+      .bc_rreq_slot  (bc_rreq_slot),
+      .bc_rreq_word  (bc_rreq_word),
+      .bc_rreq_len   (bc_rreq_len),
+      .bc_rdat_valid (bc_rdat_valid),
+      .bc_rdat_ready (bc_rdat_ready),
+      .bc_rdat_data  (bc_rdat_data),
+      .bc_rdat_last  (bc_rdat_last),
+      .bc_wr_valid   (bc_wr_valid),
+      .bc_wr_ready   (bc_wr_ready),
+      .bc_wr_slot    (bc_wr_slot),
+      .bc_wr_word    (bc_wr_word),
+      .bc_wr_data    (bc_wr_data),
+      .bc_res_valid  (bc_res_valid),
+      .bc_res_ready  (bc_res_ready),
+      .bc_res_ctx    (bc_res_ctx),
+      .bc_res_ok     (bc_res_ok),
+      .bc_res_ms     (bc_res_ms),
+      .ev_nz         (ev_bch_nz),
+      .ev_corr       (ev_bch_corr),
+      .ev_fail       (ev_bch_fail),
+      .ev_nerr       (ev_bch_nerr),
+      .sts_queue     (sts_bch_queue)
   );
 
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not

@@ -147,6 +147,12 @@ module bnf_tb_regs
       .cs_die_state        ('0),
       // ports of units added beside this one, not used by this testbench
       .cfg_bch_t           (),
+      .cfg_bch_en          (),
+      .sts_bch_queue       (3'd0),
+      .ev_bch_nz           (1'b0),
+      .ev_bch_corr         (1'b0),
+      .ev_bch_fail         (1'b0),
+      .ev_bch_nerr         (4'd0),
       .cfg_rlt_num         (),
       .cfg_rlt_tie_hi      (),
       .cfg_rlt_trk_en      (),

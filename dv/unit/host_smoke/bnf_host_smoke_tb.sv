@@ -214,6 +214,12 @@ module bnf_host_smoke_tb;
       .cs_die_state        ('0),
       // ports of units added beside this one, not used by this testbench
       .cfg_bch_t           (),
+      .cfg_bch_en          (),
+      .sts_bch_queue       (3'd0),
+      .ev_bch_nz           (1'b0),
+      .ev_bch_corr         (1'b0),
+      .ev_bch_fail         (1'b0),
+      .ev_bch_nerr         (4'd0),
       .cfg_rlt_num         (),
       .cfg_rlt_tie_hi      (),
       .cfg_rlt_trk_en      (),
@@ -350,6 +356,7 @@ module bnf_host_smoke_tb;
       .rc_cw_flips    (uif.rc_cw_flips),
       .rc_cw_retry    (uif.rc_cw_retry),
       .rc_cw_crc_err  (uif.rc_cw_crc_err),
+      .rc_cw_bch      (1'b0),
       .qm_abort_valid (uif.qm_abort_valid),
       .qm_abort_tag   (uif.qm_abort_tag)
   );
