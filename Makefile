@@ -124,15 +124,14 @@ run-$(1): $(TEST_BIN_$(1))
 endef
 $(foreach t,$(UNIT_TESTS) $(TOP_TESTS),$(eval $(call RUN_RULE,$(t))))
 
-# Of the outer BCH units only the encoder is part of bnf_top yet, so the lint and elaboration
-# of bnf_top check only it; the units' own lint and structural checks (dv/unit/bch/unit.mk)
-# join lint and elab until the read path is wired in. The read-level tracking units are in
-# bnf_top (their own checks, make lint-rlt and make elab-rlt, are run by hand).
-lint: lint-bch
+# Every outer BCH unit is part of bnf_top, so the lint and elaboration of bnf_top check them;
+# their own per-unit checks (make lint-bch and make elab-bch, dv/unit/bch/unit.mk) and those of
+# the read-level tracking units (make lint-rlt and make elab-rlt) are run by hand.
+lint:
 	@$(PYTHON) lint/run_lint.py --build $(BUILD) --jobs $(JOBS) \
 	  $(foreach c,$(CONFIGS),--config $(c))
 
-elab: $(foreach c,$(CONFIGS),elab-$(c)) elab-bch
+elab: $(foreach c,$(CONFIGS),elab-$(c))
 
 define ELAB_RULE
 .PHONY: elab-$(1)

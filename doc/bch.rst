@@ -12,9 +12,11 @@ Status: the units ``bnf_bch_enc``, ``bnf_bch_syn``, ``bnf_bch_bm``, ``bnf_bch_ch
 correction engine ``bnf_bch_eng`` are in RTL with a unit testbench (section "Verification").
 The code-table field ``bch_t`` is in the image and the register file, the BCH-enabled codes are
 generated and checked, and the encoder runs in the DMA's host-to-slot path at both
-configurations (section "Write path"). The read path (section "Read path"), the recovery step
-(section "Recovery with BCH") and the registers (section "Registers") are specified here but
-not yet in RTL (section "Not implemented").
+configurations (section "Write path"). The read path (section "Read path": the syndrome checks,
+the result stages ``bnf_bch_join`` and the engine, in ``bnf_bch_rd``), the recovery step
+(section "Recovery with BCH") and the registers (section "Registers") are in RTL at both
+configurations; what the top-level tests and the reference model do not yet cover is listed in
+section "Not implemented".
 
 Notation
 --------
@@ -384,7 +386,18 @@ The encoder sits in the DMA's host-to-slot half (the DMA page, "Host to slot") a
 Read path
 ---------
 
-Not yet in RTL (section "Not implemented"); this is the design the wiring follows.
+In RTL as ``bnf_bch_rd`` (in ``bnf_top`` between the decoders and the recovery controller): one
+``bnf_bch_join`` per decoder and the ``bnf_bch_eng``.
+
+::
+
+   bf[b] job acceptance, read data, writes --> bnf_bch_join (ingest and write-back bnf_bch_syn)
+   bf[b] result (bfd_res) --------------------> J1 --> bf_res (+bch) --> recovery controller
+                                                  \--> correction job --> bnf_bch_eng port b
+   ms job acceptance, writes -----------------> bnf_bch_join (write-back bnf_bch_syn)
+   ms result (msd_res, lim) ------------------> J1 --> ms_res (+bch) --> recovery controller
+                                                  \--> correction job --> bnf_bch_eng port NUM_BF
+   bnf_bch_eng --> buffer agent bc (single-word read-modify-write) ; bc_res --> recovery controller
 
 - Syndrome check per decoder. Each bit-flip decoder has two ``bnf_bch_syn`` units: one on its
   ingest stream (the slot's words 0 .. ``K / W`` as the buffer returns them) and one on its
@@ -393,7 +406,8 @@ Not yet in RTL (section "Not implemented"); this is the design the wiring follow
   unit's syndromes; a job with flips takes the write-back unit's. The syndrome result is ready
   4 cycles after the last word, before the decoder's result handshake (which follows its last
   write-back); a result stage per decoder (``bnf_bch_join``) pairs each decoder result with its
-  syndrome result and passes both on, so the check costs the read path no cycle.
+  syndrome result and passes both on, so the check costs the read path no cycle while the
+  syndromes are already there.
 - Stop at the iteration limit. The min-sum decoder writes the hard decisions of the information
   part to ``wb_slot`` also when it stops at its iteration limit (result ``ok = 0``, ``lim = 1``):
   no later tier reads that slot (hard min-sum is followed by a re-read into a new slot, soft
@@ -404,13 +418,78 @@ Not yet in RTL (section "Not implemented"); this is the design the wiring follow
   (``NUM_BF + 1``); a job carries the odd syndromes, ``t``, the slot (the one that holds the
   decoder's output: the read slot after a bit-flip decode, ``wb_slot`` after a min-sum decode)
   and the context. Its buffer agent port ``bc`` reads and writes single words; the buffer orders
-  its writes before a later read by the DMA (its barrier, extended to this agent). The engine's
-  queue (4 jobs) back-pressures the result stages when full.
+  its writes before a later read by the DMA (its barrier covers the write requester ``bc`` like
+  every other: the Buffer manager page). The engine's queue (4 jobs) back-pressures the result
+  stages when full.
+
+Result stage (bnf_bch_join). Parameters: ``AXI_DW``, ``T_MAX``, ``K_BITS``, ``WORD_W``,
+``SLOT_W``, ``CTX_W``, ``ING`` (1: an ingest check, the bit-flip decoders), ``PAY_W`` (result
+fields passed through: iterations and flips, or iterations), ``NENT`` (job entries, 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+     - meaning
+   * - job (observed)
+     - ``jb_fire``, ``jb_ctx``, ``jb_slot``, ``jb_t``
+     - the decoder's job acceptance; ``t`` is ``cfg_bch_t`` of the job's code at that cycle
+   * - streams (observed, no ready)
+     - ``ig_valid``, ``ig_data``; ``wb_valid``, ``wb_slot``, ``wb_word``, ``wb_data``
+     - the decoder's read data transfers (counted from word 0 at the job's acceptance) and
+       its write transfers (by word index)
+   * - decoder result (in)
+     - ``dr_valid``, ``dr_ready``, ``dr_ctx``, ``dr_ok``, ``dr_abort``, ``dr_lim``, ``dr_wb``,
+       ``dr_pay``
+     - ``lim``: a min-sum stop at the limit; ``wb``: the result's data was written back
+       (bit-flip: ``flips != 0``; min-sum: always)
+   * - result (out)
+     - ``jr_valid``, ``jr_ready``, ``jr_ctx``, ``jr_ok``, ``jr_abort``, ``jr_bch``, ``jr_pay``
+     - the decoder's result; ``bch``: its syndromes were checked and are nonzero, a correction
+       job follows
+   * - correction job (out)
+     - ``bj_valid``, ``bj_ready``, ``bj_syn``, ``bj_t``, ``bj_slot``, ``bj_ctx``
+     - to the engine's job port, after ``jr`` has been taken
+   * - event
+     - ``ev_nz``
+     - pulse with the transfer of a result with ``bch`` set (BCH_SYN_NZ)
+
+- Entries. A job acceptance opens an entry (``ctx``, ``slot``, ``t``) in the first free of
+  ``NENT``; it closes when its result leaves the stage. A bit-flip decoder holds at most two
+  jobs and its credits in the recovery controller return at the stage's output, so at most two
+  entries are open; the min-sum decoder's two contexts, its result register and J1 need four.
+  Each entry keeps one syndrome set: the ingest check writes it when the ingest reaches word
+  ``K / W`` (the ingest belongs to the job accepted last, since a bit-flip decoder takes a job
+  only while no ingest runs), the write-back check replaces it (the entry of the written slot,
+  looked up at word 0; two jobs of a decoder never share a slot). A syndrome result lands only
+  in the entry and generation that its stream's word ``K / W`` was for, so a result of an
+  ingest cut by an abort never reaches a later job.
+- J1. A decoder result is taken while J1 is empty and looks up its entry by ``ctx``. It is
+  checked when ``BCH_CTRL.en`` is set, ``t > 0``, it is not aborted and ``ok`` or ``lim`` is
+  set; a checked result waits in J1 until its entry holds the syndromes it needs (the write-back
+  ones when ``wb``, else the ingest ones), an unchecked one leaves at once. ``jr_bch`` is the
+  entry's nonzero flag for a checked result. With ``jr_bch`` set the correction job is offered
+  after the result has been taken, so the recovery controller always sees the result before
+  the engine can answer; J1 and the entry are released with the job's transfer (else with the
+  result's). The next result of that decoder waits while J1 is occupied, so a full engine queue
+  holds the decoder's results.
+- Latency: the result leaves one cycle after the decoder's transfer when its syndromes are
+  there; the syndrome result is 4 cycles after the stream's word ``K / W``. The bit-flip ingest
+  reads the parity words after word ``K / W``, so its syndromes are there before the decoder's
+  result; the write-back of either decoder ends with word ``K_b Z / W - 1`` (word ``K / W`` for
+  the BCH-enabled codes), and the decoder's result follows its last write-back word by about
+  two cycles, so a checked result after a write-back waits about two more cycles (not measured
+  at the top level).
+- ``bnf_bch_rd`` wires ``NUM_BF`` result stages with ingest checks and one without, the engine
+  (``NUM_SRC = NUM_BF + 1``, ``Q_DEPTH = 4``, ``bc_res_ms`` = the job came from port
+  ``NUM_BF``), and the counter events (``ev_corr``, ``ev_fail``, ``ev_nerr`` from the engine's
+  result transfer) and the queue count for BCH_STATUS.
 
 Recovery with BCH
 -----------------
 
-Not yet in RTL (section "Not implemented"). Every LDPC result passes the syndrome check before
+In RTL (the Recovery controller page, "Outer BCH step"). Every LDPC result passes the syndrome check before
 the CRC check, which the DMA does as it writes the sector to the host. With ``BCH_CTRL.en`` set
 and ``t > 0``:
 
@@ -451,9 +530,8 @@ Registers
 ---------
 
 Block 0x0680 .. 0x06BF (the Registers page, "Blocks of the next release's units"). In RTL:
-BCH_STATUS, without its queue field (the engine is not yet instantiated; the field reads 0).
-The other registers are not yet in RTL and answer with ``pslverr`` as unmapped until the read
-path is wired.
+BCH_STATUS in ``bnf_regs_codec``, the others in ``bnf_regs_bch``; the other offsets of the block
+answer with ``pslverr`` as unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -471,11 +549,12 @@ path is wired.
      - RO
      - ``[3:0]`` ``T_MAX`` of the configuration; ``[11:8]`` codes whose strength write was
        refused and not yet replaced by a valid one (section "Code-table field"); ``[18:16]``
-       jobs in the engine's queue (not yet in RTL: 0)
+       jobs in the engine's queue
    * - 0x688
      - BCH_SYN_NZ
      - RO
-     - decoder results with nonzero syndromes (counter, wraps)
+     - decoder results with nonzero syndromes (counter, wraps): checked results, so only
+       while ``bch_en`` is set
    * - 0x68C
      - BCH_CORR
      - RO
@@ -496,11 +575,14 @@ Verification
 
 Unit testbench ``dv/unit/bch`` (tests ``bch-<cfg>-<test>-<seed>`` in ``make test``), built
 per configuration with ``AXI_DW``, ``T_MAX`` and ``P`` of that configuration; bound checkers
-``dv/checkers/bnf_bch_*_chk.sv``. The encoder is part of ``bnf_top`` (``rtl/bnf.f``) and is
-linted and elaborated with it; until the read-path units are instantiated there too,
-``make lint-bch`` lints every unit (Verilator ``-Wall`` per unit, slang with the checkers) and
-``make elab-bch`` runs the elaboration checks of ``make elab`` on each unit; ``make lint``'s
-Verible format check already covers their files. Expected values come from galois: the generator
+``dv/checkers/bnf_bch_*_chk.sv``. Every unit is part of ``bnf_top`` (``rtl/bnf.f``: the encoder
+in the DMA, the others in ``bnf_bch_rd``) and is linted and elaborated with it by ``make lint``
+and ``make elab``; ``make lint-bch`` (Verilator ``-Wall`` per unit, slang with the checkers) and
+``make elab-bch`` (the elaboration checks of ``make elab`` on each unit alone) remain as
+targets run by hand. The result stage ``bnf_bch_join`` and ``bnf_bch_rd`` have no unit test of
+their own; ``bnf_bch_join_chk`` checks in every top-level run that a job always finds an entry,
+a result always its entry, no two entries share a context or a slot, the result and job
+handshakes, and that a correction job follows its result. Expected values come from galois: the generator
 ``dv/unit/bch/gen_bch_vectors.py`` encodes random messages with galois's ``BCH`` on the same
 shortened code, adds errors, decodes with galois's ``BCH.decode``, computes the syndromes by
 evaluating the received polynomial in galois's field and the connection polynomial with
@@ -633,19 +715,23 @@ ASAP7 (``make synth`` covers the units of ``rtl/bnf.f`` only).
 Not implemented
 ---------------
 
-- The read path (section "Read path"): no syndrome check at the decoders, no result stage, the
-  correction engine is not instantiated and the buffer does not serve its agent port (no bank
-  arbitration, no barrier for it); the min-sum decoder does not write its hard decisions back at
-  its iteration limit. The units ``bnf_bch_syn``, ``bnf_bch_bm``, ``bnf_bch_chien`` and
-  ``bnf_bch_eng`` are therefore still linted and elaborated alone (``make lint-bch``,
-  ``make elab-bch``); ``bnf_bch_enc`` is part of ``bnf_top`` and of its lint and elaboration.
-- The recovery step (section "Recovery with BCH"), the "corrected by BCH" flag in the decode
-  history, the completion (word 1 ``[13]`` stays 0) and the error log, and the registers of
-  section "Registers" other than BCH_STATUS (they answer as unmapped).
+The read path, the recovery step and the registers are in RTL; what is not done:
+
 - The reference model's top-level prediction of the BCH step and its flag: the model encodes
   BCH-enabled programs bit-exactly (parity from ``bnf_bch_model``) and predicts their reads as
-  LDPC decodes only, which is what the RTL does today.
+  LDPC decodes only. The RTL matches it while every checked result has zero syndromes or the
+  engine fails (the next tier is then the one the model predicts); an engine success differs
+  from the model's prediction until the model has the step.
 - The top-level tests of the error floor (``bch_floor``: the same sectors read with BCH off and
   on at low iteration limits, failures printed as ``MEASURE`` lines) and of a miscorrection
-  caught by the CRC (``bch_miscorrect``); both need the read path. The write path and the
-  code-table field are covered by ``bch_write``.
+  caught by the CRC (``bch_miscorrect``): no top-level test yet makes the engine correct a
+  codeword, so the success path of the recovery step, the BCH flag in completion word 1
+  ``[13]`` and error log record ``[87]``, and the counters BCH_CORR and BCH_BITS have been run
+  by no test. The write path and the code-table field are covered by ``bch_write``, whose
+  reads of the BCH-enabled page (``BCH_CTRL.en`` at its reset value 1) go through the syndrome
+  checks.
+- The latency of the result stage and the engine at the top level is not measured, and the
+  synthesis and timing of ``bnf_bch_join`` and ``bnf_bch_rd`` have not been run.
+- A bit-flip success whose syndromes are nonzero and whose engine job fails goes to hard
+  min-sum on the slot as the bit-flip decoder wrote it back (section "Recovery with BCH": as the
+  decoder's failure), not on the raw read.

@@ -41,8 +41,10 @@ Agents and requesters
 
 Each read handshake pair (``rreq``/``rdat``) is one read requester, each write handshake one
 write requester. Read requesters, in index order: ``ph[0..NUM_CH-1]``, ``enc``,
-``bf[0..NUM_BF-1]``, ``sc0``, ``sc1``, ``sc2``, ``ds``. Write requesters: ``ph[0..NUM_CH-1]``,
-``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``dh``. Allocators, in index order (``NA = 2 * NUM_CH +
+``bf[0..NUM_BF-1]``, ``sc0``, ``sc1``, ``sc2``, ``bc``, ``ds``. Write requesters:
+``ph[0..NUM_CH-1]``, ``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``bc``, ``dh``. ``bc`` is the outer
+BCH correction engine (the Outer BCH code page, "Correction engine"): single-word reads and
+writes of a slot, a codec requester like the decoders. Allocators, in index order (``NA = 2 * NUM_CH +
 1``): ``cs[0..NUM_CH-1]`` (the channel sequencers' first reads, ``cs_alloc_*``/``cs_agnt_*``),
 ``cs_rc[0..NUM_CH-1]`` (the sequencers' recovery lanes, their progress requests:
 ``cs_rc_alloc_*``/``cs_rc_agnt_valid``, the slot on ``cs_agnt_slot``), ``dh``. Free ports:
@@ -84,7 +86,7 @@ FIFO) without conflicts. A write is in the RAM at the end of cycle t+1.
 
 Arbitration: per bank per cycle, PHY requesters first (round robin over the reads and writes of
 all channels, ``bnf_arb_rr``), then the codec requesters (round robin over encoder, bit-flip,
-combiner and min-sum), then the DMA (round robin over ``dh`` writes and ``ds`` reads). A round-
+combiner, min-sum and the BCH engine), then the DMA (round robin over ``dh`` writes and ``ds`` reads). A round-
 robin pointer moves only when its class wins the bank. A lost arbitration costs the requester a
 cycle; the agent keeps pushing into its FIFO meanwhile. A lower class can be held off as long as
 a higher class keeps hitting the same bank; since every stream rotates over the banks, two
@@ -114,6 +116,12 @@ the read may issue (the free may enter the free list) when all counters are zero
 their FIFO in order, so zero means every older write has been granted, and a write granted in
 cycle t is in the RAM before a read granted in t+1 reaches it. The barrier waits for at most the
 writes already queued (4 per requester), never for later ones, so it cannot starve.
+
+The BCH engine's writes are write requester ``bc`` and take part in the barrier like every
+other: the engine passes its result on only after its last correction write has been accepted,
+and the DMA's read of the slot follows that result, so the DMA reads the corrected words. Its
+own read of a word follows the decoder's write-back the same way (the result stage offers the
+job after the decoder's result, which follows its last write-back word).
 
 The free ordering matters because a slot freed and re-allocated must not receive a stale write
 (for example a decoder write-back of a codeword that was dropped by an abort).

@@ -384,7 +384,11 @@ Recovery controller to queue manager: codeword report (``rc_cw_*``)
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /
   ``ms_res_*`` to the min-sum decoder (``doc/codec.rst``). ``bf_res_abort`` and ``ms_res_abort``
-  mark a result of a job ended by abort (``ok = 0``).
+  mark a result of a job ended by abort (``ok = 0``). The results reach the recovery controller
+  through the outer BCH result stages (``bnf_bch_rd``, the Outer BCH code page, "Read path"),
+  which add ``bf_res_bch`` / ``ms_res_bch`` (a correction job of the BCH engine follows the
+  result); the engine's own result is ``bc_res_*`` (``ctx``, ``ok``, ``ms``: the job came from
+  the min-sum decoder).
 
 Recovery controller to decoders: aborted contexts (``rc_cx_aborted``, level)
   ``rc_cx_aborted[BUF_SLOTS-1:0]``, one bit per recovery context, set while the context is live
@@ -463,9 +467,10 @@ Buffer agent port
 -----------------
 
 Every unit that reads or writes codeword slots (the PHY adapter of each channel, the encoder,
-each bit-flip decoder, the soft-read combiner's three read ports, the min-sum decoder, the DMA)
-connects to ``bnf_buf`` through one agent port made of up to five handshakes. ``<a>`` is the
-agent's prefix (``ph``, ``enc``, ``bf``, ``sc0``, ``sc1``, ``sc2``, ``ms``, ``dh``, ``ds``). Widths:
+each bit-flip decoder, the soft-read combiner's three read ports, the min-sum decoder, the outer
+BCH correction engine, the DMA) connects to ``bnf_buf`` through one agent port made of up to five
+handshakes. ``<a>`` is the agent's prefix (``ph``, ``enc``, ``bf``, ``sc0``, ``sc1``, ``sc2``,
+``ms``, ``bc``, ``dh``, ``ds``). Widths:
 ``SLOT_W = $clog2(BUF_SLOTS)``, ``WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW)``, ``W = AXI_DW``.
 Word ``w`` of a slot is bits ``w*W .. w*W + W - 1`` of its codeword (``doc/codec.rst``).
 

@@ -101,13 +101,17 @@ Ports
        decision (section "Codeword contexts")
    * - result
      - ``ms_res_valid``, ``ms_res_ready``, ``ms_res_ctx``, ``ms_res_ok``, ``ms_res_iter[5:0]``,
-       ``ms_res_abort``
+       ``ms_res_abort``, ``ms_res_lim``
      - in completion order, not job order: a short decode may overtake a long one; match by
-       ``ctx``; ``ms_res_abort`` marks a job ended by abort (then ``ok = 0``)
+       ``ctx``; ``ms_res_abort`` marks a job ended by abort (then ``ok = 0``); ``ms_res_lim``
+       a stop at the iteration limit (``ok = 0``, hard decisions written back)
    * - buffer write
      - ``ms_wr_valid``, ``ms_wr_ready``, ``ms_wr_slot``, ``ms_wr_word[WORD_W-1:0]``,
        ``ms_wr_data[AXI_DW-1:0]``
-     - on success the ``K_b Z / W`` information words to ``wb_slot``, before the result
+     - on success, and on a stop at the iteration limit, the ``K_b Z / W`` information words
+       (the hard decisions) to ``wb_slot``, before the result (the outer BCH check reads them:
+       the Outer BCH code page, "Read path"); a job that is not decoded or is aborted writes
+       nothing
    * - configuration
      - ``cfg_ms_max_iter[5:0]``, ``cfg_ms_offset[2:0]``, ``cfg_ms_hard_mag[6:0]``,
        ``cfg_ms_soft_mag[27:0]``
@@ -268,8 +272,11 @@ Two contexts (0, 1), each with its own posterior banks, states ``IDLE``, ``LOAD`
   result, the cycle after that result is taken; in ``DEC``, the next iteration decision, then
   ``DRAIN`` until the layers in flight have passed W3. Test ``ms_abort``.
 - ``DEC -> DRAIN`` on the termination decision (success, or the iteration limit).
-- ``DRAIN -> OUTW`` (success) or ``RES`` (failure) once every layer the context has started has
-  left the write pipeline (squashed layers included, see "Early termination").
+- ``DRAIN -> OUTW`` (success, or a stop at the iteration limit) or ``RES`` (abort) once every
+  layer the context has started has left the write pipeline (squashed layers included, see
+  "Early termination"). A stop at the limit writes back the hard decisions the banks hold after
+  the last iteration; no later tier reads that slot (hard min-sum is followed by a re-read into a
+  new slot, soft min-sum by the end of the ladder).
 - ``OUTW -> OUT`` when the write-back engine is idle (context 0 first when both wait).
 - ``OUT -> RES`` after the write-back's last word is accepted; ``RES -> IDLE`` when the result
   enters the result register. Only one context uses the write-back engine at a time.
@@ -431,7 +438,8 @@ Bound checkers, one per module with handshakes, FIFOs, credits or selects:
   ``N_b - 1``; no job accepted while the loader takes a stream
   (an aborted job's rest included); ``ms_code_busy`` covers every context in use; a
   context leaves ``DRAIN`` with none of its pending-write bits set; writes to the buffer only
-  while a context writes back (a failed decode writes nothing); ``used <= offered``.
+  while a context writes back (an aborted or undecoded job writes nothing);
+  ``used <= offered``.
 - ``bnf_ldpc_ms_issue_chk``: a reference set of pending writes (set at I1, cleared at W2): the
   design's pending-write bits equal it in every cycle; no issued read of a column with a pending
   write unless it is forwarded from that write at W2, no forward without one; no issued read of the
@@ -454,7 +462,8 @@ Verification
 
 The smoke test (``make test-ms_smoke``, both configurations, all
 checkers bound) compares every result (ok, iter) and every written-back word with the reference
-model: clean, sparse, heavy (iteration limit) and soft codewords, every resident code, a clean
+model (a stop at the iteration limit against the model's final hard decisions, as the unit tests
+of ``make test-ms`` do): clean, sparse, heavy (iteration limit) and soft codewords, every resident code, a clean
 codeword beside a noisy one, a low iteration limit, code-table writes to an idle code while two
 codewords decode, and a code with half the circulant size (``Z < Z_MAX``, two columns per buffer
 word at enterprise-8ch). The LLR stream has random idle cycles, the result and write ports random

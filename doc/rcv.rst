@@ -21,7 +21,9 @@ Per "Interfaces", section "Unit-to-unit interfaces": ``ph_cw_*`` from ``NUM_CH``
 re-read it removed without executing, because of an abort, a time-out or an offline die, with
 its ``status[7:0]``); ``rc_s2h_*`` / ``ds_done_*`` with the
 DMA; ``rc_cw_*`` to the queue manager; ``rc_free_*`` to the buffer; ``qm_abort_*``;
-``cfg_retry_steps[3:0]``; event pulses ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``.
+``cfg_retry_steps[3:0]``; event pulses ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``. The decoder
+results come through the outer BCH result stages with ``bf_res_bch`` / ``ms_res_bch``, and the
+correction engine's result is ``bc_res_*`` (``ctx``, ``ok``, ``ms``; section "Outer BCH step").
 
 Read-level tracking (its own block of the controller): the update on retry success
 ``rc_rlt_upd_valid``, ``rc_rlt_upd_die``, ``rc_rlt_upd_grp[3:0]`` (``row[19:16]``),
@@ -47,9 +49,10 @@ min-sum write-back slot.
 
 Per context (the context table in ``bnf_rcv``): a ``live`` bit and an ``aborted`` bit (reset), and,
 written when the context opens or moves: tag, codeword index, code, die, row, current slot and two
-extra slots with ownership bits, phase (active, waiting for a re-read, reporting), retry steps done,
+extra slots with ownership bits, phase (active, waiting for a re-read, waiting for the BCH
+correction engine, reporting), retry steps done,
 re-read kind (hard/soft) and offset set, soft arrivals, tier reached, most iterations, flips (sum of
-the bit-flip flips, saturating), CRC flag and final status. The table is in flops (``BUF_SLOTS``
+the bit-flip flips, saturating), CRC flag, BCH flag and final status. The table is in flops (``BUF_SLOTS``
 entries) because an abort marks all contexts of a tag at once.
 
 A first read for slot ``s`` is accepted only when context ``s`` is not live: a context whose slot
@@ -63,7 +66,7 @@ Block diagram
 
    ph_cw[ch] (rr) --+
    bf_res[i]  (rr) --+
-   ms_res  ---------+--> stage A: select one event --> stage B: read context --> stage C:
+   ms_res, bc_res --+--> stage A: select one event --> stage B: read context --> stage C:
    ds_done ---------+                                                     decide, write context,
    sd_rd_drop ------+                                                     push queues, free slots
    dispatcher drops -+
@@ -79,8 +82,8 @@ Event pipeline (bnf_rcv_evt)
 ----------------------------
 
 - Stage A selects one event per cycle, fixed priority: dispatcher drops, ``ds_done``,
-  ``ms_res``, ``bf_res`` (round robin over decoders), ``sd_rd_drop``, ``ph_cw`` (round robin over
-  channels). The source's ``ready`` is the selection. An event is not selected while the event
+  ``ms_res``, ``bc_res``, ``bf_res`` (round robin over decoders), ``sd_rd_drop``, ``ph_cw`` (round
+  robin over channels). The source's ``ready`` is the selection. An event is not selected while the event
   in stage B touches the same context (its context or, for an arrival, its slot): stage C writes
   a context the cycle after stage B read it, so the next event of that context waits one cycle.
   A ``ph_cw`` is also held until the cycle after its payload appeared, for the registered
@@ -121,16 +124,30 @@ Escalation (stage C)
      - aborted
      - free the arriving slot (FA); after the last arrival report ABORTED
    * - ``bf_res``
-     - ok
+     - ok, ``bch`` clear
      - push Q_DMA
    * - ``bf_res``
      - not ok
      - push Q_MS (hard); tier 1 if it was 0
+   * - ``bf_res`` or ``ms_res``
+     - ``bch`` set, not aborted
+     - phase BCH, no queue (the result stage has queued a correction job); the history is
+       updated as for any decode; a soft job's extra slots are freed as below
+   * - ``bc_res``
+     - ok, not aborted
+     - set the BCH flag, push Q_DMA
+   * - ``bc_res``
+     - not ok, not aborted
+     - as the failure of the decoder the job came from (``ms`` clear: as ``bf_res`` not ok;
+       ``ms`` set: as ``ms_res`` not ok, by the tier and the steps done)
+   * - ``bc_res``
+     - aborted
+     - report ABORTED
    * - ``ms_res``
      - soft job
      - free the two extra slots (FA, FB) first, then as below
    * - ``ms_res``
-     - ok
+     - ok, ``bch`` clear
      - push Q_DMA
    * - ``ms_res``
      - not ok, tier < 3, steps < ``cfg_retry_steps``
@@ -180,22 +197,27 @@ every decoder; a code being rewritten (``loaded`` clear, ``n_b`` still that of t
 ends at once only in the bit-flip decoder, and the min-sum decoder decodes with the table as
 it is.
 
-Outer BCH step (not yet in RTL)
--------------------------------
+Outer BCH step
+--------------
 
 With a BCH-enabled code (``bch_t > 0``) and ``BCH_CTRL.en`` set, every decoder result passes the
 syndrome check of its decoder before it is an event here (the Outer BCH code page, "Read path"
-and "Recovery with BCH"): a result with zero syndromes is taken as in the table above. A
-success with nonzero syndromes, or a min-sum stop at the iteration limit with nonzero
-syndromes, has already been queued by the decoder's result stage as a job of the correction
-engine; the event marks the context as waiting for the engine (phase "BCH") and pushes no queue.
-The engine's result ``bc_res`` is an event of its own (stage A, after ``ms_res``): success sets
-the context's BCH flag and pushes Q_DMA, so the DMA's CRC check decides as for any other
-success (a mismatch reports UNCORR with the CRC flag); failure takes the row of the decoder's
-failure above (``bf_res`` not ok: hard min-sum; ``ms_res`` not ok: the next retry step, the soft
-read or UNCORR). An aborted context reports ABORTED at the engine's result. The BCH flag joins
-the decode history (completion word 1 ``[13]``, error log record ``[87]``) and the counter
-BCH_CORR.
+and "Recovery with BCH"): a result with zero syndromes is taken as in the table above, with
+``bch`` clear. A success with nonzero syndromes, or a min-sum stop at the iteration limit with
+nonzero syndromes, comes with ``bch`` set: the decoder's result stage queues its correction job
+after this result has been taken, so the engine's answer always follows the event. The event
+marks the context as waiting for the engine (phase BCH) and pushes no queue; a context in phase
+BCH is in no queue, so an abort takes effect at the engine's result. The engine's result
+``bc_res`` is an event of its own (stage A, after ``ms_res``): success sets the context's BCH
+flag and pushes Q_DMA, so the DMA's CRC check decides as for any other success (a mismatch
+reports UNCORR with the CRC flag); failure takes the row of the decoder's failure above
+(``bf_res`` not ok: hard min-sum on the slot as it is; ``ms_res`` not ok: the next retry step,
+the soft read or UNCORR). An aborted context reports ABORTED at the engine's result. The BCH
+flag joins the decode history (``rc_cw_bch``: completion word 1 ``[13]``, the OR over the
+command's codewords, and error log record ``[87]``); the tier in the history is the decoder's.
+A read-level tracking update follows an engine success on a ladder re-read as it follows a
+decoder success. With ``BCH_CTRL.en`` clear no result comes with ``bch`` set and no
+``bc_res`` comes.
 
 Dispatchers (bnf_rcv_disp)
 --------------------------

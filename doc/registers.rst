@@ -343,7 +343,8 @@ Record (128 bits, ``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, `
 ``[51:32]`` row address, ``[59:52]`` die, ``[63:60]`` ring and reserved, ``[71:64]`` failed
 codeword mask, ``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations,
 ``[85]`` CRC mismatch, ``[86]`` lost completion (the record of an entry whose completion write
-failed), ``[87]`` reserved, ``[95:88]`` failing member index of a rebuild read (FFh when none;
+failed), ``[87]`` a codeword of the command was corrected by the outer BCH code (completion word
+1 ``[13]``; the Outer BCH code page, "Recovery with BCH"), ``[95:88]`` failing member index of a rebuild read (FFh when none;
 00h for other commands; the Cross-die XOR parity page), ``[127:96]`` core cycle count at logging (CYCLES_LO). The decode
 history fields are zero for commands other than reads.
 
@@ -420,9 +421,10 @@ every offset of a block that a unit has not defined answers with ``pslverr`` as 
      - unit
      - page
    * - 0x0680 .. 0x06BF
-     - outer BCH code: BCH_CTRL (enable), BCH_STATUS (0x684, RO: ``[3:0]`` T_MAX, ``[11:8]``
-       codes whose strength write was refused; in RTL), counters BCH_SYN_NZ, BCH_CORR,
-       BCH_FAIL, BCH_BITS (specified, not yet in RTL)
+     - outer BCH code: BCH_CTRL (0x680, RW: ``[0]`` enable), BCH_STATUS (0x684, RO: ``[3:0]``
+       T_MAX, ``[11:8]`` codes whose strength write was refused, ``[18:16]`` jobs in the
+       correction engine's queue), counters BCH_SYN_NZ, BCH_CORR, BCH_FAIL, BCH_BITS
+       (0x688 .. 0x694, RO, cleared by PERF_CTRL's clear)
      - Outer BCH code, section "Registers"
    * - 0x0D00 .. 0x0DFF
      - cross-die XOR parity: XOR_CTRL (enable), XOR_INFO, XOR_CTX_STATE (per context: free,

@@ -346,6 +346,17 @@ int bnf_rlt_set(struct bnf_dev *d, unsigned die, unsigned grp, int trk, unsigned
 
 void bnf_rlt_clear(struct bnf_dev *d) { wr(d, BNF_RLT_CLEAR, 1u); }
 
+void bnf_bch_enable(struct bnf_dev *d, int on) {
+  wr(d, BNF_BCH_CTRL, on ? BNF_BCH_CTRL_EN : 0u);
+}
+
+void bnf_bch_counts(struct bnf_dev *d, struct bnf_bch_counts *out) {
+  out->syn_nz = rd(d, BNF_BCH_SYN_NZ);
+  out->corr = rd(d, BNF_BCH_CORR);
+  out->fail = rd(d, BNF_BCH_FAIL);
+  out->bits = rd(d, BNF_BCH_BITS);
+}
+
 void bnf_xor_enable(struct bnf_dev *d, int on) {
   wr(d, BNF_XOR_CTRL, on ? BNF_XOR_CTRL_EN : 0u);
 }

@@ -146,6 +146,16 @@ int bnf_rlt_setup(struct bnf_dev *d, const uint32_t *sets, unsigned nsets, uint3
 int bnf_rlt_get(struct bnf_dev *d, unsigned die, unsigned grp, int *trk, unsigned *idx);
 int bnf_rlt_set(struct bnf_dev *d, unsigned die, unsigned grp, int trk, unsigned idx);
 void bnf_rlt_clear(struct bnf_dev *d);
+/* Outer BCH code (the Outer BCH code page): BCH_CTRL.en, and the four counters (results with
+ * nonzero syndromes, engine successes, engine failures, corrected bits). */
+struct bnf_bch_counts {
+  uint32_t syn_nz;
+  uint32_t corr;
+  uint32_t fail;
+  uint32_t bits;
+};
+void bnf_bch_enable(struct bnf_dev *d, int on);
+void bnf_bch_counts(struct bnf_dev *d, struct bnf_bch_counts *out);
 /* Cross-die XOR parity (the Cross-die XOR parity page). A member or parity descriptor is built
  * by bnf_desc_program first, a rebuild by bnf_desc_read; the calls below add word 8 (and the
  * member-list address). Arguments out of range return BNF_E_INVAL and change nothing. */

@@ -259,6 +259,7 @@
 #define BNF_CPL_SUM_TIER_MASK       0x000001C0u
 #define BNF_CPL_SUM_RETRY_SHIFT     9
 #define BNF_CPL_SUM_RETRY_MASK      0x00001E00u
+#define BNF_CPL_SUM_BCH             0x00002000u /* a codeword corrected by the outer BCH */
 #define BNF_CPL_SUM_CRC             0x00008000u
 #define BNF_CPL_SUM_FLIPS_SHIFT     16
 #define BNF_CPL_SLOT_MASK           0x0000FFFFu /* word 2 */
@@ -303,6 +304,23 @@
 #define BNF_LOG_W2_ITER_MASK        0x001F8000u
 #define BNF_LOG_W2_CRC              0x00200000u
 #define BNF_LOG_W2_LOST             0x00400000u
+#define BNF_LOG_W2_BCH              0x00800000u /* record bit 87: corrected by the outer BCH */
+
+/* Outer BCH code (the Outer BCH code page, Registers); header word 2 [19:16] holds bch_t */
+#define BNF_CTAB_HDR2_BCH_T_SHIFT   16
+#define BNF_CTAB_HDR2_BCH_T_MASK    0x000F0000u
+#define BNF_BCH_CTRL                0x0680u
+#define BNF_BCH_CTRL_EN             0x00000001u /* reset value 1 */
+#define BNF_BCH_STATUS              0x0684u
+#define BNF_BCH_STATUS_TMAX_MASK    0x0000000Fu
+#define BNF_BCH_STATUS_BAD_SHIFT    8           /* codes whose strength write was refused */
+#define BNF_BCH_STATUS_BAD_MASK     0x00000F00u
+#define BNF_BCH_STATUS_QUEUE_SHIFT  16          /* jobs in the correction engine's queue */
+#define BNF_BCH_STATUS_QUEUE_MASK   0x00070000u
+#define BNF_BCH_SYN_NZ              0x0688u /* counters: wrap, cleared by PERF_CTRL's clear */
+#define BNF_BCH_CORR                0x068Cu
+#define BNF_BCH_FAIL                0x0690u
+#define BNF_BCH_BITS                0x0694u
 
 /* Cross-die XOR parity (the Cross-die XOR parity page) */
 #define BNF_XOR_CTRL                0x0D00u

@@ -65,7 +65,7 @@ module bnf_bch_eng #(
     output wire [                    CTX_W-1:0] bc_res_ctx,
     output wire [          $clog2(NUM_SRC)-1:0] bc_res_src,
     // status: jobs in the queue
-    output wire [              $clog2(Q_DEPTH):0] bc_q_count
+    output wire [            $clog2(Q_DEPTH):0] bc_q_count
 );
 
   `include "bnf_bch_defs.vh"

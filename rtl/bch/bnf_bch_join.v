@@ -86,22 +86,22 @@ module bnf_bch_join #(
   // ---------------------------------------------------------------------------------------------
   // Job entries
   // ---------------------------------------------------------------------------------------------
-  reg  [    NENT-1:0] bj_ent_v_q;
-  reg  [    NENT-1:0] bj_ent_gen_q;
-  reg  [    NENT-1:0] bj_ent_ing_q;  // ingest syndromes present
-  reg  [    NENT-1:0] bj_ent_wb_q;  // write-back syndromes present
-  reg  [    NENT-1:0] bj_ent_nz_q;
-  reg  [   CTX_W-1:0] bj_ent_ctx_q  [0:NENT-1];
-  reg  [  SLOT_W-1:0] bj_ent_slot_q [0:NENT-1];
-  reg  [     T_W-1:0] bj_ent_t_q    [0:NENT-1];
-  reg  [      SW-1:0] bj_ent_syn_q  [0:NENT-1];
+  reg     [  NENT-1:0] bj_ent_v_q;
+  reg     [  NENT-1:0] bj_ent_gen_q;
+  reg     [  NENT-1:0] bj_ent_ing_q;  // ingest syndromes present
+  reg     [  NENT-1:0] bj_ent_wb_q;  // write-back syndromes present
+  reg     [  NENT-1:0] bj_ent_nz_q;
+  reg     [ CTX_W-1:0] bj_ent_ctx_q                                 [0:NENT-1];
+  reg     [SLOT_W-1:0] bj_ent_slot_q                                [0:NENT-1];
+  reg     [   T_W-1:0] bj_ent_t_q                                   [0:NENT-1];
+  reg     [    SW-1:0] bj_ent_syn_q                                 [0:NENT-1];
 
-  reg  [      EW-1:0] bj_alloc;
-  reg                 bj_alloc_ok;
-  wire                bj_free;  // J1's entry is released
-  reg  [      EW-1:0] bj_j1_ent_q;
+  reg     [    EW-1:0] bj_alloc;
+  reg                  bj_alloc_ok;
+  wire                 bj_free;  // J1's entry is released
+  reg     [    EW-1:0] bj_j1_ent_q;
 
-  integer a;
+  integer              a;
   always @* begin
     bj_alloc    = {EW{1'b0}};
     bj_alloc_ok = 1'b0;
@@ -114,18 +114,18 @@ module bnf_bch_join #(
   end
 
   // Syndrome results: entry, generation and kind of the stream that produced them.
-  wire          ig_res_valid;
-  wire          ig_res_nz;
-  wire [SW-1:0] ig_res_syn;
-  wire          wb_res_valid;
-  wire          wb_res_nz;
-  wire [SW-1:0] wb_res_syn;
-  reg  [EW-1:0] ig_pend_ent_q;
-  reg           ig_pend_gen_q;
-  reg  [EW-1:0] wb_pend_ent_q;
-  reg           wb_pend_gen_q;
-  wire          ig_res_hit;
-  wire          wb_res_hit;
+  wire           ig_res_valid;
+  wire           ig_res_nz;
+  wire [ SW-1:0] ig_res_syn;
+  wire           wb_res_valid;
+  wire           wb_res_nz;
+  wire [ SW-1:0] wb_res_syn;
+  reg  [ EW-1:0] ig_pend_ent_q;
+  reg            ig_pend_gen_q;
+  reg  [ EW-1:0] wb_pend_ent_q;
+  reg            wb_pend_gen_q;
+  wire           ig_res_hit;
+  wire           wb_res_hit;
   // the entries keep t themselves
   /* verilator lint_off UNUSEDSIGNAL */
   wire [T_W-1:0] ig_res_t;
@@ -254,7 +254,7 @@ module bnf_bch_join #(
   // ---------------------------------------------------------------------------------------------
   reg [EW-1:0] wb_hit_ent;
   reg [EW-1:0] wb_ent_q;
-  reg [ T_W-1:0] wb_t;
+  reg [T_W-1:0] wb_t;
   integer s;
   always @* begin
     wb_hit_ent = {EW{1'b0}};
@@ -296,22 +296,22 @@ module bnf_bch_join #(
   // ---------------------------------------------------------------------------------------------
   // J1: the decoder result, its entry, and the decision once the syndromes are present
   // ---------------------------------------------------------------------------------------------
-  reg              j1_v_q;
-  reg              j1_sent_q;  // jr taken, the correction job still to go
-  reg  [CTX_W-1:0] j1_ctx_q;
-  reg              j1_ok_q;
-  reg              j1_abort_q;
-  reg              j1_chk_q;
-  reg              j1_wb_q;
-  reg  [PAY_W-1:0] j1_pay_q;
-  reg  [   EW-1:0] dr_ent;
-  wire             dr_fire;
-  wire             j1_have;
-  wire             j1_bch;
-  wire             jr_fire;
-  wire             bj_fire;
+  reg                 j1_v_q;
+  reg                 j1_sent_q;  // jr taken, the correction job still to go
+  reg     [CTX_W-1:0] j1_ctx_q;
+  reg                 j1_ok_q;
+  reg                 j1_abort_q;
+  reg                 j1_chk_q;
+  reg                 j1_wb_q;
+  reg     [PAY_W-1:0] j1_pay_q;
+  reg     [   EW-1:0] dr_ent;
+  wire                dr_fire;
+  wire                j1_have;
+  wire                j1_bch;
+  wire                jr_fire;
+  wire                bj_fire;
 
-  integer m;
+  integer             m;
   always @* begin
     dr_ent = {EW{1'b0}};
     for (m = 0; m < NENT; m = m + 1) begin
@@ -345,12 +345,12 @@ module bnf_bch_join #(
   always @(posedge clk) begin
     if (dr_fire) begin
       bj_j1_ent_q <= dr_ent;
-      j1_ctx_q    <= dr_ctx;
-      j1_ok_q     <= dr_ok;
-      j1_abort_q  <= dr_abort;
-      j1_wb_q     <= dr_wb;
-      j1_pay_q    <= dr_pay;
-      j1_chk_q    <= cfg_en && (bj_ent_t_q[dr_ent] != {T_W{1'b0}}) && !dr_abort && (dr_ok || dr_lim);
+      j1_ctx_q <= dr_ctx;
+      j1_ok_q <= dr_ok;
+      j1_abort_q <= dr_abort;
+      j1_wb_q <= dr_wb;
+      j1_pay_q <= dr_pay;
+      j1_chk_q <= cfg_en && (bj_ent_t_q[dr_ent] != {T_W{1'b0}}) && !dr_abort && (dr_ok || dr_lim);
     end
   end
 

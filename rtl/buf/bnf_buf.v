@@ -280,7 +280,14 @@ module bnf_buf #(
     ph_rreq_word
   };
   assign bu_rq_len = {
-    ds_rreq_len, bc_rreq_len, sc2_rreq_len, sc1_rreq_len, sc0_rreq_len, bf_rreq_len, enc_rreq_len, ph_rreq_len
+    ds_rreq_len,
+    bc_rreq_len,
+    sc2_rreq_len,
+    sc1_rreq_len,
+    sc0_rreq_len,
+    bf_rreq_len,
+    enc_rreq_len,
+    ph_rreq_len
   };
   assign bu_rd_ready = {
     ds_rdat_ready,

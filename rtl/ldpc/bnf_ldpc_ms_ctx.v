@@ -9,8 +9,8 @@
 //   parity); each pair at W3 adds its sign change to the change flag; at W3 of an iteration's
 //   last pair the context decides: success, limit, or continue; then it is squashed and leaves
 //   DRAIN when its layers have passed W3; a success or a stop at the iteration limit then
-//   writes the information part back (OUTW, OUT). A job on a rejected code is loaded, then LOAD -> RES
-//   (ok = 0, iter = 0); with pr_n_b = 0 (the combiner found the code never loaded) IDLE -> RES
+//   writes the information part back (OUTW, OUT). A job on a rejected code is loaded, then
+//   LOAD -> RES (ok = 0, iter = 0); with pr_n_b = 0 (the combiner found the code never loaded) IDLE -> RES
 //   without a stream. Abort (ab_map[ctx], a level): a loading job goes LOAD -> RES at once
 //   (iter = 0) and ld_cut makes the loader drop the rest of its stream; a decoding job ends at
 //   its iteration decision (DEC -> DRAIN, no write-back); ms_res_abort.

@@ -2,9 +2,9 @@
 //
 // Function: stage A (bnf_rcv_evt_sel) selects one event per cycle (fixed priority: dispatcher
 //   drops, ds_done, ms_res, bc_res, bf_res round robin, sd_rd_drop, ph_cw round robin); stage B
-//   registers it and reads the context record; stage C decides the codeword's next step, writes the record (or opens a
-//   moved context and closes the old one), pushes the context into at most one queue and up to
-//   two slots into the free FIFOs. Stage C never stalls (the queues cannot overflow).
+//   registers it and reads the context record; stage C decides the codeword's next step,
+//   writes the record (or opens a moved context and closes the old one), pushes the context
+//   into at most one queue and up to two slots into the free FIFOs. Stage C never stalls (the queues cannot overflow).
 // Hazards: stage C writes a record the cycle after stage B read it, so stage A holds an event
 //   that touches a context of the event in stage B (its context, or for an arrival its slot).
 //   The aborted bit is read again in stage C and ORed with an abort pulse of that cycle.

@@ -1,10 +1,10 @@
 // bnf_regs_bch: outer BCH registers of the register file (BCH_CTRL, BCH_SYN_NZ, BCH_CORR,
 // BCH_FAIL, BCH_BITS; block 0x0680, map in the Outer BCH code page, section Registers).
 //
-// Function: BCH_CTRL (bch_en, RW, byte-strobed) and four wrapping 32-bit counters: decoder
-//   results with nonzero syndromes (ev_nz), engine jobs that succeeded (ev_corr, adding nerr to
-//   BCH_BITS) or failed (ev_fail). perf_clear zeroes the counters. BCH_STATUS is decoded by
-//   bnf_regs_codec.
+// Function: BCH_CTRL (bch_en, RW, byte-strobed, reset 1) and four wrapping 32-bit counters:
+//   decoder results with nonzero syndromes (ev_nz), engine jobs that succeeded (ev_corr,
+//   adding nerr to BCH_BITS) or failed (ev_fail). perf_clear zeroes the counters. BCH_STATUS
+//   is decoded by bnf_regs_codec.
 // Read port: rd_addr is the APB address of the setup phase; rd_hit, rd_ro and rd_data are
 //   combinational (registered by bnf_regs). Write port: wr with wr_addr (the registered address
 //   of the access phase), pwdata and pstrb.
@@ -56,9 +56,9 @@ module bnf_regs_bch (
         rd_data = {31'd0, bc_en_q};
       end
       A_BCH_SYN_NZ: rd_data = bc_nz_q;
-      A_BCH_CORR: rd_data = bc_corr_q;
-      A_BCH_FAIL: rd_data = bc_fail_q;
-      A_BCH_BITS: rd_data = bc_bits_q;
+      A_BCH_CORR:   rd_data = bc_corr_q;
+      A_BCH_FAIL:   rd_data = bc_fail_q;
+      A_BCH_BITS:   rd_data = bc_bits_q;
       default: begin
         rd_hit = 1'b0;
         rd_ro  = 1'b0;
@@ -68,7 +68,7 @@ module bnf_regs_bch (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bc_en_q <= 1'b0;
+      bc_en_q <= 1'b1;
     end else if (wr && (wr_addr == A_BCH_CTRL) && pstrb[0]) begin
       bc_en_q <= pwdata[0];
     end

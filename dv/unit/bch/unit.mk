@@ -3,10 +3,12 @@
 #   make test-bch                         every test, both configurations
 #   make test-bch-<cfg>                   one configuration (enterprise or boot)
 #   make test-bch-<cfg>-<test>-<seed>     one run
+#   make lint-bch                         Verilator -Wall and slang of each BCH unit
 #   make elab-bch                         Yosys structural checks of each BCH unit
 # The vectors are dv/tests/cases/bch_vectors_<cfg>.txt, written by
-# dv/unit/bch/gen_bch_vectors.py (galois); the units are not yet in rtl/bnf.f, so this build
-# lints them too (Verilator -Wall, lint-bch).
+# dv/unit/bch/gen_bch_vectors.py (galois). Every unit is part of bnf_top (rtl/bnf.f), so make lint
+# and make elab check them there; lint-bch and elab-bch check each unit alone and are run by
+# hand.
 
 BCH_TESTS := bch_units:1 bch_units:2 bch_b2b:1 bch_reset:1
 BCH_RTL   := -Irtl/bch -F rtl/common/common.f -F rtl/bch/bch.f

@@ -7,8 +7,8 @@
 // must carry the job's ctx and the model's ok and iter; on success the write-back slot's
 // information words must hold the model's hard decisions, each written once, and so must they
 // after a stop at the iteration limit (the model's final hard decisions); a job that is not
-// decoded or is aborted writes nothing. Results may come in any order (matched by ctx). A job that the test
-// does not abort must not report abort.
+// decoded or is aborted writes nothing. Results may come in any order (matched by ctx). A job
+// that the test does not abort must not report abort.
 virtual class bnf_ms_test_base extends bnf_tb_unit_test;
   localparam int WS_INFO = 0;
   localparam int WS_CW = 1;

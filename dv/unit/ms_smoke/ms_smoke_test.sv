@@ -4,8 +4,9 @@
 // soft, iteration limit, a clean codeword beside a noisy one, every code) with random gaps on the
 // LLR stream and random stalls on the result and write ports, and checks each result (ok, iter)
 // and each written-back word against the model (a stop at the iteration limit writes its final
-// hard decisions back as a success does); register writes while jobs run must not reach them. Then it measures the edge-update rate over one
-// iteration span with two codewords in flight (and with one), from the decoder's own counters.
+// hard decisions back as a success does); register writes while jobs run must not reach them.
+// Then it measures the edge-update rate over one iteration span with two codewords in flight
+// (and with one), from the decoder's own counters.
 class ms_smoke_test;
 
   virtual bnf_ms_smoke_if vif;

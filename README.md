@@ -150,11 +150,15 @@ overrides of `bnf_top`.
   register file (BCH_STATUS); one BCH-enabled code per configuration (131 + 13 block columns
   of 128 bits at enterprise-8ch, 524 + 52 of 32 at boot-2ch), generated and checked with the
   resident codes; the parallel-LFSR encoder runs in the DMA's write path after the CRC insertion
-  and writes the parity word (`make test-top-bch_write-<cfg>`). Built and unit-tested against
-  galois's BCH but not yet wired: syndrome check in line with a decoder's write-back,
-  inversionless Berlekamp-Massey, Chien search of 16 (4) positions per cycle, shared correction
-  engine with a job queue and slot read-modify-write (`make test-bch`, `make lint-bch`, `make
-  elab-bch`; the Outer BCH code page).
+  and writes the parity word (`make test-top-bch_write-<cfg>`). Read path in `bnf_top`
+  (`bnf_bch_rd`): syndrome checks on each bit-flip decoder's ingest and write-back and on the
+  min-sum decoder's write-back (which now also writes at its iteration limit), a result stage
+  per decoder, inversionless Berlekamp-Massey, Chien search of 16 (4) positions per cycle, one
+  shared correction engine with a 4-job queue and single-word read-modify-write on the buffer's
+  agent port `bc`; the recovery step (engine success: to the DMA with the "corrected by BCH"
+  flag, completion word 1 bit 13, error log bit 87; failure: the decoder's next tier) and
+  BCH_CTRL, BCH_SYN_NZ, BCH_CORR, BCH_FAIL, BCH_BITS (`make test-bch` for the units; the Outer
+  BCH code page).
 - Read-level tracking (`rtl/rlt`, in `bnf_top`; the Read-level tracking page): ones count of the
   raw read words of every codeword on its report from the PHY adapter's read path;
   tracked-offset table per die and block group (16 groups, flops, one table per channel in the
@@ -370,14 +374,12 @@ parallel RTL changes of this release were merged):
   (RLT_TRK) or the update on retry success. No top-level sweep tests (sweep, abort, offline
   die, suspended program, reset under traffic) and no model prediction of a sweep's choice. A
   cache-read chain across block groups reads at its first read's set. Not synthesized.
-- The outer BCH code's read path is not wired: no syndrome check at the decoders, no
-  correction engine in `bnf_top` (the buffer has no agent port for it), no min-sum write-back
-  at the iteration limit, no recovery step, no "corrected by BCH" flag (completion word 1 bit
-  13 stays 0), no BCH_CTRL or counters, no top-level tests `bch_floor` and `bch_miscorrect`, and
-  the reference model predicts BCH-enabled reads as LDPC decodes only (Outer BCH code page,
-  "Not implemented"). The write path and the code-table field are in (`bch_write`). The units
-  are not synthesized; `make lint` and `make elab` check the encoder as part of `bnf_top` and
-  the other units through `make lint-bch` and `make elab-bch` (unit by unit). The correction engine takes about 1,100 cycles per codeword at
+- The outer BCH code's read path and recovery step are in RTL, but no top-level test makes the
+  correction engine correct a codeword yet (no `bch_floor` or `bch_miscorrect`), so its success
+  path, the "corrected by BCH" flag and the counters BCH_CORR and BCH_BITS have been run by no
+  test, and the reference model predicts BCH-enabled reads as LDPC decodes only (Outer BCH code
+  page, "Not implemented"). The units are not synthesized; `make lint` and `make elab` check
+  them as part of `bnf_top`. The correction engine takes about 1,100 cycles per codeword at
   enterprise-8ch (4,200 at boot-2ch), so it keeps up with at most about one codeword in three.
 - `make pnr` has laid out two units, `bnf_phy_adapter` and `bnf_chseq` (one channel), both
   on trees that predate later RTL changes of theirs and neither laid out again since;
