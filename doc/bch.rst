@@ -406,8 +406,8 @@ In RTL as ``bnf_bch_rd`` (in ``bnf_top`` between the decoders and the recovery c
   unit's syndromes; a job with flips takes the write-back unit's. The syndrome result is ready
   4 cycles after the last word, before the decoder's result handshake (which follows its last
   write-back); a result stage per decoder (``bnf_bch_join``) pairs each decoder result with its
-  syndrome result and passes both on, so the check costs the read path no cycle while the
-  syndromes are already there.
+  syndrome result and passes both on, so the check costs the read path no wait while the
+  syndromes are already there (the stage itself adds two register cycles, below).
 - Stop at the iteration limit. The min-sum decoder writes the hard decisions of the information
   part to ``wb_slot`` also when it stops at its iteration limit (result ``ok = 0``, ``lim = 1``):
   no later tier reads that slot (hard min-sum is followed by a re-read into a new slot, soft
@@ -474,8 +474,12 @@ fields passed through: iterations and flips, or iterations), ``NENT`` (job entri
   the engine can answer; J1 and the entry are released with the job's transfer (else with the
   result's). The next result of that decoder waits while J1 is occupied, so a full engine queue
   holds the decoder's results.
-- Latency: the result leaves one cycle after the decoder's transfer when its syndromes are
-  there; the syndrome result is 4 cycles after the stream's word ``K / W``. The bit-flip ingest
+- Output register. Once J1 holds what its result needs, the result (with ``bch``) is loaded
+  into the stage's result register, so the recovery controller's event selection sees flops
+  only.
+- Latency: the result is presented two cycles after the decoder's transfer (J1, the result
+  register) when its syndromes are there; the syndrome result is 4 cycles after the stream's
+  word ``K / W``. The bit-flip ingest
   reads the parity words after word ``K / W``, so its syndromes are there before the decoder's
   result; the write-back of either decoder ends with word ``K_b Z / W - 1`` (word ``K / W`` for
   the BCH-enabled codes), and the decoder's result follows its last write-back word by about

@@ -591,6 +591,18 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        staged back to back) and read back with 8 bit errors per codeword; the scoreboard checks
        both pages against the model's image (BCH parity from the outer BCH model) and every
        sector
+   * - ``bch_read_smoke`` (52)
+     - the outer BCH read path (the Outer BCH code page, "Read path", "Recovery with BCH",
+       "Registers"): BCH_CTRL reads its reset value 1 and the counters 0; a page of the
+       BCH-enabled code and one of code 0 are read with 8 errors per codeword (bit-flip
+       decodes, zero syndromes: counters stay 0); the BCH page again with 600 errors per
+       codeword at the default offset only (both hard decoders fail, min-sum stops at its limit
+       and writes back, nonzero syndromes, the correction engine fails, the first retry step
+       decodes the clean re-read): BCH_SYN_NZ and BCH_FAIL one per codeword, BCH_CORR and
+       BCH_BITS 0, BCH_STATUS an empty queue; the same read with BCH_CTRL.en clear changes no
+       counter; PERF_CTRL's clear zeroes them. The scoreboard checks every completion, decode
+       and sector against the model (which has no BCH step; no codeword is corrected by BCH
+       here)
    * - ``reread_erase`` (49)
      - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
        model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard

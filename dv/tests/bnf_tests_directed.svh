@@ -25,6 +25,7 @@
 `include "bnf_test_recovery_tiers.sv"
 `include "bnf_test_crc_miscorrect.sv"
 `include "bnf_test_bch_write.sv"
+`include "bnf_test_bch_read_smoke.sv"
 `include "bnf_test_reread_erase.sv"
 `include "bnf_test_progress_lane.sv"
 `include "bnf_test_progress_same_die.sv"
@@ -122,6 +123,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "bch_write": begin
       bnf_test_bch_write t = new(env);
+      return t;
+    end
+    "bch_read_smoke": begin
+      bnf_test_bch_read_smoke t = new(env);
       return t;
     end
     "reread_erase": begin

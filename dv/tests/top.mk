@@ -32,6 +32,9 @@ TOP_LIST  += suspend_mix:35 cache_read_timeout_array:47 busy_timeout_window:48
 TOP_LIST  += cache_close_timeout:50
 # the outer BCH code's strength field and write path (BCH parity staged, encoded, programmed)
 TOP_LIST  += bch_write:51
+# the outer BCH read path: syndrome checks, a failing correction engine job per codeword, BCH
+# registers
+TOP_LIST  += bch_read_smoke:52
 # Runs of a test with plusargs of their own, each a test of its own: TOP_TEST_<run> names the
 # test, TOP_ARGS_<run> adds the plusargs. mixed_random_clk_per_ch: mixed_random with one PHY
 # clock per channel (bnf_tb, +PHY_CLK_PER_CH), the crossing stimulus of eight distinct PHY

@@ -9,8 +9,9 @@
 //   result leaves on jr_* with jr_bch set when the checked syndromes are nonzero; the
 //   correction job (odd syndromes, t, slot, ctx) then follows on bj_*, after jr_* has been
 //   taken, so the recovery controller sees the result before the engine can answer.
-// Latency: a result enters J1 the cycle after dr_valid; jr_valid follows one cycle later, or
-//   one cycle after its syndromes (4 cycles after the stream's word K/W).
+// Latency: a result enters J1 the cycle after its transfer; jr_valid (a register) rises two
+//   cycles after that transfer, or two cycles after its syndromes arrive (4 cycles after the
+//   stream's word K/W).
 // Handshakes: valid/ready on dr_*, jr_*, bj_*; dr_ready is high while J1 is empty; streams
 //   have no ready. ev_nz pulses with a checked result of nonzero syndromes (jr transfer).
 `include "bnf_assert.vh"
@@ -308,6 +309,9 @@ module bnf_bch_join #(
   wire                dr_fire;
   wire                j1_have;
   wire                j1_bch;
+  wire                jr_load;
+  reg                 jr_v_q;  // the result is presented (registered from J1 and its entry)
+  reg                 jr_bch_q;
   wire                jr_fire;
   wire                bj_fire;
 
@@ -325,7 +329,8 @@ module bnf_bch_join #(
   assign j1_bch   = j1_chk_q && bj_ent_nz_q[bj_j1_ent_q];
   assign jr_fire  = jr_valid && jr_ready;
   assign bj_fire  = bj_valid && bj_ready;
-  assign bj_free  = (jr_fire && !j1_bch) || bj_fire;
+  assign bj_free  = (jr_fire && !jr_bch_q) || bj_fire;
+  assign jr_load  = j1_v_q && !j1_sent_q && !jr_v_q && j1_have;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,6 +347,20 @@ module bnf_bch_join #(
     end
   end
 
+  // The result register: loaded once J1 holds what the result needs, so the recovery controller
+  // sees flops only.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jr_v_q   <= 1'b0;
+      jr_bch_q <= 1'b0;
+    end else if (jr_load) begin
+      jr_v_q   <= 1'b1;
+      jr_bch_q <= j1_bch;
+    end else if (jr_fire) begin
+      jr_v_q <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (dr_fire) begin
       bj_j1_ent_q <= dr_ent;
@@ -354,13 +373,13 @@ module bnf_bch_join #(
     end
   end
 
-  assign jr_valid = j1_v_q && !j1_sent_q && j1_have;
+  assign jr_valid = jr_v_q;
   assign jr_ctx   = j1_ctx_q;
   assign jr_ok    = j1_ok_q;
   assign jr_abort = j1_abort_q;
-  assign jr_bch   = j1_bch;
+  assign jr_bch   = jr_bch_q;
   assign jr_pay   = j1_pay_q;
-  assign ev_nz    = jr_fire && j1_bch;
+  assign ev_nz    = jr_fire && jr_bch_q;
 
   assign bj_valid = j1_v_q && j1_sent_q;
   assign bj_syn   = bj_ent_syn_q[bj_j1_ent_q];

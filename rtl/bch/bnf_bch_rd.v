@@ -8,7 +8,7 @@
 //   one bnf_bch_eng (job port b for bit-flip decoder b, port NUM_BF for the min-sum decoder),
 //   which reads and writes single slot words on the buffer agent port bc and reports on
 //   bc_res (ms: the job came from the min-sum decoder).
-// Latency: see bnf_bch_join (a result one cycle later than without it while the syndromes are
+// Latency: see bnf_bch_join (a result two cycles later than without it while the syndromes are
 //   there) and bnf_bch_eng.
 // Handshakes: valid/ready; stream observations are transfers (valid and ready). ev_* are
 //   pulses for the BCH counters (at most one of each per cycle: the recovery controller takes
