@@ -373,11 +373,12 @@ DMA to recovery controller: sector written (``ds_done_*``)
 
 Recovery controller to queue manager: codeword report (``rc_cw_*``)
   ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``status[7:0]``, ``tier[2:0]``, ``iter[5:0]``,
-  ``flips[15:0]``, ``retry[3:0]``, ``crc_err``. Exactly one per codeword of a read command
-  whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK (time-out, offline
-  die, or a leave from the scheduler without an operation) handed no codeword to the recovery
-  controller and gets no report: the queue manager completes it on ``sd_done`` with every
-  codeword failed. The die scheduler observes this handshake (``rc_cw_valid``, ``rc_cw_ready``,
+  ``flips[15:0]``, ``retry[3:0]``, ``crc_err``, ``bch`` (the codeword was corrected by the outer
+  BCH code; the queue manager ORs it into completion word 1 ``[13]``). Exactly one per codeword
+  of a read command whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK
+  (time-out, offline die, or a leave from the scheduler without an operation) handed no codeword
+  to the recovery controller and gets no report: the queue manager completes it on ``sd_done``
+  with every codeword failed. The die scheduler observes this handshake (``rc_cw_valid``, ``rc_cw_ready``,
   ``rc_cw_tag`` are inputs of ``bnf_sched``; it drives nothing on it) to know which dies have
   read codewords still in recovery (the Die scheduler page, "Suspend and resume").
 

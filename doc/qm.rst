@@ -182,7 +182,8 @@ that of its own plane.
   PROG_FAIL, ERASE_FAIL, HOST_RD_ERR, HOST_WR_ERR, UNCORR, then OK; an unknown code ranks with
   UNCORR).
 - The read summary: most iterations, highest tier (TIER_NONE, a codeword not decoded, does not
-  count), most retry steps, OR of the CRC-mismatch flags, flips summed and saturated at 65,535.
+  count), most retry steps, OR of the CRC-mismatch flags, OR of the "corrected by BCH" flags
+  (word 1 ``[13]``, error log record ``[87]``), flips summed and saturated at 65,535.
   Bit ``i`` of the mask is set for a codeword report whose status is not OK, with
   ``i = cw - cw_start``.
 

@@ -10,8 +10,11 @@ performance and per-die counters and the die state read-out. The RTL is in ``rtl
 pulses), ``bnf_regs_log.v`` (error log), ``bnf_regs_chan.v`` (per-channel timing),
 ``bnf_regs_codec.v`` (codec registers and code-table window), ``bnf_regs_irq.v`` (coalescing
 and ERR_STATUS), ``bnf_regs_cnt.v`` (performance counters, PHY_WORDS and PHY_PAUSE) and
-``bnf_regs_die.v`` (DIE_ERR, DIE_SUSP, DIE_STATE). Each has a bound checker
-``dv/checkers/bnf_regs*_chk.sv``.
+``bnf_regs_die.v`` (DIE_ERR, DIE_SUSP, DIE_STATE); the blocks of the next release's units
+add ``bnf_regs_rlt.v``, ``bnf_regs_xor.v`` and ``bnf_regs_bch.v`` (BCH_CTRL and the outer BCH
+counters; the Outer BCH code page, "Registers"). The blocks of the first release have a bound
+checker ``dv/checkers/bnf_regs*_chk.sv``; ``bnf_regs_bch`` has none (its counters are read by
+test ``bch_read_smoke``).
 
 Parameters: ``NUM_CH``, ``DIES_PER_CH``, ``NUM_TAGS``, ``AXI_DW``, ``NUM_BF``, ``CPC``,
 ``Z_MAX``, ``BC_MAX``, ``NUM_CODES``, ``BUF_SLOTS`` (for CONFIG0/1 and reset values).
