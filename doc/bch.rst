@@ -456,9 +456,12 @@ fields passed through: iterations and flips, or iterations), ``NENT`` (job entri
      - pulse with the transfer of a result with ``bch`` set (BCH_SYN_NZ)
 
 - Entries. A job acceptance opens an entry (``ctx``, ``slot``, ``t``) in the first free of
-  ``NENT``; it closes when its result leaves the stage. A bit-flip decoder holds at most two
-  jobs and its credits in the recovery controller return at the stage's output, so at most two
-  entries are open; the min-sum decoder's two contexts, its result register and J1 need four.
+  ``NENT``; it closes when its result leaves the stage, or, with ``bch`` set, when its correction
+  job has been taken. A bit-flip decoder holds at most two jobs and its credits in the
+  recovery controller return when the controller takes the stage's result, so at most three
+  entries are open (two jobs in the decoder, one in J1 waiting for the engine's queue); the
+  min-sum decoder's two contexts, its result register and J1 need four (the checker flags a
+  job that finds no free entry).
   Each entry keeps one syndrome set: the ingest check writes it when the ingest reaches word
   ``K / W`` (the ingest belongs to the job accepted last, since a bit-flip decoder takes a job
   only while no ingest runs), the write-back check replaces it (the entry of the written slot,

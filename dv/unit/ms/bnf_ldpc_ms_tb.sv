@@ -185,6 +185,7 @@ module bnf_ldpc_ms_tb;
       .ms_res_ok       (res.payload[MS_RES_OK_LSB]),
       .ms_res_iter     (res.payload[MS_RES_ITER_LSB+:6]),
       .ms_res_abort    (res.payload[MS_RES_ABORT_LSB]),
+      .ms_res_lim      (res.payload[MS_RES_LIM_LSB]),
       // buffer write
       .ms_wr_valid     (bufp.wr_valid),
       .ms_wr_ready     (bufp.wr_ready),

@@ -15,7 +15,8 @@ package bnf_ms_tb_pkg;
   localparam int MS_RES_OK_LSB = MS_RES_CTX_LSB + CTX_W;
   localparam int MS_RES_ITER_LSB = MS_RES_OK_LSB + 1;
   localparam int MS_RES_ABORT_LSB = MS_RES_ITER_LSB + 6;
-  localparam int MS_RES_END = MS_RES_ABORT_LSB + 1;
+  localparam int MS_RES_LIM_LSB = MS_RES_ABORT_LSB + 1;
+  localparam int MS_RES_END = MS_RES_LIM_LSB + 1;
   // sc_job payload (the combiner in front of the decoder): soft, slot0, slot1, slot2, code
   localparam int SC_JOB_SOFT_LSB = 0;
   localparam int SC_JOB_SLOT0_LSB = 1;

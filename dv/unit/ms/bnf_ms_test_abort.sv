@@ -120,6 +120,7 @@ class bnf_ms_test_abort extends bnf_ms_test_base;
       longint unsigned lim = 2 * (load_max(j.code) + iter_max(j.code)) + 200;
       n_checks += 4;
       if (!ab) fail($sformatf("%s: result without abort", d));
+      if (p[MS_RES_LIM_LSB]) fail($sformatf("%s: aborted result marked as a stop at the limit", d));
       if (p[MS_RES_OK_LSB]) fail($sformatf("%s: aborted result with ok = 1", d));
       if (it >= set.ms_max_iter)
         fail($sformatf("%s: aborted result after %0d iterations (limit %0d)", d, it, set.ms_max_iter

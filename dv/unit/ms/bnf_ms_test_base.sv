@@ -44,6 +44,7 @@ virtual class bnf_ms_test_base extends bnf_tb_unit_test;
     m[MS_RES_OK_LSB] = 1'b1;
     m[MS_RES_ITER_LSB+:6] = '1;
     m[MS_RES_ABORT_LSB] = 1'b1;
+    m[MS_RES_LIM_LSB] = 1'b1;
     return m;
   endfunction
 
@@ -89,6 +90,9 @@ virtual class bnf_ms_test_base extends bnf_tb_unit_test;
     void'(expect_eq(64'(p[MS_RES_ITER_LSB+:6]), 64'(j.exp_iter), {d, ": iter"}));
     // no job of these tests is aborted
     void'(expect_eq(64'(p[MS_RES_ABORT_LSB]), 64'(0), {d, ": abort"}));
+    // a decoded job that fails stops at the iteration limit; one that is not decoded (no
+    // iteration: code rejected or never loaded) does not
+    void'(expect_eq(64'(p[MS_RES_LIM_LSB]), 64'(!j.exp_ok && j.exp_iter != 0), {d, ": lim"}));
   endfunction
 
   virtual function void on_reset();

@@ -68,6 +68,7 @@ module bnf_ldpc_ms_smoke_tb;
       .ms_res_ok       (vif.ms_res_ok),
       .ms_res_iter     (vif.ms_res_iter),
       .ms_res_abort    (),
+      .ms_res_lim      (),
       .ms_wr_valid     (vif.ms_wr_valid),
       .ms_wr_ready     (vif.ms_wr_ready),
       .ms_wr_slot      (vif.ms_wr_slot),
