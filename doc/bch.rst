@@ -496,9 +496,9 @@ fields passed through: iterations and flips, or iterations), ``NENT`` (job entri
 Recovery with BCH
 -----------------
 
-In RTL (the Recovery controller page, "Outer BCH step"). Every LDPC result passes the syndrome check before
-the CRC check, which the DMA does as it writes the sector to the host. With ``BCH_CTRL.en`` set
-and ``t > 0``:
+In RTL (the Recovery controller page, "Outer BCH step"). Every LDPC result passes the syndrome check
+before the CRC check, which the DMA does as it writes the sector to the host. With ``BCH_CTRL.en``
+set and ``t > 0``:
 
 .. list-table::
    :header-rows: 1
@@ -580,34 +580,33 @@ PERF_CTRL's clear clears the four counters.
 Verification
 ------------
 
-Unit testbench ``dv/unit/bch`` (tests ``bch-<cfg>-<test>-<seed>`` in ``make test``), built
-per configuration with ``AXI_DW``, ``T_MAX`` and ``P`` of that configuration; bound checkers
-``dv/checkers/bnf_bch_*_chk.sv``. Every unit is part of ``bnf_top`` (``rtl/bnf.f``: the encoder
-in the DMA, the others in ``bnf_bch_rd``) and is linted and elaborated with it by ``make lint``
-and ``make elab``; ``make lint-bch`` (Verilator ``-Wall`` per unit, slang with the checkers) and
-``make elab-bch`` (the elaboration checks of ``make elab`` on each unit alone) remain as
-targets run by hand. The result stage ``bnf_bch_join`` and ``bnf_bch_rd`` have no unit test of
-their own; ``bnf_bch_join_chk`` checks in every top-level run that a job always finds an entry,
-a result always its entry, no two entries share a context or a slot, the result and job
-handshakes, and that a correction job follows its result. Expected values come from galois: the generator
+Unit testbench ``dv/unit/bch`` (tests ``bch-<cfg>-<test>-<seed>`` in ``make test``), built per
+configuration with ``AXI_DW``, ``T_MAX`` and ``P`` of that configuration; bound checkers
+``dv/checkers/bnf_bch_*_chk.sv``. Every unit is part of ``bnf_top`` (``rtl/bnf.f``: the encoder in
+the DMA, the others in ``bnf_bch_rd``) and is linted and elaborated with it by ``make lint`` and
+``make elab``; ``make lint-bch`` (Verilator ``-Wall`` per unit, slang with the checkers) and ``make
+elab-bch`` (the elaboration checks of ``make elab`` on each unit alone) remain as targets run by
+hand. The result stage ``bnf_bch_join`` and ``bnf_bch_rd`` have no unit test of their own;
+``bnf_bch_join_chk`` checks in every top-level run that a job always finds an entry, a result always
+its entry, no two entries share a context or a slot, the result and job handshakes, and that a
+correction job follows its result. Expected values come from galois: the generator
 ``dv/unit/bch/gen_bch_vectors.py`` encodes random messages with galois's ``BCH`` on the same
 shortened code, adds errors, decodes with galois's ``BCH.decode``, computes the syndromes by
-evaluating the received polynomial in galois's field and the connection polynomial with
-galois's ``berlekamp_massey``, and writes ``dv/tests/cases/bch_vectors_<cfg>.txt``. The
-testbench checks the encoder's parity word, the syndrome result, the locator (normalized to
-``lambda_0 = 1``) and the failure flag, the corrected bits in the slot and the result. The
-vectors cover ``t`` from 1 to ``T_MAX`` (and 0), 0 to ``t`` errors (must correct),
-``t + 1`` to ``t + 4`` errors (must fail, or decode to another codeword exactly as galois
-does: a miscorrection, counted and reported, which the CRC catches at the top level), errors on
-the first and last covered bit and the first and last parity bit, random bits in the padding
-(ignored), and engine-only vectors whose syndromes hold one error outside the shortened code
-(in the padding of the parity word, or in the part removed by shortening) besides the slot's
-errors, which the search must reject (galois's connection polynomial then has a root there, so
-the roots inside the code are one fewer than its degree). Tests: ``bch_units`` (every vector through the encoder, the syndrome unit
-and the engine, one at a time, with random gaps and buffer latency), ``bch_b2b`` (back-to-back
-sectors on the streams and jobs from every job port at once against a slow buffer),
-``bch_reset`` (reset in the middle of streams and jobs, then every vector again). The figures
-of section "Measured" come from their ``MEASURE`` lines.
+evaluating the received polynomial in galois's field and the connection polynomial with galois's
+``berlekamp_massey``, and writes ``dv/tests/cases/bch_vectors_<cfg>.txt``. The testbench checks the
+encoder's parity word, the syndrome result, the locator (normalized to ``lambda_0 = 1``) and the
+failure flag, the corrected bits in the slot and the result. The vectors cover ``t`` from 1 to
+``T_MAX`` (and 0), 0 to ``t`` errors (must correct), ``t + 1`` to ``t + 4`` errors (must fail, or
+decode to another codeword exactly as galois does: a miscorrection, counted and reported, which the
+CRC catches at the top level), errors on the first and last covered bit and the first and last
+parity bit, random bits in the padding (ignored), and engine-only vectors whose syndromes hold one
+error outside the shortened code (in the padding of the parity word, or in the part removed by
+shortening) besides the slot's errors, which the search must reject (galois's connection polynomial
+then has a root there, so the roots inside the code are one fewer than its degree). Tests:
+``bch_units`` (every vector through the encoder, the syndrome unit and the engine, one at a time,
+with random gaps and buffer latency), ``bch_b2b`` (back-to-back sectors on the streams and jobs from
+every job port at once against a slow buffer), ``bch_reset`` (reset in the middle of streams and
+jobs, then every vector again). The figures of section "Measured" come from their ``MEASURE`` lines.
 
 Reference model. ``dv/model/bnf_bch_model.cpp`` (with DPI-C functions in
 ``dv/model/bnf_bch_dpi.cpp`` on the codec model's bit workspaces, imported by the package

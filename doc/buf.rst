@@ -39,16 +39,15 @@ Word ``w`` of slot ``s`` is in bank ``(s + w) mod BUF_BANKS`` at address
 Agents and requesters
 ---------------------
 
-Each read handshake pair (``rreq``/``rdat``) is one read requester, each write handshake one
-write requester. Read requesters, in index order: ``ph[0..NUM_CH-1]``, ``enc``,
-``bf[0..NUM_BF-1]``, ``sc0``, ``sc1``, ``sc2``, ``bc``, ``ds``. Write requesters:
-``ph[0..NUM_CH-1]``, ``enc``, ``bf[0..NUM_BF-1]``, ``ms``, ``bc``, ``dh``. ``bc`` is the outer
-BCH correction engine (the Outer BCH code page, "Correction engine"): single-word reads and
-writes of a slot, a codec requester like the decoders. Allocators, in index order (``NA = 2 * NUM_CH +
-1``): ``cs[0..NUM_CH-1]`` (the channel sequencers' first reads, ``cs_alloc_*``/``cs_agnt_*``),
-``cs_rc[0..NUM_CH-1]`` (the sequencers' recovery lanes, their progress requests:
-``cs_rc_alloc_*``/``cs_rc_agnt_valid``, the slot on ``cs_agnt_slot``), ``dh``. Free ports:
-``ph[0..NUM_CH-1]``, ``dh``, ``ds``, ``rc``.
+Each read handshake pair (``rreq``/``rdat``) is one read requester, each write handshake one write
+requester. Read requesters, in index order: ``ph[0..NUM_CH-1]``, ``enc``, ``bf[0..NUM_BF-1]``,
+``sc0``, ``sc1``, ``sc2``, ``bc``, ``ds``. Write requesters: ``ph[0..NUM_CH-1]``, ``enc``,
+``bf[0..NUM_BF-1]``, ``ms``, ``bc``, ``dh``. ``bc`` is the outer BCH correction engine (the Outer
+BCH code page, "Correction engine"): single-word reads and writes of a slot, a codec requester like
+the decoders. Allocators, in index order (``NA = 2 * NUM_CH + 1``): ``cs[0..NUM_CH-1]`` (the channel
+sequencers' first reads, ``cs_alloc_*``/``cs_agnt_*``), ``cs_rc[0..NUM_CH-1]`` (the sequencers'
+recovery lanes, their progress requests: ``cs_rc_alloc_*``/``cs_rc_agnt_valid``, the slot on
+``cs_agnt_slot``), ``dh``. Free ports: ``ph[0..NUM_CH-1]``, ``dh``, ``ds``, ``rc``.
 
 Block diagram
 -------------
@@ -84,13 +83,13 @@ Pipeline of an access
 Read latency from request to first word is therefore 4 cycles (request FIFO, grant, RAM, return
 FIFO) without conflicts. A write is in the RAM at the end of cycle t+1.
 
-Arbitration: per bank per cycle, PHY requesters first (round robin over the reads and writes of
-all channels, ``bnf_arb_rr``), then the codec requesters (round robin over encoder, bit-flip,
-combiner, min-sum and the BCH engine), then the DMA (round robin over ``dh`` writes and ``ds`` reads). A round-
-robin pointer moves only when its class wins the bank. A lost arbitration costs the requester a
-cycle; the agent keeps pushing into its FIFO meanwhile. A lower class can be held off as long as
-a higher class keeps hitting the same bank; since every stream rotates over the banks, two
-streams that collide fall out of step after one lost cycle and then use different banks.
+Arbitration: per bank per cycle, PHY requesters first (round robin over the reads and writes of all
+channels, ``bnf_arb_rr``), then the codec requesters (round robin over encoder, bit-flip, combiner,
+min-sum and the BCH engine), then the DMA (round robin over ``dh`` writes and ``ds`` reads). A
+round-robin pointer moves only when its class wins the bank. A lost arbitration costs the requester
+a cycle; the agent keeps pushing into its FIFO meanwhile. A lower class can be held off as long as a
+higher class keeps hitting the same bank; since every stream rotates over the banks, two streams
+that collide fall out of step after one lost cycle and then use different banks.
 
 Read ordering and flow control
 ------------------------------

@@ -378,9 +378,10 @@ Recovery controller to queue manager: codeword report (``rc_cw_*``)
   of a read command whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK
   (time-out, offline die, or a leave from the scheduler without an operation) handed no codeword
   to the recovery controller and gets no report: the queue manager completes it on ``sd_done``
-  with every codeword failed. The die scheduler observes this handshake (``rc_cw_valid``, ``rc_cw_ready``,
-  ``rc_cw_tag`` are inputs of ``bnf_sched``; it drives nothing on it) to know which dies have
-  read codewords still in recovery (the Die scheduler page, "Suspend and resume").
+  with every codeword failed. The die scheduler observes this handshake (``rc_cw_valid``,
+  ``rc_cw_ready``, ``rc_cw_tag`` are inputs of ``bnf_sched``; it drives nothing on it) to know
+  which dies have read codewords still in recovery (the Die scheduler page, "Suspend and
+  resume").
 
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /

@@ -460,15 +460,15 @@ Bound checkers, one per module with handshakes, FIFOs, credits or selects:
 Verification
 ------------
 
-The smoke test (``make test-ms_smoke``, both configurations, all
-checkers bound) compares every result (ok, iter) and every written-back word with the reference
-model (a stop at the iteration limit against the model's final hard decisions, as the unit tests
-of ``make test-ms`` do): clean, sparse, heavy (iteration limit) and soft codewords, every resident code, a clean
-codeword beside a noisy one, a low iteration limit, code-table writes to an idle code while two
-codewords decode, and a code with half the circulant size (``Z < Z_MAX``, two columns per buffer
-word at enterprise-8ch). The LLR stream has random idle cycles, the result and write ports random
-stalls; the combiner's pair record is formed by the testbench from its own copy of each code's
-``n_b``. The sign-off bit-exact testbench is ``make test-ms``.
+The smoke test (``make test-ms_smoke``, both configurations, all checkers bound) compares every
+result (ok, iter) and every written-back word with the reference model (a stop at the iteration
+limit against the model's final hard decisions, as the unit tests of ``make test-ms`` do): clean,
+sparse, heavy (iteration limit) and soft codewords, every resident code, a clean codeword beside a
+noisy one, a low iteration limit, code-table writes to an idle code while two codewords decode, and
+a code with half the circulant size (``Z < Z_MAX``, two columns per buffer word at enterprise-8ch).
+The LLR stream has random idle cycles, the result and write ports random stalls; the combiner's pair
+record is formed by the testbench from its own copy of each code's ``n_b``. The sign-off bit-exact
+testbench is ``make test-ms``.
 
 Measured
 --------

@@ -50,10 +50,10 @@ min-sum write-back slot.
 Per context (the context table in ``bnf_rcv``): a ``live`` bit and an ``aborted`` bit (reset), and,
 written when the context opens or moves: tag, codeword index, code, die, row, current slot and two
 extra slots with ownership bits, phase (active, waiting for a re-read, waiting for the BCH
-correction engine, reporting), retry steps done,
-re-read kind (hard/soft) and offset set, soft arrivals, tier reached, most iterations, flips (sum of
-the bit-flip flips, saturating), CRC flag, BCH flag and final status. The table is in flops (``BUF_SLOTS``
-entries) because an abort marks all contexts of a tag at once.
+correction engine, reporting), retry steps done, re-read kind (hard/soft) and offset set, soft
+arrivals, tier reached, most iterations, flips (sum of the bit-flip flips, saturating), CRC flag,
+BCH flag and final status. The table is in flops (``BUF_SLOTS`` entries) because an abort marks all
+contexts of a tag at once.
 
 A first read for slot ``s`` is accepted only when context ``s`` is not live: a context whose slot
 the DMA has already freed may still be waiting for its report, and the new codeword waits for
@@ -81,13 +81,13 @@ Block diagram
 Event pipeline (bnf_rcv_evt)
 ----------------------------
 
-- Stage A selects one event per cycle, fixed priority: dispatcher drops, ``ds_done``,
-  ``ms_res``, ``bc_res``, ``bf_res`` (round robin over decoders), ``sd_rd_drop``, ``ph_cw`` (round
-  robin over channels). The source's ``ready`` is the selection. An event is not selected while the event
-  in stage B touches the same context (its context or, for an arrival, its slot): stage C writes
-  a context the cycle after stage B read it, so the next event of that context waits one cycle.
-  A ``ph_cw`` is also held until the cycle after its payload appeared, for the registered
-  check that its slot's context is not live.
+- Stage A selects one event per cycle, fixed priority: dispatcher drops, ``ds_done``, ``ms_res``,
+  ``bc_res``, ``bf_res`` (round robin over decoders), ``sd_rd_drop``, ``ph_cw`` (round robin over
+  channels). The source's ``ready`` is the selection. An event is not selected while the event in
+  stage B touches the same context (its context or, for an arrival, its slot): stage C writes a
+  context the cycle after stage B read it, so the next event of that context waits one cycle. A
+  ``ph_cw`` is also held until the cycle after its payload appeared, for the registered check that
+  its slot's context is not live.
 - Stage B registers the event and the context record read by its context id.
 - Stage C decides from the event and the record, writes the record (to the context or, when the
   context moves, to the new one and closes the old one), pushes at most one context id into one

@@ -340,13 +340,13 @@ because the log was full.
      - the oldest record (zero when the log is empty); reading LOG_DATA3 removes it
 
 Record (128 bits, ``qm_log_data``): ``[15:0]`` command id, ``[23:16]`` status, ``[31:24]`` tag,
-``[51:32]`` row address, ``[59:52]`` die, ``[63:60]`` ring and reserved, ``[71:64]`` failed
-codeword mask, ``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations,
-``[85]`` CRC mismatch, ``[86]`` lost completion (the record of an entry whose completion write
-failed), ``[87]`` a codeword of the command was corrected by the outer BCH code (completion word
-1 ``[13]``; the Outer BCH code page, "Recovery with BCH"), ``[95:88]`` failing member index of a rebuild read (FFh when none;
-00h for other commands; the Cross-die XOR parity page), ``[127:96]`` core cycle count at logging (CYCLES_LO). The decode
-history fields are zero for commands other than reads.
+``[51:32]`` row address, ``[59:52]`` die, ``[63:60]`` ring and reserved, ``[71:64]`` failed codeword
+mask, ``[74:72]`` highest tier, ``[78:75]`` retry steps, ``[84:79]`` most iterations, ``[85]`` CRC
+mismatch, ``[86]`` lost completion (the record of an entry whose completion write failed), ``[87]``
+a codeword of the command was corrected by the outer BCH code (completion word 1 ``[13]``; the Outer
+BCH code page, "Recovery with BCH"), ``[95:88]`` failing member index of a rebuild read (FFh when
+none; 00h for other commands; the Cross-die XOR parity page), ``[127:96]`` core cycle count at
+logging (CYCLES_LO). The decode history fields are zero for commands other than reads.
 
 Performance and per-die counters (0x0900, 0x0A00)
 -------------------------------------------------
