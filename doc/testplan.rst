@@ -771,6 +771,11 @@ machine; the RTL of 19 December 2026):
        1.9 min of CPU)
      - passes (4 completions, 16 sectors and 2 pages checked, the BCH-enabled page's 8
        parity words among them; 188,140 core cycles; 79 s, 39 s of CPU)
+   * - ``bch_read_smoke`` (the RTL of 20 December 2026)
+     - passes (6 completions, 32 sectors checked; after the heavy read BCH_SYN_NZ 8,
+       BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0; 233,091 core cycles; 143 s, 113 s of CPU)
+     - passes (6 completions, 32 sectors checked; after the heavy read BCH_SYN_NZ 8,
+       BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0; 984,493 core cycles; 161 s, 99 s of CPU)
    * - ``reread_erase``
      - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
        its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of
