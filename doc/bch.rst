@@ -703,6 +703,17 @@ is the model's, and the sectors read back equal what was programmed. The encoder
 write per sector at enterprise-8ch (131 writes instead of 130) and two at boot-2ch (262 instead
 of 260).
 
+Read path (``make test-top-bch_read_smoke-<cfg>``, the RTL of this page, 20 December 2026):
+passes at both configurations. With 8 errors per codeword every checked result has zero
+syndromes (all counters 0); with 600 errors per codeword at the default offset every codeword of
+the page (8) reaches the engine after the min-sum stop at the limit and fails there (BCH_SYN_NZ
+8, BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0), and the next tier is the one the reference model
+predicts. The result stages add two cycles to each decoder result: ``make
+test-top-read_latency-enterprise`` prints ``MEASURE read_latency_core_cycles 356 target <= 1000``
+(351 on the tree before the read path, the Test plan page). ``bch_write``, ``program_read`` and
+``recovery_tiers`` pass at both configurations on this RTL. No test has run an engine success at
+the top level (section "Not implemented").
+
 Faults inserted by hand into a copy of the RTL, each run against test ``bch_units`` (or
 ``bch_b2b``) at boot-2ch: the parity bits in reversed order, the syndrome mask one bit too
 wide, the BM branch condition changed, the correction mask shifted by one bit, the search's
