@@ -12,9 +12,11 @@ Status: the units ``bnf_bch_enc``, ``bnf_bch_syn``, ``bnf_bch_bm``, ``bnf_bch_ch
 correction engine ``bnf_bch_eng`` are in RTL with a unit testbench (section "Verification").
 The code-table field ``bch_t`` is in the image and the register file, the BCH-enabled codes are
 generated and checked, and the encoder runs in the DMA's host-to-slot path at both
-configurations (section "Write path"). The read path (section "Read path"), the recovery step
-(section "Recovery with BCH") and the registers (section "Registers") are specified here but
-not yet in RTL (section "Not implemented").
+configurations (section "Write path"). The read path (section "Read path": the syndrome checks,
+the result stages ``bnf_bch_join`` and the engine, in ``bnf_bch_rd``), the recovery step
+(section "Recovery with BCH") and the registers (section "Registers") are in RTL at both
+configurations; what the top-level tests and the reference model do not yet cover is listed in
+section "Not implemented".
 
 Notation
 --------
@@ -384,7 +386,18 @@ The encoder sits in the DMA's host-to-slot half (the DMA page, "Host to slot") a
 Read path
 ---------
 
-Not yet in RTL (section "Not implemented"); this is the design the wiring follows.
+In RTL as ``bnf_bch_rd`` (in ``bnf_top`` between the decoders and the recovery controller): one
+``bnf_bch_join`` per decoder and the ``bnf_bch_eng``.
+
+::
+
+   bf[b] job acceptance, read data, writes --> bnf_bch_join (ingest and write-back bnf_bch_syn)
+   bf[b] result (bfd_res) --------------------> J1 --> bf_res (+bch) --> recovery controller
+                                                  \--> correction job --> bnf_bch_eng port b
+   ms job acceptance, writes -----------------> bnf_bch_join (write-back bnf_bch_syn)
+   ms result (msd_res, lim) ------------------> J1 --> ms_res (+bch) --> recovery controller
+                                                  \--> correction job --> bnf_bch_eng port NUM_BF
+   bnf_bch_eng --> buffer agent bc (single-word read-modify-write) ; bc_res --> recovery controller
 
 - Syndrome check per decoder. Each bit-flip decoder has two ``bnf_bch_syn`` units: one on its
   ingest stream (the slot's words 0 .. ``K / W`` as the buffer returns them) and one on its
@@ -393,7 +406,8 @@ Not yet in RTL (section "Not implemented"); this is the design the wiring follow
   unit's syndromes; a job with flips takes the write-back unit's. The syndrome result is ready
   4 cycles after the last word, before the decoder's result handshake (which follows its last
   write-back); a result stage per decoder (``bnf_bch_join``) pairs each decoder result with its
-  syndrome result and passes both on, so the check costs the read path no cycle.
+  syndrome result and passes both on, so the check costs the read path no wait while the
+  syndromes are already there (the stage itself adds two register cycles, below).
 - Stop at the iteration limit. The min-sum decoder writes the hard decisions of the information
   part to ``wb_slot`` also when it stops at its iteration limit (result ``ok = 0``, ``lim = 1``):
   no later tier reads that slot (hard min-sum is followed by a re-read into a new slot, soft
@@ -404,15 +418,87 @@ Not yet in RTL (section "Not implemented"); this is the design the wiring follow
   (``NUM_BF + 1``); a job carries the odd syndromes, ``t``, the slot (the one that holds the
   decoder's output: the read slot after a bit-flip decode, ``wb_slot`` after a min-sum decode)
   and the context. Its buffer agent port ``bc`` reads and writes single words; the buffer orders
-  its writes before a later read by the DMA (its barrier, extended to this agent). The engine's
-  queue (4 jobs) back-pressures the result stages when full.
+  its writes before a later read by the DMA (its barrier covers the write requester ``bc`` like
+  every other: the Buffer manager page). The engine's queue (4 jobs) back-pressures the result
+  stages when full.
+
+Result stage (bnf_bch_join). Parameters: ``AXI_DW``, ``T_MAX``, ``K_BITS``, ``WORD_W``,
+``SLOT_W``, ``CTX_W``, ``ING`` (1: an ingest check, the bit-flip decoders), ``PAY_W`` (result
+fields passed through: iterations and flips, or iterations), ``NENT`` (job entries, 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - signals
+     - meaning
+   * - job (observed)
+     - ``jb_fire``, ``jb_ctx``, ``jb_slot``, ``jb_t``
+     - the decoder's job acceptance; ``t`` is ``cfg_bch_t`` of the job's code at that cycle
+   * - streams (observed, no ready)
+     - ``ig_valid``, ``ig_data``; ``wb_valid``, ``wb_slot``, ``wb_word``, ``wb_data``
+     - the decoder's read data transfers (counted from word 0 at the job's acceptance) and
+       its write transfers (by word index)
+   * - decoder result (in)
+     - ``dr_valid``, ``dr_ready``, ``dr_ctx``, ``dr_ok``, ``dr_abort``, ``dr_lim``, ``dr_wb``,
+       ``dr_pay``
+     - ``lim``: a min-sum stop at the limit; ``wb``: the result's data was written back
+       (bit-flip: ``flips != 0``; min-sum: always)
+   * - result (out)
+     - ``jr_valid``, ``jr_ready``, ``jr_ctx``, ``jr_ok``, ``jr_abort``, ``jr_bch``, ``jr_pay``
+     - the decoder's result; ``bch``: its syndromes were checked and are nonzero, a correction
+       job follows
+   * - correction job (out)
+     - ``bj_valid``, ``bj_ready``, ``bj_syn``, ``bj_t``, ``bj_slot``, ``bj_ctx``
+     - to the engine's job port, after ``jr`` has been taken
+   * - event
+     - ``ev_nz``
+     - pulse with the transfer of a result with ``bch`` set (BCH_SYN_NZ)
+
+- Entries. A job acceptance opens an entry (``ctx``, ``slot``, ``t``) in the first free of
+  ``NENT``; it closes when its result leaves the stage, or, with ``bch`` set, when its correction
+  job has been taken. A bit-flip decoder holds at most two jobs and its credits in the
+  recovery controller return when the controller takes the stage's result, so at most three
+  entries are open (two jobs in the decoder, one in J1 waiting for the engine's queue); the
+  min-sum decoder's two contexts, its result register and J1 need four (the checker flags a
+  job that finds no free entry).
+  Each entry keeps one syndrome set: the ingest check writes it when the ingest reaches word
+  ``K / W`` (the ingest belongs to the job accepted last, since a bit-flip decoder takes a job
+  only while no ingest runs), the write-back check replaces it (the entry of the written slot,
+  looked up at word 0; two jobs of a decoder never share a slot). A syndrome result lands only
+  in the entry and generation that its stream's word ``K / W`` was for, so a result of an
+  ingest cut by an abort never reaches a later job.
+- J1. A decoder result is taken while J1 is empty and looks up its entry by ``ctx``. It is
+  checked when ``BCH_CTRL.en`` is set, ``t > 0``, it is not aborted and ``ok`` or ``lim`` is
+  set; a checked result waits in J1 until its entry holds the syndromes it needs (the write-back
+  ones when ``wb``, else the ingest ones), an unchecked one leaves at once. ``jr_bch`` is the
+  entry's nonzero flag for a checked result. With ``jr_bch`` set the correction job is offered
+  after the result has been taken, so the recovery controller always sees the result before
+  the engine can answer; J1 and the entry are released with the job's transfer (else with the
+  result's). The next result of that decoder waits while J1 is occupied, so a full engine queue
+  holds the decoder's results.
+- Output register. Once J1 holds what its result needs, the result (with ``bch``) is loaded
+  into the stage's result register, so the recovery controller's event selection sees flops
+  only.
+- Latency: the result is presented two cycles after the decoder's transfer (J1, the result
+  register) when its syndromes are there; the syndrome result is 4 cycles after the stream's
+  word ``K / W``. The bit-flip ingest
+  reads the parity words after word ``K / W``, so its syndromes are there before the decoder's
+  result; the write-back of either decoder ends with word ``K_b Z / W - 1`` (word ``K / W`` for
+  the BCH-enabled codes), and the decoder's result follows its last write-back word by about
+  two cycles, so a checked result after a write-back waits about two more cycles (not measured
+  at the top level).
+- ``bnf_bch_rd`` wires ``NUM_BF`` result stages with ingest checks and one without, the engine
+  (``NUM_SRC = NUM_BF + 1``, ``Q_DEPTH = 4``, ``bc_res_ms`` = the job came from port
+  ``NUM_BF``), and the counter events (``ev_corr``, ``ev_fail``, ``ev_nerr`` from the engine's
+  result transfer) and the queue count for BCH_STATUS.
 
 Recovery with BCH
 -----------------
 
-Not yet in RTL (section "Not implemented"). Every LDPC result passes the syndrome check before
-the CRC check, which the DMA does as it writes the sector to the host. With ``BCH_CTRL.en`` set
-and ``t > 0``:
+In RTL (the Recovery controller page, "Outer BCH step"). Every LDPC result passes the syndrome check
+before the CRC check, which the DMA does as it writes the sector to the host. With ``BCH_CTRL.en``
+set and ``t > 0``:
 
 .. list-table::
    :header-rows: 1
@@ -451,9 +537,8 @@ Registers
 ---------
 
 Block 0x0680 .. 0x06BF (the Registers page, "Blocks of the next release's units"). In RTL:
-BCH_STATUS, without its queue field (the engine is not yet instantiated; the field reads 0).
-The other registers are not yet in RTL and answer with ``pslverr`` as unmapped until the read
-path is wired.
+BCH_STATUS in ``bnf_regs_codec``, the others in ``bnf_regs_bch``; the other offsets of the block
+answer with ``pslverr`` as unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -471,11 +556,12 @@ path is wired.
      - RO
      - ``[3:0]`` ``T_MAX`` of the configuration; ``[11:8]`` codes whose strength write was
        refused and not yet replaced by a valid one (section "Code-table field"); ``[18:16]``
-       jobs in the engine's queue (not yet in RTL: 0)
+       jobs in the engine's queue
    * - 0x688
      - BCH_SYN_NZ
      - RO
-     - decoder results with nonzero syndromes (counter, wraps)
+     - decoder results with nonzero syndromes (counter, wraps): checked results, so only
+       while ``bch_en`` is set
    * - 0x68C
      - BCH_CORR
      - RO
@@ -494,31 +580,33 @@ PERF_CTRL's clear clears the four counters.
 Verification
 ------------
 
-Unit testbench ``dv/unit/bch`` (tests ``bch-<cfg>-<test>-<seed>`` in ``make test``), built
-per configuration with ``AXI_DW``, ``T_MAX`` and ``P`` of that configuration; bound checkers
-``dv/checkers/bnf_bch_*_chk.sv``. The encoder is part of ``bnf_top`` (``rtl/bnf.f``) and is
-linted and elaborated with it; until the read-path units are instantiated there too,
-``make lint-bch`` lints every unit (Verilator ``-Wall`` per unit, slang with the checkers) and
-``make elab-bch`` runs the elaboration checks of ``make elab`` on each unit; ``make lint``'s
-Verible format check already covers their files. Expected values come from galois: the generator
+Unit testbench ``dv/unit/bch`` (tests ``bch-<cfg>-<test>-<seed>`` in ``make test``), built per
+configuration with ``AXI_DW``, ``T_MAX`` and ``P`` of that configuration; bound checkers
+``dv/checkers/bnf_bch_*_chk.sv``. Every unit is part of ``bnf_top`` (``rtl/bnf.f``: the encoder in
+the DMA, the others in ``bnf_bch_rd``) and is linted and elaborated with it by ``make lint`` and
+``make elab``; ``make lint-bch`` (Verilator ``-Wall`` per unit, slang with the checkers) and ``make
+elab-bch`` (the elaboration checks of ``make elab`` on each unit alone) remain as targets run by
+hand. The result stage ``bnf_bch_join`` and ``bnf_bch_rd`` have no unit test of their own;
+``bnf_bch_join_chk`` checks in every top-level run that a job always finds an entry, a result always
+its entry, no two entries share a context or a slot, the result and job handshakes, and that a
+correction job follows its result. Expected values come from galois: the generator
 ``dv/unit/bch/gen_bch_vectors.py`` encodes random messages with galois's ``BCH`` on the same
 shortened code, adds errors, decodes with galois's ``BCH.decode``, computes the syndromes by
-evaluating the received polynomial in galois's field and the connection polynomial with
-galois's ``berlekamp_massey``, and writes ``dv/tests/cases/bch_vectors_<cfg>.txt``. The
-testbench checks the encoder's parity word, the syndrome result, the locator (normalized to
-``lambda_0 = 1``) and the failure flag, the corrected bits in the slot and the result. The
-vectors cover ``t`` from 1 to ``T_MAX`` (and 0), 0 to ``t`` errors (must correct),
-``t + 1`` to ``t + 4`` errors (must fail, or decode to another codeword exactly as galois
-does: a miscorrection, counted and reported, which the CRC catches at the top level), errors on
-the first and last covered bit and the first and last parity bit, random bits in the padding
-(ignored), and engine-only vectors whose syndromes hold one error outside the shortened code
-(in the padding of the parity word, or in the part removed by shortening) besides the slot's
-errors, which the search must reject (galois's connection polynomial then has a root there, so
-the roots inside the code are one fewer than its degree). Tests: ``bch_units`` (every vector through the encoder, the syndrome unit
-and the engine, one at a time, with random gaps and buffer latency), ``bch_b2b`` (back-to-back
-sectors on the streams and jobs from every job port at once against a slow buffer),
-``bch_reset`` (reset in the middle of streams and jobs, then every vector again). The figures
-of section "Measured" come from their ``MEASURE`` lines.
+evaluating the received polynomial in galois's field and the connection polynomial with galois's
+``berlekamp_massey``, and writes ``dv/tests/cases/bch_vectors_<cfg>.txt``. The testbench checks the
+encoder's parity word, the syndrome result, the locator (normalized to ``lambda_0 = 1``) and the
+failure flag, the corrected bits in the slot and the result. The vectors cover ``t`` from 1 to
+``T_MAX`` (and 0), 0 to ``t`` errors (must correct), ``t + 1`` to ``t + 4`` errors (must fail, or
+decode to another codeword exactly as galois does: a miscorrection, counted and reported, which the
+CRC catches at the top level), errors on the first and last covered bit and the first and last
+parity bit, random bits in the padding (ignored), and engine-only vectors whose syndromes hold one
+error outside the shortened code (in the padding of the parity word, or in the part removed by
+shortening) besides the slot's errors, which the search must reject (galois's connection polynomial
+then has a root there, so the roots inside the code are one fewer than its degree). Tests:
+``bch_units`` (every vector through the encoder, the syndrome unit and the engine, one at a time,
+with random gaps and buffer latency), ``bch_b2b`` (back-to-back sectors on the streams and jobs from
+every job port at once against a slow buffer), ``bch_reset`` (reset in the middle of streams and
+jobs, then every vector again). The figures of section "Measured" come from their ``MEASURE`` lines.
 
 Reference model. ``dv/model/bnf_bch_model.cpp`` (with DPI-C functions in
 ``dv/model/bnf_bch_dpi.cpp`` on the codec model's bit workspaces, imported by the package
@@ -656,6 +744,17 @@ is the model's, and the sectors read back equal what was programmed. The encoder
 write per sector at enterprise-8ch (131 writes instead of 130) and two at boot-2ch (262 instead
 of 260).
 
+Read path (``make test-top-bch_read_smoke-<cfg>``, the RTL of this page, 20 December 2026):
+passes at both configurations. With 8 errors per codeword every checked result has zero
+syndromes (all counters 0); with 600 errors per codeword at the default offset every codeword of
+the page (8) reaches the engine after the min-sum stop at the limit and fails there (BCH_SYN_NZ
+8, BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0), and the next tier is the one the reference model
+predicts. The result stages add two cycles to each decoder result: ``make
+test-top-read_latency-enterprise`` prints ``MEASURE read_latency_core_cycles 356 target <= 1000``
+(351 on the tree before the read path, the Test plan page). ``bch_write``, ``program_read`` and
+``recovery_tiers`` pass at both configurations on this RTL. No test has run an engine success at
+the top level (section "Not implemented").
+
 Faults inserted by hand into a copy of the RTL, each run against test ``bch_units`` (or
 ``bch_b2b``) at boot-2ch: the parity bits in reversed order, the syndrome mask one bit too
 wide, the BM branch condition changed, the correction mask shifted by one bit, the search's
@@ -674,16 +773,12 @@ ASAP7 (``make synth`` covers the units of ``rtl/bnf.f`` only).
 Not implemented
 ---------------
 
-- The read path (section "Read path"): no syndrome check at the decoders, no result stage, the
-  correction engine is not instantiated and the buffer does not serve its agent port (no bank
-  arbitration, no barrier for it); the min-sum decoder does not write its hard decisions back at
-  its iteration limit. The units ``bnf_bch_syn``, ``bnf_bch_bm``, ``bnf_bch_chien`` and
-  ``bnf_bch_eng`` are therefore still linted and elaborated alone (``make lint-bch``,
-  ``make elab-bch``); ``bnf_bch_enc`` is part of ``bnf_top`` and of its lint and elaboration.
-- The recovery step (section "Recovery with BCH"), the "corrected by BCH" flag in the decode
-  history, the completion (word 1 ``[13]`` stays 0) and the error log, and the registers of
-  section "Registers" other than BCH_STATUS (they answer as unmapped).
-- The top-level tests ``bch_floor`` and ``bch_miscorrect`` (section "Verification") and the
-  model's prediction of the BCH step are written; on the RTL without the read path both tests
-  fail (the reads come back as LDPC decodes alone, the registers other than BCH_STATUS answer
-  PSLVERR).
+The read path, the recovery step and the registers are in RTL, and the reference model
+predicts the BCH step (section "Verification"); what is not done:
+
+- The latency of the result stage and the engine at the top level is not measured, and the
+  synthesis and timing of ``bnf_bch_join`` and ``bnf_bch_rd`` have not been run.
+- A bit-flip success whose syndromes are nonzero and whose engine job fails goes to hard
+  min-sum on the slot as the bit-flip decoder wrote it back (its information part over the raw
+  read's parity; section "Recovery with BCH": as the decoder's failure), not on the raw read;
+  the reference model predicts the same.

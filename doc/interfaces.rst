@@ -373,18 +373,24 @@ DMA to recovery controller: sector written (``ds_done_*``)
 
 Recovery controller to queue manager: codeword report (``rc_cw_*``)
   ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``status[7:0]``, ``tier[2:0]``, ``iter[5:0]``,
-  ``flips[15:0]``, ``retry[3:0]``, ``crc_err``. Exactly one per codeword of a read command
-  whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK (time-out, offline
-  die, or a leave from the scheduler without an operation) handed no codeword to the recovery
-  controller and gets no report: the queue manager completes it on ``sd_done`` with every
-  codeword failed. The die scheduler observes this handshake (``rc_cw_valid``, ``rc_cw_ready``,
-  ``rc_cw_tag`` are inputs of ``bnf_sched``; it drives nothing on it) to know which dies have
-  read codewords still in recovery (the Die scheduler page, "Suspend and resume").
+  ``flips[15:0]``, ``retry[3:0]``, ``crc_err``, ``bch`` (the codeword was corrected by the outer
+  BCH code; the queue manager ORs it into completion word 1 ``[13]``). Exactly one per codeword
+  of a read command whose ``sd_done`` status is OK. A read whose ``sd_done`` status is not OK
+  (time-out, offline die, or a leave from the scheduler without an operation) handed no codeword
+  to the recovery controller and gets no report: the queue manager completes it on ``sd_done``
+  with every codeword failed. The die scheduler observes this handshake (``rc_cw_valid``,
+  ``rc_cw_ready``, ``rc_cw_tag`` are inputs of ``bnf_sched``; it drives nothing on it) to know
+  which dies have read codewords still in recovery (the Die scheduler page, "Suspend and
+  resume").
 
 Recovery controller to decoders
   ``bf_job_*`` / ``bf_res_*`` per bit-flip decoder, ``sc_job_*`` to the combiner, ``ms_job_*`` /
   ``ms_res_*`` to the min-sum decoder (``doc/codec.rst``). ``bf_res_abort`` and ``ms_res_abort``
-  mark a result of a job ended by abort (``ok = 0``).
+  mark a result of a job ended by abort (``ok = 0``). The results reach the recovery controller
+  through the outer BCH result stages (``bnf_bch_rd``, the Outer BCH code page, "Read path"),
+  which add ``bf_res_bch`` / ``ms_res_bch`` (a correction job of the BCH engine follows the
+  result); the engine's own result is ``bc_res_*`` (``ctx``, ``ok``, ``ms``: the job came from
+  the min-sum decoder).
 
 Recovery controller to decoders: aborted contexts (``rc_cx_aborted``, level)
   ``rc_cx_aborted[BUF_SLOTS-1:0]``, one bit per recovery context, set while the context is live
@@ -463,9 +469,10 @@ Buffer agent port
 -----------------
 
 Every unit that reads or writes codeword slots (the PHY adapter of each channel, the encoder,
-each bit-flip decoder, the soft-read combiner's three read ports, the min-sum decoder, the DMA)
-connects to ``bnf_buf`` through one agent port made of up to five handshakes. ``<a>`` is the
-agent's prefix (``ph``, ``enc``, ``bf``, ``sc0``, ``sc1``, ``sc2``, ``ms``, ``dh``, ``ds``). Widths:
+each bit-flip decoder, the soft-read combiner's three read ports, the min-sum decoder, the outer
+BCH correction engine, the DMA) connects to ``bnf_buf`` through one agent port made of up to five
+handshakes. ``<a>`` is the agent's prefix (``ph``, ``enc``, ``bf``, ``sc0``, ``sc1``, ``sc2``,
+``ms``, ``bc``, ``dh``, ``ds``). Widths:
 ``SLOT_W = $clog2(BUF_SLOTS)``, ``WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW)``, ``W = AXI_DW``.
 Word ``w`` of a slot is bits ``w*W .. w*W + W - 1`` of its codeword (``doc/codec.rst``).
 

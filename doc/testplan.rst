@@ -623,6 +623,17 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        without BCH parity; each must complete UNCORR, never good, the four untouched codewords
        good; completion word 1 ``[15]`` and ``[13]``, error-log bits 85 and 87, the four BCH
        counters against the model
+   * - ``bch_read_smoke`` (52)
+     - the outer BCH read path (the Outer BCH code page, "Read path", "Recovery with BCH",
+       "Registers"): BCH_CTRL reads its reset value 1 and the counters 0; a page of the
+       BCH-enabled code and one of code 0 are read with 8 errors per codeword (bit-flip
+       decodes, zero syndromes: counters stay 0); the BCH page again with 600 errors per
+       codeword at the default offset only (both hard decoders fail, min-sum stops at its limit
+       and writes back, nonzero syndromes, the correction engine fails, the first retry step
+       decodes the clean re-read): BCH_SYN_NZ and BCH_FAIL one per codeword, BCH_CORR and
+       BCH_BITS 0, BCH_STATUS an empty queue; the same read with BCH_CTRL.en clear changes no
+       counter; PERF_CTRL's clear zeroes them. The scoreboard checks every completion, decode
+       and sector against the model (with its BCH step; no codeword is corrected by BCH here)
    * - ``reread_erase`` (49)
      - the ladder of ``recovery_tiers``; two pages, each on its own die and block, with the
        model-picked optimum and noise of ladder step 0 (the first read fails bit-flip and hard
@@ -840,6 +851,11 @@ machine; the RTL of 19 December 2026):
        ladder that the engine's failures start), and no crafted codeword returns good
      - fails the same way; there the model's engine also miscorrects cw 3 (random bits without
        BCH parity, a case the test accepts as UNCORR with the CRC flag)
+   * - ``bch_read_smoke`` (the RTL of 20 December 2026)
+     - passes (6 completions, 32 sectors checked; after the heavy read BCH_SYN_NZ 8,
+       BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0; 233,091 core cycles; 143 s, 113 s of CPU)
+     - passes (6 completions, 32 sectors checked; after the heavy read BCH_SYN_NZ 8,
+       BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0; 984,493 core cycles; 161 s, 99 s of CPU)
    * - ``reread_erase``
      - passes (2 codewords checked, each corrected at ladder step 0; per case the read and
        its re-read of the page, both before the erase; 93,631 core cycles; 4.7 min, 1.3 min of

@@ -28,6 +28,7 @@
 `include "bnf_test_bch_base.sv"
 `include "bnf_test_bch_floor.sv"
 `include "bnf_test_bch_miscorrect.sv"
+`include "bnf_test_bch_read_smoke.sv"
 `include "bnf_test_reread_erase.sv"
 `include "bnf_test_progress_lane.sv"
 `include "bnf_test_progress_same_die.sv"
@@ -133,6 +134,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "bch_miscorrect": begin
       bnf_test_bch_miscorrect t = new(env);
+      return t;
+    end
+    "bch_read_smoke": begin
+      bnf_test_bch_read_smoke t = new(env);
       return t;
     end
     "reread_erase": begin
