@@ -248,7 +248,8 @@ sequencer exist once per channel (flattened vectors at the scheduler).
 Queue manager to die scheduler: command (``qm_cmd_*``)
   ``valid``, ``ready``, ``tag``, ``ring[1:0]`` (class), ``kind[3:0]`` (an ``OPK_*``),
   ``die[DIE_W-1:0]``, ``row[19:0]``, ``cw_start[2:0]``, ``cw_cnt[3:0]``, ``code[1:0]``,
-  ``faddr[7:0]``, ``fdata[31:0]``, ``nopair``, ``nocache``. Only valid descriptors arrive.
+  ``faddr[7:0]``, ``fdata[31:0]`` (set features: the data; a read-level sweep, ``OPK_SWEEP``:
+  the apply flag in bit 0), ``nopair``, ``nocache``. Only valid descriptors arrive.
 
 Die scheduler to queue manager: array operation done (``sd_done_*``)
   ``valid``, ``ready``, ``tag``, ``status[7:0]``, ``data[31:0]`` (ID, status or feature bytes).
@@ -345,9 +346,19 @@ Channel sequencer buffer credits
 PHY adapter to recovery controller: codeword arrived (``ph_cw_*``)
   ``valid``, ``ready``, ``tag``, ``slot``, ``cw[2:0]``, ``code[1:0]``, ``rctx``, ``rctx_vld``,
   ``row[19:0]``, ``ce``, ``ones[CNT_W-1:0]`` (the codeword's ones count on the raw read bits,
-  the Read-level tracking page, "Ones counter"; it ends at ``bnf_top`` until the sweep
-  controller is built); the channel is the port index. Sent once the codeword's last word is
-  written to the slot and its count is known.
+  the Read-level tracking page, "Ones counter"), ``sweep`` (the data-out of a read-level sweep's
+  read: ``bnf_top`` sends the report to the sweep controller, which always takes it, instead of
+  the recovery controller); the channel is the port index. Sent once the codeword's last word is
+  written to the slot and its count is known. The micro-op of a data-out carries the flag as
+  ``cs_uop_sweep``.
+
+Channel sequencer ``c`` and sweep controller (``cs_sw_*``, ``sw_res_*``, ``rl_sw_wr_*``)
+  ``cs_sw_start`` (a pulse: the channel's sweep starts or restarts its collection),
+  ``cs_sw_go`` (a pulse: its reads have ended; with ``ce``, ``grp[3:0]``, ``n[3:0]``,
+  ``apply``, ``tag``); ``sw_res_valid`` (a pulse to the channel), ``sw_res_status[7:0]``,
+  ``sw_res_w1[31:0]`` (the sweep's completion word 1); ``rl_sw_wr_valid``, ``ce``, ``grp``,
+  ``idx`` (the apply, a pulse, to the channel's tracked-offset table). The Read-level tracking
+  page, "Sweep command".
 
 Recovery controller to channel sequencers: update on retry success (``rc_rlt_upd_*``)
   ``valid`` (a pulse, no ready), ``die``, ``grp[3:0]``, ``step[2:0]``; ``bnf_top`` sends it to

@@ -127,8 +127,12 @@ aligned to ``AXI_DW / 8`` bytes, a metadata address not aligned to 32 bytes, or 
 bits above ``AXI_AW``; a nonzero reserved field (word 0 [15:10], word 1 [23:20], word 2 [3],
 [15:10], [31:24], word 8 [31:17], words 9 and 12-15); word 8 and the list address against the
 rules of the Cross-die XOR parity page, section "Descriptor and completion fields" (XOR mode 3,
-rebuild, is invalid until the rebuild engine is built; word 8 [16] is reserved until the sweep
-opcode is decoded). The staging queue carries a program's XOR mode, context and count to the
+rebuild, is invalid until the rebuild engine is built; word 8 [16], apply, is allowed on
+read-level sweeps only); for a sweep (09h) the rules of the Read-level tracking page, "Sweep
+command" (the erase/maintenance ring, ``cw_count = 1``, ``cw_start`` below ``cw_per_page``, a
+loaded code, a result address aligned to 32 bytes within ``AXI_AW`` or 0, word 2 [23:16], word 3
+and words 6-7 zero); a sweep goes to the scheduler as ``OPK_SWEEP`` with apply in
+``qm_cmd_fdata[0]`` and its result address in the tag table's data address. The staging queue carries a program's XOR mode, context and count to the
 DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The code and the addresses of other commands are
 not checked. An
 invalid descriptor completes with INVALID; one with a fetch error completes with FETCH_ERR and

@@ -27,8 +27,12 @@ Classes
 
 ``C_HRD`` host read (ring 0 reads), ``C_BRD`` background read (ring 2 reads), ``C_WR`` write
 (programs of rings 1 and 2), ``C_ER`` erase and maintenance (ring 3: erase, reset, read ID, read
-status, get and set features). A re-read takes the class of its command's read (host or
-background).
+status, get and set features, read-level sweep). A re-read takes the class of its command's read
+(host or background). A read-level sweep (``OPK_SWEEP``, the Read-level tracking page, "Sweep
+command") is scheduled as an erase is, except that it is never paired (P rules: only reads,
+programs and erases pair), never chained (only reads chain), never suspended and requests no
+suspend (S rules: only programs and erases are suspended, only reads request it); it goes to
+the die with ``nreads = 1`` and ``oset = OSET_DEFAULT`` (the sequencer takes ``sweep_num``).
 
 Rules
 -----
@@ -51,8 +55,8 @@ Rules
    valid entry whose "latest for its block" bit is set (block = ``row[19:8]``). At most one
    matches. If one does, the new entry's predecessor-wait bit is set, the matching entry's
    successor pointer names the new entry and its latest bit is cleared. The new entry's latest bit
-   is set. Commands without a block (reset, read ID, read status, get and set features) take no
-   part in this. Re-reads take no part either (they re-read a page whose command is already on the
+   is set. A read-level sweep takes part like an erase (it reads its block). Commands without a
+   block (reset, read ID, read status, get and set features) take no part in this. Re-reads take no part either (they re-read a page whose command is already on the
    same chain and past its predecessor; a program or erase behind that command waits for them,
    section "Reads in recovery"). When the new entry and the matching entry are both
    reads (tag entries of kind read), the link is a read-after-read link (a bit kept with the

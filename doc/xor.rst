@@ -421,8 +421,6 @@ of it wired into ``bnf_top`` at both configurations. Not yet in RTL:
   host writes, REBUILT and the failing member index): a descriptor with XOR mode 3 is invalid
   (INVALID 01h), the member list address is only checked to be zero, XOR_REB_CNT and XOR_INFO
   ``[8]`` read 0, completion word 3 ``[23:16]`` and error-log bits ``[95:88]`` read 00h.
-- Word 8 bit ``[16]`` (sweep apply) is treated as reserved until the sweep opcode is decoded
-  (the Read-level tracking page).
 - The top-level tests, the reference model's prediction of stripes, and the program
   throughput figure with stripes (the test plan's XOR entries) are not run yet; the unit tests
   of the test plan, section "Cross-die XOR parity unit tests", are.

@@ -102,6 +102,7 @@ localparam [3:0] OPK_GET_FEAT = 4'd6;
 localparam [3:0] OPK_SET_FEAT = 4'd7;
 localparam [3:0] OPK_SUSPEND = 4'd8;  // suspend the die's program or erase
 localparam [3:0] OPK_RESUME = 4'd9;  // resume the suspended program or erase
+localparam [3:0] OPK_SWEEP = 4'd10;  // read-level sweep: one codeword read at each sweep-list set
 
 // Cache-read chain position of a read op
 localparam [1:0] CACHE_NONE = 2'd0;  // plain page read (00h-30h)
@@ -154,6 +155,8 @@ localparam [3:0] AXID_DMA_RD0 = 4'd5;  // DMA host reads (program data): IDs 5-1
 localparam [3:0] AXID_DMA_RD_N = 4'd6;
 localparam [3:0] AXID_DMA_WR0 = 4'd11;  // DMA host writes (read data): IDs 11-15
 localparam [3:0] AXID_DMA_WR_N = 4'd5;
+// A sweep's result-area write (the DMA's write port; write IDs 5-10 are otherwise unused)
+localparam [3:0] AXID_RLT_RES = 4'd10;
 localparam [1:0] AXI_RESP_OKAY = 2'b00;
 localparam [1:0] AXI_RESP_SLVERR = 2'b10;
 localparam [1:0] AXI_RESP_DECERR = 2'b11;

@@ -364,6 +364,8 @@ module bnf_qm_intake #(
   wire [          4:0] dc_cw_end;
   wire                 dc_is_read;
   wire                 dc_is_prog;
+  wire                 dc_is_sweep;
+  wire                 dc_sw_ok;
   wire                 dc_opc_ok;
   wire                 dc_die_ok;
   wire                 dc_rsv_ok;
@@ -390,15 +392,16 @@ module bnf_qm_intake #(
 
   assign dc_is_read = (dc_opc == DOP_READ);
   assign dc_is_prog = (dc_opc == DOP_PROGRAM);
-  assign dc_opc_ok = (dc_opc >= DOP_READ) && (dc_opc <= DOP_SET_FEAT);
+  assign dc_is_sweep = (dc_opc == DOP_SWEEP);
+  assign dc_opc_ok = (dc_opc >= DOP_READ) && (dc_opc <= DOP_SWEEP);
   assign dc_die_ok = (dc_die < NUM_DIES8);
   // Reserved fields: word 0 [15:10], word 1 [23:20], word 2 [3], [15:10], [31:24], word 8
   // [31:17], words 9, 12-15 (the last three flagged by the fetch in pf_rsv).
   assign dc_rsv_ok     = (dc_w0[15:10] == 6'd0) && (dc_w1[23:20] == 4'd0) && !dc_w2[3] &&
       (dc_w2[15:10] == 6'd0) && (dc_w2[31:24] == 8'd0) && !in_rsv_q;
   // Stripe fields (the Cross-die XOR parity page, "Descriptor and completion fields"). Word 8
-  // [16] (sweep apply) is reserved until the sweep opcode is decoded. Rebuild reads are not
-  // yet served: XOR mode 3 is invalid.
+  // [16] (sweep apply) is allowed on sweeps only. Rebuild reads are not yet served: XOR mode 3
+  // is invalid.
   assign dc_xmode = dc_w8[DESC_XMODE_LSB+:2];
   assign dc_xctx = dc_w8[DESC_XCTX_LSB+:4];
   assign dc_xcnt = dc_w8[DESC_XCNT_LSB+:5];
@@ -406,7 +409,8 @@ module bnf_qm_intake #(
   assign dc_x_ctx_ok = ({1'b0, dc_xctx} < XOR_CTX5);
   always @* begin
     case (dc_xmode)
-      XMODE_NONE: dc_x_ok = (dc_w8 == 17'd0) && !in_x_lnz_q;
+      XMODE_NONE:
+      dc_x_ok = ((dc_w8 == 17'd0) || (dc_is_sweep && (dc_w8[15:0] == 16'd0))) && !in_x_lnz_q;
       XMODE_MEMBER:
       dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_prog && dc_x_ctx_ok && (dc_xcnt == 5'd0) &&
           !in_x_lnz_q;
@@ -424,9 +428,17 @@ module bnf_qm_intake #(
   assign dc_align_ok   = (dc_daddr[ALIGN_W-1:0] == {ALIGN_W{1'b0}}) && (dc_maddr[4:0] == 5'd0) &&
       (dc_daddr[63:AXI_AW] == {(64 - AXI_AW) {1'b0}}) &&
       (dc_maddr[63:AXI_AW] == {(64 - AXI_AW) {1'b0}});
+  // Read-level sweep (the Read-level tracking page, "Sweep command"): the erase/maintenance
+  // ring, one codeword below cw_per_page, a loaded code, a result address aligned to 32 bytes
+  // (or 0) within AXI_AW; the feature address, word 3 and the metadata address are reserved.
+  assign dc_sw_ok      = (in_ring_q == RING_MAINT) && (dc_cwc == 4'd1) &&
+      ({1'b0, dc_cws} < cfg_cw_per_page) && dc_code_ok && (dc_daddr[4:0] == 5'd0) &&
+      (dc_daddr[63:AXI_AW] == {(64 - AXI_AW) {1'b0}}) && (dc_maddr == 64'd0) &&
+      (dc_w2[DESC_FADDR_LSB+:8] == 8'd0) && (dc_w3 == 32'd0);
   assign dc_valid      = dc_opc_ok && dc_die_ok && dc_rsv_ok && dc_x_ok &&
       (!(dc_is_read || dc_is_prog) || (dc_code_ok && dc_align_ok)) &&
-      (!dc_is_read || dc_rd_cnt_ok) && (!dc_is_prog || dc_pg_cnt_ok);
+      (!dc_is_read || dc_rd_cnt_ok) && (!dc_is_prog || dc_pg_cnt_ok) &&
+      (!dc_is_sweep || dc_sw_ok);
 
   always @* begin
     case (dc_opc)
@@ -437,6 +449,7 @@ module bnf_qm_intake #(
       DOP_READ_ID: dc_kind = OPK_READ_ID;
       DOP_READ_STATUS: dc_kind = OPK_READ_STATUS;
       DOP_GET_FEAT: dc_kind = OPK_GET_FEAT;
+      DOP_SWEEP: dc_kind = OPK_SWEEP;
       default: dc_kind = OPK_SET_FEAT;
     endcase
   end
@@ -462,7 +475,8 @@ module bnf_qm_intake #(
       dp_cw_cnt <= dc_cwc;
       dp_code <= dc_code;
       dp_faddr <= dc_w2[DESC_FADDR_LSB+:8];
-      dp_fdata <= dc_w3;
+      // A sweep carries its apply flag in the feature-data field (bit 0) to the sequencer.
+      dp_fdata <= dc_is_sweep ? {31'd0, dc_w8[DESC_SWP_APPLY]} : dc_w3;
       dp_nopair <= dc_w0[DESC_FLAG_NOPAIR];
       dp_nocache <= dc_w0[DESC_FLAG_NOCACHE];
       dp_xor <= {dc_xmode, dc_xctx, dc_xcnt};

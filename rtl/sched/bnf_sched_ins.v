@@ -92,8 +92,9 @@ module bnf_sched_ins #(
   wire [NRR-1:0] rr_pick_oh;
   wire rr_any_free = |r_free;
   wire ins_idle = !ins_v_q && !ins_upd_q;
+  // A read-level sweep reads its block: it keeps same-block order like an erase.
   wire              cmd_is_blk = (qm_cmd_kind == OPK_READ) || (qm_cmd_kind == OPK_PROGRAM) ||
-                                 (qm_cmd_kind == OPK_ERASE);
+                                 (qm_cmd_kind == OPK_ERASE) || (qm_cmd_kind == OPK_SWEEP);
   reg [1:0] cmd_cls;
 
   assign acc_cmd      = qm_cmd_valid && ins_idle;
