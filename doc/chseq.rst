@@ -152,6 +152,8 @@ Engine states
      - a done is waiting for the output register (the suspend op's, then the operation's)
    * - ``CX_SUSP``
      - holding a suspended program or erase
+   * - ``CX_SWRES``
+     - a read-level sweep's reads have ended: waiting for its result from the sweep controller
 
 Segments and the micro-program table
 ------------------------------------
@@ -280,6 +282,16 @@ Operation sequences
      - see "Suspend and resume"
    * - ``OPK_RESUME``
      - see "Suspend and resume"
+   * - ``OPK_SWEEP``
+     - the channel's sweep token (held in ``CX_SETUP1`` until granted), then per read ``k = 0 ..
+       n - 1`` (``n = sweep_num`` taken at load, at most 8): ``SEG_RDCMD`` with the offset part
+       always, bytes ``RLT_SET[k]`` (the owner field ``swp`` makes the generator take entry
+       ``k`` of the sweep list, entry 7 included; the die's set becomes unknown at the grant),
+       busy wait (``cfg_to_read``), one slot reserved before the first data-out and kept,
+       ``SEG_RDDATA`` of codeword ``cw_start`` with the sweep flag on its micro-op; an abort of
+       the tag is checked before the first read and after each data-out; after the last one the
+       slot is released (``CX_FREE``), ``cs_sw_go``, ``CX_SWRES`` until the result, then the done
+       with the result's status and word 1 (the Read-level tracking page, "Sweep command")
 
 Multi-plane operations (``mp = 1``) of a program, erase or read are true multi-plane commands:
 the two planes (``row`` with ``tag``, ``cw_start``, ``cw_cnt``, ``slots``; ``row2`` with
@@ -660,7 +672,8 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - checker
    * - ``bnf_chseq``
      - operation register, engine array, owner-field select for the generator, code-table
-       ``CW_BYTES`` registers, busy-timer prescaler, ``cs_code_busy``
+       ``CW_BYTES`` registers, busy-timer prescaler, ``cs_code_busy``, the read-level sweep
+       token and the ``cs_sw_*`` fields of its owner
      - yes (port handshakes, per-engine one-hot selects, one running engine per die)
    * - ``bnf_chseq_die``
      - dispatch of the operation register, die state (active engine, offset set, offline,
@@ -695,6 +708,10 @@ handshakes or one-hot selects has a bound checker ``<module>_chk``.
      - one engine: state register, die state updates, bus, slot and done requests and their
        fields; connects the engine's parts below
      - yes (requests held until served, events in their states; also the flow decisions)
+   * - ``bnf_chseq_ctx_swp``
+     - an engine's read-level sweep registers: ``n``, the read index, the abort mark, the
+       result's status and word 1
+     - no (covered by the engine's checker)
    * - ``bnf_chseq_ctx_op``
      - an engine's operation registers, column address, sequence registers (plane, sub-read,
        retries, time-out reset, multi-plane phases, busy-making segment, chain close), CRC

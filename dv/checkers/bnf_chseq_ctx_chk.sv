@@ -84,6 +84,7 @@ module bnf_chseq_ctx_chk #(
   localparam logic [3:0] CX_GNT = 4'd9;
   localparam logic [3:0] CX_FREE = 4'd10;
   localparam logic [3:0] CX_SUSP = 4'd13;
+  localparam logic [3:0] CX_SWRES = 4'd14;
   localparam logic [3:0] SEG_RDDATA = 4'd1;
   localparam logic [3:0] SEG_RESET = 4'd4;
   localparam logic [3:0] SEG_POLL = 4'd7;
@@ -91,6 +92,7 @@ module bnf_chseq_ctx_chk #(
   localparam logic [3:0] OPK_READ = 4'd0;
   localparam logic [3:0] OPK_PROGRAM = 4'd1;
   localparam logic [3:0] OPK_RESET = 4'd3;
+  localparam logic [3:0] OPK_SWEEP = 4'd10;
   localparam logic [1:0] CACHE_NONE = 2'd0;
   localparam logic [3:0] SEG_RDDATA_C = 4'd15;
 
@@ -196,7 +198,7 @@ module bnf_chseq_ctx_chk #(
 
   // Requests held until served, events in their states.
   always_comb begin
-    pr_ok[PR_STATE_LEGAL] = cx_state_q <= CX_SUSP;
+    pr_ok[PR_STATE_LEGAL] = cx_state_q <= CX_SWRES;
     pr_ok[PR_REQ_HOLD] = !req_wait_q || (cx_req && (cx_seg == req_seg_q));
     pr_ok[PR_ALLOC_HOLD] = !alloc_wait_q || (al_req && (al_n == alloc_n_q)) || al_wd;
     pr_ok[PR_FREE_HOLD] = !free_wait_q || (fr_req && (fr_slot == free_slot_q));
@@ -220,7 +222,9 @@ module bnf_chseq_ctx_chk #(
     pr_ok[PR_READY_STATE] = !f_ready || (cx_state_q == CX_BUSY) || (cx_state_q == CX_ST);
     pr_ok[PR_RETRY_LIMIT] = !f_retry || (cx_retry_q < cfg_retry_max);
     pr_ok[PR_FINISH_PLANE] = !(f_finish && f_plane_adv);
-    pr_ok[PR_FREE_OFFLINE] = !f_free_start || (f_finish && (f_offline || p1_crc));
+    // A sweep returns its one slot at every end.
+    pr_ok[PR_FREE_OFFLINE] = !f_free_start ||
+        (f_finish && (f_offline || p1_crc || (cx_kind_q == OPK_SWEEP)));
     pr_ok[PR_P1_CRC_NO_ADV] = !p1_crc || !f_plane_adv;
     pr_ok[PR_SUSP_PE] = !f_susp_run_set || (w_pe && !cx_recov_q);
     pr_ok[PR_CLOSE_FIRST] =

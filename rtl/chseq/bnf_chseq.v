@@ -83,6 +83,7 @@ module bnf_chseq #(
     output wire [                                              1:0] cs_uop_code,
     output wire [                            $clog2(BUF_SLOTS)-1:0] cs_uop_rctx,
     output wire                                                     cs_uop_rctx_vld,
+    output wire                                                     cs_uop_sweep,
     // return of reserved slots that will not be filled (through the PHY adapter)
     output wire                                                     cs_free_valid,
     input  wire                                                     cs_free_ready,
@@ -150,10 +151,29 @@ module bnf_chseq #(
     input  wire [                                              3:0] rl_sel_grp,
     input  wire [                                              3:0] rl_wr_ent,
     output wire [                                              3:0] rl_sel_ent,
+    input  wire                                                     rl_sw_wr_valid,
+    input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] rl_sw_wr_ce,
+    input  wire [                                              3:0] rl_sw_wr_grp,
+    input  wire [                                              2:0] rl_sw_wr_idx,
     input  wire                                                     cfg_rlt_trk_en,
     input  wire                                                     cfg_rlt_retry_upd,
     input  wire [                                              3:0] cfg_rlt_num,
-    input  wire [                                            255:0] cfg_rlt_set
+    input  wire [                                            255:0] cfg_rlt_set,
+    // abort broadcast (a sweep stops at its next read boundary)
+    input  wire                                                     qm_abort_valid,
+    input  wire [                             $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // read-level sweep to the sweep controller: start (or restart) of the channel's collection,
+    // the request for the valley result with the sweep's fields; the result (a pulse)
+    output wire                                                     cs_sw_start,
+    output wire                                                     cs_sw_go,
+    output wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] cs_sw_ce,
+    output wire [                                              3:0] cs_sw_grp,
+    output wire [                                              3:0] cs_sw_n,
+    output wire                                                     cs_sw_apply,
+    output wire [                             $clog2(NUM_TAGS)-1:0] cs_sw_tag,
+    input  wire                                                     sw_res_valid,
+    input  wire [                                              7:0] sw_res_status,
+    input  wire [                                             31:0] sw_res_w1
 );
   // Shared encodings: each module uses a subset of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -286,6 +306,18 @@ module bnf_chseq #(
   wire [NENG-1:0] e_suspended;
   wire [NENG-1:0] e_resolving;
   wire [NUM_CODES*NENG-1:0] e_code_busy;
+  wire [NENG-1:0] e_swp;
+  wire [NENG-1:0] e_sw_tok_req;
+  wire [NENG-1:0] e_sw_hold;
+  wire [NENG-1:0] e_sw_start;
+  wire [NENG-1:0] e_sw_go;
+  wire [4*NENG-1:0] e_sw_n;
+  wire [4*NENG-1:0] e_sw_grp;
+  wire [NENG-1:0] e_sw_apply;
+  reg sw_own_vld_q;  // the channel's sweep token is held
+  reg [EW-1:0] sw_own_q;  // by this engine
+  wire [NENG-1:0] sw_pick_oh;
+  wire [EW-1:0] sw_pick_idx;
 
   // ---------------------------------------------------------------- bus, generator, routing
   wire ba_gnt_vld;
@@ -305,6 +337,7 @@ module bnf_chseq #(
   // ---------------------------------------------------------------- owner fields (muxed)
   reg [3:0] mx_seg;
   reg mx_ofs;
+  reg mx_swp;
   reg mx_mpf;
   reg [3:0] mx_ofs_idx;
   reg [19:0] mx_row;
@@ -336,7 +369,7 @@ module bnf_chseq #(
   // Inputs this module does not need: the high status byte (the PHY returns a byte in the low
   // half), the code header fields other than z_log2 and n_b, the pending-resume bits and the
   // active-engine bits (used inside the dispatch).
-  wire unused_ok = &{1'b0, ph_st_data[15:8], ctab_wr_data[31:26], ctab_wr_data[15:4],
+  wire unused_ok = &{1'b0, sw_pick_oh, ph_st_data[15:8], ctab_wr_data[31:26], ctab_wr_data[15:4],
                      die_res_pend, die_act};
 
   // ================================================================ operation intake
@@ -414,6 +447,10 @@ module bnf_chseq #(
       .rg_sel_grp       (rl_sel_grp),
       .rg_wr_ent        (rl_wr_ent),
       .sel_ent          (rl_sel_ent),
+      .sw_wr_valid      (rl_sw_wr_valid),
+      .sw_wr_ce         (rl_sw_wr_ce),
+      .sw_wr_grp        (rl_sw_wr_grp),
+      .sw_wr_idx        (rl_sw_wr_idx),
       .cfg_rlt_trk_en   (cfg_rlt_trk_en),
       .cfg_rlt_retry_upd(cfg_rlt_retry_upd),
       .cfg_rlt_num      (cfg_rlt_num)
@@ -532,6 +569,20 @@ module bnf_chseq #(
           .cfg_stat_susp_bit   (cfg_stat_susp_bit),
           .cfg_soft_set        (cfg_soft_set),
           .cfg_feat_read_offset(cfg_feat_read_offset),
+          .cfg_rlt_num         (cfg_rlt_num),
+          .qm_abort_valid      (qm_abort_valid),
+          .qm_abort_tag        (qm_abort_tag),
+          .sw_tok              (sw_own_vld_q && (sw_own_q == ge[EW-1:0])),
+          .sw_tok_req          (e_sw_tok_req[ge]),
+          .sw_hold             (e_sw_hold[ge]),
+          .sw_start            (e_sw_start[ge]),
+          .sw_go               (e_sw_go[ge]),
+          .sw_n                (e_sw_n[4*ge+:4]),
+          .sw_grp              (e_sw_grp[4*ge+:4]),
+          .sw_apply            (e_sw_apply[ge]),
+          .sw_res_valid        (sw_res_valid && sw_own_vld_q && (sw_own_q == ge[EW-1:0])),
+          .sw_res_status       (sw_res_status),
+          .sw_res_w1           (sw_res_w1),
           .tick                (pre_tick_q),
           .rb_n                (ph_rb_n[DIE]),
           .cx_req              (e_req[ge]),
@@ -540,6 +591,7 @@ module bnf_chseq #(
           .cx_seg_end          (e_seg_end[ge]),
           .cx_seg              (e_seg[4*ge+:4]),
           .cx_ofs              (e_ofs[ge]),
+          .cx_swp              (e_swp[ge]),
           .cx_mpf              (e_mpf[ge]),
           .cx_ofs_idx          (e_ofs_idx[4*ge+:4]),
           .cx_row              (e_row[20*ge+:20]),
@@ -596,6 +648,43 @@ module bnf_chseq #(
     end
   endgenerate
 
+  // ================================================================ read-level sweep token
+  // One sweep per channel collects its counts in the sweep controller at a time: an engine
+  // holding a sweep takes the channel's token before its first read and keeps it until it is
+  // idle again. The lowest requesting engine gets a free token (sweeps are rare maintenance
+  // commands; an engine waiting for the token waits at most for the sweeps of the channel's
+  // other dies, each of which ends).
+  bnf_arb_prio #(
+      .N(NENG)
+  ) u_sw_pick (
+      .req    (e_sw_tok_req),
+      .gnt    (sw_pick_oh),
+      .gnt_idx(sw_pick_idx)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_own_vld_q <= 1'b0;
+      sw_own_q     <= {EW{1'b0}};
+    end else if (sw_own_vld_q) begin
+      if (!e_sw_hold[sw_own_q]) begin
+        sw_own_vld_q <= 1'b0;
+      end
+    end else if (|e_sw_tok_req) begin
+      sw_own_vld_q <= 1'b1;
+      sw_own_q     <= sw_pick_idx;
+    end
+  end
+
+  // Only the token's owner starts a collection or asks for a result: the owner's fields.
+  assign cs_sw_start = |e_sw_start;
+  assign cs_sw_go    = |e_sw_go;
+  assign cs_sw_ce    = sw_own_q[EW-1:1];
+  assign cs_sw_grp   = e_sw_grp[4*sw_own_q+:4];
+  assign cs_sw_n     = e_sw_n[4*sw_own_q+:4];
+  assign cs_sw_apply = e_sw_apply[sw_own_q];
+  assign cs_sw_tag   = e_dn_tag[TAG_W*sw_own_q+:TAG_W];
+
   // ================================================================ bus arbitration
   bnf_chseq_bus #(
       .NENG(NENG)
@@ -620,6 +709,7 @@ module bnf_chseq #(
   always @* begin
     mx_seg       = e_seg[4*ba_gnt_idx+:4];
     mx_ofs       = e_ofs[ba_gnt_idx];
+    mx_swp       = e_swp[ba_gnt_idx];
     mx_mpf       = e_mpf[ba_gnt_idx];
     mx_ofs_idx   = e_ofs_idx[4*ba_gnt_idx+:4];
     mx_row       = e_row[20*ba_gnt_idx+:20];
@@ -654,6 +744,7 @@ module bnf_chseq #(
       .sg_seg              (mx_seg),
       .sg_ce               (mx_ce),
       .sg_ofs              (mx_ofs),
+      .sg_swp              (mx_swp),
       .sg_mpf              (mx_mpf),
       .sg_ofs_idx          (mx_ofs_idx),
       .sg_row              (mx_row),
@@ -708,7 +799,8 @@ module bnf_chseq #(
       .cs_uop_row          (cs_uop_row),
       .cs_uop_code         (cs_uop_code),
       .cs_uop_rctx         (cs_uop_rctx),
-      .cs_uop_rctx_vld     (cs_uop_rctx_vld)
+      .cs_uop_rctx_vld     (cs_uop_rctx_vld),
+      .cs_uop_sweep        (cs_uop_sweep)
   );
 
   // ================================================================ return routing

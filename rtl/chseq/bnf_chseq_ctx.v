@@ -87,6 +87,23 @@ module bnf_chseq_ctx #(
     input  wire [                    2:0] cfg_stat_susp_bit,
     input  wire [                   11:0] cfg_soft_set,
     input  wire [                    7:0] cfg_feat_read_offset,
+    input  wire [                    3:0] cfg_rlt_num,
+    // abort broadcast (a sweep stops at its next read boundary)
+    input  wire                           qm_abort_valid,
+    input  wire [   $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // read-level sweep: the channel's sweep token, the start (and restart) of the collection,
+    // the request for the valley result with the sweep's fields, the result
+    input  wire                           sw_tok,
+    output wire                           sw_tok_req,
+    output wire                           sw_hold,
+    output wire                           sw_start,
+    output wire                           sw_go,
+    output wire [                    3:0] sw_n,
+    output wire [                    3:0] sw_grp,
+    output wire                           sw_apply,
+    input  wire                           sw_res_valid,
+    input  wire [                    7:0] sw_res_status,
+    input  wire [                   31:0] sw_res_w1,
     // time base and ready/busy of this die
     input  wire                           tick,
     input  wire                           rb_n,
@@ -97,6 +114,7 @@ module bnf_chseq_ctx #(
     input  wire                           cx_seg_end,
     output wire [                    3:0] cx_seg,
     output wire                           cx_ofs,
+    output wire                           cx_swp,
     output wire                           cx_mpf,
     output wire [                    3:0] cx_ofs_idx,
     output wire [                   19:0] cx_row,
@@ -225,6 +243,19 @@ module bnf_chseq_ctx #(
   wire                w_busy_seg_end;  // a busy-making segment has been emitted
   wire                w_rq_go;  // a first read refused its slots gives its die back
 
+  // ---------------------------------------------------------------- read-level sweep
+  wire                sw_is;
+  wire [         2:0] sw_k;
+  wire                sw_last;
+  wire                sw_none;
+  wire                sw_abt;
+  wire [         7:0] sw_status;
+  wire [        31:0] sw_w1;
+  wire                f_sw_adv;
+  wire                f_sw_done;
+  reg                 sw_done_q;  // the sweep's reads ended: its result is requested
+  reg                 sw_in_q;  // the engine was in CX_SWRES in the cycle before
+
   // ---------------------------------------------------------------- flow decisions
   wire [         3:0] f_state_nxt;
   wire [         3:0] f_seg_nxt;
@@ -295,7 +326,8 @@ module bnf_chseq_ctx #(
   // the default.
   assign w_want_raw = cx_soft_q ? cfg_soft_set[cx_sub_q*4+:4] : cx_oset_q;
   assign w_want = (cx_soft_q && w_want_raw[3]) ? OSET_DEFAULT : w_want_raw;
-  assign w_need_ofs = !die_ofs_known || (die_ofs != w_want);
+  // A sweep's reads always send their offset set (the sweep-list entry of the read).
+  assign w_need_ofs = sw_is || !die_ofs_known || (die_ofs != w_want);
 
   assign w_seg_hi   = (cx_seg_q == SEG_RDCMD) || (cx_seg_q == SEG_SUSPEND) ||
                       (cx_seg_q == SEG_RESUME) || (cx_seg_q == SEG_CACHE) ||
@@ -438,6 +470,13 @@ module bnf_chseq_ctx #(
       .cx_pe            (w_pe),
       .cx_tmp           (w_tmp),
       .cx_pcs           (w_pcs),
+      .sw_is            (sw_is),
+      .sw_last          (sw_last),
+      .sw_none          (sw_none),
+      .sw_abt           (sw_abt),
+      .sw_tok           (sw_tok),
+      .sw_done          (sw_done_q),
+      .sw_res_valid     (sw_res_valid),
       .op_ld            (op_ld),
       .op_kind          (op_kind),
       .resume_go        (resume_go),
@@ -481,6 +520,8 @@ module bnf_chseq_ctx #(
       .f_retry_mp       (f_retry_mp),
       .f_first          (f_first),
       .f_sub_adv        (f_sub_adv),
+      .f_sw_adv         (f_sw_adv),
+      .f_sw_done        (f_sw_done),
       .f_plane_adv      (f_plane_adv),
       .f_mp_adv         (f_mp_adv),
       .f_post_start     (f_post_start),
@@ -535,7 +576,7 @@ module bnf_chseq_ctx #(
       .bt_in_busy       (cx_state_q == CX_BUSY),
       .bt_hold          (cx_state_q == CX_SUSP),
       .bt_recov         (cx_recov_q),
-      .bt_kind          (cx_close_q ? OPK_READ : cx_kind_q),
+      .bt_kind          ((cx_close_q || sw_is) ? OPK_READ : cx_kind_q),
       .tick             (tick),
       .rb_n             (rb_n),
       .cfg_poll_mode    (cfg_poll_mode),
@@ -613,6 +654,59 @@ module bnf_chseq_ctx #(
       .sp_aux_tag    (sp_aux_tag)
   );
 
+  // ---------------------------------------------------------------- read-level sweep
+  bnf_chseq_ctx_swp #(
+      .NUM_TAGS(NUM_TAGS)
+  ) u_swp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ld            (w_ld),
+      .cfg_rlt_num   (cfg_rlt_num),
+      .busy          (cx_state_q != CX_IDLE),
+      .kind          (cx_kind_q),
+      .tag           (cx_tag_q),
+      .qm_abort_valid(qm_abort_valid),
+      .qm_abort_tag  (qm_abort_tag),
+      .sw_first      (f_first),
+      .sw_adv        (f_sw_adv),
+      .sw_wait       (cx_state_q == CX_SWRES),
+      .sw_res_valid  (sw_res_valid),
+      .sw_res_status (sw_res_status),
+      .sw_res_w1     (sw_res_w1),
+      .sw_is         (sw_is),
+      .sw_n          (sw_n),
+      .sw_k          (sw_k),
+      .sw_last       (sw_last),
+      .sw_none       (sw_none),
+      .sw_abt        (sw_abt),
+      .sw_status     (sw_status),
+      .sw_w1         (sw_w1)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_done_q <= 1'b0;
+      sw_in_q   <= 1'b0;
+    end else begin
+      sw_in_q <= (cx_state_q == CX_SWRES);
+      if (w_ld) begin
+        sw_done_q <= 1'b0;
+      end else if (f_sw_done) begin
+        sw_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // The token is asked for in CX_SETUP1 and held until the engine is idle again; start pulses
+  // with the first read's segment choice (also at a retry from the start), go in the first
+  // cycle of CX_SWRES.
+  assign sw_tok_req = (cx_state_q == CX_SETUP1) && sw_is && !sw_abt && !sw_tok;
+  assign sw_hold    = sw_is && (cx_state_q != CX_IDLE);
+  assign sw_start   = sw_is && f_first;
+  assign sw_go      = (cx_state_q == CX_SWRES) && !sw_in_q;
+  assign sw_grp     = cx_row_q[19:16];
+  assign sw_apply   = cx_fdata_q[0];
+
   // ---------------------------------------------------------------- result and report fields
   bnf_chseq_ctx_rpt u_rpt (
       .clk           (clk),
@@ -645,7 +739,10 @@ module bnf_chseq_ctx #(
   // random form of SEG_CACHE: the page of row brought (cx_rnd_q) or the read-ahead of nrow.
   assign w_pf = (cx_seg_q == SEG_CACHE) && !cx_rnd_q && cx_arnd_q;
   assign cx_mpf = (w_tmp && (cx_post_q || !cx_plane_q)) || cx_rnd_q || w_pf;
-  assign cx_ofs_idx = w_want;
+  // A sweep's read k sends sweep-list entry k (cx_swp selects RLT_SET[k] in the generator,
+  // entry 7 included, which has no offset set index of its own).
+  assign cx_ofs_idx = sw_is ? {1'b1, sw_k} : w_want;
+  assign cx_swp = sw_is;
   assign cx_row = w_pf ? w_arow : w_row;
   assign cx_col = w_col;
   assign cx_cw_first = w_cws;
@@ -664,14 +761,17 @@ module bnf_chseq_ctx #(
   assign cx_crc_cnt = cx_crc_cnt_q;
   assign cx_crc_bad = cx_crc_bad_q;
 
-  assign upd_ofs = (cx_state_q == CX_REQ) && cx_gnt && (cx_seg_q == SEG_RDCMD) && w_need_ofs;
+  assign upd_ofs = (cx_state_q == CX_REQ) && cx_gnt && (cx_seg_q == SEG_RDCMD) && w_need_ofs &&
+                   !sw_is;
   assign upd_ofs_val = w_want;
   // A die reset (FFh of a reset segment or of a program with a CRC mismatch) or a write of the
   // read offset feature makes the die's offset set unknown.
   assign upd_reset       = (cx_state_q == CX_RUN) && cx_seg_end &&
                            ((cx_seg_q == SEG_RESET) || ((cx_seg_q == SEG_PROG) && cx_crc_bad_q));
+  // A sweep's read leaves the die at a sweep-list set that no offset set index names: unknown.
   assign upd_unknown     = upd_reset || ((cx_state_q == CX_RUN) && cx_seg_end &&
-                           (cx_seg_q == SEG_SETFEAT) && (cx_faddr_q == cfg_feat_read_offset));
+                           (cx_seg_q == SEG_SETFEAT) && (cx_faddr_q == cfg_feat_read_offset)) ||
+                           ((cx_state_q == CX_REQ) && cx_gnt && (cx_seg_q == SEG_RDCMD) && sw_is);
   assign upd_offline_set = f_offline;
   assign upd_ch_set = f_ch_set;
   assign upd_ch_row = w_arow;
@@ -695,8 +795,10 @@ module bnf_chseq_ctx #(
   assign dn_tag = (cx_state_q == CX_DONE_AUX) ? sp_aux_tag : cx_tag_q;
   assign dn_tag2 = cx_tag2_q;
   assign dn_mp = (cx_state_q == CX_DONE) && cx_mp_q;
-  assign dn_status = (cx_state_q == CX_DONE_AUX) ? ST_OK : rp_result;
-  assign dn_data = rp_data;
+  // A sweep that ended its reads takes the valley result's status and word 1.
+  assign dn_status = (cx_state_q == CX_DONE_AUX) ? ST_OK :
+                     (sw_is && (rp_result == ST_OK)) ? sw_status : rp_result;
+  assign dn_data = sw_is ? sw_w1 : rp_data;
   assign dn_offline = (cx_state_q == CX_DONE) && rp_offline;
   assign dn_susp_done = (cx_state_q == CX_DONE_AUX) && !sp_aux_res && sp_fin;
 
@@ -714,7 +816,8 @@ module bnf_chseq_ctx #(
   generate
     for (gc = 0; gc < NUM_CODES; gc = gc + 1) begin : g_code_busy
       assign cx_code_busy[gc] = (cx_state_q != CX_IDLE) && (cx_code_q == gc) &&
-                                ((cx_kind_q == OPK_READ) || (cx_kind_q == OPK_PROGRAM));
+                                ((cx_kind_q == OPK_READ) || (cx_kind_q == OPK_PROGRAM) ||
+                                 (cx_kind_q == OPK_SWEEP));
     end
   endgenerate
 

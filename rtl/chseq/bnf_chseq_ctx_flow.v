@@ -43,6 +43,15 @@ module bnf_chseq_ctx_flow (
     input  wire        cx_pe,
     input  wire        cx_tmp,
     input  wire        cx_pcs,
+    // read-level sweep: an OPK_SWEEP, its last read, no reads at all (n = 0), abort mark, the
+    // channel's sweep token held, the reads ended (result requested), the result arrived
+    input  wire        sw_is,
+    input  wire        sw_last,
+    input  wire        sw_none,
+    input  wire        sw_abt,
+    input  wire        sw_tok,
+    input  wire        sw_done,
+    input  wire        sw_res_valid,
     // operation load
     input  wire        op_ld,
     input  wire [ 3:0] op_kind,
@@ -97,6 +106,8 @@ module bnf_chseq_ctx_flow (
     // sequence: first segment, sub-read, planes
     output reg         f_first,
     output reg         f_sub_adv,
+    output reg         f_sw_adv,
+    output reg         f_sw_done,
     output reg         f_plane_adv,
     output reg         f_mp_adv,
     output reg         f_post_start,
@@ -140,6 +151,7 @@ module bnf_chseq_ctx_flow (
         OPK_READ_ID:     f_first_seg = SEG_READID;
         OPK_READ_STATUS: f_first_seg = SEG_STATUS;
         OPK_GET_FEAT:    f_first_seg = SEG_GETFEAT;
+        OPK_SWEEP:       f_first_seg = SEG_RDCMD;
         default:         f_first_seg = SEG_SETFEAT;
       endcase
     end
@@ -210,6 +222,8 @@ module bnf_chseq_ctx_flow (
     f_offline       = 1'b0;
     f_enter_busy    = 1'b0;
     f_sub_adv       = 1'b0;
+    f_sw_adv        = 1'b0;
+    f_sw_done       = 1'b0;
     f_susp_run_set  = 1'b0;
     f_susp_resolved = 1'b0;
     f_susp_finished = 1'b0;
@@ -239,11 +253,25 @@ module bnf_chseq_ctx_flow (
         end
       end
       CX_SETUP0: f_state_nxt = CX_SETUP1;
+      // A sweep waits here for its channel's sweep token (one sweep per channel collects its
+      // counts at a time); aborted before its first read, it ends at once; with n = 0 it asks
+      // for its (empty) result without a read.
       CX_SETUP1: begin
-        f_state_nxt = CX_REQ;
-        f_first     = 1'b1;
-        f_close     = w_close;
-        f_seg_nxt   = w_first_seg;
+        if (sw_is && sw_abt) begin
+          f_fail      = 1'b1;
+          f_fail_code = ST_ABORTED;
+        end else if (sw_is && !sw_tok) begin
+          f_state_nxt = CX_SETUP1;
+        end else if (sw_is && sw_none) begin
+          f_first     = 1'b1;
+          f_sw_done   = 1'b1;
+          f_state_nxt = CX_SWRES;
+        end else begin
+          f_state_nxt = CX_REQ;
+          f_first     = 1'b1;
+          f_close     = w_close;
+          f_seg_nxt   = w_first_seg;
+        end
       end
       CX_REQ: begin
         if (cx_gnt) begin
@@ -258,7 +286,20 @@ module bnf_chseq_ctx_flow (
       CX_SYNC: begin
         if (ev_sync) begin
           if (w_seg_rdd) begin
-            if (cx_soft && (cx_sub != 2'd2)) begin
+            if (sw_is) begin
+              // Read boundary of a sweep: an abort stops it here; otherwise the next read, or
+              // after the last one the slot release and the valley result.
+              if (sw_abt) begin
+                f_fail      = 1'b1;
+                f_fail_code = ST_ABORTED;
+              end else if (!sw_last) begin
+                f_sw_adv    = 1'b1;
+                f_state_nxt = CX_REQ;
+                f_seg_nxt   = SEG_RDCMD;
+              end else begin
+                f_sw_done = 1'b1;
+              end
+            end else if (cx_soft && (cx_sub != 2'd2)) begin
               f_sub_adv   = 1'b1;
               f_state_nxt = CX_REQ;
               f_seg_nxt   = SEG_RDCMD;
@@ -376,7 +417,12 @@ module bnf_chseq_ctx_flow (
       end
       CX_FREE: begin
         if (sl_fr_last) begin
-          f_state_nxt = sp_pend ? CX_DONE_AUX : CX_DONE;
+          f_state_nxt = sp_pend ? CX_DONE_AUX : (sw_done ? CX_SWRES : CX_DONE);
+        end
+      end
+      CX_SWRES: begin
+        if (sw_res_valid) begin
+          f_state_nxt = CX_DONE;
         end
       end
       CX_DONE_AUX: begin
@@ -437,7 +483,7 @@ module bnf_chseq_ctx_flow (
             f_seg_nxt   = SEG_CACHE;
           end else begin
             f_post_start = cx_mpc;
-            f_state_nxt  = (cx_soft && sl_slots_got) ? CX_REQ : CX_ALLOC;
+            f_state_nxt  = ((cx_soft || sw_is) && sl_slots_got) ? CX_REQ : CX_ALLOC;
             f_seg_nxt    = SEG_RDDATA;
           end
         end
@@ -507,7 +553,7 @@ module bnf_chseq_ctx_flow (
     f_free_start = 1'b0;
     f_recov_clr  = f_ready && cx_recov;
     if ((f_status_chk && !cx_pcs) || (f_fail && !f_offline && !f_aux) || f_mp_adv ||
-        ((cx_state == CX_SYNC) && ev_sync && w_seg_rdd &&
+        ((cx_state == CX_SYNC) && ev_sync && w_seg_rdd && !(sw_is && !sw_last && !sw_abt) &&
          !(cx_soft && (cx_sub != 2'd2)) && !cx_pcs)) begin
       f_plane_end = 1'b1;
     end
@@ -519,7 +565,9 @@ module bnf_chseq_ctx_flow (
     // Release walk: plane two's never-sent slots when the die goes offline or plane one fails
     // its CRC, and plane one's too when the program never started (its chain close took the
     // die offline), since then the PHY adapter frees none of them.
-    f_free_one   = f_finish && f_offline && w_unsent;
+    // A sweep's one slot goes back at its end, whatever the end (the last read, an abort, a
+    // time-out), once it was reserved.
+    f_free_one   = f_finish && ((f_offline && w_unsent) || (sw_is && sl_slots_got));
     f_free_two   = f_finish && (f_offline || f_crc_stop) && w_leftover;
     f_free_start = f_free_one || f_free_two;
   end

@@ -91,6 +91,7 @@ localparam [3:0] CX_FREE = 4'd10;  // returning reserved slots that will not be 
 localparam [3:0] CX_DONE_AUX = 4'd11;  // done of a suspend or resume op pending
 localparam [3:0] CX_DONE = 4'd12;  // done of the operation pending
 localparam [3:0] CX_SUSP = 4'd13;  // holding a suspended program or erase
+localparam [3:0] CX_SWRES = 4'd14;  // a sweep's reads ended: waiting for its valley result
 
 // Row address bit that selects the plane (plane = block[0], "Interfaces")
 localparam integer ROW_PLANE_BIT = 8;

@@ -29,6 +29,7 @@ module bnf_chseq_gen #(
     input  wire [                                              3:0] sg_seg,
     input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] sg_ce,
     input  wire                                                     sg_ofs,
+    input  wire                                                     sg_swp,
     input  wire                                                     sg_mpf,
     input  wire [                                              3:0] sg_ofs_idx,
     input  wire [                                             19:0] sg_row,
@@ -88,7 +89,8 @@ module bnf_chseq_gen #(
     output wire [                                             19:0] cs_uop_row,
     output wire [                                              1:0] cs_uop_code,
     output wire [                            $clog2(BUF_SLOTS)-1:0] cs_uop_rctx,
-    output wire                                                     cs_uop_rctx_vld
+    output wire                                                     cs_uop_rctx_vld,
+    output wire                                                     cs_uop_sweep
 );
 
   // Shared encodings: each module uses a subset of them.
@@ -101,8 +103,8 @@ module bnf_chseq_gen #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer EW = $clog2(NENG);
-  // micro-op FIFO word: type, ce, arg, sink, slot, tag, cw, row, code, rctx, rctx_vld
-  localparam integer UW = 3 + CE_W + 16 + 1 + SLOT_W + TAG_W + 3 + 20 + 2 + SLOT_W + 1;
+  // micro-op FIFO word: type, ce, arg, sink, slot, tag, cw, row, code, rctx, rctx_vld, sweep
+  localparam integer UW = 3 + CE_W + 16 + 1 + SLOT_W + TAG_W + 3 + 20 + 2 + SLOT_W + 1 + 1;
   localparam integer UOP_DEPTH = 4;
 
   `BNF_ELAB_CHECK(g_chk_neng, NENG == 2 * DIES_PER_CH)
@@ -129,6 +131,7 @@ module bnf_chseq_gen #(
   // datapath copies of the owner's fields
   reg  [           CE_W-1:0] sg_ce_q;
   reg                        sg_ofs_q;
+  reg                        sg_swp_q;  // a sweep's segment: sweep-list bytes, sweep data-out
   reg                        sg_mpf_q;  // multi-plane form of the segment
   reg  [                3:0] sg_ofs_idx_q;
   reg  [               19:0] sg_row_q;
@@ -259,8 +262,10 @@ module bnf_chseq_gen #(
   assign sg_u_slot = sg_slots_q[sg_slot_idx*SLOT_W+:SLOT_W];
   assign sg_u_cw = sg_cw_first_q + sg_cwi_q;
   // Offset set bytes: the default set is the power-on value, zero in all four bytes; sets 0 .. 7
-  // are the retry sets, 8 .. 14 the sweep-list entries 0 .. 6 (read-level tracking).
-  assign sg_ofs_bytes = (sg_ofs_idx_q == OSET_DEFAULT) ? 32'h0 :
+  // are the retry sets, 8 .. 14 the sweep-list entries 0 .. 6 (read-level tracking). A sweep's
+  // read k sends sweep-list entry k (index 8 + k), entry 7 included.
+  assign sg_ofs_bytes = sg_swp_q ? cfg_rlt_set[sg_ofs_idx_q[2:0]*32+:32] :
+                        (sg_ofs_idx_q == OSET_DEFAULT) ? 32'h0 :
                         (sg_ofs_idx_q[3] ? cfg_rlt_set[sg_ofs_idx_q[2:0]*32+:32] :
                                            cfg_retry_set[sg_ofs_idx_q[2:0]*32+:32]);
 
@@ -381,6 +386,7 @@ module bnf_chseq_gen #(
     if (sg_start && !sg_busy_q) begin
       sg_ce_q        <= sg_ce;
       sg_ofs_q       <= sg_ofs;
+      sg_swp_q       <= sg_swp;
       sg_mpf_q       <= sg_mpf;
       sg_ofs_idx_q   <= sg_ofs_idx;
       sg_row_q       <= sg_row;
@@ -426,7 +432,8 @@ module bnf_chseq_gen #(
     sg_row_q,
     sg_code_q,
     sg_rctx_q,
-    sg_rctx_vld_q
+    sg_rctx_vld_q,
+    sg_swp_q
   };
 
   bnf_fifo_sync #(
@@ -454,6 +461,7 @@ module bnf_chseq_gen #(
           cs_uop_row,
           cs_uop_code,
           cs_uop_rctx,
-          cs_uop_rctx_vld} = fifo_rd_data;
+          cs_uop_rctx_vld,
+          cs_uop_sweep} = fifo_rd_data;
 
 endmodule

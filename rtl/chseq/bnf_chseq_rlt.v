@@ -8,7 +8,8 @@
 //   entry {trk, t}: the default becomes 8 + t, retry step k becomes 8 + j (j = t + s_k, s = -1,
 //   +1, -2, +2, ..., when 0 <= j < sweep_num and j <= 6). An update (ce, group, step k) is held
 //   in a one-entry register (a newer one replaces it), reads its entry and, when enabled and the
-//   entry is tracked with j valid, writes {1, j}; register writes of RLT_TRK go first.
+//   entry is tracked with j valid, writes {1, j}; register writes of RLT_TRK go first, then a
+//   sweep's apply (held in a one-entry register), then the update.
 // Latency: the operation's entry is known the cycle after op_take, with the operation in the
 //   operation register (op_oset_eff is combinational from it); an update writes at the earliest
 //   3 cycles after its pulse; sel_ent follows RLT_TRK_SEL within 3 cycles.
@@ -40,6 +41,11 @@ module bnf_chseq_rlt #(
     input  wire [                                              3:0] rg_sel_grp,
     input  wire [                                              3:0] rg_wr_ent,
     output wire [                                              3:0] sel_ent,
+    // a sweep's apply (pulse): {1, idx} to the entry of the die and block group
+    input  wire                                                     sw_wr_valid,
+    input  wire [((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] sw_wr_ce,
+    input  wire [                                              3:0] sw_wr_grp,
+    input  wire [                                              2:0] sw_wr_idx,
     // configuration
     input  wire                                                     cfg_rlt_trk_en,
     input  wire                                                     cfg_rlt_retry_upd,
@@ -92,6 +98,10 @@ module bnf_chseq_rlt #(
   reg  [CE_W-1:0] uw_ce_q;
   reg  [     3:0] uw_grp_q;
   reg  [     2:0] uw_idx_q;
+  reg             sa_vld_q;  // a sweep's apply waiting for the write port
+  reg  [CE_W-1:0] sa_ce_q;
+  reg  [     3:0] sa_grp_q;
+  reg  [     2:0] sa_idx_q;
   reg  [     1:0] rs_src_q;
   reg  [CE_W-1:0] rs_ce_q;
   reg  [     3:0] rs_grp_q;
@@ -127,6 +137,7 @@ module bnf_chseq_rlt #(
     if (!rst_n) begin
       up_pend_q <= 1'b0;
       uw_vld_q  <= 1'b0;
+      sa_vld_q  <= 1'b0;
       rs_src_q  <= RS_NONE;
     end else begin
       if (upd_valid) begin
@@ -136,8 +147,13 @@ module bnf_chseq_rlt #(
       end
       if (up_write) begin
         uw_vld_q <= 1'b1;
-      end else if (!rg_wr_valid) begin
+      end else if (!rg_wr_valid && !sa_vld_q) begin
         uw_vld_q <= 1'b0;
+      end
+      if (sw_wr_valid) begin
+        sa_vld_q <= 1'b1;
+      end else if (!rg_wr_valid) begin
+        sa_vld_q <= 1'b0;
       end
       rs_src_q <= rd_op ? RS_OP : (rd_upd ? RS_UPD : RS_SEL);
     end
@@ -154,6 +170,11 @@ module bnf_chseq_rlt #(
       rs_grp_q  <= up_grp_q;
       rs_step_q <= up_step_q;
     end
+    if (sw_wr_valid) begin
+      sa_ce_q  <= sw_wr_ce;
+      sa_grp_q <= sw_wr_grp;
+      sa_idx_q <= sw_wr_idx;
+    end
     if (up_write) begin
       uw_ce_q  <= rs_ce_q;
       uw_grp_q <= rs_grp_q;
@@ -162,14 +183,15 @@ module bnf_chseq_rlt #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Table: a register write goes first; a computed update waits for a cycle without one. An
-  // update computed while an older one still waits replaces it.
+  // Table: a register write goes first, a sweep's apply next; a computed update waits for a
+  // cycle without either. An update computed while an older one still waits replaces it; the
+  // sweep controller sends one apply per channel at a time, many cycles apart.
   // ---------------------------------------------------------------------------------------------
-  assign tb_wr_valid = rg_wr_valid || uw_vld_q;
-  assign tb_wr_ce    = rg_wr_valid ? rg_sel_ce : uw_ce_q;
-  assign tb_wr_grp   = rg_wr_valid ? rg_sel_grp : uw_grp_q;
+  assign tb_wr_valid = rg_wr_valid || sa_vld_q || uw_vld_q;
+  assign tb_wr_ce    = rg_wr_valid ? rg_sel_ce : (sa_vld_q ? sa_ce_q : uw_ce_q);
+  assign tb_wr_grp   = rg_wr_valid ? rg_sel_grp : (sa_vld_q ? sa_grp_q : uw_grp_q);
   assign tb_wr_trk   = rg_wr_valid ? rg_wr_ent[3] : 1'b1;
-  assign tb_wr_idx   = rg_wr_valid ? rg_wr_ent[2:0] : uw_idx_q;
+  assign tb_wr_idx   = rg_wr_valid ? rg_wr_ent[2:0] : (sa_vld_q ? sa_idx_q : uw_idx_q);
 
   bnf_rlt_table #(
       .NUM_DIES(DIES_PER_CH),

@@ -7,6 +7,7 @@ bnf_chseq_ctx_slot.v
 bnf_chseq_ctx_susp.v
 bnf_chseq_ctx_rpt.v
 bnf_chseq_ctx_op.v
+bnf_chseq_ctx_swp.v
 bnf_chseq_ctx_flow.v
 bnf_chseq_ctx.v
 bnf_chseq_die.v

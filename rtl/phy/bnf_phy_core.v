@@ -34,6 +34,7 @@ module bnf_phy_core #(
     input  wire [                                               1:0] cs_uop_code,
     input  wire [                             $clog2(BUF_SLOTS)-1:0] cs_uop_rctx,
     input  wire                                                      cs_uop_rctx_vld,
+    input  wire                                                      cs_uop_sweep,
     // slot releases from the sequencer
     input  wire                                                      cs_free_valid,
     output wire                                                      cs_free_ready,
@@ -85,6 +86,7 @@ module bnf_phy_core #(
     output wire [                                               1:0] ph_cw_code,
     output wire [                             $clog2(BUF_SLOTS)-1:0] ph_cw_rctx,
     output wire                                                      ph_cw_rctx_vld,
+    output wire                                                      ph_cw_sweep,
     output wire [                                              19:0] ph_cw_row,
     output wire [ ((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ph_cw_ce,
     output wire [                    $clog2(BC_MAX * Z_MAX + 1)-1:0] ph_cw_ones,
@@ -102,8 +104,8 @@ module bnf_phy_core #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer WJ_W = SLOT_W + 20 + 3 + 16;
-  // read job: sink, slot, tag, cw, row, code, rctx, rctx_vld, ce, nwords
-  localparam integer RJ_W = 1 + SLOT_W + TAG_W + 3 + 20 + 2 + SLOT_W + 1 + CE_W + 16;
+  // read job: sink, slot, tag, cw, row, code, rctx, rctx_vld, sweep, ce, nwords
+  localparam integer RJ_W = 1 + SLOT_W + TAG_W + 3 + 20 + 2 + SLOT_W + 1 + 1 + CE_W + 16;
   localparam integer WJ_DEPTH = 4;
   localparam integer RJ_DEPTH = 8;
 
@@ -132,6 +134,7 @@ module bnf_phy_core #(
   wire [               1:0] rj_code;
   wire [        SLOT_W-1:0] rj_rctx;
   wire                      rj_rctx_vld;
+  wire                      rj_sweep;
   wire [          CE_W-1:0] rj_ce;
   wire [              15:0] rj_nwords;
   wire [$clog2(WJ_DEPTH):0] wj_count;
@@ -196,6 +199,7 @@ module bnf_phy_core #(
         cs_uop_code,
         cs_uop_rctx,
         cs_uop_rctx_vld,
+        cs_uop_sweep,
         cs_uop_ce,
         cs_uop_arg
       }),
@@ -213,6 +217,7 @@ module bnf_phy_core #(
           rj_code,
           rj_rctx,
           rj_rctx_vld,
+          rj_sweep,
           rj_ce,
           rj_nwords} = rj_data;
 
@@ -276,6 +281,7 @@ module bnf_phy_core #(
       .rj_code       (rj_code),
       .rj_rctx       (rj_rctx),
       .rj_rctx_vld   (rj_rctx_vld),
+      .rj_sweep      (rj_sweep),
       .rj_ce         (rj_ce),
       .rj_nwords     (rj_nwords),
       .ph_st_valid   (ph_st_valid),
@@ -295,6 +301,7 @@ module bnf_phy_core #(
       .ph_cw_code    (ph_cw_code),
       .ph_cw_rctx    (ph_cw_rctx),
       .ph_cw_rctx_vld(ph_cw_rctx_vld),
+      .ph_cw_sweep   (ph_cw_sweep),
       .ph_cw_row     (ph_cw_row),
       .ph_cw_ce      (ph_cw_ce),
       .ph_cw_ones    (ph_cw_ones),

@@ -40,6 +40,7 @@ module bnf_phy_rpath #(
     input  wire [                                               1:0] rj_code,
     input  wire [                             $clog2(BUF_SLOTS)-1:0] rj_rctx,
     input  wire                                                      rj_rctx_vld,
+    input  wire                                                      rj_sweep,
     input  wire [ ((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] rj_ce,
     input  wire [                                              15:0] rj_nwords,
     // sequencer returns
@@ -62,6 +63,7 @@ module bnf_phy_rpath #(
     output wire [                                               1:0] ph_cw_code,
     output wire [                             $clog2(BUF_SLOTS)-1:0] ph_cw_rctx,
     output wire                                                      ph_cw_rctx_vld,
+    output wire                                                      ph_cw_sweep,
     output wire [                                              19:0] ph_cw_row,
     output wire [ ((DIES_PER_CH > 1) ? $clog2(DIES_PER_CH) : 1)-1:0] ph_cw_ce,
     output wire [                    $clog2(BC_MAX * Z_MAX + 1)-1:0] ph_cw_ones,
@@ -80,8 +82,8 @@ module bnf_phy_rpath #(
   localparam integer SUB_W = (NSUB > 1) ? $clog2(NSUB) : 1;
   localparam integer WORD_W = $clog2(BC_MAX * Z_MAX / AXI_DW);
   localparam [SUB_W-1:0] SUB_LAST = NSUB[SUB_W-1:0] - 1'b1;
-  // codeword report: tag, slot, cw, code, rctx, rctx_vld, row, ce
-  localparam integer CWQ_W = TAG_W + SLOT_W + 3 + 2 + SLOT_W + 1 + 20 + CE_W;
+  // codeword report: tag, slot, cw, code, rctx, rctx_vld, sweep, row, ce
+  localparam integer CWQ_W = TAG_W + SLOT_W + 3 + 2 + SLOT_W + 1 + 1 + 20 + CE_W;
   // ones count of a codeword (the Read-level tracking page, CNT_W)
   localparam integer CNT_W = $clog2(BC_MAX * Z_MAX + 1);
 
@@ -216,7 +218,7 @@ module bnf_phy_rpath #(
       wr_slot_q <= rj_slot;
       wr_word_q <= gb_word_q;
       wr_data_q <= {rp_word_clr, gb_data_q[W-17:0]};
-      wr_cw_q   <= {rj_tag, rj_slot, rj_cw, rj_code, rj_rctx, rj_rctx_vld, rj_row, rj_ce};
+      wr_cw_q   <= {rj_tag, rj_slot, rj_cw, rj_code, rj_rctx, rj_rctx_vld, rj_sweep, rj_row, rj_ce};
     end
   end
 
@@ -283,6 +285,7 @@ module bnf_phy_rpath #(
           ph_cw_code,
           ph_cw_rctx,
           ph_cw_rctx_vld,
+          ph_cw_sweep,
           ph_cw_row,
           ph_cw_ce} = cwq_rd_data;
 

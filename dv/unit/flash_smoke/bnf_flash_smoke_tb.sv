@@ -96,6 +96,7 @@ module bnf_flash_smoke_tb;
   logic [          1:0] cs_uop_code;
   logic [   SLOT_W-1:0] cs_uop_rctx;
   logic                 cs_uop_rctx_vld;
+  logic                 cs_uop_sweep;
   logic                 cs_free_valid;
   logic                 cs_free_ready;
   logic [   SLOT_W-1:0] cs_free_slot;
@@ -220,6 +221,7 @@ module bnf_flash_smoke_tb;
       .cs_uop_code         (cs_uop_code),
       .cs_uop_rctx         (cs_uop_rctx),
       .cs_uop_rctx_vld     (cs_uop_rctx_vld),
+      .cs_uop_sweep        (cs_uop_sweep),
       .cs_free_valid       (cs_free_valid),
       .cs_free_ready       (cs_free_ready),
       .cs_free_slot        (cs_free_slot),
@@ -282,7 +284,23 @@ module bnf_flash_smoke_tb;
       .cfg_rlt_trk_en      ('0),
       .cfg_rlt_retry_upd   ('0),
       .cfg_rlt_num         ('0),
-      .cfg_rlt_set         ('0)
+      .cfg_rlt_set         ('0),
+      .rl_sw_wr_valid      (1'b0),
+      .rl_sw_wr_ce         ('0),
+      .rl_sw_wr_grp        ('0),
+      .rl_sw_wr_idx        ('0),
+      .qm_abort_valid      (1'b0),
+      .qm_abort_tag        ('0),
+      .cs_sw_start         (),
+      .cs_sw_go            (),
+      .cs_sw_ce            (),
+      .cs_sw_grp           (),
+      .cs_sw_n             (),
+      .cs_sw_apply         (),
+      .cs_sw_tag           (),
+      .sw_res_valid        (1'b0),
+      .sw_res_status       ('0),
+      .sw_res_w1           ('0)
   );
 
   bnf_phy_adapter #(
@@ -320,6 +338,7 @@ module bnf_flash_smoke_tb;
       .cs_uop_code    (cs_uop_code),
       .cs_uop_rctx    (cs_uop_rctx),
       .cs_uop_rctx_vld(cs_uop_rctx_vld),
+      .cs_uop_sweep   (cs_uop_sweep),
       .cs_free_valid  (cs_free_valid),
       .cs_free_ready  (cs_free_ready),
       .cs_free_slot   (cs_free_slot),
@@ -362,7 +381,8 @@ module bnf_flash_smoke_tb;
       .cfg_rand_en    (cfg_rand_en),
       .cfg_rand_seed  (cfg_rand_seed),
       // ports of units added beside this one, not used by this testbench
-      .ph_cw_ones     ()
+      .ph_cw_ones     (),
+      .ph_cw_sweep    ()
   );
 
   // ---------------------------------------------------------------- models
