@@ -34,8 +34,9 @@ Requesters and IDs
      - queue manager, completion entries
    * - ``ds``
      - write
-     - 11-15
-     - DMA, read data to the host
+     - 10, 11-15
+     - DMA: 11-15 read data to the host, 10 the result area of a read-level sweep (the
+       DMA page, "Result areas of sweeps")
 
 Block diagram
 -------------

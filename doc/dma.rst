@@ -167,6 +167,26 @@ the burst engine and the B responses stay in ``bnf_dma_s2h``.
   (CRC mismatch: the data may already be in host memory; the completion's failed-codeword mask
   tells the host), else OK.
 
+Result areas of sweeps (bnf_dma_res)
+------------------------------------
+
+The result area of a read-level sweep (the Read-level tracking page, "Sweep command") leaves
+through the DMA's write port. ``bnf_dma_res`` takes one job at a time from the sweep controller
+(``rs_valid``/``rs_ready``, tag, 32 bytes), looks the tag up (the lowest-priority user of the
+tag-table lookup, after the slot-to-host and host-to-slot halves; ``qm_tt_daddr`` and
+``qm_tt_aborted`` one cycle after its grant), and with a nonzero data address and no abort mark
+writes one INCR burst of ``256 / W`` beats with full strobes and ID 10 (``AXID_RLT_RES``; write
+IDs 5-10 are otherwise unused) to that address (32-byte aligned, so within 4 KiB); it reports
+``rs_done`` (a pulse) after the B response: OK (also with address 0, nothing written), ABORTED
+(the mark was set, nothing written) or HOST_WR_ERR (SLVERR or DECERR). The module also merges
+its writes with the slot-to-host half's on ``ds_aw``/``ds_w``/``ds_b``: the slot-to-host AW goes
+first, a result AW once presented keeps the port until accepted; each accepted AW pushes its
+source into a write-order FIFO (8 entries; the slot-to-host half has at most 4 bursts ahead of
+their W beats, the result writer one) whose head selects the W source, popped on its last beat;
+B goes by ID (10 here, every other ID to the slot-to-host half). Not run at the top level
+beyond the sweep smoke test; no bound checker of its own (the AXI master's checker sees the
+merged port).
+
 Throughput: one W beat per cycle within a sector; the burst engine issues the next sector's
 first burst right after the last one of the current sector. Five contexts cover a B latency of
 about 5 x 130 beats. Latency of a clean sector: lookup 2 cycles, address 1 cycle, then the

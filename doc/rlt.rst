@@ -11,9 +11,10 @@ die and block group. Reads then send that offset, and the retry ladder starts ne
 
 Status: the units ``bnf_rlt_ones`` (ones counter), ``bnf_rlt_valley`` (valley search) and
 ``bnf_rlt_table`` (tracked-offset table) are in RTL (``rtl/rlt``) with a unit testbench (section
-"Verification"). This page specifies their use in ``bnf_top``: the ones count of every read
-codeword, the sweep command, the offset step of tracked reads, the ladder start next to the
-tracked offset, the update on retry success and the registers. Section "Not implemented" lists
+"Verification"), and so is the sweep controller ``bnf_rlt_sweep``. This page specifies their
+use in ``bnf_top``: the ones count of every read codeword, the sweep command, the offset step of
+tracked reads, the ladder start next to the tracked offset, the update on retry success and the
+registers. Section "Not implemented" lists
 what of it is not yet in RTL; the parts that are built say so in their sections.
 
 Notation
@@ -107,41 +108,70 @@ A maintenance command of the erase/maintenance ring, opcode ``09h`` read-level s
      - reserved (zero)
 
 Validation (queue manager): a sweep on another ring, ``cw_count`` other than 1, a codeword at or
-above ``CW_PER_PAGE``, a code that is not loaded or a result address not aligned to 32 completes
-with INVALID, nothing sent to NAND.
+above ``CW_PER_PAGE``, a code that is not loaded, a result address not aligned to 32 or with
+bits set above ``AXI_AW``, or a nonzero reserved field (word 2 ``[23:16]``, word 3, words 6-7,
+word 8 other than ``[16]``, and the reserved fields of every descriptor) completes with INVALID,
+nothing sent to NAND. The queue manager sends a valid sweep to the scheduler as kind
+``OPK_SWEEP`` with the apply flag in bit 0 of the command's feature data (``qm_cmd_fdata[0]``,
+which a sweep does not otherwise use); the result address stays in the tag table (the data
+host address field), where the DMA's result writer looks it up.
 
 Scheduler. The sweep is queued in the die's erase/maintenance class and keeps same-block order
 like an erase (it reads the block, so a program or erase of the block submitted after it waits for
 it). It is never paired, chained into a cache read or suspended; it does not suspend a program or
 erase of its die (it is not a read for the suspend rule): a sweep to a die that holds a suspended
 program waits until the program has been resumed and finished, like any erase/maintenance
-command. It is issued as one die operation, kind ``OPK_SWEEP`` (``4'd10``), with ``nreads`` =
-``sweep_num`` taken at issue.
+command. It is issued as one die operation, kind ``OPK_SWEEP`` (``4'd10``), with ``nreads = 1``
+(the field is two bits wide); the sequencer takes ``sweep_num`` when its engine loads the
+operation, a few cycles after issue (values above 8 act as 8).
 
-Sequencer. The sweep's operation reserves one slot, then runs ``n = sweep_num`` page reads of the
-one codeword: for ``k = 0 .. n-1`` in that order, the set-features of ``RLT_SET[k]`` (always sent,
-whatever the die's current set), 00h-30h, the wait for ready and the data-out of codeword
-``cw_start`` into the slot. After the last read the die's current offset is ``unknown``, so the
-die's next read sends its own set (the tracked offset of its block group, or the default). The
-read job of each data-out carries a sweep flag: the read path reports the codeword (with its
-count) to the sweep controller instead of the recovery controller, and the slot is rewritten by
-the next read of the sweep; it is freed after the last read. A busy time-out is answered as for
-a read (die reset, retry of the whole sweep up to the retry count, then TIMEOUT or DIE_OFFLINE). A
-sweep to an offline die completes with DIE_OFFLINE without a bus cycle (the scheduler's offline
-rule).
+Sequencer. The channel's sweeps collect their counts one at a time: the engine that loads a
+sweep first takes the channel's sweep token (``CX_SETUP1``; the lowest requesting engine gets a
+free token) and keeps it until it is idle again, so a sweep of another die of the channel waits
+there. It then runs ``n = sweep_num`` page reads of the one codeword: for ``k = 0 .. n-1`` in that
+order, the set-features of ``RLT_SET[k]`` (always sent, whatever the die's current set; the
+generator takes the bytes of entry ``k``, entry 7 included), 00h-30h, the wait for ready and the
+data-out of codeword ``cw_start`` into the slot, which is reserved (one slot, read pool) before
+the first data-out and kept for the following reads. Each sweep read's offset step makes the
+die's current offset ``unknown``, so the die's next read sends its own set (the tracked offset
+of its block group, or the default). The read job of each data-out carries a sweep flag
+(``cs_uop_sweep``, kept with the read job and the codeword report in the PHY adapter,
+``ph_cw_sweep``): ``bnf_top`` routes that report, with its count, to the sweep controller
+instead of the recovery controller, and the report is always taken. The slot is rewritten by
+the next read of the sweep and freed by the engine (``cs_free``) after the last read. The
+engine then asks the sweep controller for the result (``cs_sw_go`` with die, block group,
+``n``, apply and tag; the collection was started at the first read, ``cs_sw_start``) and waits
+in ``CX_SWRES`` until the result comes back; its done carries the result's status and word 1.
+``sweep_num = 0`` asks for the result without a read. A busy time-out is answered as for a read
+(die reset, retry of the whole sweep from ``k = 0`` up to the retry count, the collection
+restarted, then TIMEOUT with the die offline); the busy limit is ``cfg_to_read``. A sweep to an
+offline die completes with DIE_OFFLINE without a bus cycle (the scheduler's offline rule, or the
+engine's at load).
 
-Sweep controller (``bnf_rlt_sweep``). One sweep at a time per channel is in flight (a channel's
-sweeps are serialized by their die's engine; the controller holds one collection register per
-channel): it collects the ``n`` counts in order, then hands them to ``bnf_rlt_valley`` with the
-tie rule (``tie_hi``) and the channel as tag. The channels' collections reach the one valley
-unit through a round-robin arbiter. At the valley's output: when apply is set, ``none = 0`` and
-the sweep ended with status OK, it writes ``{1, idx}`` to the die's and block group's table entry;
-then, with a result address, it writes the result area (one 32-byte AXI write through the DMA's
-write port) and, after its response, the completion.
+Sweep controller (``bnf_rlt_sweep``, in ``bnf_top``). One sweep at a time per channel is in
+flight (a channel's sweeps are serialized by the sequencer's sweep token; the controller holds
+one collection register per channel): it collects the ``n`` counts in order (count ``k`` at
+position ``k``), then, on the channel's go, hands them to ``bnf_rlt_valley`` with the tie rule
+(``tie_hi``, the register's value at the go) and the channel as tag. The channels' collections
+reach the one valley unit through a round-robin arbiter and an input register. One valley
+result at a time then goes through the output stage: the result area goes to the DMA's result
+writer (``bnf_dma_res``), which looks the tag up in the tag table and, with a nonzero address
+and no abort mark on the tag, writes the 32 bytes as one burst (ID 10, ``AXID_RLT_RES``) through
+the DMA's write port, shared with the slot-to-host writes (a write-order FIFO keeps W in AW
+order on the port), and reports after the response (OK, also for address 0; ABORTED when the
+tag was marked, nothing written; HOST_WR_ERR on SLVERR or DECERR). Then, unless the report is
+ABORTED, when apply is set and ``none = 0``, the controller writes ``{1, idx}`` to the die's and
+block group's table entry (through the channel's table write port, after register writes of
+RLT_TRK and before updates on retry success), and sends the result to the channel's sequencer,
+whose done then becomes the completion. The table write lands a cycle or two after the result
+leaves the controller, many cycles before the completion is written. Only a sweep whose reads
+all ended reaches the controller, so its status there is OK.
 
 Completion of a sweep: status OK, or the status of a failed read (TIMEOUT, DIE_OFFLINE, ABORTED;
-nothing is applied and no result area is written then). Word 1: ``[2:0]`` chosen index, ``[3]``
-none, ``[4]`` applied, ``[11:8]`` ``n``, ``[31:16]`` smallest difference (saturated to 16 bits).
+nothing is applied and no result area is written then), or HOST_WR_ERR when the result-area
+write got SLVERR or DECERR (the entry is applied then, as word 1 says). Word 1: ``[2:0]`` chosen
+index, ``[3]`` none, ``[4]`` applied, ``[11:8]`` ``n``, ``[31:16]`` smallest difference
+(saturated to 16 bits); zero for a sweep that failed.
 Result area (32 bytes, little-endian): bytes 0 .. 15 ``c_0 .. c_7`` as 16-bit values (zero above
 ``n - 1``), byte 16 the index, byte 17 ``{applied, none}`` in bits 1 and 0, byte 18 ``n``, byte 19
 zero, bytes 20 .. 21 the smallest difference, bytes 22 .. 31 zero; it is written before the
@@ -149,9 +179,17 @@ completion.
 
 Abort. An aborted sweep stops at the next read boundary: its remaining reads are not issued, the
 counts collected so far are dropped, nothing is applied, no result area is written, and it
-completes with ABORTED once its read in progress (if any) has drained. Reset under traffic
-clears the collections and the valley pipeline with everything else; the table is cleared by
-reset.
+completes with ABORTED once its read in progress (if any) has drained. The engine that holds
+the sweep marks it when the queue manager's abort broadcast names its tag, and checks the mark
+before its first read and after each read's data-out (the read boundaries); the slot is freed
+then. An abort that comes after the last read's boundary finds the sweep in the sweep
+controller: the result writer's lookup of the tag's abort mark skips the result area and the
+apply (the completion is ABORTED, the queue manager's rule for a marked tag). Not covered: an
+abort broadcast in the few cycles while the sweep sits in the sequencer's operation register
+(before an engine holds it) is not seen by the engine, and one that comes after the result
+writer's lookup does not stop the apply; in both cases the completion still carries ABORTED.
+Reset under traffic clears the collections, the valley pipeline, the output stage, the result
+writer and the sweep tokens with everything else; the table is cleared by reset.
 
 Valley search (bnf_rlt_valley)
 ------------------------------
@@ -334,7 +372,10 @@ release's units"); the other offsets of 0x0E00 .. 0x0EFF answer PSLVERR.
 
 The software header (``sw/bnf_regs.h``) gives the offsets and fields; the driver
 (``sw/bnf_drv.h``) has ``bnf_rlt_setup`` (sweep list, tie rule, enables), ``bnf_rlt_get`` and
-``bnf_rlt_set`` (one entry through RLT_TRK_SEL and RLT_TRK) and ``bnf_rlt_clear``.
+``bnf_rlt_set`` (one entry through RLT_TRK_SEL and RLT_TRK), ``bnf_rlt_clear`` and
+``bnf_desc_sweep`` (a sweep descriptor: die, row, codeword, code, apply, result area; the header
+gives word 1's and the result area's fields). The sweep has no counters of its own in the
+register file (sweep_num and tie_hi are RLT_CTRL fields).
 
 Die model for the tests
 -----------------------
@@ -404,9 +445,20 @@ the tests compare with the model's count at the read's offset. Tests:
   entry the model predicts, and a later read of another page of the group starts there; a second
   group through the ladder with ``retry_update`` clear keeps its entry.
 
-Not tested at the top level: the sweep (not built), a tracked offset with cache-read chains
-across block groups, multi-plane reads with a tracked offset, abort and reset with an update
-held in a channel.
+- ``read_level_sweep_smoke`` (boot-2ch and enterprise-8ch): one sweep of codeword 1 of one page
+  in a block group drifted by -2 offset steps, eight sets, apply and a result area; the
+  expected counts are the reference model's ones counts of the codeword at the eight offsets
+  (from the die model's cells), the valley, word 1 and the result area are computed by the test
+  from this page's rules; it also checks the eight array reads' offsets and feature bytes in
+  the die's log, the eight reports' counts, and the entry read back through RLT_TRK. The
+  reference model does not predict sweeps: the test hands its own expectation to the
+  scoreboard.
+
+Not tested at the top level: sweeps other than the smoke test's (sweep abort, offline die,
+suspended program, reset under traffic, time-outs, ``sweep_num`` below 2, ties, result-area
+write errors, several channels at once), a tracked offset with cache-read chains across block
+groups, multi-plane reads with a tracked offset, abort and reset with an update held in a
+channel.
 
 Measured
 --------
@@ -446,19 +498,22 @@ Built and wired at both configurations: the ones counter in each PHY adapter's r
 take, the offset-set translation (tracked first reads, ladder steps next to the tracked
 offset) and the sequencer's offset step with the sweep-list bytes; the update on retry success
 from the recovery controller; the registers of section "Registers (0x0E00)" and the software
-header and driver calls. Not built:
+header and driver calls; the sweep command of section "Sweep command" (the queue manager's
+decode and validation of 09h, the scheduler's ``OPK_SWEEP`` in the erase/maintenance class,
+the sequencer's sweep token, reads and result wait, the sweep flag through the PHY adapter,
+the sweep controller ``bnf_rlt_sweep`` with the valley search, the apply and the DMA's result
+writer), and the driver call ``bnf_desc_sweep``. Not built or not run:
 
-- The sweep command (section "Sweep command"): the queue manager still refuses opcode 09h as
-  INVALID; no ``OPK_SWEEP`` in the scheduler or the sequencer; no sweep controller, so
-  ``bnf_rlt_valley`` is not instantiated, ``ph_cw_ones`` and ``tie_hi`` are not used in
-  ``bnf_top``, and no sweep writes the table, a result area or a sweep completion. A tracked
-  offset is set today by software (RLT_TRK) or by the update on retry success.
 - The recovery controller does not take ``ph_cw_ones`` (it has no use for it; the port stops at
   ``bnf_top``).
-- The top-level tests of the sweep (read-level sweep, sweep abort, sweep on an offline die,
-  sweep while the die has a suspended program, reset under traffic with sweeps) and the
-  reference model's prediction of a sweep's chosen offset; the model predicts the ones counts
-  and each read's offset set (section "Verification").
+- The top-level tests of the sweep beyond ``read_level_sweep_smoke`` (read-level sweep, sweep
+  abort, sweep on an offline die, sweep while the die has a suspended program, reset under
+  traffic with sweeps) and the reference model's prediction of a sweep's chosen offset; the
+  model predicts the ones counts and each read's offset set (section "Verification"). The model
+  still takes opcode 09h as invalid.
+- No bound checker for ``bnf_rlt_sweep``, ``bnf_dma_res`` or the sequencer's sweep token (the
+  engine's checker knows the new state and the sweep's slot release only).
+- No sweep counters in the register file.
 - A cache-read chain across block groups reads at its first read's set (section "Use in reads
   and the retry ladder").
 - Synthesis and timing of the new logic on ASAP7 (not run for this change).

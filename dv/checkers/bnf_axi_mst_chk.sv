@@ -263,7 +263,7 @@ module bnf_axi_mst_chk #(
   a_ids :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!qf_ar_valid || qf_ar_id < 4) && (!dh_ar_valid || (dh_ar_id >= 5 && dh_ar_id <= 10)) &&
-      (!qc_aw_valid || qc_aw_id == 4) && (!ds_aw_valid || ds_aw_id >= 11))
+      (!qc_aw_valid || qc_aw_id == 4) && (!ds_aw_valid || ds_aw_id >= 10))
   else chk_fail($sformatf("%m: requester ID outside its range"));
 
   a_qf_hold :

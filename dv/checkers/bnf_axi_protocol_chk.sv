@@ -148,7 +148,8 @@ module bnf_axi_protocol_chk #(
       string e;
       e = burst_error(awaddr, awlen, awsize, awburst, awcache, awprot);
       if (e != "") chk_fail($sformatf("%m: AW id %0d: %s", awid, e));
-      if (!(int'(awid) == 4 || int'(awid) >= 11))
+      // 4 completions, 10 read-level sweep result areas, 11-15 read data (the AXI master page)
+      if (!(int'(awid) == 4 || int'(awid) >= 10))
         chk_fail($sformatf("%m: AW id %0d outside the write requesters' IDs", awid));
     end
     if (!chk_off && arvalid === 1'b1 && arready === 1'b1) begin

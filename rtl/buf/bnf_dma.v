@@ -156,19 +156,45 @@ module bnf_dma #(
     output wire [                            7:0] ds_done_status,
     // abort broadcast
     input  wire                                   qm_abort_valid,
-    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag
+    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // result area of a read-level sweep (sweep controller), and its end (a pulse)
+    input  wire                                   rs_valid,
+    output wire                                   rs_ready,
+    input  wire [           $clog2(NUM_TAGS)-1:0] rs_tag,
+    input  wire [                          255:0] rs_data,
+    output wire                                   rs_done_valid,
+    output wire [                            7:0] rs_done_status
 );
   localparam integer TAG_W = $clog2(NUM_TAGS);
 
-  // Tag-table lookup port: the slot-to-host half first (its capture cycle is fixed).
+  // Tag-table lookup port: the slot-to-host half first (its capture cycle is fixed), then the
+  // host-to-slot half, then the result-area writer.
   wire             s2h_tt_req;
   wire [TAG_W-1:0] s2h_tt_tag;
   wire             h2s_tt_req;
   wire             h2s_tt_gnt;
   wire [TAG_W-1:0] h2s_tt_tag;
+  wire             res_tt_req;
+  wire             res_tt_gnt;
+  wire [TAG_W-1:0] res_tt_tag;
 
   assign h2s_tt_gnt = h2s_tt_req && !s2h_tt_req;
-  assign ds_tt_tag  = s2h_tt_req ? s2h_tt_tag : h2s_tt_tag;
+  assign res_tt_gnt = res_tt_req && !s2h_tt_req && !h2s_tt_req;
+  assign ds_tt_tag  = s2h_tt_req ? s2h_tt_tag : (h2s_tt_req ? h2s_tt_tag : res_tt_tag);
+
+  // Slot-to-host half's write requester, merged with the result-area writer's (bnf_dma_res).
+  wire                s2h_aw_valid;
+  wire                s2h_aw_ready;
+  wire [         3:0] s2h_aw_id;
+  wire [  AXI_AW-1:0] s2h_aw_addr;
+  wire [         7:0] s2h_aw_len;
+  wire                s2h_w_valid;
+  wire                s2h_w_ready;
+  wire [  AXI_DW-1:0] s2h_w_data;
+  wire [AXI_DW/8-1:0] s2h_w_strb;
+  wire                s2h_w_last;
+  wire                s2h_b_valid;
+  wire                s2h_b_ready;
 
   bnf_dma_h2s #(
       .XOR_CTX  (XOR_CTX),
@@ -304,6 +330,59 @@ module bnf_dma #(
       .ds_free_valid (ds_free_valid),
       .ds_free_ready (ds_free_ready),
       .ds_free_slot  (ds_free_slot),
+      .ds_aw_valid   (s2h_aw_valid),
+      .ds_aw_ready   (s2h_aw_ready),
+      .ds_aw_id      (s2h_aw_id),
+      .ds_aw_addr    (s2h_aw_addr),
+      .ds_aw_len     (s2h_aw_len),
+      .ds_w_valid    (s2h_w_valid),
+      .ds_w_ready    (s2h_w_ready),
+      .ds_w_data     (s2h_w_data),
+      .ds_w_strb     (s2h_w_strb),
+      .ds_w_last     (s2h_w_last),
+      .ds_b_valid    (s2h_b_valid),
+      .ds_b_ready    (s2h_b_ready),
+      .ds_b_id       (ds_b_id),
+      .ds_b_resp     (ds_b_resp),
+      .ds_done_valid (ds_done_valid),
+      .ds_done_ready (ds_done_ready),
+      .ds_done_ctx   (ds_done_ctx),
+      .ds_done_status(ds_done_status),
+      .qm_abort_valid(qm_abort_valid),
+      .qm_abort_tag  (qm_abort_tag)
+  );
+
+  // Result areas of read-level sweeps share the write port with the slot-to-host half.
+  bnf_dma_res #(
+      .NUM_TAGS(NUM_TAGS),
+      .AXI_DW  (AXI_DW),
+      .AXI_AW  (AXI_AW)
+  ) u_res (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rs_valid      (rs_valid),
+      .rs_ready      (rs_ready),
+      .rs_tag        (rs_tag),
+      .rs_data       (rs_data),
+      .rs_done_valid (rs_done_valid),
+      .rs_done_status(rs_done_status),
+      .tt_req        (res_tt_req),
+      .tt_gnt        (res_tt_gnt),
+      .tt_tag        (res_tt_tag),
+      .qm_tt_daddr   (qm_tt_daddr),
+      .qm_tt_aborted (qm_tt_aborted),
+      .s2h_aw_valid  (s2h_aw_valid),
+      .s2h_aw_ready  (s2h_aw_ready),
+      .s2h_aw_id     (s2h_aw_id),
+      .s2h_aw_addr   (s2h_aw_addr),
+      .s2h_aw_len    (s2h_aw_len),
+      .s2h_w_valid   (s2h_w_valid),
+      .s2h_w_ready   (s2h_w_ready),
+      .s2h_w_data    (s2h_w_data),
+      .s2h_w_strb    (s2h_w_strb),
+      .s2h_w_last    (s2h_w_last),
+      .s2h_b_valid   (s2h_b_valid),
+      .s2h_b_ready   (s2h_b_ready),
       .ds_aw_valid   (ds_aw_valid),
       .ds_aw_ready   (ds_aw_ready),
       .ds_aw_id      (ds_aw_id),
@@ -317,13 +396,7 @@ module bnf_dma #(
       .ds_b_valid    (ds_b_valid),
       .ds_b_ready    (ds_b_ready),
       .ds_b_id       (ds_b_id),
-      .ds_b_resp     (ds_b_resp),
-      .ds_done_valid (ds_done_valid),
-      .ds_done_ready (ds_done_ready),
-      .ds_done_ctx   (ds_done_ctx),
-      .ds_done_status(ds_done_status),
-      .qm_abort_valid(qm_abort_valid),
-      .qm_abort_tag  (qm_abort_tag)
+      .ds_b_resp     (ds_b_resp)
   );
 
 endmodule

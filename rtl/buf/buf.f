@@ -10,4 +10,5 @@ bnf_dma_h2s.v
 bnf_dma_s2h_wstr.v
 bnf_dma_s2h_fin.v
 bnf_dma_s2h.v
+bnf_dma_res.v
 bnf_dma.v

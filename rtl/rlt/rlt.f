@@ -4,3 +4,4 @@
 bnf_rlt_ones.v
 bnf_rlt_valley.v
 bnf_rlt_table.v
+bnf_rlt_sweep.v

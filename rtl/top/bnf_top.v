@@ -554,6 +554,29 @@ module bnf_top #(
   wire [         NUM_CH*20-1:0] ph_cw_row;
   wire [       NUM_CH*CE_W-1:0] ph_cw_ce;
   wire [      NUM_CH*CNT_W-1:0] ph_cw_ones;
+  wire [            NUM_CH-1:0] ph_cw_sweep;  // a sweep read's codeword: to the sweep controller
+  wire [            NUM_CH-1:0] rc_ph_cw_ready;  // the recovery controller takes a report
+  // Read-level sweep: channel sequencers to and from the sweep controller
+  wire [            NUM_CH-1:0] cs_sw_start;
+  wire [            NUM_CH-1:0] cs_sw_go;
+  wire [       NUM_CH*CE_W-1:0] cs_sw_ce;
+  wire [          NUM_CH*4-1:0] cs_sw_grp;
+  wire [          NUM_CH*4-1:0] cs_sw_n;
+  wire [            NUM_CH-1:0] cs_sw_apply;
+  wire [      NUM_CH*TAG_W-1:0] cs_sw_tag;
+  wire [            NUM_CH-1:0] sw_res_valid;
+  wire [                   7:0] sw_res_status;
+  wire [                  31:0] sw_res_w1;
+  wire [            NUM_CH-1:0] sw_wr_valid;
+  wire [              CE_W-1:0] sw_wr_ce;
+  wire [                   3:0] sw_wr_grp;
+  wire [                   2:0] sw_wr_idx;
+  wire                          rs_valid;
+  wire                          rs_ready;
+  wire [             TAG_W-1:0] rs_tag;
+  wire [                 255:0] rs_data;
+  wire                          rs_done_valid;
+  wire [                   7:0] rs_done_status;
 
   // Codec buffer ports and jobs
   wire                          enc_rreq_valid;
@@ -1226,6 +1249,7 @@ module bnf_top #(
       wire                   ph_crc_valid;
       wire                   ph_crc_ok;
       wire [DIES_PER_CH-1:0] ph_rb_n;
+      wire                   cs_uop_sweep;
       // read-level tracking requests of this channel's dies
       localparam [DIE_W-CE_W-1:0] CH_ID = c;
       wire rl_upd_here;
@@ -1293,6 +1317,7 @@ module bnf_top #(
           .cs_uop_code         (cs_uop_code),
           .cs_uop_rctx         (cs_uop_rctx),
           .cs_uop_rctx_vld     (cs_uop_rctx_vld),
+          .cs_uop_sweep        (cs_uop_sweep),
           .cs_free_valid       (cs_free_valid),
           .cs_free_ready       (cs_free_ready),
           .cs_free_slot        (cs_free_slot),
@@ -1354,7 +1379,23 @@ module bnf_top #(
           .cfg_rlt_trk_en      (cfg_rlt_trk_en),
           .cfg_rlt_retry_upd   (cfg_rlt_retry_upd),
           .cfg_rlt_num         (cfg_rlt_num),
-          .cfg_rlt_set         (cfg_rlt_set)
+          .cfg_rlt_set         (cfg_rlt_set),
+          .rl_sw_wr_valid      (sw_wr_valid[c]),
+          .rl_sw_wr_ce         (sw_wr_ce),
+          .rl_sw_wr_grp        (sw_wr_grp),
+          .rl_sw_wr_idx        (sw_wr_idx),
+          .qm_abort_valid      (qm_abort_valid),
+          .qm_abort_tag        (qm_abort_tag),
+          .cs_sw_start         (cs_sw_start[c]),
+          .cs_sw_go            (cs_sw_go[c]),
+          .cs_sw_ce            (cs_sw_ce[c*CE_W+:CE_W]),
+          .cs_sw_grp           (cs_sw_grp[c*4+:4]),
+          .cs_sw_n             (cs_sw_n[c*4+:4]),
+          .cs_sw_apply         (cs_sw_apply[c]),
+          .cs_sw_tag           (cs_sw_tag[c*TAG_W+:TAG_W]),
+          .sw_res_valid        (sw_res_valid[c]),
+          .sw_res_status       (sw_res_status),
+          .sw_res_w1           (sw_res_w1)
       );
 
       bnf_phy_adapter #(
@@ -1392,6 +1433,7 @@ module bnf_top #(
           .cs_uop_code    (cs_uop_code),
           .cs_uop_rctx    (cs_uop_rctx),
           .cs_uop_rctx_vld(cs_uop_rctx_vld),
+          .cs_uop_sweep   (cs_uop_sweep),
           .cs_free_valid  (cs_free_valid),
           .cs_free_ready  (cs_free_ready),
           .cs_free_slot   (cs_free_slot),
@@ -1432,6 +1474,7 @@ module bnf_top #(
           .ph_cw_row      (ph_cw_row[c*20+:20]),
           .ph_cw_ce       (ph_cw_ce[c*CE_W+:CE_W]),
           .ph_cw_ones     (ph_cw_ones[c*CNT_W+:CNT_W]),
+          .ph_cw_sweep    (ph_cw_sweep[c]),
           .cfg_rand_en    (cfg_rand_en),
           .cfg_rand_seed  (cfg_rand_seed)
       );
@@ -1709,7 +1752,13 @@ module bnf_top #(
       .ds_done_ctx     (ds_done_ctx),
       .ds_done_status  (ds_done_status),
       .qm_abort_valid  (qm_abort_valid),
-      .qm_abort_tag    (qm_abort_tag)
+      .qm_abort_tag    (qm_abort_tag),
+      .rs_valid        (rs_valid),
+      .rs_ready        (rs_ready),
+      .rs_tag          (rs_tag),
+      .rs_data         (rs_data),
+      .rs_done_valid   (rs_done_valid),
+      .rs_done_status  (rs_done_status)
   );
 
   // ============================================================================================
@@ -1765,8 +1814,8 @@ module bnf_top #(
   ) u_rcv (
       .clk              (clk),
       .rst_n            (rst_n_sync),
-      .ph_cw_valid      (ph_cw_valid),
-      .ph_cw_ready      (ph_cw_ready),
+      .ph_cw_valid      (ph_cw_valid & ~ph_cw_sweep),
+      .ph_cw_ready      (rc_ph_cw_ready),
       .ph_cw_tag        (ph_cw_tag),
       .ph_cw_slot       (ph_cw_slot),
       .ph_cw_cw         (ph_cw_cw),
@@ -2066,13 +2115,49 @@ module bnf_top #(
       .ms_edges_offered(ms_edges_offered)
   );
 
+  // ============================================================================================
+  // Read-level sweep controller: a sweep read's codeword report (ph_cw_sweep) goes here with its
+  // ones count instead of to the recovery controller, and is always taken.
+  // ============================================================================================
+  assign ph_cw_ready = rc_ph_cw_ready | ph_cw_sweep;
+
+  bnf_rlt_sweep #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .CNT_W      (CNT_W)
+  ) u_rlt_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .cfg_rlt_tie_hi(cfg_rlt_tie_hi),
+      .cs_sw_start   (cs_sw_start),
+      .cs_sw_go      (cs_sw_go),
+      .cs_sw_ce      (cs_sw_ce),
+      .cs_sw_grp     (cs_sw_grp),
+      .cs_sw_n       (cs_sw_n),
+      .cs_sw_apply   (cs_sw_apply),
+      .cs_sw_tag     (cs_sw_tag),
+      .cw_valid      (ph_cw_valid & ph_cw_sweep),
+      .cw_ones       (ph_cw_ones),
+      .sw_res_valid  (sw_res_valid),
+      .sw_res_status (sw_res_status),
+      .sw_res_w1     (sw_res_w1),
+      .sw_wr_valid   (sw_wr_valid),
+      .sw_wr_ce      (sw_wr_ce),
+      .sw_wr_grp     (sw_wr_grp),
+      .sw_wr_idx     (sw_wr_idx),
+      .rs_valid      (rs_valid),
+      .rs_ready      (rs_ready),
+      .rs_tag        (rs_tag),
+      .rs_data       (rs_data),
+      .rs_done_valid (rs_done_valid),
+      .rs_done_status(rs_done_status)
+  );
+
   // The queue manager compares the tail and head levels itself, so the doorbell pulses are not
   // needed.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, rg_sq_db, rg_cq_db};
-  // The sweep controller, which takes the ones counts and the tie rule, is not built yet (the
-  // Read-level tracking page, "Not implemented").
-  wire unused_rlt = &{1'b0, ph_cw_ones, cfg_rlt_tie_hi};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
