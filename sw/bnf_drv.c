@@ -350,6 +350,21 @@ void bnf_xor_enable(struct bnf_dev *d, int on) {
   wr(d, BNF_XOR_CTRL, on ? BNF_XOR_CTRL_EN : 0u);
 }
 
+int bnf_desc_sweep(struct bnf_desc *x, uint16_t cid, uint8_t die, uint32_t row, unsigned cw,
+                   unsigned code, int apply, uint64_t res_pa) {
+  if (cw > BNF_DESC_CWS_MASK || code > 3u || (res_pa & (BNF_SWP_RES_ALIGN - 1u)) != 0u)
+    return BNF_E_INVAL;
+  desc_clear(x);
+  x->w[0] = BNF_OP_SWEEP | ((uint32_t)cid << BNF_DESC_CID_SHIFT);
+  x->w[1] = (row & BNF_DESC_ROW_MASK) | ((uint32_t)die << BNF_DESC_DIE_SHIFT);
+  x->w[2] = (cw & BNF_DESC_CWS_MASK) | (1u << BNF_DESC_CWC_SHIFT) |
+            ((code << BNF_DESC_CODE_SHIFT) & BNF_DESC_CODE_MASK);
+  x->w[4] = (uint32_t)res_pa;
+  x->w[5] = (uint32_t)(res_pa >> 32);
+  x->w[8] = apply ? BNF_DESC_SWP_APPLY : 0u;
+  return BNF_OK;
+}
+
 int bnf_desc_xor_member(struct bnf_desc *x, unsigned ctx) {
   if (ctx > 15u) return BNF_E_INVAL;
   x->w[8] = BNF_DESC_XMODE_MEMBER | (ctx << BNF_DESC_XCTX_SHIFT);

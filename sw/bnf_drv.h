@@ -146,6 +146,12 @@ int bnf_rlt_setup(struct bnf_dev *d, const uint32_t *sets, unsigned nsets, uint3
 int bnf_rlt_get(struct bnf_dev *d, unsigned die, unsigned grp, int *trk, unsigned *idx);
 int bnf_rlt_set(struct bnf_dev *d, unsigned die, unsigned grp, int trk, unsigned idx);
 void bnf_rlt_clear(struct bnf_dev *d);
+/* A read-level sweep of codeword cw of the page at (die, row) with code: the die reads it at
+ * each sweep-list set; apply writes the chosen offset to the tracked-offset table; res_pa is
+ * the 32-byte result area (BNF_SWP_RES_ALIGN-aligned) or 0 for none. Submit it on the
+ * erase/maintenance ring. Arguments out of range return BNF_E_INVAL and change nothing. */
+int bnf_desc_sweep(struct bnf_desc *x, uint16_t cid, uint8_t die, uint32_t row, unsigned cw,
+                   unsigned code, int apply, uint64_t res_pa);
 /* Cross-die XOR parity (the Cross-die XOR parity page). A member or parity descriptor is built
  * by bnf_desc_program first, a rebuild by bnf_desc_read; the calls below add word 8 (and the
  * member-list address). Arguments out of range return BNF_E_INVAL and change nothing. */

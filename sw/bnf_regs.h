@@ -230,6 +230,7 @@
 #define BNF_OP_READ_STATUS          0x06u
 #define BNF_OP_GET_FEAT             0x07u
 #define BNF_OP_SET_FEAT             0x08u
+#define BNF_OP_SWEEP                0x09u /* read-level sweep, erase/maintenance ring only */
 #define BNF_DESC_NOPAIR             0x00000100u
 #define BNF_DESC_NOCACHE            0x00000200u
 #define BNF_DESC_CID_SHIFT          16
@@ -332,6 +333,20 @@
 #define BNF_DESC_XCTX_MASK          0x000000F0u
 #define BNF_DESC_XCNT_SHIFT         8
 #define BNF_DESC_XCNT_MASK          0x00001F00u
+#define BNF_DESC_SWP_APPLY          0x00010000u /* word 8 of a sweep: apply the chosen offset */
+#define BNF_SWP_RES_ALIGN           32u /* sweep result-area address alignment and size */
+/* Completion word 1 of a sweep */
+#define BNF_CPL_SWP_IDX_MASK        0x00000007u /* chosen sweep-list index */
+#define BNF_CPL_SWP_NONE            0x00000008u /* fewer than two sets: no valley */
+#define BNF_CPL_SWP_APPLIED         0x00000010u /* the tracked-offset entry was written */
+#define BNF_CPL_SWP_NUM_SHIFT       8
+#define BNF_CPL_SWP_NUM_MASK        0x00000F00u /* reads made (sweep_num, at most 8) */
+#define BNF_CPL_SWP_DIFF_SHIFT      16          /* smallest difference, saturated */
+/* Sweep result area (32 bytes): 16-bit counts c_0 .. c_7 at bytes 0 .. 15, then these */
+#define BNF_SWP_RES_IDX_BYTE        16u
+#define BNF_SWP_RES_FLAGS_BYTE      17u /* bit 0 none, bit 1 applied */
+#define BNF_SWP_RES_NUM_BYTE        18u
+#define BNF_SWP_RES_DIFF_BYTE       20u /* 16 bits, little-endian */
 #define BNF_XOR_LIST_ALIGN          256u /* member-list address alignment */
 #define BNF_XOR_LIST_MAX            31u
 /* Member-list entry: word 0 row [19:0], die [31:24]; word 1 code [1:0] */
