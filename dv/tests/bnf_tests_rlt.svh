@@ -4,6 +4,7 @@
 `include "bnf_test_rlt_base.sv"
 `include "bnf_test_read_level_retry.sv"
 `include "bnf_test_read_level_track.sv"
+`include "bnf_test_read_level_sweep_smoke.sv"
 
 // The read-level tracking test named name, or null.
 function automatic bnf_test_base bnf_test_create_rlt(string name, bnf_env env);
@@ -14,6 +15,10 @@ function automatic bnf_test_base bnf_test_create_rlt(string name, bnf_env env);
     end
     "read_level_track": begin
       bnf_test_read_level_track t = new(env);
+      return t;
+    end
+    "read_level_sweep_smoke": begin
+      bnf_test_read_level_sweep_smoke t = new(env);
       return t;
     end
     default: return null;

@@ -41,6 +41,8 @@ TOP_TEST_mixed_random_clk_per_ch := mixed_random
 TOP_ARGS_mixed_random_clk_per_ch := +PHY_CLK_PER_CH
 # read-level tracking: tracked offsets in reads and the ladder, the update on retry success
 TOP_LIST  += read_level_retry:51 read_level_track:52
+# read-level sweep: one sweep of one codeword with a result area and apply
+TOP_LIST  += read_level_sweep_smoke:53
 # cross-die XOR parity: stripes and rebuilds, failed members, incomplete stripes, aborts, a mix
 # with host reads and suspends, and the two targets (rebuild latency, member programs' PHY
 # data-busy against the same run without stripes)
