@@ -80,7 +80,9 @@ Micro-op intake (core side)
 ``cs_uop_ready`` is high when the micro-op FIFO, the write-job FIFO and the read-job FIFO all
 have room. Every micro-op goes to the micro-op FIFO as ``{type, ce, arg, sink}``. A DIN with
 ``sink = 0`` also queues a write job (slot, row, cw, word count); a DOUT queues a read job (sink,
-slot, tag, cw, row, code, rctx, rctx_vld, ce, word count). A DIN with ``sink = 1`` carries its
+slot, tag, cw, row, code, rctx, rctx_vld, sweep, ce, word count; ``sweep`` marks a read-level
+sweep's data-out and goes with the codeword report as ``ph_cw_sweep``, the Read-level tracking
+page, "Sweep command"). A DIN with ``sink = 1`` carries its
 byte in ``arg[7:0]`` and needs no data.
 
 Write path (``bnf_phy_wpath``)

@@ -483,6 +483,16 @@ and 75 s of CPU). The ones count adds up to three cycles to each codeword report
 3,015,220 for an earlier tree; the difference has not been broken down). No fault has been inserted by hand
 into the wiring yet.
 
+Sweep (RTL of 20 December 2026, the same conditions): ``make
+test-top-read_level_sweep_smoke-boot`` passes (seed 53): the eight ones counts of codeword 1
+(18,432 bits) at offsets -4 .. +3 are 9,249, 9,274, 9,284, 9,296, 9,319, 9,370, 9,482 and
+9,690, as the reference model computes them; the sweep chose entry 1 (offset -3, smallest
+difference 10) for a drift of -2 steps, wrote it to the table and the result area, and
+completed 41,955 core cycles after its submission (eight reads at a die-model tR of 600 PHY
+cycles). ``read_level_track``, ``read_level_retry``, ``program_read`` and
+``multiplane_erase`` pass at boot-2ch on this RTL. Not run on this RTL: every test at
+enterprise-8ch, and the sweep paths other than the smoke test's (section "Verification").
+
 Faults inserted by hand into a copy of the RTL, each run against test ``rlt_units`` seed 1 at
 enterprise-8ch (not in ``make mutants``): the tie rule inverted, the absolute value dropped,
 difference ``n - 1`` taken as valid, the valley search's faults; the table's write forwarding

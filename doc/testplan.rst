@@ -668,6 +668,14 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        entry read back is the decoding step's entry as the model predicts, and the next read of
        the group starts there; a second group through the ladder with ``retry_update`` clear
        keeps its entry; ones counts against the model; min-sum iteration limit 10
+   * - ``read_level_sweep_smoke`` (53)
+     - read-level sweep (the Read-level tracking page, "Sweep command"): one sweep of one
+       codeword of one page in a block group drifted by -2 offset steps, eight sets, apply and a
+       result area; the counts expected are the reference model's ones counts of the codeword
+       at the eight offsets, the valley, word 1 and the 32-byte result area are computed by the
+       test from the page's rules and checked, with the eight array reads' offsets and feature
+       bytes, the eight reports' counts and the applied entry read back through RLT_TRK; the
+       reference model does not predict sweeps, so the test builds the completion's expectation
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets

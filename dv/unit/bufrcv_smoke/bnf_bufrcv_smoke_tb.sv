@@ -340,7 +340,14 @@ module bnf_bufrcv_smoke_tb;
       .ds_done_ctx     (ds_done_ctx),
       .ds_done_status  (ds_done_status),
       .qm_abort_valid  (vif.qm_abort_valid),
-      .qm_abort_tag    (vif.qm_abort_tag)
+      .qm_abort_tag    (vif.qm_abort_tag),
+      // no read-level sweeps here: the result-area writer stays idle
+      .rs_valid        (1'b0),
+      .rs_ready        (),
+      .rs_tag          ('0),
+      .rs_data         ('0),
+      .rs_done_valid   (),
+      .rs_done_status  ()
   );
 
   bnf_ldpc_soft #(

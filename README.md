@@ -162,9 +162,12 @@ overrides of `bnf_top`.
   set of their entry and the retry ladder starts at its neighbours, through the existing offset
   step (set features only when the die's set differs); update on retry success (register
   enable); registers at 0x0E00 (sweep list, enables, table access through RLT_TRK_SEL/RLT_TRK,
-  clear) and driver calls. The sweep command (opcode 09h) and the valley search's use are not
-  built (see Known issues). Unit testbench of the units (`make test-rlt`), top-level tests
-  `read_level_track` and `read_level_retry`.
+  clear) and driver calls; the sweep command (opcode 09h on the erase/maintenance ring: one
+  codeword read at up to 8 sweep-list sets, its ones counts through the sweep controller
+  `bnf_rlt_sweep` to the valley search, the chosen entry applied to the table, a 32-byte result
+  area through the DMA's write port, completion word 1 with index, flags, n and the smallest
+  difference; driver call `bnf_desc_sweep`). Unit testbench of the units (`make test-rlt`),
+  top-level tests `read_level_track`, `read_level_retry` and `read_level_sweep_smoke`.
 - Cross-die XOR parity (`rtl/xor`, in `bnf_top` at both configurations; the Cross-die XOR
   parity page): 4 stripe contexts at enterprise-8ch, 2 at boot-2ch, each a page of information
   parts in two banks of one-port SRAM; member programs XOR their staged words into their context
@@ -364,12 +367,14 @@ parallel RTL changes of this release were merged):
   staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
   and the outer BCH stages at 976 lines, past the 600-line mark (to be split). The XOR units
   are not synthesized yet.
-- Read-level tracking has no sweep (the Read-level tracking page, "Not implemented"): opcode 09h
-  is still refused as INVALID, there is no sweep controller, so the valley search is not
-  instantiated and the ones counts stop at `bnf_top`; tracked offsets come from software
-  (RLT_TRK) or the update on retry success. No top-level sweep tests (sweep, abort, offline
-  die, suspended program, reset under traffic) and no model prediction of a sweep's choice. A
-  cache-read chain across block groups reads at its first read's set. Not synthesized.
+- Read-level sweep (the Read-level tracking page, "Not implemented"): only one top-level test,
+  `read_level_sweep_smoke` (one sweep of one die, its expectation built by the test); no
+  top-level tests of sweep abort, offline die, suspended program, time-out or reset under
+  traffic, and no reference-model prediction of a sweep (the model still takes 09h as
+  invalid). An abort in the few cycles while a sweep sits in the sequencer's operation
+  register, or after the result writer's tag lookup, does not stop its apply (the completion is
+  ABORTED). No bound checker for the sweep controller or the DMA's result writer. A cache-read
+  chain across block groups reads at its first read's set. Not synthesized.
 - The outer BCH code's read path is not wired: no syndrome check at the decoders, no
   correction engine in `bnf_top` (the buffer has no agent port for it), no min-sum write-back
   at the iteration limit, no recovery step, no "corrected by BCH" flag (completion word 1 bit
