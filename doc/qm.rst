@@ -132,7 +132,8 @@ read-level sweeps only); for a sweep (09h) the rules of the Read-level tracking 
 command" (the erase/maintenance ring, ``cw_count = 1``, ``cw_start`` below ``cw_per_page``, a
 loaded code, a result address aligned to 32 bytes within ``AXI_AW`` or 0, word 2 [23:16], word 3
 and words 6-7 zero); a sweep goes to the scheduler as ``OPK_SWEEP`` with apply in
-``qm_cmd_fdata[0]`` and its result address in the tag table's data address. The staging queue carries a program's XOR mode, context and count to the
+``qm_cmd_fdata[0]`` and its result address in the tag table's data address. The staging
+queue carries a program's XOR mode, context and count to the
 DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The code and the addresses of other commands are
 not checked. An
 invalid descriptor completes with INVALID; one with a fetch error completes with FETCH_ERR and

@@ -56,7 +56,8 @@ Rules
    matches. If one does, the new entry's predecessor-wait bit is set, the matching entry's
    successor pointer names the new entry and its latest bit is cleared. The new entry's latest bit
    is set. A read-level sweep takes part like an erase (it reads its block). Commands without a
-   block (reset, read ID, read status, get and set features) take no part in this. Re-reads take no part either (they re-read a page whose command is already on the
+   block (reset, read ID, read status, get and set features) take no part in this. Re-reads
+   take no part either (they re-read a page whose command is already on the
    same chain and past its predecessor; a program or erase behind that command waits for them,
    section "Reads in recovery"). When the new entry and the matching entry are both
    reads (tag entries of kind read), the link is a read-after-read link (a bit kept with the
