@@ -185,7 +185,12 @@ source into a write-order FIFO (8 entries; the slot-to-host half has at most 4 b
 their W beats, the result writer one) whose head selects the W source, popped on its last beat;
 B goes by ID (10 here, every other ID to the slot-to-host half). Not run at the top level
 beyond the sweep smoke test; no bound checker of its own (the AXI master's checker sees the
-merged port).
+merged port). Cost: a W beat waits for its AW's entry in the write-order FIFO (one cycle after
+the AW's acceptance); ``make test-top-read_latency-<cfg>`` measured 354 core cycles at
+enterprise-8ch and 2,546 at boot-2ch on this RTL, 3 more than the 351 and 2,543 of the tree
+before it (the target is 1,000 at enterprise-8ch). A merge without the FIFO (the result burst
+waiting until the slot-to-host half has no W outstanding, and holding its AW off meanwhile)
+would not add this cycle; it is not built.
 
 Throughput: one W beat per cycle within a sector; the burst engine issues the next sector's
 first burst right after the last one of the current sector. Five contexts cover a B latency of
