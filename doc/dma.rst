@@ -179,18 +179,16 @@ writes one INCR burst of ``256 / W`` beats with full strobes and ID 10 (``AXID_R
 IDs 5-10 are otherwise unused) to that address (32-byte aligned, so within 4 KiB); it reports
 ``rs_done`` (a pulse) after the B response: OK (also with address 0, nothing written), ABORTED
 (the mark was set, nothing written) or HOST_WR_ERR (SLVERR or DECERR). The module also merges
-its writes with the slot-to-host half's on ``ds_aw``/``ds_w``/``ds_b``: the slot-to-host AW goes
-first, a result AW once presented keeps the port until accepted; each accepted AW pushes its
-source into a write-order FIFO (8 entries; the slot-to-host half has at most 4 bursts ahead of
-their W beats, the result writer one) whose head selects the W source, popped on its last beat;
-B goes by ID (10 here, every other ID to the slot-to-host half). Not run at the top level
-beyond the sweep smoke test; no bound checker of its own (the AXI master's checker sees the
-merged port). Cost: a W beat waits for its AW's entry in the write-order FIFO (one cycle after
-the AW's acceptance); ``make test-top-read_latency-<cfg>`` measured 354 core cycles at
-enterprise-8ch and 2,546 at boot-2ch on this RTL, 3 more than the 351 and 2,543 of the tree
-before it (the target is 1,000 at enterprise-8ch). A merge without the FIFO (the result burst
-waiting until the slot-to-host half has no W outstanding, and holding its AW off meanwhile)
-would not add this cycle; it is not built.
+its writes with the slot-to-host half's on ``ds_aw``/``ds_w``/``ds_b``. The slot-to-host bursts
+pass straight through (a mux with a select from registers, no added cycle). A result burst takes
+the port in a cycle without a presented slot-to-host AW (a presented AW is never changed) and
+keeps it until its last W beat: no slot-to-host AW is accepted meanwhile, the result AW is
+presented once the slot-to-host bursts accepted before it have sent their last W beats (a
+count of accepted AWs less last W beats; the AXI master takes a requester's W beats only after
+its AW, so the count never goes negative), then its W beats follow. So W follows AW order on
+the port. B goes by ID (10 here, every other ID to the slot-to-host half). Not run at the top
+level beyond the sweep smoke test; no bound checker of its own (the AXI master's checker sees
+the merged port).
 
 Throughput: one W beat per cycle within a sector; the burst engine issues the next sector's
 first burst right after the last one of the current sector. Five contexts cover a B latency of

@@ -157,8 +157,8 @@ reach the one valley unit through a round-robin arbiter and an input register. O
 result at a time then goes through the output stage: the result area goes to the DMA's result
 writer (``bnf_dma_res``), which looks the tag up in the tag table and, with a nonzero address
 and no abort mark on the tag, writes the 32 bytes as one burst (ID 10, ``AXID_RLT_RES``) through
-the DMA's write port, shared with the slot-to-host writes (a write-order FIFO keeps W in AW
-order on the port), and reports after the response (OK, also for address 0; ABORTED when the
+the DMA's write port, shared with the slot-to-host writes (the result burst waits until the
+slot-to-host bursts before it have sent their W beats, and holds new ones off), and reports after the response (OK, also for address 0; ABORTED when the
 tag was marked, nothing written; HOST_WR_ERR on SLVERR or DECERR). Then, unless the report is
 ABORTED, when apply is set and ``none = 0``, the controller writes ``{1, idx}`` to the die's and
 block group's table entry (through the channel's table write port, after register writes of

@@ -8,10 +8,10 @@
 //   OK (also with address 0: no result area), ABORTED (the mark was set, nothing written) or
 //   HOST_WR_ERR (SLVERR or DECERR on the response). The address is 32-byte aligned (queue
 //   manager validation), so the burst never crosses 4 KiB.
-// Merge: the slot-to-host half's AW goes first; an AW once presented is held until accepted (a
-//   lock keeps the selection while it waits). Each accepted AW pushes its source into a W order
-//   FIFO whose head selects the W source, popped on the source's last beat, so W follows AW on
-//   the port. B goes by ID: AXID_RLT_RES here, every other ID to the slot-to-host half.
+// Merge: the slot-to-host half's bursts pass straight through; a result burst takes the port in
+//   a cycle without a slot-to-host AW, then holds slot-to-host AWs off, waits until their W
+//   beats have passed, and sends its AW and W (so W follows AW on the port). B goes by ID:
+//   AXID_RLT_RES here, every other ID to the slot-to-host half.
 // Handshakes: rs valid/ready (ready only while idle); AXI valid/ready; rs_done a pulse.
 // Latency: lookup 2 cycles after the job, then AW, W, B as the AXI side allows.
 `include "bnf_assert.vh"
@@ -177,66 +177,56 @@ module bnf_dma_res #(
   assign rs_w_last      = (rs_beat_q == NB_LAST);
   assign rs_b_hit       = (rs_state_q == RS_B) && ds_b_valid && (ds_b_id == AXID_RLT_RES);
 
-  // ---------------------------------------------------------------- AW merge
-  // The slot-to-host AW goes first; a presented result AW keeps the port until accepted.
-  reg  aw_lock_q;
-  wire aw_sel_res;
+  // ---------------------------------------------------------------- AW and W merge
+  // The slot-to-host half's bursts pass straight through. A result burst takes the port when no
+  // slot-to-host AW is presented (a presented AW is never changed) and keeps it (lock) until its
+  // last W beat: from then on no slot-to-host AW is accepted, the result AW is presented once
+  // every slot-to-host burst accepted before it has sent its W beats (the AXI master accepts a
+  // requester's W beats only after their AW, so the count below never goes negative), and its
+  // W beats follow. W thus follows AW order on the port without a FIFO in the W path.
+  reg  [2:0] wo_cnt_q;  // slot-to-host bursts accepted on AW whose last W beat has not passed
+  reg        res_lock_q;
+  wire       aw_sel_res;
+  wire       w_sel_res;
+  wire       s2h_aw_fire;
+  wire       s2h_wl_fire;
 
-  assign aw_sel_res = aw_lock_q || (rs_aw_valid && !s2h_aw_valid);
+  assign aw_sel_res  = res_lock_q || ((rs_state_q == RS_AW) && !s2h_aw_valid);
+  assign w_sel_res   = (rs_state_q == RS_W);
+  assign s2h_aw_fire = s2h_aw_valid && s2h_aw_ready;
+  assign s2h_wl_fire = s2h_w_valid && s2h_w_ready && s2h_w_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_lock_q <= 1'b0;
+      wo_cnt_q   <= 3'd0;
+      res_lock_q <= 1'b0;
     end else begin
-      aw_lock_q <= aw_sel_res && rs_aw_valid && !ds_aw_ready;
+      if (s2h_aw_fire && !s2h_wl_fire) begin
+        wo_cnt_q <= wo_cnt_q + 3'd1;
+      end else if (!s2h_aw_fire && s2h_wl_fire) begin
+        wo_cnt_q <= wo_cnt_q - 3'd1;
+      end
+      res_lock_q <= aw_sel_res && ((rs_state_q == RS_AW) ||
+                                   ((rs_state_q == RS_W) && !(rs_w_ready && rs_w_last)));
     end
   end
 
-  assign ds_aw_valid  = aw_sel_res ? rs_aw_valid : s2h_aw_valid;
+  assign ds_aw_valid  = aw_sel_res ? (rs_aw_valid && (wo_cnt_q == 3'd0)) : s2h_aw_valid;
   assign ds_aw_id     = aw_sel_res ? AXID_RLT_RES : s2h_aw_id;
   assign ds_aw_addr   = aw_sel_res ? rs_addr_q : s2h_aw_addr;
   assign ds_aw_len    = aw_sel_res ? RS_LEN : s2h_aw_len;
-  assign rs_aw_ready  = aw_sel_res && ds_aw_ready;
+  assign rs_aw_ready  = aw_sel_res && (wo_cnt_q == 3'd0) && ds_aw_ready;
   assign s2h_aw_ready = !aw_sel_res && ds_aw_ready;
 
-  // ---------------------------------------------------------------- W order
-  // Source of every accepted AW in order (1: result writer); the head selects the W source.
-  wire       wo_wr_ready;
-  wire       wo_valid;
-  wire       wo_res;
-  wire       wo_pop;
-  wire [3:0] wo_count;
-
-  assign wo_pop = wo_valid && ds_w_valid && ds_w_ready && ds_w_last;
-
-  bnf_fifo_sync #(
-      .WIDTH(1),
-      .DEPTH(8)
-  ) u_worder (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .wr_valid(ds_aw_valid && ds_aw_ready),
-      .wr_ready(wo_wr_ready),
-      .wr_data (aw_sel_res),
-      .rd_valid(wo_valid),
-      .rd_ready(wo_pop),
-      .rd_data (wo_res),
-      .count   (wo_count)
-  );
-
-  assign ds_w_valid  = wo_valid && (wo_res ? rs_w_valid : s2h_w_valid);
-  assign ds_w_data   = wo_res ? rs_data_q[rs_beat_q*AXI_DW+:AXI_DW] : s2h_w_data;
-  assign ds_w_strb   = wo_res ? {(AXI_DW / 8) {1'b1}} : s2h_w_strb;
-  assign ds_w_last   = wo_res ? rs_w_last : s2h_w_last;
-  assign rs_w_ready  = wo_valid && wo_res && ds_w_ready;
-  assign s2h_w_ready = wo_valid && !wo_res && ds_w_ready;
+  assign ds_w_valid   = w_sel_res ? rs_w_valid : s2h_w_valid;
+  assign ds_w_data    = w_sel_res ? rs_data_q[rs_beat_q*AXI_DW+:AXI_DW] : s2h_w_data;
+  assign ds_w_strb    = w_sel_res ? {(AXI_DW / 8) {1'b1}} : s2h_w_strb;
+  assign ds_w_last    = w_sel_res ? rs_w_last : s2h_w_last;
+  assign rs_w_ready   = w_sel_res && ds_w_ready;
+  assign s2h_w_ready  = !w_sel_res && ds_w_ready;
 
   // ---------------------------------------------------------------- B by ID
-  assign s2h_b_valid = ds_b_valid && (ds_b_id != AXID_RLT_RES);
-  assign ds_b_ready  = (ds_b_id == AXID_RLT_RES) ? (rs_state_q == RS_B) : s2h_b_ready;
-
-  // The order FIFO never fills: the slot-to-host half has at most four bursts outstanding and
-  // the result writer one (its occupancy and room are read by no one).
-  wire unused_ok = &{1'b0, wo_wr_ready, wo_count};
+  assign s2h_b_valid  = ds_b_valid && (ds_b_id != AXID_RLT_RES);
+  assign ds_b_ready   = (ds_b_id == AXID_RLT_RES) ? (rs_state_q == RS_B) : s2h_b_ready;
 
 endmodule
