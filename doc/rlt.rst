@@ -491,9 +491,11 @@ difference 10) for a drift of -2 steps, wrote it to the table and the result are
 completed 41,955 core cycles after its submission (eight reads at a die-model tR of 600 PHY
 cycles). ``make test-top-read_level_sweep_smoke-enterprise`` passes (seed 53): counts 9,255,
 9,276, 9,285, 9,298, 9,319, 9,373, 9,514 and 9,753 (codeword of 144 x 128 bits), entry 1
-(smallest difference 9), completion 41,955 core cycles after submission (99 s of CPU).
+(smallest difference 9), completion 41,955 core cycles after submission (59 s of CPU).
 ``read_level_track``, ``read_level_retry``, ``program_read`` and ``multiplane_erase`` pass at
-boot-2ch on this RTL. Not run on this RTL: the other top-level tests at enterprise-8ch, and the
+boot-2ch on this RTL (the last two and ``read_level_retry`` on the RTL before the DMA's final
+write-port merge), and ``read_latency`` measures 354 core cycles at enterprise-8ch and 2,546 at
+boot-2ch (``make test-top-read_latency-<cfg>``). Not run on this RTL: the other top-level tests at enterprise-8ch, and the
 sweep paths other than the smoke test's (section "Verification").
 
 Faults inserted by hand into a copy of the RTL, each run against test ``rlt_units`` seed 1 at
