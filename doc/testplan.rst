@@ -743,6 +743,14 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        result areas), a read and a program in flight: no completion of before the reset
        afterwards, no result-area write after it, every entry empty after re-initialization,
        then sweeps and tracked reads of the same groups as the model says
+   * - ``read_level_sweep_smoke`` (53)
+     - read-level sweep (the Read-level tracking page, "Sweep command"): one sweep of one
+       codeword of one page in a block group drifted by -2 offset steps, eight sets, apply and a
+       result area; the counts expected are the reference model's ones counts of the codeword
+       at the eight offsets, the valley, word 1 and the 32-byte result area are computed by the
+       test from the page's rules and checked, with the eight array reads' offsets and feature
+       bytes, the eight reports' counts and the applied entry read back through RLT_TRK; the
+       reference model does not predict sweeps, so the test builds the completion's expectation
    * - ``phy_pause`` (27)
      - the PHY of one channel (the last) answers data-out with a read latency of 40 PHY
        cycles, so the bus engine's landing rule pauses its data phases; every channel gets

@@ -7,6 +7,7 @@
 `include "bnf_test_read_level_sweep_base.sv"
 `include "bnf_test_read_level_sweep.sv"
 `include "bnf_test_read_level_sweep_err.sv"
+`include "bnf_test_read_level_sweep_smoke.sv"
 
 // The read-level tracking test named name, or null.
 function automatic bnf_test_base bnf_test_create_rlt(string name, bnf_env env);
@@ -25,6 +26,10 @@ function automatic bnf_test_base bnf_test_create_rlt(string name, bnf_env env);
     end
     "read_level_sweep_err": begin
       bnf_test_read_level_sweep_err t = new(env);
+      return t;
+    end
+    "read_level_sweep_smoke": begin
+      bnf_test_read_level_sweep_smoke t = new(env);
       return t;
     end
     default: return null;

@@ -46,9 +46,11 @@ TOP_LIST  += mixed_random_clk_per_ch:3
 TOP_TEST_mixed_random_clk_per_ch := mixed_random
 TOP_ARGS_mixed_random_clk_per_ch := +PHY_CLK_PER_CH
 # read-level tracking: tracked offsets in reads and the ladder, the update on retry success;
-# the sweep (opcode 09h): tracked offsets from sweeps, and sweeps refused, aborted, to an
-# offline die, behind a suspended program, cut by reset
-TOP_LIST  += read_level_retry:51 read_level_track:52 read_level_sweep:53 read_level_sweep_err:54
+# the sweep (opcode 09h): one sweep of one codeword with a result area and apply (smoke), tracked
+# offsets from sweeps, and sweeps refused, aborted, to an offline die, behind a suspended
+# program, cut by reset
+TOP_LIST  += read_level_retry:51 read_level_track:52 read_level_sweep_smoke:53 \
+             read_level_sweep:53 read_level_sweep_err:54
 # cross-die XOR parity: stripes and rebuilds, failed members, incomplete stripes, aborts, a mix
 # with host reads and suspends, and the two targets (rebuild latency, member programs' PHY
 # data-busy against the same run without stripes); a reset under stripe and rebuild traffic;
