@@ -27,7 +27,9 @@ Requesters and IDs
    * - ``dh``
      - read
      - 5-10
-     - DMA, program data from the host
+     - DMA, program data from the host (ID 5); the XOR rebuild engine's member-list fetch
+       (ID 6), which shares the port in front of the master (the Cross-die XOR parity page,
+       "Units and interfaces")
    * - ``qc``
      - write
      - 4

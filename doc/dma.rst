@@ -167,6 +167,20 @@ the burst engine and the B responses stay in ``bnf_dma_s2h``.
   (CRC mismatch: the data may already be in host memory; the completion's failed-codeword mask
   tells the host), else OK.
 
+Rebuild reads (the Cross-die XOR parity page, "Units and interfaces"):
+
+- A sector of a member read of the XOR rebuild engine (its tag set in ``xr_member_vec`` at the
+  lookup) runs as any sector, but its bursts issue no AW: the W stream hands each word to the
+  rebuild context (``da_valid``, ``da_sec`` = codeword - ``cw_start``, ``da_word``, ``da_data``;
+  one pulse per word, always taken) instead of W, and a burst counts as answered when its last
+  word has passed (in place of its B response). The CRC check, the slot free and ``ds_done`` to
+  the recovery controller are unchanged.
+- A rebuilt sector (``xo_valid``, accepted before ``rc_s2h``, with the rebuild tag, codeword and
+  sector index) looks up the rebuild's host addresses and issues its bursts as any sector; its
+  read requests go to the rebuild context (``xo_rreq_*``) and the W stream takes the words from
+  it (``xo_rdat_*``) in place of the buffer. It holds no slot: the finish step frees nothing and
+  reports to the engine (``xo_done``) instead of ``ds_done``.
+
 Throughput: one W beat per cycle within a sector; the burst engine issues the next sector's
 first burst right after the last one of the current sector. Five contexts cover a B latency of
 about 5 x 130 beats. Latency of a clean sector: lookup 2 cycles, address 1 cycle, then the
@@ -187,14 +201,16 @@ descriptor FIFO and the encoder job FIFO are
 ``bnf_fifo_sync`` instances whose own checker fails on an overflow or underflow.
 
 ``bnf_dma_s2h_chk``: handshake stability, legal AW bursts with IDs 11-15, W beat count
-per burst equals ``awlen + 1``, one ``ds_free`` and one ``ds_done`` per accepted ``rc_s2h``.
+per burst equals ``awlen + 1`` (bursts of member sectors, which have no AW, left out), one
+``ds_free`` and one ``ds_done`` per accepted ``rc_s2h``.
 
 ``bnf_dma_h2s_bch_chk``: a parity write only for a recorded sector, the recorded sector
 written before the next one's CRC word, the encoder's parity taken in the cycle it is offered
 (never dropped). ``bnf_dma_h2s_enc_chk``: no push into a full encoder job FIFO, a job loaded only with a free
 outstanding entry, each ``enc_done`` matching exactly one outstanding encode, ``enc_job`` and
 ``dh_stg`` held with their payload until taken. ``bnf_dma_s2h_wstr_chk``: no push into a full
-descriptor FIFO, a W beat only with a descriptor and a buffer word, a held W beat stable, a CRC
+descriptor FIFO, a W beat only with a descriptor and a word of its source (never for a member
+sector), a buffer word taken only with its W beat or for a member sector, a held W beat stable, a CRC
 mismatch only with its verdict. ``bnf_dma_s2h_fin_chk``: free and report one at a time, each
 held until taken, the report right after the free, a step only for a context that asked.
 

@@ -81,7 +81,9 @@ R beats are registered, then the first ``256 / AXI_DW`` beats of each descriptor
 are written to the prefetch RAM (``bnf_ram_2p``, ``4 * PREFETCH * 256 / AXI_DW`` words of
 ``AXI_DW`` bits) at ``{ring, entry, beat}``; of the remaining beats (words 8-15), word 8's
 bits [16:0] (XOR mode, stripe context, member count, sweep apply) go to flops per entry, a
-nonzero word 10 or 11 (the member-list address) sets the entry's list-address flag, and every
+nonzero word 10 or 11 (the member-list address) sets the entry's list-address flag, the list
+address bits ``[AXI_AW-1:8]`` go to flops per entry with a flag for an address that is not
+256-byte aligned or has bits set above ``AXI_AW``, and every
 other nonzero bit (word 8 [31:17], word 9, words 12-15) sets its reserved-nonzero flag; a
 SLVERR/DECERR on any beat sets its fetch-error flag. The intake takes these flags and word 8's
 bits with the grant, so it reads no more beats than before. Beats of different rings may interleave; each ring counts its own beats and entries. The
@@ -107,6 +109,13 @@ consistent snapshot is safe, and the intake's next grant comes at least five cyc
 last one, when the stages hold the effect of that grant. Among the rings that hold a
 descriptor and pass the rule, ``bnf_qm_wrr`` with the ring weights picks one.
 
+Member reads of the XOR rebuild engine (the Cross-die XOR parity page, "Tags of member reads"):
+in IDLE a request of the engine (``mr_valid``) is granted before the rings when a tag is free and
+the reserve rule lets the rebuild's ring take one; it reads no prefetch entry but passes through
+READ and LAST all the same (so grants stay five cycles apart), and DEC writes the tag table and
+the dispatch push from the request: a read of the rebuild's ring with the entry's die, row and
+code, command id FFFFh, no host addresses.
+
 The free list is checked by ``bnf_qm_intake_chk`` with a shadow bit per held tag (set by the
 tag-table write that hands the tag out, cleared by its free) and proved by SymbiYosys
 (``dv/formal/bnf_qm_intake.sby``; Test plan page, "Formal proofs"): no tag is handed out or in
@@ -126,9 +135,11 @@ programs a code not below ``NUM_CODES`` or not loaded (``rg_code_loaded``), a da
 aligned to ``AXI_DW / 8`` bytes, a metadata address not aligned to 32 bytes, or an address with
 bits above ``AXI_AW``; a nonzero reserved field (word 0 [15:10], word 1 [23:20], word 2 [3],
 [15:10], [31:24], word 8 [31:17], words 9 and 12-15); word 8 and the list address against the
-rules of the Cross-die XOR parity page, section "Descriptor and completion fields" (XOR mode 3,
-rebuild, is invalid until the rebuild engine is built; word 8 [16] is reserved until the sweep
-opcode is decoded). The staging queue carries a program's XOR mode, context and count to the
+rules of the Cross-die XOR parity page, section "Descriptor and completion fields" (word 8 [16]
+is reserved until the sweep opcode is decoded). A valid rebuild read (XOR mode 3) is written to
+the tag table as a read but goes to the XOR rebuild engine's job register (``rj_*``) instead of
+the dispatch; a ring whose oldest descriptor has XOR mode 3 is not granted while that register
+is full. The staging queue carries a program's XOR mode, context and count to the
 DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The code and the addresses of other commands are
 not checked. An
 invalid descriptor completes with INVALID; one with a fetch error completes with FETCH_ERR and
@@ -186,6 +197,11 @@ that of its own plane.
   Bit ``i`` of the mask is set for a codeword report whose status is not OK, with
   ``i = cw - cw_start``.
 
+The XOR rebuild engine's reports of its rebuild tag (``xd_*`` as an array result, ``xc_*`` as
+codeword reports) share the ``sd_done`` and ``rc_cw`` inputs with the scheduler and the recovery
+controller, ahead of them; they raise the error events of their statuses but no per-die counter
+event (the member reads' own reports count on the members' dies).
+
 Pipeline: P0 arbitrates one event per cycle, fixed priority: allocation (always granted),
 forced completion, array result, codeword report (``sd_done_ready`` and ``rc_cw_ready`` are the
 grants); P1 reads the tag's record through the per-tag multiplexers, or takes P2's new record
@@ -201,6 +217,10 @@ counter event ``qm_cnt_*``; all are registered pulses, at most one per cycle.
 Abort
 -----
 
+Member reads of the XOR rebuild engine are left out of the command-id compare; the engine
+aborts them by tag (``xa_*``), which enters S2 in a cycle when no command-id request is there,
+and is marked and broadcast like any abort without changing ``sts_abort_found``.
+
 An abort request compares ``cfg_abort_cid`` with the command id of every tag in parallel
 (``NUM_TAGS`` 16-bit compares, registered), then picks the lowest open, unmarked tag that
 matches (priority encoder, registered), then marks it unless it completes in that same cycle,
@@ -215,6 +235,12 @@ broadcast passes runs normally and completes with ABORTED.
 
 Completion writer
 -----------------
+
+A member read of the XOR rebuild engine (``xr_member_vec``) writes no entry and no log record:
+in READ its tag is freed and its status and word 1 go to the engine (``mc_*``). The rebuild
+read's own tag (``xr_rb_vec``) completes REBUILT where its record holds OK, with the engine's
+failing member index in word 3 ``[23:16]`` and record ``[95:88]`` (FFh when ABORTED), and its
+issue is signalled to the engine (``rc_taken``). Every other command has 00h there.
 
 ``bnf_qm_cpl`` takes tags from the completion queue in completion order: IDLE (pop, read the
 tag table and the record), READ (build the 16-byte entry and the 96-bit log record), ISSUE

@@ -309,7 +309,10 @@ Units and interfaces
       rc_s2h of member tags --> rebuild context --> host writes (bnf_dma_s2h path)
 
 ``bnf_xor``
-  The unit's top: ``bnf_xor_store`` and ``bnf_xor_state`` (and, when built, ``bnf_xor_rb``).
+  The unit's top for stripes: ``bnf_xor_store`` and ``bnf_xor_state``. The rebuild engine
+  ``bnf_xor_rb`` is a second instance of the unit in ``bnf_top``, beside ``bnf_xor``: it shares
+  nothing with the stripe contexts, and its ports face the queue manager and the DMA's
+  slot-to-host half.
 
 ``bnf_xor_store``: context store
   ``XOR_CTX * 8 * IW`` words of ``W`` bits in two banks of one-port SRAM (``bnf_ram_1p``); word
@@ -334,6 +337,67 @@ Units and interfaces
   store, which breaks its context); levels ``xs_count``, ``xs_broken`` to the DMA and
   ``sts_xor_ctx_state`` to the register file, built from these, the store's empty flags and the
   DMA's job-record levels; the XOR_ERR_CNT counts.
+
+``bnf_xor_rb``: rebuild engine
+  One rebuild read at a time, with one more waiting in a job register. States: IDLE, FETCH (the
+  member list), CHECK (the fetch result), MEMB (member reads), SD (the rebuild's array result to
+  the piece tracker), FRPT (the codeword reports of a failed rebuild), OUT (rebuilt sectors
+  through the DMA and their reports), CPL (until the completion entry issues).
+
+  - List fetch: ``L`` beats at 64 bits, ``(L + 1) / 2`` at 128 bits, in bursts of at most 16
+    beats with AXI ID 6 (``AXID_XOR_LIST``, one of the DMA read IDs that the DMA does not use),
+    on the DMA's host-read requester of the AXI master (``bnf_xor_rb_ar``: the list fetch takes
+    the port only while the DMA presents no AR and keeps it until its AR is accepted; R beats of
+    ID 6 go to the engine). The entries go to flops (31 x 30 bits); each is checked as it
+    arrives, the first invalid one giving the index. An aborted rebuild issues no further burst
+    and waits for the bursts it has issued.
+  - Member reads: while fewer than ``RB_PAR`` are in flight and entries remain, the engine
+    offers the next entry to the queue manager's intake (``mr_*``), which grants it ahead of the
+    rings under the reserve rule of the rebuild's ring, takes a tag from the free list, writes
+    the tag table (a read with the entry's die, row and code, the rebuild's ``cw_start``,
+    ``cw_count``, ring and word 0 flags, command id FFFFh) and sends it through the dispatch to
+    the die scheduler. The engine holds ``RB_PAR`` member records (tag, list index) and a
+    member-tag vector (``xr_member_vec``, ``NUM_TAGS`` flops).
+  - Member codewords: the recovery controller releases them to the DMA as any read's
+    (``rc_s2h``); the DMA's slot-to-host half sees the member tag, reads the information words
+    from the slot as for a host write, checks the CRC-32, but sends no AW and hands each word to
+    the rebuild context (``da_*``, a pulse per word) instead of W; then it frees the slot and
+    reports ``ds_done`` (OK or UNCORR) to the recovery controller, which reports the codeword to
+    the piece tracker.
+  - Member completions: the piece tracker completes a member tag as any read; the completion
+    writer writes no entry and no log record for it, frees its tag and hands its status and word
+    1 to the engine (``mc_*``). A status other than OK fails the member; the engine keeps the
+    lowest failing index and merges the members' word 1 into the rebuild's decode summary.
+  - Rebuild context (``bnf_xor_rb_ctx``): ``8 x IW`` words of ``W`` bits in two banks of
+    one-port SRAM (``bnf_ram_1p``), word ``w`` of sector ``i`` in bank ``w mod 2`` at
+    ``i * IW / 2 + w / 2``, the accumulate pipeline of the context store (read at ``t``,
+    write at ``t + 1``) with per-sector empty flags (8 flops, set at the start of every
+    rebuild, so nothing clears the RAM). Readout: one request (sector, first word, words - 1) at
+    a time into a 4-entry FIFO, zeros for an empty sector, the CRC field of word ``IW - 1``
+    XORed with ``K0`` when ``L`` is even.
+  - Rebuilt sectors: the engine releases sector ``j`` to the DMA (``xo_*``, ahead of the
+    recovery controller's releases) with the rebuild tag and codeword ``cw_start + j``; the DMA
+    looks up the rebuild's host addresses, issues its bursts as for any sector, takes the words
+    from the rebuild context instead of the buffer, checks the CRC-32 and reports to the engine
+    (``xo_done``) instead of the recovery controller, freeing no slot.
+  - Reports of the rebuild tag to the piece tracker, ahead of the scheduler's ``sd_done`` and the
+    recovery controller's ``rc_cw`` (``xd_*``, ``xc_*``): a failed fetch (HOST_RD_ERR), an
+    invalid entry (INVALID) or an abort before the member reads end (ABORTED) is one array
+    result with that status (every codeword failed, word 1 zero); otherwise an array result OK
+    and one codeword report per requested codeword, the first carrying the members' decode
+    summary and the others none (tier TIER_NONE): UNCORR for each after a failed member, the
+    DMA's result (OK, UNCORR on a CRC mismatch, HOST_WR_ERR, ABORTED) for each rebuilt sector.
+    These reports count on no die (the members' own reports count on theirs). The completion
+    writer turns OK into REBUILT for the rebuild tag, writes the engine's member index
+    (``xr_midx``; FFh for ABORTED) into word 3 and the log record, and tells the engine when the
+    entry issues (``rc_taken``), which counts XOR_REB_CNT and ends the rebuild.
+  - Abort: the rebuild's mark (command id compare; member tags are left out of that compare)
+    stops new member reads; the engine aborts every open member tag by tag through the abort
+    unit (``xa_*``, entering its second stage in a cycle without a command-id request there),
+    which marks and broadcasts it as any abort, so the scheduler, the recovery controller and the
+    DMA drop the member's work and report it ABORTED.
+  - Reset: every flop of the engine is reset or written before use; the job register, the member
+    records and vector, the empty flags and the state machine reset to idle.
 
 Interfaces (prefix ``dh`` the DMA host-to-slot half, ``xs`` the XOR unit):
 
@@ -392,6 +456,11 @@ overflows, a readout word only after its request and ``xr_last`` on every ``IW``
 not below ``XOR_CTX``, no two accesses of one bank in a cycle, accumulate words of a sector in
 order. ``bnf_xor_state_chk``: no ``dh_xe_staged`` or ``dh_xe_mfail`` for a context without a
 member record, a count that only grows by one per staged member or clears.
+``bnf_xor_rb_chk``: at most ``RB_PAR`` member reads in flight and the member-tag vector equal
+to the member records, a member completion only for a member tag, every member tag returned
+before the engine is idle, one completion entry per rebuild, a job only into a free job
+register, a member request taken only while offered, the reports and rebuilt-sector releases
+held until taken, no unknown control output.
 ``bnf_dma_h2s_xor_chk`` (the DMA's stripe side): ``dh_xr_req`` held until taken and only from a
 parity record past its count check with no older unsettled member of its context in the other
 record, no member word accumulated before an older parity of its context has cleared it, the

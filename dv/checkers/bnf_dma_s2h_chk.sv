@@ -4,7 +4,9 @@
 // request, free and ds_done as driven here: valid and payload held until ready), the AW burst
 // rules (IDs 11-15, at most 16 beats, aligned, no 4 KiB crossing), that every burst carries
 // exactly awlen + 1 W beats with wlast on the last, and that each accepted sector frees its
-// slot once and then reports once, for a context that was accepted.
+// slot once and then reports once, for a context that was accepted. A rebuild member sector
+// issues its bursts without AW (be_issue is bound to the bursts that have one); a rebuilt sector
+// of the rebuild engine frees no slot and reports to the engine, not on ds_done.
 module bnf_dma_s2h_chk #(
     parameter int NUM_TAGS  = 64,
     parameter int AXI_DW    = 128,
@@ -207,6 +209,6 @@ bind bnf_dma_s2h bnf_dma_s2h_chk #(
     .ds_done_ready (ds_done_ready),
     .ds_done_ctx   (ds_done_ctx),
     .ds_done_status(ds_done_status),
-    .be_issue      (be_issue),
+    .be_issue      (be_issue && !cx_memb_q[be_ctx_q]),
     .aw_len_q      (aw_len_q)
 );

@@ -131,7 +131,7 @@ bind bnf_qm_intake bnf_qm_intake_chk #(
     .clk        (clk),
     .rst_n      (rst_n),
     .in_gnt     (in_gnt),
-    .in_grant   (in_grant),
+    .in_grant   (in_grant || in_mgrant),
     .in_state_q (in_state_q),
     .fl_rd_valid(fl_rd_valid),
     .fl_wr_valid(fl_wr_valid),

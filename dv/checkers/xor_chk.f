@@ -2,3 +2,4 @@
 bnf_xor_store_chk.sv
 bnf_xor_state_chk.sv
 bnf_dma_h2s_xor_chk.sv
+bnf_xor_rb_chk.sv

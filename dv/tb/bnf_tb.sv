@@ -112,7 +112,8 @@ module bnf_tb;
       .BUF_BANKS     (BUF_BANKS),
       .BCH_T_MAX     (BCH_T_MAX),
       .BCH_P         (BCH_P),
-      .XOR_CTX       (XOR_CTX)
+      .XOR_CTX       (XOR_CTX),
+      .RB_PAR        (RB_PAR)
   ) u_dut (
       // core clock, reset, scan
       .clk          (clk),

@@ -156,7 +156,31 @@ module bnf_dma #(
     output wire [                            7:0] ds_done_status,
     // abort broadcast
     input  wire                                   qm_abort_valid,
-    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag
+    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // rebuild engine: member tags, member words, rebuilt sectors
+    input  wire [                   NUM_TAGS-1:0] xr_member_vec,
+    output wire                                   da_valid,
+    output wire [                            2:0] da_sec,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] da_word,
+    output wire [                     AXI_DW-1:0] da_data,
+    input  wire                                   xo_valid,
+    output wire                                   xo_ready,
+    input  wire [           $clog2(NUM_TAGS)-1:0] xo_tag,
+    input  wire [                            2:0] xo_cw,
+    input  wire [          $clog2(BUF_SLOTS)-1:0] xo_ctx,
+    output wire                                   xo_rreq_valid,
+    input  wire                                   xo_rreq_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] xo_rreq_ctx,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] xo_rreq_word,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] xo_rreq_len,
+    input  wire                                   xo_rdat_valid,
+    output wire                                   xo_rdat_ready,
+    input  wire [                     AXI_DW-1:0] xo_rdat_data,
+    input  wire                                   xo_rdat_last,
+    output wire                                   xo_done_valid,
+    input  wire                                   xo_done_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] xo_done_ctx,
+    output wire [                            7:0] xo_done_status
 );
   localparam integer TAG_W = $clog2(NUM_TAGS);
 
@@ -323,7 +347,30 @@ module bnf_dma #(
       .ds_done_ctx   (ds_done_ctx),
       .ds_done_status(ds_done_status),
       .qm_abort_valid(qm_abort_valid),
-      .qm_abort_tag  (qm_abort_tag)
+      .qm_abort_tag  (qm_abort_tag),
+      .xr_member_vec (xr_member_vec),
+      .da_valid      (da_valid),
+      .da_sec        (da_sec),
+      .da_word       (da_word),
+      .da_data       (da_data),
+      .xo_valid      (xo_valid),
+      .xo_ready      (xo_ready),
+      .xo_tag        (xo_tag),
+      .xo_cw         (xo_cw),
+      .xo_ctx        (xo_ctx),
+      .xo_rreq_valid (xo_rreq_valid),
+      .xo_rreq_ready (xo_rreq_ready),
+      .xo_rreq_ctx   (xo_rreq_ctx),
+      .xo_rreq_word  (xo_rreq_word),
+      .xo_rreq_len   (xo_rreq_len),
+      .xo_rdat_valid (xo_rdat_valid),
+      .xo_rdat_ready (xo_rdat_ready),
+      .xo_rdat_data  (xo_rdat_data),
+      .xo_rdat_last  (xo_rdat_last),
+      .xo_done_valid (xo_done_valid),
+      .xo_done_ready (xo_done_ready),
+      .xo_done_ctx   (xo_done_ctx),
+      .xo_done_status(xo_done_status)
   );
 
 endmodule

@@ -11,6 +11,13 @@
 //   each burst together, one context at a time; the W stream (bnf_dma_s2h_wstr) takes the
 //   buffer's words in order (wlast = the buffer's last of each request) and checks the CRC;
 //   B responses count per context by ID; bnf_dma_s2h_fin frees the slot and reports.
+// Rebuild reads (the Cross-die XOR parity page): a sector of a member read (xr_member_vec)
+//   issues its buffer reads as any sector but no AW: its words go to the rebuild context
+//   (da_*, pulses) instead of W, each burst counts as answered when its last word has passed,
+//   and the slot is freed and ds_done reported as for any sector (CRC checked). A rebuilt
+//   sector (xo_*, released by the rebuild engine, ahead of rc_s2h) is written to the host as
+//   any sector, its words read from the rebuild context (xo_rreq, xo_rdat) instead of the
+//   buffer; it frees no slot and reports to the engine (xo_done) instead of rc_done.
 // Abort: no further burst of an aborted tag (burst boundary); issued bursts complete.
 // Handshakes: valid/ready; AW and the buffer read request come from registers.
 `include "bnf_assert.vh"
@@ -74,7 +81,31 @@ module bnf_dma_s2h #(
     output wire [                            7:0] ds_done_status,
     // abort broadcast
     input  wire                                   qm_abort_valid,
-    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag
+    input  wire [           $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // rebuild engine: member tags, member words, rebuilt sectors
+    input  wire [                   NUM_TAGS-1:0] xr_member_vec,
+    output wire                                   da_valid,
+    output wire [                            2:0] da_sec,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] da_word,
+    output wire [                     AXI_DW-1:0] da_data,
+    input  wire                                   xo_valid,
+    output wire                                   xo_ready,
+    input  wire [           $clog2(NUM_TAGS)-1:0] xo_tag,
+    input  wire [                            2:0] xo_cw,
+    input  wire [          $clog2(BUF_SLOTS)-1:0] xo_ctx,
+    output wire                                   xo_rreq_valid,
+    input  wire                                   xo_rreq_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] xo_rreq_ctx,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] xo_rreq_word,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] xo_rreq_len,
+    input  wire                                   xo_rdat_valid,
+    output wire                                   xo_rdat_ready,
+    input  wire [                     AXI_DW-1:0] xo_rdat_data,
+    input  wire                                   xo_rdat_last,
+    output wire                                   xo_done_valid,
+    input  wire                                   xo_done_ready,
+    output wire [          $clog2(BUF_SLOTS)-1:0] xo_done_ctx,
+    output wire [                            7:0] xo_done_status
 );
   // The shared encodings are included whole; this module uses a few of them.
   /* verilator lint_off UNUSEDPARAM */
@@ -119,6 +150,20 @@ module bnf_dma_s2h #(
   reg     [   SLOT_W-1:0] lk_ctx_q;
   reg     [   SLOT_W-1:0] lk_slot_q;
   reg     [          2:0] lk_cw_q;
+  reg                     lk_rbo_q;
+  wire                    lk_acc_xo;
+  wire    [    TAG_W-1:0] lk_in_tag;
+  reg     [       NC-1:0] cx_memb_q;
+  reg     [       NC-1:0] cx_rbo_q;
+  reg                     rq_rbo_q;
+  wire                    wm_end;
+  wire    [      CXW-1:0] wm_ctx;
+  wire                    fn_free_valid;
+  wire                    fn_free_ready;
+  wire                    fn_done_valid;
+  wire                    fn_done_ready;
+  wire    [   SLOT_W-1:0] fn_done_ctx;
+  wire    [          7:0] fn_done_status;
   wire                    lk_accept;
   wire                    lk_capture;
   wire                    lk_dead;
@@ -126,20 +171,20 @@ module bnf_dma_s2h #(
   reg     [      CXW-1:0] lk_new_idx;
   wire                    lk_any_idle;
   // Contexts
-  reg     [          1:0] cx_st_q       [0:NC-1];
-  reg     [          1:0] cx_st_nxt     [0:NC-1];
+  reg     [          1:0] cx_st_q        [0:NC-1];
+  reg     [          1:0] cx_st_nxt      [0:NC-1];
   reg     [       NC-1:0] cx_abort_q;
   reg     [       NC-1:0] cx_werr_q;
   reg     [       NC-1:0] cx_crcerr_q;
   reg     [       NC-1:0] cx_idone_q;
-  reg     [    TAG_W-1:0] cx_tag_q      [0:NC-1];
-  reg     [   SLOT_W-1:0] cx_ctx_q      [0:NC-1];
-  reg     [   SLOT_W-1:0] cx_slot_q     [0:NC-1];
-  reg     [          2:0] cx_cwrel_q    [0:NC-1];
-  reg     [   AXI_AW-1:0] cx_daddr_q    [0:NC-1];
-  reg     [   AXI_AW-1:0] cx_maddr_q    [0:NC-1];
-  reg     [          3:0] cx_issued_q   [0:NC-1];
-  reg     [          3:0] cx_bdone_q    [0:NC-1];
+  reg     [    TAG_W-1:0] cx_tag_q       [0:NC-1];
+  reg     [   SLOT_W-1:0] cx_ctx_q       [0:NC-1];
+  reg     [   SLOT_W-1:0] cx_slot_q      [0:NC-1];
+  reg     [          2:0] cx_cwrel_q     [0:NC-1];
+  reg     [   AXI_AW-1:0] cx_daddr_q     [0:NC-1];
+  reg     [   AXI_AW-1:0] cx_maddr_q     [0:NC-1];
+  reg     [          3:0] cx_issued_q    [0:NC-1];
+  reg     [          3:0] cx_bdone_q     [0:NC-1];
   reg     [       NC-1:0] cx_idle;
   reg     [       NC-1:0] cx_end;
   // Order FIFO and burst engine
@@ -206,8 +251,12 @@ module bnf_dma_s2h #(
   end
 
   assign lk_any_idle = |cx_idle;
-  assign rc_s2h_ready = !lk_valid_q && lk_any_idle;
-  assign lk_accept = rc_s2h_valid && rc_s2h_ready;
+  // A rebuilt sector of the rebuild engine goes ahead of the recovery controller's sectors.
+  assign xo_ready = !lk_valid_q && lk_any_idle;
+  assign rc_s2h_ready = !lk_valid_q && lk_any_idle && !xo_valid;
+  assign lk_acc_xo = xo_valid && xo_ready;
+  assign lk_accept = lk_acc_xo || (rc_s2h_valid && rc_s2h_ready);
+  assign lk_in_tag = lk_acc_xo ? xo_tag : rc_s2h_tag;
   assign lk_capture = lk_valid_q && lk_age_q;
   assign lk_dead = qm_tt_aborted || lk_abort_q || (qm_abort_valid && (qm_abort_tag == lk_tag_q));
 
@@ -220,7 +269,7 @@ module bnf_dma_s2h #(
       if (lk_accept) begin
         lk_valid_q <= 1'b1;
         lk_age_q   <= 1'b0;
-        lk_abort_q <= qm_abort_valid && (qm_abort_tag == rc_s2h_tag);
+        lk_abort_q <= qm_abort_valid && (qm_abort_tag == lk_in_tag);
       end else if (lk_capture) begin
         lk_valid_q <= 1'b0;
         lk_age_q   <= 1'b0;
@@ -234,10 +283,11 @@ module bnf_dma_s2h #(
 
   always @(posedge clk) begin
     if (lk_accept) begin
-      lk_tag_q  <= rc_s2h_tag;
-      lk_ctx_q  <= rc_s2h_ctx;
-      lk_slot_q <= rc_s2h_slot;
-      lk_cw_q   <= rc_s2h_cw;
+      lk_tag_q  <= lk_in_tag;
+      lk_ctx_q  <= lk_acc_xo ? xo_ctx : rc_s2h_ctx;
+      lk_slot_q <= lk_acc_xo ? {SLOT_W{1'b0}} : rc_s2h_slot;
+      lk_cw_q   <= lk_acc_xo ? xo_cw : rc_s2h_cw;
+      lk_rbo_q  <= lk_acc_xo;
     end
   end
 
@@ -303,6 +353,8 @@ module bnf_dma_s2h #(
         cx_issued_q[f] <= 4'd0;
         cx_bdone_q[f]  <= 4'd0;
         cx_tag_q[f]    <= lk_tag_q;
+        cx_memb_q[f]   <= xr_member_vec[lk_tag_q] && !lk_rbo_q;
+        cx_rbo_q[f]    <= lk_rbo_q;
         cx_ctx_q[f]    <= lk_ctx_q;
         cx_slot_q[f]   <= lk_slot_q;
         cx_cwrel_q[f]  <= lk_cw_q - qm_tt_cw_start;
@@ -312,6 +364,9 @@ module bnf_dma_s2h #(
         if (qm_abort_valid && (qm_abort_tag == cx_tag_q[f])
             && (cx_st_q[f] == CX_QUEUED || cx_st_q[f] == CX_XFER)) begin
           cx_abort_q[f] <= 1'b1;
+        end
+        if (wm_end && (wm_ctx == f[CXW-1:0])) begin
+          cx_bdone_q[f] <= cx_bdone_q[f] + 4'd1;
         end
         if (ds_b_valid && (bs_ctx == f[CXW-1:0])) begin
           cx_bdone_q[f] <= cx_bdone_q[f] + 4'd1;
@@ -417,14 +472,14 @@ module bnf_dma_s2h #(
 
   // Issue registers: both are loaded together and each clears on its own handshake.
   assign aw_fire = aw_valid_q && ds_aw_ready;
-  assign rq_fire = rq_valid_q && ds_rreq_ready;
+  assign rq_fire = rq_valid_q && (rq_rbo_q ? xo_rreq_ready : ds_rreq_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
       rq_valid_q <= 1'b0;
     end else begin
-      if (be_issue) begin
+      if (be_issue && !cx_memb_q[be_ctx_q]) begin
         aw_valid_q <= 1'b1;
       end else if (aw_fire) begin
         aw_valid_q <= 1'b0;
@@ -439,12 +494,14 @@ module bnf_dma_s2h #(
 
   always @(posedge clk) begin
     if (be_issue) begin
-      aw_id_q   <= AXID_DMA_WR0 + {1'b0, be_ctx_q};
+      aw_id_q <= AXID_DMA_WR0 + {1'b0, be_ctx_q};
       aw_addr_q <= be_meta ? be_maddr_q : be_daddr_q;
-      aw_len_q  <= be_meta ? META_LEN : (be_beats[7:0] - 8'd1);
-      rq_slot_q <= cx_slot_q[be_ctx_q];
+      aw_len_q <= be_meta ? META_LEN : (be_beats[7:0] - 8'd1);
+      rq_slot_q <= cx_rbo_q[be_ctx_q] ? {{(SLOT_W - 3) {1'b0}}, cx_cwrel_q[be_ctx_q]} :
+          cx_slot_q[be_ctx_q];
+      rq_rbo_q <= cx_rbo_q[be_ctx_q];
       rq_word_q <= be_meta ? WORD_META : be_word_q;
-      rq_len_q  <= be_meta ? META_LEN_W : (be_beats[WORD_W-1:0] - WORD_ONE);
+      rq_len_q <= be_meta ? META_LEN_W : (be_beats[WORD_W-1:0] - WORD_ONE);
     end
   end
 
@@ -452,7 +509,11 @@ module bnf_dma_s2h #(
   assign ds_aw_id      = aw_id_q;
   assign ds_aw_addr    = aw_addr_q;
   assign ds_aw_len     = aw_len_q;
-  assign ds_rreq_valid = rq_valid_q;
+  assign ds_rreq_valid = rq_valid_q && !rq_rbo_q;
+  assign xo_rreq_valid = rq_valid_q && rq_rbo_q;
+  assign xo_rreq_ctx   = rq_slot_q;
+  assign xo_rreq_word  = rq_word_q;
+  assign xo_rreq_len   = rq_len_q;
   assign ds_rreq_slot  = rq_slot_q;
   assign ds_rreq_word  = rq_word_q;
   assign ds_rreq_len   = rq_len_q;
@@ -470,10 +531,23 @@ module bnf_dma_s2h #(
       .wd_ready     (wf_ready),
       .wd_ctx       (be_ctx_q),
       .wd_word      (be_meta ? WORD_META : be_word_q),
+      .wd_memb      (cx_memb_q[be_ctx_q]),
+      .wd_rbo       (cx_rbo_q[be_ctx_q]),
+      .wd_sec       (cx_cwrel_q[be_ctx_q]),
       .ds_rdat_valid(ds_rdat_valid),
       .ds_rdat_ready(ds_rdat_ready),
       .ds_rdat_data (ds_rdat_data),
       .ds_rdat_last (ds_rdat_last),
+      .xo_rdat_valid(xo_rdat_valid),
+      .xo_rdat_ready(xo_rdat_ready),
+      .xo_rdat_data (xo_rdat_data),
+      .xo_rdat_last (xo_rdat_last),
+      .da_valid     (da_valid),
+      .da_sec       (da_sec),
+      .da_word      (da_word),
+      .da_data      (da_data),
+      .wm_end       (wm_end),
+      .wm_ctx       (wm_ctx),
       .ds_w_valid   (ds_w_valid),
       .ds_w_ready   (ds_w_ready),
       .ds_w_data    (ds_w_data),
@@ -518,16 +592,27 @@ module bnf_dma_s2h #(
       .cx_crcerr     (cx_crcerr_q),
       .cx_slot       (fn_cx_slot),
       .cx_ctx        (fn_cx_ctx),
-      .ds_free_valid (ds_free_valid),
-      .ds_free_ready (ds_free_ready),
+      .ds_free_valid (fn_free_valid),
+      .ds_free_ready (fn_free_ready),
       .ds_free_slot  (ds_free_slot),
-      .ds_done_valid (ds_done_valid),
-      .ds_done_ready (ds_done_ready),
-      .ds_done_ctx   (ds_done_ctx),
-      .ds_done_status(ds_done_status),
+      .ds_done_valid (fn_done_valid),
+      .ds_done_ready (fn_done_ready),
+      .ds_done_ctx   (fn_done_ctx),
+      .ds_done_status(fn_done_status),
       .fn_done       (fn_done_fire),
       .fn_ctx        (fn_ctx_q)
   );
+
+  // A rebuilt sector holds no slot and reports to the rebuild engine.
+  assign ds_free_valid  = fn_free_valid && !cx_rbo_q[fn_ctx_q];
+  assign fn_free_ready  = cx_rbo_q[fn_ctx_q] || ds_free_ready;
+  assign ds_done_valid  = fn_done_valid && !cx_rbo_q[fn_ctx_q];
+  assign xo_done_valid  = fn_done_valid && cx_rbo_q[fn_ctx_q];
+  assign fn_done_ready  = cx_rbo_q[fn_ctx_q] ? xo_done_ready : ds_done_ready;
+  assign ds_done_ctx    = fn_done_ctx;
+  assign ds_done_status = fn_done_status;
+  assign xo_done_ctx    = fn_done_ctx;
+  assign xo_done_status = fn_done_status;
 
   // FIFO status outputs that only the checker uses (the FIFO is sized never to fill).
   wire ds_unused;

@@ -4,6 +4,10 @@
 //   issues a burst names each buffer word in order; the buffer's read data goes out as the AXI W
 //   stream of that burst (wlast = the buffer's last word of the request), and the CRC-32 of
 //   bytes 0..2075 of each sector is computed on the way and compared with bytes 2076..2079.
+//   A burst of a rebuild member sector (wd_memb) sends its words to the rebuild context (da_*,
+//   one pulse per word, always taken) instead of W and signals its end (wm_end); a burst of a
+//   rebuilt sector (wd_rbo) takes its words from the rebuild context (xo_rdat) instead of the
+//   buffer.
 // Latency: W passes the buffer's read data through without a register; the CRC verdict
 //   (ck_pend, ck_fail for context ck_ctx) comes the cycle after the last information word.
 // Handshakes: wd push (valid only while wd_ready), ds_rdat and ds_w valid/ready joined: a word
@@ -23,11 +27,26 @@ module bnf_dma_s2h_wstr #(
     output wire                                   wd_ready,
     input  wire [                        CXW-1:0] wd_ctx,
     input  wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] wd_word,
+    input  wire                                   wd_memb,
+    input  wire                                   wd_rbo,
+    input  wire [                            2:0] wd_sec,
     // buffer read data
     input  wire                                   ds_rdat_valid,
     output wire                                   ds_rdat_ready,
     input  wire [                     AXI_DW-1:0] ds_rdat_data,
     input  wire                                   ds_rdat_last,
+    // rebuild context read data (rebuilt sectors)
+    input  wire                                   xo_rdat_valid,
+    output wire                                   xo_rdat_ready,
+    input  wire [                     AXI_DW-1:0] xo_rdat_data,
+    input  wire                                   xo_rdat_last,
+    // member words to the rebuild context, end of a member burst
+    output wire                                   da_valid,
+    output wire [                            2:0] da_sec,
+    output wire [$clog2(BC_MAX*Z_MAX/AXI_DW)-1:0] da_word,
+    output wire [                     AXI_DW-1:0] da_data,
+    output wire                                   wm_end,
+    output wire [                        CXW-1:0] wm_ctx,
     // AXI write data
     output wire                                   ds_w_valid,
     input  wire                                   ds_w_ready,
@@ -50,7 +69,7 @@ module bnf_dma_s2h_wstr #(
   localparam integer META_BEATS = META_REC_BYTES / NBY;
   localparam integer INFO_WORDS = DATA_WORDS + META_BEATS;
   localparam integer CRC_OFF = SECTOR_CRC_BYTES % NBY;
-  localparam integer WF_W = CXW + WORD_W;
+  localparam integer WF_W = 5 + CXW + WORD_W;
   localparam [WORD_W-1:0] WORD_ONE = 1;
   localparam [WORD_W-1:0] WORD_LAST = INFO_WORDS[WORD_W-1:0] - WORD_ONE;
   localparam [$clog2(NBY):0] NB_FULL = NBY[$clog2(NBY):0];
@@ -63,6 +82,13 @@ module bnf_dma_s2h_wstr #(
   wire              wf_valid;
   wire [       2:0] wf_count;
   wire [   CXW-1:0] wf_ctx;
+  wire              wf_memb;
+  wire              wf_rbo;
+  wire [       2:0] wf_sec;
+  wire              sr_valid;
+  wire [     W-1:0] sr_data;
+  wire              sr_last;
+  wire              sr_ready;
   wire [WORD_W-1:0] wf_word0;
   reg  [WORD_W-1:0] wf_beat_q;
   wire [WORD_W-1:0] wf_word;
@@ -74,7 +100,7 @@ module bnf_dma_s2h_wstr #(
   reg  [      31:0] ck_stored_q;
 
   // ---------------------------------------------------------------- burst descriptors
-  assign wf_in = {wd_ctx, wd_word};
+  assign wf_in = {wd_memb, wd_rbo, wd_sec, wd_ctx, wd_word};
 
   bnf_fifo_sync #(
       .WIDTH(WF_W),
@@ -92,16 +118,32 @@ module bnf_dma_s2h_wstr #(
   );
 
   // ---------------------------------------------------------------- W stream
-  assign wf_ctx        = wf_head[WF_W-1-:CXW];
+  assign wf_memb       = wf_head[WF_W-1];
+  assign wf_rbo        = wf_head[WF_W-2];
+  assign wf_sec        = wf_head[WF_W-3-:3];
+  assign wf_ctx        = wf_head[CXW+WORD_W-1-:CXW];
   assign wf_word0      = wf_head[WORD_W-1:0];
   assign wf_word       = wf_word0 + wf_beat_q;
-  assign ds_w_valid    = ds_rdat_valid && wf_valid;
-  assign ds_w_data     = ds_rdat_data;
+  // Source of the burst's words: the buffer, or the rebuild context for a rebuilt sector.
+  assign sr_valid      = wf_valid && (wf_rbo ? xo_rdat_valid : ds_rdat_valid);
+  assign sr_data       = wf_rbo ? xo_rdat_data : ds_rdat_data;
+  assign sr_last       = wf_rbo ? xo_rdat_last : ds_rdat_last;
+  // Sink: W, or the rebuild context (always ready) for a member sector.
+  assign sr_ready      = wf_valid && (wf_memb || ds_w_ready);
+  assign ds_w_valid    = sr_valid && !wf_memb;
+  assign ds_w_data     = sr_data;
   assign ds_w_strb     = {(AXI_DW / 8) {1'b1}};
-  assign ds_w_last     = ds_rdat_last;
-  assign ds_rdat_ready = ds_w_ready && wf_valid;
-  assign w_fire        = ds_w_valid && ds_w_ready;
-  assign w_end         = w_fire && ds_rdat_last;
+  assign ds_w_last     = sr_last;
+  assign ds_rdat_ready = sr_ready && !wf_rbo;
+  assign xo_rdat_ready = sr_ready && wf_rbo;
+  assign w_fire        = sr_valid && sr_ready;
+  assign w_end         = w_fire && sr_last;
+  assign da_valid      = w_fire && wf_memb;
+  assign da_sec        = wf_sec;
+  assign da_word       = wf_word;
+  assign da_data       = sr_data;
+  assign wm_end        = w_end && wf_memb;
+  assign wm_ctx        = wf_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,7 +164,7 @@ module bnf_dma_s2h_wstr #(
       .init  (w_fire && (wf_word == {WORD_W{1'b0}})),
       .en    (w_fire),
       .nbytes((wf_word == WORD_LAST) ? NB_LAST : NB_FULL),
-      .data  (ds_rdat_data),
+      .data  (sr_data),
       .crc   (ck_crc)
   );
 
@@ -139,7 +181,7 @@ module bnf_dma_s2h_wstr #(
   always @(posedge clk) begin
     if (w_fire && (wf_word == WORD_LAST)) begin
       ck_ctx_q    <= wf_ctx;
-      ck_stored_q <= ds_rdat_data[CRC_OFF*8+:32];
+      ck_stored_q <= sr_data[CRC_OFF*8+:32];
     end
   end
 

@@ -23,3 +23,4 @@ localparam integer BUF_BANKS = 4;  // codeword buffer banks
 localparam integer BCH_T_MAX = 8;  // largest outer BCH correction strength of a code
 localparam integer BCH_P = 16;  // Chien search positions per cycle of the BCH engine
 localparam integer XOR_CTX = 4;  // cross-die XOR stripe contexts
+localparam integer RB_PAR = 8;  // member reads in flight of an XOR rebuild read

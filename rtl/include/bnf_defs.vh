@@ -152,6 +152,7 @@ localparam [3:0] AXID_FETCH0 = 4'd0;  // descriptor fetch, ring 0 (rings 1-3: ID
 localparam [3:0] AXID_CPL = 4'd4;  // completion writes
 localparam [3:0] AXID_DMA_RD0 = 4'd5;  // DMA host reads (program data): IDs 5-10
 localparam [3:0] AXID_DMA_RD_N = 4'd6;
+localparam [3:0] AXID_XOR_LIST = 4'd6;  // rebuild member-list fetch, on the DMA's read port
 localparam [3:0] AXID_DMA_WR0 = 4'd11;  // DMA host writes (read data): IDs 11-15
 localparam [3:0] AXID_DMA_WR_N = 4'd5;
 localparam [1:0] AXI_RESP_OKAY = 2'b00;

@@ -5,8 +5,12 @@
 //   (bnf_qm_intake), records it in the tag table (bnf_qm_ttab), sends valid commands to the die
 //   scheduler and program staging jobs to the DMA (bnf_qm_disp), tracks the pieces of every
 //   command (bnf_qm_piece), aborts by command id (bnf_qm_abort) and writes completions out of
-//   order into the completion ring (bnf_qm_cpl). Ports and formats: the Interfaces page; the
-//   microarchitecture: the Queue manager page.
+//   order into the completion ring (bnf_qm_cpl). Rebuild reads go to the XOR rebuild engine
+//   (rj_*), whose member reads take tags through the intake (mr_*), complete to the engine
+//   (mc_*) and are aborted by tag (xa_*); the engine's reports of the rebuild tag (xd_*, xc_*)
+//   share the piece tracker's inputs with the scheduler's and the recovery controller's, ahead
+//   of them. Ports and formats: the Interfaces page; the microarchitecture: the Queue manager
+//   page.
 // Latency: a descriptor arrives in the prefetch buffer about 20 cycles after its doorbell plus
 //   the AXI read latency; it reaches qm_cmd_* 8 + 256/AXI_DW cycles later. A command's last
 //   piece report reaches the completion write (qc AW) about 6 cycles later.
@@ -146,7 +150,59 @@ module bnf_qm #(
     input  wire                                  rc_cw_crc_err,
     // abort broadcast
     output wire                                  qm_abort_valid,
-    output wire [          $clog2(NUM_TAGS)-1:0] qm_abort_tag
+    output wire [          $clog2(NUM_TAGS)-1:0] qm_abort_tag,
+    // XOR rebuild engine: rebuild jobs
+    output wire                                  rj_valid,
+    input  wire                                  rj_full,
+    output wire [          $clog2(NUM_TAGS)-1:0] rj_tag,
+    output wire [                           1:0] rj_ring,
+    output wire [                           2:0] rj_cws,
+    output wire [                           3:0] rj_cwc,
+    output wire [                           4:0] rj_len,
+    output wire [                    AXI_AW-9:0] rj_list,
+    output wire                                  rj_nopair,
+    output wire                                  rj_nocache,
+    // XOR rebuild engine: member reads
+    input  wire                                  mr_valid,
+    output wire                                  mr_take,
+    output wire [          $clog2(NUM_TAGS)-1:0] mr_tag,
+    input  wire [                           1:0] mr_ring,
+    input  wire [                           7:0] mr_die,
+    input  wire [                          19:0] mr_row,
+    input  wire [                           2:0] mr_cws,
+    input  wire [                           3:0] mr_cwc,
+    input  wire [                           1:0] mr_code,
+    input  wire                                  mr_nopair,
+    input  wire                                  mr_nocache,
+    input  wire [                  NUM_TAGS-1:0] xr_member_vec,
+    input  wire [                  NUM_TAGS-1:0] xr_rb_vec,
+    input  wire [                           7:0] xr_midx,
+    output wire [                  NUM_TAGS-1:0] qm_ab_aborted,
+    output wire [                  NUM_TAGS-1:0] qm_pc_open,
+    input  wire                                  xa_valid,
+    output wire                                  xa_ready,
+    input  wire [          $clog2(NUM_TAGS)-1:0] xa_tag,
+    output wire                                  mc_valid,
+    output wire [          $clog2(NUM_TAGS)-1:0] mc_tag,
+    output wire [                           7:0] mc_status,
+    output wire [                          31:0] mc_word1,
+    output wire                                  rc_taken,
+    output wire [                           7:0] rc_status,
+    // XOR rebuild engine: reports of the rebuild tag
+    input  wire                                  xd_valid,
+    output wire                                  xd_ready,
+    input  wire [          $clog2(NUM_TAGS)-1:0] xd_tag,
+    input  wire [                           7:0] xd_status,
+    input  wire                                  xc_valid,
+    output wire                                  xc_ready,
+    input  wire [          $clog2(NUM_TAGS)-1:0] xc_tag,
+    input  wire [                           2:0] xc_cw,
+    input  wire [                           7:0] xc_status,
+    input  wire [                           2:0] xc_tier,
+    input  wire [                           5:0] xc_iter,
+    input  wire [                          15:0] xc_flips,
+    input  wire [                           3:0] xc_retry,
+    input  wire                                  xc_crc
 );
 
   localparam integer TAG_W = $clog2(NUM_TAGS);
@@ -164,6 +220,8 @@ module bnf_qm #(
   wire [          4*17-1:0] pf_x_w8;
   wire [               3:0] pf_x_lnz;
   wire [          4*16-1:0] pf_slot;
+  wire [  4*(AXI_AW-8)-1:0] pf_x_la;
+  wire [               3:0] pf_x_lbad;
   wire                      pf_rd_en;
   wire [               1:0] pf_rd_ring;
   wire [          UB_W-1:0] pf_rd_beat;
@@ -227,6 +285,27 @@ module bnf_qm #(
   wire                      fr_valid;
   wire [         TAG_W-1:0] fr_tag;
   wire [               1:0] fr_ring;
+  // Piece-tracker inputs shared with the rebuild engine (the engine's reports go first)
+  wire                      pm_sd_valid;
+  wire                      pm_sd_ready;
+  wire                      pm_cw_valid;
+  wire                      pm_cw_ready;
+
+  assign pm_sd_valid   = xd_valid || sd_done_valid;
+  assign xd_ready      = pm_sd_ready && xd_valid;
+  assign sd_done_ready = pm_sd_ready && !xd_valid;
+  assign pm_cw_valid   = xc_valid || rc_cw_valid;
+  assign xc_ready      = pm_cw_ready && xc_valid;
+  assign rc_cw_ready   = pm_cw_ready && !xc_valid;
+  // The rebuild job's other fields are those of the tag-table write it comes with.
+  assign rj_tag        = tw_tag;
+  assign rj_ring       = tw_ring;
+  assign rj_cws        = tw_cw_start;
+  assign rj_cwc        = dp_cw_cnt;
+  assign rj_nopair     = dp_nopair;
+  assign rj_nocache    = dp_nocache;
+  assign qm_ab_aborted = ab_aborted;
+  assign qm_pc_open    = pc_open;
 
   bnf_qm_fetch #(
       .PREFETCH(PREFETCH),
@@ -258,6 +337,8 @@ module bnf_qm #(
       .pf_rsv       (pf_rsv),
       .pf_x_w8      (pf_x_w8),
       .pf_x_lnz     (pf_x_lnz),
+      .pf_x_la      (pf_x_la),
+      .pf_x_lbad    (pf_x_lbad),
       .pf_slot      (pf_slot),
       .pf_rd_en     (pf_rd_en),
       .pf_rd_ring   (pf_rd_ring),
@@ -289,6 +370,8 @@ module bnf_qm #(
       .pf_rsv         (pf_rsv),
       .pf_x_w8        (pf_x_w8),
       .pf_x_lnz       (pf_x_lnz),
+      .pf_x_la        (pf_x_la),
+      .pf_x_lbad      (pf_x_lbad),
       .pf_slot        (pf_slot),
       .pf_rd_en       (pf_rd_en),
       .pf_rd_ring     (pf_rd_ring),
@@ -296,6 +379,21 @@ module bnf_qm #(
       .pf_rd_data     (pf_rd_data),
       .pf_pop         (pf_pop),
       .pf_pop_ring    (pf_pop_ring),
+      .rj_valid       (rj_valid),
+      .rj_full        (rj_full),
+      .rj_len         (rj_len),
+      .rj_list        (rj_list),
+      .mr_valid       (mr_valid),
+      .mr_take        (mr_take),
+      .mr_tag         (mr_tag),
+      .mr_ring        (mr_ring),
+      .mr_die         (mr_die),
+      .mr_row         (mr_row),
+      .mr_cws         (mr_cws),
+      .mr_cwc         (mr_cwc),
+      .mr_code        (mr_code),
+      .mr_nopair      (mr_nopair),
+      .mr_nocache     (mr_nocache),
       .fr_valid       (fr_valid),
       .fr_tag         (fr_tag),
       .fr_ring        (fr_ring),
@@ -434,21 +532,22 @@ module bnf_qm #(
       .fc_valid      (fc_valid),
       .fc_ready      (fc_ready),
       .fc_tag        (fc_tag),
-      .sd_done_valid (sd_done_valid),
-      .sd_done_ready (sd_done_ready),
-      .sd_done_tag   (sd_done_tag),
-      .sd_done_status(sd_done_status),
-      .sd_done_data  (sd_done_data),
-      .rc_cw_valid   (rc_cw_valid),
-      .rc_cw_ready   (rc_cw_ready),
-      .rc_cw_tag     (rc_cw_tag),
-      .rc_cw_cw      (rc_cw_cw),
-      .rc_cw_status  (rc_cw_status),
-      .rc_cw_tier    (rc_cw_tier),
-      .rc_cw_iter    (rc_cw_iter),
-      .rc_cw_flips   (rc_cw_flips),
-      .rc_cw_retry   (rc_cw_retry),
-      .rc_cw_crc_err (rc_cw_crc_err),
+      .sd_done_valid (pm_sd_valid),
+      .sd_done_ready (pm_sd_ready),
+      .sd_done_tag   (xd_valid ? xd_tag : sd_done_tag),
+      .sd_done_status(xd_valid ? xd_status : sd_done_status),
+      .sd_done_data  (xd_valid ? 32'd0 : sd_done_data),
+      .rc_cw_valid   (pm_cw_valid),
+      .rc_cw_ready   (pm_cw_ready),
+      .rc_cw_tag     (xc_valid ? xc_tag : rc_cw_tag),
+      .rc_cw_cw      (xc_valid ? xc_cw : rc_cw_cw),
+      .rc_cw_status  (xc_valid ? xc_status : rc_cw_status),
+      .rc_cw_tier    (xc_valid ? xc_tier : rc_cw_tier),
+      .rc_cw_iter    (xc_valid ? xc_iter : rc_cw_iter),
+      .rc_cw_flips   (xc_valid ? xc_flips : rc_cw_flips),
+      .rc_cw_retry   (xc_valid ? xc_retry : rc_cw_retry),
+      .rc_cw_crc_err (xc_valid ? xc_crc : rc_cw_crc_err),
+      .xr_rb_vec     (xr_rb_vec),
       .tt_cws_vec    (tt_cws_vec),
       .tt_die_vec    (tt_die_vec),
       .pc_open       (pc_open),
@@ -489,6 +588,10 @@ module bnf_qm #(
       .tw_valid       (tw_valid),
       .tw_tag         (tw_tag),
       .tw_cid         (tw_cid),
+      .xr_member_vec  (xr_member_vec),
+      .xa_valid       (xa_valid),
+      .xa_ready       (xa_ready),
+      .xa_tag         (xa_tag),
       .pc_open        (pc_open),
       .pc_done_valid  (pc_done_valid),
       .pc_done_tag    (pc_done_tag),
@@ -527,6 +630,15 @@ module bnf_qm #(
       .pr_mask      (pr_mask),
       .pr_is_read   (pr_is_read),
       .ab_aborted   (ab_aborted),
+      .xr_member_vec(xr_member_vec),
+      .xr_rb_vec    (xr_rb_vec),
+      .xr_midx      (xr_midx),
+      .mc_valid     (mc_valid),
+      .mc_tag       (mc_tag),
+      .mc_status    (mc_status),
+      .mc_word1     (mc_word1),
+      .rc_taken     (rc_taken),
+      .rc_status    (rc_status),
       .fr_valid     (fr_valid),
       .fr_tag       (fr_tag),
       .fr_ring      (fr_ring),

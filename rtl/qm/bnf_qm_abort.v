@@ -5,7 +5,10 @@
 //   lowest open tag with that id that is not already aborted is marked aborted and broadcast on
 //   qm_abort_valid / qm_abort_tag. sts_abort_found tells whether the last request found a tag;
 //   sts_abort_busy is high while a request is in the pipeline. A command that has already
-//   reported all its pieces (or not yet been allocated) is not found.
+//   reported all its pieces (or not yet been allocated) is not found. Member reads of the
+//   rebuild engine (xr_member_vec) are never found by command id; the engine aborts them by tag
+//   (xa_*), which enters at S2 in a cycle without a command-id request there, and is marked
+//   and broadcast as any abort (sts_abort_found is not changed by it).
 // Pipeline: S1 registers the NUM_TAGS 16-bit equality compares; S2 registers the lowest open,
 //   unmarked match (priority encoder); S3 marks it, unless the piece tracker completes that tag
 //   in the same cycle, and registers the broadcast. A new request may enter every cycle.
@@ -27,6 +30,11 @@ module bnf_qm_abort #(
     input  wire                        tw_valid,
     input  wire [$clog2(NUM_TAGS)-1:0] tw_tag,
     input  wire [                15:0] tw_cid,
+    // member reads of the rebuild engine and their abort by tag
+    input  wire [        NUM_TAGS-1:0] xr_member_vec,
+    input  wire                        xa_valid,
+    output wire                        xa_ready,
+    input  wire [$clog2(NUM_TAGS)-1:0] xa_tag,
     // open tags and the tag completing this cycle
     input  wire [        NUM_TAGS-1:0] pc_open,
     input  wire                        pc_done_valid,
@@ -83,7 +91,8 @@ module bnf_qm_abort #(
   end
 
   // S2: lowest open, unmarked match.
-  assign ab_cand = ab_s1_eq_q & pc_open & ~ab_mark_q;
+  assign ab_cand  = ab_s1_eq_q & pc_open & ~ab_mark_q & ~xr_member_vec;
+  assign xa_ready = !ab_s1_vld_q;
 
   bnf_arb_prio #(
       .N(NUM_TAGS)
@@ -100,9 +109,12 @@ module bnf_qm_abort #(
       ab_s2_tag_q <= {TAG_W{1'b0}};
     end else begin
       ab_s2_vld_q <= ab_s1_vld_q;
-      ab_s2_hit_q <= ab_s1_vld_q && (ab_cand_gnt != {NUM_TAGS{1'b0}});
+      ab_s2_hit_q <= (ab_s1_vld_q && (ab_cand_gnt != {NUM_TAGS{1'b0}})) ||
+          (!ab_s1_vld_q && xa_valid && !ab_mark_q[xa_tag]);
       if (ab_s1_vld_q) begin
         ab_s2_tag_q <= ab_cand_idx;
+      end else if (xa_valid) begin
+        ab_s2_tag_q <= xa_tag;
       end
     end
   end

@@ -9,6 +9,11 @@
 //   SLVERR/DECERR counts the entry as lost (sts_cq_lost, saturating), raises ev_cpl_wr_err and
 //   logs the entry's record again with the lost flag (bit 86); the OKAY response of the write
 //   that carries the phase bit raises ev_cmpl, the completion-written event of the coalescing.
+//   A member read of the rebuild engine (xr_member_vec) writes no entry and no log record: its
+//   status and word 1 go to the engine (mc_*) and its tag is freed in READ. The rebuild read
+//   (xr_rb_vec) completes REBUILT where its record says OK, with the engine's failing member
+//   index (xr_midx; FFh when ABORTED) in word 3 [23:16] and record [95:88]; its issue is
+//   signalled to the engine (rc_taken).
 // Ordering: the phase bit becomes visible last. At a 128-bit port the entry is one beat. At a
 //   64-bit port words 2-3 go first (one beat at +8) and words 0-1 with the phase bit only after
 //   that write's OKAY response; an error on the first write drops the second (entry lost).
@@ -55,6 +60,16 @@ module bnf_qm_cpl #(
     input  wire [                 7:0] pr_mask,
     input  wire                        pr_is_read,
     input  wire [        NUM_TAGS-1:0] ab_aborted,
+    // rebuild engine: member and rebuild tags, member completions, rebuild entry issued
+    input  wire [        NUM_TAGS-1:0] xr_member_vec,
+    input  wire [        NUM_TAGS-1:0] xr_rb_vec,
+    input  wire [                 7:0] xr_midx,
+    output reg                         mc_valid,
+    output reg  [$clog2(NUM_TAGS)-1:0] mc_tag,
+    output reg  [                 7:0] mc_status,
+    output reg  [                31:0] mc_word1,
+    output reg                         rc_taken,
+    output reg  [                 7:0] rc_status,
     // tag free
     output reg                         fr_valid,
     output reg  [$clog2(NUM_TAGS)-1:0] fr_tag,
@@ -114,6 +129,11 @@ module bnf_qm_cpl #(
   reg  [     127:0] cw_entry_q;
   reg  [ REC_W-1:0] cw_rec_q;
   reg               cw_fail_q;
+  reg               cw_rb_q;
+  reg  [       7:0] cw_st_q;
+  wire              cw_member;
+  wire              cw_is_rb;
+  wire [       7:0] cw_midx;
   reg  [       1:0] cw_ring_q;
   reg  [      15:0] cw_tail_q;
   reg               cw_phase_q;
@@ -248,7 +268,7 @@ module bnf_qm_cpl #(
           cw_state_nxt = CW_READ;
         end
       end
-      CW_READ: cw_state_nxt = CW_ISSUE;
+      CW_READ: cw_state_nxt = cw_member ? CW_IDLE : CW_ISSUE;
       CW_ISSUE: begin
         if (cw_issue) begin
           cw_state_nxt = CW_SEND;
@@ -288,11 +308,15 @@ module bnf_qm_cpl #(
   wire [ 3:0] cw_sum_retry;
   wire        cw_sum_crc;
 
-  assign cw_status = ab_aborted[cw_tag_q] ? ST_ABORTED : pr_status;
+  assign cw_member = xr_member_vec[cw_tag_q];
+  assign cw_is_rb = xr_rb_vec[cw_tag_q];
+  assign cw_status = ab_aborted[cw_tag_q] ? ST_ABORTED :
+      ((cw_is_rb && pr_status == ST_OK) ? ST_REBUILT : pr_status);
+  assign cw_midx = !cw_is_rb ? 8'h00 : ((cw_status == ST_ABORTED) ? 8'hFF : xr_midx);
   assign cw_tag8 = {{(8 - TAG_W) {1'b0}}, cw_tag_q};
   assign cw_word0 = {5'd0, cr_ring, cw_phase_q, cw_status, cr_cid};
   assign cw_word2 = {pr_mask, cw_tag8, cr_slot};
-  assign cw_word3 = {16'd0, cr_head};
+  assign cw_word3 = {8'd0, cw_midx, cr_head};
   // Decode history of a read (word 1 holds result data for other commands).
   assign cw_sum_iter = pr_is_read ? pr_word1[5:0] : 6'd0;
   assign cw_sum_tier = pr_is_read ? pr_word1[8:6] : 3'd0;
@@ -306,12 +330,15 @@ module bnf_qm_cpl #(
     if (cw_state_q == CW_READ) begin
       cw_entry_q <= {cw_word3, cw_word2, pr_word1, cw_word0};
       cw_ring_q <= cr_ring;
-      cw_fail_q <= (cw_status != ST_OK);
+      cw_fail_q <= (cw_status != ST_OK) && (cw_status != ST_REBUILT);
+      cw_rb_q <= cw_is_rb;
+      cw_st_q <= cw_status;
       // Record [95:0]: cid, status, tag, row, die, ring, failed mask, highest tier, retry
-      // steps, most iterations, CRC flag (the Registers page, section Error log); bit 86 is
-      // the lost flag, set on a write error.
+      // steps, most iterations, CRC flag, failing member index of a rebuild read (the
+      // Registers page, section Error log); bit 86 is the lost flag, set on a write error.
       cw_rec_q <= {
-        9'd0,
+        cw_midx,
+        1'b0,
         1'b0,
         cw_sum_crc,
         cw_sum_iter,
@@ -353,7 +380,11 @@ module bnf_qm_cpl #(
       qc_w_valid  <= 1'b0;
       cw_final_q  <= 1'b0;
       fr_valid    <= 1'b0;
+      mc_valid    <= 1'b0;
+      rc_taken    <= 1'b0;
     end else begin
+      mc_valid <= (cw_state_q == CW_READ) && cw_member;
+      rc_taken <= cw_issue && cw_rb_q;
       if (cw_issue || cw_second) begin
         qc_aw_valid <= 1'b1;
         qc_w_valid  <= 1'b1;
@@ -366,12 +397,22 @@ module bnf_qm_cpl #(
           qc_w_valid <= 1'b0;
         end
       end
-      fr_valid <= cw_issue;
+      fr_valid <= cw_issue || ((cw_state_q == CW_READ) && cw_member);
     end
   end
 
   // The first write of a split entry goes to +8 (words 2-3), the second to the entry itself.
   always @(posedge clk) begin
+    if ((cw_state_q == CW_READ) && cw_member) begin
+      fr_tag    <= cw_tag_q;
+      fr_ring   <= cr_ring;
+      mc_tag    <= cw_tag_q;
+      mc_status <= cw_status;
+      mc_word1  <= pr_word1;
+    end
+    if (cw_issue) begin
+      rc_status <= cw_st_q;
+    end
     if (cw_issue) begin
       qc_aw_addr <= {cw_addr_q, (SPLIT != 0), 3'd0};
       fr_tag     <= cw_tag_q;

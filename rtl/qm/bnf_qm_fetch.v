@@ -6,8 +6,9 @@
 //   reserved when it is issued, so qf_r_ready is always 1. Rings are served by weighted round
 //   robin (sq_weight descriptors per round, ring 0 first). Each arriving descriptor's first
 //   256 bits go to the prefetch RAM (bnf_ram_2p); of words 8-15, word 8's bits [16:0] (XOR
-//   and sweep fields) and a flag for a nonzero list address (words 10-11) are kept in flops per
-//   entry (pf_x_*), the rest is only checked for zero; a SLVERR/DECERR beat marks the
+//   and sweep fields), a flag for a nonzero list address (words 10-11), the list address bits
+//   [AXI_AW-1:8] and a flag for a misaligned or too wide one are kept in flops per entry
+//   (pf_x_*), the rest is only checked for zero; a SLVERR/DECERR beat marks the
 //   descriptor as a fetch error. The head (SQ_HEAD) advances when
 //   a descriptor has arrived. The intake reads a ring's oldest descriptor beat by beat through
 //   pf_rd_* (data one cycle later) and releases it with pf_pop.
@@ -56,6 +57,8 @@ module bnf_qm_fetch #(
     output wire [                   3:0] pf_rsv,
     output wire [              4*17-1:0] pf_x_w8,
     output wire [                   3:0] pf_x_lnz,
+    output wire [      4*(AXI_AW-8)-1:0] pf_x_la,
+    output wire [                   3:0] pf_x_lbad,
     output wire [              4*16-1:0] pf_slot,
     input  wire                          pf_rd_en,
     input  wire [                   1:0] pf_rd_ring,
@@ -116,25 +119,28 @@ module bnf_qm_fetch #(
   // ---------------------------------------------------------------------------------------------
   // Ring state
   // ---------------------------------------------------------------------------------------------
-  reg [         NR*16-1:0] fe_fp_q;
-  reg [         NR*16-1:0] fe_head_q;
-  reg [         NR*16-1:0] fe_cons_q;
-  reg [       NR*PC_W-1:0] fe_res_q;
-  reg [       NR*PC_W-1:0] fe_hold_q;
-  reg [       NR*PF_W-1:0] fe_aptr_q;
-  reg [       NR*PF_W-1:0] fe_rptr_q;
-  reg [       NR*DB_W-1:0] fe_abeat_q;
-  reg [   NR*PREFETCH-1:0] fe_err_q;
-  reg [   NR*PREFETCH-1:0] fe_rsv_q;
+  reg [                 NR*16-1:0] fe_fp_q;
+  reg [                 NR*16-1:0] fe_head_q;
+  reg [                 NR*16-1:0] fe_cons_q;
+  reg [               NR*PC_W-1:0] fe_res_q;
+  reg [               NR*PC_W-1:0] fe_hold_q;
+  reg [               NR*PF_W-1:0] fe_aptr_q;
+  reg [               NR*PF_W-1:0] fe_rptr_q;
+  reg [               NR*DB_W-1:0] fe_abeat_q;
+  reg [           NR*PREFETCH-1:0] fe_err_q;
+  reg [           NR*PREFETCH-1:0] fe_rsv_q;
   // Word 8 [16:0] and "list address nonzero" per entry (the Cross-die XOR parity page).
-  reg [NR*PREFETCH*17-1:0] fe_xw8_q;
-  reg [   NR*PREFETCH-1:0] fe_xlnz_q;
-  reg [            NR-1:0] fe_stale_q;
+  reg [        NR*PREFETCH*17-1:0] fe_xw8_q;
+  reg [           NR*PREFETCH-1:0] fe_xlnz_q;
+  // Rebuild member-list address [AXI_AW-1:8] and "not 256-byte aligned or wider than AXI_AW".
+  reg [NR*PREFETCH*(AXI_AW-8)-1:0] fe_xla_q;
+  reg [           NR*PREFETCH-1:0] fe_xlbad_q;
+  reg [                    NR-1:0] fe_stale_q;
 
   // Stage 1, per ring
-  reg [            NR-1:0] fe_s1_ok_q;
-  reg [          NR*3-1:0] fe_s1_n_q;
-  reg [     NR*AXI_AW-1:0] fe_s1_addr_q;
+  reg [                    NR-1:0] fe_s1_ok_q;
+  reg [                  NR*3-1:0] fe_s1_n_q;
+  reg [             NR*AXI_AW-1:0] fe_s1_addr_q;
 
 
   always @(posedge clk) begin : p_loop1
@@ -413,6 +419,17 @@ module bnf_qm_fetch #(
   assign fe_r1_rsv_nz = (fe_r1_beat == W8_BEAT) ? ((fe_r1_d128[31:17] != 15'd0) ||
       (fe_r1_d128[63:32] != 32'd0)) : ((fe_r1_beat == LA_BEAT) ? 1'b0 : fe_r1_nz);
   assign fe_r1_la_nz = (AXI_DW == 64) ? (fe_r1_d128[63:0] != 64'd0) : (fe_r1_d128[127:64] != 64'd0);
+  wire [63:0] fe_r1_la;
+  assign fe_r1_la = (AXI_DW == 64) ? fe_r1_d128[63:0] : fe_r1_d128[127:64];
+
+  always @(posedge clk) begin
+    if (fe_r1_vld_q && (fe_r1_beat == LA_BEAT)) begin
+      fe_xla_q[{fe_r1_ring_q, fe_r1_entry}*(AXI_AW-8)+:(AXI_AW-8)] <= fe_r1_la[AXI_AW-1:8];
+      fe_xlbad_q[{
+        fe_r1_ring_q, fe_r1_entry
+      }] <= (fe_r1_la[7:0] != 8'd0) || ((fe_r1_la >> AXI_AW) != 64'd0);
+    end
+  end
 
   always @(posedge clk) begin
     if (fe_r1_vld_q && (fe_r1_beat == W8_BEAT)) begin
@@ -452,6 +469,9 @@ module bnf_qm_fetch #(
       assign pf_rsv[g] = fe_rsv_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
       assign pf_x_w8[g*17+:17] = fe_xw8_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}*17+:17];
       assign pf_x_lnz[g] = fe_xlnz_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
+      assign pf_x_la[g*(AXI_AW-8)+:(AXI_AW-8)] =
+          fe_xla_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}*(AXI_AW-8)+:(AXI_AW-8)];
+      assign pf_x_lbad[g] = fe_xlbad_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
     end
   endgenerate
 

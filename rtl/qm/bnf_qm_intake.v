@@ -8,7 +8,12 @@
 //   by beat and decoded per the Interfaces page, "Descriptor". Every descriptor takes a tag: the
 //   tag-table write (tw_*) records it, a valid command goes to the dispatch queues (dp_*), and
 //   an invalid or fetch-error descriptor is marked for immediate completion (status INVALID or
-//   FETCH_ERR, cid FFFFh for a fetch error).
+//   FETCH_ERR, cid FFFFh for a fetch error). A valid rebuild read (XOR mode 3) goes to the
+//   rebuild engine (rj_*) instead of the dispatch; a ring whose oldest descriptor has XOR mode
+//   3 is not granted while the engine's job register is full (rj_full). A member read of the
+//   rebuild engine (mr_*) is granted before the rings, under the reserve rule of its ring: it
+//   takes a tag (mr_take, mr_tag), reads no prefetch entry, and is written to the tag table and
+//   the dispatch as a read (the Cross-die XOR parity page, "Tags of member reads").
 // Pipeline: one descriptor at a time, IDLE (grant, tag) -> READ (beats) -> LAST -> DECODE ->
 //   WRITE, about 5 + 256/AXI_DW cycles; the reserve check is registered in two stages and is
 //   fresh again when the next grant comes, since a grant is at least five cycles after the last.
@@ -44,6 +49,8 @@ module bnf_qm_intake #(
     input  wire [                   3:0] pf_rsv,
     input  wire [              4*17-1:0] pf_x_w8,
     input  wire [                   3:0] pf_x_lnz,
+    input  wire [      4*(AXI_AW-8)-1:0] pf_x_la,
+    input  wire [                   3:0] pf_x_lbad,
     input  wire [              4*16-1:0] pf_slot,
     output reg                           pf_rd_en,
     output reg  [                   1:0] pf_rd_ring,
@@ -51,6 +58,23 @@ module bnf_qm_intake #(
     input  wire [            AXI_DW-1:0] pf_rd_data,
     output reg                           pf_pop,
     output wire [                   1:0] pf_pop_ring,
+    // rebuild job to the rebuild engine (pulse) and its job register's level
+    output reg                           rj_valid,
+    input  wire                          rj_full,
+    output reg  [                   4:0] rj_len,
+    output reg  [            AXI_AW-9:0] rj_list,
+    // member read of the rebuild engine (mr_take: granted, with its tag)
+    input  wire                          mr_valid,
+    output wire                          mr_take,
+    output wire [  $clog2(NUM_TAGS)-1:0] mr_tag,
+    input  wire [                   1:0] mr_ring,
+    input  wire [                   7:0] mr_die,
+    input  wire [                  19:0] mr_row,
+    input  wire [                   2:0] mr_cws,
+    input  wire [                   3:0] mr_cwc,
+    input  wire [                   1:0] mr_code,
+    input  wire                          mr_nopair,
+    input  wire                          mr_nocache,
     // tag free (completion writer)
     input  wire                          fr_valid,
     input  wire [  $clog2(NUM_TAGS)-1:0] fr_tag,
@@ -113,44 +137,59 @@ module bnf_qm_intake #(
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
   `BNF_ELAB_CHECK(g_chk_aw, AXI_AW >= 32 && AXI_AW <= 64)
 
-  reg  [      2:0] in_state_q;
-  reg  [      2:0] in_state_nxt;
-  reg  [TAG_W-1:0] in_init_cnt_q;
-  reg  [ UB_W-1:0] in_beat_q;
-  reg  [      1:0] in_ring_q;
-  reg              in_err_q;
-  reg              in_rsv_q;
-  reg  [     15:0] in_slot_q;
-  reg  [    255:0] in_desc_q;
-  reg  [     16:0] in_x_w8_q;
-  reg              in_x_lnz_q;
-  reg  [ UB_W-1:0] in_dbeat_q;
-  reg              in_dvld_q;
+  reg  [       2:0] in_state_q;
+  reg  [       2:0] in_state_nxt;
+  reg  [ TAG_W-1:0] in_init_cnt_q;
+  reg  [  UB_W-1:0] in_beat_q;
+  reg  [       1:0] in_ring_q;
+  reg               in_err_q;
+  reg               in_rsv_q;
+  reg  [      15:0] in_slot_q;
+  reg  [     255:0] in_desc_q;
+  reg  [      16:0] in_x_w8_q;
+  reg               in_x_lnz_q;
+  reg               in_x_lbad_q;
+  reg  [AXI_AW-9:0] in_x_la_q;
+  reg               in_mem_q;
+  reg  [       1:0] in_m_ring_q;
+  reg  [       7:0] in_m_die_q;
+  reg  [      19:0] in_m_row_q;
+  reg  [       2:0] in_m_cws_q;
+  reg  [       3:0] in_m_cwc_q;
+  reg  [       1:0] in_m_code_q;
+  reg               in_m_nopair_q;
+  reg               in_m_nocache_q;
+  reg  [  UB_W-1:0] in_dbeat_q;
+  reg               in_dvld_q;
 
 
   // ---------------------------------------------------------------------------------------------
   // Free list
   // ---------------------------------------------------------------------------------------------
-  wire             fl_wr_valid;
+  wire              fl_wr_valid;
   // Every tag is either free or held, so the free list always has room (checker).
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             fl_wr_ready;
+  wire              fl_wr_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [TAG_W-1:0] fl_wr_data;
-  wire             fl_rd_valid;
-  wire             fl_rd_ready;
-  wire [TAG_W-1:0] fl_rd_data;
-  wire [  TAG_W:0] fl_count;
-  wire             in_init;
-  wire             in_grant;
-  wire [   NR-1:0] in_req;
-  wire [   NR-1:0] in_gnt;
-  wire [      1:0] in_gnt_idx;
+  wire [ TAG_W-1:0] fl_wr_data;
+  wire              fl_rd_valid;
+  wire              fl_rd_ready;
+  wire [ TAG_W-1:0] fl_rd_data;
+  wire [   TAG_W:0] fl_count;
+  wire              in_init;
+  wire              in_grant;
+  wire              in_mgrant;
+  wire              in_any_grant;
+  wire [       1:0] in_any_ring;
+  wire [    NR-1:0] in_rb_block;
+  wire [    NR-1:0] in_req;
+  wire [    NR-1:0] in_gnt;
+  wire [       1:0] in_gnt_idx;
 
   assign in_init     = (in_state_q == IN_INIT);
   assign fl_wr_valid = in_init || fr_valid;
   assign fl_wr_data  = in_init ? in_init_cnt_q : fr_tag;
-  assign fl_rd_ready = in_grant;
+  assign fl_rd_ready = in_any_grant;
 
   bnf_fifo_sync #(
       .WIDTH(TAG_W),
@@ -194,7 +233,7 @@ module bnf_qm_intake #(
     integer r;
     rs_used_nxt = rs_used_q;
     for (r = 0; r < NR; r = r + 1) begin
-      if (in_grant && in_gnt_idx == r[1:0]) begin
+      if (in_any_grant && in_any_ring == r[1:0]) begin
         rs_used_nxt[r*CNT_W+:CNT_W] = rs_used_nxt[r*CNT_W+:CNT_W] + CNT_ONE;
       end
       if (fr_valid && fr_ring == r[1:0]) begin
@@ -242,8 +281,22 @@ module bnf_qm_intake #(
   // Ring grant
   // ---------------------------------------------------------------------------------------------
 
-  assign in_req   = (in_state_q == IN_IDLE && fl_rd_valid) ? (pf_avail & rs_ok_q) : {NR{1'b0}};
+  // A member read goes first (it holds a rebuild's progress); a ring whose oldest descriptor is
+  // a rebuild read waits while the engine's job register is full.
+  assign in_mgrant = (in_state_q == IN_IDLE) && fl_rd_valid && mr_valid && rs_ok_q[mr_ring];
+  genvar gr;
+  generate
+    for (gr = 0; gr < NR; gr = gr + 1) begin : g_rb_block
+      assign in_rb_block[gr] = rj_full && (pf_x_w8[gr*17+DESC_XMODE_LSB+:2] == XMODE_REBUILD);
+    end
+  endgenerate
+  assign in_req   = (in_state_q == IN_IDLE && fl_rd_valid && !in_mgrant) ?
+      (pf_avail & rs_ok_q & ~in_rb_block) : {NR{1'b0}};
   assign in_grant = |in_gnt;
+  assign in_any_grant = in_grant || in_mgrant;
+  assign in_any_ring = in_mgrant ? mr_ring : in_gnt_idx;
+  assign mr_take = in_mgrant;
+  assign mr_tag = fl_rd_data;
 
   bnf_qm_wrr #(
       .N(NR)
@@ -274,7 +327,7 @@ module bnf_qm_intake #(
         end
       end
       IN_IDLE: begin
-        if (in_grant) begin
+        if (in_any_grant) begin
           in_state_nxt = (USED_BEATS > 1) ? IN_READ : IN_LAST;
         end
       end
@@ -302,7 +355,7 @@ module bnf_qm_intake #(
     end else begin
       in_state_q <= in_state_nxt;
       in_dvld_q  <= pf_rd_en;
-      if (in_grant) begin
+      if (in_any_grant) begin
         in_beat_q <= {{(UB_W - 1) {1'b0}}, 1'b1};
       end else if (in_state_q == IN_READ) begin
         in_beat_q <= in_beat_q + {{(UB_W - 1) {1'b0}}, 1'b1};
@@ -311,26 +364,58 @@ module bnf_qm_intake #(
   end
 
   // Prefetch RAM reads: beat 0 with the grant, the others in READ; the entry is released with
-  // its last read (its data arrives the cycle after).
+  // its last read (its data arrives the cycle after). A member read reads nothing, but passes
+  // through READ all the same, so that grants stay at least five cycles apart.
   always @* begin
-    pf_rd_en   = in_grant || (in_state_q == IN_READ);
+    pf_rd_en = in_grant || (in_state_q == IN_READ && !in_mem_q);
     pf_rd_ring = in_grant ? in_gnt_idx : in_ring_q;
     pf_rd_beat = in_grant ? {UB_W{1'b0}} : in_beat_q;
-    pf_pop     = (in_grant && USED_BEATS == 1) || (in_state_q == IN_READ && in_beat_q == UB_LAST);
+    pf_pop     = (in_grant && USED_BEATS == 1) ||
+        (in_state_q == IN_READ && in_beat_q == UB_LAST && !in_mem_q);
   end
 
   assign pf_pop_ring = in_grant ? in_gnt_idx : in_ring_q;
 
   // Descriptor capture: the granted ring's head flags and slot, the tag, the beats.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_mem_q <= 1'b0;
+    end else if (in_any_grant) begin
+      in_mem_q <= in_mgrant;
+    end
+  end
+
   always @(posedge clk) begin
     if (in_grant) begin
-      in_ring_q <= in_gnt_idx;
-      in_err_q  <= pf_err[in_gnt_idx];
-      in_rsv_q  <= pf_rsv[in_gnt_idx];
-      in_x_w8_q <= pf_x_w8[in_gnt_idx*17+:17];
-      in_x_lnz_q <= pf_x_lnz[in_gnt_idx];
-      in_slot_q <= pf_slot[in_gnt_idx*16+:16];
-      tw_tag    <= fl_rd_data;
+      in_ring_q   <= in_gnt_idx;
+      in_err_q    <= pf_err[in_gnt_idx];
+      in_rsv_q    <= pf_rsv[in_gnt_idx];
+      in_x_w8_q   <= pf_x_w8[in_gnt_idx*17+:17];
+      in_x_lnz_q  <= pf_x_lnz[in_gnt_idx];
+      in_x_lbad_q <= pf_x_lbad[in_gnt_idx];
+      in_x_la_q   <= pf_x_la[in_gnt_idx*(AXI_AW-8)+:(AXI_AW-8)];
+      in_slot_q   <= pf_slot[in_gnt_idx*16+:16];
+    end else if (in_mgrant) begin
+      in_ring_q   <= mr_ring;
+      in_err_q    <= 1'b0;
+      in_rsv_q    <= 1'b0;
+      in_x_w8_q   <= 17'd0;
+      in_x_lnz_q  <= 1'b0;
+      in_x_lbad_q <= 1'b0;
+      in_slot_q   <= 16'd0;
+    end
+    if (in_mgrant) begin
+      in_m_ring_q    <= mr_ring;
+      in_m_die_q     <= mr_die;
+      in_m_row_q     <= mr_row;
+      in_m_cws_q     <= mr_cws;
+      in_m_cwc_q     <= mr_cwc;
+      in_m_code_q    <= mr_code;
+      in_m_nopair_q  <= mr_nopair;
+      in_m_nocache_q <= mr_nocache;
+    end
+    if (in_any_grant) begin
+      tw_tag <= fl_rd_data;
     end
     if (pf_rd_en) begin
       in_dbeat_q <= pf_rd_beat;
@@ -372,6 +457,7 @@ module bnf_qm_intake #(
   wire                 dc_code_ok;
   wire                 dc_align_ok;
   wire                 dc_valid;
+  wire                 dc_rebuild;
   wire [NUM_CODES+3:0] dc_loaded_pad;
   reg  [          3:0] dc_kind;
 
@@ -389,6 +475,7 @@ module bnf_qm_intake #(
   assign dc_code = dc_w2[DESC_CODE_LSB+:2];
 
   assign dc_is_read = (dc_opc == DOP_READ);
+  assign dc_rebuild = dc_is_read && (dc_xmode == XMODE_REBUILD);
   assign dc_is_prog = (dc_opc == DOP_PROGRAM);
   assign dc_opc_ok = (dc_opc >= DOP_READ) && (dc_opc <= DOP_SET_FEAT);
   assign dc_die_ok = (dc_die < NUM_DIES8);
@@ -397,8 +484,7 @@ module bnf_qm_intake #(
   assign dc_rsv_ok     = (dc_w0[15:10] == 6'd0) && (dc_w1[23:20] == 4'd0) && !dc_w2[3] &&
       (dc_w2[15:10] == 6'd0) && (dc_w2[31:24] == 8'd0) && !in_rsv_q;
   // Stripe fields (the Cross-die XOR parity page, "Descriptor and completion fields"). Word 8
-  // [16] (sweep apply) is reserved until the sweep opcode is decoded. Rebuild reads are not
-  // yet served: XOR mode 3 is invalid.
+  // [16] (sweep apply) is reserved until the sweep opcode is decoded.
   assign dc_xmode = dc_w8[DESC_XMODE_LSB+:2];
   assign dc_xctx = dc_w8[DESC_XCTX_LSB+:4];
   assign dc_xcnt = dc_w8[DESC_XCNT_LSB+:5];
@@ -413,7 +499,9 @@ module bnf_qm_intake #(
       XMODE_PARITY:
       dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_prog && dc_x_ctx_ok && (dc_xcnt != 5'd0) &&
           !in_x_lnz_q;
-      default: dc_x_ok = 1'b0;
+      default:
+      dc_x_ok = cfg_xor_en && dc_x_rsv_ok && dc_is_read && (dc_xctx == 4'd0) &&
+          (dc_xcnt != 5'd0) && !in_x_lbad_q;
     endcase
   end
   assign dc_cw_end = {2'd0, dc_cws} + {1'b0, dc_cwc};
@@ -444,7 +532,31 @@ module bnf_qm_intake #(
   // Tag-table fields and the dispatch payload, registered at the end of DEC.
 
   always @(posedge clk) begin
-    if (in_state_q == IN_DEC) begin
+    if (in_state_q == IN_DEC && in_mem_q) begin
+      // A member read of the rebuild engine: a read of its ring with the entry's die, row and
+      // code; it writes no completion entry, so its slot, head and command id are not used.
+      tw_ring <= in_m_ring_q;
+      tw_slot <= 16'd0;
+      tw_head <= 16'd0;
+      tw_cid <= CID_NONE;
+      tw_row <= in_m_row_q;
+      tw_die <= in_m_die_q;
+      tw_cw_start <= in_m_cws_q;
+      tw_cw_expect <= in_m_cwc_q;
+      tw_daddr <= {AXI_AW{1'b0}};
+      tw_maddr <= {AXI_AW{1'b0}};
+      tw_status <= ST_OK;
+      tw_immediate <= 1'b0;
+      dp_kind <= OPK_READ;
+      dp_is_prog <= 1'b0;
+      dp_cw_cnt <= in_m_cwc_q;
+      dp_code <= in_m_code_q;
+      dp_faddr <= 8'd0;
+      dp_fdata <= 32'd0;
+      dp_nopair <= in_m_nopair_q;
+      dp_nocache <= in_m_nocache_q;
+      dp_xor <= 11'd0;
+    end else if (in_state_q == IN_DEC) begin
       tw_ring <= in_ring_q;
       tw_slot <= in_slot_q;
       tw_head <= (in_slot_q + 16'd1 == cfg_sq_size[in_ring_q*16+:16]) ? 16'd0 : in_slot_q + 16'd1;
@@ -467,21 +579,29 @@ module bnf_qm_intake #(
       dp_nocache <= dc_w0[DESC_FLAG_NOCACHE];
       dp_xor <= {dc_xmode, dc_xctx, dc_xcnt};
     end
+    if (in_state_q == IN_DEC) begin
+      rj_len  <= dc_xcnt;
+      rj_list <= in_x_la_q;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dp_valid <= 1'b0;
       tw_valid <= 1'b0;
+      rj_valid <= 1'b0;
     end else begin
       // The tag-table write pulses in the first WRITE cycle, and the dispatch push is offered
       // from that cycle on: the tag's entries (and its cleared abort mark) are in place by the
       // time the command leaves the dispatch queue.
+      // A valid rebuild read goes to the rebuild engine, whose job register was free at the
+      // grant and is filled by nothing else.
       if (in_state_q == IN_DEC) begin
-        dp_valid <= !in_err_q && dc_valid;
+        dp_valid <= in_mem_q || (!in_err_q && dc_valid && !dc_rebuild);
       end else if (dp_valid && dp_ready) begin
         dp_valid <= 1'b0;
       end
+      rj_valid <= (in_state_q == IN_DEC) && !in_mem_q && !in_err_q && dc_valid && dc_rebuild;
       tw_valid <= (in_state_q == IN_DEC);
     end
   end

@@ -54,6 +54,8 @@ module bnf_qm_piece #(
     input  wire [                                   15:0] rc_cw_flips,
     input  wire [                                    3:0] rc_cw_retry,
     input  wire                                           rc_cw_crc_err,
+    // the rebuild engine's own tag: its reports count on no die (the members' reports do)
+    input  wire [                           NUM_TAGS-1:0] xr_rb_vec,
     // tag-table flops
     input  wire [                         NUM_TAGS*3-1:0] tt_cws_vec,
     input  wire [NUM_TAGS*$clog2(NUM_CH*DIES_PER_CH)-1:0] tt_die_vec,
@@ -491,7 +493,7 @@ module bnf_qm_piece #(
       ev_timeout <= p2_ev && (p2_ev_st == ST_TIMEOUT);
       ev_die_offline <= p2_ev && (p2_ev_st == ST_DIE_OFFLINE);
       ev_wcrc_err <= p2_ev && (p2_ev_st == ST_INT_DATA_ERR);
-      qm_cnt_valid   <= p2_ev && (p2_type_q != EV_INIT) &&
+      qm_cnt_valid   <= p2_ev && (p2_type_q != EV_INIT) && !xr_rb_vec[p2_tag_q] &&
           (p2_ev_st == ST_PROG_FAIL || p2_ev_st == ST_ERASE_FAIL || p2_ev_st == ST_UNCORR ||
            p2_ev_st == ST_TIMEOUT);
     end

@@ -29,7 +29,8 @@ module bnf_top #(
     parameter integer BUF_BANKS = 4,  // codeword buffer banks
     parameter integer BCH_T_MAX = 8,  // largest outer BCH correction strength of a code
     parameter integer BCH_P = 16,  // Chien search positions per cycle of the BCH engine
-    parameter integer XOR_CTX = 4  // cross-die XOR stripe contexts
+    parameter integer XOR_CTX = 4,  // cross-die XOR stripe contexts
+    parameter integer RB_PAR = 8  // member reads in flight of an XOR rebuild read
 ) (
     // Core clock, reset, scan
     input wire clk,  // core clock
@@ -440,6 +441,91 @@ module bnf_top #(
   wire [        XOR_CTX*32-1:0] sts_xor_ctx_state;
   wire [                  31:0] sts_xor_err_cnt;
   wire                          cfg_xor_en;
+  // XOR rebuild engine
+  wire                          xm_ar_valid;
+  wire                          xm_ar_ready;
+  wire [           AXI_IDW-1:0] xm_ar_id;
+  wire [            AXI_AW-1:0] xm_ar_addr;
+  wire [                   7:0] xm_ar_len;
+  wire                          xm_r_valid;
+  wire                          xm_r_ready;
+  wire [           AXI_IDW-1:0] xm_r_id;
+  wire [            AXI_DW-1:0] xm_r_data;
+  wire [                   1:0] xm_r_resp;
+  wire                          xm_r_last;
+  wire                          rj_valid;
+  wire                          rj_full;
+  wire [             TAG_W-1:0] rj_tag;
+  wire [                   1:0] rj_ring;
+  wire [                   2:0] rj_cws;
+  wire [                   3:0] rj_cwc;
+  wire [                   4:0] rj_len;
+  wire [            AXI_AW-9:0] rj_list;
+  wire                          rj_nopair;
+  wire                          rj_nocache;
+  wire                          mr_valid;
+  wire                          mr_take;
+  wire [             TAG_W-1:0] mr_tag;
+  wire [                   1:0] mr_ring;
+  wire [                   7:0] mr_die;
+  wire [                  19:0] mr_row;
+  wire [                   2:0] mr_cws;
+  wire [                   3:0] mr_cwc;
+  wire [                   1:0] mr_code;
+  wire                          mr_nopair;
+  wire                          mr_nocache;
+  wire [          NUM_TAGS-1:0] xr_member_vec;
+  wire [          NUM_TAGS-1:0] xr_rb_vec;
+  wire [                   7:0] xr_midx;
+  wire [          NUM_TAGS-1:0] qm_ab_aborted;
+  wire [          NUM_TAGS-1:0] qm_pc_open;
+  wire                          xa_valid;
+  wire                          xa_ready;
+  wire [             TAG_W-1:0] xa_tag;
+  wire                          mc_valid;
+  wire [             TAG_W-1:0] mc_tag;
+  wire [                   7:0] mc_status;
+  wire [                  31:0] mc_word1;
+  wire                          rc_taken;
+  wire [                   7:0] rc_status;
+  wire                          xd_valid;
+  wire                          xd_ready;
+  wire [             TAG_W-1:0] xd_tag;
+  wire [                   7:0] xd_status;
+  wire                          xc_valid;
+  wire                          xc_ready;
+  wire [             TAG_W-1:0] xc_tag;
+  wire [                   2:0] xc_cw;
+  wire [                   7:0] xc_status;
+  wire [                   2:0] xc_tier;
+  wire [                   5:0] xc_iter;
+  wire [                  15:0] xc_flips;
+  wire [                   3:0] xc_retry;
+  wire                          xc_crc;
+  wire                          da_valid;
+  wire [                   2:0] da_sec;
+  wire [            WORD_W-1:0] da_word;
+  wire [            AXI_DW-1:0] da_data;
+  wire                          xo_valid;
+  wire                          xo_ready;
+  wire [             TAG_W-1:0] xo_tag;
+  wire [                   2:0] xo_cw;
+  wire [            SLOT_W-1:0] xo_ctx;
+  wire                          xo_rreq_valid;
+  wire                          xo_rreq_ready;
+  wire [            SLOT_W-1:0] xo_rreq_ctx;
+  wire [            WORD_W-1:0] xo_rreq_word;
+  wire [            WORD_W-1:0] xo_rreq_len;
+  wire                          xo_rdat_valid;
+  wire                          xo_rdat_ready;
+  wire [            AXI_DW-1:0] xo_rdat_data;
+  wire                          xo_rdat_last;
+  wire                          xo_done_valid;
+  wire                          xo_done_ready;
+  wire [            SLOT_W-1:0] xo_done_ctx;
+  wire [                   7:0] xo_done_status;
+  wire                          sts_xor_rb_busy;
+  wire [                  31:0] sts_xor_reb_cnt;
   wire                          rc_rd_valid;
   wire                          rc_rd_ready;
   wire [             TAG_W-1:0] rc_rd_tag;
@@ -842,8 +928,8 @@ module bnf_top #(
       .cfg_xor_en          (cfg_xor_en),
       .sts_xor_ctx_state   (sts_xor_ctx_state),
       .sts_xor_err_cnt     (sts_xor_err_cnt),
-      .sts_xor_reb_cnt     (32'd0),
-      .sts_xor_rb_busy     (1'b0)
+      .sts_xor_reb_cnt     (sts_xor_reb_cnt),
+      .sts_xor_rb_busy     (sts_xor_rb_busy)
   );
 
   // ============================================================================================
@@ -886,17 +972,17 @@ module bnf_top #(
       .qf_r_data    (qf_r_data),
       .qf_r_resp    (qf_r_resp),
       .qf_r_last    (qf_r_last),
-      .dh_ar_valid  (dh_ar_valid),
-      .dh_ar_ready  (dh_ar_ready),
-      .dh_ar_id     (dh_ar_id),
-      .dh_ar_addr   (dh_ar_addr),
-      .dh_ar_len    (dh_ar_len),
-      .dh_r_valid   (dh_r_valid),
-      .dh_r_ready   (dh_r_ready),
-      .dh_r_id      (dh_r_id),
-      .dh_r_data    (dh_r_data),
-      .dh_r_resp    (dh_r_resp),
-      .dh_r_last    (dh_r_last),
+      .dh_ar_valid  (xm_ar_valid),
+      .dh_ar_ready  (xm_ar_ready),
+      .dh_ar_id     (xm_ar_id),
+      .dh_ar_addr   (xm_ar_addr),
+      .dh_ar_len    (xm_ar_len),
+      .dh_r_valid   (xm_r_valid),
+      .dh_r_ready   (xm_r_ready),
+      .dh_r_id      (xm_r_id),
+      .dh_r_data    (xm_r_data),
+      .dh_r_resp    (xm_r_resp),
+      .dh_r_last    (xm_r_last),
       .qc_aw_valid  (qc_aw_valid),
       .qc_aw_ready  (qc_aw_ready),
       .qc_aw_id     (qc_aw_id),
@@ -1083,7 +1169,56 @@ module bnf_top #(
       .rc_cw_retry    (rc_cw_retry),
       .rc_cw_crc_err  (rc_cw_crc_err),
       .qm_abort_valid (qm_abort_valid),
-      .qm_abort_tag   (qm_abort_tag)
+      .qm_abort_tag   (qm_abort_tag),
+      .rj_valid       (rj_valid),
+      .rj_full        (rj_full),
+      .rj_tag         (rj_tag),
+      .rj_ring        (rj_ring),
+      .rj_cws         (rj_cws),
+      .rj_cwc         (rj_cwc),
+      .rj_len         (rj_len),
+      .rj_list        (rj_list),
+      .rj_nopair      (rj_nopair),
+      .rj_nocache     (rj_nocache),
+      .mr_valid       (mr_valid),
+      .mr_take        (mr_take),
+      .mr_tag         (mr_tag),
+      .mr_ring        (mr_ring),
+      .mr_die         (mr_die),
+      .mr_row         (mr_row),
+      .mr_cws         (mr_cws),
+      .mr_cwc         (mr_cwc),
+      .mr_code        (mr_code),
+      .mr_nopair      (mr_nopair),
+      .mr_nocache     (mr_nocache),
+      .xr_member_vec  (xr_member_vec),
+      .xr_rb_vec      (xr_rb_vec),
+      .xr_midx        (xr_midx),
+      .qm_ab_aborted  (qm_ab_aborted),
+      .qm_pc_open     (qm_pc_open),
+      .xa_valid       (xa_valid),
+      .xa_ready       (xa_ready),
+      .xa_tag         (xa_tag),
+      .mc_valid       (mc_valid),
+      .mc_tag         (mc_tag),
+      .mc_status      (mc_status),
+      .mc_word1       (mc_word1),
+      .rc_taken       (rc_taken),
+      .rc_status      (rc_status),
+      .xd_valid       (xd_valid),
+      .xd_ready       (xd_ready),
+      .xd_tag         (xd_tag),
+      .xd_status      (xd_status),
+      .xc_valid       (xc_valid),
+      .xc_ready       (xc_ready),
+      .xc_tag         (xc_tag),
+      .xc_cw          (xc_cw),
+      .xc_status      (xc_status),
+      .xc_tier        (xc_tier),
+      .xc_iter        (xc_iter),
+      .xc_flips       (xc_flips),
+      .xc_retry       (xc_retry),
+      .xc_crc         (xc_crc)
   );
 
   // ============================================================================================
@@ -1709,7 +1844,30 @@ module bnf_top #(
       .ds_done_ctx     (ds_done_ctx),
       .ds_done_status  (ds_done_status),
       .qm_abort_valid  (qm_abort_valid),
-      .qm_abort_tag    (qm_abort_tag)
+      .qm_abort_tag    (qm_abort_tag),
+      .xr_member_vec   (xr_member_vec),
+      .da_valid        (da_valid),
+      .da_sec          (da_sec),
+      .da_word         (da_word),
+      .da_data         (da_data),
+      .xo_valid        (xo_valid),
+      .xo_ready        (xo_ready),
+      .xo_tag          (xo_tag),
+      .xo_cw           (xo_cw),
+      .xo_ctx          (xo_ctx),
+      .xo_rreq_valid   (xo_rreq_valid),
+      .xo_rreq_ready   (xo_rreq_ready),
+      .xo_rreq_ctx     (xo_rreq_ctx),
+      .xo_rreq_word    (xo_rreq_word),
+      .xo_rreq_len     (xo_rreq_len),
+      .xo_rdat_valid   (xo_rdat_valid),
+      .xo_rdat_ready   (xo_rdat_ready),
+      .xo_rdat_data    (xo_rdat_data),
+      .xo_rdat_last    (xo_rdat_last),
+      .xo_done_valid   (xo_done_valid),
+      .xo_done_ready   (xo_done_ready),
+      .xo_done_ctx     (xo_done_ctx),
+      .xo_done_status  (xo_done_status)
   );
 
   // ============================================================================================
@@ -1751,6 +1909,123 @@ module bnf_top #(
       .rg_perf_clear    (rg_perf_clear),
       .sts_xor_ctx_state(sts_xor_ctx_state),
       .sts_xor_err_cnt  (sts_xor_err_cnt)
+  );
+
+  // ============================================================================================
+  // XOR rebuild engine (rebuild reads: list fetch on the DMA's read port, member reads through
+  // the queue manager, the rebuild context, rebuilt sectors through the DMA's slot-to-host half)
+  // ============================================================================================
+  bnf_xor_rb #(
+      .NUM_CH     (NUM_CH),
+      .DIES_PER_CH(DIES_PER_CH),
+      .NUM_TAGS   (NUM_TAGS),
+      .AXI_DW     (AXI_DW),
+      .AXI_AW     (AXI_AW),
+      .NUM_CODES  (NUM_CODES),
+      .RB_PAR     (RB_PAR),
+      .Z_MAX      (Z_MAX),
+      .BC_MAX     (BC_MAX),
+      .BUF_SLOTS  (BUF_SLOTS)
+  ) u_xor_rb (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .rg_code_loaded (rg_code_loaded),
+      .rg_perf_clear  (rg_perf_clear),
+      .sts_xor_rb_busy(sts_xor_rb_busy),
+      .sts_xor_reb_cnt(sts_xor_reb_cnt),
+      .rj_valid       (rj_valid),
+      .rj_full        (rj_full),
+      .rj_tag         (rj_tag),
+      .rj_ring        (rj_ring),
+      .rj_cws         (rj_cws),
+      .rj_cwc         (rj_cwc),
+      .rj_len         (rj_len),
+      .rj_list        (rj_list),
+      .rj_nopair      (rj_nopair),
+      .rj_nocache     (rj_nocache),
+      .mr_valid       (mr_valid),
+      .mr_take        (mr_take),
+      .mr_tag         (mr_tag),
+      .mr_ring        (mr_ring),
+      .mr_die         (mr_die),
+      .mr_row         (mr_row),
+      .mr_cws         (mr_cws),
+      .mr_cwc         (mr_cwc),
+      .mr_code        (mr_code),
+      .mr_nopair      (mr_nopair),
+      .mr_nocache     (mr_nocache),
+      .xr_member_vec  (xr_member_vec),
+      .xr_rb_vec      (xr_rb_vec),
+      .xr_midx        (xr_midx),
+      .ab_aborted     (qm_ab_aborted),
+      .pc_open        (qm_pc_open),
+      .xa_valid       (xa_valid),
+      .xa_ready       (xa_ready),
+      .xa_tag         (xa_tag),
+      .mc_valid       (mc_valid),
+      .mc_tag         (mc_tag),
+      .mc_status      (mc_status),
+      .mc_word1       (mc_word1),
+      .rc_taken       (rc_taken),
+      .rc_status      (rc_status),
+      .xd_valid       (xd_valid),
+      .xd_ready       (xd_ready),
+      .xd_tag         (xd_tag),
+      .xd_status      (xd_status),
+      .xc_valid       (xc_valid),
+      .xc_ready       (xc_ready),
+      .xc_tag         (xc_tag),
+      .xc_cw          (xc_cw),
+      .xc_status      (xc_status),
+      .xc_tier        (xc_tier),
+      .xc_iter        (xc_iter),
+      .xc_flips       (xc_flips),
+      .xc_retry       (xc_retry),
+      .xc_crc         (xc_crc),
+      .dh_ar_valid    (dh_ar_valid),
+      .dh_ar_ready    (dh_ar_ready),
+      .dh_ar_id       (dh_ar_id),
+      .dh_ar_addr     (dh_ar_addr),
+      .dh_ar_len      (dh_ar_len),
+      .dh_r_valid     (dh_r_valid),
+      .dh_r_ready     (dh_r_ready),
+      .dh_r_id        (dh_r_id),
+      .dh_r_data      (dh_r_data),
+      .dh_r_resp      (dh_r_resp),
+      .dh_r_last      (dh_r_last),
+      .m_ar_valid     (xm_ar_valid),
+      .m_ar_ready     (xm_ar_ready),
+      .m_ar_id        (xm_ar_id),
+      .m_ar_addr      (xm_ar_addr),
+      .m_ar_len       (xm_ar_len),
+      .m_r_valid      (xm_r_valid),
+      .m_r_ready      (xm_r_ready),
+      .m_r_id         (xm_r_id),
+      .m_r_data       (xm_r_data),
+      .m_r_resp       (xm_r_resp),
+      .m_r_last       (xm_r_last),
+      .da_valid       (da_valid),
+      .da_sec         (da_sec),
+      .da_word        (da_word),
+      .da_data        (da_data),
+      .xo_valid       (xo_valid),
+      .xo_ready       (xo_ready),
+      .xo_tag         (xo_tag),
+      .xo_cw          (xo_cw),
+      .xo_ctx         (xo_ctx),
+      .xo_rreq_valid  (xo_rreq_valid),
+      .xo_rreq_ready  (xo_rreq_ready),
+      .xo_rreq_ctx    (xo_rreq_ctx),
+      .xo_rreq_word   (xo_rreq_word),
+      .xo_rreq_len    (xo_rreq_len),
+      .xo_rdat_valid  (xo_rdat_valid),
+      .xo_rdat_ready  (xo_rdat_ready),
+      .xo_rdat_data   (xo_rdat_data),
+      .xo_rdat_last   (xo_rdat_last),
+      .xo_done_valid  (xo_done_valid),
+      .xo_done_ready  (xo_done_ready),
+      .xo_done_ctx    (xo_done_ctx),
+      .xo_done_status (xo_done_status)
   );
 
   // ============================================================================================

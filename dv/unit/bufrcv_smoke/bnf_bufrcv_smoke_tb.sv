@@ -340,7 +340,31 @@ module bnf_bufrcv_smoke_tb;
       .ds_done_ctx     (ds_done_ctx),
       .ds_done_status  (ds_done_status),
       .qm_abort_valid  (vif.qm_abort_valid),
-      .qm_abort_tag    (vif.qm_abort_tag)
+      .qm_abort_tag    (vif.qm_abort_tag),
+      // no rebuild engine in this testbench
+      .xr_member_vec   ({NUM_TAGS{1'b0}}),
+      .da_valid        (),
+      .da_sec          (),
+      .da_word         (),
+      .da_data         (),
+      .xo_valid        (1'b0),
+      .xo_ready        (),
+      .xo_tag          ({$clog2(NUM_TAGS) {1'b0}}),
+      .xo_cw           (3'd0),
+      .xo_ctx          ({$clog2(BUF_SLOTS) {1'b0}}),
+      .xo_rreq_valid   (),
+      .xo_rreq_ready   (1'b0),
+      .xo_rreq_ctx     (),
+      .xo_rreq_word    (),
+      .xo_rreq_len     (),
+      .xo_rdat_valid   (1'b0),
+      .xo_rdat_ready   (),
+      .xo_rdat_data    ({AXI_DW{1'b0}}),
+      .xo_rdat_last    (1'b0),
+      .xo_done_valid   (),
+      .xo_done_ready   (1'b0),
+      .xo_done_ctx     (),
+      .xo_done_status  ()
   );
 
   bnf_ldpc_soft #(
