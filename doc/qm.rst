@@ -200,7 +200,10 @@ that of its own plane.
 The XOR rebuild engine's reports of its rebuild tag (``xd_*`` as an array result, ``xc_*`` as
 codeword reports) share the ``sd_done`` and ``rc_cw`` inputs with the scheduler and the recovery
 controller, ahead of them; they raise the error events of their statuses but no per-die counter
-event (the member reads' own reports count on the members' dies).
+event (the member reads' own reports count on the members' dies). An array result INVALID (an invalid
+member-list entry) completes the rebuild with an empty failed mask, as for an invalid
+descriptor; its other failing array results (HOST_RD_ERR, ABORTED) fail every codeword as any
+read's.
 
 Pipeline: P0 arbitrates one event per cycle, fixed priority: allocation (always granted),
 forced completion, array result, codeword report (``sd_done_ready`` and ``rc_cw_ready`` are the

@@ -1575,6 +1575,11 @@ program). A test marks a die failed with none of its commands outstanding.
      - program_throughput's window twice in one run, without and then with every program a
        stripe member: ``MEASURE xor_member_phy_busy_drop_pts`` against at most one point
        (enterprise-8ch; three pages per plane and die in each window)
+   * - ``xor_reset`` (58)
+     - a reset of the block while a rebuild's member reads run the ladder: the rebuild never
+       completes, XOR_INFO [8] 0 and every context free before the set-up, then the same
+       rebuild without read errors REBUILT, XOR_REB_CNT 1, every context free (the Cross-die
+       XOR parity page, "Abort and reset")
 
 Runs (fixed seeds, random initial state, assertions on; the RTL of this release's first XOR
 landing, which has the member accumulate, the parity staging, the XOR registers and descriptor

@@ -383,7 +383,8 @@ Units and interfaces
   - Reports of the rebuild tag to the piece tracker, ahead of the scheduler's ``sd_done`` and the
     recovery controller's ``rc_cw`` (``xd_*``, ``xc_*``): a failed fetch (HOST_RD_ERR), an
     invalid entry (INVALID) or an abort before the member reads end (ABORTED) is one array
-    result with that status (every codeword failed, word 1 zero); otherwise an array result OK
+    result with that status (word 1 zero; every codeword in the failed mask, none for INVALID,
+    as for an invalid descriptor); otherwise an array result OK
     and one codeword report per requested codeword, the first carrying the members' decode
     summary and the others none (tier TIER_NONE): UNCORR for each after a failed member, the
     DMA's result (OK, UNCORR on a CRC mismatch, HOST_WR_ERR, ABORTED) for each rebuilt sector.
@@ -472,7 +473,8 @@ Verification
 A unit testbench (``dv/unit/xor``, ``make test-xor``) drives the store with random member
 streams (back-to-back and with gaps, sectors cut short), readouts interleaved with accumulation,
 and resets, against its own XOR model of the contexts. The top-level tests of the test plan
-(``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``, ``xor_mix``) take their
+(``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``, ``xor_mix``,
+``xor_reset``) take their
 expected parity pages, rebuilt data and statuses from the reference model, which follows this
 page.
 
@@ -482,16 +484,23 @@ Not implemented
 (Kept current with the RTL.) In RTL: the context store and state, member accumulate, member
 counting, the parity program's wait, count check and readout with the CRC-32 recomputed,
 STRIPE_INCOMPLETE (scheduler status, error log through the queue manager's failed-command
-record), the abort and reset behaviour of member and parity programs, the descriptor checks of
-word 8 (modes 0 to 2), XOR_CTRL, XOR_INFO, XOR_CTX_STATE, XOR_ERR_CNT, the software calls; all
-of it wired into ``bnf_top`` at both configurations. Not yet in RTL:
+record), the abort and reset behaviour of member and parity programs, the rebuild engine
+``bnf_xor_rb`` (list fetch, entry checks, member reads and their tags, the rebuild context, the
+rebuilt sectors through the DMA with the K0 correction and the CRC check, REBUILT, UNCORR with
+the failing member index, HOST_RD_ERR, INVALID, HOST_WR_ERR, the abort and reset of a rebuild),
+the descriptor checks of word 8 and words 10-11 (modes 0 to 3), XOR_CTRL, XOR_INFO (with
+``[8]``), XOR_CTX_STATE, XOR_ERR_CNT, XOR_REB_CNT, completion word 3 ``[23:16]`` and error-log
+bits ``[95:88]``, the software calls; all of it wired into ``bnf_top`` at both configurations.
+Not yet in RTL, and weaknesses of what is:
 
-- The rebuild engine ``bnf_xor_rb`` (list fetch, member reads and their tags, rebuild context,
-  host writes, REBUILT and the failing member index): a descriptor with XOR mode 3 is invalid
-  (INVALID 01h), the member list address is only checked to be zero, XOR_REB_CNT and XOR_INFO
-  ``[8]`` read 0, completion word 3 ``[23:16]`` and error-log bits ``[95:88]`` read 00h.
 - Word 8 bit ``[16]`` (sweep apply) is treated as reserved until the sweep opcode is decoded
   (the Read-level tracking page).
-- The top-level tests, the reference model's prediction of stripes, and the program
-  throughput figure with stripes (the test plan's XOR entries) are not run yet; the unit tests
-  of the test plan, section "Cross-die XOR parity unit tests", are.
+- Rebuild reads are processed one at a time with one more in the engine's job register; while
+  that register is full, a ring whose oldest descriptor is a further rebuild read is not
+  granted, so the descriptors behind it on that ring wait (the other rings go on).
+- Member completions go through the completion writer (which writes no entry for them): while
+  the completion ring is full, they wait behind the entry that waits for ring space, and the
+  rebuild waits with them.
+- ``bnf_xor_rb`` has no unit testbench: it runs in the top-level tests (the test plan's XOR
+  entries) with its bound checker. The XOR units, the rebuild engine included, are not
+  synthesized yet, so their timing at 500 MHz is not measured.

@@ -10,6 +10,7 @@
 `include "bnf_test_xor_mix.sv"
 `include "bnf_test_xor_rebuild_latency.sv"
 `include "bnf_test_xor_prog_throughput.sv"
+`include "bnf_test_xor_reset.sv"
 
 // The XOR test named name, or null.
 function automatic bnf_test_base bnf_test_create_xor(string name, bnf_env env);
@@ -40,6 +41,10 @@ function automatic bnf_test_base bnf_test_create_xor(string name, bnf_env env);
     end
     "xor_prog_throughput": begin
       bnf_test_xor_prog_throughput t = new(env);
+      return t;
+    end
+    "xor_reset": begin
+      bnf_test_xor_reset t = new(env);
       return t;
     end
     default: return null;

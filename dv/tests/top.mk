@@ -43,9 +43,9 @@ TOP_ARGS_mixed_random_clk_per_ch := +PHY_CLK_PER_CH
 TOP_LIST  += read_level_retry:51 read_level_track:52
 # cross-die XOR parity: stripes and rebuilds, failed members, incomplete stripes, aborts, a mix
 # with host reads and suspends, and the two targets (rebuild latency, member programs' PHY
-# data-busy against the same run without stripes)
+# data-busy against the same run without stripes), a reset under a rebuild
 TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor_mix:55 \
-             xor_rebuild_latency:56 xor_prog_throughput:57
+             xor_rebuild_latency:56 xor_prog_throughput:57 xor_reset:58
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1

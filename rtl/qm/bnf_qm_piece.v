@@ -386,8 +386,10 @@ module bnf_qm_piece #(
         if (p2_rd_nodata) begin
           // A read that failed at the die or left the scheduler without an operation: none of
           // its codewords reached the recovery controller, so none will report; all failed.
+          // INVALID (only from the XOR rebuild engine: an invalid member-list entry) leaves the
+          // mask empty, as for an invalid descriptor.
           n_cwcnt    = p2_cur_cwexp_q;
-          n_mask     = p2_cur_mask_q | p2_all_mask;
+          n_mask     = p2_cur_mask_q | ((p2_status_q == ST_INVALID) ? 8'd0 : p2_all_mask);
           n_complete = 1'b1;
         end else begin
           n_complete = (p2_cur_cwcnt_q == p2_cur_cwexp_q);

@@ -174,8 +174,13 @@ overrides of `bnf_top`.
   the die model's failed-die mode (every read noise, or the die stuck busy), the reference
   model's parity pages, rebuilt sectors and statuses, and the top-level tests `xor_stripe`,
   `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix`, `xor_rebuild_latency` and
-  `xor_prog_throughput` (the Test plan page, "Cross-die XOR parity top-level tests"). Rebuild
-  reads are not built yet, so every test that reaches one fails there (see Known issues).
+  `xor_prog_throughput`, `xor_reset` (the Test plan page, "Cross-die XOR parity top-level
+  tests"). Rebuild reads (`bnf_xor_rb`): the member list fetched over AXI, one internal read per
+  member through the queue manager's tags, the die scheduler and the whole recovery ladder (8 in
+  flight at enterprise-8ch, 2 at boot-2ch), the corrected information parts XORed into a
+  rebuild context of one-port SRAM as the DMA takes them from the slots, the rebuilt sectors
+  written to the host through the DMA's slot-to-host path with its CRC check, REBUILT or UNCORR
+  with the failing member index.
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
