@@ -4,7 +4,8 @@
 //   (bnf_ram_1p), word w of sector i in bank w[0] at address i * IW / 2 + w / 2. Accumulate: a
 //   pulse (da_*) at cycle t reads the word from its bank (no read while the sector is empty)
 //   and at t + 1 writes data ^ rdata (or data) back; consecutive words alternate banks, so one
-//   word per cycle is sustained. A sector turns non-empty with its last word; clr makes every
+//   word per cycle is sustained. A sector turns non-empty with its last word's pulse (so the
+//   next member's word 0 in the following cycle is XORed, not written); clr makes every
 //   sector empty (reset flops, no RAM pass). Readout: one request (sector, first word, count
 //   minus one) at a time, the words in order into a 4-entry FIFO (zeros for an empty sector),
 //   the CRC field of word IW - 1 XORed with K0 when ko_en is set, rd_last on the request's last.
@@ -82,9 +83,6 @@ module bnf_xor_rb_ctx #(
   reg  [  BA_W-1:0] a1_addr_q;
   reg  [     W-1:0] a1_data_q;
   reg               a1_empty_q;
-  reg               a1_last_q;
-  reg  [       2:0] a1_sec_q;
-  wire              a1_drop;
   // Readout
   reg               ro_busy_q;
   reg  [       2:0] ro_sec_q;
@@ -107,8 +105,6 @@ module bnf_xor_rb_ctx #(
   wire [     W-1:0] bk_rdata    [0:1];
 
   // ---------------------------------------------------------------- accumulate
-  assign a1_drop = a1_valid_q && da_valid && !cx_empty_q[da_sec] && (da_word[0] == a1_bank_q);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a1_valid_q <= 1'b0;
@@ -123,8 +119,6 @@ module bnf_xor_rb_ctx #(
       a1_addr_q  <= f_addr(da_sec, da_word);
       a1_data_q  <= da_data;
       a1_empty_q <= cx_empty_q[da_sec];
-      a1_last_q  <= (da_word == WORD_LAST);
-      a1_sec_q   <= da_sec;
     end
   end
 
@@ -133,8 +127,10 @@ module bnf_xor_rb_ctx #(
       cx_empty_q <= 8'hFF;
     end else if (clr) begin
       cx_empty_q <= 8'hFF;
-    end else if (a1_valid_q && a1_last_q && !a1_drop) begin
-      cx_empty_q[a1_sec_q] <= 1'b0;
+    end else if (da_valid && (da_word == WORD_LAST)) begin
+      // at the last word's read stage, so that a next sector's word 0 in the following cycle
+      // (another member's) already reads and XORs
+      cx_empty_q[da_sec] <= 1'b0;
     end
   end
 
