@@ -359,14 +359,12 @@ parallel RTL changes of this release were merged):
   up to about 28% more while seven channels idle, but it is a design change and was not made;
   shortening the random and progress tests needs a coverage comparison that has not been run
   (Test plan page, "Simulation cost"). The miss is listed here after these attempts.
-- Cross-die XOR parity: rebuild reads are not built (a descriptor with XOR mode 3 completes
-  INVALID; the Cross-die XOR parity page, "Not implemented"), so `xor_stripe`,
-  `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix` and `xor_rebuild_latency` fail at
-  their first rebuild read at both configurations (listed in `dv/known_failures.txt`; with
-  `+XOR_REBUILD=0` they leave the rebuilds out, and `xor_stripe`, `xor_incomplete`, `xor_mix`
-  and `xor_double_fail` passed that way at both configurations on the RTL before the last XOR
-  commits, not since); the rebuild-latency target has no figure. A member aborted after it was
-  staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
+- Cross-die XOR parity: the rebuild engine `bnf_xor_rb` has no unit testbench (it runs in the
+  top-level XOR tests with its bound checker); rebuild reads are served one at a time, and while
+  one waits in the engine's job register a ring whose oldest descriptor is a further rebuild
+  read is not granted; member completions pass through the completion writer and wait behind a
+  full completion ring (the Cross-die XOR parity page, "Not implemented"). A member aborted
+  after it was staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
   and the outer BCH stages at 976 lines, past the 600-line mark (to be split). The XOR units
   are not synthesized yet.
 - Read-level tracking has no sweep (the Read-level tracking page, "Not implemented"): opcode 09h
