@@ -1604,6 +1604,16 @@ nine pages, parity included, checked on the dies; 144 s), at their first rebuild
 (INVALID, expected from the model REBUILT or UNCORR), as the other tests must until the
 rebuild engine is built; ``xor_rebuild_latency`` has no figure yet.
 
+Runs with the rebuild engine (the make targets, fixed seeds, on the RTL of the rebuild engine's
+landing): at boot-2ch ``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``,
+``xor_mix``, ``xor_rebuild_latency`` and ``xor_reset`` pass (``MEASURE
+xor_rebuild_latency_core_cycles 44018``, three members, no target at boot-2ch). An earlier
+enterprise-8ch run of the same tests found rebuilt sectors failing their CRC check when two
+member sectors followed each other in consecutive cycles (the rebuild context marked a sector
+non-empty one cycle late); after that correction every one of these tests passes at
+enterprise-8ch too (``MEASURE xor_rebuild_latency_core_cycles 19985 target <= 73080``, eight
+members), and the boot-2ch runs above were repeated on the corrected RTL.
+
 Simulation cost
 ---------------
 

@@ -202,6 +202,7 @@ latency (36 and 37 core cycles) have been run again; the PHY data-busy figures h
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | sequential multi-plane programs with every program a member of a cross-die XOR stripe: drop of PHY data-busy against the same run without stripes | at most one point | 0.0 points (93.4% with and without stripes, lowest channel 93.3%) | `make test-top-xor_prog_throughput-enterprise` |
+| cross-die XOR rebuild of one 4 KiB read (two codewords) from a stripe of 8 members on 8 idle dies, tR 5,000 PHY cycles: doorbell to completion entry | at most 2 x (tR + one page of data-out) + 2,000 core cycles (73,080) | 19,985 core cycles | `make test-top-xor_rebuild_latency-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 98.9% of lines, 98.2% of branches in total, every unit above 90%; 199 of 282 covergroup bins, 17 ignored (partial run: all 85 unit runs, 20 of 55 top-level runs finished; enterprise-8ch not run) | `make coverage COV_CFGS=boot` |
