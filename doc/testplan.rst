@@ -1738,6 +1738,11 @@ program). A test marks a die failed with none of its commands outstanding.
      - program_throughput's window twice in one run, without and then with every program a
        stripe member: ``MEASURE xor_member_phy_busy_drop_pts`` against at most one point
        (enterprise-8ch; three pages per plane and die in each window)
+   * - ``xor_reset_decode`` (60)
+     - a reset of the block while a rebuild's member reads run the ladder: the rebuild never
+       completes, XOR_INFO [8] 0 and every context free before the set-up, then the same
+       rebuild without read errors REBUILT, XOR_REB_CNT 1, every context free (the Cross-die
+       XOR parity page, "Abort and reset")
 
 Runs (fixed seeds, random initial state, assertions on; the RTL of this release's first XOR
 landing, which has the member accumulate, the parity staging, the XOR registers and descriptor
@@ -1782,6 +1787,15 @@ found nothing; no run made it fail, so its failure paths have not been exercised
 figures of ``xor_prog_throughput`` come from a window of a few PHY cycles (with eight tags
 every program is submitted before each die has completed two, when the window opens), so
 they say nothing; the target is enterprise-8ch's.
+Runs with the rebuild engine (the make targets, fixed seeds, on the RTL of the rebuild engine's
+landing): at boot-2ch ``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``,
+``xor_mix``, ``xor_rebuild_latency`` and ``xor_reset_decode`` (then named ``xor_reset``) pass (``MEASURE
+xor_rebuild_latency_core_cycles 44018``, three members, no target at boot-2ch). An earlier
+enterprise-8ch run of the same tests found rebuilt sectors failing their CRC check when two
+member sectors followed each other in consecutive cycles (the rebuild context marked a sector
+non-empty one cycle late); after that correction every one of these tests passes at
+enterprise-8ch too (``MEASURE xor_rebuild_latency_core_cycles 19985 target <= 73080``, eight
+members), and the boot-2ch runs above were repeated on the corrected RTL.
 
 Simulation cost
 ---------------

@@ -56,6 +56,8 @@ module bnf_qm_piece #(
     input  wire                                           rc_cw_crc_err,
     // the codeword was corrected by the outer BCH code
     input  wire                                           rc_cw_bch,
+    // the rebuild engine's own tag: its reports count on no die (the members' reports do)
+    input  wire [                           NUM_TAGS-1:0] xr_rb_vec,
     // tag-table flops
     input  wire [                         NUM_TAGS*3-1:0] tt_cws_vec,
     input  wire [NUM_TAGS*$clog2(NUM_CH*DIES_PER_CH)-1:0] tt_die_vec,
@@ -392,8 +394,10 @@ module bnf_qm_piece #(
         if (p2_rd_nodata) begin
           // A read that failed at the die or left the scheduler without an operation: none of
           // its codewords reached the recovery controller, so none will report; all failed.
+          // INVALID (only from the XOR rebuild engine: an invalid member-list entry) leaves the
+          // mask empty, as for an invalid descriptor.
           n_cwcnt    = p2_cur_cwexp_q;
-          n_mask     = p2_cur_mask_q | p2_all_mask;
+          n_mask     = p2_cur_mask_q | ((p2_status_q == ST_INVALID) ? 8'd0 : p2_all_mask);
           n_complete = 1'b1;
         end else begin
           n_complete = (p2_cur_cwcnt_q == p2_cur_cwexp_q);
@@ -499,7 +503,7 @@ module bnf_qm_piece #(
       ev_timeout <= p2_ev && (p2_ev_st == ST_TIMEOUT);
       ev_die_offline <= p2_ev && (p2_ev_st == ST_DIE_OFFLINE);
       ev_wcrc_err <= p2_ev && (p2_ev_st == ST_INT_DATA_ERR);
-      qm_cnt_valid   <= p2_ev && (p2_type_q != EV_INIT) &&
+      qm_cnt_valid   <= p2_ev && (p2_type_q != EV_INIT) && !xr_rb_vec[p2_tag_q] &&
           (p2_ev_st == ST_PROG_FAIL || p2_ev_st == ST_ERASE_FAIL || p2_ev_st == ST_UNCORR ||
            p2_ev_st == ST_TIMEOUT);
     end

@@ -181,8 +181,13 @@ overrides of `bnf_top`.
   the die model's failed-die mode (every read noise, or the die stuck busy), the reference
   model's parity pages, rebuilt sectors and statuses, and the top-level tests `xor_stripe`,
   `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix`, `xor_rebuild_latency` and
-  `xor_prog_throughput` (the Test plan page, "Cross-die XOR parity top-level tests"). Rebuild
-  reads are not built yet, so every test that reaches one fails there (see Known issues).
+  `xor_prog_throughput`, `xor_reset` (the Test plan page, "Cross-die XOR parity top-level
+  tests"). Rebuild reads (`bnf_xor_rb`): the member list fetched over AXI, one internal read per
+  member through the queue manager's tags, the die scheduler and the whole recovery ladder (8 in
+  flight at enterprise-8ch, 2 at boot-2ch), the corrected information parts XORed into a
+  rebuild context of one-port SRAM as the DMA takes them from the slots, the rebuilt sectors
+  written to the host through the DMA's slot-to-host path with its CRC check, REBUILT or UNCORR
+  with the failing member index.
 - Register file: the register map of the Registers page, 16-entry error log, per-die error and
   suspend counters, per-die sequencer state, completion interrupt with count and time-out
   coalescing, error interrupt, performance counters (PHY data words and data-phase pauses per
@@ -204,6 +209,7 @@ latency (36 and 37 core cycles) have been run again; the PHY data-busy figures h
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | sequential multi-plane programs with every program a member of a cross-die XOR stripe: drop of PHY data-busy against the same run without stripes | at most one point | 0.0 points (93.4% with and without stripes, lowest channel 93.3%) | `make test-top-xor_prog_throughput-enterprise` |
+| cross-die XOR rebuild of one 4 KiB read (two codewords) from a stripe of 8 members on 8 idle dies, tR 5,000 PHY cycles: doorbell to completion entry | at most 2 x (tR + one page of data-out) + 2,000 core cycles (73,080) | 19,985 core cycles | `make test-top-xor_rebuild_latency-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 98.9% of lines, 98.2% of branches in total, every unit above 90%; 199 of 282 covergroup bins, 17 ignored (partial run: all 85 unit runs, 20 of 55 top-level runs finished; enterprise-8ch not run) | `make coverage COV_CFGS=boot` |
@@ -373,14 +379,12 @@ parallel RTL changes of this release were merged):
   up to about 28% more while seven channels idle, but it is a design change and was not made;
   shortening the random and progress tests needs a coverage comparison that has not been run
   (Test plan page, "Simulation cost"). The miss is listed here after these attempts.
-- Cross-die XOR parity: rebuild reads are not built (a descriptor with XOR mode 3 completes
-  INVALID; the Cross-die XOR parity page, "Not implemented"), so `xor_stripe`,
-  `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix` and `xor_rebuild_latency` fail at
-  their first rebuild read at both configurations (listed in `dv/known_failures.txt`; with
-  `+XOR_REBUILD=0` they leave the rebuilds out, and `xor_stripe`, `xor_incomplete`, `xor_mix`
-  and `xor_double_fail` passed that way at both configurations on the RTL before the last XOR
-  commits, not since); the rebuild-latency target has no figure. A member aborted after it was
-  staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
+- Cross-die XOR parity: the rebuild engine `bnf_xor_rb` has no unit testbench (it runs in the
+  top-level XOR tests with its bound checker); rebuild reads are served one at a time, and while
+  one waits in the engine's job register a ring whose oldest descriptor is a further rebuild
+  read is not granted; member completions pass through the completion writer and wait behind a
+  full completion ring (the Cross-die XOR parity page, "Not implemented"). A member aborted
+  after it was staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
   and the outer BCH stages at 976 lines, past the 600-line mark (to be split). The XOR units
   are not synthesized yet.
 - Read-level sweep (the Read-level tracking page, "Not implemented"): only one top-level test,
