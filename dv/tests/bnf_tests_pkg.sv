@@ -17,6 +17,7 @@ package bnf_tests_pkg;
   `include "bnf_tests_mp.svh"
   `include "bnf_tests_rlt.svh"
   `include "bnf_tests_xor.svh"
+  `include "bnf_tests_cov.svh"
 
   // The test named name, or null.
   function automatic bnf_test_base bnf_test_create(string name, bnf_env env);
@@ -57,6 +58,8 @@ package bnf_tests_pkg;
         t = bnf_test_create_rlt(name, env);
         if (t != null) return t;
         t = bnf_test_create_xor(name, env);
+        if (t != null) return t;
+        t = bnf_test_create_cov(name, env);
         if (t != null) return t;
         return bnf_test_create_directed(name, env);
       end

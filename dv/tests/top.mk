@@ -46,6 +46,9 @@ TOP_LIST  += read_level_retry:51 read_level_track:52
 # data-busy against the same run without stripes)
 TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor_mix:55 \
              xor_rebuild_latency:56 xor_prog_throughput:57
+# the covergroup bins no other test aims at: every opcode on every ring and status polls of a busy
+# die and of an open cache-read chain; the recovery tiers with the codes other than code 0
+TOP_LIST  += ring_matrix:58 tier_code:59
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
