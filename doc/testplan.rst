@@ -320,9 +320,10 @@ arithmetic of ``bnf_bch_gf.vh``, the XOR matrices of the encoder and the syndrom
 exponent counts of the Berlekamp-Massey unit and the negated exponents of the Chien search
 (each call site read: ``localparam`` or ``.EXP(...)`` of a generate block).
 
-Figures (boot-2ch, partial run; enterprise-8ch not run). Command: ``make JOBS=2 TEST_TIMEOUT=7200
-coverage COV_CFGS=boot``, stopped and resumed with ``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then
-``COV_SHORT_FIRST=1``), read by ``make coverage-report COV_CFGS=boot``. On the shared machine
+Figures of the run before the complete run (boot-2ch, partial; enterprise-8ch not run).
+Command: ``make JOBS=2 TEST_TIMEOUT=7200 coverage COV_CFGS=boot``, stopped and resumed with
+``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then ``COV_SHORT_FIRST=1``), read by ``make
+coverage-report COV_CFGS=boot``. On the shared machine
 each coverage simulation got about a quarter to a third of a core, so the run did not finish in
 the time available and was stopped: 110 of the 140 boot-2ch tests of ``make test`` ran (all 85
 unit test runs and 25 of the 55 top-level runs), every one that finished passed. Of the
@@ -422,21 +423,44 @@ hit. Bins not hit (83), by the tests that target them:
   suspended, ``cg_susp_rd`` four erase and program re-read bins (``reread_erase``,
   ``suspend_soft``, ``suspend_read``, ``suspend_bound``); ``cg_cmd_die`` resume and suspend on
   an idle die (a suspend that crossed its operation's completion: ``suspend_cross``).
-- No test aims at them (stimulus wanted, not written): 23 of the 36 ``cg_desc`` opcode-by-ring
-  bins (erase on rings 0 to 2, program on rings 0 and 3, read on rings 1 and 3, reset, read ID,
-  read status and features on rings 0 to 2, an unknown opcode on ring 1: the queue manager does
-  not check the ring of an opcode, the tests submit each kind on its usual ring); code 1 in
-  ``cg_tier_code`` (the recovery-ladder tests read code 0 only: a short test or a code knob of
-  ``recovery_tiers`` reading code 1 at each tier is wanted; ``ctab_reject`` part 1 and
-  ``ctab_window``, not run, may give its bit-flip bin); ``cg_cmd_die`` status while busy and
-  with a chain open (whether the sequencer polls a busy die with 70h/78h in a shipped setting
-  was not read out).
+- No test aimed at them in that run (the stimulus is written now: ``ring_matrix`` and
+  ``tier_code``, below): 23 of the 36 ``cg_desc`` opcode-by-ring bins (erase on rings 0 to 2,
+  program on rings 0 and 3, read on rings 1 and 3, reset, read ID, read status and features on
+  rings 0 to 2, an unknown opcode on ring 1); code 1 in ``cg_tier_code`` (the recovery-ladder
+  tests read code 0 only); ``cg_cmd_die`` status while busy and with a chain open.
 
-The earlier partial run (the tree before the outer BCH and read-level tracking units' tests,
-48 of 49 top-level runs) hit 188 of the 222 bins of the groups then declared. The whole suite in
-one ``make coverage`` run, and enterprise-8ch (its unit tests included), are still to be run;
-at the share of a core seen here a boot-2ch run takes about two and a half hours on two job
-slots.
+The run before that one (the tree before the outer BCH and read-level tracking units' tests,
+48 of 49 top-level runs) hit 188 of the 222 bins of the groups then declared.
+
+Stimulus for the bins that no test aimed at (two top-level tests, both configurations; section
+"Top-level tests"):
+
+- ``ring_matrix``: the Queue manager page ("Intake") and the Interfaces page ("Descriptor")
+  validate a descriptor without regard to its ring, so every opcode is accepted on every ring
+  and an unknown opcode is refused with INVALID on every ring; the test submits each of the
+  eight opcodes on each of the four rings (the model predicts each completion, the test also
+  requires OK for each valid command and INVALID for each unknown opcode), then, with status
+  polling on, a program, an erase and a cache-read chain on die 0, and requires 78h polls of
+  die 0 while an array operation ran and while the chain was open (read from the die model's
+  state at each 78h). No bin of ``cg_desc`` or ``cg_cmd_die`` needed an ``ignore_bins``: the
+  sweep opcode 09h, which the Read-level tracking page accepts on the erase/maintenance ring
+  only, is not decoded yet (the queue manager refuses it as unknown) and counts in the
+  ``unknown`` bin.
+- ``tier_code``: the four tiers (bit-flip, hard min-sum, ladder step 1, soft decoding after a
+  two-step ladder) with each resident code other than code 0, one page per tier and code.
+
+Run with coverage at boot-2ch: ``make coverage JOBS=2 COV_CFGS=boot COV_ONLY='top-ring_matrix-*
+top-tier_code-*'`` (both pass; 1,131 s and 1,407 s of wall time on the loaded machine; run
+without coverage, ``make JOBS=2 test-top-ring_matrix-boot`` takes 36 s of CPU and
+``test-top-tier_code-boot`` 51 s). Their merged covergroups: ``cg_desc`` 49 of 49 (all 36
+opcode-by-ring bins); ``cg_cmd_die`` status with a chain open (3 hits) and status while busy
+(67 hits); ``cg_tier_code`` code 1 at every tier (bit-flip, hard min-sum, retry, soft min-sum,
+one hit each), 5 of its 8 bins with code 0's bit-flip bin from the reads of ``ring_matrix``
+(code 0's other tiers come from ``recovery_tiers``). The two tests alone give 88.5% of the
+boot-2ch lines and 85.5% of its branches (6,010 of 6,789 and 2,888 of 3,376). Not run with
+coverage: the enterprise-8ch runs of the two tests (their ``cg_tier_code`` bins of codes 2
+and 3 are therefore not read out; the run was stopped when the coverage model was still
+compiling, to leave the machine's cores to the complete run).
 
 Top-level tests
 ---------------
@@ -705,6 +729,28 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        ends); a completed command is not found. Each completes once, as ``bnf_tlm_abort``
        predicts; no host write after its completion entry; its log record matches the model;
        slots all free when idle; then NUM_TAGS reads held outstanding together use every tag
+   * - ``ring_matrix`` (58)
+     - every opcode on every ring (the queue manager validates a descriptor without regard to
+       its ring: page "Queue manager", "Intake"; page "Interfaces", "Descriptor"): on
+       each ring r a program (die r), a read of the page another ring programmed, the erase of
+       a third ring's block, then reset, read ID, read status, set features and get features
+       of the same address (die r), and an unknown opcode (00h, 0Ah, 7Fh, FFh; 00h again on the
+       host-write ring); each valid command must complete with OK and each unknown one with
+       INVALID, besides the scoreboard's match of every completion with the model. Then with
+       status polling (CH_CTRL.poll_mode 1): a program and an erase on die 0, and a sequential
+       cache-read chain of four reads on die 0 behind a blocker read; a monitor of channel 0
+       records the die model's state at each 78h die 0 receives, and the test fails unless
+       78h came while an array operation ran and while the chain was open, and unless the
+       chain opened (``cg_desc``, ``cg_cmd_die`` status by busy and by chain open)
+   * - ``tier_code`` (59)
+     - the four recovery tiers with every resident code other than code 0 (code 1 at
+       boot-2ch, codes 1 to 3 at enterprise-8ch): the offset sets of ``recovery_tiers`` and
+       a two-step ladder (RETRY_STEPS = 2); per code, four pages programmed with that code,
+       each page's read-offset optimum and cell noise picked from a candidate list by asking
+       the model which outcome each gives: bit-flip, hard min-sum, ladder step 1 (two retry
+       steps), soft decoding after both steps; the reads (one codeword each, with the page's
+       code) run together across the dies with the per-codeword checks, then the decode
+       counters against the predicted tiers (``cg_tier_code``)
 
 Status
 ------
