@@ -457,10 +457,15 @@ opcode-by-ring bins); ``cg_cmd_die`` status with a chain open (3 hits) and statu
 (67 hits); ``cg_tier_code`` code 1 at every tier (bit-flip, hard min-sum, retry, soft min-sum,
 one hit each), 5 of its 8 bins with code 0's bit-flip bin from the reads of ``ring_matrix``
 (code 0's other tiers come from ``recovery_tiers``). The two tests alone give 88.5% of the
-boot-2ch lines and 85.5% of its branches (6,010 of 6,789 and 2,888 of 3,376). Not run with
-coverage: the enterprise-8ch runs of the two tests (their ``cg_tier_code`` bins of codes 2
-and 3 are therefore not read out; the run was stopped when the coverage model was still
-compiling, to leave the machine's cores to the complete run).
+boot-2ch lines and 85.5% of its branches (6,010 of 6,789 and 2,888 of 3,376). At
+enterprise-8ch the two tests ran without code coverage (``make JOBS=2
+test-top-ring_matrix-enterprise`` and ``test-top-tier_code-enterprise``, both pass; the
+enterprise-8ch coverage model was stopped while it compiled, to leave the cores to the complete
+run); the test model is built with ``--coverage-user``, so their covergroup databases were
+merged (``verilator_coverage -write``) and read with ``dv/coverage/cov_report.py``: ``cg_desc``
+49 of 49, ``cg_cmd_die`` status with a chain open (3) and while busy (67), ``cg_tier_code``
+codes 1, 2 and 3 at each of the four tiers (one hit each), 13 of its 16 bins with code 0's
+bit-flip bin. Their line and branch coverage at enterprise-8ch was not measured.
 
 Top-level tests
 ---------------
@@ -863,6 +868,18 @@ machine; the RTL of 19 December 2026):
      - passes (3 codewords and 5 array reads checked, 5 ones counts; group 0 decoded at ladder
        step 0, entry 4 to 3; 108,553 core cycles; 2.8 min, 2.0 min of CPU)
      - passes (the same; 349,640 core cycles; 2.5 min, 1.3 min of CPU)
+   * - ``ring_matrix`` (RTL of 20 December 2026)
+     - passes (44 completions: 39 accepted with OK on the four rings, 5 unknown opcodes
+       INVALID; 42 sectors and 5 pages checked; 78h polls of die 0: 3 with the chain open, 67
+       while busy; 303,368 core cycles; 18 min, 3.7 min of CPU on a machine at load average
+       above 20)
+     - passes (the same counts; 347,064 core cycles; 4.9 min, 36 s of CPU)
+   * - ``tier_code`` (RTL of 20 December 2026)
+     - passes (codes 1 to 3 at tiers 0 to 3, 12 codewords checked against the decode
+       history, decode counters 3, 3, 3, 3; 294,007 core cycles; 18 min, 3.7 min of CPU, same
+       machine)
+     - passes (code 1 at tiers 0 to 3, decode counters 1, 1, 1, 1; 476,734 core cycles; 6.7
+       min, 51 s of CPU)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
