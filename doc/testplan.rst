@@ -435,9 +435,9 @@ The run before that one (the tree before the outer BCH and read-level tracking u
 Stimulus for the bins that no test aimed at (two top-level tests, both configurations; section
 "Top-level tests"):
 
-- ``ring_matrix``: the Queue manager page ("Intake") and the Interfaces page ("Descriptor")
-  validate a descriptor without regard to its ring, so every opcode is accepted on every ring
-  and an unknown opcode is refused with INVALID on every ring; the test submits each of the
+- ``ring_matrix``: the Queue manager page ("Tag allocation and decode") and the Interfaces page
+  ("Descriptor") validate a descriptor without regard to its ring, so every opcode is accepted
+  on every ring and an unknown opcode is refused with INVALID on every ring; the test submits each of the
   eight opcodes on each of the four rings (the model predicts each completion, the test also
   requires OK for each valid command and INVALID for each unknown opcode), then, with status
   polling on, a program, an erase and a cache-read chain on die 0, and requires 78h polls of
@@ -735,18 +735,18 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        predicts; no host write after its completion entry; its log record matches the model;
        slots all free when idle; then NUM_TAGS reads held outstanding together use every tag
    * - ``ring_matrix`` (58)
-     - every opcode on every ring (the queue manager validates a descriptor without regard to
-       its ring: page "Queue manager", "Intake"; page "Interfaces", "Descriptor"): on
-       each ring r a program (die r), a read of the page another ring programmed, the erase of
-       a third ring's block, then reset, read ID, read status, set features and get features
-       of the same address (die r), and an unknown opcode (00h, 0Ah, 7Fh, FFh; 00h again on the
-       host-write ring); each valid command must complete with OK and each unknown one with
-       INVALID, besides the scoreboard's match of every completion with the model. Then with
-       status polling (CH_CTRL.poll_mode 1): a program and an erase on die 0, and a sequential
-       cache-read chain of four reads on die 0 behind a blocker read; a monitor of channel 0
-       records the die model's state at each 78h die 0 receives, and the test fails unless
-       78h came while an array operation ran and while the chain was open, and unless the
-       chain opened (``cg_desc``, ``cg_cmd_die`` status by busy and by chain open)
+     - every opcode on every ring (the queue manager validates a descriptor without regard to its
+       ring: page "Queue manager", "Tag allocation and decode"; page "Interfaces", "Descriptor"): on
+       each ring r a program (die r), a read of the page another ring programmed, the erase of a
+       third ring's block, then reset, read ID, read status, set features and get features of the
+       same address (die r), and an unknown opcode (00h, 0Ah, 7Fh, FFh; 00h again on the host-write
+       ring); each valid command must complete with OK and each unknown one with INVALID, besides
+       the scoreboard's match of every completion with the model. Then with status polling
+       (CH_CTRL.poll_mode 1): a program and an erase on die 0, and a sequential cache-read chain of
+       four reads on die 0 behind a blocker read; a monitor of channel 0 records the die model's
+       state at each 78h die 0 receives, and the test fails unless 78h came while an array operation
+       ran and while the chain was open, and unless the chain opened (``cg_desc``, ``cg_cmd_die``
+       status by busy and by chain open)
    * - ``tier_code`` (59)
      - the four recovery tiers with every resident code other than code 0 (code 1 at
        boot-2ch, codes 1 to 3 at enterprise-8ch): the offset sets of ``recovery_tiers`` and

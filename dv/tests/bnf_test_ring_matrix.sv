@@ -1,19 +1,19 @@
 // ring_matrix: every descriptor opcode on every submission ring, and status polls of a busy die
 // and of a die with a cache-read chain open.
 //
-// The queue manager validates a descriptor without regard to its ring (Queue manager page,
-// "Intake"; Interfaces page, "Descriptor": no rule names the ring), so each opcode is accepted on
-// each ring and an unknown opcode completes with INVALID on each. First, on every ring r, with
-// the reference model predicting every completion: a page program (die r), a read of the page
-// another ring programmed, the erase of a third ring's block, then reset, read ID, read status,
-// set features and get features of the same address (die r), and unknown opcodes (00h, 0Ah,
-// 7Fh, FFh); each valid command must complete with OK and each unknown one with INVALID. Then,
-// with status polling on (CH_CTRL.poll_mode 1; Channel sequencer page, "Busy wait, polling and
-// time-outs": a 78h poll every poll interval while the die is busy): a program and an erase on
-// die 0, then a sequential cache-read chain on die 0 behind a blocker read (Channel sequencer,
-// "Cache reads": the busy wait after a 31h is polled the same way). A monitor of channel 0
-// records the die model's state at each 78h that die 0 receives; the test fails unless 78h
-// came while an array operation ran and while the chain was open, and unless the chain opened.
+// The queue manager validates a descriptor without regard to its ring (Queue manager page, "Tag
+// allocation and decode"; Interfaces page, "Descriptor": no rule names the ring), so each opcode is
+// accepted on each ring and an unknown opcode completes with INVALID on each. First, on every ring
+// r, with the reference model predicting every completion: a page program (die r), a read of the
+// page another ring programmed, the erase of a third ring's block, then reset, read ID, read
+// status, set features and get features of the same address (die r), and unknown opcodes (00h, 0Ah,
+// 7Fh, FFh); each valid command must complete with OK and each unknown one with INVALID. Then, with
+// status polling on (CH_CTRL.poll_mode 1; Channel sequencer page, "Busy wait, polling and
+// time-outs": a 78h poll every poll interval while the die is busy): a program and an erase on die
+// 0, then a sequential cache-read chain on die 0 behind a blocker read (Channel sequencer, "Cache
+// reads": the busy wait after a 31h is polled the same way). A monitor of channel 0 records the die
+// model's state at each 78h that die 0 receives; the test fails unless 78h came while an array
+// operation ran and while the chain was open, and unless the chain opened.
 class bnf_test_ring_matrix extends bnf_test_mp_base;
 
   localparam int NRING = 4;
