@@ -320,6 +320,32 @@ arithmetic of ``bnf_bch_gf.vh``, the XOR matrices of the encoder and the syndrom
 exponent counts of the Berlekamp-Massey unit and the negated exponents of the Chien search
 (each call site read: ``localparam`` or ``.EXP(...)`` of a generate block).
 
+The complete run of this release. Command: ``make coverage JOBS=3 TEST_TIMEOUT=7200`` on a
+clone of the tree of 20 December 2026 before ``ring_matrix`` and ``tier_code`` were added (161
+boot-2ch and 155 enterprise-8ch tests of ``make test``, unit tests included), boot-2ch first,
+then enterprise-8ch. The time limit per test was 7,200 s instead of ``make test``'s 3,600 s,
+for this run only, because the machine was shared by many jobs that day (load average above 20
+on eight cores for most of the run): ``recovery_tiers`` took 5,136 s of wall time and would
+have been stopped at 3,600 s. The run started at 07:15 UTC and had not finished when this
+record was written (09:05 UTC); it was left running, and its report (lines and branches per
+unit and in total for each configuration and merged, the covergroups and every bin not hit)
+comes at its end; none of those figures is in this page. Progress at 09:05 UTC: boot-2ch 28
+of 161 tests finished, every one passed (the longest top-level runs: ``program_throughput``,
+``suspend_mix``, ``suspend_read``, ``crc_miscorrect``, ``xor_prog_throughput``,
+``recovery_tiers``, ``suspend_bound``, ``suspend_soft``, ``progress_lane``, ``ctab_window``,
+``read_throughput``, ``ctab_reject`` parts 0 and 1, ``progress_same_die``,
+``cache_read_timeout_array``, ``suspend_latency``, ``suspend_cross`` parts 0 and 1,
+``mixed_random``, ``cache_read``, ``multiplane_program`` parts 0 and 2, ``phy_pause``,
+``abort`` part 1, ``read_level_retry``, ``error_log``, ``die_susp_regs`` part 0,
+``slot_pool``), three running, no unit test started yet (the longest tests start first);
+enterprise-8ch not started. A read of those 28 finished runs (``make coverage-report
+COV_CFGS=boot`` on a copy of their run folders; incomplete, so its verdict is FAILED whatever
+the figures): 95.4% of lines (6,479 of 6,789) and 93.9% of branches (3,169 of 3,376) in
+total, every unit at or above 90% of each except ``rtl/rlt`` (branches 29 of 33, 87.9%) and
+``rtl/xor`` (lines and branches 73.4%), whose unit tests and the ``xor`` top-level tests had not
+run; covergroups 230 of 282 bins hit, 17 ignored, 52 not hit. No unit's uncovered lines were
+read for stimulus or exclusions, since no finished configuration exists to read them from.
+
 Figures of the run before the complete run (boot-2ch, partial; enterprise-8ch not run).
 Command: ``make JOBS=2 TEST_TIMEOUT=7200 coverage COV_CFGS=boot``, stopped and resumed with
 ``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then ``COV_SHORT_FIRST=1``), read by ``make
