@@ -331,9 +331,36 @@ arithmetic of ``bnf_bch_gf.vh``, the XOR matrices of the encoder and the syndrom
 exponent counts of the Berlekamp-Massey unit and the negated exponents of the Chien search
 (each call site read: ``localparam`` or ``.EXP(...)`` of a generate block).
 
-Figures (boot-2ch, partial run; enterprise-8ch not run). Command: ``make JOBS=2 TEST_TIMEOUT=7200
-coverage COV_CFGS=boot``, stopped and resumed with ``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then
-``COV_SHORT_FIRST=1``), read by ``make coverage-report COV_CFGS=boot``. On the shared machine
+The complete run of this release. Command: ``make coverage JOBS=3 TEST_TIMEOUT=7200`` on a
+clone of the tree of 20 December 2026 before ``ring_matrix`` and ``tier_code`` were added (161
+boot-2ch and 155 enterprise-8ch tests of ``make test``, unit tests included), boot-2ch first,
+then enterprise-8ch. The time limit per test was 7,200 s instead of ``make test``'s 3,600 s,
+for this run only, because the machine was shared by many jobs that day (load average above 20
+on eight cores for most of the run): ``recovery_tiers`` took 5,136 s of wall time and would
+have been stopped at 3,600 s. The run started at 07:15 UTC and had not finished when this
+record was written (09:05 UTC); it was left running, and its report (lines and branches per
+unit and in total for each configuration and merged, the covergroups and every bin not hit)
+comes at its end; none of those figures is in this page. Progress at 09:05 UTC: boot-2ch 28
+of 161 tests finished, every one passed (the longest top-level runs: ``program_throughput``,
+``suspend_mix``, ``suspend_read``, ``crc_miscorrect``, ``xor_prog_throughput``,
+``recovery_tiers``, ``suspend_bound``, ``suspend_soft``, ``progress_lane``, ``ctab_window``,
+``read_throughput``, ``ctab_reject`` parts 0 and 1, ``progress_same_die``,
+``cache_read_timeout_array``, ``suspend_latency``, ``suspend_cross`` parts 0 and 1,
+``mixed_random``, ``cache_read``, ``multiplane_program`` parts 0 and 2, ``phy_pause``,
+``abort`` part 1, ``read_level_retry``, ``error_log``, ``die_susp_regs`` part 0,
+``slot_pool``), three running, no unit test started yet (the longest tests start first);
+enterprise-8ch not started. A read of those 28 finished runs (``make coverage-report
+COV_CFGS=boot`` on a copy of their run folders; incomplete, so its verdict is FAILED whatever
+the figures): 95.4% of lines (6,479 of 6,789) and 93.9% of branches (3,169 of 3,376) in
+total, every unit at or above 90% of each except ``rtl/rlt`` (branches 29 of 33, 87.9%) and
+``rtl/xor`` (lines and branches 73.4%), whose unit tests and the ``xor`` top-level tests had not
+run; covergroups 230 of 282 bins hit, 17 ignored, 52 not hit. No unit's uncovered lines were
+read for stimulus or exclusions, since no finished configuration exists to read them from.
+
+Figures of the run before the complete run (boot-2ch, partial; enterprise-8ch not run).
+Command: ``make JOBS=2 TEST_TIMEOUT=7200 coverage COV_CFGS=boot``, stopped and resumed with
+``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then ``COV_SHORT_FIRST=1``), read by ``make
+coverage-report COV_CFGS=boot``. On the shared machine
 each coverage simulation got about a quarter to a third of a core, so the run did not finish in
 the time available and was stopped: 110 of the 140 boot-2ch tests of ``make test`` ran (all 85
 unit test runs and 25 of the 55 top-level runs), every one that finished passed. Of the
@@ -433,21 +460,49 @@ hit. Bins not hit (83), by the tests that target them:
   suspended, ``cg_susp_rd`` four erase and program re-read bins (``reread_erase``,
   ``suspend_soft``, ``suspend_read``, ``suspend_bound``); ``cg_cmd_die`` resume and suspend on
   an idle die (a suspend that crossed its operation's completion: ``suspend_cross``).
-- No test aims at them (stimulus wanted, not written): 23 of the 36 ``cg_desc`` opcode-by-ring
-  bins (erase on rings 0 to 2, program on rings 0 and 3, read on rings 1 and 3, reset, read ID,
-  read status and features on rings 0 to 2, an unknown opcode on ring 1: the queue manager does
-  not check the ring of an opcode, the tests submit each kind on its usual ring); code 1 in
-  ``cg_tier_code`` (the recovery-ladder tests read code 0 only: a short test or a code knob of
-  ``recovery_tiers`` reading code 1 at each tier is wanted; ``ctab_reject`` part 1 and
-  ``ctab_window``, not run, may give its bit-flip bin); ``cg_cmd_die`` status while busy and
-  with a chain open (whether the sequencer polls a busy die with 70h/78h in a shipped setting
-  was not read out).
+- No test aimed at them in that run (the stimulus is written now: ``ring_matrix`` and
+  ``tier_code``, below): 23 of the 36 ``cg_desc`` opcode-by-ring bins (erase on rings 0 to 2,
+  program on rings 0 and 3, read on rings 1 and 3, reset, read ID, read status and features on
+  rings 0 to 2, an unknown opcode on ring 1); code 1 in ``cg_tier_code`` (the recovery-ladder
+  tests read code 0 only); ``cg_cmd_die`` status while busy and with a chain open.
 
-The earlier partial run (the tree before the outer BCH and read-level tracking units' tests,
-48 of 49 top-level runs) hit 188 of the 222 bins of the groups then declared. The whole suite in
-one ``make coverage`` run, and enterprise-8ch (its unit tests included), are still to be run;
-at the share of a core seen here a boot-2ch run takes about two and a half hours on two job
-slots.
+The run before that one (the tree before the outer BCH and read-level tracking units' tests,
+48 of 49 top-level runs) hit 188 of the 222 bins of the groups then declared.
+
+Stimulus for the bins that no test aimed at (two top-level tests, both configurations; section
+"Top-level tests"):
+
+- ``ring_matrix``: the Queue manager page ("Tag allocation and decode") and the Interfaces page
+  ("Descriptor") validate a descriptor without regard to its ring, so every opcode is accepted
+  on every ring and an unknown opcode is refused with INVALID on every ring; the test submits each of the
+  eight opcodes on each of the four rings (the model predicts each completion, the test also
+  requires OK for each valid command and INVALID for each unknown opcode), then, with status
+  polling on, a program, an erase and a cache-read chain on die 0, and requires 78h polls of
+  die 0 while an array operation ran and while the chain was open (read from the die model's
+  state at each 78h). No bin of ``cg_desc`` or ``cg_cmd_die`` needed an ``ignore_bins``: the
+  sweep opcode 09h, which the Read-level tracking page accepts on the erase/maintenance ring
+  only, is not decoded yet (the queue manager refuses it as unknown) and counts in the
+  ``unknown`` bin.
+- ``tier_code``: the four tiers (bit-flip, hard min-sum, ladder step 1, soft decoding after a
+  two-step ladder) with each resident code other than code 0, one page per tier and code.
+
+Run with coverage at boot-2ch: ``make coverage JOBS=2 COV_CFGS=boot COV_ONLY='top-ring_matrix-*
+top-tier_code-*'`` (both pass; 1,131 s and 1,407 s of wall time on the loaded machine; run
+without coverage, ``make JOBS=2 test-top-ring_matrix-boot`` takes 36 s of CPU and
+``test-top-tier_code-boot`` 51 s). Their merged covergroups: ``cg_desc`` 49 of 49 (all 36
+opcode-by-ring bins); ``cg_cmd_die`` status with a chain open (3 hits) and status while busy
+(67 hits); ``cg_tier_code`` code 1 at every tier (bit-flip, hard min-sum, retry, soft min-sum,
+one hit each), 5 of its 8 bins with code 0's bit-flip bin from the reads of ``ring_matrix``
+(code 0's other tiers come from ``recovery_tiers``). The two tests alone give 88.5% of the
+boot-2ch lines and 85.5% of its branches (6,010 of 6,789 and 2,888 of 3,376). At
+enterprise-8ch the two tests ran without code coverage (``make JOBS=2
+test-top-ring_matrix-enterprise`` and ``test-top-tier_code-enterprise``, both pass; the
+enterprise-8ch coverage model was stopped while it compiled, to leave the cores to the complete
+run); the test model is built with ``--coverage-user``, so their covergroup databases were
+merged (``verilator_coverage -write``) and read with ``dv/coverage/cov_report.py``: ``cg_desc``
+49 of 49, ``cg_cmd_die`` status with a chain open (3) and while busy (67), ``cg_tier_code``
+codes 1, 2 and 3 at each of the four tiers (one hit each), 13 of its 16 bins with code 0's
+bit-flip bin. Their line and branch coverage at enterprise-8ch was not measured.
 
 Top-level tests
 ---------------
@@ -788,6 +843,28 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        ends); a completed command is not found. Each completes once, as ``bnf_tlm_abort``
        predicts; no host write after its completion entry; its log record matches the model;
        slots all free when idle; then NUM_TAGS reads held outstanding together use every tag
+   * - ``ring_matrix`` (58)
+     - every opcode on every ring (the queue manager validates a descriptor without regard to its
+       ring: page "Queue manager", "Tag allocation and decode"; page "Interfaces", "Descriptor"): on
+       each ring r a program (die r), a read of the page another ring programmed, the erase of a
+       third ring's block, then reset, read ID, read status, set features and get features of the
+       same address (die r), and an unknown opcode (00h, 0Ah, 7Fh, FFh; 00h again on the host-write
+       ring); each valid command must complete with OK and each unknown one with INVALID, besides
+       the scoreboard's match of every completion with the model. Then with status polling
+       (CH_CTRL.poll_mode 1): a program and an erase on die 0, and a sequential cache-read chain of
+       four reads on die 0 behind a blocker read; a monitor of channel 0 records the die model's
+       state at each 78h die 0 receives, and the test fails unless 78h came while an array operation
+       ran and while the chain was open, and unless the chain opened (``cg_desc``, ``cg_cmd_die``
+       status by busy and by chain open)
+   * - ``tier_code`` (59)
+     - the four recovery tiers with every resident code other than code 0 (code 1 at
+       boot-2ch, codes 1 to 3 at enterprise-8ch): the offset sets of ``recovery_tiers`` and
+       a two-step ladder (RETRY_STEPS = 2); per code, four pages programmed with that code,
+       each page's read-offset optimum and cell noise picked from a candidate list by asking
+       the model which outcome each gives: bit-flip, hard min-sum, ladder step 1 (two retry
+       steps), soft decoding after both steps; the reads (one codeword each, with the page's
+       code) run together across the dies with the per-codeword checks, then the decode
+       counters against the predicted tiers (``cg_tier_code``)
 
 Status
 ------
@@ -936,6 +1013,18 @@ machine; the RTL of 19 December 2026):
      - part 0: 16 invalid sweeps (the code index not below ``NUM_CODES`` among them), then as
        at enterprise-8ch; parts 1 to 4 as at enterprise-8ch; part 3's program is suspended for
        the read before its sweep is submitted (at both configurations)
+   * - ``ring_matrix`` (RTL of 20 December 2026)
+     - passes (44 completions: 39 accepted with OK on the four rings, 5 unknown opcodes
+       INVALID; 42 sectors and 5 pages checked; 78h polls of die 0: 3 with the chain open, 67
+       while busy; 303,368 core cycles; 18 min, 3.7 min of CPU on a machine at load average
+       above 20)
+     - passes (the same counts; 347,064 core cycles; 4.9 min, 36 s of CPU)
+   * - ``tier_code`` (RTL of 20 December 2026)
+     - passes (codes 1 to 3 at tiers 0 to 3, 12 codewords checked against the decode
+       history, decode counters 3, 3, 3, 3; 294,007 core cycles; 18 min, 3.7 min of CPU, same
+       machine)
+     - passes (code 1 at tiers 0 to 3, decode counters 1, 1, 1, 1; 476,734 core cycles; 6.7
+       min, 51 s of CPU)
 
 The randomizer and the soft reads: the decoders see the die's three read bits XORed with the
 page's randomizer bit, so with the reads in the default order (centre, lower, higher) a cell
