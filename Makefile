@@ -10,6 +10,9 @@
 #                 (dv/coverage/cov.mk; not part of the per-landing CI)
 #   make synth    ORFS synthesis on ASAP7, unit by unit, and WC/BC static timing of the netlists
 #                 (syn/synth.mk; reports under $(BUILD)/synth, summary in $(BUILD)/synth/summary.txt)
+#   make gls      gate-level run of the boot-2ch netlist of make synth SYNTH_CFG=boot
+#                 SYNTH_MODE=top: reset from X in Icarus, top-level tests in Verilator
+#                 (dv/gls/gls.mk; not part of the per-landing CI)
 #   make pnr      ORFS layout on ASAP7 of boot-2ch, unit by unit, through detailed routing, and
 #                 WC/BC routed timing (syn/pnr.mk; reports under $(BUILD)/pnr, summary in
 #                 $(BUILD)/pnr/summary.txt; not part of the per-landing CI)
@@ -85,6 +88,7 @@ endef
 -include syn/synth.mk
 -include syn/pnr.mk
 -include dv/mutants/mutants.mk
+-include dv/gls/gls.mk
 
 .PHONY: all lint test elab list-tests prebuild clean
 all: lint test elab formal

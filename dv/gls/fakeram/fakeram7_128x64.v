@@ -1,0 +1,27 @@
+// fakeram7_128x64: the project's simulation model of the ASAP7 fakeram7_128x64 macro (128 words
+// of 64 bits, one read/write port), for the gate-level run only; pins as in the macro's
+// Liberty and LEF views. Behaviour and X rules: bnf_gls_ram_1rw.
+`timescale 1ns / 1ps
+
+module fakeram7_128x64 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 6:0] addr_in,
+    input  wire [63:0] wd_in,
+    output wire [63:0] rd_out
+);
+
+  bnf_gls_ram_1rw #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
