@@ -14,7 +14,15 @@
 // nothing, so nobody takes their records: an arrival for a codeword whose record already holds
 // its report starts a new record (the old one, of an earlier holder of the tag, is dropped and
 // counted in n_stale).
+// In the gate-level run (BNF_GLS) no monitor is bound (it reads internal names of bnf_top):
+// MON_BOUND is clear, no event arrives and the scoreboard leaves out the checks of the records.
 class bnf_dec_track;
+
+`ifdef BNF_GLS
+  localparam bit MON_BOUND = 1'b0;
+`else
+  localparam bit MON_BOUND = 1'b1;
+`endif
 
   typedef struct {
     int unsigned dec[$];  // [27:26] kind, [25] ok, [21:16] iter, [15:0] flips

@@ -238,63 +238,68 @@ class bnf_scoreboard;
       exp_seen   = exp_dec.size() != 0;
       exp_arrive = exp_seen ? 1 : 0;
       foreach (exp_rrd[j]) exp_arrive += exp_rrd[j][8] ? 3 : 1;
-      if (r.n_arrive != exp_arrive)
-        mismatch(p, $sformatf(
-                 "codeword %0d: %0d arrivals of read data, expected %0d", i, r.n_arrive, exp_arrive
-                 ));
-      sx = "";
-      sg = "";
-      foreach (exp_dec[j]) sx = {sx, " ", bnf_dec_track::sdec(exp_dec[j] & 32'h0FFF_FFFF)};
-      foreach (r.dec[j]) sg = {sg, " ", bnf_dec_track::sdec(r.dec[j])};
-      if (sx != sg)
-        mismatch(p, $sformatf("codeword %0d: decoder runs [%s ], expected [%s ]", i, sg, sx));
-      if (r.rrd.size() != exp_rrd.size()) begin
-        mismatch(p, $sformatf(
-                 "codeword %0d: %0d re-read requests, expected %0d", i, r.rrd.size(), exp_rrd.size()
-                 ));
-      end else begin
-        foreach (r.rrd[j]) begin
-          bit is_soft;
-          is_soft = exp_rrd[j][8];
-          if (r.rrd[j][8] != is_soft || (!is_soft && r.rrd[j][3:0] != exp_rrd[j][3:0]))
-            mismatch(p, $sformatf(
-                     "codeword %0d: re-read %0d soft %0d set %0d, expected soft %0d set %0d",
-                     i,
-                     j,
-                     r.rrd[j][8],
-                     r.rrd[j][3:0],
-                     is_soft,
-                     exp_rrd[j][3:0]
-                     ));
+      // The records come from the bound monitor: none in the gate-level run (MON_BOUND).
+      if (bnf_dec_track::MON_BOUND) begin
+        if (r.n_arrive != exp_arrive)
+          mismatch(
+              p, $sformatf(
+              "codeword %0d: %0d arrivals of read data, expected %0d", i, r.n_arrive, exp_arrive));
+        sx = "";
+        sg = "";
+        foreach (exp_dec[j]) sx = {sx, " ", bnf_dec_track::sdec(exp_dec[j] & 32'h0FFF_FFFF)};
+        foreach (r.dec[j]) sg = {sg, " ", bnf_dec_track::sdec(r.dec[j])};
+        if (sx != sg)
+          mismatch(p, $sformatf("codeword %0d: decoder runs [%s ], expected [%s ]", i, sg, sx));
+        if (r.rrd.size() != exp_rrd.size()) begin
+          mismatch(
+              p, $sformatf(
+              "codeword %0d: %0d re-read requests, expected %0d", i, r.rrd.size(), exp_rrd.size()));
+        end else begin
+          foreach (r.rrd[j]) begin
+            bit is_soft;
+            is_soft = exp_rrd[j][8];
+            if (r.rrd[j][8] != is_soft || (!is_soft && r.rrd[j][3:0] != exp_rrd[j][3:0]))
+              mismatch(p, $sformatf(
+                       "codeword %0d: re-read %0d soft %0d set %0d, expected soft %0d set %0d",
+                       i,
+                       j,
+                       r.rrd[j][8],
+                       r.rrd[j][3:0],
+                       is_soft,
+                       exp_rrd[j][3:0]
+                       ));
+          end
         end
-      end
-      if (r.n_rpt != (exp_seen ? 1 : 0)) begin
-        mismatch(p, $sformatf(
-                 "codeword %0d: %0d reports on rc_cw, expected %0d", i, r.n_rpt, exp_seen ? 1 : 0));
-      end else if (exp_seen && (r.rpt.status != int'(p.cw_status[i]) || r.rpt.tier != p.cw_tier[i] ||
-                   r.rpt.iter != p.cw_iter[i] || r.rpt.flips != p.cw_flips[i] ||
-                   r.rpt.retry != p.cw_retry[i] || r.rpt.crc != p.cw_crc[i])) begin
-        mismatch(p, $sformatf(
-                 "codeword %0d: report status %02h tier %0d iter %0d flips %0d retry %0d %s%s",
-                 i,
-                 r.rpt.status,
-                 r.rpt.tier,
-                 r.rpt.iter,
-                 r.rpt.flips,
-                 r.rpt.retry,
-                 $sformatf(
-                     "crc %0d, ", r.rpt.crc
-                 ),
-                 $sformatf(
-                     "expected %02h tier %0d iter %0d flips %0d retry %0d crc %0d",
-                     p.cw_status[i],
-                     p.cw_tier[i],
-                     p.cw_iter[i],
-                     p.cw_flips[i],
-                     p.cw_retry[i],
-                     p.cw_crc[i]
-                 )
-                 ));
+        if (r.n_rpt != (exp_seen ? 1 : 0)) begin
+          mismatch(p, $sformatf(
+                   "codeword %0d: %0d reports on rc_cw, expected %0d", i, r.n_rpt, exp_seen ? 1 : 0
+                   ));
+        end else if (exp_seen && (r.rpt.status != int'(p.cw_status[i]) ||
+                     r.rpt.tier != p.cw_tier[i] || r.rpt.iter != p.cw_iter[i] ||
+                     r.rpt.flips != p.cw_flips[i] || r.rpt.retry != p.cw_retry[i] ||
+                     r.rpt.crc != p.cw_crc[i])) begin
+          mismatch(p, $sformatf(
+                   "codeword %0d: report status %02h tier %0d iter %0d flips %0d retry %0d %s%s",
+                   i,
+                   r.rpt.status,
+                   r.rpt.tier,
+                   r.rpt.iter,
+                   r.rpt.flips,
+                   r.rpt.retry,
+                   $sformatf(
+                       "crc %0d, ", r.rpt.crc
+                   ),
+                   $sformatf(
+                       "expected %02h tier %0d iter %0d flips %0d retry %0d crc %0d",
+                       p.cw_status[i],
+                       p.cw_tier[i],
+                       p.cw_iter[i],
+                       p.cw_flips[i],
+                       p.cw_retry[i],
+                       p.cw_crc[i]
+                   )
+                   ));
+        end
       end
       // A CRC mismatch: the decoder's (wrong) output went to the host before the check.
       if (p.cw_crc[i]) check_sector(p, i);
@@ -482,10 +487,15 @@ class bnf_scoreboard;
   endfunction
 
   function void final_check();
+    string mon_note;
+    mon_note = "";
+    if (!bnf_dec_track::MON_BOUND) mon_note = " (no decoder monitor: reads and data only)";
     bnf_report::info(1, "scoreboard", $sformatf(
-                     "%0d codewords checked against the decode history, %0d array reads checked, %0d %s",
+                     "%0d codewords checked against the decode history%s, %0d %s, %0d %s",
                      n_cw_checked,
+                     mon_note,
                      n_reads_checked,
+                     "array reads checked",
                      n_page_shared,
                      "reads whose array reads were not checked (another read of the page overlapped)"
                      ));

@@ -134,6 +134,8 @@ module bnf_dec_mon #(
 
 endmodule
 
+// Bound into the RTL only: the gate-level netlist (BNF_GLS) has none of these internal names.
+`ifndef BNF_GLS
 bind bnf_top bnf_dec_mon #(
     .NUM_CH(NUM_CH),
     .NUM_BF(NUM_BF),
@@ -182,3 +184,4 @@ bind bnf_top bnf_dec_mon #(
     .rc_cw_retry   (rc_cw_retry),
     .rc_cw_crc_err (rc_cw_crc_err)
 );
+`endif

@@ -44,6 +44,8 @@ module bnf_ones_mon #(
 
 endmodule
 
+// Bound into the RTL only: the gate-level netlist (BNF_GLS) has none of these internal names.
+`ifndef BNF_GLS
 bind bnf_top bnf_ones_mon #(
     .NUM_CH(NUM_CH),
     .CE_W  (CE_W),
@@ -59,3 +61,4 @@ bind bnf_top bnf_ones_mon #(
     .ph_cw_rctx_vld(ph_cw_rctx_vld),
     .ph_cw_ones    (ph_cw_ones)
 );
+`endif

@@ -8,6 +8,10 @@
 // channel a clock of its own (own phase and frequency offset, asynchronous to each other too).
 // The environment classes drive the resets through the control interface.
 //
+// With BNF_GLS defined (the gate-level run, Test plan, "Gate-level run") bnf_top is the
+// synthesized netlist behind its gate-level shell: the internal state for the bus probes and
+// the PHY interface's execute flag are not read (the probes stay undriven, the flag low).
+//
 // Plusargs: +TEST=<name> selects the test (dv/tests), +SEED=<n> the test's random seed,
 // +WATCHDOG=<cycles> the core-cycle limit after which a hung test fails (default 4,000,000),
 // +PHY_CLK_PER_CH one PHY clock per channel.
@@ -214,7 +218,13 @@ module bnf_tb;
     assign u_phy_if.dout = phy_dout[c*16+:16];
     assign u_phy_if.ce_n = phy_ce_n[c*DIES_PER_CH+:DIES_PER_CH];
     assign u_phy_if.rst_n = u_ctl_if.phy_rst_n[c];
+`ifndef BNF_GLS
     assign u_phy_if.exec = u_dut.g_ch[c].u_phy.en_exec;
+`else
+    // The gate-level netlist has no internal names: the bus engine's execute flag, read only
+    // by the PHY bus monitors' idle classes, stays low.
+    assign u_phy_if.exec = 1'b0;
+`endif
     assign phy_din[c*16+:16] = u_phy_if.din;
     assign phy_din_valid[c] = u_phy_if.din_valid;
     assign phy_rb_n[c*DIES_PER_CH+:DIES_PER_CH] = u_phy_if.rb_n;
@@ -229,6 +239,7 @@ module bnf_tb;
         .phy_clk(phy_clk_c)
     );
 
+`ifndef BNF_GLS
     for (genvar e = 0; e < 2 * DIES_PER_CH; e++) begin : g_probe_eng
       assign u_probe_if.cx_state[4*e+:4] = u_dut.g_ch[c].u_chseq.g_eng[e].u_ctx.cx_state_q;
     end
@@ -247,6 +258,7 @@ module bnf_tb;
     assign u_probe_if.en_type = u_dut.g_ch[c].u_phy.u_engine.en_type_q;
     assign u_probe_if.en_first = u_dut.g_ch[c].u_phy.u_engine.en_uop_first;
     assign u_probe_if.uq_valid = u_dut.g_ch[c].u_phy.uf_rd_valid;
+`endif
 
     initial probe_vif[c] = u_probe_if;
   end

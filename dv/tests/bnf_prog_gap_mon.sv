@@ -196,6 +196,9 @@ class bnf_prog_gap_mon extends bnf_phy_tap;
   // Sampled at the falling edge of the core clock: a handshake seen there transfers at the
   // next rising edge.
   task core_loop();
+`ifdef BNF_GLS
+    bnf_report::error("prog_gap_mon", "core_loop reads internal signals of bnf_top");
+`else
     forever begin
       @(negedge bnf_tb.clk);
       dma_sample();
@@ -251,6 +254,7 @@ class bnf_prog_gap_mon extends bnf_phy_tap;
         end
       end
     end
+`endif
   endtask
 
   function void drop_tag(int d, int t);

@@ -222,6 +222,9 @@ class bnf_test_abort extends bnf_test_base;
 
   // The corner case: codewords in the decoders, the re-read queued on a die held by an erase.
   task stage_reread();
+`ifdef BNF_GLS
+    gls_unavailable("stage_reread");
+`else
     bnf_desc v;
     bnf_desc e;
     bit ok;
@@ -302,6 +305,7 @@ class bnf_test_abort extends bnf_test_base;
     env.err.mode = ERR_ZERO;
     env.err.fixed_n.delete();
     env.dies[die_a].t_bers = 1500;
+`endif
   endtask
 
   // Time of the write of the completion entry of d (record_writes), or -1.

@@ -35,6 +35,12 @@ virtual class bnf_test_base;
     bnf_report::info(0, name, {"failure: ", why});
   endfunction
 
+  // A test step that reads internal signals of bnf_top fails in the gate-level run (BNF_GLS):
+  // the netlist has no internal names, so the step is left out there.
+  function void gls_unavailable(string what);
+    fail({what, ": reads internal signals of bnf_top, which the gate-level netlist does not have"});
+  endfunction
+
   function bit failed();
     return fail_flag || bnf_report::n_errors != 0 || bnf_chk_pkg::chk_errors != 0;
   endfunction
@@ -155,6 +161,10 @@ virtual class bnf_test_base;
 
   // The slot whose bank 0 word holds sector 0 of d, or -1.
   function int buf_find_slot(bnf_desc d);
+`ifdef BNF_GLS
+    gls_unavailable("buf_find_slot");
+    return -1;
+`else
     for (int s = 0; s < BUF_SLOTS; s++) begin
       int a;
       a = s * BUF_WPB + buf_word0(s) / BUF_BANKS;
@@ -164,11 +174,15 @@ virtual class bnf_test_base;
         return s;
     end
     return -1;
+`endif
   endfunction
 
   // Flips one data bit of slot's bank 0 word. The shadow copies of the RAM checker and of the
   // buffer's data checker take the same fault, so they keep checking everything else.
   function void buf_flip_bit(int slot);
+`ifdef BNF_GLS
+    gls_unavailable("buf_flip_bit");
+`else
     int a;
     logic [AXI_DW-1:0] w;
     a = slot * BUF_WPB + buf_word0(slot) / BUF_BANKS;
@@ -187,6 +201,7 @@ virtual class bnf_test_base;
                      ),
                      env.ctl_vif.cycle
                      ));
+`endif
   endfunction
 
 endclass

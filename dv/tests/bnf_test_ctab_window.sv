@@ -35,6 +35,9 @@ class bnf_test_ctab_window extends bnf_test_rcv_base;
   // Acceptances of code cx's jobs and the code-table broadcasts of cx's header word 0, sampled
   // at the falling edge (a valid and ready seen then transfer at the next rising edge).
   task watch();
+`ifdef BNF_GLS
+    gls_unavailable("watch");
+`else
     forever begin
       @(negedge bnf_tb.clk);
       if (!watch_on) continue;
@@ -54,10 +57,15 @@ class bnf_test_ctab_window extends bnf_test_rcv_base;
         else t_hdr_real = longint'(env.ctl_vif.cycle);
       end
     end
+`endif
   endtask
 
   // Waits until cond_cycles consecutive cycles see a min-sum job offered and not taken.
   task wait_decoder_full(int unsigned cond_cycles, int unsigned max_cycles, output bit ok);
+`ifdef BNF_GLS
+    ok = 1'b0;
+    gls_unavailable("wait_decoder_full");
+`else
     int unsigned run;
     run = 0;
     ok  = 1'b0;
@@ -70,6 +78,7 @@ class bnf_test_ctab_window extends bnf_test_rcv_base;
         return;
       end
     end
+`endif
   endtask
 
   // The specified result of the pair that found cx never loaded: the first hard min-sum decode

@@ -162,7 +162,12 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
     recs.delete();
     t_bers0 = env.dies[k].t_bers;
     env.dies[k].t_bers = T_BERS_CRC;
+`ifdef BNF_GLS
+    gls_unavailable("plane_crc");
+    return;
+`else
     mp0 = bnf_tb.u_dut.u_sched.u_bnf_sched_pair_chk.n_mp_ops;
+`endif
     first0 = env.dies[k].prog_first_row.size();
     reset0 = env.dies[k].prog_reset_row.size();
     er = env.new_erase(RING_MAINT, k, env.make_row(44 + bad, 0));
@@ -200,8 +205,10 @@ class bnf_test_multiplane_program extends bnf_test_mp_base;
     wait_all(2_000_000);
     env.dies[k].t_bers = t_bers0;
     if (failed()) return;
+`ifndef BNF_GLS
     if (bnf_tb.u_dut.u_sched.u_bnf_sched_pair_chk.n_mp_ops != mp0 + 1)
       fail($sformatf("die %0d: the CRC pair did not leave as one multi-plane operation", k));
+`endif
     if (env.dies[k].n_resets != resets0 + 1)
       fail($sformatf("die %0d: %0d die resets, expected 1", k, env.dies[k].n_resets - resets0));
     if (env.dies[k].n_progs != progs0)

@@ -17,10 +17,14 @@ virtual class bnf_test_phy_busy_base extends bnf_test_base;
   endfunction
 
   task pause_monitor();
+`ifdef BNF_GLS
+    gls_unavailable("pause_monitor");
+`else
     forever begin
       @(env.ctl_vif.cb);
       if (mon_on && bnf_tb.u_dut.ph_pause != '0) n_pause++;
     end
+`endif
   endtask
 
   task read_words(ref logic [31:0] w[NUM_CH], ref longint unsigned pc[NUM_CH]);

@@ -235,7 +235,9 @@ virtual class bnf_test_rcv_base extends bnf_test_base;
            env.sb.n_cw_checked,
            n_cw
            ));
-    if (env.sb.trk.n_events == 0) fail("the decode monitor recorded no event");
+    // (no monitor is bound in the gate-level run: bnf_dec_track, MON_BOUND)
+    if (bnf_dec_track::MON_BOUND && env.sb.trk.n_events == 0)
+      fail("the decode monitor recorded no event");
   endfunction
 
 endclass

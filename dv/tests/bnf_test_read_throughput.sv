@@ -149,6 +149,9 @@ class bnf_test_read_throughput extends bnf_test_phy_busy_base;
   // Reads the bit-flip decoders' job handshake of bnf_top (an internal name: bf_job_valid and
   // bf_job_ready between the recovery controller and the decoders).
   task dec_monitor();
+`ifdef BNF_GLS
+    gls_unavailable("dec_monitor");
+`else
     forever begin
       @(env.ctl_vif.cb);
       if (dec_on) begin
@@ -161,6 +164,7 @@ class bnf_test_read_throughput extends bnf_test_phy_busy_base;
         if (v != '0 && r == '0) dec_wait++;
       end
     end
+`endif
   endtask
 
   function void report_dec();
