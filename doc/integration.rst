@@ -430,4 +430,5 @@ Not laid out: ``bnf_ldpc_ms``, ``bnf_sched``, ``bnf_buf``, ``bnf_qm`` and the ot
 boot-2ch sizes of the other units have not been measured; at the adapter's rate on
 this machine (about 7,500 cells an hour) a unit of more than about 30,000 cells would not
 finish within the four hours of one run. ``make pnr`` as a whole has therefore not passed. The
-gate-level run is not written (Test plan, "Status").
+gate-level run of the synthesized whole boot-2ch top is ``make gls`` (Test plan, "Gate-level
+run"); it simulates the netlist of synthesis, not a routed one.

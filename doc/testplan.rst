@@ -870,14 +870,8 @@ scheduler in the cycle of its broadcast, and the saturation of the program-fail,
 and time-out counts (only the erase-fail count is driven to 255). Suspend and resume have their
 own section below.
 
-Gate-level run: planned and not written. The synthesized netlist of boot-2ch (the whole
-``bnf_top``, ``make synth SYNTH_CFG=boot SYNTH_MODE=top``), with the ASAP7 cell models and the
-fakeram / fakeregfile models of the testbench behind the RAM wrappers, is to run
-``program_read`` and ``recovery_tiers`` under this testbench from random initial state with the
-same scoreboard checks (``make gls``). It has not been run: the synthesis of the whole top and
-the layout runs of ``make pnr`` (Integration page, "Layout") share one flow slot on the build
-machine, and the layouts took it. At 13 minutes of RTL simulation for ``recovery_tiers`` at
-boot-2ch it would not be part of the CI command.
+Gate-level run of the synthesized boot-2ch netlist (``make gls``): section "Gate-level run"
+below.
 
 Suspend and resume
 ------------------
@@ -2181,3 +2175,104 @@ files, so the old text was not at the table's line). Those three rows were re-po
 same statements' new lines (the table's header lists every re-pointed row) and run again
 (``make mutants MUTANTS=M10,M15,M24``): all three killed. So on this tree 29 rows are killed
 and one is waived.
+
+Gate-level run
+--------------
+
+``make gls`` (``dv/gls/gls.mk``) simulates the synthesized netlist of boot-2ch, the whole
+``bnf_top`` as ``make synth SYNTH_CFG=boot SYNTH_MODE=top`` writes it
+(``build/synth/bnf_top/results/asap7/bnf_top/base/1_2_yosys.v``; ``GLS_NETLIST`` names another).
+It is not part of the per-landing CI command (its run time is given below). How to run::
+
+    make gls                         # the reset check, then every test of GLS_TESTS
+    make gls-xcheck                  # the reset check only (Icarus)
+    make gls-top-program_read        # one top-level test against the netlist (Verilator)
+
+Models. The standard cells simulate through the platform's own Verilog models, read where they
+lie (``$FLOW_HOME/platforms/asap7/verilog/stdcell``: the ``*RVT*.v`` files and ``empty.v``;
+their specify blocks are ignored, so the run is zero-delay: it checks the netlist's function,
+not its timing). The fakeram7 and fakeregfile macros are black boxes of the flow; the project's
+own simulation models (``dv/gls/fakeram``) were written from the macros' pin lists and timing
+arcs in the platform's Liberty and LEF views: one read/write port (``ce_in``, ``we_in``,
+``addr_in``, ``wd_in``, ``rd_out``) or one write port with a bit mask and one read port, each
+sampled at its rising clock edge. The views give no read-during-write or hold behaviour, so the
+models make every such output X: a word never written, the read output after a write or an idle
+cycle, a read of the word written at the same edge, and every word that an unknown enable or
+address may have written (in Verilator's two-state simulation each X is a random value). The
+RAM wrappers keep their own copy of a read (Common cells page, "RAM wrappers and the ASAP7
+mapping"), so the design must never use those values. (The unit test of the wrappers' ASAP7
+path uses the two-state models of ``dv/common``, which scramble the output where these give
+X.) ``gls-netlist`` fails, with the command to run, when the
+netlist is missing; it also fails when a cell model is missing, when the netlist is not
+boot-2ch (port widths of ``phy_clk``, ``m_axi_wdata`` and ``phy_ce_n``), or when it instantiates
+a macro without a model; it counts the netlist's cells.
+
+Reset from X (``make gls-xcheck``, Icarus, four-state, ``dv/gls/bnf_gls_xcheck_tb.v``). Every
+flop and macro word starts X; no random initial state. The top of its own drives the core clock
+(2 ns) and both PHY clocks (5 ns, own phases), holds ``rst_n`` and ``phy_rst_n`` low from time
+zero for 40 core cycles and releases them; every input is known and idle (APB idle, no AXI
+ready or response, no PHY data, every ready/busy line high, ``test_mode`` low). From the fourth
+core cycle of the reset to 2,000 core cycles after its release, every control output must be 0
+or 1 at each falling edge of its clock, and the run fails naming each output that was X or Z
+with its first cycle. Control outputs, from the port list (Interfaces page): the APB handshake
+and response ``pready`` and ``pslverr``; the AXI handshakes ``m_axi_awvalid``,
+``m_axi_wvalid``, ``m_axi_bready``, ``m_axi_arvalid`` and ``m_axi_rready``; the interrupts
+``irq_cmpl`` and ``irq_err``; per channel the PHY pins ``phy_cle``, ``phy_ale``, ``phy_wen``,
+``phy_ren`` and ``phy_ce_n`` (19 signals, 21 bits). Not control, so counted and printed but not
+failed: ``prdata`` (read only with ``pready`` and ``psel``), the AW and AR address and
+attribute fields, ``m_axi_wdata``, ``m_axi_wstrb`` and ``m_axi_wlast`` (each read only while
+its valid is high; the AXI protocol checker fails an unknown payload under valid in the
+top-level runs), and ``phy_dout`` (read by the dies only with a strobe). Two runs of the same
+top against the RTL (Icarus, the boot-2ch parameters, the RTL in place of the netlist, made by
+hand in the build folder): with the reset as above it passed; with the core reset never asserted
+it failed and named the seven core-clock control outputs, X from the first checked cycle, so
+the check can fail.
+
+Result on the netlist of the RTL at revision ``956feea`` (``make synth SYNTH_CFG=boot
+SYNTH_MODE=top`` on a clean copy of that revision; 475,232 standard cells and 218 macros, 70
+``fakeram7_128x64``, 19 ``fakeram7_256x32`` and 129 ``fakeregfile_128x64``, counted by
+``make gls-netlist``): ``make gls-xcheck`` passed, no control output X or Z from core cycle 4
+to 2,040; every sample of the data outputs had an X bit (the datapath registers behind them
+are not reset, and nothing was loaded). Icarus build 125 s, run 693 s, on the shared machine
+(load average about 20 on eight cores).
+
+Top-level tests (``make gls-top-<test>``, Verilator). The testbench ``bnf_tb`` of the top-level
+tests is built with ``BNF_GLS`` and the netlist behind a gate-level shell of ``bnf_top``
+(``dv/gls/bnf_top.sv``: the RTL's parameter and port list, every parameter checked at
+elaboration against the netlist's configuration, every port wired to the netlist, which the
+build renames ``bnf_top_netlist``). Random initial state as at RTL (``--x-assign unique
+--x-initial unique``, ``+verilator+rand+reset+2``, the test's seed), assertions on, the same
+environment, reference model, scoreboard and watchdog. The tests of ``GLS_TESTS``:
+``program_read`` (seed 1) and, for the recovery ladder, ``suspend_soft`` (seed 34), the shortest
+top-level test that walks the whole ladder at boot-2ch: one codeword read while an erase of
+its die is suspended fails bit-flip (tier 0), hard min-sum (tier 1) and every one of the
+default four retry steps (tier 2) and is corrected by soft min-sum on three reads (tier 3);
+the scoreboard checks its completion, decode summary and data, and the test its eight array
+reads, offsets and the one suspend and resume. (``recovery_tiers`` runs 543 s at RTL; no
+part of it is run here.) A run fails on a test failure, a build failure, a missing result line
+or ``GLS_TIMEOUT`` (5,400 s).
+
+Checks left out at gate level, because they read names inside ``bnf_top`` that a flattened
+netlist does not have:
+
+- every checker bound to a unit inside ``bnf_top`` (``dv/checkers/checkers.f``: the common
+  cells', the units' and the RAM wrappers' checkers), and the PHY protocol checker
+  ``bnf_phy_protocol_chk``, which follows slot grants and frees inside the top as well as the
+  pins. Kept: the AXI and APB protocol checkers, which read the ports only;
+- the decoder monitor ``bnf_dec_mon``: no per-codeword records, so the scoreboard leaves out
+  its comparison of each codeword's decoder runs (success, iterations, flips), read attempts,
+  re-read requests and codeword report with the model's decode history, and
+  ``bnf_test_rcv_base`` its check that the monitor saw events (``bnf_dec_track::MON_BOUND``).
+  Kept: the completion entries (status, decode summary of word 1, failed-codeword mask), the
+  sectors and records in host memory, the page images on the dies, and the die's array reads
+  with their offsets and feature bytes against the model;
+- the ones-count monitor ``bnf_ones_mon`` (read-level tracking tests only);
+- the PHY bus probes (``bnf_bus_probe_if``) and the bus engine's execute flag of the PHY
+  interface, read only by the PHY bus monitors' idle classes of the throughput tests; they stay
+  undriven and low;
+- test steps that read internal signals (``buf_find_slot`` and ``buf_flip_bit`` of
+  ``bnf_test_base``, the watches of ``ctab_window``, ``read_throughput``,
+  ``bnf_test_phy_busy_base`` and the program-gap monitor, ``abort``'s re-read stage and
+  ``multiplane_program``'s CRC pair): under ``BNF_GLS`` each fails its test with that reason,
+  so those tests do not run at gate level.
+

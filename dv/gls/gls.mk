@@ -13,6 +13,7 @@
 # GLS_CELL_DIR the ASAP7 standard-cell models (*RVT*.v, empty.v), read where they lie
 # GLS_TIMEOUT  seconds a test run may take before it fails (default 5400)
 # GLS_ARGS     plusargs added to every test run
+# GLS_VL_FLAGS Verilator options added to the testbench build
 # The fakeram7 / fakeregfile macros simulate through the project's models in dv/gls/fakeram.
 # Everything is built and written under $(BUILD)/gls (logs in $(BUILD)/gls/logs).
 
@@ -20,6 +21,7 @@ GLS_NETLIST  ?= $(BUILD)/synth/bnf_top/results/asap7/bnf_top/base/1_2_yosys.v
 GLS_CELL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TIMEOUT  ?= 5400
 GLS_ARGS     ?=
+GLS_VL_FLAGS ?=
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 GLS_DIR      := $(BUILD)/gls
@@ -111,7 +113,7 @@ GLS_TB := $(GLS_DIR)/tb/Vbnf_tb
 $(GLS_TB): $(GLS_NL_COPY) $(TOP_DEPS) $(GLS_FAKERAM) dv/gls/bnf_top.sv dv/gls/bnf_gls_cfg_pkg.sv
 	@mkdir -p $(@D) $(GLS_DIR)/logs
 	@log=$(GLS_DIR)/logs/gls_tb_build.log; t0=$$(date +%s); \
-	$(VERILATOR) $(VL_SIM) $(TOP_VL) $(GLS_VL_WAIVE) $(GLS_INC) -DBNF_CFG_BOOT -DBNF_GLS \
+	$(VERILATOR) $(VL_SIM) $(TOP_VL) $(GLS_VL_WAIVE) $(GLS_VL_FLAGS) $(GLS_INC) -DBNF_CFG_BOOT -DBNF_GLS \
 	  --top-module bnf_tb -Mdir $(@D) dv/gls/bnf_gls_cfg_pkg.sv dv/gls/bnf_top.sv \
 	  $(GLS_NL_COPY) $(GLS_FAKERAM) $(GLS_CELLS) $(GLS_CHK) -F dv/tb/tb.f $(TOP_CPP) \
 	  > $(@D)/build.log 2>&1 && \
