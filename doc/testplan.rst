@@ -2252,6 +2252,22 @@ reads, offsets and the one suspend and resume. (``recovery_tiers`` runs 543 s at
 part of it is run here.) A run fails on a test failure, a build failure, a missing result line
 or ``GLS_TIMEOUT`` (5,400 s).
 
+Status of the top-level tests against the netlist: not run. The Verilator build of ``bnf_tb``
+with the netlist above (``make gls-tb``, ``JOBS=2``) had not finished verilating after 70
+minutes of wall clock (36 CPU minutes on the loaded machine, 5.0 GB resident), nor had a second
+build with ``GLS_VL_FLAGS=-fno-inline`` (no module inlining) after 30 minutes, when this page
+was last written, so no C++ had been compiled and ``program_read`` and ``suspend_soft`` have
+not run on gates: ``make gls`` has not passed, and its build and run times are not measured.
+Its reset check alone takes 818 s here, so ``make gls`` is over ten minutes and stays out of
+the CI command. What was run of the testbench side: the same build with ``BNF_GLS`` and the
+gate-level shell, with the RTL instead of the netlist behind a module named
+``bnf_top_netlist`` (made by hand in the build folder): ``program_read`` (seed 1, 110,017 core
+cycles) and ``suspend_soft`` (seed 34, 602,010 core cycles) passed with the checks below left
+out, ``crc_miscorrect`` (seed 32) passed, and ``wcrc_err`` (seed 24), whose step looks for its
+codeword in the buffer RAM, failed with that step's reason, as it should. The RTL runs of
+``program_read``, ``suspend_soft``, ``crc_miscorrect`` and ``read_level_retry`` at boot-2ch
+(``make test-top-<test>-boot``, without ``BNF_GLS``) pass with these changes.
+
 Checks left out at gate level, because they read names inside ``bnf_top`` that a flattened
 netlist does not have:
 
