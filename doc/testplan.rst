@@ -2253,11 +2253,13 @@ part of it is run here.) A run fails on a test failure, a build failure, a missi
 or ``GLS_TIMEOUT`` (5,400 s).
 
 Status of the top-level tests against the netlist: not run. The Verilator build of ``bnf_tb``
-with the netlist above (``make gls-tb``, ``JOBS=2``) had not finished verilating after 70
-minutes of wall clock (36 CPU minutes on the loaded machine, 5.0 GB resident), nor had a second
-build with ``GLS_VL_FLAGS=-fno-inline`` (no module inlining) after 30 minutes, when this page
-was last written, so no C++ had been compiled and ``program_read`` and ``suspend_soft`` have
-not run on gates: ``make gls`` has not passed, and its build and run times are not measured.
+with the netlist above (``make gls-tb``, ``JOBS=2``) was stopped unfinished after 92 minutes of
+wall clock, still verilating (55 CPU minutes on the loaded machine, 5.0 GB resident, no C++
+written yet); a second build with ``GLS_VL_FLAGS=-fno-inline`` (no module inlining) was stopped
+after 39 minutes (18 CPU minutes), also still verilating. So ``program_read`` and
+``suspend_soft`` have not run on gates, ``make gls`` has not passed, and its build and run
+times are not measured; whether Verilator finishes this 475,000-cell netlist in a usable time
+is open.
 Its reset check alone takes 818 s here, so ``make gls`` is over ten minutes and stays out of
 the CI command. What was run of the testbench side: the same build with ``BNF_GLS`` and the
 gate-level shell, with the RTL instead of the netlist behind a module named
