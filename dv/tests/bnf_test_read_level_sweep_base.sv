@@ -270,8 +270,10 @@ virtual class bnf_test_read_level_sweep_base extends bnf_test_rlt_base;
            ));
   endfunction
 
-  // The ones-count records since the last call, all of them reports of swept codewords (no
-  // read runs meanwhile): the k-th report of a sweep's codeword must carry c_k of the model.
+  // The ones-count records since the last call: each a report of a swept codeword, or of a
+  // codeword of one of the test's own reads (rd_cmds; in the part with a suspended program a
+  // read runs while the sweep waits, and its reports carry their counts too, checked with the
+  // read by the scoreboard): the k-th report of a sweep's codeword must carry c_k of the model.
   function void check_sweep_ones();
     int seen[int];
     foreach (bnf_dec_mon_pkg::ones_q[i]) begin
@@ -289,6 +291,13 @@ virtual class bnf_test_read_level_sweep_base extends bnf_test_rlt_base;
           ))
         cid = int'(sw_q[j].d.cid);
       if (cid < 0) begin
+        bit own_read;
+        own_read = 1'b0;
+        foreach (rd_cmds[j])
+        if (rd_cmds[j].die == die && int'(rd_cmds[j].row) == e.row &&
+            e.cw >= rd_cmds[j].cw_start && e.cw < rd_cmds[j].cw_start + rd_cmds[j].cw_count)
+          own_read = 1'b1;
+        if (own_read) continue;
         fail($sformatf(
              "ones count of die %0d row %05h cw %0d during sweeps: no sweep of it", die, e.row, e.cw
              ));
