@@ -30,7 +30,8 @@ completion ring. Registers sit behind APB4. The specification is in `doc/` (star
   sources, defines and parameters of its own build (read from the build's `make -n`), and slang
   on the RTL with every bound checker, per configuration; Verible format check of every RTL and
   testbench source (waivers with their reasons in `lint/verilator.vlt`,
-  `lint/verilator_tb.vlt`, `lint/verilator_unit.vlt`, `lint/slang.flags`).
+  `lint/verilator_tb.vlt`, `lint/verilator_unit.vlt`, `lint/slang.flags`); the register
+  header and driver of `sw/` compiled as C99 with every warning an error.
 - `make test`: every self-checking unit, model and top-level test; prints `N passed, N failed`
   and the `MEASURE` lines. Tests listed in `dv/known_failures.txt` run but do not fail the target.
   The simulation models build and the tests run in one make with `JOBS` job slots (default:
@@ -56,6 +57,12 @@ completion ring. Registers sit behind APB4. The specification is in `doc/` (star
   routing, one unit at a time, and reads the routed timing at both corners, the router's DRC and
   antenna checks, area and power (`syn/pnr.mk`, the Integration page, "Layout"). Not part of the
   CI command.
+- `make gls`: the gate-level run of boot-2ch on the netlist of `make synth SYNTH_CFG=boot
+  SYNTH_MODE=top` (run that first; `GLS_NETLIST` names another): the reset check from unknown
+  state in Icarus with the ASAP7 cell models and the project's fakeram models (`make
+  gls-xcheck`), then the top-level testbench against the netlist (`program_read`,
+  `suspend_soft`; the Test plan page, "Gate-level run"). Not part of the CI command (it runs far
+  over ten minutes).
 - `make test-<name>` runs one test; `make list-tests` lists them.
 
 Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys, g++, Python 3 with
@@ -85,6 +92,22 @@ layout and timing scripts), `lint/`, `sw/` (register header and driver).
 
 Each configuration is a localparam file in `rtl/include`; the build turns it into parameter
 overrides of `bnf_top`.
+
+## Release 1.0
+
+The VERSION register reads 1.0 (`BNF_VERSION_VALUE` in `sw/bnf_regs.h`). Release 1.0 is the
+first release's feature set: the queue manager, AXI master, die scheduler (suspend and resume,
+multi-plane pairing, cache-read chaining, reads bound behind programs and erases), channel
+sequencers and PHY adapters, buffer manager and DMA, the codec (encoder, bit-flip, soft-read
+combiner, layered min-sum, recovery ladder) and the register file, at both configurations, with
+the figures of "Measured results" (each with the make target that measured it) and the list of
+"Known issues". The tree also carries the next release's units, wired into `bnf_top` and tested
+at the top level but not part of 1.0's scope: cross-die XOR parity with rebuild reads, the outer
+BCH code with its read path, and read-level tracking with the sweep command. Sign-off state of
+1.0: `make lint`, `make test`, `make elab` and `make formal` in the CI command; `make synth` of
+enterprise-8ch unit by unit and of boot-2ch whole; `make pnr` of two boot-2ch units; the
+gate-level reset check; `make coverage` and `make mutants` without a complete run on this tree
+(see "Known issues").
 
 ## Features as they stand
 
@@ -158,7 +181,11 @@ overrides of `bnf_top`.
   agent port `bc`; the recovery step (engine success: to the DMA with the "corrected by BCH"
   flag, completion word 1 bit 13, error log bit 87; failure: the decoder's next tier) and
   BCH_CTRL, BCH_SYN_NZ, BCH_CORR, BCH_FAIL, BCH_BITS (`make test-bch` for the units; the Outer
-  BCH code page).
+  BCH code page). The reference model runs the same BCH step on the decoders' hard decisions
+  (`bnf_tlm_bch`, with the C++ BCH model); top-level tests `bch_write`, `bch_read_smoke`,
+  `bch_floor` (the same sectors read with BCH off and on at low iteration limits) and
+  `bch_miscorrect` (a BCH miscorrection, a zero syndrome and too many errors, each caught as
+  uncorrectable by the CRC or the engine).
 - Read-level tracking (`rtl/rlt`, in `bnf_top`; the Read-level tracking page): ones count of the
   raw read words of every codeword on its report from the PHY adapter's read path;
   tracked-offset table per die and block group (16 groups, flops, one table per channel in the
@@ -170,8 +197,13 @@ overrides of `bnf_top`.
   codeword read at up to 8 sweep-list sets, its ones counts through the sweep controller
   `bnf_rlt_sweep` to the valley search, the chosen entry applied to the table, a 32-byte result
   area through the DMA's write port, completion word 1 with index, flags, n and the smallest
-  difference; driver call `bnf_desc_sweep`). Unit testbench of the units (`make test-rlt`),
-  top-level tests `read_level_track`, `read_level_retry` and `read_level_sweep_smoke`.
+  difference; driver call `bnf_desc_sweep`). Unit testbench of the units (`make test-rlt`);
+  the reference model predicts a sweep's ones counts, valley, result area and table entry from
+  the die model's cells (`bnf_tlm_rlt`); top-level tests `read_level_track`,
+  `read_level_retry`, `read_level_sweep_smoke`, `read_level_sweep` (tracked offsets from sweeps
+  against the cells' optimum, the first-tier bit-flip share before and after) and
+  `read_level_sweep_err` (sweeps refused, aborted, to an offline die, behind a suspended
+  program, cut by a reset).
 - Cross-die XOR parity (`rtl/xor`, in `bnf_top` at both configurations; the Cross-die XOR
   parity page): 4 stripe contexts at enterprise-8ch, 2 at boot-2ch, each a page of information
   parts in two banks of one-port SRAM; member programs XOR their staged words into their context
@@ -181,8 +213,10 @@ overrides of `bnf_top`.
   the die model's failed-die mode (every read noise, or the die stuck busy), the reference
   model's parity pages, rebuilt sectors and statuses, and the top-level tests `xor_stripe`,
   `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix`, `xor_rebuild_latency` and
-  `xor_prog_throughput`, `xor_reset` (the Test plan page, "Cross-die XOR parity top-level
-  tests"). Rebuild reads (`bnf_xor_rb`): the member list fetched over AXI, one internal read per
+  `xor_prog_throughput`, `xor_reset`, `xor_reset_decode` and `xor_rebuild_tags` (the Test
+  plan page, "Cross-die XOR parity top-level tests"); a bound checker of every completion's
+  XOR fields at the AXI port (`bnf_xor_cpl_chk`) and one of the rebuild engine
+  (`bnf_xor_rb_chk`). Rebuild reads (`bnf_xor_rb`): the member list fetched over AXI, one internal read per
   member through the queue manager's tags, the die scheduler and the whole recovery ladder (8 in
   flight at enterprise-8ch, 2 at boot-2ch), the corrected information parts XORed into a
   rebuild context of one-port SRAM as the DMA takes them from the slots, the rebuilt sectors
@@ -383,45 +417,40 @@ parallel RTL changes of this release were merged):
   top-level XOR tests with its bound checker); rebuild reads are served one at a time, and while
   one waits in the engine's job register a ring whose oldest descriptor is a further rebuild
   read is not granted; member completions pass through the completion writer and wait behind a
-  full completion ring (the Cross-die XOR parity page, "Not implemented"). A member aborted
-  after it was staged stays in its stripe's parity. `bnf_dma_h2s.v` holds the staging path with the stripe
-  and the outer BCH stages at 976 lines, past the 600-line mark (to be split). The XOR units
-  are not synthesized yet.
-- Read-level sweep (the Read-level tracking page, "Not implemented"): only one top-level test,
-  `read_level_sweep_smoke` (one sweep of one die, its expectation built by the test); no
-  top-level tests of sweep abort, offline die, suspended program, time-out or reset under
-  traffic, and no reference-model prediction of a sweep (the model still takes 09h as
-  invalid). An abort in the few cycles while a sweep sits in the sequencer's operation
+  full completion ring; a rebuild's completion word 1 bit 13 (corrected by BCH) is not taken
+  from its members (the Cross-die XOR parity page, "Not implemented"). A member aborted after it
+  was staged stays in its stripe's parity. The page leaves open how a member read finds a tag
+  while rebuild reads wait with theirs (`xor_rebuild_tags` holds the design to completing).
+  `bnf_xor_rb.v` is 720 lines and `bnf_dma_h2s.v` 976 (the staging path with the stripe and the
+  outer BCH stages), past the 600-line mark (to be split). Possible long paths, not timed: the
+  open-tag lookup of up to 8 member tags into the abort-by-tag request, the member-tag lookups
+  in the completion writer and the DMA, the 31-to-1 list-entry select into the intake. The XOR
+  units are not synthesized.
+- Read-level sweep: an abort in the few cycles while a sweep sits in the sequencer's operation
   register, or after the result writer's tag lookup, does not stop its apply (the completion is
-  ABORTED). No bound checker for the sweep controller or the DMA's result writer. A cache-read
-  chain across block groups reads at its first read's set. Not synthesized.
-- The outer BCH code's read path and recovery step are in RTL, but no top-level test makes the
-  correction engine correct a codeword yet (no `bch_floor` or `bch_miscorrect`), so its success
-  path, the "corrected by BCH" flag and the counters BCH_CORR and BCH_BITS have been run by no
-  test, and the reference model predicts BCH-enabled reads as LDPC decodes only (Outer BCH code
-  page, "Not implemented"). The units are not synthesized; `make lint` and `make elab` check
-  them as part of `bnf_top`. The correction engine takes about 1,100 cycles per codeword at
-  enterprise-8ch (4,200 at boot-2ch), so it keeps up with at most about one codeword in three.
+  ABORTED); the sequencer takes `sweep_num` when its engine loads the sweep, a few cycles after
+  issue; a sweep waiting for its channel's sweep token keeps its die busy; the result-area burst
+  waits for a cycle with no slot-to-host AW presented. Untested: a sweep that times out, a
+  `sweep_num` of 0 or above 8, an abort after the last read, a tie in the top-level counts (the
+  tie rule runs in the unit vectors only). No bound checker for the sweep controller or the
+  DMA's result writer. A cache-read chain across block groups reads at its first read's set.
+  Not synthesized (the Read-level tracking page, "Not implemented").
+- The outer BCH code: the result stage adds two register cycles to every decoder result, with
+  BCH off too (`read_latency` 351 to 356 core cycles at enterprise-8ch); BCH_CTRL.en resets to
+  1, so a min-sum stop at the limit on a BCH-enabled code costs one engine job before the next
+  tier; the correction engine takes about 1,100 cycles per codeword at enterprise-8ch (4,200
+  at boot-2ch), so it keeps up with at most about one codeword in three; `bnf_bch_join` and
+  `bnf_bch_rd` have no unit testbench (bound checker and top-level tests); the BCH units are not
+  synthesized (the Outer BCH code page, "Not implemented").
 - `make pnr` has laid out two units, `bnf_phy_adapter` and `bnf_chseq` (one channel), both
   on trees that predate later RTL changes of theirs and neither laid out again since;
   `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf` and `bnf_qm` have not been laid out: the sequencer's
   21,232 cells took 2 hours 55 minutes on the shared machine (detailed routing 1 hour 49
-  minutes, five iterations), and one flow run at a time fits. Whether the other units are small
-  enough for one run is not measured at boot-2ch (no boot-2ch synthesis per unit has been run).
-  `make pnr` as a whole has therefore not passed.
-- The gate-level run (`make gls`: the boot-2ch netlist with the ASAP7 cell models and the
-  testbench's fakeram models, `program_read` and `recovery_tiers` from random initial state) is
-  not written and has not been run: it needs a synthesis of the whole boot-2ch top, and the
-  one flow slot went to the layouts. The requirements' check that the synthesized netlist
-  leaves reset with every control output known is therefore not met.
-- `make coverage` and `make mutants` exist but are not in the CI command. `make
-  coverage` has not had one complete run: the last boot-2ch run, on a shared machine where each
-  coverage simulation got a quarter to a third of a core, was stopped after all 85 unit runs and
-  20 of the 55 top-level runs had finished (`recovery_tiers` ran into the 3,600 s time limit;
-  the Test plan page, "Code coverage", lists what ran); its figures are 98.9% of lines and
-  98.2% of branches, every unit above 90%, 199 of 282 covergroup bins. Enterprise-8ch was not
-  run. Code that a configuration does not elaborate has no points. A run that ends in `$fatal`
-  (a known failure) writes its coverage database first.
+  minutes, five iterations), and one flow run at a time fits; this release's flow slot went to
+  the synthesis of the whole boot-2ch top for the gate-level run. `make pnr` as a whole has
+  therefore not passed.
+GLS_ISSUE_PLACEHOLDER
+COV_ISSUE_PLACEHOLDER
 - A first read refused its slots gives its die back only for a re-read at a read-queue head
   of the die (Die scheduler page, "Reads in recovery", R8): a re-read queued behind a first read
   of its own queue does not make the die's waiting first read give way, so a pool held entirely
