@@ -2473,13 +2473,31 @@ It is not part of the per-landing CI command (its run time is given below). How 
 
     make gls                         # the reset check, then every test of GLS_TESTS
     make gls-xcheck                  # the reset check only (Icarus)
+    make gls-cells                   # the netlist rewritten for Verilator (Yosys)
+    make gls-tb                      # the top-level testbench built against it (Verilator)
     make gls-top-program_read        # one top-level test against the netlist (Verilator)
 
-Models. The standard cells simulate through the platform's own Verilog models, read where they
-lie (``$FLOW_HOME/platforms/asap7/verilog/stdcell``: the ``*RVT*.v`` files and ``empty.v``;
-their specify blocks are ignored, so the run is zero-delay: it checks the netlist's function,
-not its timing). The fakeram7 and fakeregfile macros are black boxes of the flow; the project's
-own simulation models (``dv/gls/fakeram``) were written from the macros' pin lists and timing
+Netlist forms. The two parts simulate the same netlist in two forms:
+
+- the reset check (Icarus) simulates the netlist as synthesized, each standard cell an instance
+  of the platform's own Verilog model, read where it lies
+  (``$FLOW_HOME/platforms/asap7/verilog/stdcell``: the ``*RVT*.v`` files and ``empty.v``). The
+  requirements ask for the synthesized netlist started from X in Icarus, and these models are
+  the platform's four-state view of each cell (user-defined primitives for the flops), so the
+  X that leaves reset or not is the cells' own;
+- the top-level tests (Verilator) simulate the netlist rewritten by ``make gls-cells``: each
+  cell replaced by the logic function of its Liberty view, flattened into one module of assigns
+  and always blocks (``dv/gls/gls_cells.ys``, below). Verilator did not finish verilating the
+  cell-model form (one module instance per cell, 475,232 of them, with specify blocks and
+  primitives): stopped unfinished after 92 minutes at 5.0 GB, and after 39 minutes with module
+  inlining off. Verilator is two-state, so the cells' X behaviour is not what this part checks;
+  each flop keeps a random start value (``--x-initial unique``).
+
+Both forms are zero-delay (the cell models' specify blocks are ignored, the Liberty form has no
+timing): the runs check the netlist's function, not its timing.
+
+Models. The fakeram7 and fakeregfile macros are black boxes of the flow, in both forms; the
+project's own simulation models (``dv/gls/fakeram``) were written from the macros' pin lists and timing
 arcs in the platform's Liberty and LEF views: one read/write port (``ce_in``, ``we_in``,
 ``addr_in``, ``wd_in``, ``rd_out``) or one write port with a bit mask and one read port, each
 sampled at its rising clock edge. The views give no read-during-write or hold behaviour, so the
@@ -2490,9 +2508,9 @@ RAM wrappers keep their own copy of a read (Common cells page, "RAM wrappers and
 mapping"), so the design must never use those values. (The unit test of the wrappers' ASAP7
 path uses the two-state models of ``dv/common``, which scramble the output where these give
 X.) ``gls-netlist`` fails, with the command to run, when the
-netlist is missing; it also fails when a cell model is missing, when the netlist is not
-boot-2ch (port widths of ``phy_clk``, ``m_axi_wdata`` and ``phy_ce_n``), or when it instantiates
-a macro without a model; it counts the netlist's cells.
+netlist is missing; it also fails when the netlist is not boot-2ch (port widths of ``phy_clk``,
+``m_axi_wdata`` and ``phy_ce_n``), or when it instantiates a macro without a model; it counts
+the netlist's cells. ``gls-xcheck`` fails when a cell model is missing.
 
 Reset from X (``make gls-xcheck``, Icarus, four-state, ``dv/gls/bnf_gls_xcheck_tb.v``). Every
 flop and macro word starts X; no random initial state. The top of its own drives the core clock
@@ -2523,11 +2541,57 @@ to 2,040; every sample of the data outputs had an X bit (the datapath registers 
 are not reset, and nothing was loaded). Icarus build 125 s, run 693 s, on the shared machine
 (load average about 20 on eight cores).
 
+Netlist for Verilator (``make gls-cells``, Yosys, ``dv/gls/gls_cells.ys``). The build links
+the inputs into ``build/gls/cells``: the platform's standard-cell Liberty files of the
+libraries the netlists use (AO, INVBUF, OA, SIMPLE and SEQ, RVT, typical corner: a cell's
+function is the same in every corner's view; ``GLS_LIB_DIR``), the fakeram7 and fakeregfile
+Liberty files and the netlist. Yosys reads the standard cells with ``read_liberty
+-ignore_miss_func``, so that each cell becomes a module of its function in Yosys's internal
+gates and each flop cell one flop with its asynchronous reset or set as the Liberty ``ff``
+group gives it; the macros with ``-lib``, as black boxes (they simulate through
+``dv/gls/fakeram``, as in the reset check). Then ``hierarchy -check`` on ``bnf_top``,
+``flatten``, ``opt_expr``, ``opt_dff -nodffe -nosdff -keepdc`` (it removes a reset or set input
+tied inactive; with ``-keepdc`` it keeps a flop whose input is constant, so that flop still
+starts random, and it adds no enables or synchronous resets), ``opt_clean``, ``check -assert``,
+and the module is written as ``bnf_top_netlist`` (``write_verilog -noattr``) with no initial
+values. The conversion fails, so no cell is dropped in silence: on a cell whose Liberty view
+lacks the function of an output (``-ignore_miss_func`` leaves such a cell unread, and the
+hierarchy check then fails on its instances), on any cell other than the macros left after
+flattening, on an undriven wire, and (``gls.mk``) when the flops written are not exactly as
+many as the netlist's flop cells. Of the five libraries only the clock-gate cells (``ICGx1``
+to ``ICGx8DC``, ten cells of SEQ, whose output function is a state table) have no function;
+the netlist has none of them. It runs again only when the netlist, its path or the script
+changed.
+
+Checks of the conversion, run by hand in the build folder before the whole netlist (their
+comparison tops are not part of the project). Cell by cell, Icarus: each of the 47 cell types
+of the boot-2ch netlist in its platform model beside its Liberty form as Yosys reads it; the 45
+combinational cells over every input value, no mismatch; the two flops (``DFFHQx4``,
+``DFFASRHQNx1``) over 20,000 random steps that each change one input (clock, data, reset or
+set), every known output of the model equal. Changing two inputs at once gives mismatches that
+are races of the two models, not of the function: data with the clock edge, and
+``DFFASRHQNx1`` with both asynchronous inputs released together, where the platform's
+primitive takes them one after the other; no ``DFFASRHQNx1`` of the netlist has both on
+non-constant nets (each has one tied high). Small block: the 477-cell netlist of a wrapper holding a
+synchronous FIFO (8 bits, 4 deep), a two-port RAM of 128 x 64 on ``fakeregfile_128x64`` and a
+one-port RAM of 256 x 32 on ``fakeram7_256x32`` (Yosys with the ASAP7 Liberty files, abc
+mapping), in its cell-model form and converted by the script above, side by side in one top
+with the same random inputs for 40,000 cycles and resets at the start, in the middle and at
+random. Icarus, four-state: every output bit that is known in the cell-model form must be equal
+in the converted form; seeds 1, 2 and 3 compared 4,143,472, 4,148,040 and 4,146,744 bits with
+no mismatch (the unknown bits, about 2%, are the macro models' X reads). The same top with one
+AND of the converted form changed to an OR: 19,132 and 18,601 mismatches (seeds 1, 2), so the
+comparison can fail. Verilator (``--x-assign unique --x-initial unique``,
+``+verilator+rand+reset+2``, seeds 1 to 6), where the two forms start from different random
+states: the FIFO's flags after the first reset and its read data while not empty matched on
+every cycle (about 360,000 bits per seed; the RAM outputs are not compared there, as the
+macro models' X reads give different random values in the two forms).
+
 Top-level tests (``make gls-top-<test>``, Verilator). The testbench ``bnf_tb`` of the top-level
-tests is built with ``BNF_GLS`` and the netlist behind a gate-level shell of ``bnf_top``
-(``dv/gls/bnf_top.sv``: the RTL's parameter and port list, every parameter checked at
-elaboration against the netlist's configuration, every port wired to the netlist, which the
-build renames ``bnf_top_netlist``). Random initial state as at RTL (``--x-assign unique
+tests is built (``make gls-tb``) with ``BNF_GLS`` and the converted netlist behind a gate-level
+shell of ``bnf_top`` (``dv/gls/bnf_top.sv``: the RTL's parameter and port list, every parameter
+checked at elaboration against the netlist's configuration, every port wired to the netlist,
+which the conversion names ``bnf_top_netlist``). Random initial state as at RTL (``--x-assign unique
 --x-initial unique``, ``+verilator+rand+reset+2``, the test's seed), assertions on, the same
 environment, reference model, scoreboard and watchdog. The tests of ``GLS_TESTS``:
 ``program_read`` (seed 1) and, for the recovery ladder, ``suspend_soft`` (seed 34), the shortest
@@ -2539,23 +2603,46 @@ reads, offsets and the one suspend and resume. (``recovery_tiers`` runs 543 s at
 part of it is run here.) A run fails on a test failure, a build failure, a missing result line
 or ``GLS_TIMEOUT`` (5,400 s).
 
-Status of the top-level tests against the netlist: not run. The Verilator build of ``bnf_tb``
-with the netlist above (``make gls-tb``, ``JOBS=2``) was stopped unfinished after 92 minutes of
-wall clock, still verilating (55 CPU minutes on the loaded machine, 5.0 GB resident, no C++
-written yet); a second build with ``GLS_VL_FLAGS=-fno-inline`` (no module inlining) was stopped
-after 39 minutes (18 CPU minutes), also still verilating. So ``program_read`` and
-``suspend_soft`` have not run on gates, ``make gls`` has not passed, and its build and run
-times are not measured; whether Verilator finishes this 475,000-cell netlist in a usable time
-is open.
-Its reset check alone takes 818 s here, so ``make gls`` is over ten minutes and stays out of
-the CI command. What was run of the testbench side: the same build with ``BNF_GLS`` and the
+Status on the netlist of revision ``956feea`` above (20 December 2026, the shared machine with
+other builds and test runs, load average about 11 on eight cores; ``GLS_NETLIST`` set to that
+netlist, ``JOBS=2``). That revision predates the rebuild reads of the cross-die XOR engine and
+their parameter ``RB_PAR``, which the testbench now passes to ``bnf_top``: the gate-level shell
+takes it, checked at boot-2ch's value (2) like the others, and the netlist has no logic for
+it; neither test makes a rebuild read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step (make target)
+     - result
+   * - conversion (``make gls-cells``)
+     - passes: ``MEASURE gls_cells_time 186 s, peak memory 5249 MB``; ``MEASURE gls_cells_gates
+       1089836 internal gates and flops, 68262 of them flops (from 68262 flop cells)``; 218
+       macros left as black boxes; no cell without a function in the netlist
+   * - testbench build (``make gls-tb``)
+     - passes: ``MEASURE gls_tb_build_time 979 s: Verilator 356 s, C++ compile 623 s``; peak
+       memory of the largest process (GNU time) 5,813 MB (Verilator), 1,670 MB (one C++
+       compile, two at a time); the summed resident memory of the build, sampled every 10 s, at most 5,831 MB;
+       196 MB of C++ in 591 files
+   * - ``program_read`` (``make gls-top-program_read``, seed 1)
+     - passes: ``MEASURE gls_program_read_time 49 s``; 2 completions, 8 sectors and 1 page
+       checked, 110,017 core cycles (as at RTL)
+   * - ``suspend_soft`` (``make gls-top-suspend_soft``, seed 34)
+     - passes: ``MEASURE gls_suspend_soft_time 353 s`` (338 s of processor time, against 91 s
+       at RTL); 3 completions, 1 sector and 1 page checked, 8 array reads checked, 602,010 core
+       cycles (as at RTL)
+
+The build of the testbench against the cell-model form was stopped unfinished after 92
+minutes of wall clock, still verilating (55 CPU minutes on the loaded machine, 5.0 GB
+resident, no C++ written yet), and a second one with ``GLS_VL_FLAGS=-fno-inline`` after 39
+minutes (18 CPU minutes): that form is not used for the top-level tests. Its reset check alone
+takes 818 s here, so ``make gls`` is over ten minutes and stays out of the CI command. What was
+run of the testbench side before the netlist: the same build with ``BNF_GLS`` and the
 gate-level shell, with the RTL instead of the netlist behind a module named
 ``bnf_top_netlist`` (made by hand in the build folder): ``program_read`` (seed 1, 110,017 core
 cycles) and ``suspend_soft`` (seed 34, 602,010 core cycles) passed with the checks below left
 out, ``crc_miscorrect`` (seed 32) passed, and ``wcrc_err`` (seed 24), whose step looks for its
-codeword in the buffer RAM, failed with that step's reason, as it should. The RTL runs of
-``program_read``, ``suspend_soft``, ``crc_miscorrect`` and ``read_level_retry`` at boot-2ch
-(``make test-top-<test>-boot``, without ``BNF_GLS``) pass with these changes.
+codeword in the buffer RAM, failed with that step's reason, as it should.
 
 Checks left out at gate level, because they read names inside ``bnf_top`` that a flattened
 netlist does not have:

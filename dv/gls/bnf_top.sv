@@ -32,7 +32,8 @@ module bnf_top #(
     parameter integer BUF_BANKS = bnf_gls_cfg_pkg::BUF_BANKS,
     parameter integer BCH_T_MAX = bnf_gls_cfg_pkg::BCH_T_MAX,
     parameter integer BCH_P = bnf_gls_cfg_pkg::BCH_P,
-    parameter integer XOR_CTX = bnf_gls_cfg_pkg::XOR_CTX
+    parameter integer XOR_CTX = bnf_gls_cfg_pkg::XOR_CTX,
+    parameter integer RB_PAR = bnf_gls_cfg_pkg::RB_PAR
 ) (
     // Core clock, reset, scan
     input wire clk,  // core clock
@@ -125,7 +126,8 @@ module bnf_top #(
       BUF_BANKS == bnf_gls_cfg_pkg::BUF_BANKS &&
       BCH_T_MAX == bnf_gls_cfg_pkg::BCH_T_MAX &&
       BCH_P == bnf_gls_cfg_pkg::BCH_P &&
-      XOR_CTX == bnf_gls_cfg_pkg::XOR_CTX;
+      XOR_CTX == bnf_gls_cfg_pkg::XOR_CTX &&
+      RB_PAR == bnf_gls_cfg_pkg::RB_PAR;
 
   `BNF_ELAB_CHECK(g_chk_cfg, CFG_OK)
 
