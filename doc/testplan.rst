@@ -2497,20 +2497,20 @@ Both forms are zero-delay (the cell models' specify blocks are ignored, the Libe
 timing): the runs check the netlist's function, not its timing.
 
 Models. The fakeram7 and fakeregfile macros are black boxes of the flow, in both forms; the
-project's own simulation models (``dv/gls/fakeram``) were written from the macros' pin lists and timing
-arcs in the platform's Liberty and LEF views: one read/write port (``ce_in``, ``we_in``,
+project's own simulation models (``dv/gls/fakeram``) were written from the macros' pin lists and
+timing arcs in the platform's Liberty and LEF views: one read/write port (``ce_in``, ``we_in``,
 ``addr_in``, ``wd_in``, ``rd_out``) or one write port with a bit mask and one read port, each
 sampled at its rising clock edge. The views give no read-during-write or hold behaviour, so the
 models make every such output X: a word never written, the read output after a write or an idle
 cycle, a read of the word written at the same edge, and every word that an unknown enable or
-address may have written (in Verilator's two-state simulation each X is a random value). The
-RAM wrappers keep their own copy of a read (Common cells page, "RAM wrappers and the ASAP7
-mapping"), so the design must never use those values. (The unit test of the wrappers' ASAP7
-path uses the two-state models of ``dv/common``, which scramble the output where these give
-X.) ``gls-netlist`` fails, with the command to run, when the
-netlist is missing; it also fails when the netlist is not boot-2ch (port widths of ``phy_clk``,
-``m_axi_wdata`` and ``phy_ce_n``), or when it instantiates a macro without a model; it counts
-the netlist's cells. ``gls-xcheck`` fails when a cell model is missing.
+address may have written (in Verilator's two-state simulation each X is a random value). The RAM
+wrappers keep their own copy of a read (Common cells page, "RAM wrappers and the ASAP7
+mapping"), so the design must never use those values. (The unit test of the wrappers' ASAP7 path
+uses the two-state models of ``dv/common``, which scramble the output where these give X.)
+``gls-netlist`` fails, with the command to run, when the netlist is missing; it also fails when
+the netlist is not boot-2ch (port widths of ``phy_clk``, ``m_axi_wdata`` and ``phy_ce_n``), or
+when it instantiates a macro without a model; it counts the netlist's cells. ``gls-xcheck``
+fails when a cell model is missing.
 
 Reset from X (``make gls-xcheck``, Icarus, four-state, ``dv/gls/bnf_gls_xcheck_tb.v``). Every
 flop and macro word starts X; no random initial state. The top of its own drives the core clock
@@ -2560,8 +2560,9 @@ hierarchy check then fails on its instances), on any cell other than the macros 
 flattening, on an undriven wire, and (``gls.mk``) when the flops written are not exactly as
 many as the netlist's flop cells. Of the five libraries only the clock-gate cells (``ICGx1``
 to ``ICGx8DC``, ten cells of SEQ, whose output function is a state table) have no function;
-the netlist has none of them. It runs again only when the netlist, its path or the script
-changed.
+the netlist has none of them. A netlist of two cells, one of them ``ICGx1``, fails the
+conversion at the hierarchy check, which names the cell; so does a cell of no library. It runs
+again only when the netlist, its path or the script changed.
 
 Checks of the conversion, run by hand in the build folder before the whole netlist (their
 comparison tops are not part of the project). Cell by cell, Icarus: each of the 47 cell types
@@ -2622,8 +2623,8 @@ it; neither test makes a rebuild read.
    * - testbench build (``make gls-tb``)
      - passes: ``MEASURE gls_tb_build_time 979 s: Verilator 356 s, C++ compile 623 s``; peak
        memory of the largest process (GNU time) 5,813 MB (Verilator), 1,670 MB (one C++
-       compile, two at a time); the summed resident memory of the build, sampled every 10 s, at most 5,831 MB;
-       196 MB of C++ in 591 files
+       compile, two at a time); the summed resident memory of the build, sampled every 10 s,
+       at most 5,831 MB; 196 MB of C++ in 591 files
    * - ``program_read`` (``make gls-top-program_read``, seed 1)
      - passes: ``MEASURE gls_program_read_time 49 s``; 2 completions, 8 sectors and 1 page
        checked, 110,017 core cycles (as at RTL)
@@ -2631,12 +2632,33 @@ it; neither test makes a rebuild read.
      - passes: ``MEASURE gls_suspend_soft_time 353 s`` (338 s of processor time, against 91 s
        at RTL); 3 completions, 1 sector and 1 page checked, 8 array reads checked, 602,010 core
        cycles (as at RTL)
+   * - reset check (``make gls-xcheck``, the cell-model form)
+     - passes, as before: no control output X or Z from core cycle 4 to 2,040; ``MEASURE
+       gls_xcheck_time build 43 s, run 347 s``
+   * - the whole (``make gls``, after the steps above, so with the conversion and the build up
+       to date)
+     - passes: ``gls: 3 passed, 0 failed``, 17 minutes 3 seconds of wall clock, from 09:57 UTC
+       with the CI command's run on the machine from 10:00: reset check build 48 s and run
+       324 s, ``program_read`` 125 s, ``suspend_soft`` 522 s (the same results as above)
+
+So a clean ``make gls`` takes about 3 minutes of conversion, 16 minutes of build and 10 to 17
+minutes of runs on this machine; it is not part of the CI command.
+
+The tests can fail on a faulty netlist: a copy of the netlist with one inverter added before
+the flop of bit 6 of the DMA's host-write address (``u_dma.u_s2h.ds_aw_addr[6]``), converted
+(475,233 cells, the same 68,262 flops) and built in a build folder of its own (``make gls-tb
+BUILD=...``: ``MEASURE gls_tb_build_time 991 s: Verilator 327 s, C++ compile 664 s``,
+``MEASURE gls_tb_build_peak_memory Verilator 5813 MB, C++ compile 1670 MB``), fails
+``program_read`` at core cycle 89,348: the AXI protocol checker reports an AW burst at
+``0x20005fe8`` of 11 beats crossing 4 KiB. A first try of this check, with that flop's input
+tied to 1, stopped at the conversion: the logic that had fed the input, one flop among it, was
+left without a load and removed, and the flop count check failed (68,261 flops against 68,262
+flop cells); so that check also fails on a netlist with a flop that nothing reads.
 
 The build of the testbench against the cell-model form was stopped unfinished after 92
 minutes of wall clock, still verilating (55 CPU minutes on the loaded machine, 5.0 GB
 resident, no C++ written yet), and a second one with ``GLS_VL_FLAGS=-fno-inline`` after 39
-minutes (18 CPU minutes): that form is not used for the top-level tests. Its reset check alone
-takes 818 s here, so ``make gls`` is over ten minutes and stays out of the CI command. What was
+minutes (18 CPU minutes): that form is not used for the top-level tests. What was
 run of the testbench side before the netlist: the same build with ``BNF_GLS`` and the
 gate-level shell, with the RTL instead of the netlist behind a module named
 ``bnf_top_netlist`` (made by hand in the build folder): ``program_read`` (seed 1, 110,017 core

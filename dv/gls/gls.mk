@@ -19,6 +19,7 @@
 # GLS_TIMEOUT  seconds a test run may take before it fails (default 5400)
 # GLS_ARGS     plusargs added to every test run
 # GLS_VL_FLAGS Verilator options added to the testbench build
+# GLS_TIME     GNU time, for the peak memory of gls-cells and gls-tb (missing: "not measured")
 # The fakeram7 / fakeregfile macros simulate through the project's models in dv/gls/fakeram.
 # Everything is built and written under $(BUILD)/gls (logs in $(BUILD)/gls/logs).
 
@@ -43,7 +44,7 @@ GLS_CELLS_DIR := $(GLS_DIR)/cells
 GLS_NL_FUNC   := $(GLS_CELLS_DIR)/bnf_top_netlist.v
 # Peak memory of a step: GNU time's maximum resident size of the step's largest process (not the
 # sum of processes running at once); "not measured" where /usr/bin/time is missing.
-GLS_TIME      := /usr/bin/time
+GLS_TIME      ?= /usr/bin/time
 # The checkers that read only bnf_top's ports; every other bound checker reads internal names.
 GLS_CHK      := dv/checkers/bnf_chk_pkg.sv dv/checkers/bnf_axi_protocol_chk.sv \
                 dv/checkers/bnf_apb_protocol_chk.sv
