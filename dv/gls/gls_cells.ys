@@ -10,7 +10,8 @@
 # A cell without a function for each output is not read (-ignore_miss_func), so the hierarchy
 # check fails on any instance of it; the macros stay black boxes (their simulation models are
 # the project's, dv/gls/fakeram); no other cell may be left after flattening, and no wire may
-# be undriven.
+# be undriven. opt_dff drops reset and set inputs tied inactive, adds no enables or synchronous
+# resets, and (-keepdc) keeps a flop whose input is constant, so that it still starts random.
 read_liberty -ignore_miss_func stdcell/*.lib*
 read_liberty -lib macro/*.lib
 read_verilog netlist.v
