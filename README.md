@@ -105,8 +105,8 @@ the figures of "Measured results" (each with the make target that measured it) a
 at the top level but not part of 1.0's scope: cross-die XOR parity with rebuild reads, the outer
 BCH code with its read path, and read-level tracking with the sweep command. Sign-off state of
 1.0: `make lint`, `make test`, `make elab` and `make formal` in the CI command; `make synth` of
-enterprise-8ch unit by unit and of boot-2ch whole; `make pnr` of two boot-2ch units; the
-gate-level reset check; `make coverage` and `make mutants` without a complete run on this tree
+enterprise-8ch unit by unit and of boot-2ch whole; `make pnr` of two boot-2ch units; `make gls`
+on the boot-2ch netlist of this release's start; `make coverage` and `make mutants` without a complete run on this tree
 (see "Known issues").
 
 ## Features as they stand
@@ -325,7 +325,13 @@ fakeram7_256x32 and 129 fakeregfile_128x64 macros. Setup passes at both corners 
 macro address pins; 1,260.1 ps on the PHY clocks); hold passes at WC (47.7 ps) and fails at BC
 on the core clock by 2.0 ps at 480 endpoints (TNS -656.9 ps; the paths the report lists are
 flops of the min-sum decoder wired straight into its Q store's macro data pins, as in the known
-issues). This netlist is the one the gate-level run uses.
+issues). This netlist is the one the gate-level run uses: `make gls` passed (3 of 3: the reset check
+from unknown state in Icarus with the ASAP7 cell models and the project's fakeram models, every
+one of 19 control outputs 0 or 1 from reset to 2,000 cycles after its release; `program_read`,
+110,017 core cycles, and `suspend_soft`, 602,010 core cycles, the same counts as at RTL, on the
+netlist converted to the cells' Liberty functions, 1,089,836 gates and flops, with the same
+testbench, scoreboard and model; 186 s of conversion, 979 s of build at 5.8 GB, 17 minutes for
+the three runs on the loaded machine).
 
 Other figures: boot-2ch sequential multi-plane programs 27.7% PHY data-busy (both channels),
 every program paired (`make test-top-program_throughput-boot`, no target at boot; run with plane
@@ -449,7 +455,16 @@ parallel RTL changes of this release were merged):
   minutes, five iterations), and one flow run at a time fits; this release's flow slot went to
   the synthesis of the whole boot-2ch top for the gate-level run. `make pnr` as a whole has
   therefore not passed.
-GLS_ISSUE_PLACEHOLDER
+- The gate-level run (`make gls`) passed on the boot-2ch netlist of this release's start (the
+  whole top synthesized before this release's rebuild engine, BCH read path and sweep were
+  merged), not on the netlist of this tree; it runs `program_read` and `suspend_soft` (a
+  program suspended for a read, the ladder's soft tier on the suspended die) and no rebuild,
+  BCH or sweep command. Its top-level tests simulate the netlist with each cell as its Liberty
+  function (two-state, zero delay, random initial state); unknown values are checked only by
+  the Icarus reset check on the cell-model netlist. Off in the gate-level run: every bound
+  checker of internal signals, the PHY protocol checker, the decoder and ones-count monitors'
+  per-codeword comparisons and the bus probes (the Test plan page, "Gate-level run"). It takes
+  about 17 minutes after a 16-minute build, so it is not in the CI command.
 COV_ISSUE_PLACEHOLDER
 - A first read refused its slots gives its die back only for a re-read at a read-queue head
   of the die (Die scheduler page, "Reads in recovery", R8): a re-read queued behind a first read
