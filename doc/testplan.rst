@@ -357,6 +357,31 @@ total, every unit at or above 90% of each except ``rtl/rlt`` (branches 29 of 33,
 run; covergroups 230 of 282 bins hit, 17 ignored, 52 not hit. No unit's uncovered lines were
 read for stimulus or exclusions, since no finished configuration exists to read them from.
 
+The run's runner stopped after those 28 runs (at about 09:10 UTC, with the session that had
+started it); it was resumed for boot-2ch alone with ``make coverage COV_CFGS=boot COV_RESUME=1
+JOBS=2 TEST_TIMEOUT=7200`` (niced, beside the CI run), which kept the 28 finished runs and ran
+the other 133. boot-2ch, all 161 tests (every one passed except the known failures of that
+tree: the six XOR tests that reach a rebuild read), verdict passed: 99.2% of lines (7,067 of
+7,127) and 98.4% of branches (3,511 of 3,568) in total, 10 exclusions (95 points, 218 lines);
+per unit (lines, branches): ``rtl/axi`` 100.0%, 100.0%; ``rtl/bch`` 98.8%, 96.6%;
+``rtl/buf/bnf_buf`` 100.0%, 100.0%; ``rtl/buf/bnf_dma`` 99.5%, 99.6%; ``rtl/chseq`` 98.0%,
+98.2%; ``rtl/common`` 100.0%, 100.0%; ``rtl/ldpc/bnf_ldpc_bf`` 100.0%, 99.2%;
+``rtl/ldpc/bnf_ldpc_enc`` 100.0%, 100.0%; ``rtl/ldpc/bnf_ldpc_ms`` 99.3%, 98.4%;
+``rtl/ldpc/bnf_ldpc_soft`` 100.0%, 100.0%; ``rtl/ldpc/shared`` 100.0%, 98.2%; ``rtl/phy``
+100.0%, 100.0%; ``rtl/qm`` 99.7%, 96.2%; ``rtl/rcv`` 100.0%, 98.8%; ``rtl/regs`` 98.3%, 98.2%;
+``rtl/rlt`` 100.0%, 97.1%; ``rtl/sched`` 99.7%, 99.3%; ``rtl/top`` 100.0%, 100.0%; ``rtl/xor``
+95.3%, 92.2%. ``verilator_coverage``'s own summary, per instance, no exclusion: lines 77.9%
+(5,360 of 6,885), branches 93.2% (7,566 of 8,122). Covergroups: 246 of 282 bins hit, 17
+ignored, 36 not hit: 23 ``cg_desc`` opcode-by-ring bins, ``cg_cmd_die`` status with a chain
+open and resume on an idle die, ``cg_tier_code`` soft min-sum with code 1, seven ``cg_dec``
+tier-by-iteration bins (bit-flip many, hard min-sum one, retry none, one and few, soft min-sum
+one, few and some) and the two ``cg_susp_rd`` re-reads before a first read (erase, program).
+The stimulus of ``ring_matrix`` and ``tier_code`` (below) hits the 23 ``cg_desc`` bins, status
+with a chain open and code 1 at every tier in runs of their own; it is not in this complete run,
+whose tree predates it. The units changed or added after that tree (the XOR rebuild engine, the
+BCH read path, the sweep) have no figure. Enterprise-8ch was not run: about 17,500 s of test
+runs without coverage, beyond the machine time left beside the CI run.
+
 Figures of the run before the complete run (boot-2ch, partial; enterprise-8ch not run).
 Command: ``make JOBS=2 TEST_TIMEOUT=7200 coverage COV_CFGS=boot``, stopped and resumed with
 ``COV_RESUME=1`` (``COV_UNIT_FIRST=1``, then ``COV_SHORT_FIRST=1``), read by ``make
@@ -1721,10 +1746,10 @@ member codeword. Completion word 3 ``[23:16]`` is checked for every command (FFh
 for rebuilds, 00h otherwise), error-log bits ``[95:88]`` likewise; REBUILT is not logged; a
 member's uncorrectable codewords count in its own die's DIE_ERR. The descriptor rules of the
 page's "Descriptor and completion fields" are the model's validity check. A rebuild read that
-fails at its list (HOST_RD_ERR, or INVALID from an entry) is a valid read none of whose
-codewords reached the host: the model gives it every codeword in the failed mask and word 1
-zero, in the completion and in its error-log record (the Interfaces page's definition of the
-mask; the Cross-die XOR parity page does not name the mask of step 1). A descriptor that is
+fails at its list is a valid read none of whose codewords reached the host: the model gives
+it word 1 zero and, in the completion and in its error-log record, every codeword in the failed
+mask after HOST_RD_ERR and none after INVALID from an entry, as for an invalid descriptor (the
+Cross-die XOR parity page, "Units and interfaces", the reports of the rebuild tag). A descriptor that is
 invalid with XOR mode 3 is not a rebuild read: member index 00h. A member read that times out
 (a stuck die) is not counted in DIE_ERR by the model (the page counts a member's codewords,
 and a time-out is not one of them); no test reads DIE_ERR after one.

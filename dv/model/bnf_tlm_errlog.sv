@@ -100,7 +100,8 @@ class bnf_tlm_errlog;
     care = {32'h0, {96{1'b1}}};
     is_read = d.opc == DOP_READ && p.status != ST_FETCH_ERR && p.status != ST_INVALID;
     // A rebuild read refused for its member list (INVALID from an entry) was a valid
-    // descriptor: its record carries its failed mask (every codeword) and zero decode fields.
+    // descriptor: its record carries its failed mask (none, as for an invalid descriptor) and
+    // zero decode fields.
     if (p.is_rebuild) is_read = 1'b1;
     rec[15:0]  = (p.status == ST_FETCH_ERR) ? CID_NONE : d.cid;
     rec[23:16] = p.status;

@@ -199,6 +199,9 @@ class bnf_tlm_xor;
       int code;
       if (!entry(d, e, die, row, code)) begin
         m.fail_cmd(p, ST_INVALID);
+        // no codeword in the failed mask, as for an invalid descriptor (the Cross-die XOR
+        // parity page, "Units and interfaces": the reports of the rebuild tag)
+        p.fail_mask = 8'h00;
         p.member = 8'(e);
         n_rebuild_fail++;
         return;

@@ -360,7 +360,9 @@ module bnf_xor_rb #(
         lf_err_q <= 1'b1;
       end
       for (ei = EPB - 1; ei >= 0; ei = ei - 1) begin
-        if (!lf_inv_q && ({lf_r_beat_q[4:0], 1'b0} + ei[5:0] < {1'b0, rb_len_q}) && !f_entry_ok(
+        // entry index of the beat's lane: beat * EPB + lane
+        if (!lf_inv_q && (((EPB == 2) ? ({lf_r_beat_q[4:0], 1'b0} + ei[5:0]) :
+            {1'b0, lf_r_beat_q[4:0]}) < {1'b0, rb_len_q}) && !f_entry_ok(
                 xl_r_data[ei*64+:64], lf_loaded_pad
             )) begin
           lf_inv_q     <= 1'b1;
