@@ -229,24 +229,25 @@ on the boot-2ch netlist of this release's start; `make coverage` and `make mutan
 
 ## Measured results
 
-Figures printed by the tests (`MEASURE` lines), from `make test` on the committed tree, fixed
-seeds. Targets are the requirements' (enterprise-8ch). The top-level figures were measured with
-one PHY clock per channel; since the channels share two PHY clocks by default (Test plan page,
-"Environment"), only the clean-read latency (351 core cycles, unchanged) and the suspend
-latency (36 and 37 core cycles) have been run again; the PHY data-busy figures have not.
+Figures printed by the tests (`MEASURE` lines), fixed seeds, from the CI run of this tree
+described below (the channels on two shared PHY clocks, the Test plan page, "Environment"),
+except where a row says otherwise. Targets are the requirements' (enterprise-8ch).
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 351 core cycles | `make test-top-read_latency-enterprise` |
+| clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 356 core cycles (351 before the outer BCH result stage, which adds two register cycles to every decoder result) | `make test-top-read_latency-enterprise` |
 | 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy (data cycles of the eight channels over their PHY cycles, window from completion 128 to the last submission, 1,048 reads inside it) | at least 90% | 84.6% (lowest channel 78.9%, information): missed | `make test-top-read_throughput-enterprise` |
 | read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | sequential multi-plane programs with every program a member of a cross-die XOR stripe: drop of PHY data-busy against the same run without stripes | at most one point | 0.0 points (93.4% with and without stripes, lowest channel 93.3%) | `make test-top-xor_prog_throughput-enterprise` |
 | cross-die XOR rebuild of one 4 KiB read (two codewords) from a stripe of 8 members on 8 idle dies, tR 5,000 PHY cycles: doorbell to completion entry | at most 2 x (tR + one page of data-out) + 2,000 core cycles (73,080) | 19,985 core cycles | `make test-top-xor_rebuild_latency-enterprise` |
+| rebuild of one 4 KiB read (two codewords) from a stripe of 8 members on 8 idle dies, tR 5,000 PHY cycles: doorbell to completion entry | at most 2 x (tR + one page of data-out) + 2,000 core cycles = 73,080 (one page read as the whole page of 8 codewords, 9,216 PHY cycles) | 19,987 core cycles (also inside 38,520, the bound with only the two codewords' data-out, for information) | `make test-top-xor_rebuild_latency-enterprise` |
+| outer BCH code at the error floor: 16 fixed-seed codewords with 56 bit errors each, bit-flip limit 2 passes, min-sum limit 3 iterations, uncorrectable with BCH off and on | every codeword that LDPC left with 1 to t residual errors returned correct | 16 off, 3 on (13 left with 1 to 8 residual errors, all 13 returned correct); at 64 errors 16 off, 11 on (5 of 5 returned correct); boot-2ch (t 4) 16 off, 4 on at 56 errors | `make test-top-bch_floor-enterprise` |
+| read-level sweep: first-tier bit-flip share of reads of five drifted block groups before and after one sweep each; tracked offset against the cells' optimum | share rises; within one offset step | 50.0% before, 100.0% after; every tracked offset within one step (both configurations) | `make test-top-read_level_sweep-enterprise` |
 | min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
-| RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 98.9% of lines, 98.2% of branches in total, every unit above 90%; 199 of 282 covergroup bins, 17 ignored (partial run: all 85 unit runs, 20 of 55 top-level runs finished; enterprise-8ch not run) | `make coverage COV_CFGS=boot` |
+| RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 99.2% of lines, 98.4% of branches in total, every unit at least 92.2% (the lowest: `rtl/xor` branches); 246 of 282 covergroup bins, 17 ignored: one complete run of all 161 boot-2ch tests on the tree of this release's start (before the rebuild engine, BCH read path, sweep and the two stimulus tests `ring_matrix` and `tier_code`, which hit 23 of the 36 bins left and were run with coverage on their own); enterprise-8ch not run | `make coverage COV_CFGS=boot` |
 | SymbiYosys proofs (FIFOs, arbiter, credit counter, slot credits, tag free list) | every task a full proof | 17 of 17 tasks proved (abc pdr or k-induction), 423 s for `make -j2 formal` on the shared machine, longest task 241 s | `make formal` |
 | one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived | `make mutants` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
@@ -344,20 +345,23 @@ word; Berlekamp-Massey 3 t + 3 cycles; Chien search 1,048 cycles per codeword at
 (16 positions per cycle) and 4,176 at boot-2ch (4 per cycle); engine at most 1,140 and 4,224
 cycles from a job to its result. Read-level tracking units (`make test-rlt`, unit testbench):
 ones count 4 cycles after a codeword's last word, valley 5 cycles after its sweep, table
-response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone of the tree before the last four
-commits, empty HOME, `taskset -c 0-6`, so seven job slots on the eight-core machine): lint,
-elab and formal passed (17 proofs); every test passed except the listed known failures
-(`read_throughput` at 84.6%, and the twelve XOR runs that reach a rebuild read) and
-`irq_coalesce` at boot-2ch, whose clear raced its entries' write responses once the boot-2ch
-PHY clock moved to -90 ppm; that test was corrected afterwards and passes at both
-configurations (`make test-top-irq_coalesce-<cfg>`, run one by one), and the commits after the
-run change only that test, the README, the test plan and the test durations. The test runs
-added up to about 24,100 s (enterprise-8ch 18,500 s, boot-2ch 5,300 s; `xor_prog_throughput` at enterprise-8ch 1,388 s of it); the longest were
-`progress_same_die` (1,903 s) and `progress_lane` (1,532 s) at enterprise-8ch, `read_throughput`
-(945 s) and `program_throughput` (744 s); the run took 82 minutes of wall time (4,925 s for the builds and tests). On two
-cores (`taskset -c 0,1 bash .ci/run`) the CI command has not been run: from those test seconds
-it would take over three hours, against a target of 60 minutes (Test plan page, "Simulation
-cost").
+response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone, empty HOME, `CI=true`, a PATH
+whose `python3` is the system Python, so the run put NumPy and galois into a virtual
+environment of its own; `taskset -c 0-6`, seven job slots on the eight-core machine, with a
+coverage run and a gate-level build beside it): lint (39 checks), elab and formal (17 proofs)
+passed; 356 tests passed, 1 known failure (`read_throughput` at 84.6%) and 2 failed:
+`xor_incomplete` at both configurations, where the model and the rebuild engine read the failed
+mask of a rebuild refused for an invalid list entry differently and, at boot-2ch, the engine
+missed an invalid last entry of a list (entry index of a 64-bit beat). Both were corrected after
+the run (the page's reading, no codeword in the mask, for the model; the beat's entry index in
+the RTL), and `xor_incomplete`, `xor_stripe` and `xor_double_fail` pass at boot-2ch and
+`xor_incomplete` at enterprise-8ch with the corrections (`make test-top-<test>-<cfg>`, one by
+one). The test runs added up to about 23,100 s (enterprise-8ch 17,500 s, boot-2ch 5,500 s); the
+longest were `progress_same_die` (1,566 s) and `progress_lane` (1,207 s) at enterprise-8ch,
+`xor_prog_throughput` (972 s), `read_throughput` (800 s) and `program_throughput` (657 s); the
+run took 64 minutes of wall time (20,362 s of CPU). On two cores (`taskset -c 0,1 bash
+.ci/run`) the CI command has not been run: from those test seconds it would take over three
+hours, against a target of 60 minutes (Test plan page, "Simulation cost").
 Layout (`make pnr`, boot-2ch, ASAP7, stock OpenROAD flow through detailed routing, unit by
 unit: boot-2ch synthesizes whole to 446,405 cells, past one layout run on this machine; core
 clock 500 MHz, PHY clocks 200 MHz; run on the tree of this release's start, before the
@@ -404,9 +408,9 @@ parallel RTL changes of this release were merged):
   population count in the insertion update, three 64-to-1 selects in the close stage) are new
   in this release.
 - CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: about
-  82 minutes on seven job slots at the last run (about 24,100 s of test runs, so over three
-  hours estimated on two cores, not run), up from 86 minutes on six slots (19,600 s) at the
-  landing before, as this release's tests were added. Attempts: one make with every build and
+  64 minutes on seven job slots at the last run (about 23,100 s of test runs, so over three
+  hours estimated on two cores, not run), after 82 minutes (24,100 s) and 86 minutes on six
+  slots (19,600 s) at the landings before. Attempts: one make with every build and
   test run longest first; the rotators' next-state logic under their enable and a quieter PHY
   model drive; long tests split into parts; the multi-plane tests' dies given their commands
   channel first; the sequencer-engine, FIFO and round-robin checkers sampled through one vector
@@ -465,7 +469,19 @@ parallel RTL changes of this release were merged):
   checker of internal signals, the PHY protocol checker, the decoder and ones-count monitors'
   per-codeword comparisons and the bus probes (the Test plan page, "Gate-level run"). It takes
   about 17 minutes after a 16-minute build, so it is not in the CI command.
-COV_ISSUE_PLACEHOLDER
+- `make coverage` has had one complete run at boot-2ch only (all 161 tests, on the tree of this
+  release's start, with a time limit of 7,200 s per test for the shared machine: the default
+  3,600 s cut `recovery_tiers` off, which took 5,136 s; the run stopped once with its runner
+  and was resumed, keeping the 28 finished runs): 99.2% of lines, 98.4% of branches, every
+  unit at least 90%. Enterprise-8ch has had no coverage run (about 17,500 s of test runs
+  without coverage, more than a session's machine time beside the CI run). The units built
+  since (rebuild engine, BCH read path, sweep) have no coverage figure. Covergroups: 246 of 282
+  bins; of the 36 left, the 23 opcode-by-ring bins, status polls with a chain open and code 1
+  at the soft tier are hit by `ring_matrix` and `tier_code` (run with coverage on their own,
+  not in the complete run); not hit and not yet aimed at: seven tier-by-iteration crosses of
+  `cg_dec`, resume on an idle die, and the erase and program re-reads before a first read of
+  `cg_susp_rd` (the Test plan page, "Code coverage"). `make coverage` and `make mutants` are not
+  in the CI command; `make mutants` was not run since its table was re-pointed.
 - A first read refused its slots gives its die back only for a re-read at a read-queue head
   of the die (Die scheduler page, "Reads in recovery", R8): a re-read queued behind a first read
   of its own queue does not make the die's waiting first read give way, so a pool held entirely
