@@ -944,23 +944,17 @@ machine; the RTL of 19 December 2026):
        1.9 min of CPU)
      - passes (4 completions, 16 sectors and 2 pages checked, the BCH-enabled page's 8
        parity words among them; 188,140 core cycles; 79 s, 39 s of CPU)
-   * - ``bch_floor``
-     - fails on the RTL of 20 December 2026 (no BCH read path): the model's probes pick 56
-       errors per codeword (16 codewords: 16 uncorrectable with BCH off, 3 with BCH on, 13
-       left with 1 to 8 residual errors, each predicted good with its programmed data); the
-       BCH-off reads of that phase match the model; the first BCH-on read completes UNCORR
-       with codewords that the model predicts good after the BCH step (word 1 ``012900c3``,
-       expected ``012920c3``); BCH_CTRL and the counters answer PSLVERR
-     - fails the same way: 56 errors (16 codewords: 16 uncorrectable with BCH off, 4 with BCH
-       on, 12 left with 1 to 4 residual errors); word 1 ``013a00c3``, expected ``013a20c3``
-   * - ``bch_miscorrect``
-     - fails on the RTL of 20 December 2026 (no BCH read path): the model's probes give the
-       four cases as listed (cw 0 UNCORR with the CRC and BCH flags, cw 1 UNCORR with the CRC
-       flag at tier 0, cw 2 and 3 UNCORR after the ladder, the rest good); the read completes
-       with word 1 ``00008000`` where the model expects ``0000a2c1`` (the BCH flag, and the
-       ladder that the engine's failures start), and no crafted codeword returns good
-     - fails the same way; there the model's engine also miscorrects cw 3 (random bits without
-       BCH parity, a case the test accepts as UNCORR with the CRC flag)
+   * - ``bch_floor`` (the CI run of the merged tree, 20 December 2026)
+     - passes: 56 errors per codeword, 16 codewords, uncorrectable with BCH off 16, with BCH on
+       3; the 13 that LDPC left with 1 to 8 residual errors all returned good; at 64 errors 16
+       and 11 (5 of 5 returned good); the four BCH counters equal the model's (18, 13, 5, 62
+       after the first phase)
+     - passes: 56 errors, 16 off, 4 on, 12 of 12 returned good; at 64 errors 16 and 11 (5 of
+       5); counters equal the model's (18, 12, 6, 25 after the first phase)
+   * - ``bch_miscorrect`` (the CI run of the merged tree)
+     - passes (the four crafted codewords UNCORR as the model predicts, word 1 ``0000a2c1``,
+       the untouched four good, the counters equal the model's)
+     - passes (BCH_SYN_NZ 7, BCH_CORR 2, BCH_FAIL 5, BCH_BITS 8, equal to the model's)
    * - ``bch_read_smoke`` (the RTL of 20 December 2026)
      - passes (6 completions, 32 sectors checked; after the heavy read BCH_SYN_NZ 8,
        BCH_FAIL 8, BCH_CORR 0, BCH_BITS 0; 233,091 core cycles; 143 s, 113 s of CPU)
@@ -1024,20 +1018,18 @@ machine; the RTL of 19 December 2026):
      - passes (3 codewords and 5 array reads checked, 5 ones counts; group 0 decoded at ladder
        step 0, entry 4 to 3; 108,553 core cycles; 2.8 min, 2.0 min of CPU)
      - passes (the same; 349,640 core cycles; 2.5 min, 1.3 min of CPU)
-   * - ``read_level_sweep`` (RTL of 20 December 2026, without the sweep)
-     - fails where the sweep is needed: the first sweep completes INVALID (``status 01,
-       expected 00``), the queue manager refusing opcode 09h; printed before that: ``MEASURE``
-       tier-0 bit-flip share before the sweeps 5 of 10; the reference model's valleys (offsets
-       -4, +2, -3, -1, +2) lie within one step of the cells' optima (-3, +2, -2, -1, +3)
-     - fails the same way; tier-0 share before the sweeps 5 of 10; the model's valleys (-3,
-       +2, -3, -1, +2) within one step of the cells' optima (-3, +2, -2, -1, +3)
-   * - ``read_level_sweep_err`` (RTL of 20 December 2026, without the sweep)
-     - part 0: the 15 invalid sweeps complete INVALID with no bus cycle on any die, then the
-       valid sweep completes INVALID where OK is expected; parts 1 to 4 fail at their first
-       sweep (INVALID where OK or, in part 2, DIE_OFFLINE is expected)
-     - part 0: 16 invalid sweeps (the code index not below ``NUM_CODES`` among them), then as
-       at enterprise-8ch; parts 1 to 4 as at enterprise-8ch; part 3's program is suspended for
-       the read before its sweep is submitted (at both configurations)
+   * - ``read_level_sweep`` (the CI run of the merged tree)
+     - passes: first-tier bit-flip share 5 of 10 before the sweeps, 10 of 10 after; tracked
+       offsets -4, +2, -3, -1, +2 against the cells' optima -3, +2, -2, -1, +3 (each within one
+       step); result areas, word 1 and the array reads as the model predicts
+     - passes: 5 of 10 before, 10 of 10 after; tracked offsets -3, +2, -3, -1, +2 against -3,
+       +2, -2, -1, +3
+   * - ``read_level_sweep_err`` (the CI run of the merged tree)
+     - parts 0 to 4 pass (invalid sweeps, abort, offline die, behind a suspended program,
+       reset under traffic); part 3 with the reports of its own read taken as the read's (it
+       failed at boot-2ch on the first run of the merged tree, which counted them as unknown
+       sweep reports; the test was corrected)
+     - parts 0 to 4 pass
    * - ``ring_matrix`` (RTL of 20 December 2026)
      - passes (44 completions: 39 accepted with OK on the four rings, 5 unknown opcodes
        INVALID; 42 sectors and 5 pages checked; 78h polls of die 0: 3 with the chain open, 67
