@@ -450,13 +450,23 @@ the tests compare with the model's count at the read's offset. Tests:
   expected counts are the reference model's ones counts of the codeword at the eight offsets
   (from the die model's cells), the valley, word 1 and the result area are computed by the test
   from this page's rules; it also checks the eight array reads' offsets and feature bytes in
-  the die's log, the eight reports' counts, and the entry read back through RLT_TRK. The
-  reference model does not predict sweeps: the test hands its own expectation to the
-  scoreboard.
+  the die's log, the eight reports' counts, and the entry read back through RLT_TRK; the test
+  builds its expectation of the completion itself, from this page's rules.
+- ``read_level_sweep``: five block groups with different drifts, one sweep each with apply and a
+  result area, against the reference model's prediction of the sweep (``bnf_tlm_rlt``: the ones
+  counts from the die model's cells at each set, the differences, the valley with the tie rule,
+  word 1, the 32 result bytes, the table entry); each tracked offset within one step of the
+  offset with the fewest raw errors of the cells (computed without the valley search); the
+  first-tier bit-flip share of the groups' reads before and after (``MEASURE``; it must rise);
+  a sweep without apply over five sets with the tie rule high; a sweep of one set (none).
+- ``read_level_sweep_err`` (five parts): invalid sweeps (INVALID, no bus cycle), abort once the
+  first array read is on the die and while queued behind an erase (ABORTED once, nothing
+  applied, no result area), a sweep to an offline die (DIE_OFFLINE, no bus cycle), a sweep
+  behind a program suspended for a read (its first array read after the program's end), and a
+  reset with sweeps in flight (no stale completion or result area, every entry empty).
 
-Not tested at the top level: sweeps other than the smoke test's (sweep abort, offline die,
-suspended program, reset under traffic, time-outs, ``sweep_num`` below 2, ties, result-area
-write errors, several channels at once), a tracked offset with cache-read chains across block
+Not tested at the top level: time-outs of a sweep, ``sweep_num`` of 0 or above 8, an abort after
+the last read, ties in the top-level counts, result-area write errors, several channels at once, a tracked offset with cache-read chains across block
 groups, multi-plane reads with a tracked offset, abort and reset with an update held in a
 channel.
 
@@ -521,11 +531,6 @@ writer), and the driver call ``bnf_desc_sweep``. Not built or not run:
 
 - The recovery controller does not take ``ph_cw_ones`` (it has no use for it; the port stops at
   ``bnf_top``).
-- The top-level tests of the sweep beyond ``read_level_sweep_smoke`` (read-level sweep, sweep
-  abort, sweep on an offline die, sweep while the die has a suspended program, reset under
-  traffic with sweeps) and the reference model's prediction of a sweep's chosen offset; the
-  model predicts the ones counts and each read's offset set (section "Verification"). The model
-  still takes opcode 09h as invalid.
 - No bound checker for ``bnf_rlt_sweep``, ``bnf_dma_res`` or the sequencer's sweep token (the
   engine's checker knows the new state and the sweep's slot release only).
 - No sweep counters in the register file.
