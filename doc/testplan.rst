@@ -2480,6 +2480,12 @@ same statements' new lines (the table's header lists every re-pointed row) and r
 (``make mutants MUTANTS=M10,M15,M24``): all three killed. So on this tree 29 rows are killed
 and one is waived.
 
+Fourth run, on the tree of this release with the rebuild engine, the outer BCH read path and
+the read-level sweep merged (``make mutants MUTANT_PAR=3 JOBS=2``, on a fresh clone, 21 minutes
+of wall time beside other jobs), after M07, M08, M10, M14, M15, M19, M26 and M30 were re-pointed
+to their statements (the table's header): every baseline test passed; 29 killed, 0 survived, 1
+waived (M18), 0 errors.
+
 Gate-level run
 --------------
 

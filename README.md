@@ -106,8 +106,9 @@ at the top level but not part of 1.0's scope: cross-die XOR parity with rebuild 
 BCH code with its read path, and read-level tracking with the sweep command. Sign-off state of
 1.0: `make lint`, `make test`, `make elab` and `make formal` in the CI command; `make synth` of
 enterprise-8ch unit by unit and of boot-2ch whole; `make pnr` of two boot-2ch units; `make gls`
-on the boot-2ch netlist of this release's start; `make coverage` and `make mutants` without a complete run on this tree
-(see "Known issues").
+on the boot-2ch netlist of this release's start; `make mutants` on this tree (29 killed, one
+waived); `make coverage` complete at boot-2ch on the tree of this release's start and not run at
+enterprise-8ch (see "Known issues").
 
 ## Features as they stand
 
@@ -249,7 +250,7 @@ except where a row says otherwise. Targets are the requirements' (enterprise-8ch
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 99.2% of lines, 98.4% of branches in total, every unit at least 92.2% (the lowest: `rtl/xor` branches); 246 of 282 covergroup bins, 17 ignored: one complete run of all 161 boot-2ch tests on the tree of this release's start (before the rebuild engine, BCH read path, sweep and the two stimulus tests `ring_matrix` and `tier_code`, which hit 23 of the 36 bins left and were run with coverage on their own); enterprise-8ch not run | `make coverage COV_CFGS=boot` |
 | SymbiYosys proofs (FIFOs, arbiter, credit counter, slot credits, tag free list) | every task a full proof | 17 of 17 tasks proved (abc pdr or k-induction), 423 s for `make -j2 formal` on the shared machine, longest task 241 s | `make formal` |
-| one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived | `make mutants` |
+| one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived, on this tree (the table's lines re-pointed after this release's changes; 21 minutes with three rows at a time) | `make mutants` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
 
 Sequential multi-plane programs, breakdown (`make test-top-program_throughput-enterprise`, its
@@ -481,7 +482,7 @@ parallel RTL changes of this release were merged):
   not in the complete run); not hit and not yet aimed at: seven tier-by-iteration crosses of
   `cg_dec`, resume on an idle die, and the erase and program re-reads before a first read of
   `cg_susp_rd` (the Test plan page, "Code coverage"). `make coverage` and `make mutants` are not
-  in the CI command; `make mutants` was not run since its table was re-pointed.
+  in the CI command.
 - A first read refused its slots gives its die back only for a re-read at a read-queue head
   of the die (Die scheduler page, "Reads in recovery", R8): a re-read queued behind a first read
   of its own queue does not make the die's waiting first read give way, so a pool held entirely
