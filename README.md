@@ -355,9 +355,9 @@ passed; 356 tests passed, 1 known failure (`read_throughput` at 84.6%) and 2 fai
 mask of a rebuild refused for an invalid list entry differently and, at boot-2ch, the engine
 missed an invalid last entry of a list (entry index of a 64-bit beat). Both were corrected after
 the run (the page's reading, no codeword in the mask, for the model; the beat's entry index in
-the RTL), and `xor_incomplete`, `xor_stripe` and `xor_double_fail` pass at boot-2ch and
+the RTL), and every XOR top-level test that makes a rebuild read passes at boot-2ch and
 `xor_incomplete` at enterprise-8ch with the corrections (`make test-top-<test>-<cfg>`, one by
-one). The test runs added up to about 23,100 s (enterprise-8ch 17,500 s, boot-2ch 5,500 s); the
+one; `make lint` and `make elab` pass on the corrected tree). The test runs added up to about 23,100 s (enterprise-8ch 17,500 s, boot-2ch 5,500 s); the
 longest were `progress_same_die` (1,566 s) and `progress_lane` (1,207 s) at enterprise-8ch,
 `xor_prog_throughput` (972 s), `read_throughput` (800 s) and `program_throughput` (657 s); the
 run took 64 minutes of wall time (20,362 s of CPU). On two cores (`taskset -c 0,1 bash
