@@ -157,7 +157,11 @@ Ordering
 
 - Commands to the same block keep submission order whatever their ring: on insertion the
   scheduler finds, by one parallel compare over the die's outstanding tags, the youngest older
-  command to the same block and makes the new command wait for its array operation.
+  command to the same block and makes the new command wait for its array operation. Across
+  rings, submission order is the order in which the block takes commands in (tag allocation),
+  which the ring arbitration and the tag reserves decide, not the order of the doorbell writes;
+  firmware that needs a command of another ring to follow one of the same block waits for the
+  first one's completion.
 - Per die, eligible reads go first (host before background); programs and erases carry an age and
   go first once it passes ``AGE_LIMIT``, so background work cannot starve.
 - Suspend: a read that becomes eligible for a programming or erasing die suspends that operation

@@ -575,7 +575,8 @@ answer with ``pslverr`` as unmapped.
      - RO
      - bits corrected by the engine (sum of ``nerr`` of the successful jobs)
 
-PERF_CTRL's clear clears the four counters.
+PERF_CTRL's clear clears the four counters. Every syndrome check and engine job that ran
+counts, an aborted read's included.
 
 Verification
 ------------

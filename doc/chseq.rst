@@ -478,12 +478,15 @@ a program completes with ``TIMEOUT`` (never programmed again; a time-out in the 
 a chain before it is retried, section "Cache reads"); other operations retry from their start
 (a soft read from its current sub-read) while fewer than ``cfg_retry_max`` retries have been
 made; otherwise the operation completes with ``TIMEOUT`` and ``offline = 1``, and the die is
-offline. A die reset that itself times out makes the die offline at once. An operation other
+offline. The reset that follows a time-out, if it times out itself, makes the die offline at
+once; a reset command (``OPK_RESET``) that times out is reset and retried like other
+operations. An operation other
 than ``OPK_RESET`` for an offline die completes at once with ``DIE_OFFLINE`` and
 ``offline = 1``; ``OPK_RESET`` runs and, when the die becomes ready, clears the offline flag.
 
 A die reset (an ``OPK_RESET`` or a time-out reset) makes the die's read offset set unknown, so
-the next read writes the offset feature again.
+does a set-features command of the read-offset feature address, so the next read writes the
+offset feature again.
 
 Read offset
 -----------

@@ -150,9 +150,12 @@ resident (loaded by the tests that need it): enterprise-8ch ``Z = 128``, ``M_b =
 Code-table image
 ----------------
 
-A code is loaded as an image of 32-bit words written through the register window (one code index
-at a time, word address 0 upwards); the register file broadcasts each write to every consumer's
-copy. Word addresses:
+A code is loaded as an image of 32-bit words written through the register window, one code index
+at a time; the register file broadcasts each write to every consumer's copy. Load a code whole:
+header words 1 and 2, the column-major entries, the row-major entries, each in address order,
+then header word 0. A rewrite of part of a code covers whole columns (column-major) or whole
+layers (row-major), each in address order, and ends with header word 0; any other order or a
+lone entry leaves the copies wrong while CTAB_STATUS shows the code loaded. Word addresses:
 
 .. list-table::
    :header-rows: 1

@@ -96,10 +96,11 @@ Clocks and resets
 
 - ``clk``: core clock, 500 MHz target. APB4 and AXI4 are synchronous to it.
 - ``phy_clk[c]``: one PHY clock per channel, 200 MHz target, asynchronous to ``clk`` and to each
-  other.
+  other. ``clk`` runs at 2.5 to 3 times each PHY clock (nominal 500 and 200 MHz: 2.5).
 - ``rst_n``, ``phy_rst_n[c]``: active-low asynchronous resets, synchronized inside
   (``bnf_rst_sync``). Assert both domains' resets together; the block leaves reset with every
-  queue empty, every die idle and every register at its reset value.
+  queue empty, every die idle and every register at its reset value. After a reset with dies in
+  operation, send every die a reset command before any other command to it.
 - ``test_mode``: high during scan; forces the clock gates on and passes the raw resets through
   the reset synchronizers.
 - Clock-domain crossings are only inside ``bnf_phy_adapter`` through ``bnf_fifo_async`` and

@@ -162,7 +162,8 @@ Completion entry (16 bytes)
        read: decode summary ``[5:0]`` most iterations of any codeword, ``[8:6]`` highest tier,
        ``[12:9]`` retry steps, ``[15]`` CRC mismatch after a zero syndrome, ``[31:16]`` flips
        (sum over codewords, saturating), ``[13]`` a codeword was corrected by the outer BCH
-       code (the Outer BCH code page)
+       code (the Outer BCH code page); other commands, and a read ID or get features that did
+       not complete OK: undefined
    * - 2
      - ``[15:0]`` descriptor's ring slot, ``[23:16]`` tag, ``[31:24]`` failed codeword mask
        (bit ``i``: the command's ``i``-th codeword did not reach the host)
@@ -175,7 +176,10 @@ The phase bit starts at 1 and inverts at every wrap of the completion ring, so f
 entries from old ones without reading a register. The block makes word 0, with the phase bit,
 visible last: at a 128-bit AXI the entry is one beat; at 64 bits words 2-3 are written first and
 words 0-1 only after that write's OKAY response (the Queue manager page, section Completion
-writer).
+writer). An entry whose write failed keeps the phase bit (and word 0) of its last successful
+write, which two passes later is the expected phase again. Software that steps over a lost entry
+(CQ_TAIL lost count, ERR_STATUS completion-write error) first writes the current pass's phase
+into that entry's phase bit.
 
 Status codes
 ------------

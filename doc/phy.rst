@@ -180,7 +180,7 @@ Performance counter
 -------------------
 
 ``ph_perf_word`` pulses once per data word moved (popped from the read FIFO for a slot or the
-sequencer, pushed into the write FIFO); when both happen in one cycle the second is carried in a
+sequencer, pushed into the write FIFO), and each set-features parameter word; when both happen in one cycle the second is carried in a
 small counter and pulsed later (the average rate is at most 0.4 per core cycle).
 
 Errors

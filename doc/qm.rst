@@ -65,7 +65,8 @@ Each ring has its base (64-byte aligned; the low six bits are ignored), size, ta
 (SQ_TAIL), a fetch pointer (next slot to request), a head (next slot whose data has not
 arrived; SQ_HEAD) and a consumer slot (the oldest prefetched descriptor). A ring is active
 while ``cfg_enable`` is set, its size is at least 2, and tail and fetch pointer are below the
-size; a size of 0 resets its slot pointers to 0 (reconfigure a ring only while it is idle).
+size; a size of 0 resets its slot pointers to 0 (SQ_TAIL keeps its value: write it 0 as well;
+reconfigure a ring only while it is idle).
 
 Stage 1 registers per ring the burst limit: the descriptors before the tail (or, when the tail
 has wrapped, before the ring end), the free prefetch entries, and the largest burst (16 beats:
@@ -126,7 +127,8 @@ way. The intake reads the granted descriptor beat by beat (``pf_rd_*``, one cycl
 releases the entry with the last read, decodes it in one registered stage and writes the tag
 table (``tw_valid``, one pulse) in the first cycle of WRITE, together with the dispatch push
 for a valid command. States: ``IN_INIT`` (fill the free list), ``IN_IDLE``, ``IN_READ``,
-``IN_LAST``, ``IN_DEC``, ``IN_WRITE``; a descriptor takes ``5 + 256 / AXI_DW`` cycles.
+``IN_LAST``, ``IN_DEC``, ``IN_WRITE``; a descriptor takes ``3 + 256 / AXI_DW`` cycles (5 at
+enterprise-8ch, 7 at boot-2ch).
 
 Validation follows the Interfaces page, section Descriptor: unknown opcode; die not below
 ``NUM_CH * DIES_PER_CH``; a read with ``cw_count = 0`` or ``cw_start + cw_count >
@@ -257,7 +259,7 @@ tag table and the record), READ (build the 16-byte entry and the 96-bit log reco
 W). The entry goes to ``cq_base + 16 * tail`` (the base's low four bits and bits above
 ``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the tail wraps to 0. The
 ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring size below 2 holds
-every entry; a size of 0 resets tail and phase.
+every entry; a size of 0 resets tail and phase; CQ_HEAD keeps its value.
 
 The phase bit is made visible last, so a host that sees a new phase in word 0 finds the whole
 entry written, whatever the interconnect does with the beats of a burst:
@@ -306,7 +308,7 @@ Latency and throughput
   READ, ISSUE, the AXI master's slice), measured by the smoke test from the ``sd_done``
   handshake to the entry's first AW handshake with ``awready`` high; to ``ev_cmpl`` add the AXI
   write latency (at 64 bits twice, plus about 3 cycles).
-- Intake: one descriptor per ``5 + 256 / AXI_DW`` cycles; completion writer: one entry per 4 to
+- Intake: one descriptor per ``3 + 256 / AXI_DW`` cycles (5 at enterprise-8ch, 7 at boot-2ch); completion writer: one entry per 4 to
   5 cycles with up to 8 writes in flight at 128 bits, one entry per AXI write latency plus about
   6 cycles at 64 bits; piece tracker: one report per cycle. At queue depth
   64 over 32 dies the command rate is one per several hundred cycles.

@@ -91,12 +91,13 @@ Submission ring ``r`` (0 host read, 1 host write, 2 background, 3 erase and main
    * - +0x10
      - SQ_HEAD
      - RO
-     - ``[15:0]`` ``sts_sq_head[r]``: the next slot the block will fetch
+     - ``[15:0]`` ``sts_sq_head[r]``: the next slot whose descriptor has not arrived
    * - +0x14
      - SQ_ARB
      - RW
      - ``[7:0]`` ``sq_weight[r]`` (ring 0: 8, others 2), fetches per arbitration round;
-       ``[23:16]`` ``sq_tag_resv[r]`` tags kept for this ring (ring 0: NUM_TAGS / 8, others 0)
+       ``[23:16]`` ``sq_tag_resv[r]`` tags kept for this ring (ring 0: NUM_TAGS / 8, others 0);
+       the four rings' reserves add up to less than NUM_TAGS
    * - 0x180
      - CQ_BASE_LO
      - RW
@@ -230,11 +231,12 @@ Flash (0x0400 global, 0x1000 + 0x40 * c per channel)
    * - +0x04
      - CH_TIMING1
      - RW
-     - ``[7:0]`` ``t_rhw[c]`` (40), ``[15:8]`` ``t_rr[c]`` (8), ``[31:16]`` ``t_feat[c]`` (200)
+     - ``[7:0]`` ``t_rhw[c]`` (40), ``[15:8]`` ``t_rr[c]`` (8), ``[31:16]`` ``t_feat[c]`` (200,
+       at least ``t_wb``: the read's offset step waits tFEAT alone)
    * - +0x08
      - CH_TIMING2
      - RW
-     - ``[15:0]`` ``t_rst[c]`` (1000), ``[31:16]`` ``t_susp[c]`` (400): suspend wait before the
+     - ``[15:0]`` ``t_rst[c]`` (1000, at least ``t_wb``), ``[31:16]`` ``t_susp[c]`` (400): suspend wait before the
        status read
    * - +0x0C
      - CH_CTRL
@@ -293,7 +295,12 @@ Codec (0x0600)
    * - 0x640
      - CTAB_SEL
      - RW
-     - ``[1:0]`` ``ctab_code``; ``[28:16]`` ``ctab_addr``, incremented after each CTAB_DATA write
+     - ``[1:0]`` ``ctab_code``; ``[28:16]`` ``ctab_addr``, incremented after each CTAB_DATA write.
+       Load a code whole: header words 1 and 2, the column-major entries, the row-major
+       entries, each in address order, then header word 0. A rewrite of part of a code covers
+       whole columns (column-major) or whole layers (row-major), each in address order, and
+       ends with header word 0; any other order or a lone entry leaves the copies wrong while
+       CTAB_STATUS shows the code loaded (the LDPC codec page, "Code-table image")
    * - 0x644
      - CTAB_DATA
      - WO
@@ -369,7 +376,8 @@ Performance and per-die counters (0x0900, 0x0A00)
    * - 0x910 + 4c
      - PHY_WORDS[c]
      - RO
-     - PHY data words moved on channel ``c`` (one per busy PHY data cycle)
+     - PHY data words moved on channel ``c`` (one per busy PHY data cycle), and each
+       set-features parameter word
    * - 0x940, 0x944
      - MS_EDGES_USED, MS_EDGES_OFFERED
      - RO
@@ -395,7 +403,8 @@ Performance and per-die counters (0x0900, 0x0A00)
      - DIE_SUSP[d]
      - RO
      - die ``d``: ``[15:0]`` suspends that held the program or erase, ``[31:16]`` suspends that
-       found it already finished (each saturating)
+       found it already finished and suspends that the operation's busy time-out overtook (each
+       saturating)
    * - 0xC00 + 4d
      - DIE_STATE[d]
      - RO

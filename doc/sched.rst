@@ -27,7 +27,9 @@ Classes
 
 ``C_HRD`` host read (ring 0 reads), ``C_BRD`` background read (ring 2 reads), ``C_WR`` write
 (programs of rings 1 and 2), ``C_ER`` erase and maintenance (ring 3: erase, reset, read ID, read
-status, get and set features, read-level sweep). A re-read takes the class of its command's read
+status, get and set features, read-level sweep): a read of any ring other than ring 0 is a
+background read, a program of any ring a write, and every other command of any ring is in
+``C_ER``. A re-read takes the class of its command's read
 (host or background). A read-level sweep (``OPK_SWEEP``, the Read-level tracking page, "Sweep
 command") is scheduled as an erase is, except that it is never paired (P rules: only reads,
 programs and erases pair), never chained (only reads chain), never suspended and requests no
@@ -782,7 +784,8 @@ S7. Time-out, die reset, offline. If the die is reset while the operation is sus
     completes exactly once.
 S8. Abort. An aborted program or erase that is on the die (suspended or not) is not affected:
     it completes once it has resumed, with its own status.
-S9. Bound on the wait of a read. A read waits behind at most one program or erase:
+S9. Bound on the wait of a read. A read waits behind at most one program or erase, counted from
+    the read's tag allocation (a read waiting in its ring for a tag is not yet the scheduler's):
 
     - a program or erase is started on a die with an eligible read waiting only by aging
       (rule 5); with ``cfg_susp_en`` that read then suspends it at once (S1), so the read waits

@@ -218,7 +218,9 @@ Abort and reset
   context keeps it counted.
 - Abort of a parity program: before it has read its context out (waiting, or reading): the
   context is cleared and free (the stripe is lost; firmware re-stages the members), the slots
-  are freed and the command completes once, ABORTED. After the readout: as any program.
+  are freed and the command completes once, ABORTED; a member that precedes it in staging order
+  and is staged after the abort is not counted; the context stays free. After the readout: as
+  any program.
 - Abort of a rebuild read: no more member reads are issued; queued member reads are removed by
   the scheduler, those in decoders are dropped at their next boundary, the slots are freed; the
   list fetch and host writes stop at burst boundaries; once every piece has drained, the

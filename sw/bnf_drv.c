@@ -164,7 +164,9 @@ int bnf_submit(struct bnf_dev *d, unsigned ring, const struct bnf_desc *x) {
 /* Consumes the entry at the head if its phase bit is the current pass's. The block makes word 0
  * (with the phase bit) visible last, so once the phase matches, the words read after the read
  * barrier are the entry's. An entry lost to a completion-write error (ERR_STATUS completion
- * write error, CQ_TAIL lost count) never shows its phase: recovering from it (reading the error
+ * write error, CQ_TAIL lost count) keeps the phase bit of its last successful write, which two
+ * passes later is the expected phase again: software that steps over a lost entry first writes
+ * the current pass's phase into that entry's phase bit. Recovering from it (reading the error
  * log, resetting the ring) is the caller's. */
 int bnf_poll_cpl(struct bnf_dev *d, struct bnf_cpl *out) {
   volatile uint32_t *e;

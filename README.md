@@ -120,7 +120,8 @@ enterprise-8ch (see "Known issues").
   16 beats inside 4 KiB, 16 IDs by source, per-source outstanding limits, SLVERR/DECERR routed to
   the owning command, register slices on all five channels.
 - Die scheduler: die state table, per-die class queues (host read, background read, write,
-  erase/maintenance), same-block submission order, reads first with aging of writes and erases,
+  erase/maintenance), same-block submission order (across rings, the order in which the block
+  takes commands in, not that of the doorbell writes), reads first with aging of writes and erases,
   two-level pipelined arbitration, program staging, re-read entries for the recovery controller,
   offline dies and die reset; program and erase suspend for reads (one suspend per operation,
   resume by read count, time or no read waiting, retry and soft re-reads served while
@@ -238,8 +239,8 @@ except where a row says otherwise. Targets are the requirements' (enterprise-8ch
 |---|---|---|---|
 | clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 356 core cycles (351 before the outer BCH result stage, which adds two register cycles to every decoder result) | `make test-top-read_latency-enterprise` |
 | 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy (data cycles of the eight channels over their PHY cycles, window from completion 128 to the last submission, 1,048 reads inside it) | at least 90% | 84.6% (lowest channel 78.9%, information): missed | `make test-top-read_throughput-enterprise` |
-| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
-| no read waits behind more than one program or erase | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
+| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch (from the R beat that completes the read's descriptor to the suspend opcode on the PHY bus) | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
+| no read waits behind more than one program or erase (counted from the read's tag allocation; a read waiting in its ring for a tag is not yet the scheduler's) | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | sequential multi-plane programs with every program a member of a cross-die XOR stripe: drop of PHY data-busy against the same run without stripes | at most one point | 0.0 points (93.4% with and without stripes, lowest channel 93.3%) | `make test-top-xor_prog_throughput-enterprise` |
 | cross-die XOR rebuild of one 4 KiB read (two codewords) from a stripe of 8 members on 8 idle dies, tR 5,000 PHY cycles: doorbell to completion entry | at most 2 x (tR + one page of data-out) + 2,000 core cycles (73,080) | 19,985 core cycles | `make test-top-xor_rebuild_latency-enterprise` |
@@ -496,7 +497,9 @@ parallel RTL changes of this release were merged):
   removed" suggests (behind a read it leaves once that read is issued).
 - At a 128-bit AXI the completion phase bit relies on the interconnect writing a 16-byte beat in
   one piece (at 64 bits the phase half is written last, after the other half's response); a
-  completion entry whose write failed is left without a phase bit, so software steps over it.
+  completion entry whose write failed keeps the phase bit of its last successful write: software
+  that steps over a lost entry (CQ_TAIL lost count, ERR_STATUS completion-write error) first
+  writes the current pass's phase into that entry's phase bit.
 - The scheduler's staging count relies on an ordering of the queue manager and the DMA (no
   staging report precedes its program's acceptance; Die scheduler page, rule 4).
 - With the randomizer on, the default soft-read table gives half of the weak bits the least
