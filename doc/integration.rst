@@ -243,27 +243,35 @@ Unit by unit. The enterprise configuration does not fit one run: its units add u
 million cells (one channel sequencer alone is about 39,000, the min-sum decoder about 330,000),
 far past what one synthesis run does in reasonable time and memory and what the machine lays out
 (about 60,000 cells take 18 GB). ``make synth`` therefore synthesizes each module that
-``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance (each
-``.P (Q)`` of the instance becomes ``P`` = the configuration's ``Q``; ``syn/config.mk`` reads
-them from ``rtl/top/bnf_top.v``, so the list follows the RTL):
+``bnf_top`` instantiates, once, with the parameter values ``bnf_top`` gives that instance
+(each ``.P (expr)`` of the instance becomes ``P`` = the value of ``expr`` in ``bnf_top`` at the
+configuration, its own localparams such as ``WORD_W``, ``SLOT_W`` and ``CNT_W`` included;
+``syn/unit_params.py`` reads them from ``rtl/top/bnf_top.v``, so the list follows the RTL, and
+stops the run on an expression it cannot evaluate):
 
 ===================  ==========  =======================================================================================
 Unit                 Instances   Parameters
 ===================  ==========  =======================================================================================
 ``bnf_rst_sync``     1           STAGES = 2
-``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, NUM_CODES, BUF_SLOTS
+``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, NUM_CODES, BUF_SLOTS,
+                                 BCH_T_MAX, XOR_CTX
 ``bnf_axi_mst``      1           AXI_DW, AXI_IDW, AXI_AW
-``bnf_qm``           1           NUM_CH, DIES_PER_CH, NUM_TAGS, PREFETCH, AXI_DW, AXI_IDW, AXI_AW, NUM_CODES
+``bnf_qm``           1           NUM_CH, DIES_PER_CH, NUM_TAGS, PREFETCH, AXI_DW, AXI_IDW, AXI_AW, NUM_CODES, XOR_CTX
 ``bnf_sched``        1           NUM_CH, DIES_PER_CH, NUM_PLANES, NUM_TAGS, BUF_SLOTS
 ``bnf_chseq``        ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, NUM_CODES
 ``bnf_phy_adapter``  ``NUM_CH``  DIES_PER_CH, NUM_TAGS, BUF_SLOTS, AXI_DW, Z_MAX, BC_MAX
 ``bnf_buf``          1           NUM_CH, NUM_BF, AXI_DW, Z_MAX, BC_MAX, BUF_SLOTS, BUF_BANKS
-``bnf_dma``          1           NUM_TAGS, AXI_DW, AXI_AW, Z_MAX, BC_MAX, BUF_SLOTS
+``bnf_dma``          1           XOR_CTX, NUM_TAGS, AXI_DW, AXI_AW, Z_MAX, BC_MAX, BUF_SLOTS, NUM_CODES, BCH_T_MAX
+``bnf_xor``          1           XOR_CTX, AXI_DW, Z_MAX, BC_MAX
+``bnf_xor_rb``       1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, AXI_AW, NUM_CODES, RB_PAR, Z_MAX, BC_MAX, BUF_SLOTS
 ``bnf_rcv``          1           NUM_CH, DIES_PER_CH, NUM_TAGS, NUM_BF, BUF_SLOTS
 ``bnf_ldpc_enc``     1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS, NUM_TAGS
 ``bnf_ldpc_bf``      ``NUM_BF``  Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, BF_COL_PER_CYC, BUF_SLOTS
 ``bnf_ldpc_soft``    1           Z_MAX, BC_MAX, NUM_CODES, AXI_DW, BUF_SLOTS
 ``bnf_ldpc_ms``      1           Z_MAX, BC_MAX, BR_MAX, NUM_CODES, AXI_DW, CPC, BUF_SLOTS
+``bnf_bch_rd``       1           NUM_BF, NUM_CODES, AXI_DW, T_MAX = BCH_T_MAX, P = BCH_P, WORD_W = $clog2(BC_MAX * Z_MAX /
+                                 AXI_DW), SLOT_W = $clog2(BUF_SLOTS), CTX_W = SLOT_W
+``bnf_rlt_sweep``    1           NUM_CH, DIES_PER_CH, NUM_TAGS, CNT_W = $clog2(BC_MAX * Z_MAX + 1)
 ===================  ==========  =======================================================================================
 
 The glue left in ``bnf_top`` itself (the OR of the code-busy flags, the pool-free padding) is

@@ -4,9 +4,9 @@
 #   BNF_UNIT  top module to synthesize: bnf_top (default) or a module that bnf_top instantiates
 #             (bnf_chseq, bnf_ldpc_ms, ...)
 #   BNF_CFG   configuration, rtl/include/bnf_cfg_$(BNF_CFG).vh (default enterprise)
-# The parameters of a unit are the ones bnf_top passes to its instance, with the configuration's
-# values: each `.P (Q)` of the instance's parameter list becomes P = value of the configuration
-# parameter Q (or Q itself when it is a number). syn/synth.mk runs this per unit.
+# The parameters of a unit are the ones bnf_top passes to its instance, with the values they
+# take in bnf_top at the configuration: each `.P (expr)` of the instance's parameter list becomes
+# P = the value of expr (syn/unit_params.py). syn/synth.mk runs this per unit.
 
 BNF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BNF_UNIT ?= bnf_top
@@ -38,29 +38,14 @@ export VERILOG_DEFINES      = -D BNF_ASAP7
 export SDC_FILE             = $(BNF_ROOT)/syn/bnf_top.sdc
 
 # ---- Parameters (-G overrides of the top module; slang takes them from VERILOG_TOP_PARAMS) ----
+# syn/unit_params.py evaluates each `.P (expr)` of the unit's instance in bnf_top as bnf_top
+# does: the configuration's values, then bnf_top's localparams (WORD_W, SLOT_W, CNT_W, ...), so
+# a unit gets numbers only, never a name of bnf_top that its own scope does not have.
 BNF_CFG_FILE := $(BNF_ROOT)/rtl/include/bnf_cfg_$(BNF_CFG).vh
-# "NAME value" pairs of the configuration (same pattern as cfg_gflags in the Makefile)
-BNF_CFG_PAIRS := $(shell sed -n 's/^ *localparam *integer *\([A-Z0-9_]*\) *= *\([0-9]*\);.*/\1 \2/p' \
-                   $(BNF_CFG_FILE))
-ifeq ($(strip $(BNF_CFG_PAIRS)),)
-  $(error syn/config.mk: no parameters in $(BNF_CFG_FILE))
-endif
-bnf_cfg_val = $(or $(word 2,$(subst =, ,$(filter $(1)=%,$(join $(addsuffix =,$(BNF_CFG_NAMES)),$(BNF_CFG_VALS))))),$(1))
-BNF_CFG_NAMES := $(foreach i,$(shell seq 1 2 $(words $(BNF_CFG_PAIRS))),$(word $(i),$(BNF_CFG_PAIRS)))
-BNF_CFG_VALS  := $(foreach i,$(shell seq 2 2 $(words $(BNF_CFG_PAIRS))),$(word $(i),$(BNF_CFG_PAIRS)))
-
-ifeq ($(BNF_UNIT),bnf_top)
-  BNF_PARAMS := $(BNF_CFG_PAIRS)
-else
-  # ".P (Q)" pairs of the first instance of $(BNF_UNIT) in bnf_top, as "P Q"
-  BNF_INST_PARAMS := $(shell sed -n '/^ *$(BNF_UNIT) *\#(/,/) *u_/p' $(BNF_ROOT)/rtl/top/bnf_top.v | \
-                       sed -n 's/^ *\.\([A-Za-z0-9_]*\) *( *\([A-Za-z0-9_]*\) *).*/\1 \2/p')
-  ifeq ($(strip $(BNF_INST_PARAMS)),)
-    $(error syn/config.mk: bnf_top instantiates no $(BNF_UNIT))
-  endif
-  BNF_PARAMS := $(foreach i,$(shell seq 1 2 $(words $(BNF_INST_PARAMS))),\
-                  $(word $(i),$(BNF_INST_PARAMS)) \
-                  $(call bnf_cfg_val,$(word $(shell expr $(i) + 1),$(BNF_INST_PARAMS))))
+BNF_PARAMS := $(shell python3 $(BNF_ROOT)/syn/unit_params.py --cfg $(BNF_CFG_FILE) \
+                $(BNF_UNIT) || echo BNF_PARAMS_FAILED)
+ifneq ($(filter BNF_PARAMS_FAILED,$(BNF_PARAMS)),)
+  $(error syn/config.mk: no parameters for $(BNF_UNIT) at $(BNF_CFG) (syn/unit_params.py))
 endif
 export VERILOG_TOP_PARAMS = $(strip $(BNF_PARAMS))
 
