@@ -15,18 +15,39 @@
 # not yet written. Hold is not checked between unrelated clocks: a synchronizer samples at any
 # phase anyway. The PHY clocks have no paths among themselves.
 #
-# Unit by unit (syn/synth.mk synthesizes each module bnf_top instantiates with this same file):
-# every port of a unit gets the delay of the top-level ports relative to clk, except the PHY
-# interface of bnf_phy_adapter, which keeps its delays relative to its own PHY clock. A unit
-# carries one channel, so its PHY ports are scalars (phy_clk, phy_cle, ...) or buses of one
-# channel (phy_din[15:0], phy_ce_n[DIES_PER_CH-1:0]) instead of bnf_top's per-channel bits;
-# bnf_ch_port below accepts both, and with no PHY ports (every other unit) no PHY clock exists.
-# The delays of unit ports that are internal nets of bnf_top (25 % of the core period at each
-# end) are a budget, not a measurement: a path that crosses units is timed in two halves.
+# Port budgets. The ports of bnf_top face the SoC: the APB and AXI interconnect and the
+# interrupt controller on clk, the flash PHY on phy_clk[c]. Their budget is a system one: a
+# quarter of the port's clock period outside the block, for a registered neighbour's clock to
+# output and the wire to or from it (every output of bnf_top is registered, and the
+# requirements' interfaces are registered at the far end), leaving three quarters inside.
+#
+# Unit by unit (syn/synth.mk synthesizes each module bnf_top instantiates with this same file),
+# a port of a unit is an internal net of bnf_top: the unit at its other end spends the rest of
+# the period on the same path. A flop-to-flop path from one unit to another is budgeted half a
+# core period in each unit: the output delay of the driving unit's port and the input delay of
+# the receiving unit's port are half a period each, so the two ends add up to one period. The
+# PHY interface of bnf_phy_adapter keeps the system budget relative to its own PHY clock (it is
+# a port of bnf_top too). A unit carries one channel, so its PHY ports are scalars (phy_clk,
+# phy_cle, ...) or buses of one channel (phy_din[15:0], phy_ce_n[DIES_PER_CH-1:0]) instead of
+# bnf_top's per-channel bits; bnf_ch_port below accepts both, and with no PHY ports (every
+# other unit) no PHY clock exists.
+#
+# Hold: every input has a minimum delay of 20 ps and every output of 0, so each side of a port
+# meets hold on its own. An input is driven by a flop of the neighbour (through its logic, if
+# any), which switches no sooner than its clock to output: at least 27 ps for an ASAP7 flop at
+# BC with no load, 59 ps at WC. 20 ps lies below that and above the flops' hold time (at most
+# 10 ps at BC, 19 ps at WC), so a flop that samples an input port directly passes with ideal
+# clocks; the clock skew between the two ends is the layout's (clock tree, hold repair).
 
 set core_period 2000
 set phy_period  5000
-set io_pct      0.25
+# system budget of a port of bnf_top, fraction of its clock period
+set top_io_pct  0.25
+# budget of a unit port (an internal net of bnf_top), fraction of the core period
+set unit_io_pct 0.5
+set min_in_delay  20
+set min_out_delay 0
+set bnf_is_top [expr {[current_design] eq "bnf_top"}]
 
 create_clock -name clk -period $core_period [get_ports clk]
 
@@ -100,8 +121,11 @@ foreach p [all_outputs] {
     lappend core_out $p
   }
 }
-set_input_delay  [expr {$core_period * $io_pct}] -clock clk $core_in
-set_output_delay [expr {$core_period * $io_pct}] -clock clk $core_out
+set core_io_delay [expr {$core_period * ($bnf_is_top ? $top_io_pct : $unit_io_pct)}]
+set_input_delay  -max $core_io_delay -clock clk $core_in
+set_output_delay -max $core_io_delay -clock clk $core_out
+set_input_delay  -min $min_in_delay  -clock clk $core_in
+set_output_delay -min $min_out_delay -clock clk $core_out
 
 # PHY ports of channel c, relative to phy_clk[c]; ce_n and rb_n are per die.
 set dies [expr {$num_ch > 0 ? [llength [bnf_ports_re {^phy_ce_n\[[0-9]+\]$}]] / $num_ch : 0}]
@@ -119,6 +143,8 @@ for {set c 0} {$c < $num_ch} {incr c} {
     lappend ins  [get_ports "phy_rb_n\[$i\]"]
     lappend outs [get_ports "phy_ce_n\[$i\]"]
   }
-  set_input_delay  [expr {$phy_period * $io_pct}] -clock phy_clk_$c $ins
-  set_output_delay [expr {$phy_period * $io_pct}] -clock phy_clk_$c $outs
+  set_input_delay  -max [expr {$phy_period * $top_io_pct}] -clock phy_clk_$c $ins
+  set_output_delay -max [expr {$phy_period * $top_io_pct}] -clock phy_clk_$c $outs
+  set_input_delay  -min $min_in_delay  -clock phy_clk_$c $ins
+  set_output_delay -min $min_out_delay -clock phy_clk_$c $outs
 }
