@@ -320,8 +320,8 @@ part of the per-landing CI.
 
 How to run::
 
-    make pnr                               # every unit of PNR_UNITS, one at a time, then the report
-    make pnr PNR_UNITS="bnf_phy_adapter"   # some units only
+    make pnr                               # every unit of bnf_top, one at a time, then the report
+    make pnr PNR_UNITS="bnf_phy_adapter"   # some units only (the report then fails: no layout of the others)
     make pnr-unit-bnf_chseq                # one unit: flow, final report, routed timing
     make pnr-sta-bnf_chseq                 # routed timing of a finished layout only
     make pnr-report                        # re-read the reports
@@ -335,11 +335,14 @@ Unit by unit. boot-2ch synthesizes whole to 446,405 cells, 114,487 um^2 and 184 
 machines of this project and one layout run should end within about four hours, so the whole
 top does not route here: each module that ``bnf_top`` instantiates is laid out on its own, as in
 ``make synth`` (the same units, the parameters of its instance, its ports constrained by the
-same SDC: a quarter core period at each end relative to ``clk``, the PHY interface of
-``bnf_phy_adapter`` relative to its PHY clock), a repeated unit once. ``PNR_UNITS`` lists the
-units in the order they are run: ``bnf_phy_adapter`` (one channel's PHY side, with both clocks
-and every crossing), ``bnf_chseq`` (one channel's sequencer), ``bnf_ldpc_ms``, ``bnf_sched``,
-``bnf_buf``, ``bnf_qm``.
+same SDC and its unit port budgets, "Synthesis and timing" above), a repeated unit once.
+``PNR_UNITS`` lists the units in the order they are run; by default it is every module that
+``bnf_top`` instantiates, once, in the order of ``rtl/top/bnf_top.v`` (the units of ``make
+synth``). ``syn/pnr_report.py`` reads the list of units from ``rtl/top/bnf_top.v`` itself: a
+unit of ``bnf_top`` with no layout result, because ``PNR_UNITS`` left it out or its folder or a
+report is missing, is named in the summary as having no layout and fails the report, so ``make
+pnr`` passes only when every unit of ``bnf_top`` is laid out and clean (or ``bnf_top`` is laid
+out whole).
 
 Flow settings (``syn/config.mk``), beyond those of synthesis:
 

@@ -1,8 +1,11 @@
 # make pnr: the OpenROAD flow on ASAP7 from synthesis through detailed routing, unit by unit,
 # then routed timing at both corners and syn/pnr_report.py (included by the Makefile).
 #
-#   make pnr                  every unit of PNR_UNITS, one after the other, then the report;
-#                             fails if a flow step, the STA or a report check fails
+#   make pnr                  every unit of PNR_UNITS (default: each module that bnf_top
+#                             instantiates, once: the list of make synth), one after the other,
+#                             then the report; fails if a flow step, the STA or a report check
+#                             fails, and if any unit of bnf_top has no layout (also when
+#                             PNR_UNITS names fewer units)
 #   make pnr-unit-<module>    one unit: the flow to detailed routing, its final report, STA
 #   make pnr-sta-<module>     STA of a unit's routed design only (no flow run)
 #   make pnr-report           re-read the reports (no flow run)
@@ -16,7 +19,7 @@
 
 PNR_CFG   ?= boot
 PNR_CORES ?= 3
-PNR_UNITS ?= bnf_phy_adapter bnf_chseq bnf_ldpc_ms bnf_sched bnf_buf bnf_qm
+PNR_UNITS ?= $(SYNTH_UNITS)
 PNR_DIR   := $(BUILD)/pnr
 PNR_ORFS   = env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory \
              -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONF) BNF_CFG=$(PNR_CFG) \

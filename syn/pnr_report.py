@@ -19,9 +19,14 @@ Inputs, per unit U under --dir (build/pnr), F = U/logs/asap7/U/base, R = U/repor
   F/5_2_route.log          the detailed-route log: check_antennas' summary lines
   U/sta/paths.tsv          syn/pnr_sta.tcl: every endpoint's worst slack per corner and check
 
-Exit status: 0 every unit routed clean (no DRC or antenna violation) with no negative setup or
-hold slack at either corner; 2 a violation somewhere; 1 a report or section is missing or has a
-line this script can't parse (a check that can't run fails).
+Every module that bnf_top instantiates (rtl/top/bnf_top.v, each once) must have a layout, or
+bnf_top must be laid out whole: a unit of bnf_top that is not among the units given, or whose
+folder or reports are missing, is listed as having no layout and fails the report.
+
+Exit status: 0 every unit of bnf_top routed clean (no DRC or antenna violation) with no negative
+setup or hold slack at either corner; 2 a violation somewhere; 1 a unit of bnf_top has no
+layout, or a report or section is missing or has a line this script can't parse (a check that
+can't run fails).
 """
 
 import argparse
@@ -38,6 +43,19 @@ SLACK_TOL_PS = 0.5
 
 class ReportError(Exception):
     pass
+
+
+def top_units(top_v):
+    """Modules that bnf_top instantiates, each once, in the order of the file."""
+    units = []
+    with open(top_v) as f:
+        for line in f:
+            m = re.match(r"^\s*(bnf_\w+)\s*#\s*\(", line.split("//")[0])
+            if m and m.group(1) not in units:
+                units.append(m.group(1))
+    if not units:
+        raise ReportError(f"{top_v}: no unit instances found")
+    return units
 
 
 def read_json(path, keys):
@@ -271,12 +289,27 @@ def main():
     ap.add_argument("--dir", default="build/pnr")
     ap.add_argument("--cfg", default="boot")
     ap.add_argument("--paths", type=int, default=10, help="failing paths listed per clock")
+    ap.add_argument("--root", default=os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
     ap.add_argument("units", nargs="+")
     a = ap.parse_args()
 
     errors, viol, rows = [], [], []
     print(f"pnr_report: {a.cfg}, units {' '.join(a.units)}")
+    try:
+        need = top_units(os.path.join(a.root, "rtl/top/bnf_top.v"))
+    except (OSError, ReportError) as e:
+        errors.append(str(e))
+        need = []
+    if "bnf_top" in a.units:
+        need = ["bnf_top"]  # the whole top laid out as one covers every unit
+    not_run = [u for u in need if u not in a.units]
+    for u in not_run:
+        errors.append(f"{u}: no layout (a unit of bnf_top that this run did not lay out)")
     for u in a.units:
+        if not os.path.isdir(os.path.join(a.dir, u)):
+            print(f"== {u}\n   ERROR no layout: {os.path.join(a.dir, u)} missing")
+            errors.append(f"{u}: no layout ({os.path.join(a.dir, u)} missing)")
+            continue
         try:
             v, row = unit_report(a.dir, u, a.paths)
         except ReportError as e:
@@ -298,11 +331,16 @@ def main():
               f"  setup WC {w('WC', 'setup'):7.1f} BC {w('BC', 'setup'):7.1f}"
               f"  hold WC {w('WC', 'hold'):6.1f} BC {w('BC', 'hold'):6.1f}")
 
+    no_layout = [u for u in need if u in not_run or u not in [r["unit"] for r in rows]]
+    if no_layout:
+        print(f"units of bnf_top with no layout result ({len(no_layout)} of {len(need)}): "
+              f"{' '.join(no_layout)}")
     if errors:
         print()
         for e in errors:
             print(f"pnr_report: ERROR {e}")
-        print("pnr_report: FAILED (a report is missing or unreadable)")
+        print("pnr_report: FAILED (a unit of bnf_top has no layout, or a report is missing or "
+              "unreadable)")
         return 1
     if viol:
         print()
@@ -310,8 +348,8 @@ def main():
             print(f"pnr_report: VIOLATION {v}")
         print("pnr_report: FAILED (violations)")
         return 2
-    print("pnr_report: every unit routed with no DRC or antenna violation and no negative "
-          "setup or hold slack at WC and BC")
+    print(f"pnr_report: every unit of bnf_top ({len(need)}) routed with no DRC or antenna "
+          "violation and no negative setup or hold slack at WC and BC")
     return 0
 
 

@@ -11,9 +11,14 @@ Inputs, per unit U under --dir (build/synth):
   U/reports/asap7/U/base/synth_stat.txt   Yosys `stat` of the flow's synthesis
   U/sta/paths_<corner>.tsv                syn/synth_sta.tcl: one line per endpoint and check
 
-Exit status: 0 all timed endpoints meet setup and hold at every corner; 2 timing fails
-somewhere (the clocks are targets); 1 a report is missing or has a line this script can't
-parse (a check that can't run fails).
+Every module that bnf_top instantiates must have been synthesized, or bnf_top whole: a unit of
+bnf_top that is not among the units given, or whose reports are missing, is listed as having
+no result and fails the report.
+
+Exit status: 0 every unit of bnf_top synthesized and all timed endpoints meet setup and hold at
+every corner; 2 timing fails somewhere (the clocks are targets); 1 a unit of bnf_top has no
+result, or a report is missing or has a line this script can't parse (a check that can't run
+fails).
 """
 
 import argparse
@@ -197,6 +202,14 @@ def main():
         errors.append(str(e))
         counts = {}
     counts["bnf_top"] = 1
+    if "bnf_top" in a.units:
+        need = ["bnf_top"]  # the whole top synthesized as one covers every unit
+    else:
+        need = [u for u in counts if u != "bnf_top"]
+    not_run = [u for u in need if u not in a.units]
+    for u in not_run:
+        errors.append(f"{u}: no result (a unit of bnf_top that this run did not synthesize)")
+    done = []
 
     total = {"cells": 0, "area": 0.0, "macros": {}}
     # (corner, check, clock) -> [wns, tns, failing, endpoints] over the whole design
@@ -274,6 +287,8 @@ def main():
                                                              key=lambda x: x[1][1])[:a.paths]:
                             print(f"      {w:9.1f} x{cnt:<5d} {fs}  ->  {fe}{stage_txt(sg)}")
         table.append(row)
+        if all(c in {k[0] for k in row["t"]} for c in CORNERS):
+            done.append(u)
 
     print()
     print(f"== summary ({a.cfg}; slack in ps; worst = least slack, WNS = min(worst, 0); "
@@ -299,11 +314,16 @@ def main():
         wns, tns, nf, ne = tot_t[key]
         print(f"total {'/'.join(key):22s} WNS {wns:9.1f}  TNS {tns:12.1f}  failing {nf} / {ne}")
 
+    no_result = [u for u in need if u not in done]
+    if no_result:
+        print(f"units of bnf_top with no synthesis or timing result ({len(no_result)} of "
+              f"{len(need)}): {' '.join(no_result)}")
     if errors:
         print()
         for e in errors:
             print(f"synth_report: ERROR {e}")
-        print("synth_report: FAILED (a report is missing or unreadable)")
+        print("synth_report: FAILED (a unit of bnf_top has no result, or a report is missing "
+              "or unreadable)")
         return 1
     if failing:
         print()
@@ -311,7 +331,8 @@ def main():
             print(f"synth_report: TIMING {f}")
         print("synth_report: timing FAILED")
         return 2
-    print("synth_report: all timed endpoints meet setup and hold at WC and BC")
+    print(f"synth_report: every unit of bnf_top ({len(need)}) synthesized; all timed endpoints "
+          "meet setup and hold at WC and BC")
     return 0
 
 

@@ -54,9 +54,11 @@ completion ring. Registers sit behind APB4. The specification is in `doc/` (star
   timing at the slow and fast corners before placement (`syn/`, the Integration page, "Synthesis
   and timing"); `FLOW_HOME` names the flow. Not part of the CI command.
 - `make pnr`: the OpenROAD flow on ASAP7 lays out boot-2ch unit by unit through detailed
-  routing, one unit at a time, and reads the routed timing at both corners, the router's DRC and
-  antenna checks, area and power (`syn/pnr.mk`, the Integration page, "Layout"). Not part of the
-  CI command.
+  routing, every module that `bnf_top` instantiates once (`PNR_UNITS`, by default the units of
+  `make synth`), one unit at a time, and reads the routed timing at both corners, the router's
+  DRC and antenna checks, area and power (`syn/pnr.mk`, the Integration page, "Layout"); it
+  fails while any unit of `bnf_top` has no layout, also when `PNR_UNITS` names fewer. Not part
+  of the CI command.
 - `make gls`: the gate-level run of boot-2ch on the netlist of `make synth SYNTH_CFG=boot
   SYNTH_MODE=top` (run that first; `GLS_NETLIST` names another): the reset check from unknown
   state in Icarus with the ASAP7 cell models and the project's fakeram models (`make
