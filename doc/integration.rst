@@ -218,7 +218,12 @@ How to run::
 ``NUM_CORES``. Everything is written under ``build/synth/<module>/`` (the flow's ``logs``,
 ``objects``, ``reports``, ``results``; ``flow.log``; the STA reports in ``sta/``), and the
 summary to ``build/synth/summary.txt``. ``make synth`` fails if a flow or STA run fails, if a
-report is missing or unreadable, or if any timed endpoint misses setup or hold at either corner.
+unit of ``bnf_top`` has no result (``syn/synth_report.py`` reads the units from
+``rtl/top/bnf_top.v``, so a ``SYNTH_UNITS`` that leaves one out fails too), if a report is
+missing or unreadable, or if any timed endpoint misses setup or hold at either corner. A
+change of the SDC that keeps the clock period reruns only the STA: the flow's synthesis reads
+nothing else of the SDC, and ``syn/synth.mk`` passes its clock-period file to the flow as up to
+date while the period is unchanged.
 
 What it does, per run:
 
@@ -275,11 +280,430 @@ Unit                 Instances   Parameters
 ===================  ==========  =======================================================================================
 
 The glue left in ``bnf_top`` itself (the OR of the code-busy flags, the pool-free padding) is
-not synthesized on its own. A unit's ports get the SDC's port delays relative to ``clk``
-(a quarter period at each end, so a path that crosses units is budgeted as two halves), except
-the PHY interface of ``bnf_phy_adapter``, which keeps its delays relative to its own PHY clock
-(the SDC accepts the adapter's one-channel scalar ports as well as ``bnf_top``'s per-channel
-bits). ``SYNTH_MODE=top`` runs the whole ``bnf_top`` instead, for a configuration small enough.
+not synthesized on its own. ``SYNTH_MODE=top`` runs the whole ``bnf_top`` instead, for a
+configuration small enough.
+
+Port budgets of the units. The ports of ``bnf_top`` keep their system budget, a quarter of their
+clock's period outside the block (500 ps on ``clk``, 1,250 ps on a PHY clock), also where they
+are ports of a unit (the APB and interrupt ports of ``bnf_regs``, the AXI ports of
+``bnf_axi_mst``, the PHY interface and ``test_mode`` of ``bnf_phy_adapter``, ``rst_n_in`` and
+``test_mode`` of ``bnf_rst_sync``). Every other unit port is an internal net of ``bnf_top`` and
+has an arrival budget: the time after the ``clk`` edge by which the driving unit has it settled
+(its output delay is the period less the arrival) and from which the receiving units count (their
+input delay is the arrival). A flop-to-flop path from one unit to another thus gets the arrival
+in the driver and the rest of the period in the receiver, one period in all; the default arrival
+is half a period, 1,000 ps. A unit with a combinational path from an input to an output adds its
+part in the middle: the path gets the output's arrival less the input's in that unit, the driver
+of the input and the receiver of the output the two ends, again one period in all, however many
+units the chain crosses. ``syn/bnf_top.sdc`` gives the arrival of every port that differs from
+the default, unit by unit (``bnf_port_budget``), and names in its comments every
+input-to-output path of every unit. The minimum (hold) delay is 20 ps on every input and 0 on
+every output, so hold is checked on each side of a port (an input changes no sooner than the
+clock to output of the neighbour's flop, at least 27 ps at BC; 20 ps is above a flop's hold
+time at both corners).
+
+The input-to-output paths are all those that OpenSTA finds from an input port to an output port
+of each unit synthesized at boot-2ch (every input timed to every output). The arrivals were
+chosen, per net, so that every part of every chain (driver's flops to the port, the paths below,
+the port to the receiver's flops) fits with at least 100 ps to spare at WC before placement;
+"logic" is the worst path at WC of that boot-2ch synthesis, "left" the least of the output's
+arrival less an input's arrival less that input's path. Buses are named without their index.
+enterprise-8ch has the same ports; its paths have not been timed against these budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 48 8 8
+
+   * - unit
+     - output (arrival, ps)
+     - inputs (arrival, ps)
+     - logic, ps
+     - left, ps
+   * - ``bnf_axi_mst``
+     - ``dh_ar_ready`` (1000)
+     - ``qf_ar_valid`` (500); ``dh_ar_valid`` (690)
+     - 179
+     - 143
+   * - ``bnf_axi_mst``
+     - ``ds_aw_ready`` (1000)
+     - ``ds_aw_valid``, ``qc_aw_valid`` (500)
+     - 213
+     - 287
+   * - ``bnf_axi_mst``
+     - ``qc_aw_ready`` (1000)
+     - ``ds_aw_valid``, ``qc_aw_valid`` (500)
+     - 102
+     - 398
+   * - ``bnf_axi_mst``
+     - ``qf_ar_ready`` (1000)
+     - ``qf_ar_valid`` (500); ``dh_ar_valid`` (690)
+     - 88
+     - 231
+   * - ``bnf_bch_rd``
+     - ``ev_corr`` (1250)
+     - ``bc_res_ready`` (1000)
+     - 26
+     - 224
+   * - ``bnf_bch_rd``
+     - ``ev_fail`` (1250)
+     - ``bc_res_ready`` (1000)
+     - 26
+     - 224
+   * - ``bnf_bch_rd``
+     - ``ev_nz`` (1250)
+     - ``bf_res_ready``, ``ms_res_ready`` (1000)
+     - 80
+     - 170
+   * - ``bnf_buf``
+     - ``cs_alloc_ready`` (1250)
+     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_pool``, ``dh_alloc_valid`` (500)
+     - 697
+     - 129
+   * - ``bnf_buf``
+     - ``cs_rc_alloc_ready`` (1250)
+     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_pool``, ``dh_alloc_valid`` (500)
+     - 663
+     - 163
+   * - ``bnf_buf``
+     - ``dh_alloc_ready`` (1200)
+     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_pool``, ``dh_alloc_valid`` (500)
+     - 671
+     - 105
+   * - ``bnf_buf``
+     - ``dh_free_ready`` (1000)
+     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 303
+     - 197
+   * - ``bnf_buf``
+     - ``ds_free_ready`` (1000)
+     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 296
+     - 204
+   * - ``bnf_buf``
+     - ``ph_free_ready`` (1000)
+     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 320
+     - 180
+   * - ``bnf_buf``
+     - ``rc_free_ready`` (1000)
+     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 312
+     - 188
+   * - ``bnf_buf``
+     - ``sd_free_ready`` (1250)
+     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 422
+     - 328
+   * - ``bnf_chseq``
+     - ``cs_sw_start`` (1500)
+     - ``cfg_to_erase``, ``cfg_to_other``, ``ph_st_valid`` (500); ``cfg_to_prog``, ``cfg_to_read`` (750); ``cfg_poll_mode``, ``cfg_retry_max``, ``ph_rb_n``, ``ph_st_data`` (1000)
+     - 677
+     - 112
+   * - ``bnf_dma``
+     - ``da_data`` (1250)
+     - ``ds_rdat_data``, ``xo_rdat_data`` (1000)
+     - 95
+     - 155
+   * - ``bnf_dma``
+     - ``da_valid`` (1000)
+     - ``ds_rdat_valid``, ``xo_rdat_valid`` (750)
+     - 118
+     - 132
+   * - ``bnf_dma``
+     - ``dh_r_ready`` (1000)
+     - ``dh_wr_ready`` (750)
+     - 116
+     - 134
+   * - ``bnf_dma``
+     - ``dh_xa_valid`` (1000)
+     - ``dh_wr_ready`` (750)
+     - 95
+     - 155
+   * - ``bnf_dma``
+     - ``dh_xe_clear`` (1530)
+     - ``dh_stg_ready``, ``enc_done_slot``, ``enc_done_valid`` (500); ``ctab_hold``, ``dh_xr_req_ready``, ``qm_h2s_code``, ``qm_h2s_valid`` (1000); ``dh_alloc_ready`` (1200)
+     - 634
+     - 101
+   * - ``bnf_dma``
+     - ``dh_xe_mfail`` (1000)
+     - ``dh_stg_ready``, ``enc_done_valid`` (500)
+     - 196
+     - 304
+   * - ``bnf_dma``
+     - ``dh_xe_sinc`` (1250)
+     - ``xs_broken``, ``xs_count`` (750)
+     - 273
+     - 227
+   * - ``bnf_dma``
+     - ``dh_xe_staged`` (1000)
+     - ``dh_stg_ready``, ``enc_done_slot``, ``enc_done_valid`` (500)
+     - 352
+     - 148
+   * - ``bnf_dma``
+     - ``dh_xe_staged_ctx`` (1000)
+     - ``enc_done_slot`` (500)
+     - 291
+     - 209
+   * - ``bnf_dma``
+     - ``ds_b_ready`` (1000)
+     - ``ds_b_id`` (750)
+     - 103
+     - 147
+   * - ``bnf_dma``
+     - ``ds_rdat_ready`` (1000)
+     - ``ds_w_ready`` (750)
+     - 71
+     - 179
+   * - ``bnf_dma``
+     - ``ds_w_data`` (1250)
+     - ``ds_rdat_data``, ``xo_rdat_data`` (1000)
+     - 126
+     - 124
+   * - ``bnf_dma``
+     - ``ds_w_last`` (1250)
+     - ``ds_rdat_last``, ``xo_rdat_last`` (1000)
+     - 136
+     - 114
+   * - ``bnf_dma``
+     - ``ds_w_valid`` (1000)
+     - ``ds_rdat_valid``, ``xo_rdat_valid`` (750)
+     - 130
+     - 120
+   * - ``bnf_dma``
+     - ``enc_done_ready`` (1000)
+     - ``dh_stg_ready`` (500)
+     - 32
+     - 468
+   * - ``bnf_dma``
+     - ``qm_h2s_ready`` (1250)
+     - ``ctab_hold``, ``qm_h2s_code`` (1000)
+     - 107
+     - 143
+   * - ``bnf_dma``
+     - ``rc_s2h_ready`` (1250)
+     - ``xo_valid`` (1000)
+     - 104
+     - 146
+   * - ``bnf_dma``
+     - ``xo_rdat_ready`` (1000)
+     - ``ds_w_ready`` (750)
+     - 71
+     - 179
+   * - ``bnf_dma``
+     - ``xs_xr_ready`` (1000)
+     - ``dh_wr_ready`` (750)
+     - 116
+     - 134
+   * - ``bnf_ldpc_bf``
+     - ``bf_job_ready`` (1000)
+     - ``bf_job_code`` (500); ``ctab_hold`` (750)
+     - 193
+     - 138
+   * - ``bnf_ldpc_enc``
+     - ``enc_job_ready`` (1250)
+     - ``ctab_hold``, ``enc_job_code`` (750)
+     - 199
+     - 301
+   * - ``bnf_ldpc_ms``
+     - ``ms_job_ready`` (1000)
+     - ``ctab_hold``, ``ms_job_code``, ``sc_pair_valid`` (750)
+     - 148
+     - 102
+   * - ``bnf_ldpc_ms``
+     - ``ms_pair_take`` (1250)
+     - ``ctab_hold``, ``ms_job_code``, ``sc_pair_valid`` (750); ``ms_job_valid`` (1000)
+     - 285
+     - 111
+   * - ``bnf_ldpc_soft``
+     - ``sc0_rdat_ready`` (1250)
+     - ``sc0_rdat_valid``, ``sc1_rdat_valid``, ``sc2_rdat_valid`` (500); ``sc_llr_ready`` (750)
+     - 305
+     - 270
+   * - ``bnf_ldpc_soft``
+     - ``sc1_rdat_ready`` (1250)
+     - ``sc0_rdat_valid``, ``sc1_rdat_valid``, ``sc2_rdat_valid`` (500); ``sc_llr_ready`` (750)
+     - 332
+     - 243
+   * - ``bnf_ldpc_soft``
+     - ``sc2_rdat_ready`` (1250)
+     - ``sc0_rdat_valid``, ``sc1_rdat_valid``, ``sc2_rdat_valid`` (500); ``sc_llr_ready`` (750)
+     - 354
+     - 220
+   * - ``bnf_ldpc_soft``
+     - ``sc_job_ready`` (1250)
+     - ``sc_job_code`` (750); ``ctab_hold`` (1000)
+     - 217
+     - 111
+   * - ``bnf_phy_adapter``
+     - ``cs_free_ready`` (1250)
+     - ``ph_free_ready`` (1000)
+     - 104
+     - 146
+   * - ``bnf_phy_adapter``
+     - ``ph_rdat_ready`` (1250)
+     - ``ph_rdat_valid`` (750)
+     - 234
+     - 266
+   * - ``bnf_qm``
+     - ``mr_take`` (1500)
+     - ``mr_ring``, ``mr_valid`` (1000)
+     - 287
+     - 213
+   * - ``bnf_qm``
+     - ``rc_cw_ready`` (1000)
+     - ``sd_done_valid``, ``xd_valid`` (500); ``rc_cw_valid``, ``xc_valid`` (750)
+     - 166
+     - 165
+   * - ``bnf_qm``
+     - ``sd_done_ready`` (1000)
+     - ``sd_done_valid``, ``xd_valid`` (500)
+     - 116
+     - 384
+   * - ``bnf_qm``
+     - ``sts_abort_busy`` (1000)
+     - ``rg_abort_valid`` (750)
+     - 90
+     - 160
+   * - ``bnf_qm``
+     - ``xc_ready`` (1000)
+     - ``sd_done_valid``, ``xd_valid`` (500); ``xc_valid`` (750)
+     - 136
+     - 168
+   * - ``bnf_qm``
+     - ``xd_ready`` (1000)
+     - ``xd_valid`` (500)
+     - 76
+     - 424
+   * - ``bnf_rcv``
+     - ``bc_res_ready`` (1000)
+     - ``bc_res_ctx``, ``bc_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500)
+     - 335
+     - 165
+   * - ``bnf_rcv``
+     - ``bf_res_ready`` (1000)
+     - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500)
+     - 385
+     - 115
+   * - ``bnf_rcv``
+     - ``ds_done_ready`` (1000)
+     - ``ds_done_ctx``, ``ds_done_valid`` (500)
+     - 273
+     - 227
+   * - ``bnf_rcv``
+     - ``ms_res_ready`` (1000)
+     - ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500)
+     - 372
+     - 128
+   * - ``bnf_rcv``
+     - ``ph_cw_ready`` (1500)
+     - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500); ``sd_rd_drop_ctx`` (750); ``ph_cw_rctx``, ``ph_cw_rctx_vld``, ``ph_cw_slot``, ``ph_cw_valid``, ``sd_rd_drop_valid`` (1000)
+     - 386
+     - 121
+   * - ``bnf_rcv``
+     - ``sd_rd_drop_ready`` (1250)
+     - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500); ``sd_rd_drop_ctx`` (750); ``sd_rd_drop_valid`` (1000)
+     - 352
+     - 113
+   * - ``bnf_rst_sync``
+     - ``rst_n_out`` (1000)
+     - ``rst_n_in``, ``test_mode`` (500)
+     - 44
+     - 456
+   * - ``bnf_sched``
+     - ``rc_rd_ready`` (1000)
+     - ``qm_cmd_valid`` (750)
+     - 79
+     - 171
+   * - ``bnf_xor``
+     - ``sts_xor_ctx_state`` (1250)
+     - ``dh_xrec_ctx``, ``dh_xrec_live``, ``dh_xrec_mode`` (750)
+     - 216
+     - 284
+   * - ``bnf_xor_rb``
+     - ``dh_ar_ready`` (1250)
+     - ``m_ar_ready`` (1000)
+     - 22
+     - 228
+   * - ``bnf_xor_rb``
+     - ``dh_r_data`` (1000)
+     - ``m_r_data`` (750)
+     - 21
+     - 229
+   * - ``bnf_xor_rb``
+     - ``dh_r_id`` (1000)
+     - ``m_r_id`` (500)
+     - 21
+     - 479
+   * - ``bnf_xor_rb``
+     - ``dh_r_last`` (1000)
+     - ``m_r_last`` (750)
+     - 21
+     - 229
+   * - ``bnf_xor_rb``
+     - ``dh_r_resp`` (1000)
+     - ``m_r_resp`` (500)
+     - 21
+     - 479
+   * - ``bnf_xor_rb``
+     - ``dh_r_valid`` (1000)
+     - ``m_r_id`` (500); ``m_r_valid`` (750)
+     - 84
+     - 228
+   * - ``bnf_xor_rb``
+     - ``m_ar_addr`` (1250)
+     - ``dh_ar_addr`` (1000)
+     - 52
+     - 198
+   * - ``bnf_xor_rb``
+     - ``m_ar_id`` (1000)
+     - ``dh_ar_id`` (750)
+     - 29
+     - 221
+   * - ``bnf_xor_rb``
+     - ``m_ar_len`` (1250)
+     - ``dh_ar_len`` (1000)
+     - 52
+     - 198
+   * - ``bnf_xor_rb``
+     - ``m_ar_valid`` (690)
+     - ``dh_ar_valid`` (500)
+     - 28
+     - 162
+   * - ``bnf_xor_rb``
+     - ``m_r_ready`` (1250)
+     - ``m_r_id`` (500); ``dh_r_ready`` (1000)
+     - 103
+     - 221
+   * - ``bnf_xor_rb``
+     - ``mr_valid`` (1000)
+     - ``ab_aborted`` (500)
+     - 292
+     - 208
+   * - ``bnf_xor_rb``
+     - ``xa_tag`` (1250)
+     - ``ab_aborted`` (500); ``pc_open`` (750)
+     - 272
+     - 248
+   * - ``bnf_xor_rb``
+     - ``xa_valid`` (1250)
+     - ``ab_aborted`` (500); ``pc_open`` (750)
+     - 310
+     - 318
+
+None of these paths has to be registered to fit one period before placement. The deepest, where
+layout could first use up the budget, are ``bnf_buf``'s slot grants (``*_alloc_ready``, about
+700 ps through the pool's read minimum and the request counts), ``bnf_chseq``'s ``cs_sw_start``
+(about 680 ps from the time-out settings) and ``bnf_dma``'s ``dh_xe_clear`` (about 630 ps from
+the encoder's done slot).
+
+With these budgets ``make synth SYNTH_CFG=boot`` (unit by unit, 550,522 cells in all, each unit
+times its instances) finds no failing setup endpoint at WC or BC in any unit (least slack
+67.4 ps at WC, ``bnf_ldpc_ms`` from its ``ctab_wr_addr`` port into the code-table macros'
+address pins; 100.2 ps the least of the other units). Hold fails in ``bnf_ldpc_ms`` alone: its
+``ctab_wr_data`` port drives the code-table macros' data pins directly, whose 50 ps hold time
+is above the 20 ps minimum input delay (-30.0 ps at 323 endpoints at WC, and at BC 803
+endpoints with the flops wired straight into macro data pins, -2.0 ps); every other unit meets
+hold at both corners (least slack 1.1 ps at WC, 10.0 ps at BC, a flop sampling an input port).
 
 What is timed before placement. Only data pins: the reset nets are not buffered before placement
 (one net drives every flop's asynchronous set or reset), so recovery and removal checks mean
@@ -437,9 +861,19 @@ hold, WC / BC: ``clk``                 worst 81.2 ps / 37.1 ps; WNS 0, TNS 0
 power (default switching activity)     6.18 mW at WC, 9.83 mW at BC
 =====================================  =====================================================
 
-Not laid out: ``bnf_ldpc_ms``, ``bnf_sched``, ``bnf_buf``, ``bnf_qm`` and the other units. The
-boot-2ch sizes of the other units have not been measured; at the adapter's rate on
-this machine (about 7,500 cells an hour) a unit of more than about 30,000 cells would not
-finish within the four hours of one run. ``make pnr`` as a whole has therefore not passed. The
+The two layouts above were made with the SDC of their time, which gave every unit port a
+quarter period of input and output delay and the same as its minimum delay, not the port
+budgets of "Synthesis and timing".
+
+Not laid out: the sixteen other units. Their boot-2ch sizes after synthesis (``make synth
+SYNTH_CFG=boot``, unit by unit, with the port budgets above): ``bnf_ldpc_bf`` 99,303 cells (28
+macros), ``bnf_ldpc_ms`` 89,310 (111), ``bnf_qm`` 64,083, ``bnf_sched`` 45,231, ``bnf_buf``
+37,952 (36), ``bnf_regs`` 27,533, ``bnf_chseq`` 23,055, ``bnf_bch_rd`` 21,393, ``bnf_dma``
+18,641, ``bnf_ldpc_enc`` 18,290 (9), ``bnf_rcv`` 17,081, ``bnf_phy_adapter`` 15,120,
+``bnf_xor_rb`` 12,891 (18), ``bnf_xor`` 8,119 (34), ``bnf_rlt_sweep`` 7,142, ``bnf_ldpc_soft``
+4,070, ``bnf_axi_mst`` 3,127, ``bnf_rst_sync`` 6. At the adapter's rate on this machine (about
+7,500 cells an hour) a unit of more than about 30,000 cells (``bnf_ldpc_bf``, ``bnf_ldpc_ms``,
+``bnf_qm``, ``bnf_sched``, ``bnf_buf``) would not finish within the four hours of one run.
+``make pnr`` as a whole has therefore not passed. The
 gate-level run of the synthesized whole boot-2ch top is ``make gls`` (Test plan, "Gate-level
 run"); it simulates the netlist of synthesis, not a routed one.
