@@ -122,9 +122,9 @@ if {[llength $phy_clocks] > 1} {
 # ---- Arrival budgets of unit ports (ps after the clk edge), by unit ----
 # bnf_port_budget <unit> {<port> <arrival> ...}: the ports of the unit being timed whose arrival
 # is not the default; a bus is named without its index. The paths listed in the comments are
-# all the input-to-output paths of the units (found by timing every input port to every output
-# port of each synthesized unit): "out (out at A) <- in1, in2 at B" means the unit's output
-# settles by A given its inputs at B.
+# all the input-to-output paths of the units (found at boot-2ch by timing every input port to
+# every output port of each synthesized unit): "out (out at A) <- in1, in2 at B" means the
+# unit's output settles by A given its inputs at B.
 set bnf_budget [dict create]
 proc bnf_port_budget {unit ports} {
   global bnf_budget
@@ -517,7 +517,8 @@ foreach p [all_outputs] {
   }
 }
 # Delay of a core-side port: bnf_top's own ports and the ports of a unit that are bnf_top's
-# ports get the system budget; every other port of a unit its arrival from bnf_port_budget, or
+# ports under the same name get the system budget (bnf_rst_sync's rst_n_in, bnf_top's rst_n,
+# has it in the unit's list); every other port of a unit its arrival from bnf_port_budget, or
 # the default.
 set top_io_delay [expr {$core_period * $top_io_pct}]
 set unit_arrival [expr {$core_period * $unit_io_pct}]
@@ -527,7 +528,7 @@ proc bnf_arrival {p} {
   global bnf_is_top sys_ports bnf_budget unit_arrival core_period top_io_delay
   set base [regsub {\[[0-9]+\]$} [get_full_name $p] ""]
   set is_in [expr {[get_property $p direction] eq "input"}]
-  set sys [expr {$bnf_is_top || ([current_design] eq "bnf_rst_sync" && $base eq "rst_n_in")}]
+  set sys $bnf_is_top
   foreach pat $sys_ports {
     if {[string match $pat $base]} {
       set sys 1
