@@ -301,7 +301,13 @@ the default, unit by unit (``bnf_port_budget``), and names in its comments every
 input-to-output path of every unit. The minimum (hold) delay is 20 ps on every input and 0 on
 every output, so hold is checked on each side of a port (an input changes no sooner than the
 clock to output of the neighbour's flop, at least 27 ps at BC; 20 ps is above a flop's hold
-time at both corners).
+time at both corners). Every port delay counts from the arrival of the port's clock at the
+clock pin of one of the design's own flops (``-reference_pin``): the flops at the other end of a
+port, a neighbouring unit's or the SoC's, sit on the same balanced clock tree once integrated.
+Before clock-tree synthesis (ideal clocks) that is the clock edge; after it, the tree's insertion
+delay, so a unit laid out on its own meets hold and setup at its ports against a neighbour
+clocked as late as its own flops (an ideal clock at the port would ask hold repair to delay
+every input by the whole insertion delay).
 
 The input-to-output paths are all those that OpenSTA finds from an input port to an output port
 of each unit synthesized at boot-2ch (every input timed to every output). The arrivals were

@@ -542,14 +542,29 @@ proc bnf_arrival {p} {
   }
   return $unit_arrival
 }
+# Port delays count from the arrival of the port's clock at a clock pin of one of the design's
+# own flops (-reference_pin): the flops at the other end of a port, a neighbouring unit's or the
+# SoC's, sit on the same balanced clock tree once integrated. With ideal clocks (synthesis) the
+# reference is the clock edge itself; after clock-tree synthesis it is the tree's insertion
+# delay, so a port's hold and setup are checked against a neighbour clocked as late as this
+# design's own flops, not against an ideal clock at the port.
+proc bnf_ref_pin {clk} {
+  set pins [all_registers -clock_pins -clock $clk]
+  if {[llength $pins] == 0} {
+    error "bnf_top.sdc: no flop clocked by $clk for the ports' reference pin"
+  }
+  return [lindex $pins 0]
+}
+set clk_ref [bnf_ref_pin clk]
 foreach p $core_in {
-  set_input_delay -max [bnf_arrival $p] -clock clk $p
+  set_input_delay -max [bnf_arrival $p] -clock clk -reference_pin $clk_ref $p
+  set_input_delay -min $min_in_delay -clock clk -reference_pin $clk_ref $p
 }
 foreach p $core_out {
-  set_output_delay -max [expr {$core_period - [bnf_arrival $p]}] -clock clk $p
+  set_output_delay -max [expr {$core_period - [bnf_arrival $p]}] -clock clk \
+    -reference_pin $clk_ref $p
+  set_output_delay -min $min_out_delay -clock clk -reference_pin $clk_ref $p
 }
-set_input_delay  -min $min_in_delay  -clock clk $core_in
-set_output_delay -min $min_out_delay -clock clk $core_out
 
 # PHY ports of channel c, relative to phy_clk[c]; ce_n and rb_n are per die.
 set dies [expr {$num_ch > 0 ? [llength [bnf_ports_re {^phy_ce_n\[[0-9]+\]$}]] / $num_ch : 0}]
@@ -567,8 +582,11 @@ for {set c 0} {$c < $num_ch} {incr c} {
     lappend ins  [get_ports "phy_rb_n\[$i\]"]
     lappend outs [get_ports "phy_ce_n\[$i\]"]
   }
-  set_input_delay  -max [expr {$phy_period * $top_io_pct}] -clock phy_clk_$c $ins
-  set_output_delay -max [expr {$phy_period * $top_io_pct}] -clock phy_clk_$c $outs
-  set_input_delay  -min $min_in_delay  -clock phy_clk_$c $ins
-  set_output_delay -min $min_out_delay -clock phy_clk_$c $outs
+  set phy_ref [bnf_ref_pin phy_clk_$c]
+  set_input_delay  -max [expr {$phy_period * $top_io_pct}] -clock phy_clk_$c \
+    -reference_pin $phy_ref $ins
+  set_output_delay -max [expr {$phy_period * $top_io_pct}] -clock phy_clk_$c \
+    -reference_pin $phy_ref $outs
+  set_input_delay  -min $min_in_delay  -clock phy_clk_$c -reference_pin $phy_ref $ins
+  set_output_delay -min $min_out_delay -clock phy_clk_$c -reference_pin $phy_ref $outs
 }

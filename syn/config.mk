@@ -73,6 +73,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # percent, square, with a 2 um margin for the power ring; a unit may set its own utilization
 # in BNF_UTIL_<unit>.
 BNF_CORE_UTIL ?= 40
+# bnf_rst_sync (a few cells) gets a die of about 8 um square: at 40 % its die holds no row
+# that the detailed placer can use beside the tap cells.
+BNF_UTIL_bnf_rst_sync ?= 2
 export CORE_UTILIZATION  = $(or $(BNF_UTIL_$(BNF_UNIT)),$(BNF_CORE_UTIL))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
