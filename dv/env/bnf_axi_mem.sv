@@ -6,7 +6,8 @@
 // order within an ID, with random gaps in RVALID and BVALID. With rd_interleave the R beats of
 // different IDs interleave beat by beat. W beats may arrive before their AW. Address ranges
 // answer SLVERR or DECERR (reads: the beats inside the range; writes: the whole burst, which is
-// then not written). The AXI rules themselves are checked by bnf_axi_protocol_chk.
+// then not written). One address range may hold its reads for a latency of its own (host data
+// that arrives late). The AXI rules themselves are checked by bnf_axi_protocol_chk.
 class bnf_axi_mem;
 
   typedef struct {
@@ -76,6 +77,11 @@ class bnf_axi_mem;
   int                wr_lat_min;  // last W beat (with its AW) to B allowed, cycles
   int                wr_lat_max;
   bit                rd_interleave;
+  // Reads of [rd_slow_lo, rd_slow_hi) are held rd_slow_lat cycles instead (0: off); bursts of
+  // other addresses behind them on the same ID still wait for them (in order within an ID).
+  longint unsigned   rd_slow_lo;
+  longint unsigned   rd_slow_hi;
+  int                rd_slow_lat;
   bit                record_writes;
   bit                record_b;  // log every write response handshake in b_log
 
@@ -116,6 +122,9 @@ class bnf_axi_mem;
     wr_lat_min    = 2;
     wr_lat_max    = 2;
     rd_interleave = 1'b0;
+    rd_slow_lo    = 0;
+    rd_slow_hi    = 0;
+    rd_slow_lat   = 0;
     record_writes = 1'b0;
     record_b      = 1'b0;
     cycle         = 0;
@@ -331,6 +340,8 @@ class bnf_axi_mem;
         rb.addr = longint'(vif.cb.araddr);
         rb.len  = int'(vif.cb.arlen);
         rb.due  = cycle + lat(rd_lat_min, rd_lat_max);
+        if (rd_slow_lat > 0 && rb.addr >= rd_slow_lo && rb.addr < rd_slow_hi)
+          rb.due = cycle + rd_slow_lat;
         rb.beat = 0;
         rq[rb.id].push_back(rb);
         n_ar++;

@@ -40,6 +40,8 @@
 `include "bnf_test_cache_read_timeout_array.sv"
 `include "bnf_test_busy_timeout_window.sv"
 `include "bnf_test_cache_close_timeout.sv"
+`include "bnf_test_cq_reset_held.sv"
+`include "bnf_test_irq_coal_lower.sv"
 
 // The directed test named name, or null.
 function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env env);
@@ -82,6 +84,14 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "cache_close_timeout": begin
       bnf_test_cache_close_timeout t = new(env);
+      return t;
+    end
+    "cq_reset_held": begin
+      bnf_test_cq_reset_held t = new(env);
+      return t;
+    end
+    "irq_coal_lower": begin
+      bnf_test_irq_coal_lower t = new(env);
       return t;
     end
     "progress_same_die": begin

@@ -13,6 +13,7 @@
 `include "bnf_test_xor_rebuild_latency.sv"
 `include "bnf_test_xor_prog_throughput.sv"
 `include "bnf_test_xor_reset_decode.sv"
+`include "bnf_test_xor_rebuild_reserve.sv"
 
 // The XOR test named name, or null.
 function automatic bnf_test_base bnf_test_create_xor(string name, bnf_env env);
@@ -55,6 +56,10 @@ function automatic bnf_test_base bnf_test_create_xor(string name, bnf_env env);
     end
     "xor_reset_decode": begin
       bnf_test_xor_reset_decode t = new(env);
+      return t;
+    end
+    "xor_rebuild_reserve": begin
+      bnf_test_xor_rebuild_reserve t = new(env);
       return t;
     end
     default: return null;

@@ -62,6 +62,10 @@ TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor
 # the covergroup bins no other test aims at: every opcode on every ring and status polls of a busy
 # die and of an open cache-read chain; the recovery tiers with the codes other than code 0
 TOP_LIST  += ring_matrix:58 tier_code:59
+# a completion ring set up again while it holds completions; a host read behind programs that
+# wait for their host data; rebuild reads under a tag reserve that leaves their member reads
+# no tag; a coalescing setting lowered below the entries or time already counted
+TOP_LIST  += cq_reset_held:61 read_behind_staging:62 xor_rebuild_reserve:63 irq_coal_lower:64
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
