@@ -145,7 +145,10 @@ Interrupts and errors (0x0200)
      - CMPL_COAL
      - RW
      - ``[7:0]`` ``coal_count`` (1): entries that raise ``irq_cmpl``; ``[31:16]``
-       ``coal_timeout`` (0 = off) in units of 16 core cycles after the first uncounted entry
+       ``coal_timeout`` (0 = off) in units of 16 core cycles after the first uncounted entry;
+       a new setting is judged at once against the entries and the time already counted: a
+       count at or below the entries counted, or a time-out at or below the time elapsed, sets
+       ``irq_cmpl`` in the next cycle, and a raised time-out sets it at its new expiry
    * - 0x208
      - ERR_STATUS
      - W1C

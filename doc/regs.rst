@@ -115,8 +115,12 @@ Interrupts
   raises it on the OKAY write response of an entry) counts while the bit is clear; the bit sets
   when the count since the last clear reaches ``coal_count``, or when ``coal_timeout`` periods
   of 16 cycles have passed since the first entry counted after the clear. A value of 0 turns the
-  corresponding trigger off. While the bit is set nothing is counted and the timer stops; the
-  clear restarts both (an entry in the clear's cycle counts after it).
+  corresponding trigger off. Both settings are compared with the count and the elapsed periods
+  in every cycle, not only when an entry or a period ends, so a new setting is judged at once
+  against the entries and time already counted: lowered to or below them, it sets the bit in
+  the next cycle; a raised time-out sets it at its new expiry. While the bit is set nothing is
+  counted and the timer stops; the clear restarts both (an entry in the clear's cycle counts
+  after it).
 - ERR_STATUS bits set on their event pulses: bits 0-8 and 11 come from the queue manager
   (``ev_*``), bit 9 from a refused code-table write, bit 10 from a log record dropped because
   the log was full. ``irq_err`` is registered from ``|(ERR_STATUS & ~ERR_MASK)``.

@@ -1,8 +1,9 @@
 // bnf_regs_irq_chk: bound checker of bnf_regs_irq.
 //
 // irq_cmpl equals IRQ_STATUS[0]; the pending bit sets only on a count or timer trigger, a clear
-// without a trigger leaves it low, a count threshold of one sets it on the first entry; the
-// error status keeps every set bit until a write of one clears it.
+// without a trigger leaves it low, a count threshold of one sets it on the first entry, a count
+// already at or above a nonzero threshold sets it in the next cycle (a threshold lowered below
+// the entries counted); the error status keeps every set bit until a write of one clears it.
 module bnf_regs_irq_chk #(
     parameter int ERR_BITS = 12
 ) (
@@ -13,6 +14,7 @@ module bnf_regs_irq_chk #(
     input logic                irq_clr,
     input logic                irq_pending,
     input logic                irq_cmpl,
+    input logic [         7:0] iq_cnt_q,
     input logic                iq_cnt_hit,
     input logic                iq_tm_hit,
     input logic [ERR_BITS-1:0] err_set,
@@ -42,6 +44,12 @@ module bnf_regs_irq_chk #(
       cfg_coal_count == 8'd1 && ev_cmpl && !irq_pending |=> irq_pending)
   else chk_fail($sformatf("%m: a count threshold of 1 did not raise the interrupt"));
 
+  a_count_reached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_coal_count != 8'd0 && iq_cnt_q >= cfg_coal_count && !irq_pending && !irq_clr
+      |=> irq_pending)
+  else chk_fail($sformatf("%m: the entries counted reached coal_count, no interrupt"));
+
   a_err_sticky :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 err_status == (($past(
       err_status
@@ -64,6 +72,7 @@ bind bnf_regs_irq bnf_regs_irq_chk #(
     .irq_clr       (irq_clr),
     .irq_pending   (irq_pending),
     .irq_cmpl      (irq_cmpl),
+    .iq_cnt_q      (iq_cnt_q),
     .iq_cnt_hit    (iq_cnt_hit),
     .iq_tm_hit     (iq_tm_hit),
     .err_set       (err_set),

@@ -2,9 +2,11 @@
 //
 // Function: IRQ_STATUS[0] sets when cfg_coal_count completion entries have been written since
 //   it was last cleared, or when cfg_coal_timeout units of 16 cycles have passed since the first
-//   entry counted after the clear (0 turns either trigger off). While it is set, entries are not
-//   counted and the timer is stopped; a clear restarts both, and an entry written in the cycle
-//   of the clear counts after it. ERR_STATUS bits set on their event pulses and clear on a
+//   entry counted after the clear (0 turns either trigger off). Both settings are compared with
+//   the count and the elapsed time in every cycle, so a setting lowered to or below what is
+//   already counted sets the bit at once. While it is set, entries are not counted and the
+//   timer is stopped; a clear restarts both, and an entry written in the cycle of the clear
+//   counts after it. ERR_STATUS bits set on their event pulses and clear on a
 //   write of one (a set in the same cycle wins); irq_err is high while ERR_STATUS & ~ERR_MASK
 //   is nonzero.
 // Latency: irq_cmpl follows IRQ_STATUS[0] (a flop); irq_err is registered one cycle after
@@ -52,8 +54,10 @@ module bnf_regs_irq #(
   wire [         7:0] iq_cnt_base;
   wire [         7:0] iq_cnt_inc;
   wire                iq_cnt_hit;
+  wire                iq_cnt_hold;
   wire                iq_tm_tick;
   wire                iq_tm_hit;
+  wire                iq_tm_hold;
   reg                 iq_pend_nxt;
   reg  [         7:0] iq_cnt_nxt;
   reg                 iq_tm_run_nxt;
@@ -64,11 +68,19 @@ module bnf_regs_irq #(
   assign iq_count_ev = ev_cmpl && (!iq_pend_q || irq_clr);
   assign iq_cnt_base = irq_clr ? 8'd0 : iq_cnt_q;
   assign iq_cnt_inc = (iq_cnt_base == CNT_SAT) ? CNT_SAT : iq_cnt_base + CNT_ONE;
-  assign iq_cnt_hit = iq_count_ev && (cfg_coal_count != 8'd0) && (iq_cnt_inc >= cfg_coal_count);
-  // Timer: a prescaler of 16 cycles and a 16-bit count of prescaler periods.
+  // The count is judged against the setting in every cycle, not only with an entry: a
+  // coal_count written at or below the entries already counted sets the bit in the next cycle.
+  // In the cycle of a clear the old count is void (the count restarts from zero).
+  assign iq_cnt_hold = !iq_pend_q && !irq_clr && (iq_cnt_q >= cfg_coal_count);
+  assign iq_cnt_hit = (cfg_coal_count != 8'd0) &&
+      ((iq_count_ev && (iq_cnt_inc >= cfg_coal_count)) || iq_cnt_hold);
+  // Timer: a prescaler of 16 cycles and a 16-bit count of prescaler periods. The count reaches
+  // the setting at a prescaler tick; a setting written at or below the periods already counted
+  // is met in any cycle (iq_tm_hold), and a raised one at its own expiry.
   assign iq_tm_tick = iq_tm_run_q && !iq_pend_q && !irq_clr && (iq_tm_pre_q == PRE_LAST);
-  assign iq_tm_hit   = iq_tm_tick && (cfg_coal_timeout != 16'd0) &&
-      (iq_tm_cnt_q + TM_ONE >= cfg_coal_timeout);
+  assign iq_tm_hold = iq_tm_run_q && !iq_pend_q && !irq_clr && (iq_tm_cnt_q >= cfg_coal_timeout);
+  assign iq_tm_hit   = (cfg_coal_timeout != 16'd0) &&
+      ((iq_tm_tick && (iq_tm_cnt_q + TM_ONE >= cfg_coal_timeout)) || iq_tm_hold);
 
   always @* begin
     iq_pend_nxt = iq_pend_q;
