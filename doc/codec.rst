@@ -102,6 +102,31 @@ its circulants.
 - Every code has girth at least six: no two block columns share two block rows ``a``, ``b`` with
   ``s(a, j1) - s(a, j2) + s(b, j2) - s(b, j1) = 0 mod Z``.
 
+The circulant weights and the girth are the generator's to keep (it checks them). Which codes the
+block takes is one rule, the code-table rule, decided by the register file when header word 0 is
+written, with the words 1 and 2 last written before it (section "Code-table image"); a code is
+loaded only when:
+
+- ``z_log2 <= log2(Z_MAX)``, ``4 <= M_b <= BR_MAX``, ``M_b < N_b <= BC_MAX`` and
+  ``k_b = N_b - M_b``;
+- ``M_b`` and ``N_b`` are multiples of ``W / Z``, so that the information part, the parity part
+  and the codeword fill whole buffer words (the units' word counts and the channel sequencer's
+  ``CW_BYTES`` assume it): at boot-2ch (``W / Z = 2``) both are even;
+- ``K_b * Z`` is the information part of section "Sector and codeword": 16,640 bits, or 16,768
+  with ``bch_t > 0`` (so ``Z = 128`` at enterprise-8ch and ``Z = 32`` at boot-2ch);
+- ``4 * CPC < n_row <= CTAB_ROW_MAX`` and ``n_row`` is a multiple of ``CPC`` (the min-sum
+  decoder's node pipeline needs more than four pairs per iteration);
+- ``bch_t <= T_MAX`` (a larger one is refused at its write: the Outer BCH code page,
+  "Code-table field");
+- no layer of the row-major entries names a block column twice, or one at or above ``BC_MAX``
+  (the min-sum copy's check: the Layered min-sum decoder page, "Code-table checks").
+
+A code that fails is not loaded: ``CTAB_STATUS`` shows it rejected and not loaded (the Registers
+page), its reads and programs complete INVALID and reach no die and no unit, and the copies
+receive the header word with ``n_b = 0``, so every copy holds the code as never loaded. The rule
+is written once (``rtl/include/bnf_ctab_rule.vh``): the register file evaluates all of it, the
+column-major copies its block-structure part and the min-sum copy its ``n_row`` part.
+
 Encoding (the thesis, section 3.1): with ``u_j`` the information block columns,
 
 1. ``lambda_i = XOR over the information circulants (i, j, s) of rot(u_j, s)``, for every block
@@ -196,11 +221,10 @@ flags, which show every job accepted up to the write's setup cycle, and from the
 setup until the word has reached every copy (three cycles) ``ctab_hold[c]`` keeps every unit
 from accepting a job or operation of code ``c``. So a job either was accepted before the write
 and refuses it, or is accepted after the word has landed: it never sees part of a write, and a
-unit's header fields, taken at acceptance, stay those of its whole job. A code is usable once its header
-word 0 has been written with a nonzero ``n_b`` after its entries (write the header last). The min-sum decoder
-supports only codes whose layers name each block column at most once and whose iteration has
-more than four pairs (``n_row > 4 * CPC``); its code-table copy rejects any other code
-(``CTAB_STATUS[15:12]``, the Layered min-sum decoder page, "Code-table checks").
+unit's header fields, taken at acceptance, stay those of its whole job. A code is usable once its
+header word 0 has been written after its words 1 and 2 and its entries (write the header last)
+and the code passes the code-table rule of section "Code structure"; a write of any other word
+of the code makes it unusable until its header word 0 is written again.
 
 Randomizer
 ----------

@@ -15,7 +15,7 @@ Parameters
 ``Z_MAX``, ``BC_MAX``, ``BR_MAX``, ``NUM_CODES``, ``AXI_DW`` (the configuration's values).
 Checked at elaboration: ``Z_MAX`` a power of two from 2 to 256 and at most ``AXI_DW``;
 ``AXI_DW`` a power of two; ``NUM_CODES`` from 1 to 4; ``BR_MAX`` from 4 to 64; ``BC_MAX`` above
-``BR_MAX`` and at most 1,024; the whole image (``16 + 8 * BC_MAX + 2 * BR_MAX`` words: 1,196 at
+``BR_MAX`` and at most 1,023 (``n_b`` is a 10-bit field); the whole image (``16 + 8 * BC_MAX + 2 * BR_MAX`` words: 1,196 at
 enterprise-8ch, 4,736 at boot-2ch) within the 13-bit image address.
 
 Derived widths: ``ZL_W = $clog2($clog2(Z_MAX) + 1)`` (``z_log2``), ``SH_W = $clog2(Z_MAX)``
@@ -87,12 +87,14 @@ Header and ``loaded``: a write of image word 1 stores ``k_b`` and ``n_col`` (onl
 ``n_col`` words of the column-major section are entries; the rest is zero padding, which would
 otherwise read as circulants of block column 0, so word 1 must be written before the entries,
 as the image order "word address 0 upwards" of the Codec page gives); a write of word 0
-stores ``z_log2``, ``m_b`` and ``n_b`` and sets ``loaded`` if the header is valid: ``n_b``
-nonzero, ``z_log2 <= log2(Z_MAX)``, ``4 <= m_b <= BR_MAX``, ``m_b < n_b <= BC_MAX``,
-``k_b = n_b - m_b`` (word 1 already written), and ``m_b`` and ``n_b`` multiples of
-``AXI_DW / Z`` (so information and parity parts fill whole buffer words, as the specification's
-word counts assume). Any write of another word of code ``c`` clears ``loaded[c]``, so a code
-being rewritten is unusable until its header is written last, as the specification requires.
+stores ``z_log2``, ``m_b`` and ``n_b`` and sets ``loaded`` if the header passes the
+block-structure part of the code-table rule (the Codec page, "Code structure": ``z_log2``,
+``m_b``, ``n_b`` within the configuration, ``k_b = n_b - m_b`` with the ``k_b`` of word 1, and
+``m_b``, ``n_b`` multiples of ``AXI_DW / Z``), evaluated by ``f_ctab_geom_ok`` of
+``bnf_ctab_rule.vh``, the definition the register file's whole rule uses. A header that fails
+the whole rule reaches the copy with ``n_b = 0`` (the register file's refusal) and fails here
+too. Any write of another word of code ``c`` clears ``loaded[c]``, so a code being rewritten is
+unusable until its header is written last, as the specification requires.
 
 Read path
 ---------

@@ -204,9 +204,11 @@ after the layer's reads: a stall forever), and an iteration has more than four p
 finalize buffer of four layers and the one-iteration lookahead assume it). ``bnf_ldpc_ms_ctab``
 checks both while the image is written and rejects a code that fails:
 
-- header word 2 with ``n_row <= 4 * CPC`` (four pairs or fewer) sets the code's reject flag; any
-  other write of header word 2 clears it (word 2 precedes the entries in the image order, so a
-  reload starts from a clear flag);
+- header word 2 whose ``n_row`` fails the row-major part of the code-table rule (the LDPC codec
+  page, "Code structure": four pairs or fewer, ``n_row`` not a multiple of ``CPC``, or more than
+  ``CTAB_ROW_MAX`` entries; ``f_ctab_nrow_ok`` of ``bnf_ctab_rule.vh``, as the register file
+  evaluates it) sets the code's reject flag; any other write of header word 2 clears it (word 2
+  precedes the entries in the image order, so a reload starts from a clear flag);
 - a valid row-major entry whose block column already appeared among the valid entries of the same
   layer, or whose block column is at or above ``BC_MAX``, sets the flag. Stage 1 registers the
   entry write; stage 2 looks the column up in a ``BC_MAX``-bit set of the columns seen in the
@@ -215,9 +217,12 @@ checks both while the image is written and rejects a code that fails:
   entry of a layer, by an entry of another code than the previous one, and by a header word 2
   write. The flag is effective two cycles after the entry's broadcast.
 
-A rejected code is not usable (``hd_usable`` low); ``ms_code_reject[k]`` shows the flag. A job on
-it ends without a decode (section "Codeword contexts"), so the recovery controller goes on up its
-ladder and the codeword ends UNCORR: software sees the reason in ``CTAB_STATUS``.
+A rejected code is not usable (``hd_usable`` low); ``ms_code_reject[k]`` shows the flag. The
+register file takes it into the code-table rule, so a code whose entries the copy rejects is not
+loaded and its commands complete INVALID (software sees the reason in ``CTAB_STATUS``). A job on
+it (possible only when the table is rewritten under queued work) ends without a decode (section
+"Codeword contexts"), so the recovery controller goes on up its ladder and the codeword ends
+UNCORR.
 
 Codeword contexts
 -----------------

@@ -311,13 +311,14 @@ Codec (0x0600)
    * - 0x648
      - CTAB_STATUS
      - RO
-     - ``[3:0]`` ``sts_code_busy``, ``[11:8]`` ``sts_code_loaded`` (a header with nonzero n_b
-       was written, and no other word of the code since), ``[15:12]`` ``sts_code_reject`` (the
-       min-sum decoder's code-table copy rejected the code: a layer names a block column twice
-       or outside ``BC_MAX``, or an iteration has four pairs or fewer; such a code is not decoded
-       by the min-sum decoder; from ``ms_code_reject``; a write of the code's header word 2
-       that does not itself reject the code clears it, so a reload of a good image clears it:
-       the Layered min-sum decoder page, "Code-table checks")
+     - ``[3:0]`` ``sts_code_busy``, ``[11:8]`` ``sts_code_loaded`` (the last word written to
+       the code was header word 0 and the code passed the code-table rule: the LDPC codec page,
+       "Code structure"; only a loaded code's reads and programs are valid), ``[15:12]``
+       ``sts_code_reject`` (the code failed the rule, so it is not loaded: its last header word
+       0 failed, until the next word written to the code; or the min-sum decoder's code-table
+       copy rejected its entries or ``n_row``, from ``ms_code_reject``, until a write of the
+       code's header word 2 that does not itself reject it, so a reload of a good image clears
+       both: the Layered min-sum decoder page, "Code-table checks")
 
 Error log (0x0800)
 ------------------

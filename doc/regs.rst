@@ -103,10 +103,20 @@ The hold of a refused write is kept (it is harmless). Consecutive transfers neve
 holds: the next setup phase comes at the earliest in the last hold cycle and replaces the hold.
 Timing: the decision is the busy OR of the top and a 4:1 select into the broadcast enables and
 ``ap_err_q``, as before in the setup phase; the hold reaches the units from flops and adds a
-4:1 select and an AND to each ready. The loaded flag of a code (CTAB_STATUS[11:8], ``rg_code_loaded`` to the queue
-manager's validation) is set by a write of header word 0 with a nonzero ``n_b`` and cleared by
-a write of any other word of that code, so a code being reloaded is invalid until its header is
-written again.
+4:1 select and an AND to each ready. The loaded flag of a code (CTAB_STATUS[11:8],
+``rg_code_loaded`` to the queue manager's validation) is set by a write of header word 0 that
+passes the code-table rule (the LDPC codec page, "Code structure"; ``f_ctab_code_ok`` of
+``bnf_ctab_rule.vh``) and cleared by a write of any other word of that code, so a code being
+reloaded is invalid until its header is written again. The window keeps ``k_b`` (word 1) and
+``n_row`` (word 2) of each code, beside ``bch_t``, for the rule. The rule is a stage of its
+own: in the setup cycle of the CTAB_DATA write, from ``pwdata``, ``pstrb`` and the kept words
+of the selected code (all stable until the decision), into ``ct_rule_ok_q``; in the first
+access cycle the header is taken when that flop is set and the min-sum copy's reject flag of
+the code (``code_reject``, settled two cycles after the last entry's broadcast, before the
+next write's first access cycle) is clear. A header word 0 that is not taken sets the code's
+reject flag (CTAB_STATUS[15:12], ORed with ``code_reject``; cleared by the next word of the
+code) and is broadcast with ``n_b = 0``: every copy then holds the code as never loaded, as
+after reset, so none of them can act on a code the queue manager refuses.
 
 Interrupts
 ----------

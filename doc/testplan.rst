@@ -756,8 +756,9 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        test cases: a layer's valid entry given the block column of an earlier valid entry of
        its layer and lane, header word 2 with four pairs per iteration, a block column at
        ``BC_MAX``; each loaded through CTAB_SEL and CTAB_DATA into the last code, which carries
-       no other traffic: CTAB_STATUS must show that code rejected and no other, every code
-       loaded, none busy; a program and a read on each other code; the good image loaded
+       no other traffic: CTAB_STATUS must show that code rejected and not loaded, no other
+       code rejected, every other code loaded, none busy; a program and a read on each other
+       code; the good image loaded
        again: the reject flag clear; then a program and a read on every code. Bit-flip
        iteration limit 1 and 24 errors in every codeword region, so the min-sum decoder
        corrects codewords of every code (counted from the model's predictions); per-codeword

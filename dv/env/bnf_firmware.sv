@@ -422,8 +422,11 @@ class bnf_firmware;
   endtask
 
   // Writes image img into code c in the order of load_code (n_col and n_row from its headers)
-  // and checks the loaded flag (CTAB_STATUS[11:8]).
-  task load_code_image(int c, const ref logic [31:0] img[CTAB_WORDS]);
+  // and checks the loaded flag (CTAB_STATUS[11:8]) against expect_loaded: the caller's
+  // reading of the code-table rule (the LDPC codec page, "Code structure"); a code the rule
+  // refuses is not loaded, and its commands are invalid.
+  task load_code_image(int c, const ref logic [31:0] img[CTAB_WORDS],
+                       input bit expect_loaded = 1'b1);
     logic [31:0] st;
     int n_col;
     int n_row;
@@ -439,10 +442,14 @@ class bnf_firmware;
     wr(R_CTAB_SEL, {3'd0, 13'd0, 14'd0, c[1:0]});
     wr(R_CTAB_DATA, img[0]);
     rd(R_CTAB_STATUS, st);
-    if (st[8+c] !== 1'b1)
+    if (st[8+c] !== expect_loaded)
       bnf_report::error("fw", $sformatf(
-                        "code %0d not loaded after its image (CTAB_STATUS %08h)", c, st));
-    code_loaded[c] = 1'b1;
+                        "code %0d %s after its image (CTAB_STATUS %08h)",
+                        c,
+                        expect_loaded ? "not loaded" : "loaded",
+                        st
+                        ));
+    code_loaded[c] = expect_loaded;
   endtask
 
   function string code_path(int c);

@@ -8,11 +8,12 @@
 // word 2 gives four pairs per iteration (n_row = 4 * CPC, the loader then writes only those
 // entries), (3) a valid entry names a block column at BC_MAX. Each is written with the firmware
 // layer's load sequence (entries first, header word 0 last); CTAB_STATUS must then show code
-// cb rejected and no other code, every resident code loaded and none busy. A program and a
-// read on each of the other codes follow, decoded as the reference model predicts. Then the
-// good image is loaded again into cb: header word 2 of the reload clears the flag (the
-// decoder page), so CTAB_STATUS[15:12] must read 0. Finally a program and a read on every
-// code, cb included. The bit-flip iteration limit is 1 and every codeword region carries
+// cb rejected and no other code, every other resident code loaded, cb not loaded (a code that
+// a copy rejects is not usable: the LDPC codec page, "Code-table image") and none busy. A
+// program and a read on each of the other codes follow, decoded as the reference model
+// predicts. Then the good image is loaded again into cb: header word 2 of the reload clears
+// the flag (the decoder page), so CTAB_STATUS[15:12] must read 0. Finally a program and a read
+// on every code, cb included. The bit-flip iteration limit is 1 and every codeword region carries
 // errors, so that the min-sum decoder corrects codewords of every code; the scoreboard checks
 // every sector and, per codeword, the tier and iteration count against the model.
 // Parts (+PART): 0 bad images 1 and 2, 1 bad image 3 and the traffic on every code; each part
@@ -33,11 +34,11 @@ class bnf_test_ctab_reject extends bnf_test_base;
     super.new("ctab_reject", env);
   endfunction
 
-  // CTAB_STATUS: no code busy, every resident code loaded, reject flags rej.
+  // CTAB_STATUS: no code busy, reject flags rej, every resident code loaded but the rejected.
   task check_status(string what, logic [3:0] rej);
     logic [31:0] v;
     logic [ 3:0] all;
-    all = 4'((1 << NUM_CODES) - 1);
+    all = 4'((1 << NUM_CODES) - 1) & ~rej;
     env.wait_cycles(4);
     env.fw.rd(R_CTAB_STATUS, v);
     n_status_checked++;
@@ -175,7 +176,7 @@ class bnf_test_ctab_reject extends bnf_test_base;
         return;
       end
       bnf_report::info(1, name, $sformatf("code %0d, bad image %0d: %s", cb, v, what));
-      env.fw.load_code_image(cb, bad);
+      env.fw.load_code_image(cb, bad, 1'b0);
       check_status($sformatf("bad image %0d (%s) in code %0d", v, what, cb), 4'(1 << cb));
       if (failed()) return;
       traffic($sformatf("code %0d rejected", cb), others);

@@ -3,8 +3,9 @@
 // Function: captures the code-table broadcast (the Codec page, "Code-table image"): headers of
 //   every code in flops, column-major entries assembled into one RAM word per block column
 //   (up to four circulants {valid, block row, shift}). Answers header lookups
-//   (combinational) and column reads (synchronous). loaded[c] is set by a valid header 0 write
-//   and cleared by every other write to code c.
+//   (combinational) and column reads (synchronous). loaded[c] is set by a header 0 write that
+//   passes the block structure part of the code-table rule (bnf_ctab_rule.vh) and cleared by
+//   every other write to code c.
 // Latency: column read data in the cycle after rd_en, held until the next rd_en. A broadcast
 //   write reaches the RAM two cycles after it is broadcast; headers one cycle after.
 // Handshakes: none; the broadcast has no ready. A read of the word being written in the same
@@ -47,6 +48,8 @@ module bnf_ldpc_ctab #(
     output wire [        4*$clog2(Z_MAX)-1:0] rd_circ_shift
 );
 
+  `include "bnf_ctab_rule.vh"
+
   // Widths.
   localparam integer LOG2_Z = $clog2(Z_MAX);
   localparam integer LOG2_W = $clog2(AXI_DW);
@@ -78,6 +81,7 @@ module bnf_ldpc_ctab #(
   localparam integer H0_MB_LSB = 8;  // [15:8] m_b
   localparam integer H0_NB_LSB = 16;  // [25:16] n_b
   localparam integer H1_KB_LSB = 0;  // [9:0] k_b
+  localparam integer H1_KB_W = 10;
   localparam integer H1_NCOL_LSB = 16;  // [27:16] n_col
   localparam integer NCOL_W = $clog2(4 * BC_MAX + 1);
   localparam integer CE_SHIFT_LSB = 0;  // [7:0] shift
@@ -89,7 +93,7 @@ module bnf_ldpc_ctab #(
   `BNF_ELAB_CHECK(g_chk_axi_dw, (1 << LOG2_W) == AXI_DW && Z_MAX <= AXI_DW)
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
   `BNF_ELAB_CHECK(g_chk_br_max, BR_MAX >= M_B_MIN && BR_MAX <= 64)
-  `BNF_ELAB_CHECK(g_chk_bc_max, BC_MAX > BR_MAX && BC_MAX <= 1024)
+  `BNF_ELAB_CHECK(g_chk_bc_max, BC_MAX > BR_MAX && BC_MAX <= 1023)
   `BNF_ELAB_CHECK(g_chk_image, IMG_END <= (1 << CTAB_AW))
 
   // ---------------------------------------------------------------------------------------
@@ -208,24 +212,24 @@ module bnf_ldpc_ctab #(
   reg [NB_W-1:0] ct_nb_q[0:NUM_CODES-1];
   reg [NUM_CODES*NB_W-1:0] ct_kb_q;  // k_b of code c in bits c * NB_W upwards, reset
   reg [NUM_CODES-1:0] ct_loaded_q;
-  wire [31:0] ct_h0_zl;
-  wire [31:0] ct_h0_mb;
-  wire [31:0] ct_h0_nb;
-  wire [31:0] ct_h1_kb;
-  wire [31:0] ct_kb_stored;
-  wire [31:0] ct_cpw_mask;
+  wire [H1_KB_W-1:0] ct_h1_kb;
+  wire [H1_KB_W-1:0] ct_kb_stored;
   wire ct_hdr_valid;
 
-  assign ct_h0_zl = {28'd0, ct_wr_data_s1[H0_ZL_LSB+:4]};
-  assign ct_h0_mb = {24'd0, ct_wr_data_s1[H0_MB_LSB+:8]};
-  assign ct_h0_nb = {22'd0, ct_wr_data_s1[H0_NB_LSB+:10]};
-  assign ct_h1_kb = {22'd0, ct_wr_data_s1[H1_KB_LSB+:10]};
-  assign ct_kb_stored = {{(32 - NB_W) {1'b0}}, ct_kb_q[ct_code*NB_W+:NB_W]};
-  // Columns per buffer word minus one: m_b and n_b must be multiples of W / Z.
-  assign ct_cpw_mask = (32'd1 << (LOG2_W - ct_h0_zl)) - 32'd1;
-  assign ct_hdr_valid = (ct_h0_zl <= LOG2_Z) && (ct_h0_mb >= M_B_MIN) && (ct_h0_mb <= BR_MAX) &&
-      (ct_h0_nb > ct_h0_mb) && (ct_h0_nb <= BC_MAX) && (ct_kb_stored == ct_h0_nb - ct_h0_mb) &&
-      ((ct_h0_mb & ct_cpw_mask) == 32'd0) && ((ct_h0_nb & ct_cpw_mask) == 32'd0);
+  assign ct_h1_kb = ct_wr_data_s1[H1_KB_LSB+:H1_KB_W];
+  assign ct_kb_stored = {{(H1_KB_W - NB_W) {1'b0}}, ct_kb_q[ct_code*NB_W+:NB_W]};
+  // The block structure part of the code-table rule, with the k_b of word 1. The register file
+  // broadcasts a header that fails its whole rule with n_b = 0, which fails here too.
+  assign ct_hdr_valid = f_ctab_geom_ok(
+      ct_wr_data_s1[H0_ZL_LSB+:4],
+      ct_wr_data_s1[H0_MB_LSB+:8],
+      ct_wr_data_s1[H0_NB_LSB+:10],
+      ct_kb_stored,
+      LOG2_Z,
+      LOG2_W,
+      BR_MAX,
+      BC_MAX
+  );
 
   genvar c;
   generate
@@ -303,7 +307,7 @@ module bnf_ldpc_ctab #(
   // Image bits without a meaning in the column-major view, and the upper bits of a code
   // index when NUM_CODES < 4 (such codes are never loaded).
   wire ct_bits_unused;
-  assign ct_bits_unused = ^{ct_wr_data_s1[31:26], ct_h1_kb[31:NB_W], rd_code};
+  assign ct_bits_unused = ^{ct_wr_data_s1[31:26], ct_h1_kb, rd_code};
 
   genvar t;
   generate

@@ -9,7 +9,8 @@
 //   in the next cycle. A broadcast write of an entry owns the RAM port: rd_block is then high and
 //   rd_en is ignored (the reader retries; writes to a code in use are refused upstream).
 // Reject: a code whose layer names one block column twice (or a column at or above BC_MAX), or
-//   whose iteration has four pairs or fewer (n_row <= 4 * CPC), cannot be decoded by the node
+//   whose n_row fails the row-major part of the code-table rule (bnf_ctab_rule.vh: four pairs
+//   or fewer, a part pair, or more than CTAB_ROW_MAX entries), cannot be decoded by the node
 //   pipeline (its pending-write and credit rules assume neither); it is rejected (hd_reject)
 //   from the entry that shows it, two cycles after that entry's broadcast, until its header
 //   word 2 is written again. Header word 2 precedes the entries in the image order.
@@ -49,6 +50,8 @@ module bnf_ldpc_ms_ctab #(
     output wire [                       CPC*$clog2(BC_MAX)-1:0] rd_col,
     output wire [                        CPC*$clog2(Z_MAX)-1:0] rd_shift
 );
+
+  `include "bnf_ctab_rule.vh"
 
   // Image layout ("LDPC codec: formats and algorithms", section "Code-table image").
   localparam integer CTAB_COL_MAX = 4 * BC_MAX;
@@ -144,8 +147,6 @@ module bnf_ldpc_ms_ctab #(
   // another code than the previous one, and a header word 2 write start a new layer.
   // ---------------------------------------------------------------------------------------------
   localparam [31:0] BC32 = BC_MAX;
-  localparam [31:0] NROW_MIN32 = 4 * CPC;
-  localparam [11:0] NROW_MIN = NROW_MIN32[11:0];
   reg                  ct_e_v_q;
   reg  [    CODEW-1:0] ct_e_code_q;
   reg  [     COLW-1:0] ct_e_col_q;
@@ -214,7 +215,7 @@ module bnf_ldpc_ms_ctab #(
         if (!rst_n) begin
           ct_rej_q[r] <= 1'b0;
         end else if (ct_hdr2_wr && (ctab_wr_code == R32[1:0])) begin
-          ct_rej_q[r] <= (ctab_wr_data[11:0] <= NROW_MIN);
+          ct_rej_q[r] <= !f_ctab_nrow_ok(ctab_wr_data[11:0], CPC, CTAB_ROW_MAX);
         end else if (ct_e_v_q && (ct_e_code_q == R32[CODEW-1:0]) && ct_e_valid_q
                      && (ct_e_dup || !ct_e_range)) begin
           ct_rej_q[r] <= 1'b1;

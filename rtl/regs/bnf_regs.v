@@ -29,6 +29,7 @@ module bnf_regs #(
     parameter integer CPC         = 2,
     parameter integer Z_MAX       = 128,
     parameter integer BC_MAX      = 144,
+    parameter integer BR_MAX      = 14,
     parameter integer NUM_CODES   = 4,
     parameter integer BUF_SLOTS   = 128,
     parameter integer BCH_T_MAX   = 8,
@@ -542,7 +543,12 @@ module bnf_regs #(
 
   bnf_regs_codec #(
       .NUM_CODES(NUM_CODES),
-      .BCH_T_MAX(BCH_T_MAX)
+      .BCH_T_MAX(BCH_T_MAX),
+      .AXI_DW   (AXI_DW),
+      .CPC      (CPC),
+      .Z_MAX    (Z_MAX),
+      .BC_MAX   (BC_MAX),
+      .BR_MAX   (BR_MAX)
   ) u_codec (
       .clk            (clk),
       .rst_n          (rst_n),

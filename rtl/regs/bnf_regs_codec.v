@@ -2,17 +2,17 @@
 //
 // Function: BF_CTRL, BF_THR_*, MS_CTRL, MS_SOFT_MAG, SOFT_LLR, RETRY_LADDER, RETRY_SET[0..7]
 //   (byte-strobed RW); CTAB_SEL (code, word address), CTAB_DATA (a write broadcasts ctab_wr_*
-//   with the code, the address and the data, then increments the address) and CTAB_STATUS
-//   (busy and loaded codes). A code is loaded once its header word 0 has been written with a
-//   nonzero n_b; any other word written to the code clears the flag. A CTAB_DATA write is
-//   decided in its first access cycle (ct_decide): refused (ct_refuse) when the selected code
+//   and increments the address; unstrobed bytes are zero) and CTAB_STATUS (busy, loaded and
+//   rejected codes). A header word 0 that passes the code-table rule (bnf_ctab_rule.vh, with
+//   words 1 and 2 as last written; evaluated in the setup cycle) of a code the min-sum copy has
+//   not rejected loads the code; one that fails marks it rejected and is broadcast with n_b = 0,
+//   so every copy holds the code as never loaded; any other word clears both flags. A CTAB_DATA
+//   write is decided in its first access cycle (ct_decide): refused (ct_refuse) when the code
 //   is busy or out of range, else written. From the cycle after its setup phase (ct_setup)
-//   until the broadcast has reached every consumer's copy, ctab_hold marks the code, and no
-//   unit accepts a job of it; so the busy flags of the decision cover every job accepted
-//   before. Unstrobed bytes of CTAB_DATA are written as zero. Outer BCH strength: header word
-//   2 [19:16] of each code is kept in cfg_bch_t; a word-2 write above BCH_T_MAX is refused and
-//   marks the code, whose header word 0 writes are then refused until a valid word 2;
-//   BCH_STATUS (0x0684, RO) shows BCH_T_MAX and the marked codes.
+//   until the word is in every copy, ctab_hold keeps the units from accepting a job of the code.
+//   Outer BCH: header word 2 [19:16] of each code is kept in cfg_bch_t; a word 2 above
+//   BCH_T_MAX is refused and marks the code, whose header word 0 writes are then refused until
+//   a valid word 2; BCH_STATUS (0x0684, RO) shows BCH_T_MAX and the marked codes.
 // Read port: rd_addr of the setup phase; rd_hit, rd_ro, rd_data and ct_wait combinational.
 //   Write port: wr with wr_addr of the access phase.
 // Latency: fields change, and ctab_wr_* pulses, the cycle after the write.
@@ -20,7 +20,12 @@
 
 module bnf_regs_codec #(
     parameter integer NUM_CODES = 4,
-    parameter integer BCH_T_MAX = 8
+    parameter integer BCH_T_MAX = 8,
+    parameter integer AXI_DW    = 128,
+    parameter integer CPC       = 2,
+    parameter integer Z_MAX     = 128,
+    parameter integer BC_MAX    = 144,
+    parameter integer BR_MAX    = 14
 ) (
     // clock and reset
     input  wire                   clk,
@@ -68,6 +73,9 @@ module bnf_regs_codec #(
     input  wire [            2:0] sts_bch_queue
 );
 
+  `include "bnf_defs.vh"
+  `include "bnf_ctab_rule.vh"
+
   localparam integer NUM_RETRY_SETS = 8;
   localparam integer CTAB_AW = 13;  // the boot-2ch image reaches word 4,735
   // Byte offsets (the Registers page)
@@ -102,12 +110,19 @@ module bnf_regs_codec #(
   localparam [8*32-1:0] RST_RETRY_SET = {
     32'h04, 32'hFC, 32'h03, 32'hFD, 32'h02, 32'hFE, 32'h01, 32'hFF
   };
-  // Code-table image: header word 0 carries n_b in [25:16].
+  // Code-table image: header word 0 carries n_b in [25:16], word 1 k_b in [9:0], word 2 n_row
+  // in [11:0] and the outer BCH strength bch_t in [19:16].
+  localparam [CTAB_AW-1:0] CTAB_HDR0 = 13'd0;
+  localparam [CTAB_AW-1:0] CTAB_HDR1 = 13'd1;
+  localparam [CTAB_AW-1:0] CTAB_HDR2 = 13'd2;
   localparam integer CTAB_NB_LSB = 16;
   localparam integer CTAB_NB_W = 10;
-  // Header word 2 carries the outer BCH strength bch_t in [19:16].
-  localparam [CTAB_AW-1:0] CTAB_HDR2 = 13'd2;
+  localparam integer CTAB_KB_W = 10;
+  localparam integer CTAB_NROW_W = 12;
   localparam integer CTAB_BCHT_LSB = 16;
+  // Configuration values of the code-table rule.
+  localparam integer LOG2_Z = $clog2(Z_MAX);
+  localparam integer LOG2_W = $clog2(AXI_DW);
   localparam [3:0] BCH_T_LIMIT = BCH_T_MAX[3:0];
   // Hold of a code after the setup phase of its CTAB_DATA write: the first access cycle, the
   // second (ctab_wr_valid) and one more, because the slowest copies (the column-major copies'
@@ -117,6 +132,9 @@ module bnf_regs_codec #(
 
   `BNF_ELAB_CHECK(g_chk_codes, NUM_CODES >= 1 && NUM_CODES <= 4)
   `BNF_ELAB_CHECK(g_chk_bch_t, BCH_T_MAX >= 1 && BCH_T_MAX <= 15)
+  `BNF_ELAB_CHECK(g_chk_cpc, CPC == 1 || CPC == 2)
+  `BNF_ELAB_CHECK(g_chk_z_w, (1 << LOG2_Z) == Z_MAX && (1 << LOG2_W) == AXI_DW && Z_MAX <= AXI_DW)
+  `BNF_ELAB_CHECK(g_chk_br_bc, BR_MAX >= 4 && BR_MAX < BC_MAX && BC_MAX <= 1023)
 
   reg  [          1:0] ct_code_q;
   reg  [  CTAB_AW-1:0] ct_addr_q;
@@ -131,6 +149,7 @@ module bnf_regs_codec #(
   wire                 ct_bch_hdr2_bad;
   reg  [NUM_CODES-1:0] ct_bch_bad_q;
   wire [NUM_CODES+3:0] ct_bch_bad_pad;
+  reg  [NUM_CODES-1:0] ct_rej_q;
 
   // Byte-strobed write of a field of W bits at bit LSB of the written word.
   function automatic [31:0] f_merge(input [31:0] cur, input [31:0] wdata, input [3:0] strb);
@@ -163,7 +182,7 @@ module bnf_regs_codec #(
   assign im_ctab_sel = {3'd0, ct_addr_q, 14'd0, ct_code_q};
   assign im_ctab_status = {
     {(20 - NUM_CODES) {1'b0}},
-    code_reject,
+    code_reject | ct_rej_q,
     {(4 - NUM_CODES) {1'b0}},
     ct_loaded_q,
     {(8 - NUM_CODES) {1'b0}},
@@ -311,23 +330,94 @@ module bnf_regs_codec #(
     end
   end
 
-  // Loaded flag per code: set by a header word 0 with a nonzero n_b, cleared by any other word.
-  wire ct_header_ok;
-  assign ct_header_ok = (ct_addr_q == {CTAB_AW{1'b0}}) &&
-      (ct_wdata[CTAB_NB_LSB+:CTAB_NB_W] != {CTAB_NB_W{1'b0}});
+  // ---------------------------------------------------------------------------------------------
+  // Code-table rule. Words 1 and 2 of each code are kept (k_b, n_row; bch_t below) as the rule
+  // reads them with header word 0. Reset: they decide whether a code is loaded.
+  // ---------------------------------------------------------------------------------------------
+  reg  [  NUM_CODES*CTAB_KB_W-1:0] ct_kb_q;  // code c in bits c * CTAB_KB_W upwards
+  reg  [NUM_CODES*CTAB_NROW_W-1:0] ct_nrow_q;  // code c in bits c * CTAB_NROW_W upwards
+  reg                              ct_rule_ok_q;
+  wire [          4*CTAB_KB_W-1:0] ct_kb_pad;
+  wire [        4*CTAB_NROW_W-1:0] ct_nrow_pad;
+  wire [                  4*4-1:0] ct_bcht_pad;
+  wire                             ct_rule_ok;
+  wire                             ct_hdr0;
+  wire [            NUM_CODES+3:0] ct_rej_pad;
+  wire                             ct_hdr_take;
+  wire [                     31:0] ct_bc_data;
 
+  assign ct_kb_pad = {{((4 - NUM_CODES) * CTAB_KB_W) {1'b0}}, ct_kb_q};
+  assign ct_nrow_pad = {{((4 - NUM_CODES) * CTAB_NROW_W) {1'b0}}, ct_nrow_q};
+  assign ct_bcht_pad = {{((4 - NUM_CODES) * 4) {1'b0}}, cfg_bch_t};
+
+  // The rule on the written word and the stored words of the selected code, in the setup cycle
+  // of the write (pwdata, pstrb, CTAB_SEL and the stored words are stable from then until the
+  // decision): a compare stage of its own, registered for the decision in the access cycle.
+  assign ct_rule_ok = f_ctab_code_ok(
+      ct_wdata[3:0],
+      ct_wdata[15:8],
+      ct_wdata[CTAB_NB_LSB+:CTAB_NB_W],
+      ct_kb_pad[ct_code_q*CTAB_KB_W+:CTAB_KB_W],
+      ct_nrow_pad[ct_code_q*CTAB_NROW_W+:CTAB_NROW_W],
+      ct_bcht_pad[ct_code_q*4+:4],
+      LOG2_Z,
+      LOG2_W,
+      BR_MAX,
+      BC_MAX,
+      CPC,
+      SECTOR_INFO_BYTES,
+      SECTOR_BCH_INFO_BYTES
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_rule_ok_q <= 1'b0;
+    end else if (ct_setup) begin
+      ct_rule_ok_q <= ct_rule_ok;
+    end
+  end
+
+  // Header word 0 is taken when it passes the rule and the min-sum copy has not rejected the
+  // code's entries (its flag, effective two cycles after an entry's broadcast, is settled in
+  // the first access cycle of the next write). A header word 0 that is not taken goes out with
+  // n_b = 0: every copy then holds the code as never loaded.
+  assign ct_hdr0 = (ct_addr_q == CTAB_HDR0);
+  assign ct_rej_pad = {4'h0, code_reject};
+  assign ct_hdr_take = ct_rule_ok_q && !ct_rej_pad[{1'b0, ct_code_q}];
+  assign ct_bc_data = (ct_hdr0 && !ct_hdr_take) ?
+      {ct_wdata[31:CTAB_NB_LSB+CTAB_NB_W], {CTAB_NB_W{1'b0}}, ct_wdata[CTAB_NB_LSB-1:0]} :
+      ct_wdata;
+
+  // Loaded and rejected flags per code: a header word 0 sets one of them, any other word of
+  // the code clears both.
   genvar gn;
   generate
     for (gn = 0; gn < NUM_CODES; gn = gn + 1) begin : g_loaded
       reg loaded_q;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          loaded_q <= 1'b0;
+          loaded_q     <= 1'b0;
+          ct_rej_q[gn] <= 1'b0;
         end else if (ct_data_wr && ct_code_q == gn[1:0]) begin
-          loaded_q <= ct_header_ok;
+          loaded_q     <= ct_hdr0 && ct_hdr_take;
+          ct_rej_q[gn] <= ct_hdr0 && !ct_hdr_take;
         end
       end
       assign ct_loaded_q[gn] = loaded_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ct_kb_q[gn*CTAB_KB_W+:CTAB_KB_W]       <= {CTAB_KB_W{1'b0}};
+          ct_nrow_q[gn*CTAB_NROW_W+:CTAB_NROW_W] <= {CTAB_NROW_W{1'b0}};
+        end else if (ct_data_wr && ct_code_q == gn[1:0]) begin
+          if (ct_addr_q == CTAB_HDR1) begin
+            ct_kb_q[gn*CTAB_KB_W+:CTAB_KB_W] <= ct_wdata[CTAB_KB_W-1:0];
+          end
+          if (ct_addr_q == CTAB_HDR2) begin
+            ct_nrow_q[gn*CTAB_NROW_W+:CTAB_NROW_W] <= ct_wdata[CTAB_NROW_W-1:0];
+          end
+        end
+      end
     end
   endgenerate
 
@@ -343,7 +433,7 @@ module bnf_regs_codec #(
     if (ct_data_wr) begin
       ctab_wr_code <= ct_code_q;
       ctab_wr_addr <= ct_addr_q;
-      ctab_wr_data <= ct_wdata;
+      ctab_wr_data <= ct_bc_data;
     end
   end
 

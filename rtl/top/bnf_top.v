@@ -864,6 +864,7 @@ module bnf_top #(
       .CPC        (CPC),
       .Z_MAX      (Z_MAX),
       .BC_MAX     (BC_MAX),
+      .BR_MAX     (BR_MAX),
       .NUM_CODES  (NUM_CODES),
       .BUF_SLOTS  (BUF_SLOTS),
       .BCH_T_MAX  (BCH_T_MAX),

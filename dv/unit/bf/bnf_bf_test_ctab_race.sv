@@ -177,6 +177,11 @@ class bnf_bf_test_ctab_race extends bnf_bf_test_base;
       fail("no APB driver: the tb top has no register file");
       return;
     end
+    // Code 0 through the register file as firmware loads it: the register file decides header
+    // word 0 with the words 1 and 2 written before it, so the restored header passes the
+    // code-table rule only after such a load.
+    ctab_load_apb(0);
+    if (n_fail != 0) return;
     fork
       watch();
     join_none

@@ -26,6 +26,7 @@ module bnf_tb_regs
       .CPC        (CPC),
       .Z_MAX      (Z_MAX),
       .BC_MAX     (BC_MAX),
+      .BR_MAX     (BR_MAX),
       .NUM_CODES  (NUM_CODES),
       .BUF_SLOTS  (BUF_SLOTS)
   ) u_regs (

@@ -413,9 +413,30 @@ class bnf_hs_test;
     wr(R_CTAB_DATA, 32'h5566_7788);
     repeat (2) @(negedge stub.vif.clk);
     if (last_ctab_addr !== 13'd4735) fail($sformatf("code-table address %0d", last_ctab_addr));
-    // Header word 0 with n_b = 144 loads code 0.
+    // Words 1 and 2 of a code of Z = Z_MAX that carries the 2,080-byte information part
+    // (k_b = 16,640 / Z) with m_b = 8 block rows and 64 row-major entries (the LDPC codec page,
+    // "Code structure" and "Code-table image"), then header word 0 with m_b = 3, which the
+    // code-table rule refuses (m_b below 4): the code is rejected, not loaded, and the word is
+    // broadcast with n_b = 0. Then header word 0 with m_b = 8 and n_b = k_b + 8 loads code 0
+    // and is broadcast as written.
+    wr(R_CTAB_SEL, {3'h0, 13'd1, 14'd0, 2'd0});
+    wr(R_CTAB_DATA, {22'd0, 10'(16640 / Z_MAX)});
+    wr(R_CTAB_DATA, {20'd0, 12'd64});
     wr(R_CTAB_SEL, {3'h0, 13'd0, 14'd0, 2'd0});
-    wr(R_CTAB_DATA, {6'd0, 10'd144, 8'd14, 4'd0, 4'd7});
+    wr(R_CTAB_DATA, {6'd0, 10'(16640 / Z_MAX + 3), 8'd3, 4'd0, 4'($clog2(Z_MAX))});
+    repeat (2) @(negedge stub.vif.clk);
+    if (last_ctab_addr !== 13'd0 || last_ctab[25:16] !== 10'd0)
+      fail($sformatf(
+           "refused header word 0 broadcast at word %0d as %08h, expected n_b = 0",
+           last_ctab_addr,
+           last_ctab
+           ));
+    expect_rd(R_CTAB_STATUS, 32'h0000_1000);
+    wr(R_CTAB_SEL, {3'h0, 13'd0, 14'd0, 2'd0});
+    wr(R_CTAB_DATA, {6'd0, 10'(16640 / Z_MAX + 8), 8'd8, 4'd0, 4'($clog2(Z_MAX))});
+    repeat (2) @(negedge stub.vif.clk);
+    if (last_ctab !== {6'd0, 10'(16640 / Z_MAX + 8), 8'd8, 4'd0, 4'($clog2(Z_MAX))})
+      fail($sformatf("header word 0 broadcast as %08h", last_ctab));
     expect_rd(R_CTAB_STATUS, 32'h0000_0100);
     // A write to a busy code is refused and flagged.
     stub.vif.code_busy <= '0;
