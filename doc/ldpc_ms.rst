@@ -483,10 +483,13 @@ iteration with two codewords in flight. An edge update is the new check message 
 one edge (one check row of one circulant), so the decoder can do at most ``CPC * Z_MAX`` = 2 x 128
 = 256 per cycle. The counters (see "Ports") add ``CPC * Z_MAX`` to ``ms_edges_offered`` in every
 cycle in which a context decodes and ``Z`` to ``ms_edges_used`` for every circulant whose
-posteriors are written at W3 in that cycle (squashed writes after a decision do not count); the
-figure is ``256 * used / offered``. One iteration of both codewords is ``2 n_row / CPC`` cycles of
-stage I1 (``n_row`` row-major entries per iteration, bubbles included), and the window is that
-long, with both contexts in ``DEC`` throughout and no result in it. Writes trail issues by the
+posteriors are written at W3 in that cycle (squashed writes after a decision do not count). One
+iteration of both codewords is ``2 n_row / CPC`` cycles of stage I1 (``n_row`` row-major entries
+per iteration, bubbles included), and the window is that long, with both contexts in ``DEC``
+throughout and no result in it. The figure is ``used`` over the window's cycles: the possible
+updates are ``CPC * Z`` per cycle of a window sized from the code, not the decoder's
+``ms_edges_offered`` (which the test checks against the window). ``ms_edge_rate`` fails below
+230 of 256 at enterprise-8ch and prints the boot-2ch figure without a target. Writes trail issues by the
 pipeline latency; in a window past the pipeline fill the two counts agree, which the smoke test
 shows by also counting the cycles in which I1 holds a stalled pair or none.
 
@@ -502,7 +505,7 @@ to the iteration limit so that no decision falls in the window):
      - result
    * - ``make test-ms-enterprise``, test ``ms_edge_rate`` (sign-off testbench)
      - 550 cycles, from 20 cycles after the second codeword's last LLR beat
-     - 254.6 of 256 (target 230)
+     - 254.6 of 256 (target 230; boot-2ch, run by hand: 32.0 of 32)
    * - ``make test-ms_smoke``, enterprise-8ch, two codewords
      - 550 cycles, from 275 cycles after both contexts decode
      - 255.5 of 256: 1,098 circulants written of 1,100 lane slots (the two bubbles); no I1

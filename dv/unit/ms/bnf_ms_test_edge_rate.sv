@@ -2,13 +2,16 @@
 // (the rate-0.903 code). Four jobs of four times the specification's hard error count at an
 // iteration limit of 30 (the model runs each to the limit), no stalls. Once both contexts hold
 // a loaded codeword, perf_clear is pulsed, and after one iteration's span of both codewords at
-// full rate (2 * n_row / CPC cycles) ms_edges_used and ms_edges_offered are read:
-// MEASURE ms_edge_updates_per_cycle <used * 256 / offered> of 256 (the target of at least 230
-// is reported, not enforced; at boot-2ch the figure is printed without a target). Checked: no
-// result within the window, offered = CPC * Z_MAX per decoding cycle, used a multiple of Z and
-// at most offered, the counters' figure against the testbench's own estimate (cross_check);
-// every result against the model.
+// full rate (2 * n_row / CPC cycles of the code) ms_edges_used is read: MEASURE
+// ms_edge_updates_per_cycle <used / span> of CPC * Z (256 at enterprise-8ch), the possible edge
+// updates of the window being span * CPC * Z from the code, not from the decoder. At
+// enterprise-8ch the test fails below the requirements' 230 of 256; at boot-2ch the figure is
+// printed without a target. Also checked: no result within the window, ms_edges_offered =
+// CPC * Z_MAX per decoding cycle, used a multiple of Z and at most offered, the counters'
+// figure against the testbench's own estimate (cross_check); every result against the model.
 class bnf_ms_test_edge_rate extends bnf_ms_test_base;
+  // The requirements' target at enterprise-8ch: edge updates per cycle of 256 possible.
+  localparam real TARGET = 230.0;
   real counter_rate;  // edge updates per cycle from the decoder's counters
   function new(virtual bnf_tb_ctl_if ctl, virtual bnf_tb_ctab_if ctab_vif,
                virtual bnf_tb_buf_if buf_vif, virtual bnf_tb_hs_if job_vif,
@@ -26,6 +29,7 @@ class bnf_ms_test_edge_rate extends bnf_ms_test_base;
 
   task measure();
     int unsigned span = 2 * codes.n_row[0] / CPC;
+    int unsigned per_cycle = CPC * codes.z[0];  // possible edge updates per cycle
     int unsigned res0;
     longint unsigned used;
     longint unsigned offered;
@@ -42,15 +46,26 @@ class bnf_ms_test_edge_rate extends bnf_ms_test_base;
     #(SAMPLE_DLY);
     used = 64'(ctl.perf_used);
     offered = 64'(ctl.perf_offered);
-    rate = (offered == 0) ? 0.0 : real'(used) * real'(CPC * Z_MAX) / real'(offered);
+    rate = real'(used) / real'(span);
     counter_rate = rate;
 `ifdef BNF_CFG_BOOT
-    $display("MEASURE ms_edge_updates_per_cycle_boot %.1f of %0d", rate, CPC * Z_MAX);
+    $display("MEASURE ms_edge_updates_per_cycle_boot %.1f of %0d", rate, per_cycle);
 `else
-    $display("MEASURE ms_edge_updates_per_cycle %.1f of %0d target >= 230", rate, CPC * Z_MAX);
+    $display("MEASURE ms_edge_updates_per_cycle %.1f of %0d target >= %.0f", rate, per_cycle,
+             TARGET);
+    n_checks++;
+    if (per_cycle != 256 || rate < TARGET)
+      fail($sformatf(
+           "%.1f edge updates per cycle of %0d possible (%0d in %0d cycles), target %.0f of 256",
+           rate,
+           per_cycle,
+           used,
+           span,
+           TARGET
+           ));
 `endif
-    $display("INFO: %s: %0d edge updates used of %0d offered in %0d cycles", name, used, offered,
-             span);
+    $display("INFO: %s: %0d edge updates used of %0d possible (%0d offered) in %0d cycles", name,
+             used, 64'(span) * 64'(per_cycle), offered, span);
     n_checks += 3;
     if (rmon.n_got != res0) fail("a result came within the measurement window");
     if (offered + 64'(2 * CPC * Z_MAX) < 64'(span * CPC * Z_MAX) ||

@@ -246,7 +246,7 @@ except where a row says otherwise. Targets are the requirements' (enterprise-8ch
 | rebuild of one 4 KiB read (two codewords) from a stripe of 8 members on 8 idle dies, tR 5,000 PHY cycles: doorbell to completion entry | at most 2 x (tR + one page of data-out) + 2,000 core cycles = 73,080 (one page read as the whole page of 8 codewords, 9,216 PHY cycles) | 19,987 core cycles (also inside 38,520, the bound with only the two codewords' data-out, for information) | `make test-top-xor_rebuild_latency-enterprise` |
 | outer BCH code at the error floor: 16 fixed-seed codewords with 56 bit errors each, bit-flip limit 2 passes, min-sum limit 3 iterations, uncorrectable with BCH off and on | every codeword that LDPC left with 1 to t residual errors returned correct | 16 off, 3 on (13 left with 1 to 8 residual errors, all 13 returned correct); at 64 errors 16 off, 11 on (5 of 5 returned correct); boot-2ch (t 4) 16 off, 4 on at 56 errors | `make test-top-bch_floor-enterprise` |
 | read-level sweep: first-tier bit-flip share of reads of five drifted block groups before and after one sweep each; tracked offset against the cells' optimum | share rises; within one offset step | 50.0% before, 100.0% after; every tracked offset within one step (both configurations) | `make test-top-read_level_sweep-enterprise` |
-| min-sum edge updates per cycle, two codewords in flight, rate-0.903 code | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
+| min-sum edge updates per cycle, two codewords in flight, rate-0.903 code: updates counted over one iteration of both codewords (550 cycles, from the code's 550 row-major entries) against 256 possible per cycle; the test fails below the target | at least 230 of 256 | 254.6 of 256 | `make test-ms-enterprise-ms_edge_rate-1` |
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 99.2% of lines, 98.4% of branches in total, every unit at least 92.2% (the lowest: `rtl/xor` branches); 246 of 282 covergroup bins, 17 ignored: one complete run of all 161 boot-2ch tests on the tree of this release's start (before the rebuild engine, BCH read path, sweep and the two stimulus tests `ring_matrix` and `tier_code`, which hit 23 of the 36 bins left and were run with coverage on their own); enterprise-8ch not run | `make coverage COV_CFGS=boot` |
 | SymbiYosys proofs (FIFOs, arbiter, credit counter, slot credits, tag free list) | every task a full proof | 17 of 17 tasks proved (abc pdr or k-induction), 423 s for `make -j2 formal` on the shared machine, longest task 241 s | `make formal` |
