@@ -1,11 +1,12 @@
 // bnf_qm_cpl_chk: bound checker of bnf_qm_cpl.
 //
-// AW and W are held until ready; every write is one beat inside the completion ring (the
-// entry at 128 bits; at 64 bits words 2-3 at +8, then words 0-1 at the entry); the write that
-// carries the phase bit (at 64 bits) starts only after the write of words 2-3 to the same entry
-// has had an OKAY response and no other write is outstanding; the tail stays inside the ring; a
-// write response always has its outstanding entry; the outstanding and log queues are never
-// written while full; the tail moves only for an issued entry, and the phase only at the wrap.
+// AW and W are held until ready; every write is one beat inside the completion ring, which
+// starts at CQ_BASE with its low four bits ignored (the entry at 128 bits; at 64 bits words 2-3
+// at +8, then words 0-1 at the entry); the write that carries the phase bit (at 64 bits) starts
+// only after the write of words 2-3 to the same entry has had an OKAY response and no other
+// write is outstanding; the tail stays inside the ring; a write response always has its
+// outstanding entry; the outstanding and log queues are never written while full; the tail
+// moves only for an issued entry, and the phase only at the wrap.
 module bnf_qm_cpl_chk #(
     parameter int NUM_TAGS = 64,
     parameter int AXI_DW   = 128,
@@ -54,12 +55,24 @@ module bnf_qm_cpl_chk #(
 
   localparam bit SPLIT = (AXI_DW == 64);
 
+  // The ring starts at the base with its low four bits (and the bits above AXI_AW) ignored.
+  logic [AXI_AW-1:0] ring_lo;
+  logic [  AXI_AW:0] ring_hi;
+  assign ring_lo = {cfg_cq_base[AXI_AW-1:4], 4'd0};
+  assign ring_hi = {1'b0, ring_lo} + {{(AXI_AW - 19) {1'b0}}, cfg_cq_size, 4'd0};
+
   a_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
       qc_aw_valid |-> (qc_aw_addr[3:0] == 4'd0 || (SPLIT && qc_aw_addr[3:0] == 4'd8)) &&
-      qc_aw_len == 8'd0 && qc_aw_addr >= cfg_cq_base[AXI_AW-1:0] &&
-      qc_aw_addr < cfg_cq_base[AXI_AW-1:0] + 16 * cfg_cq_size)
-  else chk_fail($sformatf("%m: entry write %h (len %0d) outside the ring", qc_aw_addr, qc_aw_len));
+      qc_aw_len == 8'd0 && qc_aw_addr >= ring_lo && {1'b0, qc_aw_addr} < ring_hi)
+  else
+    chk_fail($sformatf(
+             "%m: entry write %h (len %0d) outside the ring [%h, %h)",
+             qc_aw_addr,
+             qc_aw_len,
+             ring_lo,
+             ring_hi
+             ));
 
   // Phase ordering at a 64-bit port, from the port's handshakes only: writes in flight, the
   // address of the previous write and whether the last response was OKAY.

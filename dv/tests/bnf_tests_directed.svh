@@ -7,6 +7,7 @@
 
 `include "bnf_test_invalid_desc.sv"
 `include "bnf_test_ring_wrap.sv"
+`include "bnf_test_cq_base_offset.sv"
 `include "bnf_test_cq_full.sv"
 `include "bnf_test_prefetch_depth.sv"
 `include "bnf_test_tag_reserve.sv"
@@ -50,6 +51,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "ring_wrap": begin
       bnf_test_ring_wrap t = new(env);
+      return t;
+    end
+    "cq_base_offset": begin
+      bnf_test_cq_base_offset t = new(env);
       return t;
     end
     "cq_full": begin

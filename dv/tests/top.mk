@@ -62,6 +62,8 @@ TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor
 # the covergroup bins no other test aims at: every opcode on every ring and status polls of a busy
 # die and of an open cache-read chain; the recovery tiers with the codes other than code 0
 TOP_LIST  += ring_matrix:58 tier_code:59
+# a completion-ring base with its low four bits set (entries at the aligned base)
+TOP_LIST  += cq_base_offset:61
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
