@@ -1115,7 +1115,9 @@ environment above with these parts:
   confirm to the next one or a die reset); no suspend without a program or erase in progress; no
   program or erase set-up (80h, 60h) while a suspend is unresolved or the die is suspended (its
   status byte, returned on ``phy_din``, shows the suspend bit of VENDOR_OPC); a resume only for a
-  suspended die, so none after a suspend that crossed the operation's completion.
+  suspended die, so none after a suspend that crossed the operation's completion. A suspended
+  multi-plane program or erase owes its per-plane 78h status reads after its resume (or, when
+  the suspend crossed its completion, after that status), not before the reads it serves.
 - ``cg_susp``: operation kind (program, erase) crossed with the suspend event: held, crossing
   the completion, resume after the read count, after the time limit, or before either (nothing
   left to serve), a re-read at a non-default offset, a soft read (three offsets of one page) and
@@ -1348,9 +1350,13 @@ queue window. The environment parts they use:
   multi-plane flag;
 - reference model: the same per-plane faults, keyed by die and row (or block);
 - ``bnf_phy_protocol_chk``: the multi-plane sequences (after 11h, D1h or 32h only status polls
-  and the matching second plane, on the other plane, the same page for programs and reads; both
-  planes' 78h status after a multi-plane program or erase, both planes' 06h-E0h before the next
-  array command after a multi-plane read, no data-out of it without a column change), the
+  and the matching second plane, on the other plane, the same page for programs and reads; each
+  plane's 78h status at the end of a multi-plane program or erase, a 78h byte with the die ready
+  and the suspend bit clear, before the die's next program, erase or read, with the reads a
+  suspend of the operation serves allowed from its suspended status to its resume; no data-out
+  of a multi-plane read without a column change to one of its rows, and once its data-out has
+  begun both planes' 06h-E0h before the next array command, while a multi-plane read that gives
+  its die back ends without data-out and leaves the next command free), the
   cache-read sequences (31h only after a page read or 31h, random 00h-address-31h and 3Fh only
   with the chain open and on its plane, no other array command in an open chain until a 3Fh, a
   reset or an array-ready status; cache-register data-out only after 05h-E0h), tWB after D1h,

@@ -21,17 +21,22 @@
 // (11h, D1h, 32h) the die takes only status polls (70h, 78h) and the matching second-plane
 // sequence (80h ... 10h, 60h ... D0h, 00h ... 30h), on the other plane and, for a program or a
 // read, the same page; no first-plane confirm while one is pending. After the second plane of a
-// multi-plane program or erase, both planes' status is read by 78h before the die's next
-// program, erase or read; after a multi-plane read, both planes are selected by 06h-address-E0h
-// (with one of the two rows) before the next array command, and no data-out of the read comes
-// without a column change. Cache reads (Channel sequencer, "Cache reads"): 31h only after a page
-// read (00h-30h) or 31h of the die, 00h-address-31h and 3Fh only with the chain open (after a
-// 31h), the random form's row on the chain's plane; with the chain open, no program, erase,
-// page read, feature or ID command until a 3Fh, a reset or a status byte with the array ready
-// (bit 5); data-out after a 31h or 3Fh comes after 05h-E0h. Slots (core clock): every slot
-// write of a channel's PHY adapter (read data) goes to a slot granted to that channel's
-// sequencer (cs_agnt, on either of its allocation lanes) and not freed or granted elsewhere
-// since: the slot was reserved before the die's data reached it.
+// multi-plane program or erase, each plane's status is read by 78h at the end of the operation
+// (a 78h byte of that plane's row with the die ready and the suspend bit clear) before the die's
+// next program, erase or read; while the operation is suspended (from a status byte with the
+// suspend bit after the suspend to the resume) the die serves reads and feature commands, and
+// the rule holds again from the resume. No data-out of a multi-plane read comes without a column
+// change (06h-address-E0h with one of its two rows); once its data-out has begun, both planes
+// are selected before the next array command. A multi-plane read that gives its die back ends
+// without data-out (Channel sequencer, "Arbitration and interleaving"): its pages are lost to
+// the next command, which may be any. Cache reads (Channel sequencer, "Cache reads"): 31h only
+// after a page read (00h-30h) or 31h of the die, 00h-address-31h and 3Fh only with the chain
+// open (after a 31h), the random form's row on the chain's plane; with the chain open, no
+// program, erase, page read, feature or ID command until a 3Fh, a reset or a status byte with
+// the array ready (bit 5); data-out after a 31h or 3Fh comes after 05h-E0h. Slots (core clock):
+// every slot write of a channel's PHY adapter (read data) goes to a slot granted to that
+// channel's sequencer (cs_agnt, on either of its allocation lanes) and not freed or granted
+// elsewhere since: the slot was reserved before the die's data reached it.
 module bnf_phy_protocol_chk #(
     parameter int NUM_CH      = 8,
     parameter int DIES_PER_CH = 4,
@@ -476,8 +481,11 @@ module bnf_phy_protocol_chk #(
     int m_row1[DIES_PER_CH];  // and its row
     int m_mprow[DIES_PER_CH][2];  // rows of the last multi-plane operation by plane
     logic [1:0] m_stat_due[DIES_PER_CH];  // planes whose 78h is due (program, erase)
+    logic [1:0] m_stat_held[DIES_PER_CH];  // and while the operation is suspended
+    bit m_susp_sent[DIES_PER_CH];  // suspend sent with a 78h due, not yet resolved
     logic [1:0] m_sel_due[DIES_PER_CH];  // planes whose 06h-E0h is due (read)
     bit m_mprd[DIES_PER_CH];  // a multi-plane read's data is being output
+    bit m_mp_out[DIES_PER_CH];  // and its data-out has begun (a column change)
     bit m_sel_ok[DIES_PER_CH];  // a column change selected the output since the last confirm
     bit m_pg[DIES_PER_CH];  // a page read (00h-30h) was the die's last array command
     bit m_chain[DIES_PER_CH];  // chain open (31h, no 3Fh, reset or other array command since)
@@ -485,6 +493,7 @@ module bnf_phy_protocol_chk #(
     int m_chain_pl[DIES_PER_CH];
     bit m_cache_out[DIES_PER_CH];  // output from the cache register (after 31h or 3Fh)
     int m_ret_q[$];  // die of each outstanding status data-out, -1 otherwise
+    int m_ret_pl[$];  // and the plane of a 78h, -1 for 70h or no status
 
     function automatic int m_sel(logic [DIES_PER_CH-1:0] ce);
       for (int d = 0; d < DIES_PER_CH; d++) if (ce[d] === 1'b0) return d;
@@ -517,7 +526,9 @@ module bnf_phy_protocol_chk #(
                  what,
                  m_stat_due[d]
                  ));
-      if (m_sel_due[d] != 2'b00)
+      // A multi-plane read that gives its die back ends without any data-out: its pages are
+      // lost to this command. Once its data-out has begun, both planes are output first.
+      if (m_sel_due[d] != 2'b00 && m_mp_out[d])
         chk_fail($sformatf(
                  "%m: die %0d: %s before the 06h-E0h data-out of plane(s) %b of a multi-plane read",
                  d,
@@ -527,6 +538,7 @@ module bnf_phy_protocol_chk #(
       m_stat_due[d] = 2'b00;
       m_sel_due[d] = 2'b00;
       m_mprd[d] = 1'b0;
+      m_mp_out[d] = 1'b0;
       m_pg[d] = 1'b0;
       m_cache_out[d] = 1'b0;
     endfunction
@@ -574,8 +586,11 @@ module bnf_phy_protocol_chk #(
           m_mprow[d][0] = -1;
           m_mprow[d][1] = -1;
           m_stat_due[d] = 2'b00;
+          m_stat_held[d] = 2'b00;
+          m_susp_sent[d] = 1'b0;
           m_sel_due[d] = 2'b00;
           m_mprd[d] = 1'b0;
+          m_mp_out[d] = 1'b0;
           m_sel_ok[d] = 1'b0;
           m_pg[d] = 1'b0;
           m_chain[d] = 1'b0;
@@ -584,14 +599,29 @@ module bnf_phy_protocol_chk #(
           m_cache_out[d] = 1'b0;
         end
         m_ret_q.delete();
+        m_ret_pl.delete();
       end else if (m_seen_reset) begin
         int d;
         d = m_sel(m_ce_n);
-        // Status bytes come back in order: the array ready bit ends a read-ahead.
+        // Status bytes come back in order: the array ready bit ends a read-ahead. A ready status
+        // without the suspend bit ends a program or erase: its 78h byte is that plane's status.
+        // A suspend's status with the suspend bit holds the 78h rule until the resume (the die
+        // serves reads meanwhile); one without it found the operation ended.
         if (m_dvld === 1'b1 && m_ret_q.size() != 0) begin
           int sd;
+          int sp;
           sd = m_ret_q.pop_front();
+          sp = m_ret_pl.pop_front();
           if (sd >= 0 && m_din[5] === 1'b1 && m_din[6] === 1'b1) m_abusy[sd] = 1'b0;
+          if (sd >= 0 && m_din[6] === 1'b1 && m_din[stat_susp_bit] === 1'b1 && m_susp_sent[sd])
+          begin
+            m_stat_held[sd] = m_stat_due[sd];
+            m_stat_due[sd]  = 2'b00;
+            m_susp_sent[sd] = 1'b0;
+          end else if (sd >= 0 && m_din[6] === 1'b1 && m_din[stat_susp_bit] !== 1'b1) begin
+            m_susp_sent[sd] = 1'b0;
+            if (sp >= 0) m_stat_due[sd][sp] = 1'b0;
+          end
         end
         if (m_cle === 1'b1 && d >= 0) begin
           logic [7:0] b;
@@ -609,12 +639,20 @@ module bnf_phy_protocol_chk #(
                      b,
                      m_first[d]
                      ));
+          if (b == opc_suspend && m_stat_due[d] != 2'b00) m_susp_sent[d] = 1'b1;
+          if (b == opc_resume) begin
+            m_stat_due[d]  = m_stat_due[d] | m_stat_held[d];
+            m_stat_held[d] = 2'b00;
+          end
           case (b)
             8'hFF: begin
               m_first[d] = 8'h00;
               m_stat_due[d] = 2'b00;
+              m_stat_held[d] = 2'b00;
+              m_susp_sent[d] = 1'b0;
               m_sel_due[d] = 2'b00;
               m_mprd[d] = 1'b0;
+              m_mp_out[d] = 1'b0;
               m_pg[d] = 1'b0;
               m_chain[d] = 1'b0;
               m_abusy[d] = 1'b0;
@@ -668,6 +706,7 @@ module bnf_phy_protocol_chk #(
                 m_second(d, 8'h32, b, 1'b1);
                 m_sel_due[d] = 2'b11;
                 m_mprd[d] = 1'b1;
+                m_mp_out[d] = 1'b0;
               end else begin
                 m_pg[d] = 1'b1;
                 m_chain_pl[d] = m_plane(m_row(d));
@@ -721,6 +760,7 @@ module bnf_phy_protocol_chk #(
                         "%m: die %0d: 06h selects row %05h, not a row of its multi-plane read", d, r
                         ));
                   m_sel_due[d][p] = 1'b0;
+                  m_mp_out[d] = 1'b1;
                 end
                 m_sel_ok[d] = 1'b1;
               end else if (m_setup[d] == 8'h05 && m_na[d] == 2) begin
@@ -737,12 +777,12 @@ module bnf_phy_protocol_chk #(
         if (m_ale === 1'b1 && d >= 0) begin
           if (m_na[d] < 5) m_ab[d][m_na[d]] = m_dq;
           m_na[d]++;
-          if (m_setup[d] == 8'h78 && m_na[d] == 3) m_stat_due[d][m_plane(m_row(d))] = 1'b0;
         end
         if (m_ren === 1'b1 && d >= 0) begin
           bit st;
           st = m_cmd[d] == 8'h70 || (m_cmd[d] == 8'h78);
           m_ret_q.push_back(st ? d : -1);
+          m_ret_pl.push_back((m_cmd[d] == 8'h78 && m_setup[d] == 8'h78) ? m_plane(m_row(d)) : -1);
           if (!st && !(m_cmd[d] inside {8'h90, 8'hEE})) begin
             if (m_mprd[d] && !m_sel_ok[d])
               chk_fail($sformatf("%m: die %0d: multi-plane read data-out without 06h-E0h", d));

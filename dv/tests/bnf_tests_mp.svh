@@ -4,6 +4,7 @@
 `include "bnf_test_mp_base.sv"
 `include "bnf_test_multiplane_program.sv"
 `include "bnf_test_multiplane_read.sv"
+`include "bnf_test_mp_read_giveback.sv"
 `include "bnf_test_multiplane_erase.sv"
 `include "bnf_test_cache_read.sv"
 `include "bnf_test_cache_read_timeout.sv"
@@ -19,6 +20,10 @@ function automatic bnf_test_base bnf_test_create_mp(string name, bnf_env env);
     end
     "multiplane_read": begin
       bnf_test_multiplane_read t = new(env);
+      return t;
+    end
+    "mp_read_giveback": begin
+      bnf_test_mp_read_giveback t = new(env);
       return t;
     end
     "multiplane_erase": begin

@@ -9,12 +9,17 @@
 `include "bnf_test_suspend_soft.sv"
 `include "bnf_test_die_susp_regs.sv"
 `include "bnf_test_suspend_mix.sv"
+`include "bnf_test_mp_suspend.sv"
 
 // The suspend test named name, or null.
 function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env env);
   case (name)
     "suspend_latency": begin
       bnf_test_suspend_latency t = new(env);
+      return t;
+    end
+    "mp_suspend": begin
+      bnf_test_mp_suspend t = new(env);
       return t;
     end
     "suspend_read": begin

@@ -64,6 +64,9 @@ TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor
 TOP_LIST  += ring_matrix:58 tier_code:59
 # a completion-ring base with its low four bits set (entries at the aligned base)
 TOP_LIST  += cq_base_offset:61
+# a multi-plane read that gives its die back to a re-read; a multi-plane program and erase
+# suspended for a read, with their per-plane status after the resume
+TOP_LIST  += mp_read_giveback:63 mp_suspend:64
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
