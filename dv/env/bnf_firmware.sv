@@ -421,10 +421,21 @@ class bnf_firmware;
     load_code_image(c, img);
   endtask
 
-  // Writes image img into code c in the order of load_code (n_col and n_row from its headers)
-  // and checks the loaded flag (CTAB_STATUS[11:8]).
+  // Writes image img into code c in the order of load_code and checks the loaded flag
+  // (CTAB_STATUS[11:8]).
   task load_code_image(int c, const ref logic [31:0] img[CTAB_WORDS]);
     logic [31:0] st;
+    write_code_image(c, img);
+    rd(R_CTAB_STATUS, st);
+    if (st[8+c] !== 1'b1)
+      bnf_report::error("fw", $sformatf(
+                        "code %0d not loaded after its image (CTAB_STATUS %08h)", c, st));
+    code_loaded[c] = 1'b1;
+  endtask
+
+  // Writes image img into code c in the driver's order: headers 1 and 2, the n_col
+  // column-major and n_row row-major entries (counts from its headers), header word 0 last.
+  task write_code_image(int c, const ref logic [31:0] img[CTAB_WORDS]);
     int n_col;
     int n_row;
     n_col = int'(img[1][27:16]);
@@ -438,11 +449,6 @@ class bnf_firmware;
     for (int i = 0; i < n_row; i++) wr(R_CTAB_DATA, img[CTAB_ROW_BASE+i]);
     wr(R_CTAB_SEL, {3'd0, 13'd0, 14'd0, c[1:0]});
     wr(R_CTAB_DATA, img[0]);
-    rd(R_CTAB_STATUS, st);
-    if (st[8+c] !== 1'b1)
-      bnf_report::error("fw", $sformatf(
-                        "code %0d not loaded after its image (CTAB_STATUS %08h)", c, st));
-    code_loaded[c] = 1'b1;
   endtask
 
   function string code_path(int c);

@@ -38,6 +38,7 @@
 `include "bnf_test_abort.sv"
 `include "bnf_test_ctab_reject.sv"
 `include "bnf_test_ctab_window.sv"
+`include "bnf_test_ctab_unusable.sv"
 `include "bnf_test_cache_read_timeout_array.sv"
 `include "bnf_test_busy_timeout_window.sv"
 `include "bnf_test_cache_close_timeout.sv"
@@ -59,6 +60,10 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
     end
     "cq_full": begin
       bnf_test_cq_full t = new(env);
+      return t;
+    end
+    "ctab_unusable": begin
+      bnf_test_ctab_unusable t = new(env);
       return t;
     end
     "prefetch_depth": begin

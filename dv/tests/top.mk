@@ -62,8 +62,10 @@ TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor
 # the covergroup bins no other test aims at: every opcode on every ring and status polls of a busy
 # die and of an open cache-read chain; the recovery tiers with the codes other than code 0
 TOP_LIST  += ring_matrix:58 tier_code:59
-# a completion-ring base with its low four bits set (entries at the aligned base)
-TOP_LIST  += cq_base_offset:61
+# a completion-ring base with its low four bits set (entries at the aligned base); a code that
+# the encoder's and bit-flip decoders' code-table copies refuse (not loaded, its commands
+# INVALID)
+TOP_LIST  += cq_base_offset:61 ctab_unusable:62
 # a multi-plane read that gives its die back to a re-read; a multi-plane program and erase
 # suspended for a read, with their per-plane status after the resume
 TOP_LIST  += mp_read_giveback:63 mp_suspend:64
