@@ -1,24 +1,27 @@
 // ctab_unusable: a code that the encoder's and bit-flip decoders' code-table copies refuse is
 // not loaded; its commands complete INVALID and the channel goes on.
 //
-// LDPC codec page, "Code-table image"; Code-table copy page, "Capture pipeline": a copy takes a
-// header only when m_b and n_b are multiples of AXI_DW / Z, and a code that a copy refuses is
-// not loaded (CTAB_STATUS[11:8] clear), so a read or program naming it completes INVALID
-// (Interfaces page, descriptor checks: a code that is not loaded) and nothing reaches a die.
-// The image is built here: Z = Z_BAD with M_B_BAD block rows, an odd count, so m_b is no
-// multiple of AXI_DW / Z (2 in both configurations), and K_B_BAD information columns of one
-// circulant each (boot-2ch: the 520 columns of the 2,080-byte information part, N_b = 529;
-// enterprise-8ch, where 520 columns exceed BC_MAX: 130 columns of Z = 64, N_b = 143), with the
-// specified parity part and a row-major list that the min-sum decoder's copy accepts (every
-// layer names a block column once, at most 64 edges, more than four pairs), so that only the
-// multiple-of-W / Z rule refuses it. It is written into the last code slot in the driver's
-// order, header word 0 last. Expected: CTAB_STATUS shows that code not loaded, no code busy,
-// every other code loaded. Then, on one die at once, a read and a program naming it (INVALID,
-// the reference model's prediction for a code that is not loaded, each completed within
-// INVALID_CYCLES of its submission, no array read of the read's page and the program's page
-// not written on the die) and a read and a program of code 0 on the same die, completed with
-// their data (scoreboard). Finally the code's own image is loaded again (loaded, as before),
-// and a program and a read of that code complete with their data.
+// LDPC codec page, "Code structure" (the code-table rule) and "Code-table image"; Registers
+// page, CTAB_STATUS: a code whose m_b or n_b is no multiple of AXI_DW / Z, which the
+// column-major copies refuse, is not loaded (CTAB_STATUS[11:8] clear) and shows rejected
+// (CTAB_STATUS[15:12]), so a read or program naming it completes INVALID (Interfaces page,
+// descriptor checks: a code that is not loaded) and nothing reaches a die. The image is built
+// here: Z = 2^Z_LOG2_BAD with M_B_BAD block rows, an odd count, so m_b is no multiple of
+// AXI_DW / Z (2 in both configurations), and K_B_BAD information columns of one circulant
+// each, with the specified parity part and a row-major list that the min-sum decoder's copy
+// accepts (every layer names a block column once, at most 64 edges, more than four pairs). At
+// boot-2ch it is the 2,080-byte information part in 520 columns (N_b = 529), refused only for
+// its odd m_b and n_b. Enterprise-8ch has no such code with a whole information part (520
+// columns of 32 exceed BC_MAX, and at Z = 128 W / Z is 1): there Z = 64, 13 block rows and 130
+// columns (N_b = 143), which the copies refuse for m_b and the rule for its information part
+// as well. It is written into the last code slot in the driver's order,
+// header word 0 last. Expected: CTAB_STATUS shows that code not loaded and rejected, no code
+// busy, every other code loaded. Then, on one die at once, a read and a program naming it
+// (INVALID, the reference model's prediction for a code that is not loaded, each completed
+// within INVALID_CYCLES of its submission, no array read of the read's page and the program's
+// page not written on the die) and a read and a program of code 0 on the same die, completed
+// with their data (scoreboard). Finally the code's own image is loaded again (loaded, not
+// rejected, as before), and a program and a read of that code complete with their data.
 class bnf_test_ctab_unusable extends bnf_test_base;
 
   localparam int Z_LOG2_BAD = (BC_MAX >= 529) ? 5 : 6;
@@ -155,6 +158,9 @@ class bnf_test_ctab_unusable extends bnf_test_base;
     check_status($sformatf("code %0d with M_b %0d written", cb, M_B_BAD), all & ~(4'b1 << cb), v);
     if (failed()) return;
     $display("MEASURE %s CTAB_STATUS %08h after the image of M_b %0d", name, v, M_B_BAD);
+    if (v[15:12] !== 4'(1 << cb))
+      fail($sformatf("CTAB_STATUS %08h: rejected %b, expected %b", v, v[15:12], 4'(1 << cb)));
+    if (failed()) return;
     // Its read and program, and a read and a program of code 0, on one die at once.
     n_rd0   = env.dies[die].read_log.size();
     bad[0]  = env.new_read(RING_HOST_RD, die, row_a, 0, env.fw.cw_per_page, cb);
