@@ -103,10 +103,20 @@ The hold of a refused write is kept (it is harmless). Consecutive transfers neve
 holds: the next setup phase comes at the earliest in the last hold cycle and replaces the hold.
 Timing: the decision is the busy OR of the top and a 4:1 select into the broadcast enables and
 ``ap_err_q``, as before in the setup phase; the hold reaches the units from flops and adds a
-4:1 select and an AND to each ready. The loaded flag of a code (CTAB_STATUS[11:8], ``rg_code_loaded`` to the queue
-manager's validation) is set by a write of header word 0 with a nonzero ``n_b`` and cleared by
-a write of any other word of that code, so a code being reloaded is invalid until its header is
-written again.
+4:1 select and an AND to each ready. The loaded flag of a code (CTAB_STATUS[11:8],
+``rg_code_loaded`` to the queue manager's validation) is set by a write of header word 0 that
+passes the code-table rule (the LDPC codec page, "Code structure"; ``f_ctab_code_ok`` of
+``bnf_ctab_rule.vh``) and cleared by a write of any other word of that code, so a code being
+reloaded is invalid until its header is written again. The window keeps ``k_b`` (word 1) and
+``n_row`` (word 2) of each code, beside ``bch_t``, for the rule. The rule is a stage of its
+own: in the setup cycle of the CTAB_DATA write, from ``pwdata``, ``pstrb`` and the kept words
+of the selected code (all stable until the decision), into ``ct_rule_ok_q``; in the first
+access cycle the header is taken when that flop is set and the min-sum copy's reject flag of
+the code (``code_reject``, settled two cycles after the last entry's broadcast, before the
+next write's first access cycle) is clear. A header word 0 that is not taken sets the code's
+reject flag (CTAB_STATUS[15:12], ORed with ``code_reject``; cleared by the next word of the
+code) and is broadcast with ``n_b = 0``: every copy then holds the code as never loaded, as
+after reset, so none of them can act on a code the queue manager refuses.
 
 Interrupts
 ----------
@@ -115,8 +125,12 @@ Interrupts
   raises it on the OKAY write response of an entry) counts while the bit is clear; the bit sets
   when the count since the last clear reaches ``coal_count``, or when ``coal_timeout`` periods
   of 16 cycles have passed since the first entry counted after the clear. A value of 0 turns the
-  corresponding trigger off. While the bit is set nothing is counted and the timer stops; the
-  clear restarts both (an entry in the clear's cycle counts after it).
+  corresponding trigger off. Both settings are compared with the count and the elapsed periods
+  in every cycle, not only when an entry or a period ends, so a new setting is judged at once
+  against the entries and time already counted: lowered to or below them, it sets the bit in
+  the next cycle; a raised time-out sets it at its new expiry. While the bit is set nothing is
+  counted and the timer stops; the clear restarts both (an entry in the clear's cycle counts
+  after it).
 - ERR_STATUS bits set on their event pulses: bits 0-8 and 11 come from the queue manager
   (``ev_*``), bit 9 from a refused code-table write, bit 10 from a log record dropped because
   the log was full. ``irq_err`` is registered from ``|(ERR_STATUS & ~ERR_MASK)``.
