@@ -69,6 +69,10 @@ TOP_LIST  += cq_base_offset:61 ctab_unusable:62
 # a multi-plane read that gives its die back to a re-read; a multi-plane program and erase
 # suspended for a read, with their per-plane status after the resume
 TOP_LIST  += mp_read_giveback:63 mp_suspend:64
+# a completion ring set up again while it holds completions; a host read behind programs that
+# wait for their host data; rebuild reads under a tag reserve that leaves their member reads
+# no tag; a coalescing setting lowered below the entries or time already counted
+TOP_LIST  += cq_reset_held:61 read_behind_staging:62 xor_rebuild_reserve:63 irq_coal_lower:64
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
