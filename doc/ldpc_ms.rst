@@ -204,9 +204,11 @@ after the layer's reads: a stall forever), and an iteration has more than four p
 finalize buffer of four layers and the one-iteration lookahead assume it). ``bnf_ldpc_ms_ctab``
 checks both while the image is written and rejects a code that fails:
 
-- header word 2 with ``n_row <= 4 * CPC`` (four pairs or fewer) sets the code's reject flag; any
-  other write of header word 2 clears it (word 2 precedes the entries in the image order, so a
-  reload starts from a clear flag);
+- header word 2 whose ``n_row`` fails the row-major part of the code-table rule (the LDPC codec
+  page, "Code structure": four pairs or fewer, ``n_row`` not a multiple of ``CPC``, or more than
+  ``CTAB_ROW_MAX`` entries; ``f_ctab_nrow_ok`` of ``bnf_ctab_rule.vh``, as the register file
+  evaluates it) sets the code's reject flag; any other write of header word 2 clears it (word 2
+  precedes the entries in the image order, so a reload starts from a clear flag);
 - a valid row-major entry whose block column already appeared among the valid entries of the same
   layer, or whose block column is at or above ``BC_MAX``, sets the flag. Stage 1 registers the
   entry write; stage 2 looks the column up in a ``BC_MAX``-bit set of the columns seen in the
@@ -215,9 +217,12 @@ checks both while the image is written and rejects a code that fails:
   entry of a layer, by an entry of another code than the previous one, and by a header word 2
   write. The flag is effective two cycles after the entry's broadcast.
 
-A rejected code is not usable (``hd_usable`` low); ``ms_code_reject[k]`` shows the flag. A job on
-it ends without a decode (section "Codeword contexts"), so the recovery controller goes on up its
-ladder and the codeword ends UNCORR: software sees the reason in ``CTAB_STATUS``.
+A rejected code is not usable (``hd_usable`` low); ``ms_code_reject[k]`` shows the flag. The
+register file takes it into the code-table rule, so a code whose entries the copy rejects is not
+loaded and its commands complete INVALID (software sees the reason in ``CTAB_STATUS``). A job on
+it (possible only when the table is rewritten under queued work) ends without a decode (section
+"Codeword contexts"), so the recovery controller goes on up its ladder and the codeword ends
+UNCORR.
 
 Codeword contexts
 -----------------
@@ -478,10 +483,13 @@ iteration with two codewords in flight. An edge update is the new check message 
 one edge (one check row of one circulant), so the decoder can do at most ``CPC * Z_MAX`` = 2 x 128
 = 256 per cycle. The counters (see "Ports") add ``CPC * Z_MAX`` to ``ms_edges_offered`` in every
 cycle in which a context decodes and ``Z`` to ``ms_edges_used`` for every circulant whose
-posteriors are written at W3 in that cycle (squashed writes after a decision do not count); the
-figure is ``256 * used / offered``. One iteration of both codewords is ``2 n_row / CPC`` cycles of
-stage I1 (``n_row`` row-major entries per iteration, bubbles included), and the window is that
-long, with both contexts in ``DEC`` throughout and no result in it. Writes trail issues by the
+posteriors are written at W3 in that cycle (squashed writes after a decision do not count). One
+iteration of both codewords is ``2 n_row / CPC`` cycles of stage I1 (``n_row`` row-major entries
+per iteration, bubbles included), and the window is that long, with both contexts in ``DEC``
+throughout and no result in it. The figure is ``used`` over the window's cycles: the possible
+updates are ``CPC * Z`` per cycle of a window sized from the code, not the decoder's
+``ms_edges_offered`` (which the test checks against the window). ``ms_edge_rate`` fails below
+230 of 256 at enterprise-8ch and prints the boot-2ch figure without a target. Writes trail issues by the
 pipeline latency; in a window past the pipeline fill the two counts agree, which the smoke test
 shows by also counting the cycles in which I1 holds a stalled pair or none.
 
@@ -497,7 +505,7 @@ to the iteration limit so that no decision falls in the window):
      - result
    * - ``make test-ms-enterprise``, test ``ms_edge_rate`` (sign-off testbench)
      - 550 cycles, from 20 cycles after the second codeword's last LLR beat
-     - 254.6 of 256 (target 230)
+     - 254.6 of 256 (target 230; boot-2ch, run by hand: 32.0 of 32)
    * - ``make test-ms_smoke``, enterprise-8ch, two codewords
      - 550 cycles, from 275 cycles after both contexts decode
      - 255.5 of 256: 1,098 circulants written of 1,100 lane slots (the two bubbles); no I1

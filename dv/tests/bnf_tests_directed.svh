@@ -7,6 +7,7 @@
 
 `include "bnf_test_invalid_desc.sv"
 `include "bnf_test_ring_wrap.sv"
+`include "bnf_test_cq_base_offset.sv"
 `include "bnf_test_cq_full.sv"
 `include "bnf_test_prefetch_depth.sv"
 `include "bnf_test_tag_reserve.sv"
@@ -37,6 +38,7 @@
 `include "bnf_test_abort.sv"
 `include "bnf_test_ctab_reject.sv"
 `include "bnf_test_ctab_window.sv"
+`include "bnf_test_ctab_unusable.sv"
 `include "bnf_test_cache_read_timeout_array.sv"
 `include "bnf_test_busy_timeout_window.sv"
 `include "bnf_test_cache_close_timeout.sv"
@@ -54,8 +56,16 @@ function automatic bnf_test_base bnf_test_create_directed(string name, bnf_env e
       bnf_test_ring_wrap t = new(env);
       return t;
     end
+    "cq_base_offset": begin
+      bnf_test_cq_base_offset t = new(env);
+      return t;
+    end
     "cq_full": begin
       bnf_test_cq_full t = new(env);
+      return t;
+    end
+    "ctab_unusable": begin
+      bnf_test_ctab_unusable t = new(env);
       return t;
     end
     "prefetch_depth": begin
