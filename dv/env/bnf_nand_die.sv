@@ -211,6 +211,12 @@ class bnf_nand_die;
   longint unsigned cur_susp_cycle;
   realtime read_cmd_t[$];  // every array read command (30h), with its row
   int read_cmd_row[$];
+  // Every array operation started, one record per plane it covers, in start order: a page or
+  // multi-plane read (30h, DS_READ), a cache read's read-ahead (31h, DS_CACHE, the row it reads
+  // ahead), a program (10h, DS_PROGRAM), an erase (D0h, DS_ERASE); with the row and the time.
+  realtime op_start_t[$];
+  int op_start_kind[$];
+  int op_start_row[$];
 
   // Log and statistics
   longint unsigned cycle;
@@ -322,6 +328,24 @@ class bnf_nand_die;
   // ------------------------------------------------------------------------------------------
   // Helpers
   // ------------------------------------------------------------------------------------------
+  function void note_op_start(bnf_die_state_e kind, int row);
+    op_start_t.push_back($realtime);
+    op_start_kind.push_back(int'(kind));
+    op_start_row.push_back(row);
+  endfunction
+
+  // Index of the first array operation of kind (DS_READ also matches DS_CACHE) on row started
+  // at or after t0; -1 when none.
+  function int op_start_idx(bnf_die_state_e kind, int row, realtime t0 = 0);
+    foreach (op_start_t[i]) begin
+      bit k;
+      k = (op_start_kind[i] == int'(kind)) ||
+          (kind == DS_READ && op_start_kind[i] == int'(DS_CACHE));
+      if (k && op_start_row[i] == row && op_start_t[i] >= t0) return i;
+    end
+    return -1;
+  endfunction
+
   function int plane_of(int row);
     return (NUM_PLANES > 1) ? ((row >> 8) & 1) : 0;
   endfunction
@@ -681,6 +705,7 @@ class bnf_nand_die;
             if (busy_plane[q]) begin
               plane_rd_row.push_back(busy_row[q]);
               plane_rd_mp.push_back(mp_read_pend[0] || mp_read_pend[1]);
+              note_op_start(DS_READ, busy_row[q]);
             end
           end
           if (mp_read_pend[0] || mp_read_pend[1]) begin
@@ -740,6 +765,7 @@ class bnf_nand_die;
             if (q != p && mp_erase_pend[q]) busy_row[q] = mp_erase_row[q];
           end
           if (mp_erase_pend[1-p]) n_mp_erase++;
+          for (int q = 0; q < 2; q++) if (busy_plane[q]) note_op_start(DS_ERASE, busy_row[q]);
           for (int q = 0; q < 2; q++) mp_erase_pend[q] = 1'b0;
           start_busy(BK_ERASE, t_bers);
           maybe_stick();
@@ -771,6 +797,7 @@ class bnf_nand_die;
       busy_plane[q] = mp_prog_pend[q];
       busy_row[q] = mp_prog_row[q];
       mp_prog_pend[q] = 1'b0;
+      if (busy_plane[q]) note_op_start(DS_PROGRAM, busy_row[q]);
     end
     fail_bit   = 1'b0;
     chain_open = 1'b0;
@@ -819,6 +846,7 @@ class bnf_nand_die;
     cache_row  = random ? row : ((bg_left != 0) ? bg_row : page_row[p]) + 1;
     cache_col  = random ? c : 0;
     if (cache_next && plane_of(cache_row) != p) fail("cache read continues on the other plane");
+    if (cache_next) note_op_start(DS_CACHE, cache_row);
     out_mode = OM_DATA;
     // The copy waits for a background array read still running.
     start_busy(BK_CACHE_COPY, bg_left + t_cbsy);
