@@ -14,6 +14,7 @@ package bnf_tests_pkg;
   `include "bnf_test_phy_pause.sv"
   `include "bnf_tests_directed.svh"
   `include "bnf_tests_suspend.svh"
+  `include "bnf_tests_sched.svh"
   `include "bnf_tests_mp.svh"
   `include "bnf_tests_rlt.svh"
   `include "bnf_tests_xor.svh"
@@ -52,6 +53,8 @@ package bnf_tests_pkg;
       end
       default: begin
         bnf_test_base t = bnf_test_create_suspend(name, env);
+        if (t != null) return t;
+        t = bnf_test_create_sched(name, env);
         if (t != null) return t;
         t = bnf_test_create_mp(name, env);
         if (t != null) return t;

@@ -62,6 +62,15 @@ TOP_LIST  += xor_stripe:51 xor_double_fail:52 xor_incomplete:53 xor_abort:54 xor
 # the covergroup bins no other test aims at: every opcode on every ring and status polls of a busy
 # die and of an open cache-read chain; the recovery tiers with the codes other than code 0
 TOP_LIST  += ring_matrix:58 tier_code:59
+# the die scheduler's ordering: an aged erase and an aged background read against streams of
+# younger programs and host reads, a suspend with a read of the busy block queued, sequential
+# page pairs of one block pair, a first read refused its slots while the re-reads it waits for
+# are queued behind another first read (boot-2ch only: its 16 slots; a hang ends in the
+# watchdog)
+TOP_LIST  += age_erase:61 age_bg_read:62 suspend_same_block:63 pair_sequential:64 \
+             progress_behind_reads:65
+TOP_CFGS_progress_behind_reads := boot
+TOP_ARGS_progress_behind_reads := +WATCHDOG=600000
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
@@ -70,13 +79,18 @@ TOP_PARTS_abort              := 0 1
 TOP_PARTS_suspend_cross      := 0 1
 TOP_PARTS_die_susp_regs      := 0 1
 TOP_PARTS_read_level_sweep_err := 0 1 2 3 4
+TOP_PARTS_age_bg_read        := 0 1
+TOP_PARTS_pair_sequential    := 0 1
+TOP_PARTS_suspend_same_block := 0 1
 top_name  = $(word 1,$(subst :, ,$(1)))
 top_seed  = $(word 2,$(subst :, ,$(1)))
+# The configurations of one TOP_LIST entry: TOP_CFGS_<test>, else every one.
+top_cfgs  = $(or $(TOP_CFGS_$(call top_name,$(1))),$(TOP_CFGS))
 # The test names of one TOP_LIST entry: the test, or each of its parts.
 top_units = $(if $(TOP_PARTS_$(call top_name,$(1))),$(foreach k,$(TOP_PARTS_$(call top_name,$(1))),\
               $(call top_name,$(1))-p$(k)),$(call top_name,$(1)))
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach u,$(call top_units,$(t)),\
-               $(foreach c,$(TOP_CFGS),top-$(u)-$(c))))
+               $(foreach c,$(call top_cfgs,$(t)),top-$(u)-$(c))))
 
 TOP_RTL_F      ?= rtl/bnf.f
 TOP_CHK_F      ?= dv/checkers/checkers.f
@@ -117,7 +131,7 @@ define TOP_PARTS_RULE
 .PHONY: test-top-$(1)-$(2)
 test-top-$(1)-$(2): $(foreach k,$(3),test-top-$(1)-p$(k)-$(2))
 endef
-$(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),\
+$(foreach t,$(TOP_LIST),$(foreach c,$(call top_cfgs,$(t)),\
   $(if $(TOP_PARTS_$(call top_name,$(t))),\
     $(foreach k,$(TOP_PARTS_$(call top_name,$(t))),\
       $(eval $(call TOP_RULE,$(call top_name,$(t)),$(call top_seed,$(t)),$(c),$(k))))\
