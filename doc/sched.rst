@@ -39,18 +39,20 @@ Rules
 
 1. Insertion. A command from ``qm_cmd_*`` (or a re-read from ``rc_rd_*``; a command has priority
    when both arrive) is appended at the tail of the queue of its die and class, with one
-   exception: a read command whose same-block predecessor (rule 2) is a queued entry of the
-   die's ``C_WR`` or ``C_ER`` queue (a program or erase not yet issued, or a read placed there
-   before) is appended to that queue instead. It keeps its kind (it goes to the die as a read)
-   and is scheduled as a head of that class (rules 5 to 7). A read-queue head therefore never
-   waits for a program or erase, which may in turn wait for re-reads queued behind that head
-   (section "Reads in recovery"). A predecessor issued in the update cycle may still count as
-   queued; the read then waits in its queue only for that operation's done. A placed read does
-   not request a suspend (S1 looks at the read queues), never chains (C2 looks at the read
-   queues) and pairs only with a read placed in the same queue (P2). It makes its die take, of
-   the write and erase classes, only the entries it waits for until it has been issued, and
-   those from anywhere in their queue (section "Reads behind a program or erase of their
-   block").
+   exception: a read command whose same-block predecessor (rule 2) is an entry of the die's
+   ``C_WR`` or ``C_ER`` queue, either a program or erase (or read-level sweep) that is queued or
+   on the die (issued and not done, suspended included), or a read placed there before and not
+   yet issued, is appended to that entry's queue instead. It keeps its kind (it goes to the die
+   as a read) and is scheduled as a head of that class (rules 5 to 7). A read-queue head
+   therefore never waits for a program or erase: not for a queued one, which may in turn wait
+   for re-reads queued behind that head (section "Reads in recovery"), and not for the one on
+   the die, which would hold the reads queued behind the head, and their suspend (S1), until
+   its end. A predecessor whose done or leave is taken in the update cycle still places the
+   read, which then waits for nothing. A placed read does not request a suspend (S1 looks at
+   the read queues), never chains (C2 looks at the read queues) and pairs only with a read
+   placed in the same queue (P2). It makes its die take, of the write and erase classes, only
+   the entries it waits for until it has been issued, and those from anywhere in their queue
+   (section "Reads behind a program or erase of their block").
 2. Same-block order. On insertion the entry's (die, block) is compared, in parallel, with every
    valid entry whose "latest for its block" bit is set (block = ``row[19:8]``). At most one
    matches. If one does, the new entry's predecessor-wait bit is set, the matching entry's
@@ -278,20 +280,20 @@ Reads behind a program or erase of their block
 ----------------------------------------------
 
 A read placed in a write or erase queue (rule 1) waits for the program or erase of its block in
-front of it: it has to read what that operation wrote, so it does not suspend it (S1 looks only
-at the read queues) and is not served while it is suspended. That operation is the read's
-dependency, not one of the waits that S9 bounds. So that the read waits behind no other, the
-die's programs and erases are ordered around it: its dependency goes next on the die, ahead of
-any other program or erase whatever its age, and no other is issued on the die until the read
-has been.
+front of it, queued or on the die: it has to read what that operation wrote, so it does not
+suspend it (S1 looks only at the read queues) and is not served while it is suspended. That
+operation is the read's dependency, not one of the waits that S9 bounds. So that the read waits
+behind no other, the die's programs and erases are ordered around it: its dependency goes next
+on the die, ahead of any other program or erase whatever its age, and no other is issued on the
+die until the read has been.
 
 D1. Dependency entries. A tag entry queued in a ``C_WR`` or ``C_ER`` queue is a dependency entry
     when it is a placed read, or when its same-block successor (rule 2, while the link is kept)
-    is a dependency entry. The program or erase that a placed read waits for is one, and so is
-    every queued entry of its block in front of it in those queues. ``bnf_sched_dep`` marks them
-    from the entry flops, one link per cycle: a placed read in the cycle after its insertion
-    update, its predecessor one cycle later, and so on; a mark clears when its entry is issued
-    or leaves.
+    is a dependency entry. The program or erase that a placed read waits for is one while it is
+    queued, and so is every queued entry of its block in front of it in those queues.
+    ``bnf_sched_dep`` marks them from the entry flops, one link per cycle: a placed read in the
+    cycle after its insertion update, its predecessor one cycle later, and so on; a mark clears
+    when its entry is issued or leaves.
 D2. Dependency mode. A die that holds a dependency entry is in dependency mode (a register per
     die, one cycle after the marks). In that mode the die takes, of the ``C_WR`` and ``C_ER``
     classes, only dependency entries: a write or erase head that is not one is no candidate,
@@ -721,7 +723,10 @@ it is presented. Two consequences:
 S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase that is not
     ``used``, and that has an eligible read at the head of its host-read or background-read
     queue (re-reads and soft reads of the recovery controller included: they are entries of
-    those queues), requests ``OPK_SUSPEND``. The request is a register computed from the
+    those queues), requests ``OPK_SUSPEND``. A read whose same-block predecessor is that
+    operation is not such a read: it waits in the write or erase queue (rule 1), so it neither
+    blocks the read-queue heads behind it nor keeps them from requesting the suspend, and it
+    runs after the operation's end. The request is a register computed from the
     candidate stage's per-die "read waiting" register, so the suspend is decided three cycles
     after the read reaches its queue head. In the channel stage a die's suspend or resume
     request goes before the channel's other candidates (fixed priority among the channel's

@@ -6,10 +6,10 @@
 //   aborted, aged), the payload written at insertion, the per-tag fields (feature address and
 //   data, staged slots and count, staging error, ring, the reads a program or erase waits for,
 //   the hold of a read on one) and the per-re-read fields (tag, context, offset set, soft flag,
-//   free list). Applies the insertion update (with the queue class of a read behind a queued
-//   program or erase), the releases (a done and a leaving head, with the successor release; an
-//   issue, with the release over a read-after-read link), the closing of held reads, the
-//   staging reports and the abort marks, and derives each entry's eligibility flags.
+//   free list). Applies the insertion update (with the queue class of a read behind a program
+//   or erase of its block), the releases (a done and a leaving head, with the successor
+//   release; an issue, with the release over a read-after-read link), the closing of held
+//   reads, the staging reports and the abort marks, and derives each entry's eligibility flags.
 // Latency: every update lands at the end of its cycle; a read's close (leave, done, last
 //   codeword report) is registered and counted off its program or erase one cycle later;
 //   e_aged is registered (one cycle behind the time base); the flags are combinational from
@@ -213,10 +213,13 @@ module bnf_sched_ent #(
   reg [EW-1:0] ins_pred_e;
 
   always @(*) begin
+    for (i = 0; i < NE; i = i + 1) e_rd[i] = (e_kind_q[i] == OPK_READ);
+  end
+
+  always @(*) begin
     succ_release = {NE{1'b0}};
     for (i = 0; i < NE; i = i + 1) begin
       if ((rel[i] && e_succ_v_q[i]) || rar_end[i]) succ_release[e_succ_q[i]] = 1'b1;
-      e_rd[i] = (e_kind_q[i] == OPK_READ);
     end
     ins_match_live = ins_match_q & e_valid_q & e_latest_q & ~rel;
     ins_pred_e = {EW{1'b0}};
@@ -250,13 +253,15 @@ module bnf_sched_ent #(
 
   // ============================================================================================
   // Queue class of the entry written by the update stage. A read behind a program or erase of
-  // its block that is still queued (or behind a read that waits in such a queue) waits in that
-  // entry's queue, not in a read queue: a read-queue head then never waits for a program or
-  // erase, which may wait for the re-reads queued behind that head ("Reads in recovery").
+  // its block, queued or on the die (or behind a read that waits in a write or erase queue),
+  // waits in that entry's queue, not in a read queue, so that no read-queue head waits for a
+  // program or erase: a queued one may wait for the re-reads queued behind that head ("Reads
+  // in recovery"), and the one on the die would hold the reads behind that head, and their
+  // suspend, until its end. A placed read that has been issued is not waited for (rule 2).
   // ============================================================================================
   reg ins_pl;
   reg ins_pl_cls0;
-  wire [NE-1:0] ins_pl_m = ins_match_q & e_valid_q & e_latest_q & ~e_iss_q;
+  wire [NE-1:0] ins_pl_m = ins_match_q & e_valid_q & e_latest_q & (~e_iss_q | ~e_rd);
   always @(*) begin
     ins_pl = 1'b0;
     ins_pl_cls0 = 1'b0;
