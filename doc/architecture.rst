@@ -158,10 +158,11 @@ Ordering
 - Commands to the same block keep submission order whatever their ring: on insertion the
   scheduler finds, by one parallel compare over the die's outstanding tags, the youngest older
   command to the same block and makes the new command wait for its array operation.
-- Per die, eligible reads go first (host before background); programs and erases carry an age and
-  go first once it passes ``AGE_LIMIT``, so background work cannot starve. A read of a block
-  whose program or erase is queued or running waits with that operation, not at a read-queue
-  head, so it holds back no other read and no suspend.
+- Per die, eligible reads go first (host before background); background reads, programs and
+  erases carry an age from their acceptance, and once it passes ``AGE_LIMIT`` such a head goes
+  before every head of its die accepted after it, the oldest aged head first, so background work
+  cannot starve. A read of a block whose program or erase is queued or running waits with that
+  operation, not at a read-queue head, so it holds back no other read and no suspend.
 - Suspend: a read that becomes eligible for a programming or erasing die suspends that operation
   once; the die serves its reads up to a limit, then resumes; after the resume reads wait for the
   operation's end. So no read waits behind more than one program or erase. A suspend that crosses

@@ -185,8 +185,9 @@ Scheduler (0x0300)
    * - 0x304
      - AGE_LIMIT
      - RW
-     - ``[15:0]`` ``age_limit`` (2048) in units of 64 core cycles: a queued program or erase
-       older than this is served before reads
+     - ``[15:0]`` ``age_limit`` (2048) in units of 64 core cycles: a queued background read,
+       program or erase older than this is served before the commands of its die accepted after
+       it, the oldest first (Die scheduler, rule 5)
    * - 0x308
      - SUSP_LIMIT
      - RW

@@ -20,7 +20,8 @@ block" bit, the aborted bit, the queue it was written into (its class, or the wr
 class for a read placed behind a program or erase, rule 1), and the next pointer of its queue;
 for tag entries also the number of reads of its block that a program or erase waits for, and,
 for a read, the hold bit and the pointer to the program or erase that counts it (section "Reads
-in recovery").
+in recovery"). Beside the entries, ``bnf_sched_age`` holds per entry one bit per entry of its
+die accepted before it (rule 5).
 
 Classes
 -------
@@ -102,18 +103,44 @@ Rules
    commands, each accepted in two cycles, while its first staging report follows the host read
    of a whole codeword and its encode (several hundred cycles), so no report precedes its
    program's acceptance.
-5. Per-die candidate, evaluated for every die that is not busy and not offline: the head of
-   ``C_WR`` or ``C_ER`` if it is eligible and older than ``cfg_age_limit`` (``C_WR`` first if
-   both are), else the head of ``C_HRD`` if eligible, else ``C_BRD``, else ``C_WR``, else
-   ``C_ER``, with one exception: an eligible re-read at the head of ``C_BRD`` goes before a
-   head of ``C_HRD`` that is not a re-read (re-reads go before first reads: the recovery
-   contexts they serve hold slots, and a first read refused its slots gives its die back for
-   them, section "Reads in recovery", R8). Only queue heads are candidates: an ineligible head
-   blocks the entries behind it in its class (not the other classes). Two exceptions: a die
-   with an open cache-read chain, whose candidate may be a read from behind the head of a read
-   queue (C4); and a die that holds a read placed behind a program or erase of its block
-   (rule 1), which takes its write and erase candidates by D2 and D3 (section "Reads behind a
-   program or erase of their block"), one of them from behind its queue's head.
+5. Per-die candidate, evaluated for every die that is not busy and not offline. A head of
+   ``C_BRD``, ``C_WR`` or ``C_ER`` that is eligible and older than ``cfg_age_limit`` is aged;
+   the age of an entry counts from its acceptance (rule 1, a few cycles after the queue manager
+   allocated its tag) in units of 64 cycles. With no aged head the candidate is the head of
+   ``C_HRD`` if eligible, else ``C_BRD``, else ``C_WR``, else ``C_ER``, with one exception: an
+   eligible re-read at the head of ``C_BRD`` goes before a head of ``C_HRD`` that is not a
+   re-read (re-reads go before first reads: the recovery contexts they serve hold slots, and a
+   first read refused its slots gives its die back for them, section "Reads in recovery", R8).
+   With an aged head the candidate is the oldest of the die's aged heads, where an eligible
+   ``C_HRD`` head older than ``cfg_age_limit`` takes part too (it is then older than every head
+   that is aged later) unless the re-read exception puts it behind the ``C_BRD`` head. So an
+   aged head goes before every eligible head of its die, of any class, that was accepted after
+   it, and aged heads go in the order of their acceptance (an aged erase does not wait for
+   younger aged programs, nor an aged background read for younger host reads). Only queue heads
+   are candidates: an ineligible head blocks the entries behind it in its class (not the other
+   classes). Two exceptions: a die with an open cache-read chain, whose candidate may be a read
+   from behind the head of a read queue (C4); and a die that holds a read placed behind a
+   program or erase of its block (rule 1), which takes its write and erase candidates by D2 and
+   D3 (section "Reads behind a program or erase of their block"), one of them from behind its
+   queue's head.
+
+   Age order. ``bnf_sched_age`` keeps, per entry, one bit per entry of the same die that was
+   accepted before it (the whole set written by the insertion's update stage, and the new
+   entry's bit cleared in every other entry's set). The candidate stage registers the aged
+   candidates it found (at most four per die) and takes, on a die with an aged head, the aged
+   candidate that no entry of that registered set precedes; its aged candidates must all be
+   in the set, or the die takes no candidate in that cycle (a head has aged, become eligible
+   or changed since; the set follows one cycle later, and after an issue the channel's hold of
+   rule 6 covers that cycle). No compare of ages or time stamps is made in the candidate
+   stage: one AND-OR over the set per entry, then the one-bit select of each head, as for its
+   eligibility.
+
+   Bound. Once a ``C_BRD``, ``C_WR`` or ``C_ER`` head is aged, at most one command of its die
+   accepted after it starts on the die before it (one decided before it aged), two with an open
+   cache-read chain (the successor named before it aged, C4), except where its class is held
+   back: a write or erase head while its die has a suspended program or erase (S3) or its
+   reads go first after one (S9), a write or erase head that is no dependency entry in
+   dependency mode (D2).
 6. Per channel, a round robin over the channel's dies that have a candidate and whose sequencer
    context is free (``cs_ctx_busy`` low) picks one die; its candidate is removed from the queue
    head, the die becomes busy with that entry, and the operation goes to ``sd_op_*``. At most one
@@ -298,14 +325,15 @@ D2. Dependency mode. A die that holds a dependency entry is in dependency mode (
     die, one cycle after the marks). In that mode the die takes, of the ``C_WR`` and ``C_ER``
     classes, only dependency entries: a write or erase head that is not one is no candidate,
     whatever its age, except under D5. The read queues are not affected: their heads go as in
-    rule 5 (before the dependency entries unless one of those is aged), and a dependency
-    program or erase on the die is suspended by them as any other (S1). The mode ends when the
-    die's last placed read has been issued or has left.
+    rule 5 (before the dependency entries unless an older one of those is aged), and a
+    dependency program or erase on the die is suspended by them as any other (S1). The mode
+    ends when the die's last placed read has been issued or has left.
 D3. Designated entry. Per die ``bnf_sched_dep`` registers one designated entry: the lowest
     numbered placed read that is eligible (rule 3) or must leave (rule 7), else the lowest
     numbered other dependency entry that is, with its queue class. In dependency mode the
-    candidate of a die that is not busy (rule 5) is: a dependency entry heading ``C_WR`` or
-    ``C_ER`` that is aged (``C_WR`` first), else the designated entry if it is aged, else the
+    candidate of a die that is not busy (rule 5) is: with an aged candidate, the oldest of them
+    (the aged heads of the read queues and, per write and erase class, its head if that is an
+    aged dependency entry, else the designated entry if it is aged and of that class), else the
     read-queue heads as in rule 5, else a dependency entry heading ``C_WR``, then ``C_ER``,
     else the designated entry, else a ``C_WR`` head under D5. A dependency entry at its queue's
     head goes as a head (it pairs, P4, and the pairing hold P7 applies to it); the designated
@@ -580,7 +608,9 @@ C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_
     read-after-read link to it, so ``X``'s issue makes it eligible, rule 3), and that passes no
     aged entry: none of the entries ahead of it in its queue other than ``X`` and, for a
     background read, not the host-read head (unless that is ``X``) is older than
-    ``cfg_age_limit`` (the age of rule 5). The successor may be a read of ``X``'s block, or one
+    ``cfg_age_limit`` (the age of rule 5); and, for a host read, the background-read head is not
+    an eligible aged read other than ``X`` (while one waits, the successor is that head or
+    none: the chain gives way to it, rule 5). The successor may be a read of ``X``'s block, or one
     that waits for a read of its own block elsewhere; only ``X``'s own link counts. The first
     entry in window order is the one that C4 takes after ``X``. The successor of each read
     queue's ``X`` is registered per die and travels with the die's candidate through the
@@ -615,7 +645,8 @@ C4. While a chain is open the die takes only a chain read, and no other candidat
     chainable read on the chain's plane; behind the head, it must also be not aborted and pass
     no aged entry (C2) or be the successor named at the chain's last decision (``nm``,
     registered per die: so the successor named for the read on the die is always taken, even
-    if an entry ahead of it aged meanwhile). The host-read queue's chain read goes first. A
+    if an entry ahead of it aged meanwhile). The host-read queue's chain read goes first, unless
+    the background-read queue's chain read is that named successor and is aged. A
     chain read behind its queue's head leaves by an unlink (the entry before it takes its next
     pointer; at the tail, that entry becomes the tail), the head stays; the unlink is dropped
     like a stale decision, and decided again, when its queue takes an insertion in the same
@@ -737,7 +768,8 @@ S2. When the suspend is issued, the operation's entry moves from the die to the 
     (``held``), ``used`` and ``swait`` are set, and the die is no longer busy. It takes no
     operation until the suspend's done (S3); when that done comes with ``susp_done = 0`` (the
     sequencer holds the operation: the sequencer's context of the die is free again), its reads
-    become candidates, host reads first, then background reads (rule 5, without aging). Reads
+    become candidates, host reads first, then background reads (rule 5: of its classes only the
+    background reads age while the operation is held, S3). Reads
     are therefore never in flight when a suspend turns out to cross the operation's end (S6).
 S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write or the erase and
     maintenance class (no program, erase, die reset or other maintenance) and no second suspend.
@@ -796,9 +828,10 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
       the read or time limit is reached; a read that is not served waits for that one
       operation's end;
     - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
-      any program or erase: aging is off on that die until no eligible read is waiting at its
-      read queue heads (on a die idle for two cycles, as in S4). So a read that waited behind a
-      resumed operation is not overtaken by a second, aged one;
+      any program or erase: programs and erases do not age on that die (the read classes do,
+      rule 5) until no eligible read is waiting at its read queue heads (on a die idle for two
+      cycles, as in S4). So a read that waited behind a resumed operation is not overtaken by a
+      second, aged one;
     - a read placed behind a program or erase of its block (rule 1) waits for that operation,
       which it does not suspend, and the die takes no other program or erase until the read
       has been issued (section "Reads behind a program or erase of their block", D6 for its
@@ -850,6 +883,9 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
        ``sd_rr_wait`` (R8)
    * - ``bnf_sched_pick``
      - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
+   * - ``bnf_sched_age``
+     - the acceptance order of each die's entries and the registered set of aged candidates
+       (rule 5, "Age order")
    * - ``bnf_sched_susp``
      - the suspend controller, one state per die (section "Suspend and resume")
    * - ``bnf_sched_pair``

@@ -8,7 +8,7 @@
 //   bnf_sched_dnin (done input FIFOs), bnf_sched_rpt (done and leave reports, slot free),
 //   bnf_sched_opreg (operation registers), bnf_sched_pair (multi-plane pairing),
 //   bnf_sched_chain (cache-read chaining), bnf_sched_dep (reads behind a program or erase of
-//   their block).
+//   their block), bnf_sched_age (intake order for aging).
 // Pipeline: insertion takes two cycles (block compare, then update) and accepts every other
 //   cycle at most; arbitration is bnf_sched_pick (three registered stages); its decision is
 //   acted on in the next cycle (queue pop, die busy, op register load or drain report); a done
@@ -313,6 +313,11 @@ module bnf_sched #(
   wire [NDIE-1:0] dp_v;
   wire [NDIE*EW-1:0] dp_e;
   wire [NDIE*2-1:0] dp_cls;
+  // intake order: the aged candidates of the candidate stage, registered, and per entry
+  // whether none of them is older
+  wire [NE-1:0] ac_d;
+  wire [NE-1:0] ac_q;
+  wire [NE-1:0] e_first;
   wire [NDIE*4-1:0] q_mchg;
   wire [NDIE*2-1:0] cn_v;
   wire [NDIE*2*EW-1:0] cn_e;
@@ -608,6 +613,9 @@ module bnf_sched #(
       .dp_e       (dp_e),
       .dp_cls     (dp_cls),
       .e_queued   (e_queued),
+      .ac_d       (ac_d),
+      .ac_q       (ac_q),
+      .e_first    (e_first),
       .ex_valid   (ex_valid),
       .ex_ch      (ex_ch),
       .ex_ce      (ex_ce),
@@ -623,6 +631,24 @@ module bnf_sched #(
       .ex_cn_v    (ex_cn_v),
       .ex_cn_e    (ex_cn_e),
       .ex_mid     (ex_mid_q)
+  );
+
+  // Intake order of each die's entries, for the oldest of the aged candidates (rule 5)
+  bnf_sched_age #(
+      .NDIE(NDIE),
+      .NE  (NE)
+  ) u_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ins_v_q  (ins_v_q),
+      .ins_upd_q(ins_upd_q),
+      .ins_die_q(ins_die_q),
+      .ins_e_q  (ins_e_q),
+      .e_valid  (e_valid),
+      .e_die    (e_die),
+      .ac_d     (ac_d),
+      .ac_q     (ac_q),
+      .e_first  (e_first)
   );
 
   // ============================================================================================

@@ -6,8 +6,9 @@
 //   on the open chain's plane (the first eligible chainable read, behind the head only if it
 //   passes no aged entry or is the named successor), the successor of the read each queue would
 //   issue (the first other chainable read of the die's window on its plane, not aborted,
-//   eligible or waiting only for it, passing no aged entry) and whether a write or erase head
-//   is due by aging; keeps per die the chain state (open, plane, named successor); restricts a
+//   eligible or waiting only for it, passing no aged entry, and for a host read only the
+//   background-read head while that is an eligible aged read) and whether a write or erase
+//   head is due by aging; keeps per die the chain state (open, plane, named successor); restricts a
 //   die with an open chain to its chain reads (ch_only, ch_cls_ok, ch_e, ch_mid); at
 //   each issue sets the read's cache field and the successor row of the operation register.
 // Latency: window positions follow a queue change within three cycles and are not used until
@@ -211,6 +212,7 @@ module bnf_sched_chain #(
   reg [NDIE*2*EW-1:0] succ_e_q;  // the successor's entry
   reg [NDIE-1:0] due_q;  // a write or erase head is eligible and aged
   reg [NDIE*EW-1:0] nm_q;  // the successor named at the die's last chained read
+  reg [NDIE-1:0] nmb_q;  // the background-read queue's chain read is that successor and aged
 
   integer dd;
   integer r;
@@ -230,6 +232,8 @@ module bnf_sched_chain #(
   reg [NDIE*2-1:0] succ_d;
   reg [NDIE*2*EW-1:0] succ_e_d;
   reg [NDIE-1:0] due_d;
+  reg [NDIE-1:0] nmb_d;
+  reg brd_ag;  // the background-read head is an eligible aged read
   reg found;
   reg pass_ag;  // an aged entry would be passed
   reg ok;
@@ -247,6 +251,7 @@ module bnf_sched_chain #(
     succ_d   = {(NDIE * 2) {1'b0}};
     succ_e_d = {(NDIE * 2 * EW) {1'b0}};
     due_d    = {NDIE{1'b0}};
+    nmb_d    = {NDIE{1'b0}};
     for (dd = 0; dd < NDIE; dd = dd + 1) begin
       for (s = 0; s < 2; s = s + 1) begin
         for (k = 0; k < WIN; k = k + 1) begin
@@ -280,6 +285,14 @@ module bnf_sched_chain #(
           if (sl_v[r*WIN+k] && sl_ag[r*WIN+k]) pass_ag = 1'b1;
         end
       end
+      // The background-read queue's chain read is the successor named for the read on the die
+      // and is aged: it goes before the host-read queue's chain read (rule 5), which may be a
+      // younger read.
+      nmb_d[dd] = cr_d[dd*2+1] && (cr_e_d[(dd*2+1)*EW+:EW] == nm_q[dd*EW+:EW]) &&
+          sl_ag[WIN+{30'd0, cr_k[1]}];
+      // An eligible aged background-read head is passed by no host read (rule 5): while it
+      // waits, the successor of a read is that head or nothing.
+      brd_ag = sl_v[WIN] && sl_ag[WIN] && f_elig[sl_e[WIN]];
       // The read each queue would issue and its successor (C2): the first slot, other than
       // that read's, holding a chainable read that is not aborted, on its plane, eligible or
       // waiting only for it (its read-after-read link), and passing no aged entry but it. The
@@ -298,7 +311,7 @@ module bnf_sched_chain #(
         x_succ = sl_sc[xs];
         found  = 1'b0;
         for (s = 0; s < 2; s = s + 1) begin
-          pass_ag = (s == 1) && sl_v[0] && sl_ag[0] && (xs != 0);
+          pass_ag = (s == 1) ? (sl_v[0] && sl_ag[0] && (xs != 0)) : (brd_ag && (xs != WIN));
           for (j = 0; j < WIN; j = j + 1) begin
             y = sl_e[s*WIN+j];
             ok = xv && sl_v[s*WIN+j] && (s * WIN + j != xs) && e_chs[y] &&
@@ -326,11 +339,13 @@ module bnf_sched_chain #(
       cr_mid_q <= {(NDIE * 2) {1'b0}};
       succ_q   <= {(NDIE * 2) {1'b0}};
       due_q    <= {NDIE{1'b0}};
+      nmb_q    <= {NDIE{1'b0}};
     end else begin
       cr_q     <= cr_d;
       cr_mid_q <= cr_mid_d;
       succ_q   <= succ_d;
       due_q    <= due_d;
+      nmb_q    <= nmb_d;
     end
   end
 
@@ -347,7 +362,7 @@ module bnf_sched_chain #(
   generate
     for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_die
       wire qt = quiet[gd*2] && quiet[gd*2+1];
-      wire ok_h = qt && cr_q[gd*2];
+      wire ok_h = qt && cr_q[gd*2] && !nmb_q[gd];
       wire ok_b = qt && cr_q[gd*2+1];
       assign ch_only[gd] = open_q[gd] && (ok_h || ok_b || !qt);
       assign ch_cls_ok[gd*4+:4] = {2'b00, ok_b, ok_h};

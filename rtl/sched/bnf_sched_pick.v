@@ -2,22 +2,22 @@
 // per-die candidates, the channel round robin, heads that leave without an operation).
 //
 // Function: stage 1 registers one candidate per die (a head that must leave without an
-//   operation, else an aged write or erase, else host read, background read, write, erase,
-//   a re-read heading the background-read queue before a first read heading the host one;
-//   no write or erase class while the suspend controller blocks them, no aging while it says
-//   reads first; only chain reads on a die with an open cache-read chain; the queue's partner
-//   when the head pairs, the chain successor when it is a read; no write head that the pairing
-//   hold holds; in dependency mode only dependency entries of the write and erase classes, the
-//   designated one from anywhere in its queue; ex_mid marks an entry taken from behind its
-//   queue's head, a designated one or a chain read) and the die's "read waiting" bit for the
-//   suspend controller; stage 2 registers one pick per channel: a die's suspend or resume
-//   request first (lowest die), else the round robin over its dies; stage 3 chooses one channel
-//   per cycle (round robin over channels) and registers the decision on ex_* (ex_aux for a
-//   suspend or resume).
+//   operation, else the oldest aged head by bnf_sched_age's order, else host read, background
+//   read, write, erase, a re-read heading the background-read queue before a first read heading
+//   the host one; no write or erase class while the suspend controller blocks them, nor their
+//   aging while it says reads first; only chain reads on a die with an open cache-read chain;
+//   the queue's partner when the head pairs, the chain successor when it is a read; no write
+//   head that the pairing hold holds; in dependency mode only dependency entries of the write
+//   and erase classes, the designated one from anywhere in its queue; ex_mid marks an entry
+//   taken from behind its queue's head, a designated one or a chain read) and the die's "read
+//   waiting" bit for the suspend controller; stage 2 registers one pick per channel: a die's
+//   suspend or resume request first (lowest die), else the round robin over its dies; stage 3
+//   chooses one channel per cycle (round robin over channels) and registers the decision on
+//   ex_* (ex_aux for a suspend or resume).
 // Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
 //   its pick have been recomputed from the state after the pop, so a stale candidate is never
 //   executed. The sequencer's context-busy flag and the op register are checked at stage 3.
-// Latency: a change of a queue head reaches ex_* after three cycles.
+// Latency: a change of a queue head reaches ex_* after three cycles (four for an aged head).
 // Handshakes: none; ex_valid is a one-cycle decision that the scheduler acts on.
 `include "bnf_assert.vh"
 
@@ -79,6 +79,11 @@ module bnf_sched_pick #(
     input  wire [                NUM_CH*DIES_PER_CH*$clog2(NE)-1:0] dp_e,
     input  wire [                         NUM_CH*DIES_PER_CH*2-1:0] dp_cls,
     input  wire [                                           NE-1:0] e_queued,
+    // intake order (bnf_sched_age): the aged candidates of every die, and the registered set
+    // with, per entry, whether none of that set is older
+    output reg  [                                           NE-1:0] ac_d,
+    input  wire [                                           NE-1:0] ac_q,
+    input  wire [                                           NE-1:0] e_first,
     // decision
     output reg                                                      ex_valid,
     output reg  [          ((NUM_CH > 1) ? $clog2(NUM_CH) : 1)-1:0] ex_ch,
@@ -180,6 +185,20 @@ module bnf_sched_pick #(
   reg de_ok;
   reg de_aged;
   reg sel_de;
+  // Aging: per class the aged candidate (its entry, whether it is the designated entry), an
+  // aged head of an aging class, the registered candidate set agrees, the oldest
+  reg [NQ_PER_DIE-1:0] ag_v;
+  reg [NQ_PER_DIE-1:0] ag_de;
+  reg [NQ_PER_DIE-1:0] ag_first;
+  reg ag_any;
+  reg ag_ok;
+  reg [1:0] ag_cls;
+  // the order flags of the heads and of the designated entry, selected from the registered
+  // entry numbers in parallel with their eligibility
+  reg [NQ_PER_DIE-1:0] ef_h;
+  reg [NQ_PER_DIE-1:0] ac_h;
+  reg ef_de;
+  reg ac_de;
 
   always @(*) begin
     cand_v_d     = {NDIE{1'b0}};
@@ -190,6 +209,7 @@ module bnf_sched_pick #(
     cand_pair_d  = {NDIE{1'b0}};
     cand_cn_v_d  = {NDIE{1'b0}};
     cand_mid_d   = {NDIE{1'b0}};
+    ac_d         = {NE{1'b0}};
     for (d = 0; d < NDIE; d = d + 1) begin
       // A die whose program or erase is suspended starts only reads.
       c_ok         = {NQ_PER_DIE{!sp_no_op[d]}};
@@ -205,7 +225,9 @@ module bnf_sched_pick #(
             (f_drain[h[c]] || (d_offline[d] && !f_reset[h[c]]));
         c_rdy[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
         c_elig[c] = c_rdy[c] && c_ok[c];
-        c_aged[c] = c_elig[c] && f_aged[h[c]] && !sp_no_age[d];
+        // After a suspended operation has ended, programs and erases do not age until the
+        // reads that waited are served (S9); the read classes keep their age.
+        c_aged[c] = c_elig[c] && f_aged[h[c]] && (!c[1] || !sp_no_age[d]);
       end
       rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
       // An open chain's read of a read queue may be behind its head: its eligibility is the
@@ -244,6 +266,42 @@ module bnf_sched_pick #(
       // first read refused its slots gives its die back for them (rule 5). An open chain takes
       // no re-read.
       rr_first = c_elig[CLS_BRD] && (h[CLS_BRD] >= NT_E) && (h[CLS_HRD] < NT_E) && !ch_only[d];
+      // Aged candidates (rule 5): background-read, write and erase heads older than the age
+      // limit, in dependency mode the aged dependency head of each of the write and erase
+      // classes or else the designated entry if it is aged and of that class; the host-read
+      // head takes part in the age order when it is aged too (entries age in the order of
+      // their acceptance, so it is then older than every head aged after it), except behind a
+      // re-read heading the background-read queue. An open chain has none (C4). The oldest is
+      // taken, found from the set that this stage registered in the cycle before
+      // (bnf_sched_age): a die whose aged candidates are not all in that set, or none of which
+      // is the oldest in it, takes no candidate in this cycle (its candidates changed; the set
+      // follows in the next one).
+      for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
+        ef_h[c] = e_first[h[c]];
+        ac_h[c] = ac_q[h[c]];
+      end
+      ef_de = e_first[de_e];
+      ac_de = ac_q[de_e];
+      ag_v = c_aged;
+      ag_de = {NQ_PER_DIE{1'b0}};
+      ag_v[CLS_HRD] = c_aged[CLS_HRD] && !rr_first;
+      if (dp_mode[d]) begin
+        for (c = {30'd0, CLS_WR}; c <= {30'd0, CLS_ER}; c = c + 1) begin
+          ag_v[c]  = m_aged[c] || (de_aged && de_cls == c[1:0]);
+          ag_de[c] = !m_aged[c];
+        end
+      end
+      ag_ok = 1'b1;
+      for (c = 0; c < NQ_PER_DIE; c = c + 1) begin
+        ag_first[c] = ag_v[c] && (ag_de[c] ? ef_de : ef_h[c]);
+        if (ag_v[c] && !(ag_de[c] ? ac_de : ac_h[c])) ag_ok = 1'b0;
+        if (ag_v[c] && !ag_de[c]) ac_d[h[c]] = 1'b1;
+        if (ag_v[c] && ag_de[c]) ac_d[de_e] = 1'b1;
+      end
+      ag_any = ag_v[CLS_BRD] || ag_v[CLS_WR] || ag_v[CLS_ER];
+      ag_ok = ag_ok && (|ag_first);
+      ag_cls = ag_first[CLS_HRD] ? CLS_HRD : ag_first[CLS_BRD] ? CLS_BRD :
+               ag_first[CLS_WR] ? CLS_WR : CLS_ER;
       sel_v = 1'b0;
       sel_drain = 1'b0;
       sel_cls = CLS_HRD;
@@ -261,10 +319,11 @@ module bnf_sched_pick #(
         sel_cls = de_cls;
       end else if (!d_busy[d] && !d_offline[d] && dp_mode[d]) begin
         sel_v = (|m_elig) || de_ok;
-        if (m_aged[CLS_WR]) sel_cls = CLS_WR;
-        else if (m_aged[CLS_ER]) sel_cls = CLS_ER;
-        else if (de_aged) sel_de = 1'b1;
-        else if (m_elig[CLS_HRD] && !rr_first) sel_cls = CLS_HRD;
+        if (ag_any) begin
+          sel_v   = ag_ok;
+          sel_cls = ag_cls;
+          sel_de  = ag_de[ag_cls];
+        end else if (m_elig[CLS_HRD] && !rr_first) sel_cls = CLS_HRD;
         else if (m_elig[CLS_BRD]) sel_cls = CLS_BRD;
         else if (m_elig[CLS_WR] && h_dep[CLS_WR]) sel_cls = CLS_WR;
         else if (m_elig[CLS_ER]) sel_cls = CLS_ER;
@@ -273,9 +332,10 @@ module bnf_sched_pick #(
         if (sel_de) sel_cls = de_cls;
       end else if (!d_busy[d] && !d_offline[d]) begin
         sel_v = |c_elig;
-        if (c_aged[CLS_WR]) sel_cls = CLS_WR;
-        else if (c_aged[CLS_ER]) sel_cls = CLS_ER;
-        else if (c_elig[CLS_HRD] && !rr_first) sel_cls = CLS_HRD;
+        if (ag_any) begin
+          sel_v   = ag_ok;
+          sel_cls = ag_cls;
+        end else if (c_elig[CLS_HRD] && !rr_first) sel_cls = CLS_HRD;
         else if (c_elig[CLS_BRD]) sel_cls = CLS_BRD;
         else if (c_elig[CLS_WR]) sel_cls = CLS_WR;
         else sel_cls = CLS_ER;

@@ -3,6 +3,7 @@ bnf_sched_ins.v
 bnf_sched_ent.v
 bnf_sched_queue.v
 bnf_sched_pick.v
+bnf_sched_age.v
 bnf_sched_susp.v
 bnf_sched_rtrk.v
 bnf_sched_dnin.v
