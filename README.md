@@ -120,10 +120,11 @@ enterprise-8ch (see "Known issues").
   16 beats inside 4 KiB, 16 IDs by source, per-source outstanding limits, SLVERR/DECERR routed to
   the owning command, register slices on all five channels.
 - Die scheduler: die state table, per-die class queues (host read, background read, write,
-  erase/maintenance), same-block submission order, reads first with aging of writes and erases,
-  two-level pipelined arbitration, program staging, re-read entries for the recovery controller,
-  offline dies and die reset; program and erase suspend for reads (one suspend per operation,
-  resume by read count, time or no read waiting, retry and soft re-reads served while
+  erase/maintenance), same-block submission order, reads first with aging of background reads,
+  writes and erases (an aged head before every head of its die accepted after it, the oldest
+  first), two-level pipelined arbitration, program staging, re-read entries for the recovery
+  controller, offline dies and die reset; program and erase suspend for reads (one suspend per
+  operation, resume by read count, time or no read waiting, retry and soft re-reads served while
   suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
   four-entry window of each queue (one window walker per channel), with a bounded hold of a
   staged program head while its plane partner stages (`SCHED_CTRL.pair_hold`); cache-read
@@ -132,7 +133,8 @@ enterprise-8ch (see "Known issues").
   command aborted while it is being issued, or aborted behind its queue's head, never reaches
   its die; a program or erase waits until every earlier read of its block has closed (no
   codeword left in recovery, so a re-read never reads an erased or reprogrammed page), and a
-  read behind a queued program or erase of its block waits in that entry's queue, and that
+  read behind a queued or running program or erase of its block waits in that entry's queue
+  (so it holds back no other read and no suspend), and that
   operation goes next on its die, ahead of any other program or erase, none of which is
   issued there until the read has been (dependency mode, taken from anywhere in the queue); the
   sequencers' dones enter a two-word FIFO per channel before the done arbiter; a first read
