@@ -29,10 +29,11 @@
 // Reads in recovery (Die scheduler page, "Reads in recovery"): a read command with a done of
 // status OK keeps its codewords in recovery until their rc_cw_* reports; a program or erase is
 // eligible (and leaves) only once every older read command of its block has closed, and none is
-// issued while one is in recovery; a read behind a queued program or erase (or a read placed
-// behind one) of its block is placed in that entry's queue. Whether the unit saw a leaving
-// predecessor at the read's update stage is known only from the leave's report: when the
-// report comes too late to tell, the read is kept in both queues as uncertain (dual).
+// issued while one is in recovery; a read behind a program or erase of its block, queued or on
+// the die (or behind a read placed behind one and not yet issued), is placed in that entry's
+// queue. Whether the unit saw a leaving predecessor (or the done of one on the die) at the
+// read's update stage is known only from the report: when it comes too late to tell, the read
+// is kept in both queues as uncertain (dual).
 // The encodings (OPK_*, ST_*, RING_*, OSET_DEFAULT) come from the including package.
 class bnf_sched_model;
 
@@ -390,7 +391,7 @@ class bnf_sched_model;
     return NO;
   endfunction
 
-  // Age of a write or erase (rule 5): older than age_limit units of 64 cycles.
+  // Age of a queue head (rule 5): older than age_limit units of 64 cycles since its acceptance.
   function int age3(int x);
     longint a;
     a = now - e[x].t_ins;
@@ -408,11 +409,21 @@ class bnf_sched_model;
   endfunction
 
   // Rule 5 with fixed flags; rr: the class's head is a re-read (a re-read heading the
-  // background-read queue goes before a first read heading the host-read queue)
-  function int pick5(bit el[NCLS], bit ag[NCLS], bit rr[NCLS]);
-    if (el[C_WR] && ag[C_WR]) return C_WR;
-    if (el[C_ER] && ag[C_ER]) return C_ER;
-    if (el[C_HRD] && el[C_BRD] && rr[C_BRD] && !rr[C_HRD]) return C_BRD;
+  // background-read queue goes before a first read heading the host-read queue); ord: the
+  // acceptance order of the class's head (smaller: accepted earlier). With an aged head of
+  // C_BRD, C_WR or C_ER the candidate is the oldest aged head, an aged C_HRD head taking part
+  // unless the re-read exception puts it behind the C_BRD head; without one, the class order.
+  function int pick5(bit el[NCLS], bit ag[NCLS], bit rr[NCLS], longint ord[NCLS]);
+    bit hrd_behind;
+    int best;
+    hrd_behind = el[C_HRD] && el[C_BRD] && rr[C_BRD] && !rr[C_HRD];
+    best = -1;
+    for (int c = 0; c < NCLS; c++) begin
+      if (!el[c] || !ag[c] || (c == C_HRD && hrd_behind)) continue;
+      if (best < 0 || ord[c] < ord[best]) best = c;
+    end
+    if (best >= 0) return best;
+    if (hrd_behind) return C_BRD;
     for (int c = 0; c < NCLS; c++) begin
       if (el[c]) return c;
     end
@@ -532,6 +543,7 @@ class bnf_sched_model;
     bit el  [NCLS];
     bit agb [NCLS];
     bit rrb [NCLS];
+    longint ord [NCLS];
     int c;
     int n;
     int ghosts[$];  // heads that may be present or gone
@@ -576,9 +588,10 @@ class bnf_sched_model;
         st[c] = elig3(h[c]);
         if (behind && st[c] == YES) st[c] = MAYBE;
         if (st[c] == YES && now - e[h[c]].t_ins < INS_LAT) st[c] = MAYBE;
-        if (c == C_WR || c == C_ER) ag[c] = age3(h[c]);
+        ag[c] = age3(h[c]);
       end
       rrb[c] = (h[c] >= 0) && e[h[c]].is_rr;
+      ord[c] = (h[c] >= 0) ? e[h[c]].t_ins : 0;
       if (st[c] != NO) n++;
       if (st[c] == MAYBE) ub.push_back(c * 2);
       if (st[c] != NO && ag[c] == MAYBE) ub.push_back(c * 2 + 1);
@@ -597,7 +610,7 @@ class bnf_sched_model;
           else agb[ub[b]/2] = 1'b1;
         end
       end
-      p = pick5(el, agb, rrb);
+      p = pick5(el, agb, rrb, ord);
       if (p >= 0) begin
         dup = 1'b0;
         foreach (set[s]) if (set[s] == h[p]) dup = 1'b1;
@@ -666,6 +679,21 @@ class bnf_sched_model;
           insert_by_seq(qidx(e[y].die, e[y].ncls), y);
           tr($sformatf("%s placed or not: its predecessor %s left unseen", ename(y), ename(p)));
         end
+      end
+    end
+  endfunction
+
+  // Rule 1: the reads placed behind program or erase p on the die, accepted within INS_LAT - 1
+  // cycles of its done: the unit's update stage may have seen p done, and placed them or not.
+  function void unplace_done(int p);
+    for (int y = 0; y < num_tags; y++) begin
+      if (e[y].valid && !e[y].on_die && e[y].ppred == p && e[y].cls != e[y].ncls && !e[y].dual &&
+          now - e[y].t_ins <= INS_LAT - 1) begin
+        e[y].dual = 1'b1;
+        n_dual++;
+        insert_by_seq(qidx(e[y].die, e[y].ncls), y);
+        tr($sformatf("%s placed or not: its predecessor %s ended at its update", ename(y), ename(p)
+           ));
       end
     end
   endfunction
@@ -790,10 +818,11 @@ class bnf_sched_model;
           n_pred++;
         end
       end
-      // Rule 1: a read behind a queued program or erase (or a read placed behind one) waits in
-      // that entry's queue.
-      if (e[x].pred >= 0 && kind == OPK_READ && !e[e[x].pred].on_die &&
-          (e[e[x].pred].cls == C_WR || e[e[x].pred].cls == C_ER)) begin
+      // Rule 1: a read behind a program or erase of its block, queued or on the die, or behind
+      // a read placed behind one and not yet issued, waits in that entry's queue.
+      if (e[x].pred >= 0 && kind == OPK_READ &&
+          (e[e[x].pred].cls == C_WR || e[e[x].pred].cls == C_ER) &&
+          (e[e[x].pred].kind != OPK_READ || !e[e[x].pred].on_die)) begin
         e[x].cls   = e[e[x].pred].cls;
         e[x].ppred = e[x].pred;
         n_placed++;
@@ -1181,7 +1210,9 @@ class bnf_sched_model;
     busy[d] = 1'b1;
     d_entry[d] = x;
     release_rar(x);
-    unplace(x, 1'b1);
+    // a program or erase on the die still places the reads behind it (rule 1); a placed read
+    // that is issued no longer does
+    if (e[x].kind == OPK_READ) unplace(x, 1'b1);
   endfunction
 
   // Rule 9: a done of channel ch, die ce was accepted.
@@ -1252,6 +1283,7 @@ class bnf_sched_model;
       offline[d] = 1'b0;
       n_online++;
     end
+    if (e[x].kind != OPK_READ) unplace_done(x);
     free_entry(x);
   endfunction
 
