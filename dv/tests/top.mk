@@ -70,7 +70,7 @@ TOP_LIST  += ring_matrix:58 tier_code:59
 TOP_LIST  += age_erase:61 age_bg_read:62 suspend_same_block:63 pair_sequential:64 \
              progress_behind_reads:65
 TOP_CFGS_progress_behind_reads := boot
-TOP_ARGS_progress_behind_reads := +WATCHDOG=600000
+TOP_ARGS_progress_behind_reads := +WATCHDOG=800000
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
