@@ -128,8 +128,7 @@ enterprise-8ch (see "Known issues").
   oldest first), two-level pipelined arbitration, program staging, re-read entries for the
   recovery controller, offline dies and die reset; program and erase suspend for reads (one
   suspend per operation, resume by read count, time or no read waiting, retry and soft re-reads
-  served while
-  suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
+  served while suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
   four-entry window of each queue (one window walker per channel), with a bounded hold of a
   staged program head while its plane partner stages (`SCHED_CTRL.pair_hold`); cache-read
   chaining (first, next, last) per die, reads of one block released at their predecessor
