@@ -69,6 +69,10 @@ TOP_LIST  += cq_base_offset:61 ctab_unusable:62
 # a multi-plane read that gives its die back to a re-read; a multi-plane program and erase
 # suspended for a read, with their per-plane status after the resume
 TOP_LIST  += mp_read_giveback:63 mp_suspend:64
+# mp_read_giveback runs at boot-2ch only: at enterprise-8ch the decoders fail die 0's codewords
+# while its page is still on the bus, so its re-read is queued before the die is free and goes
+# before the pair, which then finds the slots the re-reads free (the case is not built)
+TOP_CFGS_mp_read_giveback := boot
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
@@ -79,11 +83,14 @@ TOP_PARTS_die_susp_regs      := 0 1
 TOP_PARTS_read_level_sweep_err := 0 1 2 3 4
 top_name  = $(word 1,$(subst :, ,$(1)))
 top_seed  = $(word 2,$(subst :, ,$(1)))
+# The configurations of one TOP_LIST entry: TOP_CFGS_<test> where a test's case exists only in
+# some of them, TOP_CFGS otherwise.
+top_cfgs  = $(or $(TOP_CFGS_$(call top_name,$(1))),$(TOP_CFGS))
 # The test names of one TOP_LIST entry: the test, or each of its parts.
 top_units = $(if $(TOP_PARTS_$(call top_name,$(1))),$(foreach k,$(TOP_PARTS_$(call top_name,$(1))),\
               $(call top_name,$(1))-p$(k)),$(call top_name,$(1)))
 TOP_TESTS += $(foreach t,$(TOP_LIST),$(foreach u,$(call top_units,$(t)),\
-               $(foreach c,$(TOP_CFGS),top-$(u)-$(c))))
+               $(foreach c,$(call top_cfgs,$(t)),top-$(u)-$(c))))
 
 TOP_RTL_F      ?= rtl/bnf.f
 TOP_CHK_F      ?= dv/checkers/checkers.f
@@ -124,7 +131,7 @@ define TOP_PARTS_RULE
 .PHONY: test-top-$(1)-$(2)
 test-top-$(1)-$(2): $(foreach k,$(3),test-top-$(1)-p$(k)-$(2))
 endef
-$(foreach t,$(TOP_LIST),$(foreach c,$(TOP_CFGS),\
+$(foreach t,$(TOP_LIST),$(foreach c,$(call top_cfgs,$(t)),\
   $(if $(TOP_PARTS_$(call top_name,$(t))),\
     $(foreach k,$(TOP_PARTS_$(call top_name,$(t))),\
       $(eval $(call TOP_RULE,$(call top_name,$(t)),$(call top_seed,$(t)),$(c),$(k))))\
