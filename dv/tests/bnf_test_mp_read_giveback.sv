@@ -14,7 +14,9 @@
 // The pair is requeued and reads its pages again after the re-reads. Every command must
 // complete within MAX_CYCLES with its data and decode history (scoreboard, per codeword) and
 // the PHY checker must pass the sequence. The test fails when the case was not built: no
-// multi-plane read of the pair's page or no repeated array read of it.
+// multi-plane read of the pair's page or no repeated array read of it. It runs at boot-2ch
+// only (top.mk): at enterprise-8ch the decoders fail die 0's codewords while its page is still
+// on the bus, so die 0's re-read runs before the pair, which then finds slots.
 class bnf_test_mp_read_giveback extends bnf_test_rcv_base;
 
   localparam int CW_N = 4;
