@@ -82,6 +82,10 @@ TOP_LIST  += age_erase:61 age_bg_read:62 suspend_same_block:63 pair_sequential:6
              progress_behind_reads:65
 TOP_CFGS_progress_behind_reads := boot
 TOP_ARGS_progress_behind_reads := +WATCHDOG=800000
+# mp_read_giveback runs at boot-2ch only: at enterprise-8ch the decoders fail die 0's codewords
+# while its page is still on the bus, so its re-read is queued before the die is free and goes
+# before the pair, which then finds the slots the re-reads free (the case is not built)
+TOP_CFGS_mp_read_giveback := boot
 # the parts of the split tests
 TOP_PARTS_multiplane_program := 0 1 2
 TOP_PARTS_multiplane_read    := 0 1
@@ -95,7 +99,8 @@ TOP_PARTS_pair_sequential    := 0 1
 TOP_PARTS_suspend_same_block := 0 1
 top_name  = $(word 1,$(subst :, ,$(1)))
 top_seed  = $(word 2,$(subst :, ,$(1)))
-# The configurations of one TOP_LIST entry: TOP_CFGS_<test>, else every one.
+# The configurations of one TOP_LIST entry: TOP_CFGS_<test> where a test's case exists only in
+# some of them, TOP_CFGS otherwise.
 top_cfgs  = $(or $(TOP_CFGS_$(call top_name,$(1))),$(TOP_CFGS))
 # The test names of one TOP_LIST entry: the test, or each of its parts.
 top_units = $(if $(TOP_PARTS_$(call top_name,$(1))),$(foreach k,$(TOP_PARTS_$(call top_name,$(1))),\
