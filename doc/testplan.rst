@@ -891,6 +891,87 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        steps), soft decoding after both steps; the reads (one codeword each, with the page's
        code) run together across the dies with the per-codeword checks, then the decode
        counters against the predicted tiers (``cg_tier_code``)
+   * - ``cq_reset_held`` (61)
+     - completion ring of 8 with the tail at 1 to 7 and phase 0; CQ_SIZE 1 holds the entries of
+       three reads, a program and an erase that run to their ends; the driver's ring set-up
+       (CQ_SIZE 0, CQ_HEAD 0, CQ_BASE, CMPL_COAL, CQ_SIZE 8): CQ_TAIL must read tail 0 phase 1,
+       entries 0 to 4 must carry phase 1 (the phase of the tail each is written at, the
+       Queue manager page, "Completion writer"), the polling driver must see all five (matched
+       with the model), and the ring then wraps on
+   * - ``read_behind_staging`` (62)
+     - ``NUM_TAGS`` programs to every channel but channel 0 with their host data held 20,000
+       cycles (the AXI memory model's per-range latency), then a host read of idle die 0 with
+       the host-read ring's reserved tag: its page read must be on the bus within 800 core
+       cycles of its descriptor fetch (600 of the suspend figure plus the page read's command
+       and address cycles and one descriptor ahead in the intake), its data checked; at boot-2ch
+       the reserve leaves fewer program tags than the staging queue had entries, so only the
+       bound is checked there
+   * - ``xor_rebuild_reserve`` (63)
+     - ring 3 reserves all tags but two, ring 0 none; two rebuild reads of one stripe on rings 0
+       and 2: both complete REBUILT within 100,000 cycles with their sectors matched with the
+       model, XOR_REB_CNT 2, the engine idle and every context free
+   * - ``irq_coal_lower`` (64)
+     - with five entries counted under coal_count 16, coal_count lowered to 3 and to 5 raises
+       ``irq_cmpl`` 1 to 4 cycles after the CMPL_COAL write, 6 does not and the sixth entry
+       then does; a time-out lowered from 200 to 20 units after about 1,000 cycles raises it
+       within one 16-cycle unit plus 4 cycles of the write; one raised from 40 to 80 before its
+       expiry raises it at 16 x 80 cycles after the entry, not at 16 x 40 (every rise printed
+       as ``MEASURE irq_coal_lower``)
+   * - ``cq_base_offset`` (61)
+     - CQ_BASE_LO a 16-byte aligned ring address plus 1 to 15, reads: the entries are written
+       at the aligned base (the completion-writer checker must take the base with its low four
+       bits ignored), completions matched with the model
+   * - ``ctab_unusable`` (62)
+     - boot-2ch: a code of Z 32, 9 block rows and 520 information columns (N_b 529, odd), loaded
+       in the driver's order; enterprise-8ch: Z 64, 13 block rows, 130 columns (its
+       information part is not the sector's). CTAB_STATUS must show it rejected and not loaded,
+       a read and a program naming it must complete INVALID at once with nothing on the bus,
+       the channel's other commands go on, and a legal code loads as before
+   * - ``mp_read_giveback`` (63), boot-2ch only
+     - CW_PER_PAGE 4, pairing on; reads of four codewords needing a retry step on every die fill
+       the 16 slots with recovery contexts; two background reads of one page on both planes of
+       die 0 pair, are refused slots and give the die back (no data-out): the re-read's
+       set-features must pass the PHY protocol checker, every read completes with its data. At
+       enterprise-8ch the decoders fail die 0's codewords while its page is still on the bus,
+       so the pair finds free slots and the case does not arise
+   * - ``mp_suspend`` (64)
+     - two programs of one page on both planes of a die, and two erases, each pair suspended
+       for a read of another block of the die: the read's page read before the pair's per-plane
+       78h status must pass the PHY protocol checker, the resume and both planes' statuses
+       follow, data and statuses checked
+   * - ``age_erase`` (61)
+     - one die, pairing, chaining and suspend off, AGE_LIMIT 1: programs with four queued at all
+       times and an erase of another block after the sixth; of the programs taken in after the
+       erase, at most one may start on the die before it (Die scheduler page, rule 5)
+   * - ``age_bg_read`` (62), parts 0 and 1
+     - one die, AGE_LIMIT 1, pairing and suspend off: host reads with three queued at all times
+       and one background read of another block after the third; of the host reads taken in
+       after it, at most one may start before it with chaining off (part 0), at most two with
+       chaining on, the host reads on plane 0 and the background read on plane 1 (part 1)
+   * - ``suspend_same_block`` (63), parts 0 and 1
+     - suspend on, pairing and chaining off: a program of page 2 of block 7 (part 0) or an erase
+       of block 7 (part 1) with a long array time; during it a host read of block 7 page 1, then
+       one of block 8: the suspend opcode within 600 core cycles of the block-8 read's
+       descriptor (from the R beat that completes it), that read served while suspended, the
+       block-7 read only after the operation's end; data and statuses checked
+   * - ``pair_sequential`` (64), parts 0 and 1
+     - one die, pairing on with the default hold: pages 0 to 3 of blocks 40 and 41 submitted
+       plane after plane, all queued at once (part 0), and page 0 of four fresh block pairs
+       (part 1): every page pair must leave as one multi-plane program (no single-plane program
+       on the bus), data checked
+   * - ``progress_behind_reads`` (65), boot-2ch only
+     - CW_PER_PAGE 4, suspend, pairing and chaining off: on die 0 three host reads of four
+       codewords that need a retry step each (12 of the 16 slots in recovery) and two more host
+       reads; every read must complete with its data within the cycle watchdog (800,000 core
+       cycles; a first read refused its slots gives its die back while a re-read of its die is
+       queued anywhere in its queues). The case needs boot-2ch's 16 slots
+
+The tests from ``cq_reset_held`` on each failed on the tree before the repairs they check (the
+completion phase after a ring reset, the intake's staging back-pressure, the rebuild tags, the
+coalescing settings, the two checkers, the code-table rule, aging, the read of a busy block, the
+pairing walk and the give-back condition), with the test's own message or, for
+``progress_behind_reads`` and ``xor_rebuild_reserve``, the cycle watchdog; ``read_behind_staging``
+at boot-2ch and ``pair_sequential`` part 1 passed there too, as they should.
 
 Status
 ------
