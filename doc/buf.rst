@@ -237,10 +237,11 @@ die stays busy with it (the die scheduler's busy state of the die, the sequencer
 its data-out, so a re-read of the same die waits in the die scheduler, not in the sequencer. If
 every slot in use belonged to contexts whose re-reads are for that die, the first read would
 wait for ever. The sequencer and the scheduler close that case: a first read whose reservation
-has not been accepted for two prescaler ticks while a re-read of its die waits at a queue head
-of the die scheduler withdraws its request (the one withdrawal the allocate handshake allows,
-below) and gives its die back; the scheduler requeues it behind that re-read, and it repeats its
-array read later ("Die scheduler", "Reads in recovery", requeue). The withdrawn request holds
+has not been accepted for two prescaler ticks while a re-read of its die is queued in the die
+scheduler withdraws its request (the one withdrawal the allocate handshake allows, below) and
+gives its die back; the scheduler requeues it behind the die's re-reads, which lead their
+queues, issues no first read of the die until they have been issued, and the read repeats its
+array read later ("Die scheduler", "Reads in recovery", R8, with its progress argument). The withdrawn request holds
 nothing in the pool (its age and a hold it had end with it), so the argument of this section is
 unchanged.
 
@@ -316,8 +317,3 @@ Not implemented
 - No reorder buffer: one agent's reads are issued strictly in order.
 - Write-pool requests are aged only against the write pool: a steady stream of read
   allocations can still delay a write allocation (reads go first).
-- A first read that does not fit gives its die back only for a re-read at a read-queue head of
-  the die scheduler (section "Progress reserve and freedom from deadlock"). A re-read queued
-  behind a first read of its own queue is not seen: if every slot in use belonged to contexts
-  whose re-reads all sat behind first reads of the waiting read's die, the die would still wait
-  for ever. Not reached by a test.

@@ -305,9 +305,10 @@ Die scheduler to channel sequencer ``c``: die operation (``sd_op_*``)
   scheduler", C5).
 
 Die scheduler to channel sequencer ``c``: re-read waiting (``sd_rr_wait[DIES_PER_CH-1:0]``)
-  A register per die: a re-read or soft read of a recovery context is at the head of one of
-  the die's read queues. While it is set, a first read of the die that is refused its slots
-  gives the die back (done with REQUEUE). A level, no handshake; the sequencer registers it.
+  A register per die: a re-read or soft read of a recovery context is queued for the die (in
+  one of its read queues, which re-reads lead). While it is set, a first read of the die that
+  is refused its slots gives the die back (done with REQUEUE). A level, no handshake; the
+  sequencer registers it.
 
 Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)
   ``valid``, ``ready``, ``ce``, ``kind[3:0]``, ``tag``, ``tag2``, ``mp``, ``status[7:0]``,

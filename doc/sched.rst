@@ -38,13 +38,14 @@ Rules
 -----
 
 1. Insertion. A command from ``qm_cmd_*`` (or a re-read from ``rc_rd_*``; a command has priority
-   when both arrive) is appended at the tail of the queue of its die and class, with one
-   exception: a read command whose same-block predecessor (rule 2) is a queued entry of the
-   die's ``C_WR`` or ``C_ER`` queue (a program or erase not yet issued, or a read placed there
-   before) is appended to that queue instead. It keeps its kind (it goes to the die as a read)
-   and is scheduled as a head of that class (rules 5 to 7). A read-queue head therefore never
-   waits for a program or erase, which may in turn wait for re-reads queued behind that head
-   (section "Reads in recovery"). A predecessor issued in the update cycle may still count as
+   when both arrive) is appended at the tail of the queue of its die and class (a re-read at
+   its front, behind the re-reads already there: R8), with one exception: a read command
+   whose same-block predecessor (rule 2) is a queued entry of the die's ``C_WR`` or ``C_ER``
+   queue (a program or erase not yet issued, or a read placed there before) is appended to
+   that queue instead. It keeps its kind (it goes to the die as a read) and is scheduled as a
+   head of that class (rules 5 to 7). A read-queue head therefore never waits for a program or
+   erase, which may in turn wait for re-reads of the read queues (section "Reads in
+   recovery"). A predecessor issued in the update cycle may still count as
    queued; the read then waits in its queue only for that operation's done. A placed read does
    not request a suspend (S1 looks at the read queues), never chains (C2 looks at the read
    queues) and pairs only with a read placed in the same queue (P2). It makes its die take, of
@@ -69,8 +70,9 @@ Rules
    or, over a read-after-read link, when the predecessor is issued (rule 6, a pair's partner
    included: it is issued with its head, P4); that issue also ends the link, so the
    predecessor's done releases nothing. An entry is eligible when its predecessor-wait bit is
-   clear, for a program, all ``cw_cnt`` codewords are staged (rule 4), and, for a program or
-   erase, every read of its block that it counted has closed (section "Reads in recovery").
+   clear, for a program, all ``cw_cnt`` codewords are staged (rule 4), for a program or
+   erase, every read of its block that it counted has closed (section "Reads in recovery"),
+   and, for a first read, its die's re-reads-first bit is clear (R8).
 
    Read after read. A read does not change its block, so a read behind a read of its block
    needs only to stay behind it, not to wait for its array operation. Same-block order still
@@ -245,8 +247,11 @@ R8. Requeue. The scheduler reserves no slots for a read: the sequencer reserves 
     contexts waiting for re-reads of that die, the read would wait for ever. So the die is given
     back:
 
-    - ``sd_rr_wait[d]`` (a register per die, to the sequencers) is set while a re-read entry is
-      at the head of die ``d``'s ``C_HRD`` or ``C_BRD`` queue;
+    - a re-read goes to the front of its queue, behind the re-reads already there (rule 1), so
+      the re-reads of a read queue always lead it, in their order of arrival, and a queue holds
+      a re-read exactly when its head is one;
+    - ``sd_rr_wait[d]`` (a register per die, to the sequencers) is set while a re-read entry of
+      die ``d`` is queued;
     - a first read (a tag entry, no ``rctx_vld``) whose reservation has not been accepted for
       two ticks of the sequencer's 1,024-cycle prescaler while ``sd_rr_wait`` of its die is set
       withdraws its request and ends with a done of status REQUEUE (both planes of a
@@ -254,25 +259,44 @@ R8. Requeue. The scheduler reserves no slots for a read: the sequencer reserves 
     - the scheduler takes that done like any other (rule 9) but ends nothing: no ``sd_done``, no
       successor release, no close (R1, R3), no latest-bit change, the entry is not freed. The
       entry (each entry of a pair, partner first) goes back to the queue it was issued from, at
-      its head, or right behind the head when the head is a re-read, so the order of the
-      queue's other entries is kept and the re-read it gave its die back for goes first (rule
-      5 puts a re-read heading the background-read queue before a first read heading the
-      host-read queue). The die stays busy until the entry is back in its queue, so nothing
-      behind it is issued first. A cache-read chain of the die is closed (C5). The read is
-      issued again later as a new operation of its die and repeats its array read.
+      its head, or behind the last of the re-reads that lead the queue, so the order of the
+      queue's other entries is kept and the re-reads go first. The die stays busy until the
+      entry is back in its queue, so nothing behind it is issued first. A cache-read chain of
+      the die is closed (C5). The read is issued again later as a new operation of its die and
+      repeats its array read;
+    - the requeue sets the die's re-reads-first bit (a register per die), which clears once no
+      re-read of the die is queued; while it is set, no first read of the die is eligible
+      (rule 3), wherever it is queued.
+
+    Progress. A re-read needs slots of the recovery lane only, which a first read never holds
+    back (page "Buffer manager", "Progress reserve and freedom from deadlock"), and a queued
+    re-read is eligible (it waits for no predecessor). After a give-back the die's re-reads lead
+    its read queues, and no first read of the die can take the die before them: a first read of
+    a read queue is behind them, and one that rule 5 would put ahead of a read-queue head (a
+    read placed in a write or erase queue and aged, rule 1, D3) is not eligible under the bit.
+    Programs and erases that go first hold no read slots and end. So every give-back is followed
+    by the issue of the die's queued re-reads before its next first read, and the first read
+    that gave the die back waits only for them. Each recovery context makes a bounded number of
+    re-reads (the retry ladder, then one soft read), and new contexts of the die come only from
+    its first reads, which wait meanwhile; so the contexts end, free their slots, and the read
+    that gave the die back is accepted, with no state in which the slots wait for the die and
+    the die for the slots. ``sd_rr_wait`` is set whenever a re-read of the die is queued, which
+    is the only case in which the die can hold a re-read back: a first read refused its slots
+    while no re-read of its die is queued waits for frees that need no operation of its die.
 
     The requeue goes through a one-entry register in ``bnf_sched_queue``: it is written when the
     done is taken and applied in the first cycle without an insertion or a pop on that queue
     (insertions come every other cycle at most; the only pop of a busy die's queue is a leave);
-    while it is full no done is taken (one requeue at a time, one or two cycles each). A read of
-    the requeued read's block behind it was released at its first issue (rule 3) and may run
-    before its repeated array read: reads do not change the block, and a program or erase of
-    the block counts the requeued read (R2, it is not closed) and waits for it. The requeue
-    costs the read one more array read; the wait of two prescaler ticks keeps a read that is
-    only waiting for a grant sequence or two from giving its die back, and re-reads are rare
-    where throughput is measured. Not covered: a re-read that is not at a queue head (behind a
-    first read of its own queue) does not set ``sd_rr_wait`` (page "Buffer manager", "Not
-    implemented").
+    while it is full no done is taken (one requeue at a time, one or two cycles each). An
+    insertion that changes the head of a queue that is not empty (a re-read in front of a first
+    read, a requeued read at the head) drops every decision taken in the three cycles after it,
+    as an abort does (rule 8), so a pop never takes the new head for the entry decided before.
+    A read of the requeued read's block behind it was released at its first issue (rule 3) and
+    may run before its repeated array read: reads do not change the block, and a program or
+    erase of the block counts the requeued read (R2, it is not closed) and waits for it. The
+    requeue costs the read one more array read; the wait of two prescaler ticks keeps a read
+    that is only waiting for a grant sequence or two from giving its die back, and re-reads are
+    rare where throughput is measured.
 
 Reads behind a program or erase of their block
 ----------------------------------------------
@@ -425,7 +449,9 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
 
     The dirty bit of a queue is set when its head changes or it becomes empty or non-empty (a
     pop, with or without a partner unlinked, or an insertion into an empty queue), when an
-    entry is taken from behind its head (D4; counted as a head change), when its
+    entry is taken from behind its head (D4) or inserted behind it (a re-read behind the
+    re-reads that lead a read queue, or a requeued read behind them, R8; both counted as a head
+    change), when its
     tail changes while its result is not known to be of a full window (an insertion into a
     queue with fewer than ``PAIR_WIN`` entries), and when the waiting partner of its result
     becomes eligible; it is cleared in the cycle the walker reads the queue's head, and an
@@ -433,8 +459,8 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     cycle after the update.
 
     A result is not stale in a way that matters: the queue's entries change only at its two
-    ends, except for a chained read taken from behind the head (C4), which counts as a head
-    change: it sets the dirty bit, cancels the walks in flight and clears the result, one cycle
+    ends, except for a chained read taken from behind the head (C4) and an insertion behind the
+    head (R8), which count as a head change: it sets the dirty bit, cancels the walks in flight and clears the result, one cycle
     after the queue registers update as for a head change. An insertion appends at the tail and changes only the tail entry's next pointer, so
     every valid position of a result stays what it was; the window can only grow, which sets the
     dirty bit. The middle of a queue changes only when a pair's partner is unlinked, and that
@@ -599,7 +625,8 @@ C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_
 
     Timing. Positions 1 to 3 come from the head's next pointer and then one register stage per
     position (P1), so they follow a change of the queue within three cycles: a pop, an unlink
-    from the middle or a change of the head or of the non-empty bit makes the queue unsettled
+    from the middle, an insertion behind the head (R8) or a change of the head or of the
+    non-empty bit makes the queue unsettled
     in the cycle it is seen and in the three cycles after it, and positions behind the head
     are not used meanwhile (for successors as for C4). A result registered before such a
     change is not used in the cycle in which the change is seen.
@@ -841,8 +868,9 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - the queues (head, tail, non-empty per die and class; next pointers through the entries;
        the unlink of an entry taken from behind its head, a designated dependency entry (D4)
        or a chained read (C4), with the entry before it found by a compare of the next pointers),
-       the die state (busy, offline, the entry on the die), the requeue register and
-       ``sd_rr_wait`` (R8)
+       the re-reads at the front of their queue and the last of them per queue, the die state
+       (busy, offline, the entry on the die), the requeue register, ``sd_rr_wait``, the
+       re-reads-first bit per die and the drop of decisions after a head insertion (R8)
    * - ``bnf_sched_pick``
      - the three arbitration stages (die candidate, channel round robin, one channel per cycle)
    * - ``bnf_sched_susp``

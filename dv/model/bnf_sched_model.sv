@@ -127,6 +127,10 @@ class bnf_sched_model;
   bit busy[MAX_DIE];
   bit offline[MAX_DIE];
   int d_entry[MAX_DIE];
+  // Reads in recovery, R8: a first read of the die gave it back; the die's first reads wait
+  // for its queued re-reads
+  bit rrf[MAX_DIE];
+  longint t_off[MAX_DIE];  // cycle the die went offline
   bit tag_bg[256];
   // read commands of each tag: die, block, submission number, codewords in recovery, close time
   int rd_die[256];
@@ -260,6 +264,8 @@ class bnf_sched_model;
       dep_seen_t[d] = -1;
       dep_stg_t[d] = -1;
       offline[d] = 1'b0;
+      rrf[d] = 1'b0;
+      t_off[d] = -1;
       d_entry[d] = -1;
       def_ready[d] = 1'b0;
       ready_since[d] = -1;
@@ -376,6 +382,39 @@ class bnf_sched_model;
   // Rule 3 (entry not leaving): predecessor released, for a program every codeword staged, and
   // for a program or erase the older reads of its block closed.
   function int elig3(int x);
+    int rw;
+    if (must_leave(x)) return NO;
+    // R8: a first read of a die given back for its re-reads waits for them (the mask follows
+    // the queued re-reads a cycle or two late, so an uncertain set of them leaves it open)
+    if (!e[x].is_rr && e[x].kind == OPK_READ && rrf[e[x].die]) begin
+      rw = rr_queued3(e[x].die);
+      if (rw == YES) return NO;
+      if (rw == MAYBE) return (elig_base3(x) == NO) ? NO : MAYBE;
+    end
+    return elig_base3(x);
+  endfunction
+
+  // A re-read, or an entry that may have left: a requeued read goes behind these.
+  function bit rr_or_gone(int y);
+    return e[y].is_rr || maybe_gone(y);
+  endfunction
+
+  // Whether a re-read of die d is queued: YES for one that is in the unit's queue for sure,
+  // MAYBE for one just accepted (not yet inserted) or one that may have left unseen.
+  function int rr_queued3(int d);
+    int r;
+    r = NO;
+    for (int y = num_tags; y < num_tags + n_rr_pool; y++) begin
+      if (e[y].valid && !e[y].on_die && e[y].die == d) begin
+        if (maybe_gone(y) || now - e[y].t_ins < INS_LAT) r = MAYBE;
+        else return YES;
+      end
+    end
+    return r;
+  endfunction
+
+  // Rule 3 without the R8 mask
+  function int elig_base3(int x);
     int p;
     int rc;
     if (must_leave(x)) return NO;
@@ -555,8 +594,9 @@ class bnf_sched_model;
           break;
         end else if (must_leave(x)) begin
           behind = 1'b1;
-        end else if (e[x].ghost || e[x].dual) begin
-          // present or gone (ghost), or in this queue or the other one (dual)
+        end else if (e[x].ghost || e[x].dual || (e[x].is_rr && now - e[x].t_ins < INS_LAT)) begin
+          // present or gone (ghost), or in this queue or the other one (dual), or a re-read
+          // at the front that the unit may not have inserted yet
           if (elig3(x) != NO) ghosts.push_back(x);
           behind = 1'b1;
         end else begin
@@ -608,10 +648,11 @@ class bnf_sched_model;
     foreach (ghosts[g]) set.push_back(ghosts[g]);
   endfunction
 
-  // Entry y into queue qq at its submission position (the unit appended it at its update).
+  // Entry y into queue qq at its submission position (the unit appended it at its update),
+  // behind the re-reads that lead the queue (R8).
   function void insert_by_seq(int qq, int y);
     foreach (q[qq][k]) begin
-      if (e[q[qq][k]].seq > e[y].seq) begin
+      if (!e[q[qq][k]].is_rr && e[q[qq][k]].seq > e[y].seq) begin
         q[qq].insert(k, y);
         return;
       end
@@ -870,7 +911,15 @@ class bnf_sched_model;
     e[x].cls = tag_bg[tag] ? C_BRD : C_HRD;
     e[x].ncls = e[x].cls;
     e[x].ppred = -1;
-    q[qidx(die, e[x].cls)].push_back(x);
+    // to the front of its queue, behind the re-reads that lead it (R8)
+    begin
+      int qq;
+      int k;
+      qq = qidx(die, e[x].cls);
+      k  = 0;
+      while (k < q[qq].size() && e[q[qq][k]].is_rr) k++;
+      q[qq].insert(k, x);
+    end
     if (rr_live() > max_rr_live) max_rr_live = rr_live();
     if (rr_used() > max_rr_used) max_rr_used = rr_used();
   endfunction
@@ -1065,8 +1114,11 @@ class bnf_sched_model;
       end
     end
     for (int i = 0; i < k; i++) begin
-      // a dual entry ahead may be in its other queue
-      if (!maybe_gone(q[qq][i]) && !e[q[qq][i]].dual) begin
+      // a dual entry ahead may be in its other queue; a re-read inserted at the front within
+      // the decision window may have come after the decision
+      int y;
+      y = q[qq][i];
+      if (!maybe_gone(y) && !e[y].dual && !(e[y].is_rr && now - e[y].t_ins <= WIN)) begin
         fail("rule 5", $sformatf("%s issued from behind %s in its queue", nx, ename(q[qq][i])));
         break;
       end
@@ -1200,7 +1252,8 @@ class bnf_sched_model;
     busy[d] = 1'b0;
     d_entry[d] = -1;
     // A requeue (Die scheduler page, "Reads in recovery"): a read that gave its die back goes
-    // back to its queue's head, behind a re-read head, with no report; it stays open.
+    // back to its queue's head, behind the re-reads that lead it, with no report; it stays
+    // open, and the die's first reads wait for its queued re-reads.
     if (status == ST_REQUEUE) begin
       int qq;
       qq = qidx(e[x].die, e[x].cls);
@@ -1216,10 +1269,10 @@ class bnf_sched_model;
       begin
         int k;
         k = 0;
-        while (k < q[qq].size() && (maybe_gone(q[qq][k]) || e[q[qq][k]].dual)) k++;
-        if (k < q[qq].size() && e[q[qq][k]].is_rr) q[qq].insert(k + 1, x);
-        else q[qq].insert(k, x);
+        while (k < q[qq].size() && (rr_or_gone(q[qq][k]) || e[q[qq][k]].dual)) k++;
+        q[qq].insert(k, x);
       end
+      if (rr_queued3(d) != NO) rrf[d] = 1'b1;
       n_requeue++;
       return;
     end
@@ -1237,6 +1290,7 @@ class bnf_sched_model;
       exp_drop.push_back(e[x].ctx);
     end
     if (off) begin
+      if (!offline[d]) t_off[d] = now;
       offline[d] = 1'b1;
     end else if (offline[d] && is_reset(x) && status == ST_OK) begin
       // rule 9: the die is back; its entries that were free to leave may have left already
@@ -1259,6 +1313,7 @@ class bnf_sched_model;
   function void check_leave_position(int x, string what);
     int qq;
     int k;
+    longint lv_t;
     string nx;
     nx = ename(x);
     qq = qidx(e[x].die, e[x].cls);
@@ -1272,9 +1327,18 @@ class bnf_sched_model;
     if (!e[x].is_rr && (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE) && reads3(x) == NO)
       fail("Reads in recovery", $sformatf(
            "%s: %s left while an older read of its block is open", what, nx));
+    // A first read leaves once it is aborted or its die is offline; a re-read inserted at the
+    // front (R8) after that may be ahead of it when its report is seen.
+    lv_t = -1;
+    if (!e[x].is_rr) begin
+      if (e[x].aborted) lv_t = e[x].t_abort;
+      if (offline[e[x].die] && t_off[e[x].die] >= 0 && (lv_t < 0 || t_off[e[x].die] < lv_t))
+        lv_t = t_off[e[x].die];
+    end
     for (int i = 0; i < k; i++) begin
       int y;
       y = q[qq][i];
+      if (lv_t >= 0 && e[y].is_rr && e[y].t_ins + INS_LAT >= lv_t) continue;
       if ((!maybe_gone(y) && !e[y].dual) || (e[y].is_rr == e[x].is_rr && !e[y].dual)) begin
         fail("rule 7", $sformatf("%s: %s left from behind %s", what, nx, ename(y)));
         break;
@@ -1476,9 +1540,10 @@ class bnf_sched_model;
     h = int'(now % HIST);
     if (trace && ctx_busy != ctx_h[(now-1)%HIST]) tr($sformatf("ctx busy %h", ctx_busy));
     note_rcv_wait();
-    ctx_h[h] = ctx_busy;
-    en_h[h] = enable;
+    ctx_h[h]  = ctx_busy;
+    en_h[h]   = enable;
     cand_t[h] = now;
+    for (int d = 0; d < ndie; d++) if (rrf[d] && rr_queued3(d) == NO) rrf[d] = 1'b0;
     any_placed = 1'b0;
     for (int x = 0; x < num_tags; x++) begin
       if (e[x].valid && !e[x].on_die && !e[x].is_rr && e[x].kind == OPK_READ &&

@@ -248,8 +248,12 @@ module bnf_sched #(
   // an abort.
   wire ex_mid_q;
   wire ex_mid_drop = ex_mid_q && ins_upd_q && ({ins_die_q, ins_cls_upd} == {ex_die, ex_cls});
-  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop;
-  wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop;
+  // A decision taken before an insertion changed a queue's head (a re-read goes to the front of
+  // its queue, a requeued read to the head) is dropped the same way: the pop takes the head.
+  wire q_hins_recent;
+  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop &&
+      !q_hins_recent;
+  wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop && !q_hins_recent;
   wire ex_pop = ex_issue || ex_leave;
   wire sp_go;  // the suspend or resume decision is confirmed
   wire ex_res = sp_go && ex_aux_res;
@@ -314,6 +318,8 @@ module bnf_sched #(
   wire [NDIE*EW-1:0] dp_e;
   wire [NDIE*2-1:0] dp_cls;
   wire [NDIE*4-1:0] q_mchg;
+  wire [NDIE*4-1:0] q_mins;  // an entry was inserted behind a queue's head
+  wire [NDIE-1:0] d_rrf;  // the die's first reads wait for its re-reads
   wire [NDIE*2-1:0] cn_v;
   wire [NDIE*2*EW-1:0] cn_e;
   wire ex_cn_v;
@@ -450,6 +456,7 @@ module bnf_sched #(
       .ins_rdm_q     (ins_rdm_q),
       .ins_cls_upd   (ins_cls_upd),
       .t_rcv         (t_rcv),
+      .d_rrf         (d_rrf),
       .rc_close      (rc_close),
       .rc_close_tag  (rc_close_tag),
       .e_rd_open     (e_rd_open),
@@ -555,7 +562,10 @@ module bnf_sched #(
       .d_busy_q   (d_busy),
       .d_offline_q(d_offline),
       .d_entry    (d_entry),
-      .d_rr_head_q(sd_rr_wait)
+      .q_mins_q   (q_mins),
+      .hins_recent(q_hins_recent),
+      .d_rrq_q    (sd_rr_wait),
+      .d_rrf_q    (d_rrf)
   );
 
   // ============================================================================================
@@ -884,7 +894,7 @@ module bnf_sched #(
       .q_head         (q_head),
       .q_tail         (q_tail),
       .e_next         (e_next),
-      .q_mchg         (q_mchg),
+      .q_mchg         (q_mchg | q_mins),
       .e_valid        (e_valid),
       .e_kind         (e_kind),
       .e_row          (e_row),
@@ -945,6 +955,7 @@ module bnf_sched #(
       .e_next        (e_next),
       .w1_v          (w1_v),
       .w1_e          (w1_e),
+      .q_mins        (q_mins),
       .e_valid       (e_valid),
       .e_kind        (e_kind),
       .e_row         (e_row),

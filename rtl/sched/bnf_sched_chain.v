@@ -37,6 +37,8 @@ module bnf_sched_chain #(
     input  wire [      (NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_next,
     input  wire [                     NUM_CH*DIES_PER_CH*4-1:0] w1_v,
     input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] w1_e,
+    // an entry was inserted behind the head of the queue in the cycle before
+    input  wire [                     NUM_CH*DIES_PER_CH*4-1:0] q_mins,
     // entries
     input  wire [                             NUM_TAGS+NRR-1:0] e_valid,
     input  wire [                         (NUM_TAGS+NRR)*4-1:0] e_kind,
@@ -134,7 +136,9 @@ module bnf_sched_chain #(
   // Window of each read queue (positions 0 to WIN - 1): the head, position 1 from the head's
   // next pointer (w1), positions 2 and 3 one register stage each behind it. A position is
   // valid when the entry before it was not the tail when its next pointer was read. A pop, an
-  // unlink from the middle or a head change of the queue makes the positions behind the head
+  // unlink from the middle, an insertion behind the head (a re-read behind the re-reads that
+  // lead the queue, a requeued read behind them) or a head change of the queue makes the
+  // positions behind the head
   // stale until the stages have followed it: they are not used in the cycle of the event and
   // in the SETTLE cycles after it (quiet).
   // ============================================================================================
@@ -165,7 +169,7 @@ module bnf_sched_chain #(
       reg pn_q;
       reg [1:0] st_q;
       wire ev_x = ex_pop && ({ex_die, ex_cls} == QIV);
-      wire ev = ev_x || (ne != pn_q) || (ne && hd != ph_q);
+      wire ev = ev_x || q_mins[QI] || (ne != pn_q) || (ne && hd != ph_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -9,7 +9,8 @@
 //   free list). Applies the insertion update (with the queue class of a read behind a queued
 //   program or erase), the releases (a done and a leaving head, with the successor release; an
 //   issue, with the release over a read-after-read link), the closing of held reads, the
-//   staging reports and the abort marks, and derives each entry's eligibility flags.
+//   staging reports and the abort marks, and derives each entry's eligibility flags (a first
+//   read is not eligible while its die serves the re-reads it was given back for).
 // Latency: every update lands at the end of its cycle; a read's close (leave, done, last
 //   codeword report) is registered and counted off its program or erase one cycle later;
 //   e_aged is registered (one cycle behind the time base); the flags are combinational from
@@ -60,6 +61,8 @@ module bnf_sched_ent #(
     output wire [                                    1:0] ins_cls_upd,
     // reads in recovery (bnf_sched_rtrk): per tag, and a report that ended a tag's recovery
     input  wire [                           NUM_TAGS-1:0] t_rcv,
+    // per die: its first reads wait for its queued re-reads (a first read gave the die back)
+    input  wire [                               NDIE-1:0] d_rrf,
     input  wire                                           rc_close,
     input  wire [                   $clog2(NUM_TAGS)-1:0] rc_close_tag,
     // read commands not closed (queued, on the die, or with codewords in recovery), tag t
@@ -189,6 +192,13 @@ module bnf_sched_ent #(
 
   // Abort broadcasts of the last three cycles
   reg [2:0] ab_dly_q;
+
+  // First reads held for their die's re-reads (registered from the die's re-reads-first bit,
+  // so that the die select does not lengthen the eligibility paths): an entry written by the
+  // insertion takes it from its insertion fields. The bit of a die is set by a requeue done,
+  // and the die stays busy until the cycle after it, so the register is in time for the die's
+  // next candidate.
+  reg [NUM_TAGS-1:0] t_rrm_q;
 
   // Age time base: one tick every 64 cycles
   reg [5:0] ts_pre_q;
@@ -486,6 +496,20 @@ module bnf_sched_ent #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_rrm_q <= {NUM_TAGS{1'b0}};
+    end else begin
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        if (ins_upd_q && ins_e_q == i[EW-1:0]) begin
+          t_rrm_q[i] <= (ins_kind_q == OPK_READ) && !ins_rr_q && d_rrf[ins_die_q];
+        end else begin
+          t_rrm_q[i] <= e_rd[i] && d_rrf[e_die_q[i]];
+        end
+      end
+    end
+  end
+
   // Time base and abort history (control state)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,8 +541,10 @@ module bnf_sched_ent #(
       if (g < NUM_TAGS) begin : g_tag
         // A program or erase waits for the reads of its block it counted to close.
         wire rw_zero = (t_rw_cnt_q[g] == {RW_W{1'b0}});
+        // A first read of a die that a first read gave back waits for the die's re-reads.
         assign f_elig[g] = e_valid_q[g] && !e_predw_q[g] && rw_zero &&
-                           (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]);
+                           (e_kind_q[g] != OPK_PROGRAM || t_stg_cnt_q[g] == e_cwc_q[g]) &&
+                           !t_rrm_q[g];
         assign f_drain[g] = e_valid_q[g] && (e_abort_q[g] || t_stg_err_q[g]);
         // A program leaves only once its staging has settled (all codewords staged, or the
         // DMA's error report, after which the DMA has freed its slots), so that its slots are

@@ -14,7 +14,7 @@
 //   unlinked: the entry before it, found by a compare of the next pointers of the queue's
 //   queued entries, takes its next pointer (and becomes the tail in its place).
 // Latency: updates land at the end of the cycle of the push, pop, issue or done; a requeue one
-//   or two cycles after its done.
+//   or two cycles after its done; the re-read waiting bit one cycle after the entries change.
 // Handshakes: none (rq_busy_q holds the done arbiter while a requeue waits).
 `include "bnf_assert.vh"
 
@@ -51,8 +51,13 @@ module bnf_sched_queue #(
     input  wire [               NE-1:0] e_queued,
     input  wire [  NE*$clog2(NDIE)-1:0] e_die,
     input  wire [             NE*2-1:0] e_cls,
-    // per queue: an entry left from behind the head in the cycle before (registered)
+    // per queue: an entry left from behind the head in the cycle before, or was inserted
+    // behind the head (registered)
     output reg  [           NDIE*4-1:0] q_mchg_q,
+    output reg  [           NDIE*4-1:0] q_mins_q,
+    // a queue's head changed by an insertion (a re-read, a requeued read) in one of the last
+    // three cycles: a decision taken from the head before it is stale (registered)
+    output wire                         hins_recent,
     // an accepted done: of an entry (dn_rel), of the operation on the die (dn_busy_clr)
     input  wire                         dn_rel,
     input  wire                         dn_busy_clr,
@@ -74,14 +79,11 @@ module bnf_sched_queue #(
     output reg  [             NDIE-1:0] d_busy_q,
     output reg  [             NDIE-1:0] d_offline_q,
     output wire [  NDIE*$clog2(NE)-1:0] d_entry,
-    // per die: a re-read is at the head of a read queue (registered)
-    output reg  [             NDIE-1:0] d_rr_head_q
+    // per die: a re-read of the die is queued; the die's first reads wait for its re-reads
+    // (both registered)
+    output reg  [             NDIE-1:0] d_rrq_q,
+    output reg  [             NDIE-1:0] d_rrf_q
 );
-
-  // Scheduling classes: the read classes are used here.
-  /* verilator lint_off UNUSEDPARAM */
-  `include "bnf_sched_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer EW = $clog2(NE);
   localparam integer NQ = NDIE * 4;
@@ -125,12 +127,36 @@ module bnf_sched_queue #(
   end
 
   // ============================================================================================
+  // Leading re-reads. A re-read goes to the front of its read queue, behind the re-reads that
+  // already lead it: a first read refused its slots gives its die back for the re-reads of its
+  // die, so they must reach the die before any first read of their queue. The re-reads of a
+  // queue therefore always form its front (a queue holds leading re-reads exactly when its head
+  // is a re-read), and rl_e_q names the last of them. Re-reads leave only from the head (issue
+  // or leave), so only a push changes the last one.
+  // ============================================================================================
+  reg [EW-1:0] rl_e_q[0:NQ-1];
+  wire push_rr = ins_e_q >= NT_E;
+  wire fpush = ins_upd_q && push_rr;  // a front push (never with a pair or a pop from behind)
+  wire [EW-1:0] p_head = q_head_q[push_q*EW+:EW];
+  wire [EW-1:0] p_tail = q_tail_q[push_q*EW+:EW];
+  wire [EW-1:0] p_rl = rl_e_q[push_q];
+  wire p_pop = ex_pop && !ex_mid && (ex_q == push_q);
+  // the push queue keeps leading re-reads after this cycle's pop, and is not empty after it
+  wire p_grp = q_ne_q[push_q] && (p_head >= NT_E) && !(p_pop && p_rl == p_head);
+  wire p_ne = q_ne_q[push_q] && !(p_pop && p_head == p_tail);
+
+  always @(posedge clk) begin
+    if (fpush) rl_e_q[push_q] <= ins_e_q;
+  end
+
+  // ============================================================================================
   // Requeue register: a read that gave its die back returns to its queue's head in the first
   // cycle without an insertion or a pop on that queue (insertions come every other cycle at
   // most; a pop of its queue can only be a leave, the die being busy). The done arbiter takes
   // no done while the register is full, so one requeue waits at a time; the die stays busy
-  // until the read is back, so nothing behind it is issued first. When the head is a re-read,
-  // the read goes behind it: the re-read that it gave its die back for goes first.
+  // until the read is back, so nothing behind it is issued first. When the queue is led by
+  // re-reads, the read goes behind the last of them: the re-reads it gave its die back for go
+  // first.
   // ============================================================================================
   reg [QW-1:0] rq_qi_q;
   reg [EW-1:0] rq_e_q;
@@ -138,7 +164,8 @@ module bnf_sched_queue #(
   wire rq_apply = rq_busy_q && !(ins_upd_q && push_q == rq_qi_q) && !(ex_pop && ex_q == rq_qi_q);
   wire [DW-1:0] rq_die = rq_qi_q[QW-1:2];
   wire [EW-1:0] rq_head = q_head_q[rq_qi_q*EW+:EW];
-  wire rq_behind = q_ne_q[rq_qi_q] && (rq_head >= NT_E);  // behind a re-read head
+  wire [EW-1:0] rq_rl = rl_e_q[rq_qi_q];
+  wire rq_behind = q_ne_q[rq_qi_q] && (rq_head >= NT_E);  // behind leading re-reads
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,8 +186,32 @@ module bnf_sched_queue #(
     end
   end
 
+  // An insertion at the head of a queue that is not empty (a re-read in front of a first read
+  // head, a requeued read): the arbitration stages may hold a decision taken from the old head
+  // for three cycles (candidate, channel, channel choice), which is dropped (as after an abort)
+  // so that a pop never takes the new head for the entry that was decided.
+  reg [2:0] hins_dly_q;
+  wire hins = (fpush && !p_grp && q_ne_q[push_q]) || (rq_apply && !rq_behind && q_ne_q[rq_qi_q]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hins_dly_q <= 3'd0;
+    else hins_dly_q <= {hins_dly_q[1:0], hins};
+  end
+  assign hins_recent = |hins_dly_q;
+
+  // An entry inserted behind a queue's head (a re-read behind leading re-reads, a requeued read
+  // behind them): the window behind the head has changed although the head has not.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_mins_q <= {NQ{1'b0}};
+    end else begin
+      q_mins_q <= ((fpush && p_grp) ? ({{(NQ - 1) {1'b0}}, 1'b1} << push_q) : {NQ{1'b0}}) |
+          ((rq_apply && rq_behind) ? ({{(NQ - 1) {1'b0}}, 1'b1} << rq_qi_q) : {NQ{1'b0}});
+    end
+  end
+
   // ============================================================================================
-  // Queues: push at insertion (tail), pop at a decision (head); both may hit one queue
+  // Queues: push at insertion (tail; a re-read at the front), pop at a decision (head); both
+  // may hit one queue
   // ============================================================================================
   genvar gq;
   generate
@@ -181,15 +232,26 @@ module bnf_sched_queue #(
           q_head_q[gq*EW+:EW] <= {EW{1'b0}};
           q_tail_q[gq*EW+:EW] <= {EW{1'b0}};
         end else if (rq) begin
-          // At the head, or behind a re-read head (the new tail if that head was alone).
+          // At the head, or behind the leading re-reads (the new tail if the last of them was).
           if (!rq_behind) q_head_q[gq*EW+:EW] <= rq_e_q;
-          if (!q_ne_q[gq] || (rq_behind && q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]))
+          if (!q_ne_q[gq] || (rq_behind && rq_rl == q_tail_q[gq*EW+:EW]))
             q_tail_q[gq*EW+:EW] <= rq_e_q;
           q_ne_q[gq] <= 1'b1;
         end else if (mpop) begin
           // From behind the head: the head stays; a tail that leaves gives its place to the
           // entry before it.
           if (ex_entry == q_tail_q[gq*EW+:EW]) q_tail_q[gq*EW+:EW] <= mid_prev;
+        end else if (push && push_rr) begin
+          // A re-read, with or without a pop of the head: behind the leading re-reads that
+          // remain, else at the head.
+          if (p_grp) begin
+            if (pop) q_head_q[gq*EW+:EW] <= e_next_q[q_head_q[gq*EW+:EW]];
+            if (p_rl == q_tail_q[gq*EW+:EW]) q_tail_q[gq*EW+:EW] <= ins_e_q;
+          end else begin
+            q_head_q[gq*EW+:EW] <= ins_e_q;
+            if (!p_ne) q_tail_q[gq*EW+:EW] <= ins_e_q;
+          end
+          q_ne_q[gq] <= 1'b1;
         end else if (pop && push) begin
           // Pop and push together: the new entry becomes the head if it was the only one.
           if (q_head_q[gq*EW+:EW] == q_tail_q[gq*EW+:EW]) q_head_q[gq*EW+:EW] <= ins_e_q;
@@ -212,10 +274,18 @@ module bnf_sched_queue #(
     end
   endgenerate
 
-  // Link pointer of the old tail (datapath)
+  // Link pointers (datapath)
   always @(posedge clk) begin
-    if (ins_upd_q && q_ne_q[push_q]) begin
-      e_next_q[q_tail_q[push_q*EW+:EW]] <= ins_e_q;
+    // A first read or other command: behind the old tail.
+    if (ins_upd_q && !push_rr && q_ne_q[push_q]) begin
+      e_next_q[p_tail] <= ins_e_q;
+    end
+    // A re-read: behind the last leading re-read, or in front of the head after the pop.
+    if (fpush && p_grp) begin
+      e_next_q[ins_e_q] <= e_next_q[p_rl];
+      e_next_q[p_rl] <= ins_e_q;
+    end else if (fpush && p_ne) begin
+      e_next_q[ins_e_q] <= p_pop ? e_next_q[p_head] : p_head;
     end
     if (ex_pop && ex_unl && ex_unl_pos != 2'd1) begin
       e_next_q[ex_unl_prev] <= e_next_q[ex_unl_e];
@@ -223,10 +293,10 @@ module bnf_sched_queue #(
     if (mid) begin
       e_next_q[mid_prev] <= e_next_q[ex_entry];
     end
-    // A requeued read: in front of the head, or between a re-read head and its next entry.
+    // A requeued read: in front of the head, or behind the last leading re-read.
     if (rq_apply && rq_behind) begin
-      e_next_q[rq_e_q]  <= e_next_q[rq_head];
-      e_next_q[rq_head] <= rq_e_q;
+      e_next_q[rq_e_q] <= e_next_q[rq_rl];
+      e_next_q[rq_rl]  <= rq_e_q;
     end else if (rq_apply) begin
       e_next_q[rq_e_q] <= rq_head;
     end
@@ -260,21 +330,34 @@ module bnf_sched_queue #(
     end
   end
 
-  // A re-read at a read-queue head: the sequencer lets a first read of the die that is refused
-  // its slots give the die back.
-  genvar gr;
-  generate
-    for (gr = 0; gr < NDIE; gr = gr + 1) begin : g_rr_head
-      wire [QW-1:0] qh = {gr[DW-1:0], CLS_HRD};
-      wire [QW-1:0] qb = {gr[DW-1:0], CLS_BRD};
-      wire rr_h = q_ne_q[qh] && (q_head_q[qh*EW+:EW] >= NT_E);
-      wire rr_b = q_ne_q[qb] && (q_head_q[qb*EW+:EW] >= NT_E);
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) d_rr_head_q[gr] <= 1'b0;
-        else d_rr_head_q[gr] <= rr_h || rr_b;
-      end
+  // Re-reads waiting per die: a queued re-read entry of the die (re-reads are queued only in
+  // the die's read queues, at their fronts). The sequencer lets a first read of the die that is
+  // refused its slots give the die back while it is set; the requeue of such a read sets the
+  // die's re-reads-first bit, which keeps every first read of the die off it until none of the
+  // die's re-reads is queued any more (the die's queued re-reads lead its read queues and are
+  // eligible, so they are issued first; the bit only keeps a first read that rule 5 would put
+  // ahead of them, an aged one placed in a write or erase queue, from taking the die again).
+  reg [NDIE-1:0] rrq_d;
+  integer ri;
+  always @(*) begin
+    rrq_d = {NDIE{1'b0}};
+    for (ri = NTAGS; ri < NE; ri = ri + 1) begin
+      if (e_queued[ri]) rrq_d[e_die[ri*DW+:DW]] = 1'b1;
     end
-  endgenerate
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_rrq_q <= {NDIE{1'b0}};
+      d_rrf_q <= {NDIE{1'b0}};
+    end else begin
+      d_rrq_q <= rrq_d;
+      d_rrf_q <= d_rrf_q & d_rrq_q;
+      // The sequencer gives a die back only while a re-read of the die is queued; one that has
+      // left meanwhile (aborted) sets nothing.
+      if (dn_rq && d_rrq_q[dn_die]) d_rrf_q[dn_die] <= 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (ex_issue || ex_res) d_entry_q[ex_die] <= ex_entry;

@@ -1,10 +1,11 @@
 // bnf_sched_test_requeue: reads that give their die back (Reads in recovery, requeue; rules 5,
 // 9; Interfaces page, the done interface). The sequencer model answers a quarter of the first
 // reads with the requeue report, at random times (the scheduler must accept one whatever the
-// state of the die's queues). A requeued read must go back to the head of its queue, behind a
-// re-read that heads it, without a completion and without releasing anything; it is issued
-// again later and completes once; a re-read heading the background-read queue goes before a
-// first read heading the host-read queue. Re-reads, aborts and failures run alongside, so
+// state of the die's queues). A requeued read must go back to the head of its queue, behind
+// the re-reads that lead it, without a completion and without releasing anything; no first read
+// of its die is issued while a re-read of the die is queued; it is issued again later and
+// completes once; a re-read heading the background-read queue goes before a first read heading
+// the host-read queue. Re-reads, aborts and failures run alongside, so
 // requeued reads meet re-read heads, leaving heads and insertions into their queue.
 class bnf_sched_test_requeue extends bnf_sched_test_base;
   function new(string name, sched_vif_t vif);

@@ -135,10 +135,12 @@ enterprise-8ch (see "Known issues").
   read behind a queued program or erase of its block waits in that entry's queue, and that
   operation goes next on its die, ahead of any other program or erase, none of which is
   issued there until the read has been (dependency mode, taken from anywhere in the queue); the
-  sequencers' dones enter a two-word FIFO per channel before the done arbiter; a first read
-  that gives its die back (refused its slots while a re-read of the die waits) is requeued at
-  its queue's head, behind that re-read, and reads its page again later, and re-reads heading
-  the background-read queue go before first reads.
+  sequencers' dones enter a two-word FIFO per channel before the done arbiter; re-reads go to
+  the front of their queue, behind the re-reads already there; a first read that gives its
+  die back (refused its slots while a re-read of the die is queued) is requeued at its queue's
+  head, behind those re-reads, reads its page again later, and no first read of the die is
+  issued until the die's queued re-reads have been; re-reads heading the background-read
+  queue go before first reads.
 - Channel sequencer and PHY adapter per channel: micro-programs for reset, read ID, read status
   (70h, 78h), get/set features, page read, page program, block erase, multi-plane program, read
   and erase (11h, 32h, D1h, 06h-E0h column changes, per-plane status by 78h), cache reads
@@ -483,11 +485,6 @@ parallel RTL changes of this release were merged):
   `cg_dec`, resume on an idle die, and the erase and program re-reads before a first read of
   `cg_susp_rd` (the Test plan page, "Code coverage"). `make coverage` and `make mutants` are not
   in the CI command.
-- A first read refused its slots gives its die back only for a re-read at a read-queue head
-  of the die (Die scheduler page, "Reads in recovery", R8): a re-read queued behind a first read
-  of its own queue does not make the die's waiting first read give way, so a pool held entirely
-  by contexts whose re-reads all sit behind first reads of that die would still stop it (Buffer
-  manager page, "Not implemented"; found by reading, no test reaches it).
 - An abort does not cut a bit-flip pass or a min-sum iteration short (the job ends at the next
   boundary), and the combiner still reads and streams the rest of an aborted min-sum load, which
   the decoder drops.
