@@ -387,8 +387,8 @@ The bound checker ``bnf_sched_dep_chk`` checks at every pop: an entry taken from
 queue's head is not the head, has no partner and meets no insertion into its queue, and every
 other popped entry is its queue's head; at every issue of a write- or erase-class entry to a die
 that was in dependency mode when its candidate was computed, that the entry was a dependency
-entry then, or a write head while a dependency program of the die was staging; and that a die's
-designated entry is an entry of that die.
+entry then, a write head while a dependency program of the die was staging, or a die reset of a
+die that was offline then (rule 9); and that a die's designated entry is an entry of that die.
 
 Pipeline and timing
 -------------------

@@ -6,8 +6,10 @@
 // queue; any other popped entry is its queue's head. At every issue of a write- or erase-class
 // entry to a die that was in dependency mode when the candidate was computed (three cycles
 // before the decision takes effect): the entry was a dependency entry then, or it is a write
-// head issued while a dependency program of the die waited for its staging. And a die's
-// designated entry is one of its dependency entries.
+// head issued while a dependency program of the die waited for its staging, or it is a die
+// reset issued to a die that was offline then (an offline die takes only a die reset, rule 9,
+// and is in no dependency mode of the arbitration). And a die's designated entry is one of its
+// dependency entries.
 module bnf_sched_dep_chk #(
     parameter int NDIE = 32,
     parameter int NE   = 80,
@@ -36,7 +38,10 @@ module bnf_sched_dep_chk #(
     input logic [             NDIE-1:0] dp_stg,
     input logic [             NDIE-1:0] dp_v,
     input logic [  NDIE*$clog2(NE)-1:0] dp_e,
-    input logic [            NE*DW-1:0] e_die
+    input logic [            NE*DW-1:0] e_die,
+    // offline dies; die resets
+    input logic [             NDIE-1:0] d_offline,
+    input logic [               NE-1:0] f_reset
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -65,14 +70,17 @@ module bnf_sched_dep_chk #(
   logic [  NE-1:0] dep_h [LAT];
   logic [NDIE-1:0] mode_h[LAT];
   logic [NDIE-1:0] stg_h [LAT];
+  logic [NDIE-1:0] off_h [LAT];
   always_ff @(posedge clk) begin
     dep_h[0]  <= dp_dep;
     mode_h[0] <= dp_mode;
     stg_h[0]  <= dp_stg;
+    off_h[0]  <= d_offline;
     for (int i = 1; i < LAT; i++) begin
       dep_h[i]  <= dep_h[i-1];
       mode_h[i] <= mode_h[i-1];
       stg_h[i]  <= stg_h[i-1];
+      off_h[i]  <= off_h[i-1];
     end
   end
   logic past_ok;
@@ -86,7 +94,8 @@ module bnf_sched_dep_chk #(
   a_dep_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       past_ok && ex_issue && ex_cls[1] && mode_h[LAT-1][ex_die] |->
-      dep_h[LAT-1][ex_entry] || (stg_h[LAT-1][ex_die] && ex_cls == 2'd2 && !ex_mid_q))
+      dep_h[LAT-1][ex_entry] || (stg_h[LAT-1][ex_die] && ex_cls == 2'd2 && !ex_mid_q) ||
+      (off_h[LAT-1][ex_die] && f_reset[ex_entry]))
   else
     chk_fail($sformatf(
              "%m: entry %0d (class %0d) issued to die %0d in dependency mode, not a dependency",
@@ -133,5 +142,7 @@ bind bnf_sched bnf_sched_dep_chk #(
     .dp_stg     (dp_stg),
     .dp_v       (dp_v),
     .dp_e       (dp_e),
-    .e_die      (e_die)
+    .e_die      (e_die),
+    .d_offline  (d_offline),
+    .f_reset    (f_reset)
 );

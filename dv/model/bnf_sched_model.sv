@@ -499,8 +499,9 @@ class bnf_sched_model;
         x = q[qidx(d, c)][k];
         if (x < num_tags && !e[x].is_rr && e[x].kind == OPK_READ) begin
           // a requeued read is placed again when its requeue register lets it in, a few
-          // cycles after the done: the mode follows as after an insertion
-          v = (e[x].dual || now - e[x].t_ins <= DEP_LAT ||
+          // cycles after the done: the mode follows as after an insertion; a placed read that
+          // leaves (aborted) may have left before its report is seen
+          v = (e[x].dual || maybe_gone(x) || now - e[x].t_ins <= DEP_LAT ||
                (e[x].t_req >= 0 && now - e[x].t_req <= DEP_LAT)) ? MAYBE : YES;
           if (v > r) r = v;
         end
