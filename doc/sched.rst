@@ -443,7 +443,7 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     per stage: the entry's next pointer and its fields), so that the head and the window
     positions are followed one per stage from the head; the last stage compares the fields and
     writes the queue's result registers: the partner of P3 (its entry, position and the entry
-    before it), or else the waiting partner of P7, the entry at position 1 and its validity, and
+    before it), or else a waiting partner (P7), the entry at position 1 and its validity, and
     whether the window was full (all ``PAIR_WIN - 1`` positions held entries). A position is
     valid when the entry before it was not the tail read in the second stage.
 
@@ -513,9 +513,12 @@ P3. Eligibility. The partner must be eligible (rule 3: its predecessor-wait bit 
     a program, all its codewords are staged) and not aborted (rule 8: an aborted entry leaves
     only from its queue's head, so it must never leave as a partner) when the pair is decided:
     the candidate stage re-checks both flags and that the queue head is still the one the pair
-    was found for. The first matching position wins. The partner may be behind older entries of its
-    queue that are not to its block (an older same-block entry would hold its predecessor-wait
-    bit), so the same-block order of rule 2 is kept.
+    was found for. The first matching position wins. A waiting partner of the queue's result
+    (P7) that has become eligible is the partner as well, from that cycle on: its position and
+    the address rules of its walk hold while the head is the one of the result (P1), so it pairs
+    without waiting for the walk that its eligibility starts. The partner may be behind older
+    entries of its queue that are not to its block (an older same-block entry would hold its
+    predecessor-wait bit), so the same-block order of rule 2 is kept.
 P4. Issue. A head that is chosen (rule 6) with a valid partner leaves with it: the head is popped
     and the partner unlinked from its queue in the same cycle (the entry before it takes the
     partner's next pointer; a partner at the tail makes that entry the tail). The pair is not
@@ -539,13 +542,22 @@ P7. Pairing hold (``cfg_pair_hold``, SCHED_CTRL). The DMA stages programs one af
     is staged, and eligible, one plane page of staging time (eight encodes) before its
     partner. A program at the head of a die's ``C_WR`` queue is therefore held back from the
     candidate stage (rule 5: the die's write class has no candidate) while the queue has a
-    waiting partner and no partner under P3: a waiting partner is a program at a window
-    position that meets P2 with the head and is not eligible only because its staging is
-    incomplete (its predecessor-wait bit is clear, fewer than ``cw_cnt`` codewords are staged,
-    no staging error, not aborted); the first such position is taken, as in P3. The hold
-    ends, and rules 5 and 6 apply to the head as before, as soon as any of these holds:
+    staging partner and no partner under P3. A waiting partner is an entry at a window position
+    that meets P2 with the head, not aborted, without a staging error, and not eligible only
+    because it waits: a staging partner is a program whose predecessor-wait bit is clear and
+    fewer than ``cw_cnt`` of whose codewords are staged; failing one, a predecessor partner is
+    an entry (of any kind that pairs) whose predecessor-wait bit is set. The first position of
+    the first kind found is taken, as in P3. A predecessor partner holds nothing: with pages of
+    one block pair submitted plane after plane, page ``p + 1`` of each plane waits for page
+    ``p`` (rule 2), and both are released by the done of page ``p``'s pair (P5: the partner's
+    half first), which also frees the die, so the head finds its partner eligible when it is
+    first a candidate (P3); a predecessor partner whose predecessor is still queued is left
+    behind as any entry that is not eligible. A predecessor partner whose staging is still
+    incomplete when it is released is a staging partner from then on. The hold ends, and rules
+    5 and 6 apply to the head as before, as soon as any of these holds:
 
-    - the partner becomes eligible: P3 finds it and the two leave as a pair (P4);
+    - the partner becomes eligible: it is the partner at once (P3) and the two leave as a pair
+      (P4);
     - no waiting partner is found any more (it was aborted, had a staging error, or left);
     - the die is suspended (``held``, ``swait``, ``rwait``) or has an open cache-read chain
       (the cases in which P4 forms no pair);
@@ -570,14 +582,14 @@ P7. Pairing hold (``cfg_pair_hold``, SCHED_CTRL). The DMA stages programs one af
     about 2,150 cycles) and seven times that of an eight-codeword page at enterprise-8ch (eight
     encodes of about 285 cycles), and a few per cent of the program time of a die. The hold is
     decided from registered state: the walk of the queue (P1) gives the waiting partner with
-    the partner of P3, in the same result; the waiting partner is taken while the head is the
-    one of the result and the partner's entry still waits for its staging or has become
-    eligible (an aborted partner or one with a staging error ends the hold at once), and a
-    per-die hold register, computed from it, the counter and the die's state, enters the
-    candidate stage the cycle after. A waiting partner that becomes eligible sets its queue's
-    dirty bit; the walk that follows writes the partner of P3 and clears the waiting partner in
-    one result, so the hold ends in the cycle in which P3 finds the partner, and a held head
-    never leaves alone while its partner becomes eligible.
+    the partner of P3, in the same result; the hold is taken while the head is the one of the
+    result and the partner's entry still waits for its staging (an aborted partner or one with
+    a staging error ends the hold at once), and a per-die hold register, computed from it, the
+    counter and the die's state, enters the candidate stage the cycle after. So the hold falls
+    one cycle after the partner becomes eligible, and from that cycle on the partner pairs
+    (P3): a held head never leaves alone while its partner becomes eligible. A waiting partner
+    that becomes eligible also sets its queue's dirty bit; the walk that follows writes it as
+    the partner of P3.
 
 The bound checker ``bnf_sched_pair_chk`` checks the hold of P7 as well: a die's write head is
 held only with ``cfg_mp_en`` set and ``cfg_pair_hold`` nonzero, one head is held for at most

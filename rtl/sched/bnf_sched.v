@@ -209,6 +209,7 @@ module bnf_sched #(
   wire [NE-1:0] f_free;
   wire [NE-1:0] f_reset;  // a die reset: issued on an offline die, where the rest leave
   wire [NE-1:0] f_stg_wait;  // a program not eligible only because its staging is incomplete
+  wire [NE-1:0] f_pred_wait;  // a tag entry that waits for its predecessor's array operation
   wire [NUM_TAGS*8-1:0] t_faddr;
   wire [NUM_TAGS*32-1:0] t_fdata;
   wire [NUM_TAGS*8*SLOT_W-1:0] t_slots;
@@ -498,6 +499,7 @@ module bnf_sched #(
       .f_free        (f_free),
       .f_reset       (f_reset),
       .f_stg_wait    (f_stg_wait),
+      .f_pred_wait   (f_pred_wait),
       .t_faddr       (t_faddr),
       .t_fdata       (t_fdata),
       .t_slots       (t_slots),
@@ -903,6 +905,7 @@ module bnf_sched #(
       .e_code         (e_code),
       .f_elig         (f_pair_elig),
       .f_stg_wait     (f_stg_wait),
+      .f_pred_wait    (f_pred_wait),
       .e_aged         (e_aged),
       .t_slots        (t_slots),
       .no_pair        (no_pair),

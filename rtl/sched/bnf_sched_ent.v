@@ -114,6 +114,7 @@ module bnf_sched_ent #(
     output wire [                       NUM_TAGS+NRR-1:0] f_free,
     output wire [                       NUM_TAGS+NRR-1:0] f_reset,
     output wire [                       NUM_TAGS+NRR-1:0] f_stg_wait,
+    output wire [                       NUM_TAGS+NRR-1:0] f_pred_wait,
     // tag fields, tag t in [t*W +: W]
     output wire [                         NUM_TAGS*8-1:0] t_faddr,
     output wire [                        NUM_TAGS*32-1:0] t_fdata,
@@ -559,6 +560,8 @@ module bnf_sched_ent #(
                                (e_kind_q[g] == OPK_PROGRAM) &&
                                (t_stg_cnt_q[g] != e_cwc_q[g]) && !t_stg_err_q[g] &&
                                !e_abort_q[g];
+        // Waits for its predecessor's array operation (the pairing walker's waiting partner)
+        assign f_pred_wait[g] = e_valid_q[g] && e_predw_q[g] && !t_stg_err_q[g] && !e_abort_q[g];
         assign t_faddr[g*8+:8] = t_faddr_q[g];
         assign t_fdata[g*32+:32] = t_fdata_q[g];
         assign t_slots[g*8*SLOT_W+:8*SLOT_W] = t_slots_q[g];
@@ -569,6 +572,7 @@ module bnf_sched_ent #(
         assign f_free[g] = e_valid_q[g] && !e_predw_q[g];
         assign f_reset[g] = 1'b0;
         assign f_stg_wait[g] = 1'b0;
+        assign f_pred_wait[g] = 1'b0;
         assign r_tag[(g-NUM_TAGS)*TAG_W+:TAG_W] = r_tag_q[g-NUM_TAGS];
         assign r_ctx[(g-NUM_TAGS)*CTX_W+:CTX_W] = r_ctx_q[g-NUM_TAGS];
         assign r_oset[(g-NUM_TAGS)*4+:4] = r_oset_q[g-NUM_TAGS];

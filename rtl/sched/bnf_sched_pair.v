@@ -4,8 +4,9 @@
 // Function: one window walker per channel (bnf_sched_pair_walk) keeps for each queue the
 //   partner of its head (same kind, opposite plane, same code, same page for programs and
 //   reads, at most 8 codewords for reads, no no-pair flag, partner eligible) or its waiting
-//   partner; this module re-qualifies them against the current head and the partner's current
-//   eligibility for the pick stages, holds a die's eligible program head back while its
+//   partner (staging, or waiting for its predecessor); this module re-qualifies them against the
+//   current head and the partner's current eligibility for the pick stages (a waiting partner
+//   that has become eligible pairs at once), holds a die's eligible program head back while its
 //   partner is still being staged (pairing hold, bounded by cfg_pair_hold cycles per head),
 //   gives the entry behind each queue's head, holds the second-plane fields of each channel's
 //   operation register, and splits a multi-plane done into the partner's done (entry tag2,
@@ -52,6 +53,7 @@ module bnf_sched_pair #(
     input  wire [                         (NUM_TAGS+NRR)*2-1:0] e_code,
     input  wire [                             NUM_TAGS+NRR-1:0] f_elig,
     input  wire [                             NUM_TAGS+NRR-1:0] f_stg_wait,
+    input  wire [                             NUM_TAGS+NRR-1:0] f_pred_wait,
     input  wire [                             NUM_TAGS+NRR-1:0] e_aged,
     input  wire [             NUM_TAGS*8*$clog2(BUF_SLOTS)-1:0] t_slots,
     // dies that take no pair (suspended, or an open cache-read chain)
@@ -160,30 +162,31 @@ module bnf_sched_pair #(
           .NUM_TAGS(NUM_TAGS),
           .PAIR_WIN(PAIR_WIN)
       ) u_walk (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .q_ne      (q_ne[gc*NQC+:NQC]),
-          .q_head    (q_head[gc*NQC*EW+:NQC*EW]),
-          .q_tail    (q_tail[gc*NQC*EW+:NQC*EW]),
-          .q_mchg    (q_mchg[gc*NQC+:NQC]),
-          .e_next    (e_next),
-          .e_kind    (e_kind),
-          .e_row     (e_row),
-          .e_cwc     (e_cwc),
-          .e_code    (e_code),
-          .e_pk      (e_pk),
-          .f_elig    (f_elig),
-          .f_stg_wait(f_stg_wait),
-          .wake      (wake[gc*NQC+:NQC]),
-          .r_v       (wk_v[gc*NQC+:NQC]),
-          .r_head    (wk_head[gc*NQC*EW+:NQC*EW]),
-          .r_pr      (wk_pr[gc*NQC+:NQC]),
-          .r_pw      (wk_pw[gc*NQC+:NQC]),
-          .r_pos     (wk_pos[gc*NQC*2+:NQC*2]),
-          .r_e2      (wk_e2[gc*NQC*EW+:NQC*EW]),
-          .r_prev    (wk_prev[gc*NQC*EW+:NQC*EW]),
-          .r_w1v     (wk_w1v[gc*NQC+:NQC]),
-          .r_w1e     (wk_w1e[gc*NQC*EW+:NQC*EW])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .q_ne       (q_ne[gc*NQC+:NQC]),
+          .q_head     (q_head[gc*NQC*EW+:NQC*EW]),
+          .q_tail     (q_tail[gc*NQC*EW+:NQC*EW]),
+          .q_mchg     (q_mchg[gc*NQC+:NQC]),
+          .e_next     (e_next),
+          .e_kind     (e_kind),
+          .e_row      (e_row),
+          .e_cwc      (e_cwc),
+          .e_code     (e_code),
+          .e_pk       (e_pk),
+          .f_elig     (f_elig),
+          .f_stg_wait (f_stg_wait),
+          .f_pred_wait(f_pred_wait),
+          .wake       (wake[gc*NQC+:NQC]),
+          .r_v        (wk_v[gc*NQC+:NQC]),
+          .r_head     (wk_head[gc*NQC*EW+:NQC*EW]),
+          .r_pr       (wk_pr[gc*NQC+:NQC]),
+          .r_pw       (wk_pw[gc*NQC+:NQC]),
+          .r_pos      (wk_pos[gc*NQC*2+:NQC*2]),
+          .r_e2       (wk_e2[gc*NQC*EW+:NQC*EW]),
+          .r_prev     (wk_prev[gc*NQC*EW+:NQC*EW]),
+          .r_w1v      (wk_w1v[gc*NQC+:NQC]),
+          .r_w1e      (wk_w1e[gc*NQC*EW+:NQC*EW])
       );
     end
   endgenerate
@@ -201,18 +204,25 @@ module bnf_sched_pair #(
       wire cur = wk_v[gq] && q_ne[gq] && (wk_head[gq*EW+:EW] == head);
       wire e2_elig = f_elig[e2];
 
-      assign pr_ok[gq] = cfg_mp_en && cur && wk_pr[gq] && e2_elig && !no_pair[gq/4];
+      // A waiting partner that has become eligible is the partner as well: its position and the
+      // address compare of its walk still hold while the head is the one of the result (P1), and
+      // it is taken at once, before the walk that its eligibility starts. So the two pages of a
+      // plane pair whose predecessors are released by one multi-plane done leave together,
+      // although the head is issued a few cycles after that done.
+      assign pr_ok[gq] = cfg_mp_en && cur && (wk_pr[gq] || wk_pw[gq]) && e2_elig && !no_pair[gq/4];
       assign pr_e2[gq*EW+:EW] = e2;
       assign pr_pos[gq*2+:2] = wk_pos[gq*2+:2];
       assign pr_prev[gq*EW+:EW] = wk_prev[gq*EW+:EW];
 
       if (CLS == {30'd0, CLS_WR}) begin : g_wr
-        // The waiting partner holds the head while it is still being staged, and past its
-        // staging until the walk that its eligibility wakes writes it as the partner; an
-        // abort or a staging error ends it at once.
+        // The waiting partner holds the head while it is still being staged; once it is
+        // eligible it pairs at once (pr_ok), and an abort or a staging error ends the hold at
+        // once. A partner that waits for its predecessor holds nothing: its predecessor's done
+        // releases it no later than it frees the die. Its eligibility wakes a walk that writes
+        // it as the partner of the result.
         wire pw_on = cur && wk_pw[gq];
         reg  wk_el_q;
-        assign pw_live[gq] = pw_on && (f_stg_wait[e2] || e2_elig);
+        assign pw_live[gq] = pw_on && f_stg_wait[e2];
         assign wake[gq] = pw_on && e2_elig && !wk_el_q;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -255,11 +265,11 @@ module bnf_sched_pair #(
   endgenerate
 
   // ============================================================================================
-  // Pairing hold (P7): per die, the write head is held while a waiting partner is found for it,
-  // for at most cfg_pair_hold cycles in which the head is eligible. The hold register is
-  // computed from registered state; a waiting partner keeps the hold (pw_live) past its
-  // staging until the walk that its eligibility wakes writes it as the partner, so the head
-  // never goes alone in between.
+  // Pairing hold (P7): per die, the write head is held while a waiting partner is still being
+  // staged, for at most cfg_pair_hold cycles in which the head is eligible. The hold register
+  // is computed from registered state, so it falls one cycle after the partner's staging
+  // completes; from that cycle on the partner pairs (pr_ok), so the head never goes alone in
+  // between.
   // ============================================================================================
   reg [  15:0] hd_cnt_q [0:NDIE-1];  // cycles the current write head has been held, eligible
   reg [EW-1:0] hd_head_q[0:NDIE-1];  // the write head the count belongs to
@@ -355,7 +365,7 @@ module bnf_sched_pair #(
 
   // Re-read entries never pair.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_valid, pw_live, wk_pw, wk_w1v, wk_w1e};
+  wire unused_ok = &{1'b0, e_valid, pw_live, wk_w1v, wk_w1e};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

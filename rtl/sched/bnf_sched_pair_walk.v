@@ -4,7 +4,8 @@
 // Function: takes one of the channel's NQC queues per cycle (a dirty queue by round robin, else
 //   the next queue of a plain round robin), reads its head and tail, follows its next pointers
 //   one window position per stage while it registers the fields of the head and of each
-//   position, compares them (P2, P3, and the waiting partner of P7) and writes the queue's
+//   position, compares them (P2, P3, and the waiting partner: a program still being staged,
+//   P7, else an entry that waits for its predecessor's array operation) and writes the queue's
 //   result registers. A queue is dirty from a change of its head or of its non-empty bit, a
 //   change of its tail while its result is not of a full window, or a wake request; a head
 //   change (or an entry unlinked from behind the head) cancels the walks of the queue in
@@ -40,10 +41,12 @@ module bnf_sched_pair_walk #(
     input  wire [            NE-1:0] e_pk,
     input  wire [            NE-1:0] f_elig,
     input  wire [            NE-1:0] f_stg_wait,
+    input  wire [            NE-1:0] f_pred_wait,
     // walk request: the waiting partner of a queue's result has become eligible
     input  wire [           NQC-1:0] wake,
     // result per queue: valid, the head it belongs to, a partner (P3) or a waiting partner
-    // (P7) with its position and the entry before it, the entry at position 1
+    // (P7, or waiting for its predecessor) with its position and the entry before it, the
+    // entry at position 1
     output wire [           NQC-1:0] r_v,
     output wire [NQC*$clog2(NE)-1:0] r_head,
     output wire [           NQC-1:0] r_pr,
@@ -63,7 +66,8 @@ module bnf_sched_pair_walk #(
   localparam integer QIW = $clog2(NQC);
   localparam integer W = PAIR_WIN;
   // Registered fields of one entry (bit offsets): eligible, pairable (tag entry, no no-pair
-  // flag), staging incomplete (f_stg_wait), codeword count, code, page, plane, kind
+  // flag), staging incomplete (f_stg_wait), codeword count, code, page, plane, kind, waiting
+  // for its predecessor (f_pred_wait)
   localparam integer F_ELIG = 0;
   localparam integer F_PK = 1;
   localparam integer F_STGW = 2;
@@ -72,7 +76,8 @@ module bnf_sched_pair_walk #(
   localparam integer F_PAGE = 9;
   localparam integer F_PLANE = 17;
   localparam integer F_KIND = 18;
-  localparam integer FW = 22;
+  localparam integer F_PRW = 22;
+  localparam integer FW = 23;
 
   `BNF_ELAB_CHECK(g_chk_win, PAIR_WIN >= 2 && PAIR_WIN <= 4)
   `BNF_ELAB_CHECK(g_chk_nqc, NQC >= 4 && (NQC & (NQC - 1)) == 0)
@@ -82,6 +87,7 @@ module bnf_sched_pair_walk #(
   function automatic [FW-1:0] f_fields(input [EW-1:0] x);
     begin
       f_fields = {
+        f_pred_wait[x],
         e_kind[x*4+:4],
         e_row[x*20+8],
         e_row[x*20+:8],
@@ -246,8 +252,11 @@ module bnf_sched_pair_walk #(
   endgenerate
 
   // ============================================================================================
-  // Compare stage: the first position that pairs with the head (m, P2 and P3), and the first
-  // that would pair but is a program still being staged (m_w, the waiting partner of P7)
+  // Compare stage: the first position that pairs with the head (m, P2 and P3), else the first
+  // that would pair but is a program still being staged (m_w, the waiting partner of P7), else
+  // the first that would pair but waits for its predecessor (m_p: with sequential pages of a
+  // plane pair, the head and its partner are released by one multi-plane done, so the walk
+  // after the pop of the pair before finds both waiting)
   // ============================================================================================
   wire [W*FW-1:0] fl = g_st[W].fld;
   wire [W*EW-1:0] en = g_st[W].ent;
@@ -260,6 +269,7 @@ module bnf_sched_pair_walk #(
   wire h_pk = fl[F_PK];
   wire [W-1:1] m;
   wire [W-1:1] m_w;
+  wire [W-1:1] m_p;
 
   generate
     for (gk = 1; gk < W; gk = gk + 1) begin : g_cmp
@@ -272,10 +282,11 @@ module bnf_sched_pair_walk #(
           ((h_kind != OPK_READ) || (cw_sum <= 5'd8));
       assign m[gk]   = addr_ok && p[F_ELIG];
       assign m_w[gk] = addr_ok && p[F_STGW] && (h_kind == OPK_PROGRAM);
+      assign m_p[gk] = addr_ok && p[F_PRW];
     end
   endgenerate
 
-  wire [W-1:1] mm = (|m) ? m : m_w;
+  wire [W-1:1] mm = (|m) ? m : (|m_w) ? m_w : m_p;
   reg [1:0] sel;
   integer j;
 
@@ -320,7 +331,7 @@ module bnf_sched_pair_walk #(
           res_v_q[gi]    <= 1'b1;
           res_full_q[gi] <= pvl[W-1];
           res_pr_q[gi]   <= |m;
-          res_pw_q[gi]   <= (|m_w) && !(|m);
+          res_pw_q[gi]   <= ((|m_w) || (|m_p)) && !(|m);
           res_w1v_q[gi]  <= pvl[1];
         end
       end
@@ -348,7 +359,7 @@ module bnf_sched_pair_walk #(
   // The arbiter's one-hot grant, the tail and the eligibility of the head are not needed
   // after the walk, and re-read entries have no pairable fields.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, dgnt, g_st[W].t, fl[F_ELIG], fl[F_STGW], pvl[0]};
+  wire unused_ok = &{1'b0, dgnt, g_st[W].t, fl[F_ELIG], fl[F_STGW], fl[F_PRW], pvl[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -126,7 +126,9 @@ enterprise-8ch (see "Known issues").
   resume by read count, time or no read waiting, retry and soft re-reads served while
   suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
   four-entry window of each queue (one window walker per channel), with a bounded hold of a
-  staged program head while its plane partner stages (`SCHED_CTRL.pair_hold`); cache-read
+  staged program head while its plane partner stages (`SCHED_CTRL.pair_hold`), and a partner
+  that waited for its predecessor paired once the predecessor's done releases it (sequential
+  pages of a block pair queued at once); cache-read
   chaining (first, next, last) per die, reads of one block released at their predecessor
   read's issue so that they chain, the chain successor's row sent with each chained read; a
   command aborted while it is being issued, or aborted behind its queue's head, never reaches
