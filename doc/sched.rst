@@ -451,8 +451,7 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     pop, with or without a partner unlinked, or an insertion into an empty queue), when an
     entry is taken from behind its head (D4) or inserted behind it (a re-read behind the
     re-reads that lead a read queue, or a requeued read behind them, R8; both counted as a head
-    change), when its
-    tail changes while its result is not known to be of a full window (an insertion into a
+    change), when its tail changes while its result is not known to be of a full window (an insertion into a
     queue with fewer than ``PAIR_WIN`` entries), and when the waiting partner of its result
     becomes eligible; it is cleared in the cycle the walker reads the queue's head, and an
     event in that cycle is covered by that walk. Changes are seen from the queue registers, one
@@ -460,14 +459,16 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
 
     A result is not stale in a way that matters: the queue's entries change only at its two
     ends, except for a chained read taken from behind the head (C4) and an insertion behind the
-    head (R8), which count as a head change: it sets the dirty bit, cancels the walks in flight and clears the result, one cycle
-    after the queue registers update as for a head change. An insertion appends at the tail and changes only the tail entry's next pointer, so
+    head (R8), which count as a head change: each sets the dirty bit, cancels the walks in
+    flight and clears the result, one cycle after the queue registers update as for a head
+    change. An insertion at the tail changes only the tail entry's next pointer, so
     every valid position of a result stays what it was; the window can only grow, which sets the
     dirty bit. The middle of a queue changes only when a pair's partner is unlinked, and that
     happens only with the pop of its head (P4; a partner unlinked at the tail makes the entry
-    before it the tail in the same pop), or when an entry is taken from behind the head (D4),
-    which is seen as a head change. So while the head is unchanged and no entry has been taken
-    from behind it, the entries of a result are still in their positions. A head change clears the result's valid bit in the next cycle
+    before it the tail in the same pop), or when an entry is taken from behind the head (D4)
+    or inserted behind it (R8), which is seen as a head change. So while the head is unchanged
+    and no entry has been taken from behind it or inserted behind it, the entries of a result
+    are still in their positions. A head change clears the result's valid bit in the next cycle
     and cancels every walk of the queue that read its head before the change, and the users
     compare the head with the one the result was computed for, so a result is never applied to
     another head (also not to the same entry returning to the head later). The fields compared
@@ -638,8 +639,7 @@ C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_
     Timing. Positions 1 to 3 come from the head's next pointer and then one register stage per
     position (P1), so they follow a change of the queue within three cycles: a pop, an unlink
     from the middle, an insertion behind the head (R8) or a change of the head or of the
-    non-empty bit makes the queue unsettled
-    in the cycle it is seen and in the three cycles after it, and positions behind the head
+    non-empty bit makes the queue unsettled in the cycle it is seen and in the three cycles after it, and positions behind the head
     are not used meanwhile (for successors as for C4). A result registered before such a
     change is not used in the cycle in which the change is seen.
 C3. Opening. With ``cfg_cache_en``, a chainable read that is not paired, on a die that is not
