@@ -1668,7 +1668,7 @@ behind a program or erase of its block"), seed 2 at cycle 278 (tag 4 to die 1).
 ``sched_requeue`` (seeds 1, 2; page "Die scheduler", "Reads in recovery", R8): the sequencer
 model answers a quarter of the first reads with the requeue report, at random times, with
 re-reads, aborts and failures alongside; the model puts a requeued read back at the head of its
-queue (behind a re-read head), expects no report for it and its later issue from there, and
+queue (behind the re-reads that lead it), expects no report for it and its later issue from there, and
 applies rule 5's re-read exception; an entry aborted while on the die and then requeued leaves
 with ABORTED. The test requires at least 30 requeues, all seen by the model, and 30 re-read
 operations. Both seeds pass at both configurations: 83 and 70 requeues (289 and 251 re-read

@@ -116,7 +116,7 @@ module bnf_sched #(
     output wire [                                            NUM_CH*4-1:0] sd_op_cw_cnt2,
     output wire [                          NUM_CH*8*$clog2(BUF_SLOTS)-1:0] sd_op_slots2,
     input  wire [                                  NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy,
-    // per die: a re-read or soft read waits at a read-queue head (registered)
+    // per die: a re-read or soft read of the die is queued (registered)
     output wire [                                  NUM_CH*DIES_PER_CH-1:0] sd_rr_wait,
     // dones from the channel sequencers
     input  wire [                                              NUM_CH-1:0] cs_done_valid,

@@ -1,18 +1,18 @@
 // bnf_sched_queue: the die scheduler's queues and die state (the Die scheduler page, "Rules"
-// 1, 5, 6 and 9).
+// 1, 5, 6 and 9; "Reads in recovery", R8).
 //
-// Function: one linked-list queue per die and class (head, tail, non-empty; the next pointers
-//   through the entries) with a push at the insertion's update stage and a pop at a decision;
-//   per die the busy bit (from an issue to its done; cleared by a suspend, set again by the
-//   resume), the entry on the die, and the offline bit (set by a done with offline, cleared by a die reset's done
-//   with status OK); a pair's partner is unlinked with the pop of its head;
-//   a requeued read (a done with ST_REQUEUE: the first read gave its die back) goes back to the
-//   head of its queue, behind the head when that is a re-read, from a one-entry requeue
-//   register that waits for a cycle without an insertion or pop on that queue, and only then
-//   ends the die's busy state; per die, whether a re-read is at a read-queue head; an entry
-//   that leaves from behind its queue's head (a designated dependency entry or an open chain's read, ex_mid) is
-//   unlinked: the entry before it, found by a compare of the next pointers of the queue's
-//   queued entries, takes its next pointer (and becomes the tail in its place).
+// Function: one linked-list queue per die and class (head, tail, non-empty; next pointers
+//   through the entries): a push at the insertion's update stage (at the tail; a re-read at
+//   the front, behind the re-reads that lead its queue), a pop at a decision (a pair's partner
+//   unlinked with its head; an entry from behind the head, ex_mid, unlinked through the entry
+//   before it, found by a compare of the next pointers); per die the busy bit (from an issue to
+//   its done; cleared by a suspend, set by the resume), the entry on the die and the offline
+//   bit; a requeued read (done ST_REQUEUE) goes back behind its queue's leading re-reads, else
+//   to the head, from a one-entry register that waits for a cycle without a push or pop on that
+//   queue, and only then ends the die's busy state; per die, whether a re-read of the die is
+//   queued (sd_rr_wait), and the re-reads-first bit (set by a requeue, cleared once none is)
+//   that keeps the die's first reads off it; decisions taken before an insertion changed a
+//   non-empty queue's head are dropped.
 // Latency: updates land at the end of the cycle of the push, pop, issue or done; a requeue one
 //   or two cycles after its done; the re-read waiting bit one cycle after the entries change.
 // Handshakes: none (rq_busy_q holds the done arbiter while a requeue waits).
