@@ -116,7 +116,7 @@ module bnf_sched #(
     output wire [                                            NUM_CH*4-1:0] sd_op_cw_cnt2,
     output wire [                          NUM_CH*8*$clog2(BUF_SLOTS)-1:0] sd_op_slots2,
     input  wire [                                  NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy,
-    // per die: a re-read or soft read waits at a read-queue head (registered)
+    // per die: a re-read or soft read of the die is queued (registered)
     output wire [                                  NUM_CH*DIES_PER_CH-1:0] sd_rr_wait,
     // dones from the channel sequencers
     input  wire [                                              NUM_CH-1:0] cs_done_valid,
@@ -209,6 +209,7 @@ module bnf_sched #(
   wire [NE-1:0] f_free;
   wire [NE-1:0] f_reset;  // a die reset: issued on an offline die, where the rest leave
   wire [NE-1:0] f_stg_wait;  // a program not eligible only because its staging is incomplete
+  wire [NE-1:0] f_pred_wait;  // a tag entry that waits for its predecessor's array operation
   wire [NUM_TAGS*8-1:0] t_faddr;
   wire [NUM_TAGS*32-1:0] t_fdata;
   wire [NUM_TAGS*8*SLOT_W-1:0] t_slots;
@@ -248,8 +249,12 @@ module bnf_sched #(
   // an abort.
   wire ex_mid_q;
   wire ex_mid_drop = ex_mid_q && ins_upd_q && ({ins_die_q, ins_cls_upd} == {ex_die, ex_cls});
-  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop;
-  wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop;
+  // A decision taken before an insertion changed a queue's head (a re-read goes to the front of
+  // its queue, a requeued read to the head) is dropped the same way: the pop takes the head.
+  wire q_hins_recent;
+  wire ex_issue = ex_valid && !ex_drain && !ex_aux_q && !ab_recent && !ex_mid_drop &&
+      !q_hins_recent;
+  wire ex_leave = ex_valid && ex_drain && !ex_aux_q && !ex_mid_drop && !q_hins_recent;
   wire ex_pop = ex_issue || ex_leave;
   wire sp_go;  // the suspend or resume decision is confirmed
   wire ex_res = sp_go && ex_aux_res;
@@ -319,6 +324,8 @@ module bnf_sched #(
   wire [NE-1:0] ac_q;
   wire [NE-1:0] e_first;
   wire [NDIE*4-1:0] q_mchg;
+  wire [NDIE*4-1:0] q_mins;  // an entry was inserted behind a queue's head
+  wire [NDIE-1:0] d_rrf;  // the die's first reads wait for its re-reads
   wire [NDIE*2-1:0] cn_v;
   wire [NDIE*2*EW-1:0] cn_e;
   wire ex_cn_v;
@@ -455,6 +462,7 @@ module bnf_sched #(
       .ins_rdm_q     (ins_rdm_q),
       .ins_cls_upd   (ins_cls_upd),
       .t_rcv         (t_rcv),
+      .d_rrf         (d_rrf),
       .rc_close      (rc_close),
       .rc_close_tag  (rc_close_tag),
       .e_rd_open     (e_rd_open),
@@ -496,6 +504,7 @@ module bnf_sched #(
       .f_free        (f_free),
       .f_reset       (f_reset),
       .f_stg_wait    (f_stg_wait),
+      .f_pred_wait   (f_pred_wait),
       .t_faddr       (t_faddr),
       .t_fdata       (t_fdata),
       .t_slots       (t_slots),
@@ -560,7 +569,10 @@ module bnf_sched #(
       .d_busy_q   (d_busy),
       .d_offline_q(d_offline),
       .d_entry    (d_entry),
-      .d_rr_head_q(sd_rr_wait)
+      .q_mins_q   (q_mins),
+      .hins_recent(q_hins_recent),
+      .d_rrq_q    (sd_rr_wait),
+      .d_rrf_q    (d_rrf)
   );
 
   // ============================================================================================
@@ -910,7 +922,7 @@ module bnf_sched #(
       .q_head         (q_head),
       .q_tail         (q_tail),
       .e_next         (e_next),
-      .q_mchg         (q_mchg),
+      .q_mchg         (q_mchg | q_mins),
       .e_valid        (e_valid),
       .e_kind         (e_kind),
       .e_row          (e_row),
@@ -919,6 +931,7 @@ module bnf_sched #(
       .e_code         (e_code),
       .f_elig         (f_pair_elig),
       .f_stg_wait     (f_stg_wait),
+      .f_pred_wait    (f_pred_wait),
       .e_aged         (e_aged),
       .t_slots        (t_slots),
       .no_pair        (no_pair),
@@ -971,6 +984,7 @@ module bnf_sched #(
       .e_next        (e_next),
       .w1_v          (w1_v),
       .w1_e          (w1_e),
+      .q_mins        (q_mins),
       .e_valid       (e_valid),
       .e_kind        (e_kind),
       .e_row         (e_row),
