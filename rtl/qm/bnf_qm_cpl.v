@@ -3,8 +3,9 @@
 // Function: takes completed tags from the completion queue in completion order, reads their
 //   tag-table fields and piece records, and writes each 16-byte entry (the Interfaces page,
 //   section Completion entry) at cq_base + 16 * tail through the qc write requester (ID 4). The
-//   phase bit starts at 1 and inverts when the tail wraps. A full ring (tail + 1 = head) holds
-//   the entry until the head doorbell moves. Once an entry issues its tag is freed (fr_*). A
+//   phase bit starts at 1 and inverts when the tail wraps. A full ring (tail + 1 = head) or a
+//   size below 2 holds the entry; it takes the tail and phase of its issue cycle (so one held
+//   across a ring reset goes to the new tail with the new phase), and its tag is then freed. A
 //   failed command (status not OK) writes one error-log record; a write response with
 //   SLVERR/DECERR counts the entry as lost (sts_cq_lost, saturating), raises ev_cpl_wr_err and
 //   logs the entry's record again with the lost flag (bit 86); the OKAY response of the write
@@ -111,6 +112,8 @@ module bnf_qm_cpl #(
   localparam integer CPL_OUTST = 8;
   localparam integer LOG_DEPTH = 4;
   localparam integer REC_LOST = 86;
+  // Phase bit of the entry (word 0 [24]).
+  localparam integer ENT_PHASE = 24;
   localparam [14:0] LOST_SAT = 15'h7FFF;
   // States
   localparam [2:0] CW_IDLE = 3'd0;
@@ -139,6 +142,7 @@ module bnf_qm_cpl #(
   reg               cw_phase_q;
   reg  [      15:0] cw_tail_inc_q;
   reg               cw_full_q;
+  reg               cw_ring_on_q;
   reg  [AXI_AW-5:0] cw_addr_q;
   reg  [      14:0] cw_lost_q;
   // The write in SEND carries the phase bit (always at 128 bits; the second write at 64).
@@ -151,7 +155,11 @@ module bnf_qm_cpl #(
 
   // ---------------------------------------------------------------------------------------------
   // Ring position: the next tail, the full flag and the entry address, registered every cycle
-  // (the tail moves at most once per entry, and an entry spends two cycles before ISSUE).
+  // (the tail moves at most once per entry, and an entry spends two cycles before ISSUE). The
+  // full flag uses the next tail of the cycle before, computed with that cycle's size: it counts
+  // the ring as full unless its size has been at least 2 for two cycles, so that a size raised
+  // from below 2 (the tail's wrap point changes) is never judged with the old wrap point; ISSUE
+  // also checks the size of its own cycle, so no entry issues once the size drops below 2.
   // ---------------------------------------------------------------------------------------------
   assign cw_ring_on = (cfg_cq_size >= 16'd2);
 
@@ -162,9 +170,11 @@ module bnf_qm_cpl #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cw_full_q <= 1'b1;
+      cw_ring_on_q <= 1'b0;
+      cw_full_q    <= 1'b1;
     end else begin
-      cw_full_q <= !cw_ring_on || (cw_tail_inc_q == cfg_cq_head);
+      cw_ring_on_q <= cw_ring_on;
+      cw_full_q    <= !cw_ring_on || !cw_ring_on_q || (cw_tail_inc_q == cfg_cq_head);
     end
   end
 
@@ -247,7 +257,7 @@ module bnf_qm_cpl #(
   // ---------------------------------------------------------------------------------------------
   // ISSUE needs ring space, an outstanding slot and, for a failed entry, room in the log queue
   // that no lost-entry record takes in this cycle.
-  assign cw_issue     = (cw_state_q == CW_ISSUE) && !cw_full_q && ob_wr_ready &&
+  assign cw_issue     = (cw_state_q == CW_ISSUE) && cw_ring_on && !cw_full_q && ob_wr_ready &&
       (!cw_fail_q || (lq_wr_ready && !b_log));
   assign cw_send_done = (cw_state_q == CW_SEND) && (!qc_aw_valid || qc_aw_ready) &&
       (!qc_w_valid || qc_w_ready);
@@ -297,7 +307,9 @@ module bnf_qm_cpl #(
     end
   end
 
-  // Entry and log record, built when the fields arrive (READ).
+  // Entry and log record, built when the fields arrive (READ). The phase bit is ring state: it
+  // is written at issue from the phase of the tail the entry goes to, since a ring reset while
+  // the entry waits in ISSUE moves the tail and resets the phase.
   wire [ 7:0] cw_status;
   wire [31:0] cw_word0;
   wire [31:0] cw_word2;
@@ -315,7 +327,7 @@ module bnf_qm_cpl #(
       ((cw_is_rb && pr_status == ST_OK) ? ST_REBUILT : pr_status);
   assign cw_midx = !cw_is_rb ? 8'h00 : ((cw_status == ST_ABORTED) ? 8'hFF : xr_midx);
   assign cw_tag8 = {{(8 - TAG_W) {1'b0}}, cw_tag_q};
-  assign cw_word0 = {5'd0, cr_ring, cw_phase_q, cw_status, cr_cid};
+  assign cw_word0 = {5'd0, cr_ring, 1'b0, cw_status, cr_cid};
   assign cw_word2 = {pr_mask, cw_tag8, cr_slot};
   assign cw_word3 = {8'd0, cw_midx, cr_head};
   // Decode history of a read (word 1 holds result data for other commands).
@@ -331,6 +343,10 @@ module bnf_qm_cpl #(
     end
     if (cw_state_q == CW_READ) begin
       cw_entry_q <= {cw_word3, cw_word2, pr_word1, cw_word0};
+    end else if (cw_issue) begin
+      cw_entry_q[ENT_PHASE] <= cw_phase_q;
+    end
+    if (cw_state_q == CW_READ) begin
       cw_ring_q <= cr_ring;
       cw_fail_q <= (cw_status != ST_OK) && (cw_status != ST_REBUILT);
       cw_rb_q <= cw_is_rb;
