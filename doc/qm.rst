@@ -164,9 +164,16 @@ Dispatch
 --------
 
 A valid command goes to the command queue (2 entries) and, for a program, its staging job to
-the staging queue (8 entries, so reads do not wait behind programs whose staging waits for
-buffer slots); both leave in allocation order. The command queue feeds the ``qm_cmd_*``
-register; ``qm_h2s_*`` comes from the staging queue head. A non-program command whose tag is
+the staging queue; both leave in allocation order. The staging queue holds tags, ``NUM_TAGS``
+entries (``bnf_fifo_sync``), and the jobs' fields (host addresses, ``cw_cnt``, code, XOR mode,
+context and count) sit in a ``bnf_ram_2p`` of ``NUM_TAGS`` words indexed by tag, written with
+the push. A queued program holds its tag until its staging has settled (Die scheduler, rule
+7), so the queue has room for every push: the dispatch takes a command whenever the command
+queue has room, and no descriptor of any ring waits for a program's host data or buffer slots,
+so reads do not wait behind programs. The command queue feeds the ``qm_cmd_*`` register;
+``qm_h2s_*`` comes from the staging head register (the popped tag) and the RAM word read with
+the pop, held until the DMA takes the job: a program pushed in cycle ``t`` is offered on
+``qm_h2s_*`` from ``t + 2``. A non-program command whose tag is
 aborted while it waits in the command queue is not sent: it goes to the piece tracker as a
 forced completion and completes with ABORTED. A program is always sent, because its staging job
 may already be with the DMA and the scheduler reports the staging result.

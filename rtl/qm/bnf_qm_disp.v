@@ -2,16 +2,19 @@
 //   to the DMA.
 //
 // Function: a command pushed by the intake goes to the command queue and, for a program, its
-//   staging job to the staging queue (H2S_DEPTH deep, so reads are not held behind programs
-//   waiting for buffer slots). Both leave in tag allocation order. The command queue feeds the
-//   qm_cmd_* output register. A non-program command whose tag was aborted before it was offered
-//   to the scheduler is not sent: it is handed to the piece tracker as a forced completion
-//   (fc_*), which completes it with ABORTED. A program is always sent, since its staging job may
-//   already be with the DMA and the scheduler must see the staging result.
+//   staging job to the staging queue. Both leave in tag allocation order. The staging queue
+//   holds tags (NUM_TAGS entries) and the jobs' fields sit in a RAM indexed by tag: every queued
+//   program holds its tag until its staging has settled, so the queue has room for every push
+//   and a program whose host data is late never holds back the intake. The command queue feeds
+//   the qm_cmd_* output register. A non-program command whose tag was aborted before it was
+//   offered to the scheduler is not sent: it is handed to the piece tracker as a forced
+//   completion (fc_*), which completes it with ABORTED. A program is always sent, since its
+//   staging job may already be with the DMA and the scheduler must see the staging result.
 // Latency: a command pushed in cycle t is offered on qm_cmd_* from cycle t+2; a staging job on
-//   qm_h2s_* from cycle t+1.
-// Handshakes: dp_* valid/ready (ready needs room in both queues for a program); qm_cmd_* from a
-//   register; qm_h2s_* from the staging queue head; fc_* valid/ready.
+//   qm_h2s_* from cycle t+2 (tag queue, then the RAM read).
+// Handshakes: dp_* valid/ready (ready is the command queue's room); qm_cmd_* from a register;
+//   qm_h2s_* from the staging head register and the RAM's read data, held until ready; fc_*
+//   valid/ready.
 `include "bnf_assert.vh"
 
 module bnf_qm_disp #(
@@ -79,9 +82,9 @@ module bnf_qm_disp #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
   localparam integer CMD_DEPTH = 2;
-  localparam integer H2S_DEPTH = 8;
   localparam integer CMD_PW = TAG_W + 2 + 4 + 1 + DIE_W + 20 + 3 + 4 + 2 + 8 + 32 + 2;
-  localparam integer H2S_PW = TAG_W + 2 * AXI_AW + 4 + 2 + 11;
+  // Staging job fields: data and metadata addresses, cw_cnt, code, XOR mode, context, count.
+  localparam integer H2S_FW = 2 * AXI_AW + 4 + 2 + 11;
 
   `BNF_ELAB_CHECK(g_chk_tags, NUM_TAGS >= 4 && (1 << TAG_W) == NUM_TAGS)
   `BNF_ELAB_CHECK(g_chk_dies, NUM_CH * DIES_PER_CH >= 2)
@@ -90,18 +93,28 @@ module bnf_qm_disp #(
   wire                       dq_cmd_rd_valid;
   wire                       dq_cmd_rd_ready;
   wire [         CMD_PW-1:0] dq_cmd_rd_data;
-  wire                       dq_h2s_wr_ready;
-  wire [         H2S_PW-1:0] dq_h2s_rd_data;
   wire                       dq_push;
+  wire                       dq_h2s_push;
+  // The tag queue never refuses a push (checker): one entry per tag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                       dq_h2s_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       dq_h2s_rd_valid;
+  wire                       dq_h2s_pop;
+  wire [          TAG_W-1:0] dq_h2s_rd_tag;
+  wire [         H2S_FW-1:0] dq_h2s_fields;
+  reg                        sh_valid_q;
+  reg  [          TAG_W-1:0] sh_tag_q;
 
   // Occupancies are not needed: the handshakes carry full and empty.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(CMD_DEPTH):0] dq_cmd_count;
-  wire [$clog2(H2S_DEPTH):0] dq_h2s_count;
+  wire [            TAG_W:0] dq_h2s_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dp_ready = dq_cmd_wr_ready && (!dp_is_prog || dq_h2s_wr_ready);
-  assign dq_push  = dp_valid && dp_ready;
+  assign dp_ready    = dq_cmd_wr_ready;
+  assign dq_push     = dp_valid && dp_ready;
+  assign dq_h2s_push = dq_push && dp_is_prog;
 
   bnf_fifo_sync #(
       .WIDTH(CMD_PW),
@@ -132,29 +145,69 @@ module bnf_qm_disp #(
       .count(dq_cmd_count)
   );
 
+  // ---------------------------------------------------------------------------------------------
+  // Staging queue: program tags in allocation order, the job fields by tag
+  // ---------------------------------------------------------------------------------------------
   bnf_fifo_sync #(
-      .WIDTH(H2S_PW),
-      .DEPTH(H2S_DEPTH)
+      .WIDTH(TAG_W),
+      .DEPTH(NUM_TAGS)
   ) u_h2s_q (
       .clk     (clk),
       .rst_n   (rst_n),
-      .wr_valid(dq_push && dp_is_prog),
+      .wr_valid(dq_h2s_push),
       .wr_ready(dq_h2s_wr_ready),
-      .wr_data ({dp_tag, dp_daddr, dp_maddr, dp_cw_cnt, dp_code, dp_xor}),
-      .rd_valid(qm_h2s_valid),
-      .rd_ready(qm_h2s_ready),
-      .rd_data (dq_h2s_rd_data),
+      .wr_data (dp_tag),
+      .rd_valid(dq_h2s_rd_valid),
+      .rd_ready(dq_h2s_pop),
+      .rd_data (dq_h2s_rd_tag),
       .count   (dq_h2s_count)
   );
 
-  assign qm_h2s_tag    = dq_h2s_rd_data[H2S_PW-1-:TAG_W];
-  assign qm_h2s_daddr  = dq_h2s_rd_data[17+AXI_AW+:AXI_AW];
-  assign qm_h2s_maddr  = dq_h2s_rd_data[17+:AXI_AW];
-  assign qm_h2s_cw_cnt = dq_h2s_rd_data[16:13];
-  assign qm_h2s_code   = dq_h2s_rd_data[12:11];
-  assign qm_h2s_xmode  = dq_h2s_rd_data[10:9];
-  assign qm_h2s_xctx   = dq_h2s_rd_data[8:5];
-  assign qm_h2s_xcnt   = dq_h2s_rd_data[4:0];
+  // A tag is read from the RAM at the earliest in the cycle after its write (the tag reaches the
+  // queue head one cycle after its push), and is not written again before its job has left:
+  // the RAM's ports never meet on one address.
+  bnf_ram_2p #(
+      .WIDTH(H2S_FW),
+      .DEPTH(NUM_TAGS)
+  ) u_h2s_fields (
+      .clk    (clk),
+      .wr_en  (dq_h2s_push),
+      .wr_addr(dp_tag),
+      .wr_data({dp_daddr, dp_maddr, dp_cw_cnt, dp_code, dp_xor}),
+      .rd_en  (dq_h2s_pop),
+      .rd_addr(dq_h2s_rd_tag),
+      .rd_data(dq_h2s_fields)
+  );
+
+  // Staging head: the popped tag, its fields on the RAM's read data (held until the next read,
+  // which is the next pop: only once the job has been taken or the head is empty).
+  assign dq_h2s_pop = dq_h2s_rd_valid && (!sh_valid_q || qm_h2s_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid_q <= 1'b0;
+    end else if (dq_h2s_pop) begin
+      sh_valid_q <= 1'b1;
+    end else if (qm_h2s_ready) begin
+      sh_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dq_h2s_pop) begin
+      sh_tag_q <= dq_h2s_rd_tag;
+    end
+  end
+
+  assign qm_h2s_valid  = sh_valid_q;
+  assign qm_h2s_tag    = sh_tag_q;
+  assign qm_h2s_daddr  = dq_h2s_fields[17+AXI_AW+:AXI_AW];
+  assign qm_h2s_maddr  = dq_h2s_fields[17+:AXI_AW];
+  assign qm_h2s_cw_cnt = dq_h2s_fields[16:13];
+  assign qm_h2s_code   = dq_h2s_fields[12:11];
+  assign qm_h2s_xmode  = dq_h2s_fields[10:9];
+  assign qm_h2s_xctx   = dq_h2s_fields[8:5];
+  assign qm_h2s_xcnt   = dq_h2s_fields[4:0];
 
   // Command queue head fields.
   wire [TAG_W-1:0] hd_tag;
