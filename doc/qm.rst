@@ -98,23 +98,44 @@ Tag allocation and decode
 -------------------------
 
 The free list (``bnf_fifo_sync`` of ``NUM_TAGS`` tags) is filled with every tag after reset.
-Per ring the intake counts the tags held; the unused reserve of a ring is
-``max(sq_tag_resv - held, 0)``. Ring ``r`` may take a tag only while the free tags outnumber
-the sum of the other rings' unused reserves. Stage 1 registers the unused reserves (from the
-held counts) and, alongside them, the free count; stage 2 compares the two and registers the
-per-ring permission. Both operands of the compare therefore describe the same cycle: a free of
-a tag of a reserving ring raises the free count and that ring's unused reserve together, and
-seeing only the raised free count would let another ring take that reserve. An older but
-consistent snapshot is safe, and the intake's next grant comes at least five cycles after the
-last one, when the stages hold the effect of that grant. Among the rings that hold a
-descriptor and pass the rule, ``bnf_qm_wrr`` with the ring weights picks one.
+The intake counts the tags held per ring and, separately, those held by member reads of the XOR
+rebuild engine; the rebuild reads themselves count on their rings. The unused reserve of a ring
+is ``max(sq_tag_resv - held, 0)``; the engine has a reserve of one tag, unused while no member
+read holds a tag and the reserve applies (XOR_CTRL ``xor_en`` set, or a rebuild read in the
+engine or its job register). The rings' reserves must add up to less than ``NUM_TAGS``.
+
+- Ring ``r`` may take a tag only while the free tags outnumber the other rings' unused reserves
+  plus the engine's.
+- A member read may take a tag when no other member read holds one (any free tag), and
+  otherwise only while the free tags outnumber the four rings' unused reserves.
+
+Each grant under these rules leaves the free tags at least the sum of all unused reserves, the
+engine's included (they add up to at most ``NUM_TAGS``), so a ring below its reserve and an
+engine without a member read find a tag at once. This is why no rebuild can deadlock on tags:
+a rebuild read holds its tag while it waits for its member reads, but its first member read
+never waits for a tag, and a member read ends without needing another tag (it is a read
+through the scheduler, the recovery ladder and the DMA), so the member reads run one after
+another at least. Raising a reserve or setting ``xor_en`` while tags are held can leave the
+free tags below the reserves for a while; the first member read still takes any free tag, and
+every tag but those of the two rebuild reads in the engine and its job register belongs to a
+command that ends without the engine.
+
+Stage 1 registers the unused reserves (from the held counts) and, alongside them, the free
+count; stage 2 compares the two and registers the permissions. Both operands of the compare
+therefore describe the same cycle: a free of a tag of a reserving ring raises the free count
+and that ring's unused reserve together, and seeing only the raised free count would let
+another ring take that reserve. An older but consistent snapshot is safe, and the intake's
+next grant comes at least five cycles after the last one, when the stages hold the effect of
+that grant. Among the rings that hold a descriptor and pass the rule, ``bnf_qm_wrr`` with the
+ring weights picks one.
 
 Member reads of the XOR rebuild engine (the Cross-die XOR parity page, "Tags of member reads"):
-in IDLE a request of the engine (``mr_valid``) is granted before the rings when a tag is free and
-the reserve rule lets the rebuild's ring take one; it reads no prefetch entry but passes through
-READ and LAST all the same (so grants stay five cycles apart), and DEC writes the tag table and
-the dispatch push from the request: a read of the rebuild's ring with the entry's die, row and
-code, command id FFFFh, no host addresses.
+in IDLE a request of the engine (``mr_valid``) is granted before the rings when a tag is free
+and the rule above lets the engine take one; it reads no prefetch entry but passes through READ
+and LAST all the same (so grants stay five cycles apart), and DEC writes the tag table and the
+dispatch push from the request: a read of the rebuild's ring with the entry's die, row and code,
+command id FFFFh, no host addresses. Its free comes from the completion writer marked as a
+member read's (``fr_member``), so it counts off the engine's tags.
 
 The free list is checked by ``bnf_qm_intake_chk`` with a shadow bit per held tag (set by the
 tag-table write that hands the tag out, cleared by its free) and proved by SymbiYosys

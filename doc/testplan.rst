@@ -1816,9 +1816,8 @@ program). A test marks a die failed with none of its commands outstanding.
      - NUM_TAGS + 4 rebuild reads of the pages of one stripe submitted back to back to the
        host-read ring, so that rebuilds waiting with their tags hold every tag the ring can
        take while the first needs tags for its member reads: every one completes REBUILT (no
-       hang), XOR_REB_CNT counts them, the engine idle at the end. The page does not say how a
-       member read finds a tag then (rebuild reads wait with their tags, member reads take tags
-       under the ring's rules): this test holds the design to completing
+       hang), XOR_REB_CNT counts them, the engine idle at the end (the rule of the Cross-die
+       XOR parity page, "Tags of member reads")
    * - ``xor_mix`` (55)
      - stripe B's members with long program times on the dies of stripe A, host reads of A's
        pages and rebuilds of A's pages behind them (suspends required), B's parity; a failed

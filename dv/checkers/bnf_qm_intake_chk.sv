@@ -2,8 +2,9 @@
 //
 // Grants are one-hot, only in IDLE with a free tag; every grant is followed by exactly one
 // tag-table write before the next grant; the free list is never written while full, and free
-// plus held tags always equal NUM_TAGS once it is filled; the dispatch push is held until
-// ready. A shadow bit per tag (set by the tag-table write that hands the tag out, cleared by
+// plus held tags (per ring and by member reads) always equal NUM_TAGS once it is filled; a free
+// is marked as a member read's exactly when it frees a tag handed to a member read; the
+// dispatch push is held until ready. A shadow bit per tag (set by the tag-table write that hands the tag out, cleared by
 // its free): a free names a held tag, a tag handed out or in flight (READ to the first WRITE
 // cycle) is not held, and free plus in flight plus held tags equal NUM_TAGS (the properties of
 // the tag free-list proof, dv/formal/bnf_qm_intake_formal.sv).
@@ -21,10 +22,13 @@ module bnf_qm_intake_chk #(
     input logic                              fl_wr_ready,
     input logic [        $clog2(NUM_TAGS):0] fl_count,
     input logic [4*($clog2(NUM_TAGS)+1)-1:0] rs_used_q,
+    input logic [        $clog2(NUM_TAGS):0] rs_mem_q,
+    input logic                              in_mem_q,
     input logic                              tw_valid,
     input logic [      $clog2(NUM_TAGS)-1:0] tw_tag,
     input logic                              fr_valid,
     input logic [      $clog2(NUM_TAGS)-1:0] fr_tag,
+    input logic                              fr_member,
     input logic                              dp_valid,
     input logic                              dp_ready,
     input logic [                       3:0] dp_kind,
@@ -59,7 +63,7 @@ module bnf_qm_intake_chk #(
   end
 
   always_comb begin
-    held = 0;
+    held = int'(rs_mem_q);
     for (int r = 0; r < 4; r++) held += int'(rs_used_q[r*CNT_W+:CNT_W]);
   end
 
@@ -85,19 +89,37 @@ module bnf_qm_intake_chk #(
   ))
   else chk_fail($sformatf("%m: dispatch push dropped before ready"));
 
-  // Shadow of the held tags.
+  // Shadow of the held tags, and of those held by member reads.
   logic        [NUM_TAGS-1:0] held_tag;
+  logic        [NUM_TAGS-1:0] member_tag;
   logic                       in_fly;
   int unsigned                held_cnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_tag <= '0;
+      held_tag   <= '0;
+      member_tag <= '0;
     end else begin
-      if (tw_valid) held_tag[tw_tag] <= 1'b1;
-      if (fr_valid) held_tag[fr_tag] <= 1'b0;
+      if (tw_valid) begin
+        held_tag[tw_tag]   <= 1'b1;
+        member_tag[tw_tag] <= in_mem_q;
+      end
+      if (fr_valid) begin
+        held_tag[fr_tag]   <= 1'b0;
+        member_tag[fr_tag] <= 1'b0;
+      end
     end
   end
+
+  a_free_member :
+  assert property (@(posedge clk) disable iff (!rst_n) fr_valid |-> fr_member == member_tag[fr_tag])
+  else
+    chk_fail($sformatf(
+             "%m: free of tag %0d marked member %0d, handed out as member %0d",
+             fr_tag,
+             fr_member,
+             member_tag[fr_tag]
+             ));
 
   assign in_fly = (in_state_q == IN_READ) || (in_state_q == IN_LAST) || (in_state_q == IN_DEC)
       || tw_valid;
@@ -138,10 +160,13 @@ bind bnf_qm_intake bnf_qm_intake_chk #(
     .fl_wr_ready(fl_wr_ready),
     .fl_count   (fl_count),
     .rs_used_q  (rs_used_q),
+    .rs_mem_q   (rs_mem_q),
+    .in_mem_q   (in_mem_q),
     .tw_valid   (tw_valid),
     .tw_tag     (tw_tag),
     .fr_valid   (fr_valid),
     .fr_tag     (fr_tag),
+    .fr_member  (fr_member),
     .dp_valid   (dp_valid),
     .dp_ready   (dp_ready),
     .dp_kind    (dp_kind),

@@ -39,10 +39,12 @@ module bnf_qm_intake_formal #(
     input                        rj_full,
     input                        mr_valid,
     input [                 1:0] mr_ring,
+    input [        NUM_TAGS-1:0] xr_rb_vec,
     input [          AXI_DW-1:0] pf_rd_data,
     input                        fr_valid,
     input [$clog2(NUM_TAGS)-1:0] fr_tag,
     input [                 1:0] fr_ring,
+    input                        fr_member,
     input                        dp_ready
 );
 
@@ -104,9 +106,11 @@ module bnf_qm_intake_formal #(
       .mr_code        (2'd0),
       .mr_nopair      (1'b0),
       .mr_nocache     (1'b0),
+      .xr_rb_vec      (xr_rb_vec),
       .fr_valid       (fr_valid),
       .fr_tag         (fr_tag),
       .fr_ring        (fr_ring),
+      .fr_member      (fr_member),
       .tw_valid       (tw_valid),
       .tw_tag         (tw_tag),
       .tw_cid         (),

@@ -286,6 +286,7 @@ module bnf_qm #(
   wire                      fr_valid;
   wire [         TAG_W-1:0] fr_tag;
   wire [               1:0] fr_ring;
+  wire                      fr_member;
   // Piece-tracker inputs shared with the rebuild engine (the engine's reports go first)
   wire                      pm_sd_valid;
   wire                      pm_sd_ready;
@@ -395,9 +396,11 @@ module bnf_qm #(
       .mr_code        (mr_code),
       .mr_nopair      (mr_nopair),
       .mr_nocache     (mr_nocache),
+      .xr_rb_vec      (xr_rb_vec),
       .fr_valid       (fr_valid),
       .fr_tag         (fr_tag),
       .fr_ring        (fr_ring),
+      .fr_member      (fr_member),
       .tw_valid       (tw_valid),
       .tw_tag         (tw_tag),
       .tw_cid         (tw_cid),
@@ -644,6 +647,7 @@ module bnf_qm #(
       .fr_valid     (fr_valid),
       .fr_tag       (fr_tag),
       .fr_ring      (fr_ring),
+      .fr_member    (fr_member),
       .qc_aw_valid  (qc_aw_valid),
       .qc_aw_ready  (qc_aw_ready),
       .qc_aw_id     (qc_aw_id),

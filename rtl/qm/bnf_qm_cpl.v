@@ -71,10 +71,11 @@ module bnf_qm_cpl #(
     output reg  [                31:0] mc_word1,
     output reg                         rc_taken,
     output reg  [                 7:0] rc_status,
-    // tag free
+    // tag free (fr_member: the tag of a member read of the rebuild engine)
     output reg                         fr_valid,
     output reg  [$clog2(NUM_TAGS)-1:0] fr_tag,
     output reg  [                 1:0] fr_ring,
+    output reg                         fr_member,
     // qc write requester
     output reg                         qc_aw_valid,
     input  wire                        qc_aw_ready,
@@ -399,6 +400,7 @@ module bnf_qm_cpl #(
       qc_w_valid  <= 1'b0;
       cw_final_q  <= 1'b0;
       fr_valid    <= 1'b0;
+      fr_member   <= 1'b0;
       mc_valid    <= 1'b0;
       rc_taken    <= 1'b0;
     end else begin
@@ -416,7 +418,8 @@ module bnf_qm_cpl #(
           qc_w_valid <= 1'b0;
         end
       end
-      fr_valid <= cw_issue || ((cw_state_q == CW_READ) && cw_member);
+      fr_valid  <= cw_issue || ((cw_state_q == CW_READ) && cw_member);
+      fr_member <= (cw_state_q == CW_READ) && cw_member;
     end
   end
 

@@ -1,19 +1,18 @@
 // bnf_qm_intake: tag allocation, descriptor decode and validation.
 //
 // Function: a free-list FIFO holds the free tags (filled with 0 .. NUM_TAGS-1 after reset).
-//   A ring with a prefetched descriptor may take a tag only while the free tags outnumber the
-//   other rings' unused reserves (sq_tag_resv minus tags held, at least 0), so every ring finds
-//   its reserve; rings holding descriptors are served by weighted round robin (sq_weight,
-//   ring 0 first). The granted descriptor's 256 used bits are read from the prefetch RAM beat
-//   by beat and decoded per the Interfaces page, "Descriptor". Every descriptor takes a tag: the
-//   tag-table write (tw_*) records it, a valid command goes to the dispatch queues (dp_*), and
-//   an invalid or fetch-error descriptor is marked for immediate completion (status INVALID or
-//   FETCH_ERR, cid FFFFh for a fetch error). A valid rebuild read (XOR mode 3) goes to the
-//   rebuild engine (rj_*) instead of the dispatch; a ring whose oldest descriptor has XOR mode
-//   3 is not granted while the engine's job register is full (rj_full). A member read of the
-//   rebuild engine (mr_*) is granted before the rings, under the reserve rule of its ring: it
-//   takes a tag (mr_take, mr_tag), reads no prefetch entry, and is written to the tag table and
-//   the dispatch as a read (the Cross-die XOR parity page, "Tags of member reads").
+//   A ring may take a tag only while the free tags outnumber the other holders' unused reserves
+//   (rings: sq_tag_resv minus tags held, at least 0; the rebuild engine: one tag, see below);
+//   rings with a prefetched descriptor are served by weighted round robin (sq_weight, ring 0
+//   first). The granted descriptor's 256 used bits are read from the prefetch RAM beat by beat
+//   and decoded per the Interfaces page, "Descriptor". Every descriptor takes a tag: the
+//   tag-table write (tw_*) records it, a valid command goes to the dispatch queues (dp_*), an
+//   invalid or fetch-error one completes at once (INVALID, or FETCH_ERR with cid FFFFh). A valid
+//   rebuild read (XOR mode 3) goes to the rebuild engine (rj_*); a ring whose oldest descriptor
+//   is one is not granted while the engine's job register is full (rj_full). A member read of
+//   the engine (mr_*) is granted before the rings, counted for the engine: the first one in
+//   flight takes any free tag, further ones only tags no ring's reserve withholds; it reads no
+//   prefetch entry and is written to the tag table and the dispatch as a read.
 // Pipeline: one descriptor at a time, IDLE (grant, tag) -> READ (beats) -> LAST -> DECODE ->
 //   WRITE, about 5 + 256/AXI_DW cycles; the reserve check is registered in two stages and is
 //   fresh again when the next grant comes, since a grant is at least five cycles after the last.
@@ -75,10 +74,13 @@ module bnf_qm_intake #(
     input  wire [                   1:0] mr_code,
     input  wire                          mr_nopair,
     input  wire                          mr_nocache,
-    // tag free (completion writer)
+    // rebuild tags held by the engine (its rebuild read; the job register is rj_full)
+    input  wire [          NUM_TAGS-1:0] xr_rb_vec,
+    // tag free (completion writer; fr_member: a member read's tag)
     input  wire                          fr_valid,
     input  wire [  $clog2(NUM_TAGS)-1:0] fr_tag,
     input  wire [                   1:0] fr_ring,
+    input  wire                          fr_member,
     // tag-table write
     output reg                           tw_valid,
     output reg  [  $clog2(NUM_TAGS)-1:0] tw_tag,
@@ -180,7 +182,6 @@ module bnf_qm_intake #(
   wire              in_grant;
   wire              in_mgrant;
   wire              in_any_grant;
-  wire [       1:0] in_any_ring;
   wire [    NR-1:0] in_rb_block;
   wire [    NR-1:0] in_req;
   wire [    NR-1:0] in_gnt;
@@ -215,32 +216,63 @@ module bnf_qm_intake #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Tags held per ring and the reserve rule
+  // Tags held per ring and by the rebuild engine's member reads, and the reserve rule
   // ---------------------------------------------------------------------------------------------
-  reg [NR*CNT_W-1:0] rs_used_q;
-  reg [NR*CNT_W-1:0] rs_used_nxt;
-  reg [    NR*8-1:0] rs_unused_q;
-  reg [    NR*8-1:0] rs_unused_nxt;
-  reg [      NR-1:0] rs_ok_q;
-  reg [      NR-1:0] rs_ok_nxt;
-  reg [     TAG_W:0] rs_fl_count_q;  // fl_count, registered with rs_unused_q
-  reg [         9:0] rs_total;
-  reg [         9:0] rs_others;
-  reg [         7:0] rs_resv;
-  reg [         7:0] rs_used8;
+  // The rebuild engine is a fifth holder with a reserve of one tag, unused while the reserve
+  // applies (rs_eng_on) and no member read holds a tag. A ring's grant needs the free tags to
+  // outnumber the other rings' unused reserves plus the engine's; a member read's grant needs
+  // them to outnumber the rings' unused reserves, or no member read holding a tag. With the
+  // rings' reserves adding up to less than NUM_TAGS, every grant under a fixed SQ_ARB leaves the
+  // free tags at least the sum of all unused reserves, so each ring and the engine find their
+  // reserved tags at once; and since the first member read takes any free tag, the engine also
+  // goes on after a reserve is raised under traffic: it never waits while only rebuild reads
+  // hold the tags.
+  reg  [NR*CNT_W-1:0] rs_used_q;
+  reg  [NR*CNT_W-1:0] rs_used_nxt;
+  reg  [   CNT_W-1:0] rs_mem_q;  // tags held by member reads
+  reg  [   CNT_W-1:0] rs_mem_nxt;
+  reg  [    NR*8-1:0] rs_unused_q;
+  reg  [    NR*8-1:0] rs_unused_nxt;
+  reg                 rs_mem_none_q;  // no member read holds a tag, registered with rs_unused_q
+  reg                 rs_eng_on_q;  // the engine's reserve applies, registered with rs_unused_q
+  reg  [      NR-1:0] rs_ok_q;
+  reg  [      NR-1:0] rs_ok_nxt;
+  reg                 rs_mok_q;
+  reg                 rs_mok_nxt;
+  reg  [     TAG_W:0] rs_fl_count_q;  // fl_count, registered with rs_unused_q
+  reg  [         9:0] rs_total;
+  reg  [         9:0] rs_others;
+  reg  [         7:0] rs_resv;
+  reg  [         7:0] rs_used8;
+  wire                rs_eng_on;
+  wire                rs_eng_unused;
 
   always @* begin : p_loop1
     integer r;
     rs_used_nxt = rs_used_q;
     for (r = 0; r < NR; r = r + 1) begin
-      if (in_any_grant && in_any_ring == r[1:0]) begin
+      if (in_grant && in_gnt_idx == r[1:0]) begin
         rs_used_nxt[r*CNT_W+:CNT_W] = rs_used_nxt[r*CNT_W+:CNT_W] + CNT_ONE;
       end
-      if (fr_valid && fr_ring == r[1:0]) begin
+      if (fr_valid && !fr_member && fr_ring == r[1:0]) begin
         rs_used_nxt[r*CNT_W+:CNT_W] = rs_used_nxt[r*CNT_W+:CNT_W] - CNT_ONE;
       end
     end
   end
+
+  always @* begin
+    rs_mem_nxt = rs_mem_q;
+    if (in_mgrant) begin
+      rs_mem_nxt = rs_mem_nxt + CNT_ONE;
+    end
+    if (fr_valid && fr_member) begin
+      rs_mem_nxt = rs_mem_nxt - CNT_ONE;
+    end
+  end
+
+  // The engine's reserve applies while XOR is enabled or a rebuild is in the engine (one that
+  // was accepted before XOR_CTRL was cleared still needs its member reads).
+  assign rs_eng_on = cfg_xor_en || rj_full || (|xr_rb_vec);
 
   // Stage 1: unused reserve per ring.
   always @* begin : p_loop2
@@ -252,27 +284,38 @@ module bnf_qm_intake #(
     end
   end
 
-  // Stage 2: free tags against the sum of the other rings' unused reserves.
+  // Stage 2: free tags against the sum of the other holders' unused reserves.
+  assign rs_eng_unused = rs_eng_on_q && rs_mem_none_q;
+
   always @* begin : p_loop3
     integer r;
     rs_total = {2'd0, rs_unused_q[7:0]} + {2'd0, rs_unused_q[15:8]} + {2'd0, rs_unused_q[23:16]} +
         {2'd0, rs_unused_q[31:24]};
     for (r = 0; r < NR; r = r + 1) begin
-      rs_others    = rs_total - {2'd0, rs_unused_q[r*8+:8]};
+      rs_others    = rs_total - {2'd0, rs_unused_q[r*8+:8]} + {9'd0, rs_eng_unused};
       rs_ok_nxt[r] = ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} > rs_others);
     end
+    rs_mok_nxt = rs_mem_none_q || ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} > rs_total);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_used_q     <= {(NR * CNT_W) {1'b0}};
+      rs_mem_q      <= {CNT_W{1'b0}};
       rs_unused_q   <= {(NR * 8) {1'b0}};
+      rs_mem_none_q <= 1'b1;
+      rs_eng_on_q   <= 1'b0;
       rs_ok_q       <= {NR{1'b0}};
+      rs_mok_q      <= 1'b0;
       rs_fl_count_q <= {(TAG_W + 1) {1'b0}};
     end else begin
       rs_used_q     <= rs_used_nxt;
+      rs_mem_q      <= rs_mem_nxt;
       rs_unused_q   <= rs_unused_nxt;
+      rs_mem_none_q <= (rs_mem_q == {CNT_W{1'b0}});
+      rs_eng_on_q   <= rs_eng_on;
       rs_ok_q       <= rs_ok_nxt;
+      rs_mok_q      <= rs_mok_nxt;
       rs_fl_count_q <= fl_count;
     end
   end
@@ -283,7 +326,7 @@ module bnf_qm_intake #(
 
   // A member read goes first (it holds a rebuild's progress); a ring whose oldest descriptor is
   // a rebuild read waits while the engine's job register is full.
-  assign in_mgrant = (in_state_q == IN_IDLE) && fl_rd_valid && mr_valid && rs_ok_q[mr_ring];
+  assign in_mgrant = (in_state_q == IN_IDLE) && fl_rd_valid && mr_valid && rs_mok_q;
   genvar gr;
   generate
     for (gr = 0; gr < NR; gr = gr + 1) begin : g_rb_block
@@ -294,7 +337,6 @@ module bnf_qm_intake #(
       (pf_avail & rs_ok_q & ~in_rb_block) : {NR{1'b0}};
   assign in_grant = |in_gnt;
   assign in_any_grant = in_grant || in_mgrant;
-  assign in_any_ring = in_mgrant ? mr_ring : in_gnt_idx;
   assign mr_take = in_mgrant;
   assign mr_tag = fl_rd_data;
 
