@@ -430,7 +430,8 @@ parallel RTL changes of this release were merged):
   read is not granted; member completions pass through the completion writer and wait behind a
   full completion ring; a rebuild's completion word 1 bit 13 (corrected by BCH) is not taken
   from its members (the Cross-die XOR parity page, "Not implemented"). A member aborted after it
-  was staged stays in its stripe's parity. `bnf_xor_rb.v` is 720 lines and `bnf_dma_h2s.v` 976 (the staging path with the stripe and the
+  was staged stays in its stripe's parity.
+  `bnf_xor_rb.v` is 720 lines and `bnf_dma_h2s.v` 976 (the staging path with the stripe and the
   outer BCH stages), past the 600-line mark (to be split). Possible long paths, not timed: the
   open-tag lookup of up to 8 member tags into the abort-by-tag request, the member-tag lookups
   in the completion writer and the DMA, the 31-to-1 list-entry select into the intake. The XOR
