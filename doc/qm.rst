@@ -100,25 +100,30 @@ Tag allocation and decode
 The free list (``bnf_fifo_sync`` of ``NUM_TAGS`` tags) is filled with every tag after reset.
 The intake counts the tags held per ring and, separately, those held by member reads of the XOR
 rebuild engine; the rebuild reads themselves count on their rings. The unused reserve of a ring
-is ``max(sq_tag_resv - held, 0)``; the engine has a reserve of one tag, unused while no member
-read holds a tag and the reserve applies (XOR_CTRL ``xor_en`` set, or a rebuild read in the
-engine or its job register). The rings' reserves must add up to less than ``NUM_TAGS``.
+is ``max(sq_tag_resv - held, 0)``; the engine has a reserve of one tag while a rebuild read is
+in the intake (from its grant), the engine or its job register, unused while no member read
+holds a tag. The rings' reserves must add up to less than ``NUM_TAGS``.
 
 - Ring ``r`` may take a tag only while the free tags outnumber the other rings' unused reserves
-  plus the engine's.
+  plus the engine's; when its oldest descriptor is a rebuild read and no rebuild read is in the
+  intake, the engine or its job register, only while they outnumber the other rings' unused
+  reserves by two (the rebuild read's tag and the engine's reserve).
 - A member read may take a tag when no other member read holds one (any free tag), and
   otherwise only while the free tags outnumber the four rings' unused reserves.
 
-Each grant under these rules leaves the free tags at least the sum of all unused reserves, the
-engine's included (they add up to at most ``NUM_TAGS``), so a ring below its reserve and an
-engine without a member read find a tag at once. This is why no rebuild can deadlock on tags:
-a rebuild read holds its tag while it waits for its member reads, but its first member read
-never waits for a tag, and a member read ends without needing another tag (it is a read
-through the scheduler, the recovery ladder and the DMA), so the member reads run one after
-another at least. Raising a reserve or setting ``xor_en`` while tags are held can leave the
-free tags below the reserves for a while; the first member read still takes any free tag, and
-every tag but those of the two rebuild reads in the engine and its job register belongs to a
-command that ends without the engine.
+Under these rules the free tags cover all unused reserves, the engine's included (they add up
+to at most ``NUM_TAGS``), apart from the two cases below, so a ring below its reserve and an
+engine without a member read find a tag at once; without rebuild reads the rule is the rings'
+alone. This is why no rebuild can
+deadlock on tags: a rebuild read holds its tag while it waits for its member reads, but its
+first member read never waits for a tag, and a member read ends without needing another tag
+(it is a read through the scheduler, the recovery ladder and the DMA), so the member reads run
+one after another at least. Two cases leave the free tags one below the reserves while a first
+member read holds its tag: a rebuild read taken within its ring's reserve with two or more of
+it unused (the member read then holds a tag of that ring's reserve), and a reserve raised while
+tags are held. The first member read still takes any free tag, and every tag but those of the
+two rebuild reads in the engine and its job register belongs to a command that ends without
+the engine.
 
 Stage 1 registers the unused reserves (from the held counts) and, alongside them, the free
 count; stage 2 compares the two and registers the permissions. Both operands of the compare

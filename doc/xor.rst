@@ -205,15 +205,16 @@ Tags of member reads
 
 A member read holds a tag of the tag table from its issue until its last codeword has been
 XORed or its failure reported. Member reads count for the engine, not for a ring: the engine
-has a reserve of one tag while XOR_CTRL ``xor_en`` is set or a rebuild read is in the engine or
-its job register, which the rings may not take while no member read holds a tag; the first
-member read in flight takes any free tag, and further ones only tags that no ring's reserve
-withholds (the Queue manager page, "Tag allocation and decode"). So a rebuild never deadlocks
-on tags for any SQ_ARB setting whose reserves add up to less than ``NUM_TAGS``: the rebuild
-reads wait with their tags, but the engine's next member read never waits for one, and each
-member read ends without another tag. A member read writes no completion entry and no
-error-log record of its own, and its codewords count in the per-die error counters and the
-decode-tier counters like a read's.
+has a reserve of one tag while a rebuild read is in the queue manager's intake, the engine or
+its job register, which the rings may not take while no member read holds a tag (a rebuild
+read that brings it in is taken only with that tag free as well); the first member read in
+flight takes any free tag, and further ones only tags that no ring's reserve withholds (the
+Queue manager page, "Tag allocation and decode"). So a rebuild never deadlocks on tags for
+any SQ_ARB setting whose reserves add up to less than ``NUM_TAGS``: the rebuild reads wait with
+their tags, but the engine's next member read never waits for one, and each member read ends
+without another tag. A member read writes no completion entry and no error-log record of its
+own, and its codewords count in the per-die error counters and the decode-tier counters like a
+read's.
 Aborting the rebuild's command id aborts every member read in flight.
 
 Abort and reset
@@ -250,8 +251,7 @@ the block not listed answer with ``pslverr``.
    * - 0xD00
      - XOR_CTRL
      - RW
-     - ``[0]`` ``xor_en`` (0): descriptors with a nonzero XOR mode are accepted, and one tag is
-       kept for the rebuild engine's member reads (section "Tags of member reads")
+     - ``[0]`` ``xor_en`` (0): descriptors with a nonzero XOR mode are accepted
    * - 0xD04
      - XOR_INFO
      - RO

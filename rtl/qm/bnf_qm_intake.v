@@ -182,6 +182,7 @@ module bnf_qm_intake #(
   wire              in_grant;
   wire              in_mgrant;
   wire              in_any_grant;
+  wire [    NR-1:0] in_rb_head;
   wire [    NR-1:0] in_rb_block;
   wire [    NR-1:0] in_req;
   wire [    NR-1:0] in_gnt;
@@ -218,15 +219,18 @@ module bnf_qm_intake #(
   // ---------------------------------------------------------------------------------------------
   // Tags held per ring and by the rebuild engine's member reads, and the reserve rule
   // ---------------------------------------------------------------------------------------------
-  // The rebuild engine is a fifth holder with a reserve of one tag, unused while the reserve
-  // applies (rs_eng_on) and no member read holds a tag. A ring's grant needs the free tags to
-  // outnumber the other rings' unused reserves plus the engine's; a member read's grant needs
-  // them to outnumber the rings' unused reserves, or no member read holding a tag. With the
-  // rings' reserves adding up to less than NUM_TAGS, every grant under a fixed SQ_ARB leaves the
-  // free tags at least the sum of all unused reserves, so each ring and the engine find their
-  // reserved tags at once; and since the first member read takes any free tag, the engine also
-  // goes on after a reserve is raised under traffic: it never waits while only rebuild reads
-  // hold the tags.
+  // The rebuild engine is a fifth holder with a reserve of one tag while a rebuild read is in
+  // the intake, the engine or its job register (rs_eng_on), unused while no member read holds a
+  // tag. A ring's grant needs the free tags to outnumber the other rings' unused reserves plus
+  // the engine's; a rebuild read that brings the engine's reserve (none in the engine yet) needs
+  // them to outnumber the other rings' unused reserves by two. A member read's grant needs them
+  // to outnumber the rings' unused reserves, or no member read holding a tag. With the rings'
+  // reserves adding up to less than NUM_TAGS, the free tags then cover every unused reserve, so
+  // each ring and the engine find their reserved tags at once; and since the first member read
+  // takes any free tag, the engine also goes on when a raised reserve, or a rebuild read taken
+  // within its ring's reserve, leaves fewer free tags: it never waits while only rebuild reads
+  // hold the tags. The intake's flag covers a rebuild read from its grant until it reaches the
+  // job register, so the next grant already sees the engine's reserve.
   reg  [NR*CNT_W-1:0] rs_used_q;
   reg  [NR*CNT_W-1:0] rs_used_nxt;
   reg  [   CNT_W-1:0] rs_mem_q;  // tags held by member reads
@@ -237,6 +241,9 @@ module bnf_qm_intake #(
   reg                 rs_eng_on_q;  // the engine's reserve applies, registered with rs_unused_q
   reg  [      NR-1:0] rs_ok_q;
   reg  [      NR-1:0] rs_ok_nxt;
+  reg  [      NR-1:0] rs_okrb_q;  // permission for a rebuild read at the ring's head
+  reg  [      NR-1:0] rs_okrb_nxt;
+  reg                 rs_rb_fly_q;  // a rebuild read granted, not yet in the job register
   reg                 rs_mok_q;
   reg                 rs_mok_nxt;
   reg  [     TAG_W:0] rs_fl_count_q;  // fl_count, registered with rs_unused_q
@@ -270,9 +277,9 @@ module bnf_qm_intake #(
     end
   end
 
-  // The engine's reserve applies while XOR is enabled or a rebuild is in the engine (one that
-  // was accepted before XOR_CTRL was cleared still needs its member reads).
-  assign rs_eng_on = cfg_xor_en || rj_full || (|xr_rb_vec);
+  // The engine's reserve applies while a rebuild read is in the intake, the engine or its job
+  // register.
+  assign rs_eng_on = rs_rb_fly_q || rj_full || (|xr_rb_vec);
 
   // Stage 1: unused reserve per ring.
   always @* begin : p_loop2
@@ -292,8 +299,10 @@ module bnf_qm_intake #(
     rs_total = {2'd0, rs_unused_q[7:0]} + {2'd0, rs_unused_q[15:8]} + {2'd0, rs_unused_q[23:16]} +
         {2'd0, rs_unused_q[31:24]};
     for (r = 0; r < NR; r = r + 1) begin
-      rs_others    = rs_total - {2'd0, rs_unused_q[r*8+:8]} + {9'd0, rs_eng_unused};
-      rs_ok_nxt[r] = ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} > rs_others);
+      rs_others = rs_total - {2'd0, rs_unused_q[r*8+:8]};
+      rs_ok_nxt[r] = ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} > rs_others + {9'd0, rs_eng_unused});
+      rs_okrb_nxt[r] = ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} >
+          rs_others + {9'd0, rs_eng_unused || !rs_eng_on_q});
     end
     rs_mok_nxt = rs_mem_none_q || ({{(9 - TAG_W) {1'b0}}, rs_fl_count_q} > rs_total);
   end
@@ -306,6 +315,7 @@ module bnf_qm_intake #(
       rs_mem_none_q <= 1'b1;
       rs_eng_on_q   <= 1'b0;
       rs_ok_q       <= {NR{1'b0}};
+      rs_okrb_q     <= {NR{1'b0}};
       rs_mok_q      <= 1'b0;
       rs_fl_count_q <= {(TAG_W + 1) {1'b0}};
     end else begin
@@ -315,6 +325,7 @@ module bnf_qm_intake #(
       rs_mem_none_q <= (rs_mem_q == {CNT_W{1'b0}});
       rs_eng_on_q   <= rs_eng_on;
       rs_ok_q       <= rs_ok_nxt;
+      rs_okrb_q     <= rs_okrb_nxt;
       rs_mok_q      <= rs_mok_nxt;
       rs_fl_count_q <= fl_count;
     end
@@ -330,11 +341,13 @@ module bnf_qm_intake #(
   genvar gr;
   generate
     for (gr = 0; gr < NR; gr = gr + 1) begin : g_rb_block
-      assign in_rb_block[gr] = rj_full && (pf_x_w8[gr*17+DESC_XMODE_LSB+:2] == XMODE_REBUILD);
+      assign in_rb_head[gr]  = (pf_x_w8[gr*17+DESC_XMODE_LSB+:2] == XMODE_REBUILD);
+      assign in_rb_block[gr] = rj_full && in_rb_head[gr];
     end
   endgenerate
   assign in_req   = (in_state_q == IN_IDLE && fl_rd_valid && !in_mgrant) ?
-      (pf_avail & rs_ok_q & ~in_rb_block) : {NR{1'b0}};
+      (pf_avail & ((rs_ok_q & ~in_rb_head) | (rs_okrb_q & in_rb_head)) & ~in_rb_block) :
+      {NR{1'b0}};
   assign in_grant = |in_gnt;
   assign in_any_grant = in_grant || in_mgrant;
   assign mr_take = in_mgrant;
@@ -359,6 +372,19 @@ module bnf_qm_intake #(
   wire in_write_done;
 
   assign in_write_done = (in_state_q == IN_WRITE) && (!dp_valid || dp_ready);
+
+  // A granted rebuild read (XOR mode 3 at the ring's head) counts for the engine's reserve from
+  // its grant, registered with the held counts, until WRITE, whose end is the cycle its job
+  // enters the job register (rj_full) or, for an invalid one, ends.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_rb_fly_q <= 1'b0;
+    end else if (in_grant) begin
+      rs_rb_fly_q <= in_rb_head[in_gnt_idx];
+    end else if (in_write_done) begin
+      rs_rb_fly_q <= 1'b0;
+    end
+  end
 
   always @* begin
     in_state_nxt = in_state_q;
