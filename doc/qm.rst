@@ -99,23 +99,49 @@ Tag allocation and decode
 -------------------------
 
 The free list (``bnf_fifo_sync`` of ``NUM_TAGS`` tags) is filled with every tag after reset.
-Per ring the intake counts the tags held; the unused reserve of a ring is
-``max(sq_tag_resv - held, 0)``. Ring ``r`` may take a tag only while the free tags outnumber
-the sum of the other rings' unused reserves. Stage 1 registers the unused reserves (from the
-held counts) and, alongside them, the free count; stage 2 compares the two and registers the
-per-ring permission. Both operands of the compare therefore describe the same cycle: a free of
-a tag of a reserving ring raises the free count and that ring's unused reserve together, and
-seeing only the raised free count would let another ring take that reserve. An older but
-consistent snapshot is safe, and the intake's next grant comes at least five cycles after the
-last one, when the stages hold the effect of that grant. Among the rings that hold a
-descriptor and pass the rule, ``bnf_qm_wrr`` with the ring weights picks one.
+The intake counts the tags held per ring and, separately, those held by member reads of the XOR
+rebuild engine; the rebuild reads themselves count on their rings. The unused reserve of a ring
+is ``max(sq_tag_resv - held, 0)``; the engine has a reserve of one tag while a rebuild read is
+in the intake (from its grant), the engine or its job register, unused while no member read
+holds a tag. The rings' reserves must add up to less than ``NUM_TAGS``.
+
+- Ring ``r`` may take a tag only while the free tags outnumber the other rings' unused reserves
+  plus the engine's; when its oldest descriptor is a rebuild read and no rebuild read is in the
+  intake, the engine or its job register, only while they outnumber the other rings' unused
+  reserves by two (the rebuild read's tag and the engine's reserve).
+- A member read may take a tag when no other member read holds one (any free tag), and
+  otherwise only while the free tags outnumber the four rings' unused reserves.
+
+Under these rules the free tags cover all unused reserves, the engine's included (they add up
+to at most ``NUM_TAGS``), apart from the two cases below, so a ring below its reserve and an
+engine without a member read find a tag at once; without rebuild reads the rule is the rings'
+alone. This is why no rebuild can
+deadlock on tags: a rebuild read holds its tag while it waits for its member reads, but its
+first member read never waits for a tag, and a member read ends without needing another tag
+(it is a read through the scheduler, the recovery ladder and the DMA), so the member reads run
+one after another at least. Two cases leave the free tags one below the reserves while a first
+member read holds its tag: a rebuild read taken within its ring's reserve with two or more of
+it unused (the member read then holds a tag of that ring's reserve), and a reserve raised while
+tags are held. The first member read still takes any free tag, and every tag but those of the
+two rebuild reads in the engine and its job register belongs to a command that ends without
+the engine.
+
+Stage 1 registers the unused reserves (from the held counts) and, alongside them, the free
+count; stage 2 compares the two and registers the permissions. Both operands of the compare
+therefore describe the same cycle: a free of a tag of a reserving ring raises the free count
+and that ring's unused reserve together, and seeing only the raised free count would let
+another ring take that reserve. An older but consistent snapshot is safe, and the intake's
+next grant comes at least five cycles after the last one, when the stages hold the effect of
+that grant. Among the rings that hold a descriptor and pass the rule, ``bnf_qm_wrr`` with the
+ring weights picks one.
 
 Member reads of the XOR rebuild engine (the Cross-die XOR parity page, "Tags of member reads"):
-in IDLE a request of the engine (``mr_valid``) is granted before the rings when a tag is free and
-the reserve rule lets the rebuild's ring take one; it reads no prefetch entry but passes through
-READ and LAST all the same (so grants stay five cycles apart), and DEC writes the tag table and
-the dispatch push from the request: a read of the rebuild's ring with the entry's die, row and
-code, command id FFFFh, no host addresses.
+in IDLE a request of the engine (``mr_valid``) is granted before the rings when a tag is free
+and the rule above lets the engine take one; it reads no prefetch entry but passes through READ
+and LAST all the same (so grants stay five cycles apart), and DEC writes the tag table and the
+dispatch push from the request: a read of the rebuild's ring with the entry's die, row and code,
+command id FFFFh, no host addresses. Its free comes from the completion writer marked as a
+member read's (``fr_member``), so it counts off the engine's tags.
 
 The free list is checked by ``bnf_qm_intake_chk`` with a shadow bit per held tag (set by the
 tag-table write that hands the tag out, cleared by its free) and proved by SymbiYosys
@@ -166,9 +192,16 @@ Dispatch
 --------
 
 A valid command goes to the command queue (2 entries) and, for a program, its staging job to
-the staging queue (8 entries, so reads do not wait behind programs whose staging waits for
-buffer slots); both leave in allocation order. The command queue feeds the ``qm_cmd_*``
-register; ``qm_h2s_*`` comes from the staging queue head. A non-program command whose tag is
+the staging queue; both leave in allocation order. The staging queue holds tags, ``NUM_TAGS``
+entries (``bnf_fifo_sync``), and the jobs' fields (host addresses, ``cw_cnt``, code, XOR mode,
+context and count) sit in a ``bnf_ram_2p`` of ``NUM_TAGS`` words indexed by tag, written with
+the push. A queued program holds its tag until its staging has settled (Die scheduler, rule
+7), so the queue has room for every push: the dispatch takes a command whenever the command
+queue has room, and no descriptor of any ring waits for a program's host data or buffer slots,
+so reads do not wait behind programs. The command queue feeds the ``qm_cmd_*`` register;
+``qm_h2s_*`` comes from the staging head register (the popped tag) and the RAM word read with
+the pop, held until the DMA takes the job: a program pushed in cycle ``t`` is offered on
+``qm_h2s_*`` from ``t + 2``. A non-program command whose tag is
 aborted while it waits in the command queue is not sent: it goes to the piece tracker as a
 forced completion and completes with ABORTED. A program is always sent, because its staging job
 may already be with the DMA and the scheduler reports the staging result.
@@ -259,7 +292,12 @@ tag table and the record), READ (build the 16-byte entry and the 96-bit log reco
 W). The entry goes to ``cq_base + 16 * tail`` (the base's low four bits and bits above
 ``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the tail wraps to 0. The
 ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring size below 2 holds
-every entry; a size of 0 resets tail and phase; CQ_HEAD keeps its value.
+every entry (from the cycle the size drops; a raised size counts from its second cycle); a size
+of 0 resets tail and phase; CQ_HEAD keeps its value. Ring state is taken when the entry issues, not when it is built:
+its address from the tail and its phase bit from the phase of that cycle, so an entry held
+across a reset is written at the new tail with the new phase. Every other field comes from
+the command (the tag table and its record). An entry that has issued before a reset is
+written at its old place (at 64 bits both writes).
 
 The phase bit is made visible last, so a host that sees a new phase in word 0 finds the whole
 entry written, whatever the interconnect does with the beats of a burst:
