@@ -293,9 +293,9 @@ W). The entry goes to ``cq_base + 16 * tail`` (the base's low four bits and bits
 ``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the tail wraps to 0. The
 ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring size below 2 holds
 every entry (from the cycle the size drops; a raised size counts from its second cycle); a size
-of 0 resets tail and phase; CQ_HEAD keeps its value. Ring state is taken when the entry issues, not when it is built:
-its address from the tail and its phase bit from the phase of that cycle, so an entry held
-across a reset is written at the new tail with the new phase. Every other field comes from
+of 0 resets tail and phase; CQ_HEAD keeps its value. Ring state is taken when the entry issues,
+not when it is built: its address from the tail and its phase bit from the phase of that cycle,
+so an entry held across a reset is written at the new tail with the new phase. Every other field comes from
 the command (the tag table and its record). An entry that has issued before a reset is
 written at its old place (at 64 bits both writes).
 
@@ -346,7 +346,8 @@ Latency and throughput
   READ, ISSUE, the AXI master's slice), measured by the smoke test from the ``sd_done``
   handshake to the entry's first AW handshake with ``awready`` high; to ``ev_cmpl`` add the AXI
   write latency (at 64 bits twice, plus about 3 cycles).
-- Intake: one descriptor per ``3 + 256 / AXI_DW`` cycles (5 at enterprise-8ch, 7 at boot-2ch); completion writer: one entry per 4 to
+- Intake: one descriptor per ``3 + 256 / AXI_DW`` cycles (5 at enterprise-8ch, 7 at
+  boot-2ch); completion writer: one entry per 4 to
   5 cycles with up to 8 writes in flight at 128 bits, one entry per AXI write latency plus about
   6 cycles at 64 bits; piece tracker: one report per cycle. At queue depth
   64 over 32 dies the command rate is one per several hundred cycles.
