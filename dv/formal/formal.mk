@@ -19,12 +19,14 @@ FORMAL_RUNS := $(foreach f,$(FORMAL_SBY),$(foreach t,$(call formal_tasks,$(f)),\
 formal: $(addprefix formal-,$(subst @,-,$(FORMAL_RUNS)))
 	@echo "formal: $(words $(FORMAL_RUNS)) tasks passed"
 
-# $(1) block (the .sby name), $(2) task
+# $(1) block (the .sby name), $(2) task. Each task gets a prefix folder of its own: sby keeps
+# one status database per prefix, and tasks of one .sby file running at once under one prefix
+# can corrupt it (sqlite "database disk image is malformed").
 define FORMAL_RULE
 formal-$(1)-$(2):
-	@mkdir -p $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)/$(1)-$(2)
 	@t0=$$$$(date +%s); \
-	( cd dv/formal && TMPDIR=$$$${TMPDIR:-/tmp} $(SBY) -f --prefix $(FORMAL_DIR)/$(1) \
+	( cd dv/formal && TMPDIR=$$$${TMPDIR:-/tmp} $(SBY) -f --prefix $(FORMAL_DIR)/$(1)-$(2)/$(1) \
 	  $(1).sby $(2) ) > $(FORMAL_DIR)/$(1)_$(2).log 2>&1; rc=$$$$?; \
 	dt=$$$$(( $$$$(date +%s) - t0 )); \
 	if [ $$$$rc -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $(FORMAL_DIR)/$(1)_$(2).log; then \
