@@ -104,6 +104,7 @@ class bnf_sched_model;
     bit            dual;        // placed or not is uncertain: in both queues
     bit            requeued;    // a read that gave its die back and is queued again
     bit            ab_die;      // aborted while on the die (the unit marks it, rule 8)
+    bit            dep_lv;      // a dependency entry in a cycle in which it was free to leave
   } ent_t;
 
   typedef struct {
@@ -1355,8 +1356,10 @@ class bnf_sched_model;
       fail("rule 7", $sformatf("%s: %s is not queued", what, nx));
       return;
     end
-    // a dual entry's position is not known; a dependency entry leaves from anywhere
-    if (e[x].dual || dep_of(x) != NO) k = 0;
+    // a dual entry's position is not known; a dependency entry leaves from anywhere (D3), and
+    // its report can come after the placed read behind it has been issued, which ends its
+    // dependency: one that was a dependency entry while free to leave may have left then
+    if (e[x].dual || dep_of(x) != NO || e[x].dep_lv) k = 0;
     if (!e[x].is_rr && (e[x].kind == OPK_PROGRAM || e[x].kind == OPK_ERASE) && reads3(x) == NO)
       fail("Reads in recovery", $sformatf(
            "%s: %s left while an older read of its block is open", what, nx));
@@ -1577,6 +1580,9 @@ class bnf_sched_model;
     en_h[h]   = enable;
     cand_t[h] = now;
     for (int d = 0; d < ndie; d++) if (rrf[d] && rr_queued3(d) == NO) rrf[d] = 1'b0;
+    for (int x = 0; x < num_tags; x++) begin
+      if (must_leave(x) && !e[x].dep_lv && dep_of(x) != NO) e[x].dep_lv = 1'b1;
+    end
     any_placed = 1'b0;
     for (int x = 0; x < num_tags; x++) begin
       if (e[x].valid && !e[x].on_die && !e[x].is_rr && e[x].kind == OPK_READ &&
@@ -1786,6 +1792,8 @@ class bnf_sched_model;
   function bit sp_op(int ch, int kind, int ce, int tag, int rctx, bit rctx_vld);
     int d;
     int x;
+    int qc;
+    int kq;
     d = ch * dies_per_ch + ce;
     if (kind == OPK_SUSPEND) begin
       n_susp++;
@@ -1873,11 +1881,17 @@ class bnf_sched_model;
     if (sp_rd[d] >= 0)
       fail("Extensions (suspend)", $sformatf(
            "%s issued to suspended die %0d while %s is on it", ename(x), d, ename(sp_rd[d])));
-    if (find_in_queue(x) != 0) begin
+    // A read whose placement is uncertain (dual) is in its read queue and in a write or erase
+    // queue; issued to a suspended die it came from its read queue (S3: a placed read waits
+    // for the operation's end), so its position there is the one checked.
+    qc = e[x].dual ? e[x].ncls : e[x].cls;
+    kq = -1;
+    foreach (q[qidx(d, qc)][k]) if (kq < 0 && q[qidx(d, qc)][k] == x) kq = k;
+    if (kq != 0) begin
       bit ahead;
       ahead = 1'b0;
-      for (int k = 0; k < find_in_queue(x); k++)
-      if (!maybe_gone(q[qidx(d, e[x].cls)][k]) && !e[q[qidx(d, e[x].cls)][k]].dual) ahead = 1'b1;
+      for (int k = 0; k < kq; k++)
+      if (!maybe_gone(q[qidx(d, qc)][k]) && !e[q[qidx(d, qc)][k]].dual) ahead = 1'b1;
       if (ahead)
         fail("Extensions (suspend)", $sformatf(
              "%s issued from behind the head of its queue", ename(x)));
@@ -1885,7 +1899,7 @@ class bnf_sched_model;
     if (e[x].pred >= 0 && !maybe_gone(e[x].pred))
       fail("Extensions (suspend)", $sformatf("%s issued before its predecessor's end", ename(x)));
     // (a re-read heading the background-read queue goes before a first read, rule 5)
-    if (e[x].cls == C_BRD && !e[x].is_rr && sp_read_head(
+    if (qc == C_BRD && !e[x].is_rr && sp_read_head(
             d, 1'b1
         ) >= 0 && sp_hrd_t[d] >= 0 && now - sp_hrd_t[d] > WIN)
       fail("Extensions (suspend)", $sformatf(
