@@ -1890,8 +1890,13 @@ class bnf_sched_model;
     if (kq != 0) begin
       bit ahead;
       ahead = 1'b0;
-      for (int k = 0; k < kq; k++)
-      if (!maybe_gone(q[qidx(d, qc)][k]) && !e[q[qidx(d, qc)][k]].dual) ahead = 1'b1;
+      for (int k = 0; k < kq; k++) begin
+        int y;
+        y = q[qidx(d, qc)][k];
+        // a re-read inserted at the front within the decision window may have come after the
+        // decision (R8), as for the issue check of rule 5
+        if (!maybe_gone(y) && !e[y].dual && !(e[y].is_rr && now - e[y].t_ins <= WIN)) ahead = 1'b1;
+      end
       if (ahead)
         fail("Extensions (suspend)", $sformatf(
              "%s issued from behind the head of its queue", ename(x)));
