@@ -119,17 +119,20 @@ and of ``bnf_clk_gate``.
 Constraints
 -----------
 
-``syn/bnf_top.sdc``: ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns, input and output delays
-of a quarter period on every port relative to its own clock (the PHY interface of channel ``c`` to
-``phy_clk[c]``, everything else to ``clk``). ``clk`` and each PHY clock are asynchronous clock
-groups that keep their paths timed (``-allow_paths``), and every path between them (the
+``syn/bnf_top.sdc``: ``clk`` at 2.0 ns, each ``phy_clk[c]`` at 5.0 ns. Every port of ``bnf_top``
+has an input or output delay of a quarter period of its own clock (the PHY interface of channel
+``c`` to ``phy_clk[c]``, everything else to ``clk``); a unit timed on its own keeps that budget
+on the ports it shares with ``bnf_top`` and has an arrival budget on every other port. The
+minimum delays, and the flop clock pin from which every port delay counts, are in section
+"Synthesis and timing", "Port budgets of the units". ``clk`` and each PHY clock are asynchronous
+clock groups that keep their paths timed (``-allow_paths``), and every path between them (the
 Gray-coded FIFO pointers, the synchronizer inputs, the FIFO storage read by the other side, the
 reset and test-mode levels the PHY side synchronizes) has a maximum delay of one core period of
 data path alone (``-ignore_clock_latency``), so the bits of a pointer arrive within one
 destination cycle of each other; hold is not checked between the unrelated clocks, and the PHY
-clocks are asynchronous to each other. These constraints are those of synthesis and pre-placement timing
-("Synthesis and timing" below) and of the layout ("Layout" below); the exceptions and their
-reasons are listed there.
+clocks are asynchronous to each other. These constraints are those of synthesis and pre-placement
+timing ("Synthesis and timing" below) and of the layout ("Layout" below); the exceptions and
+their reasons are listed there.
 
 Software
 --------
@@ -259,8 +262,8 @@ stops the run on an expression it cannot evaluate):
 Unit                 Instances   Parameters
 ===================  ==========  =======================================================================================
 ``bnf_rst_sync``     1           STAGES = 2
-``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, NUM_CODES, BUF_SLOTS,
-                                 BCH_T_MAX, XOR_CTX
+``bnf_regs``         1           NUM_CH, DIES_PER_CH, NUM_TAGS, AXI_DW, NUM_BF, CPC, Z_MAX, BC_MAX, BR_MAX, NUM_CODES,
+                                 BUF_SLOTS, BCH_T_MAX, XOR_CTX
 ``bnf_axi_mst``      1           AXI_DW, AXI_IDW, AXI_AW
 ``bnf_qm``           1           NUM_CH, DIES_PER_CH, NUM_TAGS, PREFETCH, AXI_DW, AXI_IDW, AXI_AW, NUM_CODES, XOR_CTX
 ``bnf_sched``        1           NUM_CH, DIES_PER_CH, NUM_PLANES, NUM_TAGS, BUF_SLOTS
@@ -778,8 +781,9 @@ out whole).
 Flow settings (``syn/config.mk``), beyond those of synthesis:
 
 - Die from the synthesized area: ``CORE_UTILIZATION`` 40 % (``BNF_CORE_UTIL``, per unit
-  ``BNF_UTIL_<module>``), square (``CORE_ASPECT_RATIO`` 1), ``CORE_MARGIN`` 2 um for the power
-  ring; ``PLACE_DENSITY`` 0.60 (the platform's default).
+  ``BNF_UTIL_<module>``; ``bnf_rst_sync`` 2 %, since at 40 % its die of a few cells holds no row
+  that the detailed placer can use beside the tap cells), square (``CORE_ASPECT_RATIO`` 1),
+  ``CORE_MARGIN`` 2 um for the power ring; ``PLACE_DENSITY`` 0.60 (the platform's default).
 - Macros: the fakeram7 / fakeregfile LEF and Liberty files in ``ADDITIONAL_LEFS`` /
   ``ADDITIONAL_LIBS`` (the same as synthesis), placed by the flow's macro placer with
   ``MACRO_PLACE_HALO`` 2 2 um.
@@ -821,8 +825,8 @@ any violation: a negative setup or hold slack at either corner, a DRC violation,
 violation.
 
 What was laid out. One unit, ``bnf_phy_adapter`` at boot-2ch, on the tree of this release's
-start (the RTL changes merged later in the release are not in it), with this flow
-configuration and SDC: ``make pnr PNR_UNITS=bnf_phy_adapter`` (run as its steps, the flow
+start (the RTL changes merged later in the release are not in it), with the flow
+configuration and the SDC of that time (see below): ``make pnr PNR_UNITS=bnf_phy_adapter`` (run as its steps, the flow
 through detailed routing and its final report, then ``make pnr-sta-bnf_phy_adapter`` and
 ``make pnr-report PNR_UNITS=bnf_phy_adapter``). Two hours and one minute on the shared
 machine (eight cores, about 16 runnable jobs), 1 hour 37 minutes of it detailed routing (six
@@ -869,8 +873,9 @@ power (default switching activity)     6.18 mW at WC, 9.83 mW at BC
 =====================================  =====================================================
 
 The two layouts above were made with the SDC of their time, which gave every unit port a
-quarter period of input and output delay and the same as its minimum delay, not the port
-budgets of "Synthesis and timing".
+quarter period of input and output delay and the same as its minimum delay, counted from the
+ideal clock at the port, not the port budgets and the flop clock pin reference of "Synthesis and
+timing".
 
 Not laid out: the sixteen other units. Their boot-2ch sizes after synthesis (``make synth
 SYNTH_CFG=boot``, unit by unit, with the port budgets above): ``bnf_ldpc_bf`` 99,303 cells (28
