@@ -115,9 +115,8 @@ loaded only when:
 - ``K_b * Z`` is the information part of section "Sector and codeword": 16,640 bits, or 16,768
   with ``bch_t > 0`` (so ``Z = 128`` at enterprise-8ch and ``Z = 32`` at boot-2ch);
 - ``4 * CPC < n_row <= CTAB_ROW_MAX`` and ``n_row`` is a multiple of ``CPC`` (the min-sum
-  decoder's node pipeline needs more than four pairs per iteration);
-- ``bch_t <= T_MAX`` (a larger one is refused at its write: the Outer BCH code page,
-  "Code-table field");
+  decoder's node pipeline needs more than ``4 * CPC`` entries per iteration, in whole groups of
+  ``CPC``);
 - no layer of the row-major entries names a block column twice, or one at or above ``BC_MAX``
   (the min-sum copy's check: the Layered min-sum decoder page, "Code-table checks").
 
@@ -125,7 +124,10 @@ A code that fails is not loaded: ``CTAB_STATUS`` shows it rejected and not loade
 page), its reads and programs complete INVALID and reach no die and no unit, and the copies
 receive the header word with ``n_b = 0``, so every copy holds the code as never loaded. The rule
 is written once (``rtl/include/bnf_ctab_rule.vh``): the register file evaluates all of it, the
-column-major copies its block-structure part and the min-sum copy its ``n_row`` part.
+column-major copies its block-structure part and the min-sum copy its ``n_row`` part. A
+``bch_t`` above ``T_MAX`` does not reach the rule: the register file refuses that word 2, and
+header word 0 of the code until a word 2 within ``T_MAX`` is written (PSLVERR; the Outer BCH code
+page, "Code-table field"), so such a code is not loaded either.
 
 Encoding (the thesis, section 3.1): with ``u_j`` the information block columns,
 

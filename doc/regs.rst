@@ -31,7 +31,8 @@ Block diagram
                     --> error = misaligned | !hit | (write & read-only)
                     --> ap_rdata_q, ap_err_q, ap_addr_q, ap_wen_q, ap_ctw_q    (flops)
    CTAB_DATA write, first access cycle (pready = !ap_ctw_q = 0):
-                     refuse = code_busy[ctab_code] --> broadcast or ap_err_q, ERR_STATUS[9]
+                     refuse = code_busy[ctab_code] | code out of range | bch_t refused
+                              --> broadcast or ap_err_q, ERR_STATUS[9]
    APB access phase: prdata = ap_rdata_q, pslverr = ap_err_q
                      write: field <= (field & ~strobes) | (pwdata & strobes)
                      side effects: LOG_DATA3 pops the log, CYCLES_LO snapshots CYCLES_HI,
@@ -87,8 +88,10 @@ CTAB_SEL holds the code index and a 13-bit word address; a CTAB_DATA write broad
 ``ctab_wr_valid`` with ``ctab_wr_code``, ``ctab_wr_addr`` and ``ctab_wr_data`` in the cycle
 after its first access cycle and increments the address. The write is refused (PSLVERR,
 ERR_STATUS[9], no broadcast, no increment) when ``code_busy`` (the OR of every consumer's busy
-vector, formed at the top) has the selected code's bit in the write's first access cycle, or
-when the code index is not below ``NUM_CODES``.
+vector, formed at the top) has the selected code's bit in the write's first access cycle, when
+the code index is not below ``NUM_CODES``, for a header word 2 whose ``bch_t`` is above
+``BCH_T_MAX``, and for a header word 0 of a code whose last word-2 write was so refused (the
+Outer BCH code page, "Code-table field").
 
 The refusal and the consumers' job acceptance are one decision. The setup phase of a CTAB_DATA
 write sets ``ctab_hold`` for the selected code (``ct_hold_q``, one flop per code, with a
@@ -175,8 +178,10 @@ The checkers assert: ``pready`` low exactly in the first access cycle of a CTAB_
 ``pslverr`` only in access phases, known read data,
 one-hot doorbells, broadcasts and abort pulses only after accepted writes of their registers,
 no pop of an empty log, no broadcast word meeting a unit that holds its code from its broadcast
-cycle to two cycles later, ``ctab_hold`` of the code over its broadcast cycle and the next, ``irq_err`` against ERR_STATUS and ERR_MASK, IRQ_STATUS set only by a
-trigger and cleared by the W1C, sticky error bits, the CYCLES increment and die counters moving
+cycle to two cycles later, ``ctab_hold`` of the code over its broadcast cycle and the next,
+``irq_err`` against ERR_STATUS and ERR_MASK, IRQ_STATUS set only by a trigger and cleared by the
+W1C, IRQ_STATUS set in the cycle after the entries counted are at or above a nonzero
+``coal_count``, sticky error bits, the CYCLES increment and die counters moving
 by at most one. The smoke test (``dv/unit/host_smoke``) checks reset values, access errors,
 byte strobes, the code-table window (broadcast, 13-bit address, refusal while busy, loaded
 flag), the error log contents, die counters, ERR_STATUS with the mask and the completion

@@ -34,8 +34,8 @@ function f_ctab_geom_ok(input [3:0] z_log2, input [7:0] m_b, input [9:0] n_b, in
   end
 endfunction
 
-// Row-major section: more than four pairs of CPC entries per iteration (the min-sum node
-// pipeline's finalize buffer and lookahead), whole pairs, and within CTAB_ROW_MAX entries.
+// Row-major section: more than 4 * CPC entries per iteration (the min-sum node pipeline's
+// finalize buffer and lookahead), a multiple of CPC, and within CTAB_ROW_MAX entries.
 function f_ctab_nrow_ok(input [11:0] n_row, input integer cpc, input integer row_max);
   reg [31:0] nr;
   begin

@@ -9,11 +9,11 @@
 //   in the next cycle. A broadcast write of an entry owns the RAM port: rd_block is then high and
 //   rd_en is ignored (the reader retries; writes to a code in use are refused upstream).
 // Reject: a code whose layer names one block column twice (or a column at or above BC_MAX), or
-//   whose n_row fails the row-major part of the code-table rule (bnf_ctab_rule.vh: four pairs
-//   or fewer, a part pair, or more than CTAB_ROW_MAX entries), cannot be decoded by the node
-//   pipeline (its pending-write and credit rules assume neither); it is rejected (hd_reject)
-//   from the entry that shows it, two cycles after that entry's broadcast, until its header
-//   word 2 is written again. Header word 2 precedes the entries in the image order.
+//   whose n_row fails the row-major part of the code-table rule (bnf_ctab_rule.vh: 4 * CPC or
+//   fewer, not a multiple of CPC, or more than CTAB_ROW_MAX entries), cannot be decoded by the
+//   node pipeline (its pending-write and credit rules assume neither); it is rejected
+//   (hd_reject) from the entry that shows it, two cycles after that entry's broadcast, until a
+//   header word 2 with a valid n_row is written. Header word 2 precedes the entries in the image.
 // Latency: one cycle from rd_en to rd_*.
 `include "bnf_assert.vh"
 

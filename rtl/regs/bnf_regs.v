@@ -13,9 +13,9 @@
 //   ap_ctw_q), in which the code-table window decides it from the units' busy flags; ctab_hold
 //   keeps its code's jobs from being accepted until its broadcast has reached every copy.
 //   pslverr answers a misaligned or unmapped address, a write to a read-only register, and a
-//   CTAB_DATA write refused because its code is busy or out of range; such a write changes
-//   nothing. pstrb selects the written bytes; pprot is ignored. qm_log_ready is always 1: a
-//   record that finds the log full is dropped and ERR_STATUS[10] is set.
+//   CTAB_DATA write refused (code busy or out of range, or an outer BCH strength above
+//   BCH_T_MAX); such a write changes nothing. pstrb selects the written bytes; pprot is ignored.
+//   qm_log_ready is always 1: a record that finds the log full is dropped, ERR_STATUS[10] set.
 // Latency: a cfg_* field changes the cycle after the access phase; doorbell, abort and
 //   perf_clear pulses come the cycle after it, ctab_wr_* the cycle after the wait state.
 `include "bnf_assert.vh"
