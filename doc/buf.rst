@@ -235,15 +235,15 @@ What the lanes cannot reach: a re-read of the die that holds the first read. A f
 issued to its die, reads the page into the die's data register and then reserves its slots; the
 die stays busy with it (the die scheduler's busy state of the die, the sequencer's engine) until
 its data-out, so a re-read of the same die waits in the die scheduler, not in the sequencer. If
-every slot in use belonged to contexts whose re-reads are for that die, the first read would
-wait for ever. The sequencer and the scheduler close that case: a first read whose reservation
-has not been accepted for two prescaler ticks while a re-read of its die is queued in the die
-scheduler withdraws its request (the one withdrawal the allocate handshake allows, below) and
-gives its die back; the scheduler requeues it behind the die's re-reads, which lead their
-queues, issues no first read of the die until they have been issued, and the read repeats its
-array read later ("Die scheduler", "Reads in recovery", R8, with its progress argument). The withdrawn request holds
-nothing in the pool (its age and a hold it had end with it), so the argument of this section is
-unchanged.
+every slot in use belonged to contexts whose re-reads are for that die, the first read would wait
+for ever. The sequencer and the scheduler close that case: a first read whose reservation has not
+been accepted for two prescaler ticks while a re-read of its die is queued in the die scheduler
+withdraws its request (the one withdrawal the allocate handshake allows, below) and gives its die
+back; the scheduler requeues it behind the die's re-reads, which lead their queues, issues no
+first read of the die while a re-read of the die is queued, and the read repeats its array read
+later ("Die scheduler", "Reads in recovery", R8, with its progress argument). The withdrawn
+request holds nothing in the pool (its age and a hold it had end with it), so the argument of
+this section is unchanged.
 
 Bank bandwidth
 --------------
@@ -287,18 +287,19 @@ The buffer has no error responses: the agents' protocol is checked by the bound 
 - ``bnf_buf_pool_chk``: a shadow bit per slot: no slot granted twice, no free of a slot that is
   not granted, no grant without an accepted allocation, no allocation accepted during a grant
   sequence; an accepted allocation fits and leaves its ``keep`` (the progress reserve, the read
-  minimum); allocation and free requests held until taken (pool, ``n`` and progress flag
-  stable), except that a read-pool request that is not a progress request may be withdrawn; ``n`` from 1 to 8; a progress request is a read-pool request of at most ``PROG_MAX``
-  slots; one allocation and one free accepted per cycle; no push into a full free list; no
-  handshake before the free list is filled; ``sts_pool_free`` at most ``BUF_SLOTS``; bounded
-  passing: a waiting request is passed by at most ``AGE_LIMIT + NA - 1`` allocations of the
-  requests it is aged against; while a hold runs only what the holder's class admits is
-  accepted; a progress request that fits is served in that cycle unless a grant sequence runs
-  or a progress request holds or is old; on the slot shadow, as concurrent SVA: a slot on
-  ``agnt`` is not granted, the free stage holds no granted slot and not the slot on ``agnt``,
-  ``agnt`` goes to at most one allocator, and free list, free stage, ``agnt`` and granted slots
-  add up to ``BUF_SLOTS`` once the list is filled. The same properties are proved by
-  SymbiYosys (``dv/formal/bnf_buf_pool.sby``; Test plan page, "Formal proofs").
+  minimum); allocation and free requests held until taken (pool, ``n`` and progress flag stable),
+  except that a read-pool request that is not a progress request may be withdrawn; ``n`` from 1
+  to 8; a progress request is a read-pool request of at most ``PROG_MAX`` slots; one allocation
+  and one free accepted per cycle; no push into a full free list; no handshake before the free
+  list is filled; ``sts_pool_free`` at most ``BUF_SLOTS``; bounded passing: a waiting request is
+  passed by at most ``AGE_LIMIT + NA - 1`` allocations of the requests it is aged against; while
+  a hold runs only what the holder's class admits is accepted; a progress request that fits is
+  served in that cycle unless a grant sequence runs or a progress request holds or is old; on the
+  slot shadow, as concurrent SVA: a slot on ``agnt`` is not granted, the free stage holds no
+  granted slot and not the slot on ``agnt``, ``agnt`` goes to at most one allocator, and free
+  list, free stage, ``agnt`` and granted slots add up to ``BUF_SLOTS`` once the list is filled.
+  The same properties are proved by SymbiYosys (``dv/formal/bnf_buf_pool.sby``; Test plan page,
+  "Formal proofs").
 - ``make test-buf_pool``: the pool alone (three allocators, 16 slots, ``AGE_LIMIT`` 16,
   ``PROG_MAX`` 3). Test ``aging``: a 6-slot request among one- and two-slot requests that keep
   fitting, in the read pool and then the write pool; it checks the grants, the slot shadow and
