@@ -904,7 +904,8 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        the host-read ring's reserved tag: its page read must be on the bus within 800 core
        cycles of its descriptor fetch (600 of the suspend figure plus the page read's command
        and address cycles and one descriptor ahead in the intake), its data checked; at boot-2ch
-       the reserve leaves fewer program tags than the staging queue had entries, so only the
+       the reserve leaves the programs seven tags, fewer than the case needs (more programs
+       waiting for host data than the DMA's two job records and eight queued jobs), so only the
        bound is checked there
    * - ``xor_rebuild_reserve`` (63)
      - ring 3 reserves all tags but two, ring 0 none; two rebuild reads of one stripe on rings 0

@@ -484,9 +484,9 @@ A unit testbench (``dv/unit/xor``, ``make test-xor``) drives the store with rand
 streams (back-to-back and with gaps, sectors cut short), readouts interleaved with accumulation,
 and resets, against its own XOR model of the contexts. The top-level tests of the test plan
 (``xor_stripe``, ``xor_double_fail``, ``xor_incomplete``, ``xor_abort``, ``xor_mix``,
-``xor_reset``, ``xor_reset_decode``, ``xor_rebuild_tags``, ``xor_rebuild_latency``,
-``xor_prog_throughput``) take their expected parity pages, rebuilt data and statuses from the reference model, which follows this
-page.
+``xor_reset``, ``xor_reset_decode``, ``xor_rebuild_tags``, ``xor_rebuild_reserve``,
+``xor_rebuild_latency``, ``xor_prog_throughput``) take their expected parity pages, rebuilt data
+and statuses from the reference model, which follows this page.
 
 Not implemented
 ---------------
