@@ -178,7 +178,9 @@ Ordering
 Flow control
 ------------
 
-- Tags: a free list; each ring has a reserve so host reads always find a tag.
+- Tags: a free list; each ring has a reserve so host reads always find a tag. A program waiting
+  for its host data holds only its tag (the staging queue has an entry per tag), so it never
+  keeps the intake from taking in later descriptors.
 - Slots: credits from a free list in two pools; reads keep a minimum that writes cannot take.
   The sequencer reserves a data-out's slots before it issues the segment, so AXI backpressure can
   only delay the next data-out, never a transfer in progress. A soft read reserves its three slots

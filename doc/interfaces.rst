@@ -263,7 +263,9 @@ Die scheduler to queue manager: array operation done (``sd_done_*``)
 Queue manager to DMA: program staging job (``qm_h2s_*``)
   ``valid``, ``ready``, ``tag``, ``daddr[AXI_AW-1:0]``, ``maddr[AXI_AW-1:0]``, ``cw_cnt[3:0]``,
   ``code[1:0]``, ``xmode[1:0]``, ``xctx[3:0]``, ``xcnt[4:0]`` (descriptor word 8: the
-  Cross-die XOR parity page). Sent with the command to the scheduler, in tag allocation order.
+  Cross-die XOR parity page). Sent in tag allocation order, from a staging queue of its own:
+  later commands go on to the scheduler while a job waits for the DMA (the Queue manager page,
+  "Dispatch").
 
 DMA to die scheduler: staged codeword (``dh_stg_*``)
   ``valid``, ``ready``, ``tag``, ``cw[2:0]``, ``slot``, ``err``, ``sinc``. One per codeword once
@@ -448,13 +450,14 @@ Register file to units
   pulses ``rg_sq_db[3:0]`` and ``rg_cq_db`` with the written values in ``cfg_sq_tail`` /
   ``cfg_cq_head``, the abort request ``rg_abort_valid`` with ``cfg_abort_cid``, the code-table
   broadcast ``ctab_wr_*`` (``doc/codec.rst``), the loaded codes ``rg_code_loaded[NUM_CODES-1:0]``
-  (to the queue manager's validation) and the counter clear pulse ``rg_perf_clear``. Flattened
-  per-ring fields carry ring ``r`` in ``[r*W +: W]`` (``cfg_sq_base[4*64-1:0]``,
-  ``cfg_sq_size``, ``cfg_sq_tail`` and ``sts_sq_head`` 16 bits, ``cfg_sq_weight`` and
-  ``cfg_sq_tag_resv`` 8 bits); per-channel timing fields carry channel ``c`` in ``[c*W +: W]``.
-  The register file's ``code_busy[NUM_CODES-1:0]`` input is the OR of every consumer's
-  ``<unit>_code_busy``; its ``ctab_hold[NUM_CODES-1:0]`` output (a flop per code) goes to every
-  consumer's job acceptance (``doc/codec.rst``, "Code-table image").
+  (a code whose last word written was a header word 0 that passed the code-table rule, the LDPC
+  codec page, "Code structure"; to the queue manager's validation) and the counter clear pulse
+  ``rg_perf_clear``. Flattened per-ring fields carry ring ``r`` in ``[r*W +: W]``
+  (``cfg_sq_base[4*64-1:0]``, ``cfg_sq_size``, ``cfg_sq_tail`` and ``sts_sq_head`` 16 bits,
+  ``cfg_sq_weight`` and ``cfg_sq_tag_resv`` 8 bits); per-channel timing fields carry channel
+  ``c`` in ``[c*W +: W]``. The register file's ``code_busy[NUM_CODES-1:0]`` input is the OR of
+  every consumer's ``<unit>_code_busy``; its ``ctab_hold[NUM_CODES-1:0]`` output (a flop per
+  code) goes to every consumer's job acceptance (``doc/codec.rst``, "Code-table image").
 
 Units to register file
   Status levels ``sts_<field>`` (ring heads, completion tail and phase, pool free count, die
@@ -463,7 +466,8 @@ Units to register file
   ``doc/registers.rst``); per-die counter events ``qm_cnt_valid``, ``qm_cnt_die``,
   ``qm_cnt_kind[1:0]``; performance inputs (``ph_perf_word`` per channel, ``ms_edges_used``,
   ``ms_edges_offered``, decode tier events ``rc_ev_tier[3:0]``, ``rc_ev_uncorr``; the min-sum
-  decoder's code-reject flags ``ms_code_reject[NUM_CODES-1:0]`` for ``CTAB_STATUS[15:12]``).
+  decoder's code-reject flags ``ms_code_reject[NUM_CODES-1:0]`` for ``CTAB_STATUS[15:12]`` and
+  the code-table rule: a header word 0 of a rejected code does not load it).
   The queue manager drives the event pulses ``ev_cmpl`` (an entry's OKAY write response),
   ``ev_fetch_err``, ``ev_host_rd_err``, ``ev_host_wr_err``, ``ev_cpl_wr_err``, ``ev_uncorr``,
   ``ev_pe_fail``, ``ev_timeout``, ``ev_die_offline``, ``ev_wcrc_err`` and ``ev_invalid`` (ERR_STATUS bits 0-8
