@@ -268,8 +268,8 @@ Column-layered hard-decision bit flipping with a fixed update lag. State: the ha
 - Result: success flag, iterations (passes run), flips (total bits flipped over all passes, a bit
   flipped twice counting twice, saturating at 65,535). On success the information part of ``c``
   (block columns ``0 .. K_b - 1``) is written back to the slot, except when no bit was flipped
-(the slot already holds it: a clean codeword costs no write-back); on failure the slot is
-untouched.
+  (the slot already holds it: a clean codeword costs no write-back); on failure the slot is
+  untouched.
 
 Offset min-sum decoding
 -----------------------

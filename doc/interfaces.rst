@@ -279,13 +279,12 @@ DMA to die scheduler: staged codeword (``dh_stg_*``)
   scheduler returns its slots to the buffer on ``sd_free_*`` (one per cycle), in the second the
   DMA has already freed them.
 
-XOR rebuild engine to and from the queue manager and the DMA (``rj_*``, ``mr_*``, ``mc_*``,
-``xa_*``, ``xd_*``, ``xc_*``, ``rc_taken``; ``da_*``, ``xo_*``; levels ``xr_member_vec``,
-``xr_rb_vec``, ``xr_midx``)
-  Rebuild jobs, member reads and their completions, the abort of member tags, the reports of the
-  rebuild tag, member words and rebuilt sectors: the Cross-die XOR parity page, "Units and
-  interfaces" (``bnf_xor_rb``). The engine's list fetch shares the DMA's ``dh`` read port with
-  ID 6.
+XOR rebuild engine to and from the queue manager and the DMA
+  ``rj_*``, ``mr_*``, ``mc_*``, ``xa_*``, ``xd_*``, ``xc_*``, ``rc_taken``; ``da_*``, ``xo_*``;
+  levels ``xr_member_vec``, ``xr_rb_vec``, ``xr_midx``. Rebuild jobs, member reads and their
+  completions, the abort of member tags, the reports of the rebuild tag, member words and rebuilt
+  sectors: the Cross-die XOR parity page, "Units and interfaces" (``bnf_xor_rb``). The engine's
+  list fetch shares the DMA's ``dh`` read port with ID 6.
 
 DMA lookup into the tag table (``ds_tt_*`` / ``qm_tt_*``)
   ``ds_tt_tag`` (request, every cycle) and one cycle later ``qm_tt_daddr``, ``qm_tt_maddr``,
