@@ -223,11 +223,11 @@ How to run::
 ``objects``, ``reports``, ``results``; ``flow.log``; the STA reports in ``sta/``), and the
 summary to ``build/synth/summary.txt``. ``make synth`` fails if a flow or STA run fails, if a
 unit of ``bnf_top`` has no result (``syn/synth_report.py`` reads the units from
-``rtl/top/bnf_top.v``, so a ``SYNTH_UNITS`` that leaves one out fails too), if a report is
-missing or unreadable, or if any timed endpoint misses setup or hold at either corner. A
-change of the SDC that keeps the clock period reruns only the STA: the flow's synthesis reads
-nothing else of the SDC, and ``syn/synth.mk`` passes its clock-period file to the flow as up to
-date while the period is unchanged.
+``rtl/top/bnf_top.v``, so a ``SYNTH_UNITS`` that leaves one out fails too, unless ``bnf_top`` was
+synthesized whole), if a report is missing or unreadable, or if any timed endpoint misses setup
+or hold at either corner. A change of the SDC that keeps the clock period reruns only the STA:
+the flow's synthesis reads nothing else of the SDC, and ``syn/synth.mk`` passes its clock-period
+file to the flow as up to date while the period is unchanged.
 
 What it does, per run:
 
