@@ -104,9 +104,10 @@ job accepted later starts on the copies with the word in place: a job never runs
 a write, and the write is refused exactly when a job accepted before it still holds the code.
 The hold of a refused write is kept (it is harmless). Consecutive transfers never overlap their
 holds: the next setup phase comes at the earliest in the last hold cycle and replaces the hold.
-Timing: the decision is the busy OR of the top and a 4:1 select into the broadcast enables and
-``ap_err_q``, as before in the setup phase; the hold reaches the units from flops and adds a
-4:1 select and an AND to each ready. The loaded flag of a code (CTAB_STATUS[11:8],
+Timing: in the first access cycle the decision is the busy OR of the top and a 4:1 select into
+the broadcast enables and ``ap_err_q`` (and, for header word 0, the 4:1 select of the min-sum
+reject flag and an AND with the registered rule, below); the hold reaches the units from flops
+and adds a 4:1 select and an AND to each ready. The loaded flag of a code (CTAB_STATUS[11:8],
 ``rg_code_loaded`` to the queue manager's validation) is set by a write of header word 0 that
 passes the code-table rule (the LDPC codec page, "Code structure"; ``f_ctab_code_ok`` of
 ``bnf_ctab_rule.vh``) and cleared by a write of any other word of that code, so a code being
