@@ -877,15 +877,15 @@ quarter period of input and output delay and the same as its minimum delay, coun
 ideal clock at the port, not the port budgets and the flop clock pin reference of "Synthesis and
 timing".
 
-Not laid out: the sixteen other units. Their boot-2ch sizes after synthesis (``make synth
-SYNTH_CFG=boot``, unit by unit, with the port budgets above): ``bnf_ldpc_bf`` 99,303 cells (28
-macros), ``bnf_ldpc_ms`` 89,310 (111), ``bnf_qm`` 64,083, ``bnf_sched`` 45,231, ``bnf_buf``
+Not laid out: the sixteen other units. The boot-2ch sizes of all eighteen after synthesis (``make
+synth SYNTH_CFG=boot``, unit by unit, with the port budgets above): ``bnf_ldpc_bf`` 99,303 cells
+(28 macros), ``bnf_ldpc_ms`` 89,310 (111), ``bnf_qm`` 64,083, ``bnf_sched`` 45,231, ``bnf_buf``
 37,952 (36), ``bnf_regs`` 27,533, ``bnf_chseq`` 23,055, ``bnf_bch_rd`` 21,393, ``bnf_dma``
 18,641, ``bnf_ldpc_enc`` 18,290 (9), ``bnf_rcv`` 17,081, ``bnf_phy_adapter`` 15,120,
 ``bnf_xor_rb`` 12,891 (18), ``bnf_xor`` 8,119 (34), ``bnf_rlt_sweep`` 7,142, ``bnf_ldpc_soft``
 4,070, ``bnf_axi_mst`` 3,127, ``bnf_rst_sync`` 6. At the adapter's rate on this machine (about
 7,500 cells an hour) a unit of more than about 30,000 cells (``bnf_ldpc_bf``, ``bnf_ldpc_ms``,
-``bnf_qm``, ``bnf_sched``, ``bnf_buf``) would not finish within the four hours of one run.
-``make pnr`` as a whole has therefore not passed. The
-gate-level run of the synthesized whole boot-2ch top is ``make gls`` (Test plan, "Gate-level
-run"); it simulates the netlist of synthesis, not a routed one.
+``bnf_qm``, ``bnf_sched``, ``bnf_buf``) would not finish within the four hours of one run. ``make
+pnr`` as a whole has therefore not passed. The gate-level run of the synthesized whole boot-2ch
+top is ``make gls`` (Test plan, "Gate-level run"); it simulates the netlist of synthesis, not a
+routed one.
