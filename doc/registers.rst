@@ -146,10 +146,11 @@ Interrupts and errors (0x0200)
      - CMPL_COAL
      - RW
      - ``[7:0]`` ``coal_count`` (1): entries that raise ``irq_cmpl``; ``[31:16]``
-       ``coal_timeout`` (0 = off) in units of 16 core cycles after the first uncounted entry;
-       a new setting is judged at once against the entries and the time already counted: a
-       count at or below the entries counted, or a time-out at or below the time elapsed, sets
-       ``irq_cmpl`` in the next cycle, and a raised time-out sets it at its new expiry
+       ``coal_timeout`` (0 = off) in units of 16 core cycles after the first entry counted
+       since IRQ_STATUS[0] was last cleared; a new setting is judged at once against the
+       entries and the time already counted: a count at or below the entries counted, or a
+       time-out at or below the time elapsed, sets ``irq_cmpl`` in the next cycle, and a
+       raised time-out sets it at its new expiry
    * - 0x208
      - ERR_STATUS
      - W1C
@@ -240,8 +241,8 @@ Flash (0x0400 global, 0x1000 + 0x40 * c per channel)
    * - +0x08
      - CH_TIMING2
      - RW
-     - ``[15:0]`` ``t_rst[c]`` (1000, at least ``t_wb``), ``[31:16]`` ``t_susp[c]`` (400): suspend wait before the
-       status read
+     - ``[15:0]`` ``t_rst[c]`` (1000, at least ``t_wb``), ``[31:16]`` ``t_susp[c]`` (400):
+       suspend wait before the status read
    * - +0x0C
      - CH_CTRL
      - RW
