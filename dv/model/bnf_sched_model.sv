@@ -105,6 +105,7 @@ class bnf_sched_model;
     bit            requeued;    // a read that gave its die back and is queued again
     bit            ab_die;      // aborted while on the die (the unit marks it, rule 8)
     bit            dep_lv;      // a dependency entry in a cycle in which it was free to leave
+    longint        t_free;      // first cycle in which it had to leave (rule 7; -1: never)
   } ent_t;
 
   typedef struct {
@@ -473,13 +474,19 @@ class bnf_sched_model;
   // Reads behind a program or erase of their block (Die scheduler page, "Reads behind a program
   // or erase of their block"): a dependency entry is a queued tag entry of a write or erase
   // queue that is a placed read, or whose same-block successor is a dependency entry. NO, MAYBE
-  // (a dual placement) or YES.
+  // (a dual placement; or the unit's marks may not have followed yet: they are set one link
+  // per cycle from the placed read's insertion or requeue, D1, and clear with its leave) or YES.
   function int dep_of(int x, int depth = 0);
     int r;
     if (x < 0 || x >= num_tags || !e[x].valid || e[x].on_die || e[x].is_rr) return NO;
     if (e[x].cls != C_WR && e[x].cls != C_ER) return NO;
     if (depth > MAX_E) return NO;
-    if (e[x].kind == OPK_READ) return e[x].dual ? MAYBE : YES;
+    if (e[x].kind == OPK_READ) begin
+      bit late;
+      late = now - e[x].t_ins <= DEP_LAT || (e[x].t_req >= 0 && now - e[x].t_req <= DEP_LAT);
+      if (e[x].dual || late || maybe_gone(x)) return MAYBE;
+      return YES;
+    end
     r = NO;
     for (int y = 0; y < num_tags; y++) begin
       if (e[y].valid && !e[y].on_die && e[y].pred == x) begin
@@ -550,18 +557,21 @@ class bnf_sched_model;
   // Every candidate entry that die d may have now; definite = no uncertain flag. In dependency
   // mode the write and erase heads that are not dependency entries are no candidates (a write
   // head still is while a dependency program stages), and every dependency entry that may be
-  // eligible is one, wherever it sits in its queue (the designated entry).
+  // eligible is one, wherever it sits in its queue (the designated entry). A head that may or
+  // may not be marked a dependency entry yet is taken both ways.
   function void candidates(int d, ref int set[$], output bit definite);
     int dm;
     int s2[$];
     bit def2;
     dm = busy[d] ? NO : die_dep(d);
-    if (dm != YES) cand_set(d, 1'b0, set, definite);
+    if (dm != YES) cand_set(d, 0, set, definite);
     else set.delete();
     if (dm == NO) return;
     definite = 1'b0;
-    cand_set(d, 1'b1, s2, def2);
-    foreach (s2[i]) if (!in_set(set, s2[i])) set.push_back(s2[i]);
+    for (int m = 1; m <= 2; m++) begin
+      cand_set(d, m, s2, def2);
+      foreach (s2[i]) if (!in_set(set, s2[i])) set.push_back(s2[i]);
+    end
     if (offline[d]) return;
     for (int c = C_WR; c <= C_ER; c++) begin
       foreach (q[qidx(
@@ -575,8 +585,8 @@ class bnf_sched_model;
   endfunction
 
   // The candidates of rule 5 (dmask: under the dependency mode's mask of the write and erase
-  // heads).
-  function void cand_set(int d, bit dmask, ref int set[$], output bit definite);
+  // heads, 1 for the heads that are surely no dependency entries, 2 for those that may not be).
+  function void cand_set(int d, int dmask, ref int set[$], output bit definite);
     int h   [NCLS];
     int st  [NCLS];
     int ag  [NCLS];
@@ -620,12 +630,11 @@ class bnf_sched_model;
       end
       // an offline die takes only a die reset from the head of its erase and maintenance queue
       if (offline[d] && (c != C_ER || (h[c] >= 0 && !is_reset(h[c])))) h[c] = -1;
-      if (dmask && !offline[d] && h[c] >= 0 && (c == C_WR || c == C_ER) && dep_of(
-              h[c]
-          ) == NO && !(c == C_WR && die_dep_stg(
-              d
-          )))
-        h[c] = -1;
+      if (dmask != 0 && !offline[d] && h[c] >= 0 && (c == C_WR || c == C_ER)) begin
+        int hd;
+        hd = dep_of(h[c]);
+        if ((dmask == 1 ? hd == NO : hd != YES) && !(c == C_WR && die_dep_stg(d))) h[c] = -1;
+      end
       if (h[c] >= 0) begin
         st[c] = elig3(h[c]);
         if (behind && st[c] == YES) st[c] = MAYBE;
@@ -703,12 +712,15 @@ class bnf_sched_model;
   // Rule 1: the reads placed behind entry p while it was queued, whose update stage saw p
   // already issued or gone (now is within INS_LAT - 1 cycles of their acceptance), go to their
   // own read queue; later ones whose placement cannot be told (p left, its report late) are
-  // kept in both queues.
+  // kept in both queues. A read whose update stage came before p first had to leave (rule 7:
+  // p was still queued then) stays placed.
   function void unplace(int p, bit sure);
     for (int y = 0; y < num_tags; y++) begin
       if (e[y].valid && !e[y].on_die && e[y].ppred == p && e[y].cls != e[y].ncls && !e[y].dual)
           begin
-        if (now - e[y].t_ins <= INS_LAT - 1) begin
+        if (!sure && e[p].t_free >= 0 && e[y].t_ins + INS_LAT <= e[p].t_free) begin
+          tr($sformatf("%s stays placed: accepted before %s had to leave", ename(y), ename(p)));
+        end else if (now - e[y].t_ins <= INS_LAT - 1) begin
           remove_from_queue(y);
           e[y].cls   = e[y].ncls;
           e[y].ppred = -1;
@@ -832,6 +844,7 @@ class bnf_sched_model;
     e[x].tag = tag;
     e[x].t_ins = now;
     e[x].t_req = -1;
+    e[x].t_free = -1;
     e[x].pred = -1;
     e[x].seq = seq_next++;
     case (kind)
@@ -937,6 +950,7 @@ class bnf_sched_model;
     e[x].is_soft = is_soft;
     e[x].t_ins = now;
     e[x].t_req = -1;
+    e[x].t_free = -1;
     e[x].pred = -1;
     e[x].seq = seq_next++;
     e[x].cls = tag_bg[tag] ? C_BRD : C_HRD;
@@ -1582,6 +1596,7 @@ class bnf_sched_model;
     for (int d = 0; d < ndie; d++) if (rrf[d] && rr_queued3(d) == NO) rrf[d] = 1'b0;
     for (int x = 0; x < num_tags; x++) begin
       if (must_leave(x) && !e[x].dep_lv && dep_of(x) != NO) e[x].dep_lv = 1'b1;
+      if (must_leave(x) && e[x].t_free < 0) e[x].t_free = now;
     end
     any_placed = 1'b0;
     for (int x = 0; x < num_tags; x++) begin
@@ -1780,9 +1795,17 @@ class bnf_sched_model;
     return -1;
   endfunction
 
+  // A read queued for die d (one aborted in the last WIN cycles counts: the suspend is decided
+  // from registered state, S1, older than the abort's mark).
   function bit sp_read_queued(int d);
     for (int c = C_HRD; c <= C_BRD; c++) begin
-      foreach (q[qidx(d, c)][k]) if (!must_leave(q[qidx(d, c)][k])) return 1'b1;
+      foreach (q[qidx(
+          d, c
+      )][k]) begin
+        int x;
+        x = q[qidx(d, c)][k];
+        if (!must_leave(x) || (e[x].aborted && now - e[x].t_abort <= WIN)) return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -1906,7 +1929,9 @@ class bnf_sched_model;
     // (a re-read heading the background-read queue goes before a first read, rule 5)
     if (qc == C_BRD && !e[x].is_rr && sp_read_head(
             d, 1'b1
-        ) >= 0 && sp_hrd_t[d] >= 0 && now - sp_hrd_t[d] > WIN)
+        ) >= 0 && !e[sp_read_head(
+            d, 1'b1
+        )].dual && sp_hrd_t[d] >= 0 && now - sp_hrd_t[d] > WIN)
       fail("Extensions (suspend)", $sformatf(
            "background %s issued while host read %s waited", ename(x), ename(sp_read_head(d, 1'b1))
            ));
@@ -2015,7 +2040,8 @@ class bnf_sched_model;
     for (int d = 0; d < ndie; d++) begin
       int ch;
       ch = d / dies_per_ch;
-      if (sp_read_head(d, 1'b1) < 0) sp_hrd_t[d] = -1;
+      // only a host read surely in its read queue waits there (a dual one may be placed, S3)
+      if (sp_read_head(d, 1'b1) < 0 || e[sp_read_head(d, 1'b1)].dual) sp_hrd_t[d] = -1;
       else if (sp_hrd_t[d] < 0) sp_hrd_t[d] = now;
       // A dual read (placed in a write or erase queue or not, rule 1) may be a placed read,
       // which requests no suspend (S1): only a read surely in a read queue makes one due.
