@@ -383,7 +383,11 @@ D5. Staging. While a dependency program of the die waits for its staging, a ``C_
     is not a dependency entry is still a candidate, after every other: the DMA stages programs
     in the queue manager's order, the programs staged before the dependency program hold write
     slots that it may need, and holding them back could stop the write pool. A program issued
-    so is one more that the read waits behind.
+    so is one more that the read waits behind. The candidate stage takes "waits for its
+    staging" from the marks and the current entry state, not from a register: a dependency
+    program's last staging report can make it eligible in the cycle in which its die becomes
+    free, before it is the designated entry, and the ``C_WR`` head is no candidate from that
+    cycle on.
 D6. Bound. From its arrival to its issue a placed read waits for the program or erase that was
     on the die when it arrived (if any; a suspend would not help it), for the dependency
     entries of its block, and for no other program or erase, except:
@@ -410,9 +414,11 @@ D7. Progress. A dependency entry waits for its predecessor (a dependency entry i
     held by the mode; a placed read that gives its die back (R8) returns to the head of its
     ``C_WR`` or ``C_ER`` queue and is a dependency entry again. So nothing that a dependency
     entry waits for waits for an entry that the mode holds.
-D8. Cost. A mark per tag entry; per die the mode, a staging bit and the designated entry (an
-    ``NE``-way priority select per die into a register); the compare of D4 over ``NE`` entries
-    in the cycle of the pop, from flops. The mode adds no cycle to a decision.
+D8. Cost. A mark per tag entry; per die the mode and the designated entry (an ``NE``-way
+    priority select per die into a register) and the staging bit (an ``NE``-way OR per die of
+    the marks and the entries' staging flags, from flops, in the candidate stage); the compare
+    of D4 over ``NE`` entries in the cycle of the pop, from flops. The mode adds no cycle to a
+    decision.
 
 The bound checker ``bnf_sched_dep_chk`` checks at every pop: an entry taken from behind its
 queue's head is not the head, has no partner and meets no insertion into its queue, and every

@@ -685,7 +685,7 @@ module bnf_sched #(
       .f_stg_wait(f_stg_wait),
       .dp_dep    (dp_dep),
       .dp_mode_q (dp_mode),
-      .dp_stg_q  (dp_stg),
+      .dp_stg    (dp_stg),
       .dp_v_q    (dp_v),
       .dp_e_q    (dp_e),
       .dp_cls_q  (dp_cls)

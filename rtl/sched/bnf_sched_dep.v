@@ -4,9 +4,10 @@
 // Function: marks the dependency entries: a read placed in a write or erase queue (rule 1),
 //   and a queued program, erase or placed read whose same-block successor is a dependency
 //   entry (one link per cycle). Per die it registers whether the die holds dependency entries
-//   (its dependency mode), whether one of them is a program waiting for its staging, and the
-//   dependency entry it designates: the lowest eligible placed read, else the lowest eligible
-//   dependency entry (or one that must leave without an operation), with its queue class.
+//   (its dependency mode) and the dependency entry it designates: the lowest eligible placed
+//   read, else the lowest eligible dependency entry (or one that must leave without an
+//   operation), with its queue class; and it gives whether one of them is a program waiting
+//   for its staging, from the marks and the current entry state.
 // Latency: a placed read is marked one cycle after its insertion update; its predecessor one
 //   cycle later per link; the per-die registers follow one cycle after the marks.
 // Handshakes: none; the pick stage re-checks the designated entry against the entry state.
@@ -34,7 +35,7 @@ module bnf_sched_dep #(
     // dependency entries; per die: mode, a dependency program staging, the designated entry
     output wire [             NE-1:0] dp_dep,
     output reg  [           NDIE-1:0] dp_mode_q,
-    output reg  [           NDIE-1:0] dp_stg_q,
+    output wire [           NDIE-1:0] dp_stg,
     output reg  [           NDIE-1:0] dp_v_q,
     output reg  [NDIE*$clog2(NE)-1:0] dp_e_q,
     output reg  [         NDIE*2-1:0] dp_cls_q
@@ -79,7 +80,10 @@ module bnf_sched_dep #(
   assign dp_dep = dep_q;
 
   // ============================================================================================
-  // Per die: mode, staging, the designated entry (lowest index first)
+  // Per die: mode, staging, the designated entry (lowest index first). The staging bit is not
+  // registered: a dependency program's last staging report makes it eligible in the cycle in
+  // which its die may also become free, and a bit one cycle old would then still let a write
+  // head that is not a dependency entry go (D5) before the program is designated.
   // ============================================================================================
   reg [NDIE-1:0] mode_d;
   reg [NDIE-1:0] stg_d;
@@ -140,14 +144,14 @@ module bnf_sched_dep #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dp_mode_q <= {NDIE{1'b0}};
-      dp_stg_q  <= {NDIE{1'b0}};
       dp_v_q    <= {NDIE{1'b0}};
     end else begin
       dp_mode_q <= mode_d;
-      dp_stg_q  <= stg_d;
       dp_v_q    <= v_d;
     end
   end
+
+  assign dp_stg = stg_d;
 
   always @(posedge clk) begin
     dp_e_q   <= e_d;
