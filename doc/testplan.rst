@@ -1729,9 +1729,10 @@ Not covered: a multi-plane pair of two placed reads (``sched_pair`` queues none,
 scheduler tests run with ``cfg_mp_en`` off); the top-level test ``suspend_bound`` sends one
 (case C).
 
-``sched_dep`` (seeds 1, 2; page "Die scheduler", "Reads behind a program or erase of their
-block"): groups on four dies, each with programs and erases of other blocks around it: a program
-or erase of another block, a program of a block, a read of it, an erase of another block; an
+``sched_dep`` (seeds 1, 2, and 35, 37, 60 below; page "Die scheduler", "Reads behind a program
+or erase of their block"): groups on four dies, each with programs and erases of other blocks
+around it: a program or erase of another block, a program of a block, a read of it, an erase
+of another block; an
 erase of a block and two reads of it, then a program of another block; a program, a read, a
 second program and a read of one block (two links); a program of a block, two programs or erases
 of other blocks, then a read of the block. Slow staging, aborts, failures and
@@ -1752,6 +1753,31 @@ seed 2 with 66, 60, 69 and 35. The other scheduler unit tests (``make test-sched
 model and test, without ``bnf_sched_dep_chk``, which needs the new signals) both seeds fail at
 boot-2ch: seed 1 at cycle 200 ("dependency: tag 3 (kind 1) issued to die 3, which holds a read
 behind a program or erase of its block"), seed 2 at cycle 278 (tag 4 to die 1).
+
+Four more seeds, one for each way in which seeds 1 to 64 of ``sched_dep`` and ``sched_random``
+failed at enterprise-8ch on the tree before them (of each, the seed that failed soonest):
+
+- ``sched_dep`` seed 35: a read placed behind a program that is aborted and leaves long after
+  the read's acceptance (the model keeps it placed: it was accepted before the program had to
+  leave), while its die serves background reads under a suspend (S2, S3);
+- ``sched_dep`` seed 37: a read that reaches its queue head and is aborted in the cycles before
+  the suspend it caused reaches ``sd_op`` (S1: the suspend is decided from registered state);
+- ``sched_dep`` seed 60: a dependency program whose last staging report comes in the cycle in
+  which its die becomes free, with an eligible write head that is not a dependency entry (D5:
+  that head is no candidate once the program no longer waits for its staging);
+- ``sched_random`` seed 31: an aged erase head that becomes a dependency entry (a read of its
+  block is placed behind a later erase of the block) while a re-read of its die waits (D1: the
+  marks follow one link per cycle, and the head is masked until its mark is set).
+
+On the tree before them, with its model, the four fail at enterprise-8ch (seed 35 at cycle 429,
+"background tag 12 issued while host read tag 22 waited"; seed 37 at cycle 8583, "suspend on die
+2 with no read queued for it"; seed 60 at cycle 5452, "rule 5: die 2 issued tag 36 (class 2)",
+a write head that was no candidate; ``sched_random`` seed 31 at cycle 5298, "rule 5: die 22
+issued re-read(tag 61 ctx 53)") and pass at boot-2ch. With the present model and the RTL before
+the staging bit of D5 was taken from the current entry state, seed 60 still fails as before.
+The four pass at both configurations, as do seeds 1 to 64 of ``sched_dep`` and
+``sched_random`` and every other run of ``make test-sched`` and ``make test-sched_susp``, at
+both configurations.
 
 ``sched_requeue`` (seeds 1, 2; page "Die scheduler", "Reads in recovery", R8): the sequencer
 model answers a quarter of the first reads with the requeue report, at random times, with
