@@ -171,7 +171,10 @@ word 2 [23:16], word 3 and words 6-7 zero); a sweep goes to the scheduler as ``O
 apply in ``qm_cmd_fdata[0]`` and its result address in the tag table's data address. A valid
 rebuild read (XOR mode 3) is written to the tag table as a read but goes to the XOR rebuild
 engine's job register (``rj_*``) instead of the dispatch; a ring whose oldest descriptor has XOR
-mode 3 is not granted while that register is full. The staging queue carries a program's XOR
+mode 3 is not granted while that register is full. A ring whose oldest descriptor is a program
+(the fetch's per-entry opcode flag, ``pf_prog``) is not granted while the dispatch's staging
+window is full (``dp_stg_full``, see Dispatch); the other rings are granted meanwhile. The
+staging queue carries a program's XOR
 mode, context and count to the
 DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The code and the addresses of other commands are
 not checked. An
@@ -197,8 +200,15 @@ entries (``bnf_fifo_sync``), and the jobs' fields (host addresses, ``cw_cnt``, c
 context and count) sit in a ``bnf_ram_2p`` of ``NUM_TAGS`` words indexed by tag, written with
 the push. A queued program holds its tag until its staging has settled (Die scheduler, rule
 7), so the queue has room for every push: the dispatch takes a command whenever the command
-queue has room, and no descriptor of any ring waits for a program's host data or buffer slots,
-so reads do not wait behind programs. The command queue feeds the ``qm_cmd_*`` register;
+queue has room. The staging window bounds how far programs run ahead of the DMA: with 8 jobs
+(``NUM_TAGS`` if fewer) in the queue and the head register, ``dp_stg_full`` is set and the
+intake takes no further program, only other rings' descriptors (see Tag allocation and decode).
+So no read waits for a program's host data or buffer slots, and a program reaches the scheduler
+at most a window of jobs before its staging starts: programs that sit in the scheduler's queues
+long before they are staged would age there (Die scheduler, rule 5) and end their pairing holds
+(P7) before their partners are staged. The flag comes from registers (queue count, head valid),
+and the intake's next grant comes at least one cycle after its last push, so the window never
+holds more than 8 jobs. The command queue feeds the ``qm_cmd_*`` register;
 ``qm_h2s_*`` comes from the staging head register (the popped tag) and the RAM word read with
 the pop, held until the DMA takes the job: a program pushed in cycle ``t`` is offered on
 ``qm_h2s_*`` from ``t + 2``. A non-program command whose tag is

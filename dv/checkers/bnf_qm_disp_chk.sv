@@ -4,8 +4,9 @@
 // program, its tag is aborted and nothing has been offered to the scheduler for it; no command
 // is offered for a tag that was aborted before it reached the output register. Staging queue: a
 // program's push always finds room and names a tag that has no job queued or at the head (a
-// shadow bit per tag, set by the push, cleared when qm_h2s takes the job), and qm_h2s offers
-// only a tag with a queued job.
+// shadow bit per tag, set by the push, cleared when qm_h2s takes the job), qm_h2s offers
+// only a tag with a queued job, and no program is pushed while the staging window is full (the
+// intake grants no program then, so the window never holds more than its limit).
 module bnf_qm_disp_chk #(
     parameter int NUM_TAGS = 64,
     parameter int AXI_AW   = 48
@@ -31,7 +32,8 @@ module bnf_qm_disp_chk #(
     input logic [        NUM_TAGS-1:0] ab_aborted,
     input logic                        dq_h2s_push,
     input logic                        dq_h2s_wr_ready,
-    input logic [$clog2(NUM_TAGS)-1:0] dp_tag
+    input logic [$clog2(NUM_TAGS)-1:0] dp_tag,
+    input logic                        dp_stg_full
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -84,6 +86,10 @@ module bnf_qm_disp_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) dq_h2s_push |-> dq_h2s_wr_ready)
   else chk_fail($sformatf("%m: staging queue full at the push of tag %0d", dp_tag));
 
+  a_h2s_window :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_h2s_push |-> !dp_stg_full)
+  else chk_fail($sformatf("%m: program of tag %0d pushed into a full staging window", dp_tag));
+
   a_h2s_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) dq_h2s_push |-> !h2s_held[dp_tag])
   else chk_fail($sformatf("%m: staging job pushed for tag %0d, which has one queued", dp_tag));
@@ -123,5 +129,6 @@ bind bnf_qm_disp bnf_qm_disp_chk #(
     .ab_aborted     (ab_aborted),
     .dq_h2s_push    (dq_h2s_push),
     .dq_h2s_wr_ready(dq_h2s_wr_ready),
-    .dp_tag         (dp_tag)
+    .dp_tag         (dp_tag),
+    .dp_stg_full    (dp_stg_full)
 );

@@ -36,6 +36,7 @@ module bnf_qm_intake_formal #(
     input [            4*16-1:0] pf_slot,
     input [            4*24-1:0] pf_x_la,
     input [                 3:0] pf_x_lbad,
+    input [                 3:0] pf_prog,
     input                        rj_full,
     input                        mr_valid,
     input [                 1:0] mr_ring,
@@ -45,7 +46,8 @@ module bnf_qm_intake_formal #(
     input [$clog2(NUM_TAGS)-1:0] fr_tag,
     input [                 1:0] fr_ring,
     input                        fr_member,
-    input                        dp_ready
+    input                        dp_ready,
+    input                        dp_stg_full
 );
 
   localparam integer TW = $clog2(NUM_TAGS);
@@ -84,6 +86,7 @@ module bnf_qm_intake_formal #(
       .pf_x_lnz       (pf_x_lnz),
       .pf_x_la        (pf_x_la),
       .pf_x_lbad      (pf_x_lbad),
+      .pf_prog        (pf_prog),
       .pf_slot        (pf_slot),
       .pf_rd_en       (),
       .pf_rd_ring     (),
@@ -127,6 +130,7 @@ module bnf_qm_intake_formal #(
       .tw_immediate   (),
       .dp_valid       (),
       .dp_ready       (dp_ready),
+      .dp_stg_full    (dp_stg_full),
       .dp_kind        (),
       .dp_is_prog     (),
       .dp_cw_cnt      (),

@@ -223,6 +223,8 @@ module bnf_qm #(
   wire [          4*16-1:0] pf_slot;
   wire [  4*(AXI_AW-8)-1:0] pf_x_la;
   wire [               3:0] pf_x_lbad;
+  wire [               3:0] pf_prog;
+  wire                      dp_stg_full;
   wire                      pf_rd_en;
   wire [               1:0] pf_rd_ring;
   wire [          UB_W-1:0] pf_rd_beat;
@@ -341,6 +343,7 @@ module bnf_qm #(
       .pf_x_lnz     (pf_x_lnz),
       .pf_x_la      (pf_x_la),
       .pf_x_lbad    (pf_x_lbad),
+      .pf_prog      (pf_prog),
       .pf_slot      (pf_slot),
       .pf_rd_en     (pf_rd_en),
       .pf_rd_ring   (pf_rd_ring),
@@ -374,6 +377,7 @@ module bnf_qm #(
       .pf_x_lnz       (pf_x_lnz),
       .pf_x_la        (pf_x_la),
       .pf_x_lbad      (pf_x_lbad),
+      .pf_prog        (pf_prog),
       .pf_slot        (pf_slot),
       .pf_rd_en       (pf_rd_en),
       .pf_rd_ring     (pf_rd_ring),
@@ -417,6 +421,7 @@ module bnf_qm #(
       .tw_immediate   (tw_immediate),
       .dp_valid       (dp_valid),
       .dp_ready       (dp_ready),
+      .dp_stg_full    (dp_stg_full),
       .dp_kind        (dp_kind),
       .dp_is_prog     (dp_is_prog),
       .dp_cw_cnt      (dp_cw_cnt),
@@ -475,6 +480,7 @@ module bnf_qm #(
       .rst_n          (rst_n),
       .dp_valid       (dp_valid),
       .dp_ready       (dp_ready),
+      .dp_stg_full    (dp_stg_full),
       .dp_tag         (tw_tag),
       .dp_ring        (tw_ring),
       .dp_kind        (dp_kind),

@@ -5,7 +5,10 @@
 //   staging job to the staging queue. Both leave in tag allocation order. The staging queue
 //   holds tags (NUM_TAGS entries) and the jobs' fields sit in a RAM indexed by tag: every queued
 //   program holds its tag until its staging has settled, so the queue has room for every push
-//   and a program whose host data is late never holds back the intake. The command queue feeds
+//   and a program whose host data is late never holds back the intake. dp_stg_full tells the
+//   intake that H2S_WINDOW jobs wait for the DMA (queue and head): it then takes no further
+//   program, only other descriptors, so that programs reach the scheduler at most a window
+//   ahead of their staging. The command queue feeds
 //   the qm_cmd_* output register. A non-program command whose tag was aborted before it was
 //   offered to the scheduler is not sent: it is handed to the piece tracker as a forced
 //   completion (fc_*), which completes it with ABORTED. A program is always sent, since its
@@ -29,6 +32,7 @@ module bnf_qm_disp #(
     // push from the intake
     input  wire                                  dp_valid,
     output wire                                  dp_ready,
+    output wire                                  dp_stg_full,
     input  wire [          $clog2(NUM_TAGS)-1:0] dp_tag,
     input  wire [                           1:0] dp_ring,
     input  wire [                           3:0] dp_kind,
@@ -82,6 +86,11 @@ module bnf_qm_disp #(
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer DIE_W = $clog2(NUM_CH * DIES_PER_CH);
   localparam integer CMD_DEPTH = 2;
+  // Staging jobs waiting for the DMA (queue and head) from which the intake takes no program.
+  localparam integer H2S_WINDOW = (NUM_TAGS < 8) ? NUM_TAGS : 8;
+  localparam integer H2S_WIN_M1_I = H2S_WINDOW - 1;
+  localparam [TAG_W:0] H2S_WIN = H2S_WINDOW[TAG_W:0];
+  localparam [TAG_W:0] H2S_WIN_M1 = H2S_WIN_M1_I[TAG_W:0];
   localparam integer CMD_PW = TAG_W + 2 + 4 + 1 + DIE_W + 20 + 3 + 4 + 2 + 8 + 32 + 2;
   // Staging job fields: data and metadata addresses, cw_cnt, code, XOR mode, context, count.
   localparam integer H2S_FW = 2 * AXI_AW + 4 + 2 + 11;
@@ -106,11 +115,11 @@ module bnf_qm_disp #(
   reg                        sh_valid_q;
   reg  [          TAG_W-1:0] sh_tag_q;
 
-  // Occupancies are not needed: the handshakes carry full and empty.
+  // The command queue's occupancy is not needed: its handshakes carry full and empty.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(CMD_DEPTH):0] dq_cmd_count;
-  wire [            TAG_W:0] dq_h2s_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [            TAG_W:0] dq_h2s_count;
 
   assign dp_ready    = dq_cmd_wr_ready;
   assign dq_push     = dp_valid && dp_ready;
@@ -198,6 +207,11 @@ module bnf_qm_disp #(
       sh_tag_q <= dq_h2s_rd_tag;
     end
   end
+
+  // Staging window: jobs in the tag queue plus the head, from registers only. The intake grants
+  // at least one cycle after its last push, when the queue's count already holds that push, so
+  // a program is never granted while the window is full.
+  assign dp_stg_full = (dq_h2s_count >= H2S_WIN) || (sh_valid_q && (dq_h2s_count == H2S_WIN_M1));
 
   assign qm_h2s_valid  = sh_valid_q;
   assign qm_h2s_tag    = sh_tag_q;

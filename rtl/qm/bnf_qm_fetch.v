@@ -8,7 +8,8 @@
 //   256 bits go to the prefetch RAM (bnf_ram_2p); of words 8-15, word 8's bits [16:0] (XOR
 //   and sweep fields), a flag for a nonzero list address (words 10-11), the list address bits
 //   [AXI_AW-1:8] and a flag for a misaligned or too wide one are kept in flops per entry
-//   (pf_x_*), the rest is only checked for zero; a SLVERR/DECERR beat marks the
+//   (pf_x_*), the rest is only checked for zero; so is a flag for a program opcode in word 0
+//   (pf_prog, for the intake's staging window); a SLVERR/DECERR beat marks the
 //   descriptor as a fetch error. The head (SQ_HEAD) advances when
 //   a descriptor has arrived. The intake reads a ring's oldest descriptor beat by beat through
 //   pf_rd_* (data one cycle later) and releases it with pf_pop.
@@ -59,6 +60,7 @@ module bnf_qm_fetch #(
     output wire [                   3:0] pf_x_lnz,
     output wire [      4*(AXI_AW-8)-1:0] pf_x_la,
     output wire [                   3:0] pf_x_lbad,
+    output wire [                   3:0] pf_prog,
     output wire [              4*16-1:0] pf_slot,
     input  wire                          pf_rd_en,
     input  wire [                   1:0] pf_rd_ring,
@@ -67,6 +69,8 @@ module bnf_qm_fetch #(
     input  wire                          pf_pop,
     input  wire [                   1:0] pf_pop_ring
 );
+
+  `include "bnf_defs.vh"
 
   localparam integer NR = 4;
   localparam integer DESC_BEATS = 512 / AXI_DW;
@@ -135,6 +139,8 @@ module bnf_qm_fetch #(
   // Rebuild member-list address [AXI_AW-1:8] and "not 256-byte aligned or wider than AXI_AW".
   reg [NR*PREFETCH*(AXI_AW-8)-1:0] fe_xla_q;
   reg [           NR*PREFETCH-1:0] fe_xlbad_q;
+  // Word 0's opcode is a page program.
+  reg [           NR*PREFETCH-1:0] fe_prog_q;
   reg [                    NR-1:0] fe_stale_q;
 
   // Stage 1, per ring
@@ -437,20 +443,22 @@ module bnf_qm_fetch #(
     end
   end
 
-  // Per-entry flags: fetch error (any beat with SLVERR or DECERR), nonzero reserved words and
-  // a nonzero list address.
+  // Per-entry flags: fetch error (any beat with SLVERR or DECERR), nonzero reserved words, a
+  // nonzero list address and a program opcode.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_err_q  <= {(NR * PREFETCH) {1'b0}};
       fe_rsv_q  <= {(NR * PREFETCH) {1'b0}};
       fe_xlnz_q <= {(NR * PREFETCH) {1'b0}};
+      fe_prog_q <= {(NR * PREFETCH) {1'b0}};
     end else if (fe_r1_vld_q) begin
       if (fe_r1_beat == LA_BEAT) begin
         fe_xlnz_q[{fe_r1_ring_q, fe_r1_entry}] <= fe_r1_la_nz;
       end
       if (fe_r1_beat == {DB_W{1'b0}}) begin
-        fe_err_q[{fe_r1_ring_q, fe_r1_entry}] <= fe_r1_err_q;
-        fe_rsv_q[{fe_r1_ring_q, fe_r1_entry}] <= 1'b0;
+        fe_err_q[{fe_r1_ring_q, fe_r1_entry}]  <= fe_r1_err_q;
+        fe_rsv_q[{fe_r1_ring_q, fe_r1_entry}]  <= 1'b0;
+        fe_prog_q[{fe_r1_ring_q, fe_r1_entry}] <= (fe_r1_data_q[DESC_OPC_LSB+:8] == DOP_PROGRAM);
       end else begin
         fe_err_q[{
           fe_r1_ring_q, fe_r1_entry
@@ -472,6 +480,7 @@ module bnf_qm_fetch #(
       assign pf_x_la[g*(AXI_AW-8)+:(AXI_AW-8)] =
           fe_xla_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}*(AXI_AW-8)+:(AXI_AW-8)];
       assign pf_x_lbad[g] = fe_xlbad_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
+      assign pf_prog[g] = fe_prog_q[{g[1:0], fe_rptr_q[g*PF_W+:PF_W]}];
     end
   endgenerate
 

@@ -9,7 +9,9 @@
 //   tag-table write (tw_*) records it, a valid command goes to the dispatch queues (dp_*), an
 //   invalid or fetch-error one completes at once (INVALID, or FETCH_ERR with cid FFFFh). A valid
 //   rebuild read (XOR mode 3) goes to the rebuild engine (rj_*); a ring whose oldest descriptor
-//   is one is not granted while the engine's job register is full (rj_full). A member read of
+//   is one is not granted while the engine's job register is full (rj_full), nor one whose
+//   oldest descriptor is a program (pf_prog) while the dispatch's staging window is full
+//   (dp_stg_full): the intake goes on with other rings' descriptors. A member read of
 //   the engine (mr_*) is granted before the rings, counted for the engine: the first one in
 //   flight takes any free tag, further ones only tags no ring's reserve withholds; it reads no
 //   prefetch entry and is written to the tag table and the dispatch as a read.
@@ -50,6 +52,7 @@ module bnf_qm_intake #(
     input  wire [                   3:0] pf_x_lnz,
     input  wire [      4*(AXI_AW-8)-1:0] pf_x_la,
     input  wire [                   3:0] pf_x_lbad,
+    input  wire [                   3:0] pf_prog,
     input  wire [              4*16-1:0] pf_slot,
     output reg                           pf_rd_en,
     output reg  [                   1:0] pf_rd_ring,
@@ -99,6 +102,7 @@ module bnf_qm_intake #(
     // dispatch push
     output reg                           dp_valid,
     input  wire                          dp_ready,
+    input  wire                          dp_stg_full,
     output reg  [                   3:0] dp_kind,
     output reg                           dp_is_prog,
     output reg  [                   3:0] dp_cw_cnt,
@@ -184,6 +188,7 @@ module bnf_qm_intake #(
   wire              in_any_grant;
   wire [    NR-1:0] in_rb_head;
   wire [    NR-1:0] in_rb_block;
+  wire [    NR-1:0] in_pg_block;
   wire [    NR-1:0] in_req;
   wire [    NR-1:0] in_gnt;
   wire [       1:0] in_gnt_idx;
@@ -336,17 +341,22 @@ module bnf_qm_intake #(
   // ---------------------------------------------------------------------------------------------
 
   // A member read goes first (it holds a rebuild's progress); a ring whose oldest descriptor is
-  // a rebuild read waits while the engine's job register is full.
+  // a rebuild read waits while the engine's job register is full, and one whose oldest
+  // descriptor is a program while the staging window is full. The window drains as the DMA
+  // takes jobs, which waits for nothing the intake holds, and the other rings are granted
+  // meanwhile: a host read is taken in whatever the programs' staging does.
   assign in_mgrant = (in_state_q == IN_IDLE) && fl_rd_valid && mr_valid && rs_mok_q;
   genvar gr;
   generate
     for (gr = 0; gr < NR; gr = gr + 1) begin : g_rb_block
       assign in_rb_head[gr]  = (pf_x_w8[gr*17+DESC_XMODE_LSB+:2] == XMODE_REBUILD);
       assign in_rb_block[gr] = rj_full && in_rb_head[gr];
+      assign in_pg_block[gr] = dp_stg_full && pf_prog[gr];
     end
   endgenerate
   assign in_req   = (in_state_q == IN_IDLE && fl_rd_valid && !in_mgrant) ?
-      (pf_avail & ((rs_ok_q & ~in_rb_head) | (rs_okrb_q & in_rb_head)) & ~in_rb_block) :
+      (pf_avail & ((rs_ok_q & ~in_rb_head) | (rs_okrb_q & in_rb_head)) & ~in_rb_block &
+      ~in_pg_block) :
       {NR{1'b0}};
   assign in_grant = |in_gnt;
   assign in_any_grant = in_grant || in_mgrant;
