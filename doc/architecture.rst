@@ -179,6 +179,10 @@ Flow control
 ------------
 
 - Tags: a free list; each ring has a reserve so host reads always find a tag.
+- Program staging: at most 8 staging jobs wait for the DMA in the queue manager; while 8 wait,
+  the queue manager takes in no further program, only the other rings' descriptors, so host
+  reads are never held back by programs and a program reaches the scheduler with at most 7
+  waiting jobs and the DMA's two ahead of its staging.
 - Slots: credits from a free list in two pools; reads keep a minimum that writes cannot take.
   The sequencer reserves a data-out's slots before it issues the segment, so AXI backpressure can
   only delay the next data-out, never a transfer in progress. A soft read reserves its three slots
@@ -268,11 +272,14 @@ How the targets are met (enterprise-8ch, tR = 5,000 PHY cycles)
   dies), no read slot minimum beyond the progress reserve (POOL ``pool_read_min`` 0: 125
   write slots instead of 96), and pages striped over the channels first (die ``ce`` of every
   channel, then ``ce + 1``), because the DMA stages in submission order and a channel given
-  four pairs in a row holds 64 slots for 73,728 cycles while the other channels wait.
-  Measured with all of these (``program_throughput``): 89.1% on every channel, every program
-  paired, so a die's cycle is about 4 x 18,432 / 0.891 = 82,750 PHY cycles against the 70,700
-  of its data-in, program time, staging and fetch. Where the other 12,000 go is not yet
-  broken down; candidates are the status reads' wait for the data-in segment on the bus (a
-  plane page, not interrupted) and the bus cycles of a data-in segment that carry no data.
+  four pairs in a row holds 64 slots for 73,728 cycles while the other channels wait. The
+  queue manager lets at most 8 staging jobs wait for the DMA (Flow control), so a die's next
+  pair enters the scheduler shortly before its staging, not as soon as tags free up.
+  Measured with all of these (``program_throughput``): 93.4% on every channel, every program
+  paired, so a die's cycle is about 4 x 18,432 / 0.934 = 78,900 PHY cycles. The gap from a
+  program's end to the die's next data-in averages about 10,300 PHY cycles: 4,900 for the
+  status reads and the done (a status read waits for another die's page transfer on the bus),
+  2,100 for plane one's staging, 950 for plane two's (the pairing wait) and 2,300 for the bus
+  grant behind another die's transfer.
 
 ``README.md`` lists what is measured so far and by which make target.

@@ -86,9 +86,12 @@ nonzero word 10 or 11 (the member-list address) sets the entry's list-address fl
 address bits ``[AXI_AW-1:8]`` go to flops per entry with a flag for an address that is not
 256-byte aligned or has bits set above ``AXI_AW``, and every
 other nonzero bit (word 8 [31:17], word 9, words 12-15) sets its reserved-nonzero flag; a
-SLVERR/DECERR on any beat sets its fetch-error flag. The intake takes these flags and word 8's
-bits with the grant, so it reads no more beats than before. Beats of different rings may interleave; each ring counts its own beats and entries. The
-last beat of a descriptor advances the head. An entry is read only after it has arrived and
+SLVERR/DECERR on any beat sets its fetch-error flag; and word 0's opcode, taken from the first
+beat, sets its program flag (``pf_prog``: opcode ``DOP_PROGRAM``), which the intake's grant
+uses for the staging window (see Tag allocation and decode). The intake takes these flags and
+word 8's bits with the grant, so it reads only words 0-7 from the RAM. Beats of different
+rings may interleave; each ring counts its own beats and entries. The last beat of a
+descriptor advances the head. An entry is read only after it has arrived and
 written only after it was released, so the RAM ports never meet on one address.
 
 Weighted round robin: a round gives ring ``r`` up to ``sq_weight[r]`` descriptors (a weight of
@@ -132,8 +135,18 @@ therefore describe the same cycle: a free of a tag of a reserving ring raises th
 and that ring's unused reserve together, and seeing only the raised free count would let
 another ring take that reserve. An older but consistent snapshot is safe, and the intake's
 next grant comes at least five cycles after the last one, when the stages hold the effect of
-that grant. Among the rings that hold a descriptor and pass the rule, ``bnf_qm_wrr`` with the
-ring weights picks one.
+that grant. Among the rings that hold a descriptor, pass the rule and are not held back by
+their oldest descriptor (below), ``bnf_qm_wrr`` with the ring weights picks one.
+
+A ring is held back by its oldest descriptor, from the fetch's per-entry flags: one with XOR
+mode 3 (a rebuild read) while the rebuild engine's job register is full (``rj_full``), and a
+program (``pf_prog``) while the dispatch's staging window is full (``dp_stg_full``, see
+Dispatch). The other rings are granted meanwhile, so a host read with a reserved tag is taken
+in and dispatched at once whatever the programs' staging does, and a ring held back keeps its
+descriptors in order (a descriptor behind a held program waits with it). The window drains
+as the DMA takes staging jobs, which waits for write-pool slots, host data and the encoder,
+never for a descriptor that the intake has not taken: a parity program waits only for member
+programs ahead of it in staging order, which have been taken in before it.
 
 Member reads of the XOR rebuild engine (the Cross-die XOR parity page, "Tags of member reads"):
 in IDLE a request of the engine (``mr_valid``) is granted before the rings when a tag is free
@@ -170,16 +183,12 @@ tracking page, "Sweep command" (the erase/maintenance ring, ``cw_count = 1``, ``
 word 2 [23:16], word 3 and words 6-7 zero); a sweep goes to the scheduler as ``OPK_SWEEP`` with
 apply in ``qm_cmd_fdata[0]`` and its result address in the tag table's data address. A valid
 rebuild read (XOR mode 3) is written to the tag table as a read but goes to the XOR rebuild
-engine's job register (``rj_*``) instead of the dispatch; a ring whose oldest descriptor has XOR
-mode 3 is not granted while that register is full. A ring whose oldest descriptor is a program
-(the fetch's per-entry opcode flag, ``pf_prog``) is not granted while the dispatch's staging
-window is full (``dp_stg_full``, see Dispatch); the other rings are granted meanwhile. The
-staging queue carries a program's XOR
-mode, context and count to the
-DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The code and the addresses of other commands are
-not checked. An
-invalid descriptor completes with INVALID; one with a fetch error completes with FETCH_ERR and
-command id FFFFh, row and die 0, naming its ring and slot.
+engine's job register (``rj_*``) instead of the dispatch (a ring whose oldest descriptor has
+XOR mode 3 is held back while that register is full, see above). The staging queue carries a
+program's XOR mode, context and count to the DMA (``qm_h2s_xmode``, ``xctx``, ``xcnt``). The
+code and the addresses of other commands are not checked. An invalid descriptor completes with
+INVALID; one with a fetch error completes with FETCH_ERR and command id FFFFh, row and die 0,
+naming its ring and slot.
 
 Tag table
 ---------
@@ -200,15 +209,20 @@ entries (``bnf_fifo_sync``), and the jobs' fields (host addresses, ``cw_cnt``, c
 context and count) sit in a ``bnf_ram_2p`` of ``NUM_TAGS`` words indexed by tag, written with
 the push. A queued program holds its tag until its staging has settled (Die scheduler, rule
 7), so the queue has room for every push: the dispatch takes a command whenever the command
-queue has room. The staging window bounds how far programs run ahead of the DMA: with 8 jobs
-(``NUM_TAGS`` if fewer) in the queue and the head register, ``dp_stg_full`` is set and the
-intake takes no further program, only other rings' descriptors (see Tag allocation and decode).
-So no read waits for a program's host data or buffer slots, and a program reaches the scheduler
-at most a window of jobs before its staging starts: programs that sit in the scheduler's queues
-long before they are staged would age there (Die scheduler, rule 5) and end their pairing holds
-(P7) before their partners are staged. The flag comes from registers (queue count, head valid),
-and the intake's next grant comes at least one cycle after its last push, so the window never
-holds more than 8 jobs. The command queue feeds the ``qm_cmd_*`` register;
+queue has room, and no descriptor waits in the intake for a program's host data or buffer
+slots.
+
+The staging window bounds how far programs run ahead of their staging: ``dp_stg_full`` is set
+while 8 jobs (``NUM_TAGS`` if fewer) wait for the DMA in the staging queue and the head
+register, and the intake then grants no ring whose oldest descriptor is a program, only the
+other rings (see Tag allocation and decode). A program therefore enters the scheduler's queues
+with at most 7 jobs ahead of it in the window and the DMA's two job records (the DMA stages in
+allocation order), not as soon as a tag is free. The flag is decoded from registers: a queue
+count of 8 or more, or of 7 with the head register valid. The intake pushes at most one
+command per descriptor; its next grant comes at the earliest in the cycle after the push, when
+the count holds that push, and between a grant and its push the window can only drain. So a
+program is never pushed into a full window (``bnf_qm_disp_chk`` asserts it) and the window
+never holds more than 8 jobs. The command queue feeds the ``qm_cmd_*`` register;
 ``qm_h2s_*`` comes from the staging head register (the popped tag) and the RAM word read with
 the pop, held until the DMA takes the job: a program pushed in cycle ``t`` is offered on
 ``qm_h2s_*`` from ``t + 2``. A non-program command whose tag is
@@ -361,6 +375,13 @@ Latency and throughput
   5 cycles with up to 8 writes in flight at 128 bits, one entry per AXI write latency plus about
   6 cycles at 64 bits; piece tracker: one report per cycle. At queue depth
   64 over 32 dies the command rate is one per several hundred cycles.
+- Staging window: a program is taken in while fewer than 8 staging jobs wait for the DMA;
+  otherwise its ring waits at the grant and the intake serves the other rings at the rate
+  above. Measured at enterprise-8ch: sequential multi-plane programs (``program_throughput``)
+  keep 93.4% of the PHY data cycles busy on every channel, with 726 PHY cycles on average from
+  a plane-one program's submission to its DMA job; a host read of an idle die submitted behind
+  64 programs whose host data the memory holds back (``read_behind_staging``) has its page
+  read on the bus 60 core cycles after its descriptor's fetch, as with no other traffic.
 
 Timing
 ------
@@ -369,7 +390,11 @@ Every stage is one adder or one wide multiplexer: the per-ring address adder (48
 burst limits are registered before the arbitration; the reserve sum is two registered stages;
 the per-tag record multiplexers (64 to 1) are one stage (P1) and the record update (a 16-bit
 saturating add and small compares) the next (P2); the abort compare and its priority pick are
-separate stages; the completion address adder is registered every cycle.
+separate stages; the completion address adder is registered every cycle. The staging
+window's flag is a compare of the staging queue's count register (and the head's valid bit)
+with constants, and the program flag a per-entry multiplexer like that of word 8's XOR mode;
+both meet the ring request in one gate beside the rebuild-read condition, so the grant path
+(request, round robin, prefetch RAM address) is no deeper than that condition makes it.
 
 Not implemented, weaknesses
 ---------------------------

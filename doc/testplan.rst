@@ -904,7 +904,7 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        the host-read ring's reserved tag: its page read must be on the bus within 800 core
        cycles of its descriptor fetch (600 of the suspend figure plus the page read's command
        and address cycles and one descriptor ahead in the intake), its data checked; at boot-2ch
-       the reserve leaves fewer program tags than the staging queue had entries, so only the
+       the reserve leaves fewer program tags than the staging window's 8 jobs, so only the
        bound is checked there
    * - ``xor_rebuild_reserve`` (63)
      - ring 3 reserves all tags but two, ring 0 none; two rebuild reads of one stripe on rings 0
@@ -2398,9 +2398,9 @@ are proved like the others. Every task is a full proof: ``abc pdr``, or k-induct
        ``bnf_buf_pool_chk``.
    * - ``bnf_qm_intake`` (tag free list): 4 tags at a 128-bit AXI, 8 tags at 64 bits;
        k-induction
-     - prefetch flags and data, dispatch ready and configuration free every cycle; a free names
-       a held tag (a shadow bit per tag, set by the tag-table write that hands it out, cleared
-       by its free)
+     - prefetch flags and data, dispatch ready, the staging window's flag and configuration
+       free every cycle; a free names a held tag (a shadow bit per tag, set by the tag-table
+       write that hands it out, cleared by its free)
      - ``a_tag_fresh``: a tag handed out is not held (no tag given twice); ``a_fly_not_held``:
        the tag between its grant and its tag-table write is not held; ``a_tags_total``: free
        list + in flight + held tags = ``NUM_TAGS`` once the list is filled (none lost);

@@ -3,15 +3,15 @@
 //
 // Rules: the requirements keep host reads short and bounded while programs share the block;
 // Architecture, "Flow control": each ring has a tag reserve so host reads always find a tag;
-// Queue manager, "Dispatch": the staging queue has 8 entries so that reads do not wait behind
-// programs whose staging waits. Set-up: CW_PER_PAGE 2, an AXI memory without backpressure with
+// Queue manager, "Dispatch": the staging window holds back only rings whose oldest descriptor
+// is a program, so that reads do not wait behind programs whose staging waits. Set-up: CW_PER_PAGE 2, an AXI memory without backpressure with
 // a fixed 8-cycle latency, a page programmed on die 0. Control: a host read of that page with no
 // other traffic. Then NUM_TAGS programs go to the host-write ring, to the dies of every channel
 // but channel 0 (so no transfer holds die 0's channel), with their host data and metadata (the
 // DMA's AXI reads) answered SLOW_LAT cycles late; the host-read ring keeps its reset reserve of
-// NUM_TAGS / 8 tags, and the programs take the others. After WAIT_PROG cycles, with more than
-// eight programs waiting for their host data at enterprise-8ch, one host read of the page on
-// the idle die 0 is submitted.
+// NUM_TAGS / 8 tags, and the programs take the others as the staging window lets them in.
+// After WAIT_PROG cycles, with the window full and more programs behind it at enterprise-8ch,
+// one host read of the page on the idle die 0 is submitted.
 // The bound, from the descriptor fetch (the AXI beat carrying the descriptor's last byte) to
 // the page read's confirm (30h) on die 0's bus: BOUND core cycles, the requirements' 600
 // cycles from fetch to a suspend on the bus (the same intake, scheduling and FIFO crossing that
@@ -21,7 +21,7 @@
 // complete with their data (scoreboard); the figures print as MEASURE lines. Then the late data
 // arrives and every program completes with its page checked.
 // At boot-2ch the host-read ring's reserve leaves the programs 7 tags, fewer than the staging
-// queue's entries: the input cannot arise there, and the test checks the bound with the 7.
+// window's 8 jobs: the input cannot arise there, and the test checks the bound with the 7.
 class bnf_test_read_behind_staging extends bnf_test_suspend_base;
 
   localparam int BOUND = 800;

@@ -8,10 +8,10 @@
 //   256 bits go to the prefetch RAM (bnf_ram_2p); of words 8-15, word 8's bits [16:0] (XOR
 //   and sweep fields), a flag for a nonzero list address (words 10-11), the list address bits
 //   [AXI_AW-1:8] and a flag for a misaligned or too wide one are kept in flops per entry
-//   (pf_x_*), the rest is only checked for zero; so is a flag for a program opcode in word 0
-//   (pf_prog, for the intake's staging window); a SLVERR/DECERR beat marks the
-//   descriptor as a fetch error. The head (SQ_HEAD) advances when
-//   a descriptor has arrived. The intake reads a ring's oldest descriptor beat by beat through
+//   (pf_x_*), the rest is only checked for zero; a flag per entry for a program opcode in
+//   word 0 (pf_prog, for the intake's staging window) is kept in flops as well; a SLVERR/DECERR
+//   beat marks the descriptor as a fetch error. The head (SQ_HEAD) advances when a descriptor
+//   has arrived. The intake reads a ring's oldest descriptor beat by beat through
 //   pf_rd_* (data one cycle later) and releases it with pf_pop.
 // Pipeline: stage 1 registers per ring the burst limit from the tail, the wrap and the free
 //   prefetch space, and the descriptor address base + 64 * fetch pointer; stage 2 applies the
