@@ -265,8 +265,8 @@ that of its own plane.
 The XOR rebuild engine's reports of its rebuild tag (``xd_*`` as an array result, ``xc_*`` as
 codeword reports) share the ``sd_done`` and ``rc_cw`` inputs with the scheduler and the recovery
 controller, ahead of them; they raise the error events of their statuses but no per-die counter
-event (the member reads' own reports count on the members' dies). An array result INVALID (an invalid
-member-list entry) completes the rebuild with an empty failed mask, as for an invalid
+event (the member reads' own reports count on the members' dies). An array result INVALID (an
+invalid member-list entry) completes the rebuild with an empty failed mask, as for an invalid
 descriptor; its other failing array results (HOST_RD_ERR, ABORTED) fail every codeword as any
 read's.
 
@@ -316,12 +316,12 @@ tag table and the record), READ (build the 16-byte entry and the 96-bit log reco
 W). The entry goes to ``cq_base + 16 * tail`` (the base's low four bits and bits above
 ``AXI_AW`` ignored) with ID 4. The phase starts at 1 and inverts when the tail wraps to 0. The
 ring is full while ``tail + 1 = head`` (CQ_HEAD): the entry waits. A ring size below 2 holds
-every entry (from the cycle the size drops; a raised size counts from its second cycle); a size
-of 0 resets tail and phase; CQ_HEAD keeps its value. Ring state is taken when the entry issues,
-not when it is built: its address from the tail and its phase bit from the phase of that cycle,
-so an entry held across a reset is written at the new tail with the new phase. Every other field comes from
-the command (the tag table and its record). An entry that has issued before a reset is
-written at its old place (at 64 bits both writes).
+every entry (from the cycle the size drops; an entry issues at the earliest in the third cycle
+of a raised size); a size of 0 resets tail and phase; CQ_HEAD keeps its value. Ring state is
+taken when the entry issues, not when it is built: its address from the tail and its phase bit
+from the phase of that cycle, so an entry held across a reset is written at the new tail with
+the new phase. Every other field comes from the command (the tag table and its record). An
+entry that has issued before a reset is written at its old place (at 64 bits both writes).
 
 The phase bit is made visible last, so a host that sees a new phase in word 0 finds the whole
 entry written, whatever the interconnect does with the beats of a burst:

@@ -17,7 +17,7 @@
 // cycles from fetch to a suspend on the bus (the same intake, scheduling and FIFO crossing that
 // an idle die's page read takes) plus 200 for the command and five address cycles of the page
 // read and one descriptor of another ring in the intake ahead of it (Queue manager, "Latency
-// and throughput": a descriptor every 5 + 256 / AXI_DW cycles). Both reads must meet it and
+// and throughput": a descriptor every 3 + 256 / AXI_DW cycles). Both reads must meet it and
 // complete with their data (scoreboard); the figures print as MEASURE lines. Then the late data
 // arrives and every program completes with its page checked.
 // At boot-2ch the host-read ring's reserve leaves the programs 7 tags, fewer than the staging

@@ -12,8 +12,8 @@
 //   of them. Ports and formats: the Interfaces page; the microarchitecture: the Queue manager
 //   page.
 // Latency: a descriptor arrives in the prefetch buffer about 20 cycles after its doorbell plus
-//   the AXI read latency; it reaches qm_cmd_* 8 + 256/AXI_DW cycles later. A command's last
-//   piece report reaches the completion write (qc AW) about 6 cycles later.
+//   the AXI read latency; its way to qm_cmd_* and a command's way from its last piece report
+//   to the completion write: the Queue manager page, "Latency and throughput".
 // Handshakes: valid/ready on every unit interface; qm_abort_*, ev_* and qm_cnt_* are pulses.
 `include "bnf_assert.vh"
 

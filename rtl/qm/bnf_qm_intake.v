@@ -16,7 +16,7 @@
 //   flight takes any free tag, further ones only tags no ring's reserve withholds; it reads no
 //   prefetch entry and is written to the tag table and the dispatch as a read.
 // Pipeline: one descriptor at a time, IDLE (grant, tag) -> READ (beats) -> LAST -> DECODE ->
-//   WRITE, about 5 + 256/AXI_DW cycles; the reserve check is registered in two stages and is
+//   WRITE, about 3 + 256/AXI_DW cycles; the reserve check is registered in two stages and is
 //   fresh again when the next grant comes, since a grant is at least five cycles after the last.
 //   Its stage 2 compares a free count and unused reserves of the same cycle (the free count is
 //   registered alongside stage 1): a free of a reserving ring's tag raises both, and seeing only
