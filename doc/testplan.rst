@@ -965,6 +965,16 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        reads; every read must complete with its data within the cycle watchdog (800,000 core
        cycles; a first read refused its slots gives its die back while a re-read of its die is
        queued anywhere in its queues). The case needs boot-2ch's 16 slots
+   * - ``rdfirst_bound`` (66), parts 0 and 1
+     - one die, suspend on, pairing and chaining off, AGE_LIMIT 1, SUSP_LIMIT 4 reads: a program
+       on the die, then a second program (part 0) or an erase of another block (part 1) taken
+       in, then 16 host reads of one codeword of other blocks with three queued at all times;
+       the first read suspends the program, which resumes and ends with three reads waiting.
+       Every read waiting at that end must start before the waiting operation, and of the
+       reads submitted after it at most one (Die scheduler page, rule 5, "Bound", and S9); the
+       case itself (suspend, resume, end, reads and operation waiting) is checked from the die
+       model's records, data and statuses by the scoreboard, the programmed pages read back;
+       a hold without bound ends in the cycle watchdog (1,000,000 core cycles) at the latest
 
 The tests from ``cq_reset_held`` on each failed on the tree before the repairs they check (the
 completion phase after a ring reset, the intake's staging back-pressure, the rebuild tags, the

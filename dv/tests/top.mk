@@ -82,6 +82,11 @@ TOP_LIST  += age_erase:61 age_bg_read:62 suspend_same_block:63 pair_sequential:6
              progress_behind_reads:65
 TOP_CFGS_progress_behind_reads := boot
 TOP_ARGS_progress_behind_reads := +WATCHDOG=800000
+# a program (part 0) or an erase (part 1) waiting on a die whose suspended program ended with
+# reads queued, behind a stream of reads of that die (a hold without bound ends in the
+# watchdog at the latest)
+TOP_LIST  += rdfirst_bound:66
+TOP_ARGS_rdfirst_bound := +WATCHDOG=1000000
 # mp_read_giveback runs at boot-2ch only: at enterprise-8ch the decoders fail die 0's codewords
 # while its page is still on the bus, so its re-read is queued before the die is free and goes
 # before the pair, which then finds the slots the re-reads free (the case is not built)
@@ -97,6 +102,7 @@ TOP_PARTS_read_level_sweep_err := 0 1 2 3 4
 TOP_PARTS_age_bg_read        := 0 1
 TOP_PARTS_pair_sequential    := 0 1
 TOP_PARTS_suspend_same_block := 0 1
+TOP_PARTS_rdfirst_bound      := 0 1
 top_name  = $(word 1,$(subst :, ,$(1)))
 top_seed  = $(word 2,$(subst :, ,$(1)))
 # The configurations of one TOP_LIST entry: TOP_CFGS_<test> where a test's case exists only in
