@@ -982,12 +982,11 @@ coalescing settings, the two checkers, the code-table rule, aging, the read of a
 pairing walk and the give-back condition), with the test's own message or, for
 ``progress_behind_reads`` and ``xor_rebuild_reserve``, the cycle watchdog; ``read_behind_staging``
 at boot-2ch and ``pair_sequential`` part 1 passed there too, as they should.
-``rdfirst_bound`` fails, with its own message at both configurations, on a tree whose
-reads-first state after a suspended operation lasts while any eligible read of the die waits:
-all nine reads of the stream submitted after the operation's end start before the waiting
-program or erase, which starts once the stream has drained. With that state limited to the
-reads accepted up to the operation's end, both parts pass at both configurations, none of the
-nine reads before the waiting operation.
+``rdfirst_bound`` fails on this tree, with its own message, in both parts at both
+configurations (listed in ``dv/known_failures.txt``): the reads-first state after a suspended
+operation lasts while any eligible read of the die waits (Die scheduler page, S9), so all nine
+reads of the stream submitted after the operation's end start before the waiting program or
+erase, which starts once the stream has drained.
 
 Status
 ------
