@@ -6,8 +6,9 @@
 //   or erase that has not been suspended, and OPK_RESUME (sp_req, sp_res = 1) once the read or
 //   time limit is reached, no read waits or the die is offline, with no read on the die. Holds
 //   the suspended operation's entry (s_held, s_entry) so that its done finds it; keeps the die
-//   from starting programs, erases and maintenance while suspended (sp_no_pe) and from aging
-//   after a suspended operation has ended until its waiting reads are served (sp_no_age).
+//   from starting programs, erases and maintenance while suspended (sp_no_pe), and the die's
+//   programs and erases from aging after a suspended operation has ended until no eligible read
+//   waits at its read queue heads (sp_no_age).
 //   Reports every accepted suspend done on sd_perf_susp_*. sp_go confirms a suspend or resume
 //   decision against the current state (a stale one is dropped).
 // Latency: sp_req is a register of the state, which changes at the end of the decision or done
