@@ -313,12 +313,19 @@ clocked as late as its own flops (an ideal clock at the port would ask hold repa
 every input by the whole insertion delay).
 
 The input-to-output paths are all those that OpenSTA finds from an input port to an output port
-of each unit synthesized at boot-2ch (every input timed to every output). The arrivals were
-chosen, per net, so that every part of every chain (driver's flops to the port, the paths below,
-the port to the receiver's flops) fits with at least 100 ps to spare at WC before placement;
-"logic" is the worst path at WC of that boot-2ch synthesis, "left" the least of the output's
-arrival less an input's arrival less that input's path. Buses are named without their index.
-enterprise-8ch has the same ports; its paths have not been timed against these budgets.
+of each unit synthesized in both configurations (every input timed to every output; both have
+the same paths, only deeper at enterprise-8ch). The arrivals were chosen, per net, from the
+synthesis of both configurations (``make synth`` and ``make synth SYNTH_CFG=boot``), so that
+every part of every chain (driver's flops to the port, the paths below, the port to the
+receiver's flops) meets its budget at WC and BC in both before placement, with at least 100 ps
+to spare at WC at boot-2ch; at enterprise-8ch the least left is 13.5 ps (``bnf_dma``'s
+``dh_xe_staged`` from ``enc_done_slot``). "logic" is the worst path at WC of the two
+configurations, "left" the least, over both, of the output's arrival less an input's arrival
+less that input's path. Buses are named without their index. ``bnf_qm`` and ``bnf_sched`` have
+not been synthesized with these arrivals: their rows give boot-2ch figures only, and their ends
+of the chains are not timed in either configuration. One arrival rests on the RTL alone for that
+reason: ``bnf_qm``'s ``qm_pc_open`` at 500 ps, which, like ``qm_ab_aborted`` at 500 ps, comes
+straight from a register (the open-tag bits of the queue manager's pieces).
 
 .. list-table::
    :header-rows: 1
@@ -337,8 +344,8 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_axi_mst``
      - ``ds_aw_ready`` (1000)
      - ``ds_aw_valid``, ``qc_aw_valid`` (500)
-     - 213
-     - 287
+     - 216
+     - 284
    * - ``bnf_axi_mst``
      - ``qc_aw_ready`` (1000)
      - ``ds_aw_valid``, ``qc_aw_valid`` (500)
@@ -347,78 +354,78 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_axi_mst``
      - ``qf_ar_ready`` (1000)
      - ``qf_ar_valid`` (500); ``dh_ar_valid`` (690)
-     - 88
-     - 231
+     - 129
+     - 206
    * - ``bnf_bch_rd``
-     - ``ev_corr`` (1250)
-     - ``bc_res_ready`` (1000)
+     - ``ev_corr`` (1100)
+     - ``bc_res_ready`` (950)
      - 26
-     - 224
+     - 124
    * - ``bnf_bch_rd``
-     - ``ev_fail`` (1250)
-     - ``bc_res_ready`` (1000)
+     - ``ev_fail`` (1100)
+     - ``bc_res_ready`` (950)
      - 26
-     - 224
+     - 124
    * - ``bnf_bch_rd``
-     - ``ev_nz`` (1250)
+     - ``ev_nz`` (1200)
      - ``bf_res_ready``, ``ms_res_ready`` (1000)
-     - 80
-     - 170
+     - 98
+     - 102
    * - ``bnf_buf``
      - ``cs_alloc_ready`` (1250)
-     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_pool``, ``dh_alloc_valid`` (500)
-     - 697
-     - 129
+     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool``, ``dh_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_valid`` (500)
+     - 846
+     - 18
    * - ``bnf_buf``
      - ``cs_rc_alloc_ready`` (1250)
-     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_pool``, ``dh_alloc_valid`` (500)
-     - 663
-     - 163
+     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool``, ``dh_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_valid`` (500)
+     - 846
+     - 18
    * - ``bnf_buf``
      - ``dh_alloc_ready`` (1200)
-     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_pool``, ``dh_alloc_valid`` (500)
-     - 671
-     - 105
+     - ``cfg_pool_read_min``, ``cs_alloc_n``, ``cs_alloc_pool``, ``dh_alloc_pool`` (250); ``dh_alloc_n`` (490); ``cs_alloc_valid``, ``cs_rc_alloc_n``, ``cs_rc_alloc_valid``, ``dh_alloc_valid`` (500)
+     - 780
+     - 34
    * - ``bnf_buf``
      - ``dh_free_ready`` (1000)
-     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
-     - 303
-     - 197
+     - ``ph_free_valid`` (350); ``dh_free_valid``, ``ds_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 498
+     - 152
    * - ``bnf_buf``
      - ``ds_free_ready`` (1000)
-     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
-     - 296
-     - 204
+     - ``ph_free_valid`` (350); ``dh_free_valid``, ``ds_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 520
+     - 130
    * - ``bnf_buf``
      - ``ph_free_ready`` (1000)
-     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
-     - 320
-     - 180
+     - ``ph_free_valid`` (350); ``dh_free_valid``, ``ds_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 524
+     - 126
    * - ``bnf_buf``
      - ``rc_free_ready`` (1000)
-     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
-     - 312
+     - ``ph_free_valid`` (350); ``dh_free_valid``, ``ds_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 462
      - 188
    * - ``bnf_buf``
      - ``sd_free_ready`` (1250)
-     - ``dh_free_valid``, ``ds_free_valid``, ``ph_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
-     - 422
-     - 328
+     - ``ph_free_valid`` (350); ``dh_free_valid``, ``ds_free_valid``, ``rc_free_valid``, ``sd_free_valid`` (500)
+     - 727
+     - 173
    * - ``bnf_chseq``
      - ``cs_sw_start`` (1500)
      - ``cfg_to_erase``, ``cfg_to_other``, ``ph_st_valid`` (500); ``cfg_to_prog``, ``cfg_to_read`` (750); ``cfg_poll_mode``, ``cfg_retry_max``, ``ph_rb_n``, ``ph_st_data`` (1000)
-     - 677
-     - 112
+     - 720
+     - 14
    * - ``bnf_dma``
      - ``da_data`` (1250)
      - ``ds_rdat_data``, ``xo_rdat_data`` (1000)
-     - 95
-     - 155
+     - 182
+     - 68
    * - ``bnf_dma``
      - ``da_valid`` (1000)
      - ``ds_rdat_valid``, ``xo_rdat_valid`` (750)
-     - 118
-     - 132
+     - 130
+     - 120
    * - ``bnf_dma``
      - ``dh_r_ready`` (1000)
      - ``dh_wr_ready`` (750)
@@ -427,13 +434,13 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_dma``
      - ``dh_xa_valid`` (1000)
      - ``dh_wr_ready`` (750)
-     - 95
-     - 155
+     - 98
+     - 152
    * - ``bnf_dma``
      - ``dh_xe_clear`` (1530)
      - ``dh_stg_ready``, ``enc_done_slot``, ``enc_done_valid`` (500); ``ctab_hold``, ``dh_xr_req_ready``, ``qm_h2s_code``, ``qm_h2s_valid`` (1000); ``dh_alloc_ready`` (1200)
-     - 634
-     - 101
+     - 646
+     - 52
    * - ``bnf_dma``
      - ``dh_xe_mfail`` (1000)
      - ``dh_stg_ready``, ``enc_done_valid`` (500)
@@ -442,18 +449,18 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_dma``
      - ``dh_xe_sinc`` (1250)
      - ``xs_broken``, ``xs_count`` (750)
-     - 273
-     - 227
+     - 357
+     - 143
    * - ``bnf_dma``
      - ``dh_xe_staged`` (1000)
      - ``dh_stg_ready``, ``enc_done_slot``, ``enc_done_valid`` (500)
-     - 352
-     - 148
+     - 486
+     - 14
    * - ``bnf_dma``
      - ``dh_xe_staged_ctx`` (1000)
      - ``enc_done_slot`` (500)
-     - 291
-     - 209
+     - 362
+     - 138
    * - ``bnf_dma``
      - ``ds_b_ready`` (1000)
      - ``ds_b_id`` (750)
@@ -462,13 +469,13 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_dma``
      - ``ds_rdat_ready`` (1000)
      - ``ds_w_ready`` (750)
-     - 71
-     - 179
+     - 75
+     - 175
    * - ``bnf_dma``
      - ``ds_w_data`` (1250)
      - ``ds_rdat_data``, ``xo_rdat_data`` (1000)
-     - 126
-     - 124
+     - 179
+     - 71
    * - ``bnf_dma``
      - ``ds_w_last`` (1250)
      - ``ds_rdat_last``, ``xo_rdat_last`` (1000)
@@ -487,18 +494,18 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_dma``
      - ``qm_h2s_ready`` (1250)
      - ``ctab_hold``, ``qm_h2s_code`` (1000)
-     - 107
-     - 143
+     - 216
+     - 34
    * - ``bnf_dma``
      - ``rc_s2h_ready`` (1250)
      - ``xo_valid`` (1000)
-     - 104
-     - 146
+     - 130
+     - 120
    * - ``bnf_dma``
      - ``xo_rdat_ready`` (1000)
      - ``ds_w_ready`` (750)
-     - 71
-     - 179
+     - 75
+     - 175
    * - ``bnf_dma``
      - ``xs_xr_ready`` (1000)
      - ``dh_wr_ready`` (750)
@@ -507,43 +514,43 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_ldpc_bf``
      - ``bf_job_ready`` (1000)
      - ``bf_job_code`` (500); ``ctab_hold`` (750)
-     - 193
-     - 138
+     - 198
+     - 96
    * - ``bnf_ldpc_enc``
      - ``enc_job_ready`` (1250)
      - ``ctab_hold``, ``enc_job_code`` (750)
-     - 199
-     - 301
+     - 270
+     - 230
    * - ``bnf_ldpc_ms``
      - ``ms_job_ready`` (1000)
      - ``ctab_hold``, ``ms_job_code``, ``sc_pair_valid`` (750)
-     - 148
-     - 102
+     - 176
+     - 74
    * - ``bnf_ldpc_ms``
      - ``ms_pair_take`` (1250)
      - ``ctab_hold``, ``ms_job_code``, ``sc_pair_valid`` (750); ``ms_job_valid`` (1000)
-     - 285
+     - 293
      - 111
    * - ``bnf_ldpc_soft``
      - ``sc0_rdat_ready`` (1250)
      - ``sc0_rdat_valid``, ``sc1_rdat_valid``, ``sc2_rdat_valid`` (500); ``sc_llr_ready`` (750)
-     - 305
-     - 270
+     - 334
+     - 247
    * - ``bnf_ldpc_soft``
      - ``sc1_rdat_ready`` (1250)
      - ``sc0_rdat_valid``, ``sc1_rdat_valid``, ``sc2_rdat_valid`` (500); ``sc_llr_ready`` (750)
-     - 332
-     - 243
+     - 362
+     - 219
    * - ``bnf_ldpc_soft``
      - ``sc2_rdat_ready`` (1250)
      - ``sc0_rdat_valid``, ``sc1_rdat_valid``, ``sc2_rdat_valid`` (500); ``sc_llr_ready`` (750)
-     - 354
-     - 220
+     - 384
+     - 197
    * - ``bnf_ldpc_soft``
      - ``sc_job_ready`` (1250)
      - ``sc_job_code`` (750); ``ctab_hold`` (1000)
-     - 217
-     - 111
+     - 417
+     - 34
    * - ``bnf_phy_adapter``
      - ``cs_free_ready`` (1250)
      - ``ph_free_ready`` (1000)
@@ -552,8 +559,8 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_phy_adapter``
      - ``ph_rdat_ready`` (1250)
      - ``ph_rdat_valid`` (750)
-     - 234
-     - 266
+     - 386
+     - 114
    * - ``bnf_qm``
      - ``mr_take`` (1500)
      - ``mr_ring``, ``mr_valid`` (1000)
@@ -585,10 +592,10 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
      - 76
      - 424
    * - ``bnf_rcv``
-     - ``bc_res_ready`` (1000)
+     - ``bc_res_ready`` (950)
      - ``bc_res_ctx``, ``bc_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500)
      - 335
-     - 165
+     - 115
    * - ``bnf_rcv``
      - ``bf_res_ready`` (1000)
      - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500)
@@ -606,13 +613,13 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
      - 128
    * - ``bnf_rcv``
      - ``ph_cw_ready`` (1500)
-     - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500); ``sd_rd_drop_ctx`` (750); ``ph_cw_rctx``, ``ph_cw_rctx_vld``, ``ph_cw_slot``, ``ph_cw_valid``, ``sd_rd_drop_valid`` (1000)
-     - 386
-     - 121
+     - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500); ``ph_cw_rctx``, ``ph_cw_rctx_vld``, ``ph_cw_slot``, ``sd_rd_drop_ctx`` (750); ``ph_cw_valid``, ``sd_rd_drop_valid`` (1000)
+     - 639
+     - 103
    * - ``bnf_rcv``
      - ``sd_rd_drop_ready`` (1250)
      - ``bc_res_ctx``, ``bc_res_valid``, ``bf_res_ctx``, ``bf_res_valid``, ``ds_done_ctx``, ``ds_done_valid``, ``ms_res_ctx``, ``ms_res_valid`` (500); ``sd_rd_drop_ctx`` (750); ``sd_rd_drop_valid`` (1000)
-     - 352
+     - 391
      - 113
    * - ``bnf_rst_sync``
      - ``rst_n_out`` (1000)
@@ -627,8 +634,8 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_xor``
      - ``sts_xor_ctx_state`` (1250)
      - ``dh_xrec_ctx``, ``dh_xrec_live``, ``dh_xrec_mode`` (750)
-     - 216
-     - 284
+     - 218
+     - 282
    * - ``bnf_xor_rb``
      - ``dh_ar_ready`` (1250)
      - ``m_ar_ready`` (1000)
@@ -687,33 +694,42 @@ enterprise-8ch has the same ports; its paths have not been timed against these b
    * - ``bnf_xor_rb``
      - ``mr_valid`` (1000)
      - ``ab_aborted`` (500)
-     - 292
-     - 208
+     - 375
+     - 125
    * - ``bnf_xor_rb``
      - ``xa_tag`` (1250)
-     - ``ab_aborted`` (500); ``pc_open`` (750)
-     - 272
-     - 248
+     - ``ab_aborted``, ``pc_open`` (500)
+     - 631
+     - 119
    * - ``bnf_xor_rb``
      - ``xa_valid`` (1250)
-     - ``ab_aborted`` (500); ``pc_open`` (750)
-     - 310
-     - 318
+     - ``ab_aborted``, ``pc_open`` (500)
+     - 516
+     - 234
 
 None of these paths has to be registered to fit one period before placement. The deepest, where
-layout could first use up the budget, are ``bnf_buf``'s slot grants (``*_alloc_ready``, about
-700 ps through the pool's read minimum and the request counts), ``bnf_chseq``'s ``cs_sw_start``
-(about 680 ps from the time-out settings) and ``bnf_dma``'s ``dh_xe_clear`` (about 630 ps from
-the encoder's done slot).
+layout could first use up the budget, are, at enterprise-8ch (boot-2ch in brackets),
+``bnf_buf``'s slot grants (``*_alloc_ready``, about 850 ps (700 ps) through the pool's read
+minimum and the request counts), ``bnf_chseq``'s ``cs_sw_start`` (about 720 ps (680 ps) from the
+time-out settings), ``bnf_dma``'s ``dh_xe_clear`` (about 650 ps (630 ps) from the encoder's done
+slot), ``bnf_rcv``'s ``ph_cw_ready`` (about 640 ps (390 ps) from the codeword's slot and read
+context) and ``bnf_xor_rb``'s ``xa_tag`` (about 630 ps (270 ps) from the aborted and open tag
+vectors). The least left, at enterprise-8ch, are those of ``dh_xe_staged`` (13.5 ps),
+``cs_sw_start`` (14.2 ps) and ``cs_alloc_ready`` / ``cs_rc_alloc_ready`` (17.9 ps).
 
-With these budgets ``make synth SYNTH_CFG=boot`` (unit by unit, 550,522 cells in all, each unit
-times its instances) finds no failing setup endpoint at WC or BC in any unit (least slack
-67.4 ps at WC, ``bnf_ldpc_ms`` from its ``ctab_wr_addr`` port into the code-table macros'
-address pins; 100.2 ps the least of the other units). Hold fails in ``bnf_ldpc_ms`` alone: its
-``ctab_wr_data`` port drives the code-table macros' data pins directly, whose 50 ps hold time
-is above the 20 ps minimum input delay (-30.0 ps at 323 endpoints at WC, and at BC 803
-endpoints with the flops wired straight into macro data pins, -2.0 ps); every other unit meets
-hold at both corners (least slack 1.1 ps at WC, 10.0 ps at BC, a flop sampling an input port).
+With these budgets the sixteen units other than ``bnf_qm`` and ``bnf_sched`` (which have not
+been synthesized with them) have no failing setup endpoint at WC or BC in either configuration.
+``make synth SYNTH_CFG=boot`` (441,383 cells for the sixteen, each unit times its instances):
+least slack at WC 101.0 ps (``bnf_dma``, ``dh_alloc_ready`` to ``dh_xe_clear``), at BC 136.8 ps
+(``bnf_bch_rd``, ``bc_res_ready`` to ``ev_corr``). ``make synth`` (1,687,492 cells for the
+sixteen): least slack at WC 13.5 ps (``bnf_dma``, ``enc_done_slot`` to ``dh_xe_staged``), then
+14.2 ps (``bnf_chseq``, ``cfg_retry_max`` to ``cs_sw_start``) and 17.9 ps (``bnf_buf``,
+``dh_alloc_valid`` to ``cs_alloc_ready``), all port paths; at BC 136.8 ps, the same path as at
+boot-2ch. Hold fails in ``bnf_ldpc_ms`` alone: its ``ctab_wr_data`` port drives the code-table
+macros' data pins directly, whose 50 ps hold time is above the 20 ps minimum input delay (-30.0
+ps at 323 endpoints at WC and 803 at BC at boot-2ch, 646 and 3,634 at enterprise-8ch, the BC
+ones including flops wired straight into macro data pins); every other unit meets hold at both
+corners (least slack 1.1 ps at WC, 10.0 ps at BC, a flop sampling an input port).
 
 What is timed before placement. Only data pins: the reset nets are not buffered before placement
 (one net drives every flop's asynchronous set or reset), so recovery and removal checks mean

@@ -36,11 +36,14 @@
 # that unit, the driver of the input its arrival and the receiver of the output the rest, again
 # one period in all. bnf_port_budget below sets the arrival of every port that differs from the
 # default, unit by unit; the comment above each unit's list names every input-to-output path of
-# the unit (output <- inputs, with their arrivals). The arrivals were chosen so that every part
-# of every such chain met its budget with at least 100 ps to spare at WC in the boot-2ch
-# synthesis (make synth SYNTH_CFG=boot); a path the list does not name has the default at both
-# ends. The PHY interface of bnf_phy_adapter keeps the system budget relative to its own PHY
-# clock (it is a port of bnf_top too). A unit carries one channel, so its PHY ports are scalars
+# the unit (output <- inputs, with their arrivals). The arrivals were chosen from the synthesis
+# of both configurations (make synth, make synth SYNTH_CFG=boot) so that every part of every such
+# chain meets its budget at WC and BC in both, with at least 100 ps to spare at WC in boot-2ch;
+# enterprise-8ch, whose paths are deeper, meets them with less, and the ends in bnf_qm and
+# bnf_sched are not timed against them (Integration page, "Synthesis and timing", "Port budgets
+# of the units"). A path the list does not name has the default at both ends. The PHY
+# interface of bnf_phy_adapter keeps the system budget relative to its own PHY clock (it is a
+# port of bnf_top too). A unit carries one channel, so its PHY ports are scalars
 # (phy_clk, phy_cle, ...) or buses of one channel (phy_din[15:0], phy_ce_n[DIES_PER_CH-1:0])
 # instead of bnf_top's per-channel bits; bnf_ch_port below accepts both, and with no PHY ports
 # (every other unit) no PHY clock exists.
@@ -122,9 +125,9 @@ if {[llength $phy_clocks] > 1} {
 # ---- Arrival budgets of unit ports (ps after the clk edge), by unit ----
 # bnf_port_budget <unit> {<port> <arrival> ...}: the ports of the unit being timed whose arrival
 # is not the default; a bus is named without its index. The paths listed in the comments are
-# all the input-to-output paths of the units (found at boot-2ch by timing every input port to
-# every output port of each synthesized unit): "out (out at A) <- in1, in2 at B" means the
-# unit's output settles by A given its inputs at B.
+# all the input-to-output paths of the units (found by timing every input port to every output
+# port of each unit synthesized in both configurations; bnf_qm and bnf_sched in boot-2ch only):
+# "out (out at A) <- in1, in2 at B" means the unit's output settles by A given its inputs at B.
 set bnf_budget [dict create]
 proc bnf_port_budget {unit ports} {
   global bnf_budget
@@ -156,40 +159,41 @@ bnf_port_budget bnf_axi_mst {
   qf_ar_valid                  500
 }
 # bnf_bch_rd
-#   ev_corr (out at 1250) <- bc_res_ready at 1000
-#   ev_fail (out at 1250) <- bc_res_ready at 1000
-#   ev_nz (out at 1250) <- bf_res_ready, ms_res_ready at 1000
+#   ev_corr (out at 1100) <- bc_res_ready at 950
+#   ev_fail (out at 1100) <- bc_res_ready at 950
+#   ev_nz (out at 1200) <- bf_res_ready[*], ms_res_ready at 1000
 bnf_port_budget bnf_bch_rd {
   bc_res_ctx                   250
+  bc_res_ready                 950
   bc_res_valid                 500
   bf_res_ctx                   250
   bf_res_valid                 500
-  ev_corr                      1250
-  ev_fail                      1250
-  ev_nz                        1250
+  ev_corr                      1100
+  ev_fail                      1100
+  ev_nz                        1200
   ms_res_ctx                   250
   ms_res_valid                 500
 }
 # bnf_buf
-#   cs_alloc_ready[*] (out at 1250) <- cfg_pool_read_min[*], cs_alloc_n[*], cs_alloc_pool[*] at
-#       250; dh_alloc_n[*] at 490; cs_alloc_valid[*], cs_rc_alloc_n[*], cs_rc_alloc_valid[*],
-#       dh_alloc_pool, dh_alloc_valid at 500
-#   cs_rc_alloc_ready[*] (out at 1250) <- cfg_pool_read_min[*], cs_alloc_n[*], cs_alloc_pool[*] at
-#       250; dh_alloc_n[*] at 490; cs_alloc_valid[*], cs_rc_alloc_n[*], cs_rc_alloc_valid[*],
-#       dh_alloc_pool, dh_alloc_valid at 500
-#   dh_alloc_ready (out at 1200) <- cfg_pool_read_min[*], cs_alloc_n[*], cs_alloc_pool[*] at 250;
-#       dh_alloc_n[*] at 490; cs_alloc_valid[*], cs_rc_alloc_n[*], cs_rc_alloc_valid[*],
-#       dh_alloc_pool, dh_alloc_valid at 500
-#   dh_free_ready (out at 1000) <- dh_free_valid, ds_free_valid, ph_free_valid[*], rc_free_valid,
-#       sd_free_valid at 500
-#   ds_free_ready (out at 1000) <- dh_free_valid, ds_free_valid, ph_free_valid[*], rc_free_valid,
-#       sd_free_valid at 500
-#   ph_free_ready[*] (out at 1000) <- dh_free_valid, ds_free_valid, ph_free_valid[*],
+#   cs_alloc_ready[*] (out at 1250) <- cfg_pool_read_min[*], cs_alloc_n[*], cs_alloc_pool[*],
+#       dh_alloc_pool at 250; dh_alloc_n[*] at 490; cs_alloc_valid[*], cs_rc_alloc_n[*],
+#       cs_rc_alloc_valid[*], dh_alloc_valid at 500
+#   cs_rc_alloc_ready[*] (out at 1250) <- cfg_pool_read_min[*], cs_alloc_n[*], cs_alloc_pool[*],
+#       dh_alloc_pool at 250; dh_alloc_n[*] at 490; cs_alloc_valid[*], cs_rc_alloc_n[*],
+#       cs_rc_alloc_valid[*], dh_alloc_valid at 500
+#   dh_alloc_ready (out at 1200) <- cfg_pool_read_min[*], cs_alloc_n[*], cs_alloc_pool[*],
+#       dh_alloc_pool at 250; dh_alloc_n[*] at 490; cs_alloc_valid[*], cs_rc_alloc_n[*],
+#       cs_rc_alloc_valid[*], dh_alloc_valid at 500
+#   dh_free_ready (out at 1000) <- ph_free_valid[*] at 350; dh_free_valid, ds_free_valid,
 #       rc_free_valid, sd_free_valid at 500
-#   rc_free_ready (out at 1000) <- dh_free_valid, ds_free_valid, ph_free_valid[*], rc_free_valid,
-#       sd_free_valid at 500
-#   sd_free_ready (out at 1250) <- dh_free_valid, ds_free_valid, ph_free_valid[*], rc_free_valid,
-#       sd_free_valid at 500
+#   ds_free_ready (out at 1000) <- ph_free_valid[*] at 350; dh_free_valid, ds_free_valid,
+#       rc_free_valid, sd_free_valid at 500
+#   ph_free_ready[*] (out at 1000) <- ph_free_valid[*] at 350; dh_free_valid, ds_free_valid,
+#       rc_free_valid, sd_free_valid at 500
+#   rc_free_ready (out at 1000) <- ph_free_valid[*] at 350; dh_free_valid, ds_free_valid,
+#       rc_free_valid, sd_free_valid at 500
+#   sd_free_ready (out at 1250) <- ph_free_valid[*] at 350; dh_free_valid, ds_free_valid,
+#       rc_free_valid, sd_free_valid at 500
 bnf_port_budget bnf_buf {
   cfg_pool_read_min            250
   cs_alloc_n                   250
@@ -200,14 +204,14 @@ bnf_port_budget bnf_buf {
   cs_rc_alloc_ready            1250
   cs_rc_alloc_valid            500
   dh_alloc_n                   490
-  dh_alloc_pool                500
+  dh_alloc_pool                250
   dh_alloc_ready               1200
   dh_alloc_valid               500
   dh_free_valid                500
   dh_wr_ready                  750
   ds_free_valid                500
   ds_rdat_valid                750
-  ph_free_valid                500
+  ph_free_valid                350
   ph_rdat_ready                1250
   ph_rdat_valid                750
   rc_free_valid                500
@@ -238,6 +242,9 @@ bnf_port_budget bnf_chseq {
   cs_rc_alloc_ready            1250
   cs_rc_alloc_valid            500
   cs_sw_start                  1500
+  ctab_wr_addr                 600
+  ctab_wr_code                 600
+  ctab_wr_valid                600
   ph_st_valid                  500
 }
 # bnf_dma
@@ -302,11 +309,17 @@ bnf_port_budget bnf_dma {
 bnf_port_budget bnf_ldpc_bf {
   bf_job_code                  500
   ctab_hold                    750
+  ctab_wr_addr                 600
+  ctab_wr_code                 600
+  ctab_wr_valid                600
 }
 # bnf_ldpc_enc
 #   enc_job_ready (out at 1250) <- ctab_hold[*], enc_job_code[*] at 750
 bnf_port_budget bnf_ldpc_enc {
   ctab_hold                    750
+  ctab_wr_addr                 600
+  ctab_wr_code                 600
+  ctab_wr_valid                600
   enc_done_slot                500
   enc_done_valid               500
   enc_job_code                 750
@@ -318,6 +331,9 @@ bnf_port_budget bnf_ldpc_enc {
 #       at 1000
 bnf_port_budget bnf_ldpc_ms {
   ctab_hold                    750
+  ctab_wr_addr                 600
+  ctab_wr_code                 600
+  ctab_wr_valid                600
   ms_job_code                  750
   ms_pair_take                 1250
   sc_llr_ready                 500
@@ -332,6 +348,9 @@ bnf_port_budget bnf_ldpc_ms {
 #       sc_llr_ready at 750
 #   sc_job_ready (out at 1250) <- sc_job_code[*] at 750; ctab_hold[*] at 1000
 bnf_port_budget bnf_ldpc_soft {
+  ctab_wr_addr                 600
+  ctab_wr_code                 600
+  ctab_wr_valid                600
   ms_pair_take                 1250
   sc0_rdat_ready               1250
   sc0_rdat_valid               500
@@ -349,8 +368,11 @@ bnf_port_budget bnf_ldpc_soft {
 #   ph_rdat_ready (out at 1250) <- ph_rdat_valid at 750
 bnf_port_budget bnf_phy_adapter {
   cs_free_ready                1250
+  ph_cw_rctx                   750
+  ph_cw_rctx_vld               750
   ph_cw_ready                  1500
-  ph_free_valid                500
+  ph_cw_slot                   750
+  ph_free_valid                350
   ph_rdat_ready                1250
   ph_rdat_valid                750
   ph_st_valid                  500
@@ -370,7 +392,7 @@ bnf_port_budget bnf_qm {
   qm_abort_valid               500
   qm_cmd_valid                 750
   qm_h2s_ready                 1250
-  qm_pc_open                   750
+  qm_pc_open                   500
   rc_cw_valid                  750
   rg_abort_valid               750
   sd_done_valid                500
@@ -380,21 +402,22 @@ bnf_port_budget bnf_qm {
   xd_valid                     500
 }
 # bnf_rcv
-#   bc_res_ready (out at 1000) <- bc_res_ctx[*], bc_res_valid, ds_done_ctx[*], ds_done_valid,
+#   bc_res_ready (out at 950) <- bc_res_ctx[*], bc_res_valid, ds_done_ctx[*], ds_done_valid,
 #       ms_res_ctx[*], ms_res_valid at 500
-#   bf_res_ready (out at 1000) <- bc_res_ctx[*], bc_res_valid, bf_res_ctx[*], bf_res_valid,
+#   bf_res_ready[*] (out at 1000) <- bc_res_ctx[*], bc_res_valid, bf_res_ctx[*], bf_res_valid[*],
 #       ds_done_ctx[*], ds_done_valid, ms_res_ctx[*], ms_res_valid at 500
 #   ds_done_ready (out at 1000) <- ds_done_ctx[*], ds_done_valid at 500
 #   ms_res_ready (out at 1000) <- ds_done_ctx[*], ds_done_valid, ms_res_ctx[*], ms_res_valid at 500
-#   ph_cw_ready[*] (out at 1500) <- bc_res_ctx[*], bc_res_valid, bf_res_ctx[*], bf_res_valid,
-#       ds_done_ctx[*], ds_done_valid, ms_res_ctx[*], ms_res_valid at 500; sd_rd_drop_ctx[*] at
-#       750; ph_cw_rctx[*], ph_cw_rctx_vld[*], ph_cw_slot[*], ph_cw_valid[*], sd_rd_drop_valid at
-#       1000
-#   sd_rd_drop_ready (out at 1250) <- bc_res_ctx[*], bc_res_valid, bf_res_ctx[*], bf_res_valid,
-#       ds_done_ctx[*], ds_done_valid, ms_res_ctx[*], ms_res_valid at 500; sd_rd_drop_ctx[*] at
-#       750; sd_rd_drop_valid at 1000
+#   ph_cw_ready[*] (out at 1500) <- bc_res_ctx[*], bc_res_valid, bf_res_ctx[*], bf_res_valid[*],
+#       ds_done_ctx[*], ds_done_valid, ms_res_ctx[*], ms_res_valid at 500; ph_cw_rctx[*],
+#       ph_cw_rctx_vld[*], ph_cw_slot[*], sd_rd_drop_ctx[*] at 750; ph_cw_valid[*], sd_rd_drop_valid
+#       at 1000
+#   sd_rd_drop_ready (out at 1250) <- bc_res_ctx[*], bc_res_valid, bf_res_ctx[*], bf_res_valid[*],
+#       ds_done_ctx[*], ds_done_valid, ms_res_ctx[*], ms_res_valid at 500; sd_rd_drop_ctx[*] at 750;
+#       sd_rd_drop_valid at 1000
 bnf_port_budget bnf_rcv {
   bc_res_ctx                   500
+  bc_res_ready                 950
   bc_res_valid                 500
   bf_job_code                  500
   bf_res_ctx                   500
@@ -404,7 +427,10 @@ bnf_port_budget bnf_rcv {
   ms_job_code                  500
   ms_res_ctx                   500
   ms_res_valid                 500
+  ph_cw_rctx                   750
+  ph_cw_rctx_vld               750
   ph_cw_ready                  1500
+  ph_cw_slot                   750
   rc_cw_valid                  750
   rc_free_valid                500
   rc_s2h_ready                 1250
@@ -422,9 +448,12 @@ bnf_port_budget bnf_regs {
   cfg_to_prog                  500
   cfg_to_read                  500
   ctab_hold                    500
-  ev_bch_corr                  1250
-  ev_bch_fail                  1250
-  ev_bch_nz                    1250
+  ctab_wr_addr                 600
+  ctab_wr_code                 600
+  ctab_wr_valid                600
+  ev_bch_corr                  1100
+  ev_bch_fail                  1100
+  ev_bch_nz                    1200
   rg_abort_valid               750
   sts_xor_ctx_state            1250
 }
@@ -475,8 +504,8 @@ bnf_port_budget bnf_xor {
 #   m_ar_valid (out at 690) <- dh_ar_valid at 500
 #   m_r_ready (out at 1250) <- m_r_id[*] at 500; dh_r_ready at 1000
 #   mr_valid (out at 1000) <- ab_aborted[*] at 500
-#   xa_tag[*] (out at 1250) <- ab_aborted[*] at 500; pc_open[*] at 750
-#   xa_valid (out at 1250) <- ab_aborted[*] at 500; pc_open[*] at 750
+#   xa_tag[*] (out at 1250) <- ab_aborted[*], pc_open[*] at 500
+#   xa_valid (out at 1250) <- ab_aborted[*], pc_open[*] at 500
 bnf_port_budget bnf_xor_rb {
   ab_aborted                   500
   da_data                      1250
@@ -493,7 +522,7 @@ bnf_port_budget bnf_xor_rb {
   m_r_resp                     500
   m_r_valid                    750
   mr_take                      1500
-  pc_open                      750
+  pc_open                      500
   xa_tag                       1250
   xa_valid                     1250
   xc_valid                     500
