@@ -147,9 +147,18 @@ Rules
 6. Per channel, a round robin over the channel's dies that have a candidate and whose sequencer
    context is free (``cs_ctx_busy`` low) picks one die; its candidate is removed from the queue
    head, the die becomes busy with that entry, and the operation goes to ``sd_op_*``. At most one
-   operation per channel per cycle. The candidate stage and the channel stage are separated by a
-   register; a candidate is re-qualified against the die's busy bit and its queue head in the
-   channel stage, so a stale candidate is never issued.
+   operation per channel per cycle. The round robin starts at the die after the last die of the
+   channel whose decision was carried out: its pointer moves past a die when that die's
+   operation is issued or its head leaves (rule 7), and not for a suspend or resume (S1) or a
+   decision that is dropped (rule 8, R8, D4: the entry stays in its queue), so a die whose issue
+   was dropped keeps its turn. A die that has a candidate and a free context at every pick of
+   its channel is therefore passed over by at most ``DIES_PER_CH - 1`` issues and leaves of
+   queued entries of the channel's other dies (suspends and resumes, which go first, come on
+   top). The pointer is written from the registered decision and whether it was carried out,
+   two cycles after the pick, while the channel is still held (section "Implementation"). The
+   candidate stage and the channel stage are separated by a register; a candidate is
+   re-qualified against the die's busy bit and its queue head in the channel stage, so a stale
+   candidate is never issued.
 7. Heads that leave without an operation: an aborted entry, a program with a staging error, and
    any entry of an offline die other than a die reset leave their queue once they are at its
    head, their predecessor-wait bit is clear and, for a program or erase, every read it counted
@@ -434,7 +443,7 @@ Pipeline and timing
   then the update stage (pointer and bit writes). Two cycles per insertion; the input is
   accepted every other cycle at most, which is far above the command rate.
 - Per-die candidates are computed from registered queue heads and registered eligibility into a
-  register per die; the channel round robin (``bnf_arb_rr`` over ``DIES_PER_CH``) and the operation
+  register per die; the channel round robin (over ``DIES_PER_CH``, rule 6) and the operation
   payload mux (one entry of ``NE``) form the next stage, registered into the ``sd_op_*`` output.
 - Done input stage (``bnf_sched_dnin``): a two-word FIFO (``bnf_fifo_sync``) per channel takes
   ``cs_done_*`` (``ce``, ``kind``, ``tag2``, ``mp``, ``status``, ``data``, ``offline``,

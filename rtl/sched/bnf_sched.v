@@ -642,7 +642,8 @@ module bnf_sched #(
       .ex_prev    (ex_prev),
       .ex_cn_v    (ex_cn_v),
       .ex_cn_e    (ex_cn_e),
-      .ex_mid     (ex_mid_q)
+      .ex_mid     (ex_mid_q),
+      .ex_pop     (ex_pop)
   );
 
   // Intake order of each die's entries, for the oldest of the aged candidates (rule 5)

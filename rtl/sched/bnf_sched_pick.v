@@ -14,9 +14,9 @@
 //   suspend or resume request first (lowest die), else the round robin over its dies; stage 3
 //   chooses one channel per cycle (round robin over channels) and registers the decision on
 //   ex_* (ex_aux for a suspend or resume).
-// Hazards: a channel whose pick was executed is held for HOLD cycles, until its candidates and
-//   its pick have been recomputed from the state after the pop, so a stale candidate is never
-//   executed. The sequencer's context-busy flag and the op register are checked at stage 3.
+// Hazards: a channel that won stage 3 is held for HOLD cycles, until its candidates and pick are
+//   recomputed after the pop; its die pointer moves in the hold, past a die whose decision was
+//   carried out (ex_pop) only. Stage 3 checks the context-busy flag and the op register.
 // Latency: a change of a queue head reaches ex_* after three cycles (four for an aged head).
 // Handshakes: none; ex_valid is a one-cycle decision that the scheduler acts on.
 `include "bnf_assert.vh"
@@ -100,7 +100,9 @@ module bnf_sched_pick #(
     output reg                                                      ex_cn_v,
     output reg  [                                   $clog2(NE)-1:0] ex_cn_e,
     // the entry leaves its queue from behind the head (a designated dependency entry)
-    output reg                                                      ex_mid
+    output reg                                                      ex_mid,
+    // the decision on ex_* was carried out: an issue or a leave, not dropped by bnf_sched
+    input  wire                                                     ex_pop
 );
 
   `include "bnf_sched_defs.vh"
@@ -115,6 +117,8 @@ module bnf_sched_pick #(
   `BNF_ELAB_CHECK(g_chk_classes, NQ_PER_DIE == 4)
   `BNF_ELAB_CHECK(g_chk_ch_pow2, (NUM_CH & (NUM_CH - 1)) == 0 && NUM_CH >= 2)
   `BNF_ELAB_CHECK(g_chk_dies_pow2, (DIES_PER_CH & (DIES_PER_CH - 1)) == 0 && DIES_PER_CH >= 2)
+  // The die pointer is written two cycles after its channel's pick, before the hold ends.
+  `BNF_ELAB_CHECK(g_chk_hold, HOLD >= 2)
 
   // First set bit of req at or after ptr (round robin); N a power of two.
   function automatic [7:0] f_rr_pick(input [7:0] req, input [2:0] ptr, input integer n);
@@ -486,6 +490,10 @@ module bnf_sched_pick #(
   reg [CHW-1:0] ch_ptr_q;
   wire [CHW-1:0] win_ch;
   wire win_v;
+  // the decision of the cycle before and whether it was carried out (the die pointer's update)
+  reg pop_q;
+  reg [CHW-1:0] pop_ch_q;
+  reg [CEW-1:0] pop_ce_q;
 
   always @(*) begin
     ch_req = 8'd0;
@@ -519,15 +527,27 @@ module bnf_sched_pick #(
       ch_ptr_q  <= {CHW{1'b0}};
       die_ptr_q <= {(NUM_CH * CEW) {1'b0}};
       ex_valid  <= 1'b0;
+      pop_q     <= 1'b0;
     end else begin
       ex_valid <= win_v;
       if (win_v) begin
         ch_ptr_q <= win_ch + 1'b1;
       end
-      // The die round robin moves only past a die given a queued operation.
-      if (win_v && !pick_aux_q[win_ch]) begin
-        die_ptr_q[win_ch*CEW+:CEW] <= pick_ce_q[win_ch*CEW+:CEW] + 1'b1;
+      // The die round robin moves only past a die whose queued operation was issued or whose
+      // head left (not for a suspend or resume, nor for a decision that bnf_sched drops after
+      // an abort or an insertion: that die keeps its turn). ex_pop is registered first, so the
+      // pointer is written from flops, two cycles after the pick, while the channel is held.
+      pop_q <= ex_pop;
+      if (pop_q) begin
+        die_ptr_q[pop_ch_q*CEW+:CEW] <= pop_ce_q + 1'b1;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex_valid) begin
+      pop_ch_q <= ex_ch;
+      pop_ce_q <= ex_ce;
     end
   end
 
