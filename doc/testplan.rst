@@ -1780,6 +1780,26 @@ The four pass at both configurations, as do seeds 1 to 64 of ``sched_dep`` and
 ``sched_random`` and every other run of ``make test-sched`` and ``make test-sched_susp``, at
 both configurations.
 
+``sched_random`` seed 83 (page "Die scheduler", rule 6): a die whose issue is decided twice in
+the cycles after aborts of other commands and dropped both times (rule 8), while the other dies
+of its channel take operations; the die keeps its turn in the channel's round robin, and the
+model's bound on the issues of its channel that pass over a die with a candidate and a free
+context (``DIES_PER_CH``) holds. On the tree before the round robin's pointer followed only the
+decisions carried out, it fails at enterprise-8ch at cycle 3753 ("rule 6: die 28 passed over by
+5 picks of its channel while eligible") and passes at boot-2ch. With the change it passes at
+both (at most 2 and 1 picks passed over a die), as does every other run of ``make test-sched``
+and ``make test-sched_susp``. Seeds 1 to 128 of ``sched_random`` and ``sched_dep`` pass at
+boot-2ch; at enterprise-8ch all pass but two, which pass on the tree before (the schedule
+differs; there, of these 256 runs, only seed 83 fails): ``sched_random`` seed 113 at cycle 3461 ("rule 5: die 24 issued re-read(tag 15 ctx
+54)"; the die is in dependency mode behind an aborted program that is still being staged, its
+aged write and erase heads are no dependency entries, and the re-read heading its host-read
+queue goes, as D2, D3 and D5 say; the model counts that program as one waiting for its staging
+and keeps the aged write head as the only candidate, with its age, where D5 puts such a head
+after every other), and ``sched_dep`` seed 77 at cycle 16770 ("suspend on die 1 with no read
+queued for it": the read that requested the suspend was aborted in the cycle after its
+acceptance, stayed at its queue's head as a read waiting for S1, and its leave was passed by
+the suspend, which goes first in the channel stage).
+
 ``sched_requeue`` (seeds 1, 2; page "Die scheduler", "Reads in recovery", R8): the sequencer
 model answers a quarter of the first reads with the requeue report, at random times, with
 re-reads, aborts and failures alongside; the model puts a requeued read back at the head of its
