@@ -700,6 +700,14 @@ C4. While a chain is open the die takes only a chain read, and no other candidat
     due by aging. The first ``CACHE_LAST`` after ``cfg_cache_en`` is cleared still closes an
     open chain.
 
+    The named successor is a chain read outside the windows too. Entries ahead of it leave,
+    but a re-read goes to the front of its queue (R8), so the re-reads queued while the chain
+    is open move it back, out of the window when there are enough of them. When neither read
+    window holds a chain read, the named successor is the chain read of its queue if it is
+    still queued in a read queue of the die, not aborted, eligible and on the chain's plane
+    (from its entry state, not its position; behind the head it leaves by the unlink above). It
+    goes as ``CACHE_LAST``: the chain closes, and the die's re-reads go next.
+
     Timing of a successor that waits for the read before it: that read's issue clears the
     successor's predecessor-wait bit at the end of the decision cycle, and the pop or unlink
     changes the queue at the same edge, so the successor is an eligible entry of the window from

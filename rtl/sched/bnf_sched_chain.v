@@ -4,13 +4,15 @@
 // Function: follows the window of each read queue (positions 0 to 3: the head, the entry behind
 //   it, two more one stage each later) and registers per die the chain read of each read queue
 //   on the open chain's plane (the first eligible chainable read, behind the head only if it
-//   passes no aged entry or is the named successor), the successor of the read each queue would
-//   issue (the first other chainable read of the die's window on its plane, not aborted,
-//   eligible or waiting only for it, passing no aged entry, and for a host read only the
-//   background-read head while that is an eligible aged read) and whether a write or erase
-//   head is due by aging; keeps per die the chain state (open, plane, named successor); restricts a
-//   die with an open chain to its chain reads (ch_only, ch_cls_ok, ch_e, ch_mid); at
-//   each issue sets the read's cache field and the successor row of the operation register.
+//   passes no aged entry or is the named successor; with none in the windows, the named
+//   successor found by its entry state: re-reads queued at the front can move it out of the
+//   window), the successor of the read each queue would issue (the first other chainable read
+//   of the die's window on its plane, not aborted, eligible or waiting only for it, passing no
+//   aged entry, and for a host read only the background-read head while that is an eligible
+//   aged read) and whether a write or erase head is due by aging; keeps per die the chain state
+//   (open, plane, named successor); restricts a die with an open chain to its chain reads
+//   (ch_only, ch_cls_ok, ch_e, ch_mid); at each issue sets the read's cache field and the
+//   successor row of the operation register.
 // Latency: window positions follow a queue change within three cycles and are not used until
 //   then (a die with an open chain takes nothing meanwhile); the per-die registers lag them by
 //   one cycle; the successors reach the decision through the pick stages with the candidate.
@@ -47,6 +49,9 @@ module bnf_sched_chain #(
     input  wire [                             NUM_TAGS+NRR-1:0] f_elig,
     input  wire [                             NUM_TAGS+NRR-1:0] e_aged,
     input  wire [                             NUM_TAGS+NRR-1:0] e_abort,
+    input  wire [                             NUM_TAGS+NRR-1:0] e_queued,
+    input  wire [                         (NUM_TAGS+NRR)*2-1:0] e_cls,
+    input  wire [(NUM_TAGS+NRR)*$clog2(NUM_CH*DIES_PER_CH)-1:0] e_die,
     input  wire [      (NUM_TAGS+NRR)*$clog2(NUM_TAGS+NRR)-1:0] e_succ,
     input  wire [                             NUM_TAGS+NRR-1:0] e_succ_rar,
     // die state
@@ -95,6 +100,7 @@ module bnf_sched_chain #(
   localparam integer NE = NUM_TAGS + NRR;
   localparam integer EW = $clog2(NE);
   localparam integer CHW = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+  localparam integer DW = $clog2(NDIE);
   // class numbers as queue offsets
   localparam integer QHRD = {30'd0, CLS_HRD};
   localparam integer QBRD = {30'd0, CLS_BRD};
@@ -328,6 +334,23 @@ module bnf_sched_chain #(
             if (sl_v[s*WIN+j] && sl_ag[s*WIN+j] && (s * WIN + j != xs)) pass_ag = 1'b1;
           end
         end
+      end
+      // The named successor wherever it is in its read queue (C4). Entries ahead of it leave,
+      // but a re-read goes to the front of its queue (R8), so re-reads queued while the chain
+      // is open move the named successor back, and they can move it out of the window. With
+      // no chain read in either window it is found by its own state (queued in a read queue
+      // of the die, chainable, not aborted, eligible, on the chain's plane) and is the chain
+      // read of its queue, behind the head unless it is the head, with no successor: it goes
+      // as CACHE_LAST, which closes the chain before the re-reads. Found after the successor
+      // search, so that search never takes it as the read a queue would issue.
+      y = nm_q[dd*EW+:EW];
+      r = {31'd0, e_cls[y*2]};
+      if (open_q[dd] && !cr_d[dd*2] && !cr_d[dd*2+1] && e_queued[y] && !e_cls[y*2+1] &&
+          (e_die[y*DW+:DW] == dd[DW-1:0]) && e_chs[y] && f_elig[y] &&
+          (e_row[y*20+8] == plane_q[dd])) begin
+        cr_d[dd*2+r] = 1'b1;
+        cr_e_d[(dd*2+r)*EW+:EW] = y;
+        cr_mid_d[dd*2+r] = !(q_ne[dd*4+r] && q_head[(dd*4+r)*EW+:EW] == y);
       end
       due_d[dd] = !sp_no_age[dd] &&
           ((q_ne[dd*4+QWR] && f_elig[q_head[(dd*4+QWR)*EW+:EW]] &&

@@ -27,6 +27,12 @@
 //     h3 (block 94, plane 0), pages 5 to 8, queued with an age limit of one unit and left for
 //     300 cycles, so every entry is aged: h0's successors on its plane would pass the aged h1,
 //     so none is named (C2): h0 and h1 CACHE_NONE, then h2 FIRST (nrow h3), h3 LAST.
+//   re-reads in front: host reads h0 (block 100, plane 0), h1 (block 101, plane 1), h2 (block
+//     103, plane 1), h3 (block 102, plane 0), pages 1 to 4, operations of 300 cycles. h0's
+//     successor is h3 at position 3. While h0 is on the die, two re-reads of h0 (its die, the
+//     host-read class) go to the front of the queue (R8), which moves h3 out of the window:
+//     h3 is still the chain read (C4), from behind the head, and closes the chain: h0 FIRST
+//     (nrow h3), h3 LAST, the re-reads CACHE_NONE, then h1 FIRST (nrow h2), h2 LAST.
 //   pair: host reads h0 (block 60, page 5, plane 0), h1 (block 61, page 5, plane 1), h2 (block
 //     60, page 6), background read b3 (block 61, page 6), operations of 300 cycles. h0 and h1
 //     pair; their issue releases h2 (behind h0) and b3 (behind the partner h1). b3, the head of
@@ -100,6 +106,32 @@ class bnf_sched_test_cache extends bnf_sched_test_pair;
     @(posedge vif.clk);
     #1;
     vif.qm_abort_valid = 1'b0;
+  endtask
+
+  // n re-reads of tag t (die, row), each on context i, offered 10 cycles after the phase's
+  // first operation is taken.
+  task rr_after_first_op(int t, int die, int row, int n);
+    while (got_ops.size() == 0) @(posedge vif.clk);
+    repeat (10) @(posedge vif.clk);
+    for (int i = 0; i < n; i++) begin
+      #1;
+      vif.rc_rd_valid = 1'b1;
+      vif.rc_rd_tag   = TAG_W'(t);
+      vif.rc_rd_ctx   = CTX_W'(i);
+      vif.rc_rd_die   = $bits(vif.rc_rd_die)'(die);
+      vif.rc_rd_row   = 20'(row);
+      vif.rc_rd_cw    = 3'd0;
+      vif.rc_rd_code  = 2'd0;
+      vif.rc_rd_oset  = 4'd1;
+      vif.rc_rd_soft  = 1'b0;
+      forever begin
+        @(negedge vif.clk);
+        if (vif.rc_rd_ready) break;
+      end
+      @(posedge vif.clk);
+    end
+    #1;
+    vif.rc_rd_valid = 1'b0;
   endtask
 
   // Tag t's sd_done came first in this phase.
@@ -182,6 +214,23 @@ class bnf_sched_test_cache extends bnf_sched_test_pair;
     expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
     phase("aged");
     vif.cfg_age_limit = 16'hFFFF;
+    // re-reads queued in front of the named successor move it out of the window
+    send(0, RING_HOST_RD, OPK_READ, d, 100, 1, 2, 0, 0);
+    send(1, RING_HOST_RD, OPK_READ, d, 101, 2, 2, 0, 0);
+    send(2, RING_HOST_RD, OPK_READ, d, 103, 3, 2, 0, 0);
+    send(3, RING_HOST_RD, OPK_READ, d, 102, 4, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(102, 4));
+    expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_FIRST, row_of(103, 3));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_LAST, -1);
+    op_time = 300;
+    fork
+      rr_after_first_op(0, d, row_of(100, 1), 2);
+    join_none
+    phase("re-reads in front");
+    op_time = 20;
     // a pair's issue releases the reads behind both of its entries
     send(0, RING_HOST_RD, OPK_READ, d, 60, 5, 2, 0, 0);
     send(1, RING_HOST_RD, OPK_READ, d, 61, 5, 2, 0, 0);
