@@ -521,8 +521,9 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
 
     The entry at position 1 of a host-read or background-read queue (the successor of C2) is
     not taken from the walker: it is read for every read queue in every cycle from its head's
-    next pointer (one ``NE``-way select per read queue), valid while the entry it was read from
-    is still the head, so it is known two cycles after a pop, as it was before the walker: the
+    next pointer, or in a queue led by re-reads from that of the last of them (one ``NE``-way
+    select per read queue), valid while the head it was read for is still the head, so it is
+    known two cycles after a pop, as it was before the walker: the
     chain stage registers the successor of each read-queue head per die, and a chained read's
     done can end its die's busy state three cycles after the pop (the operation register, the
     sequencer's done one cycle after it takes the operation, the done input stage), so the
@@ -641,7 +642,10 @@ C1. Chainable read: a tag entry of kind read without the no-cache flag (so ``mp 
     continues on the other plane is refused by the die).
 C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_WIN - 1``
     (the head and the three behind it) of its host-read queue, then those of its
-    background-read queue, in that order. For the read ``X`` that a read queue would issue (its
+    background-read queue, in that order; in a queue led by re-reads (R8) positions 1 to 3 are
+    the three entries behind the last of them (re-reads never chain, and each re-read queued at
+    the front would otherwise move the entries of the window back). For the read ``X`` that a
+    read queue would issue (its
     head, or its chain read of C4 while the die's chain is open), a successor is the first
     entry of the window, other than ``X``, that is a chainable read, not aborted, on ``X``'s
     plane, eligible or waiting only for ``X`` (``X``'s successor link, rule 2, is a
@@ -701,9 +705,10 @@ C4. While a chain is open the die takes only a chain read, and no other candidat
     open chain.
 
     The named successor is a chain read outside the windows too. Entries ahead of it leave,
-    but a re-read goes to the front of its queue (R8), so the re-reads queued while the chain
-    is open move it back, out of the window when there are enough of them. When neither read
-    window holds a chain read, the named successor is the chain read of its queue if it is
+    and the re-reads behind a queue's head are not in the window (C2), but the first re-read
+    queued in front of a first read becomes the head and moves the other entries back by one,
+    out of the window for one at position 3. When neither read window holds a chain read, the
+    named successor is the chain read of its queue if it is
     still queued in a read queue of the die, not aborted, eligible and on the chain's plane
     (from its entry state, not its position; behind the head it leaves by the unlink above). It
     goes as ``CACHE_LAST``: the chain closes, and the die's re-reads go next.

@@ -325,6 +325,7 @@ module bnf_sched #(
   wire [NE-1:0] e_first;
   wire [NDIE*4-1:0] q_mchg;
   wire [NDIE*4-1:0] q_mins;  // an entry was inserted behind a queue's head
+  wire [NDIE*4*EW-1:0] q_rlead;  // the last re-read leading each queue
   wire [NDIE-1:0] d_rrf;  // the die's first reads wait for its re-reads
   wire [NDIE*2-1:0] cn_v;
   wire [NDIE*2*EW-1:0] cn_e;
@@ -570,6 +571,7 @@ module bnf_sched #(
       .d_offline_q(d_offline),
       .d_entry    (d_entry),
       .q_mins_q   (q_mins),
+      .q_rlead    (q_rlead),
       .hins_recent(q_hins_recent),
       .d_rrq_q    (sd_rr_wait),
       .d_rrf_q    (d_rrf)
@@ -941,6 +943,7 @@ module bnf_sched #(
       .pr_pos         (pr_pos),
       .pr_prev        (pr_prev),
       .pr_hold        (pr_hold),
+      .q_rlead        (q_rlead),
       .w1_v           (w1_v),
       .w1_e           (w1_e),
       .ex_load        (ex_load),

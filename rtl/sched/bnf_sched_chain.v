@@ -141,13 +141,13 @@ module bnf_sched_chain #(
 
   // ============================================================================================
   // Window of each read queue (positions 0 to WIN - 1): the head, position 1 from the head's
-  // next pointer (w1), positions 2 and 3 one register stage each behind it. A position is
-  // valid when the entry before it was not the tail when its next pointer was read. A pop, an
-  // unlink from the middle, an insertion behind the head (a re-read behind the re-reads that
-  // lead the queue, a requeued read behind them) or a head change of the queue makes the
-  // positions behind the head
-  // stale until the stages have followed it: they are not used in the cycle of the event and
-  // in the SETTLE cycles after it (quiet).
+  // next pointer (w1; in a queue led by re-reads, from the last of them, so the window holds
+  // the head and the first reads behind it), positions 2 and 3 one register stage each behind
+  // it. A position is valid when the entry before it was not the tail when its next pointer
+  // was read. A pop, an unlink from the middle, an insertion behind the head (a re-read behind
+  // the re-reads that lead the queue, a requeued read behind them) or a head change of the
+  // queue makes the positions behind the head stale until the stages have followed it: they
+  // are not used in the cycle of the event and in the SETTLE cycles after it (quiet).
   // ============================================================================================
   localparam integer WIN = 4;
   localparam integer NRQ = NDIE * 2;  // read queues: [2d + r], r = 0 host, 1 background

@@ -68,6 +68,8 @@ module bnf_sched_pair #(
     // pairing hold: the die's write head is held back from the candidate stage
     output reg  [                       NUM_CH*DIES_PER_CH-1:0] pr_hold,
     // window position 1 of each queue (the entry behind the head), for the chain stage
+    // the last of the re-reads that lead each queue (while its head is a re-read)
+    input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] q_rlead,
     output wire [                     NUM_CH*DIES_PER_CH*4-1:0] w1_v,
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] w1_e,
     // the decision: operation register load of channel ex_ch; ex_pair: a pair is issued
@@ -105,6 +107,7 @@ module bnf_sched_pair #(
   localparam integer NQ = NDIE * 4;
   localparam integer NE = NUM_TAGS + NRR;
   localparam integer EW = $clog2(NE);
+  localparam [EW-1:0] NT_E = NUM_TAGS[EW-1:0];  // entries from NT_E on are re-reads
   localparam integer TAG_W = $clog2(NUM_TAGS);
   localparam integer SLOT_W = $clog2(BUF_SLOTS);
   localparam integer CHW = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
@@ -237,10 +240,16 @@ module bnf_sched_pair #(
       end
 
       if (CLS == {30'd0, CLS_HRD} || CLS == {30'd0, CLS_BRD}) begin : g_rd
-        // Position 1 of a read queue, read from the head's next pointer in every cycle, valid
-        // while the entry it was read from is still the head: the chain stage sees the entry
-        // behind a new head two cycles after the pop.
+        // Position 1 of a read queue, read in every cycle from the head's next pointer or, in a
+        // queue led by re-reads, from the next pointer of the last of them: the chain stage's
+        // window holds the head and the first reads behind it (re-reads never chain, and a
+        // re-read queued at the front would otherwise move the chain's successor back). Valid
+        // while the entry it was read for is still the head (a re-read queued behind the head
+        // changes the last one: the chain stage sees that insertion as a queue event): the
+        // chain stage sees the entry behind a new head two cycles after the pop.
         wire [EW-1:0] tail = q_tail[gq*EW+:EW];
+        wire          rr_led = head >= NT_E;
+        wire [EW-1:0] w1_src = rr_led ? q_rlead[gq*EW+:EW] : head;
         reg  [EW-1:0] w1_e_q;
         reg  [EW-1:0] w1_src_q;
         reg           w1_v_q;
@@ -248,11 +257,11 @@ module bnf_sched_pair #(
           if (!rst_n) begin
             w1_v_q <= 1'b0;
           end else begin
-            w1_v_q <= q_ne[gq] && (head != tail);
+            w1_v_q <= q_ne[gq] && (w1_src != tail);
           end
         end
         always @(posedge clk) begin
-          w1_e_q   <= e_next[head*EW+:EW];
+          w1_e_q   <= e_next[w1_src*EW+:EW];
           w1_src_q <= head;
         end
         assign w1_v[gq] = q_ne[gq] && w1_v_q && (w1_src_q == head);
@@ -363,9 +372,10 @@ module bnf_sched_pair #(
     end
   endgenerate
 
-  // Re-read entries never pair.
+  // Re-read entries never pair; the leading re-reads of the write and erase queues (there are
+  // none) are not used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, e_valid, pw_live, wk_w1v, wk_w1e};
+  wire unused_ok = &{1'b0, e_valid, pw_live, wk_w1v, wk_w1e, q_rlead};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -55,6 +55,8 @@ module bnf_sched_queue #(
     // behind the head (registered)
     output reg  [           NDIE*4-1:0] q_mchg_q,
     output reg  [           NDIE*4-1:0] q_mins_q,
+    // per queue: the last of the re-reads that lead it (meaningful while its head is a re-read)
+    output wire [NDIE*4*$clog2(NE)-1:0] q_rlead,
     // a queue's head changed by an insertion (a re-read, a requeued read) in one of the last
     // three cycles: a decision taken from the head before it is stale (registered)
     output wire                         hins_recent,
@@ -148,6 +150,13 @@ module bnf_sched_queue #(
   always @(posedge clk) begin
     if (fpush) rl_e_q[push_q] <= ins_e_q;
   end
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < NQ; gl = gl + 1) begin : g_rlead
+      assign q_rlead[gl*EW+:EW] = rl_e_q[gl];
+    end
+  endgenerate
 
   // ============================================================================================
   // Requeue register: a read that gave its die back returns to its queue's head in the first

@@ -30,9 +30,10 @@
 //   re-reads in front: host reads h0 (block 100, plane 0), h1 (block 101, plane 1), h2 (block
 //     103, plane 1), h3 (block 102, plane 0), pages 1 to 4, operations of 300 cycles. h0's
 //     successor is h3 at position 3. While h0 is on the die, two re-reads of h0 (its die, the
-//     host-read class) go to the front of the queue (R8), which moves h3 out of the window:
-//     h3 is still the chain read (C4), from behind the head, and closes the chain: h0 FIRST
-//     (nrow h3), h3 LAST, the re-reads CACHE_NONE, then h1 FIRST (nrow h2), h2 LAST.
+//     host-read class) go to the front of the queue (R8), five places behind the head: h3 is
+//     still the chain read (C2, C4: the window skips the re-reads behind the head), from behind
+//     the head, and closes the chain: h0 FIRST (nrow h3), h3 LAST, the re-reads CACHE_NONE,
+//     then h1 FIRST (nrow h2), h2 LAST.
 //   pair: host reads h0 (block 60, page 5, plane 0), h1 (block 61, page 5, plane 1), h2 (block
 //     60, page 6), background read b3 (block 61, page 6), operations of 300 cycles. h0 and h1
 //     pair; their issue releases h2 (behind h0) and b3 (behind the partner h1). b3, the head of
