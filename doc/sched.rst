@@ -519,19 +519,24 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     ``4 * DIES_PER_CH`` walks later (dirty queues go first); the waiting partner of P7 is found
     ``PAIR_WIN + 4`` cycles after its eligibility flag rises.
 
-    The entry at position 1 of a host-read or background-read queue (the successor of C2) is
-    not taken from the walker: it is read for every read queue in every cycle from its head's
-    next pointer, or in a queue led by re-reads from that of the last of them (one ``NE``-way
-    select per read queue), valid while the head it was read for is still the head, so it is
-    known two cycles after a pop, as it was before the walker: the
-    chain stage registers the successor of each read-queue head per die, and a chained read's
-    done can end its die's busy state three cycles after the pop (the operation register, the
-    sequencer's done one cycle after it takes the operation, the done input stage), so the
-    successor of the next read must be known by then. The walker cannot give it as early: it
-    sees a pop only in the
-    queue registers and reads the new head's next pointer two stages later. For the write and
-    erase queues position 1 is the walker's. The chain stage reads positions 2 and 3 of each
-    read queue the same way, each one register stage behind the one before it (C2).
+    The entry at position 1 of a host-read or background-read queue (of the read window of
+    C2) is not taken from the walker: it is read for every read queue in every cycle from the
+    next pointer of its head or, when the head is a re-read, of the last of the re-reads that
+    lead the queue (R8; ``bnf_sched_queue`` registers that entry per queue). That is one
+    ``NE``-way select per read queue, whose index is one of the two registers, chosen by the
+    head's top bit (the re-read entries are numbered from ``NUM_TAGS``, a power of two), and
+    whose result is registered. It is valid while the head it was read for is still the head,
+    so it is known two cycles after a pop: the chain stage registers the successor of each
+    read-queue head per die, and a chained read's done can end its die's busy state three
+    cycles after the pop (the operation register, the sequencer's done one cycle after it
+    takes the operation, the done input stage), so the successor of the next read must be
+    known by then. The walker cannot give it as early: it sees a pop only in the queue
+    registers and reads the new head's next pointer two stages later. A re-read queued behind
+    the leading re-reads leaves position 1 as it was (its next pointer is the one the last of
+    them had); a read requeued behind them becomes position 1. For the write and erase queues
+    position 1 is the walker's, the entry behind the head. The chain stage reads positions 2
+    and 3 of each read queue the same way, each one register stage behind the one before it
+    (C2).
 P2. Address rules. Head and partner are both tag entries (not re-reads), neither has the no-pair
     flag, and they are on opposite planes of the die (the queue is the die's) with the same
     code:
@@ -640,19 +645,22 @@ C1. Chainable read: a tag entry of kind read without the no-cache flag (so ``mp 
     ``nreads = 1`` and the default offset set). Re-reads (with an offset set or soft) never
     chain. A chain stays on one plane (the cache register of a plane: a cache read that
     continues on the other plane is refused by the die).
-C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_WIN - 1``
-    (the head and the three behind it) of its host-read queue, then those of its
-    background-read queue, in that order; in a queue led by re-reads (R8) positions 1 to 3 are
-    the three entries behind the last of them (re-reads never chain, and each re-read queued at
-    the front would otherwise move the entries of the window back). For the read ``X`` that a
-    read queue would issue (its
+C2. Successor. The read window of a read queue is its entries at positions 0 to
+    ``PAIR_WIN - 1``: its head (position 0) and the three entries behind it, or, in a queue led
+    by re-reads (R8), its head and the three entries behind the last of the leading re-reads
+    (fewer when the queue holds fewer). Re-reads never chain, so the re-reads behind the head
+    are left out, and a re-read queued behind them moves no entry of the window. The read
+    window of a die is the window of its host-read queue, then that of its background-read
+    queue, in that order. For the read ``X`` that a read queue would issue (its
     head, or its chain read of C4 while the die's chain is open), a successor is the first
     entry of the window, other than ``X``, that is a chainable read, not aborted, on ``X``'s
     plane, eligible or waiting only for ``X`` (``X``'s successor link, rule 2, is a
     read-after-read link to it, so ``X``'s issue makes it eligible, rule 3), and that passes no
     aged entry: none of the entries ahead of it in its queue other than ``X`` and, for a
     background read, not the host-read head (unless that is ``X``) is older than
-    ``cfg_age_limit`` (the age of rule 5); and, for a host read, the background-read head is not
+    ``cfg_age_limit`` (the age of rule 5; the leading re-reads left out of a window were
+    accepted after its head, in their order, so one of them is aged only when the head is);
+    and, for a host read, the background-read head is not
     an eligible aged read other than ``X`` (while one waits, the successor is that head or
     none: the chain gives way to it, rule 5). The successor may be a read of ``X``'s block, or one
     that waits for a read of its own block elsewhere; only ``X``'s own link counts. The first
@@ -673,12 +681,13 @@ C2. Successor. The read window of a die is the entries at positions 0 to ``PAIR_
     erase of its die) is one more term of the per-slot candidate mask, ANDed with the ones
     above.
 
-    Timing. Positions 1 to 3 come from the head's next pointer and then one register stage per
-    position (P1), so they follow a change of the queue within three cycles: a pop, an unlink
-    from the middle, an insertion behind the head (R8) or a change of the head or of the
-    non-empty bit makes the queue unsettled in the cycle it is seen and in the three cycles after it, and positions behind the head
-    are not used meanwhile (for successors as for C4). A result registered before such a
-    change is not used in the cycle in which the change is seen.
+    Timing. Position 1 comes from the next pointer of the head or of the last leading re-read,
+    and positions 2 and 3 one register stage each after it (P1), so they follow a change of
+    the queue within three cycles: a pop, an unlink from the middle, an insertion behind the
+    head (R8) or a change of the head or of the non-empty bit makes the queue unsettled in the
+    cycle it is seen and in the three cycles after it, and positions behind the head are not
+    used meanwhile (for successors as for C4). A result registered before such a change is not
+    used in the cycle in which the change is seen.
 C3. Opening. With ``cfg_cache_en``, a chainable read that is not paired, on a die that is not
     suspended (``held``, ``swait``, ``rwait``), goes as ``CACHE_FIRST`` when it has a successor
     and no write or erase head of the die is eligible and aged; the chain is then open on its
@@ -946,7 +955,7 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
    * - ``bnf_sched_pair``
      - multi-plane pairing: one window walker per channel (``bnf_sched_pair_walk``: the queue
        windows, the partner compare, the result registers of the channel's queues), the
-       re-qualified partners, the pairing hold, the entry behind each read-queue head, the
+       re-qualified partners, the pairing hold, window position 1 of each read queue, the
        second-plane fields of the operation register, the split of a multi-plane done (section
        "Multi-plane pairing")
    * - ``bnf_sched_dep``

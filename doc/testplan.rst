@@ -1409,10 +1409,13 @@ successor row: a chain of one block, a successor that is not the head's, the oth
 a program behind two reads, three window phases (the successor two places behind the head on its
 plane, issued from behind the head, then the chain of the passed reads; a successor behind the
 background-read queue's head; with every entry aged, no successor named from behind the aged
-entry), two re-reads queued at the front while the chain's first read is on the die (the named
-successor behind them, at window position 3, still goes, as ``CACHE_LAST``, before the
-re-reads), and a pair whose issue releases reads behind both entries. The
-other scheduler unit tests run with ``cfg_mp_en`` and ``cfg_cache_en`` off.
+entry), two re-reads queued at the front while the chain's first read is on the die (the window
+leaves out the one behind the head, so the named successor stays at window position 3 and goes,
+as ``CACHE_LAST``, before the re-reads), one re-read queued in front of the other queue's
+first-read head, which moves the named successor out of that queue's window (it is still the
+chain read, by its entry state, and goes as ``CACHE_LAST`` before the re-read), and a pair whose
+issue releases reads behind both entries. The other scheduler unit tests run with ``cfg_mp_en``
+and ``cfg_cache_en`` off.
 
 Multi-plane operations and cache reads
 --------------------------------------

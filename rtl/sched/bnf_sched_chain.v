@@ -1,18 +1,19 @@
 // bnf_sched_chain: cache-read chaining of the die scheduler (the Die scheduler page, "Cache-read
 // chaining").
 //
-// Function: follows the window of each read queue (positions 0 to 3: the head, the entry behind
-//   it, two more one stage each later) and registers per die the chain read of each read queue
-//   on the open chain's plane (the first eligible chainable read, behind the head only if it
-//   passes no aged entry or is the named successor; with none in the windows, the named
-//   successor found by its entry state: re-reads queued at the front can move it out of the
-//   window), the successor of the read each queue would issue (the first other chainable read
-//   of the die's window on its plane, not aborted, eligible or waiting only for it, passing no
-//   aged entry, and for a host read only the background-read head while that is an eligible
-//   aged read) and whether a write or erase head is due by aging; keeps per die the chain state
-//   (open, plane, named successor); restricts a die with an open chain to its chain reads
-//   (ch_only, ch_cls_ok, ch_e, ch_mid); at each issue sets the read's cache field and the
-//   successor row of the operation register.
+// Function: follows the window of each read queue (positions 0 to 3: the head, then the first
+//   reads behind it, behind the re-reads that lead the queue when its head is one; each one
+//   stage after the one before) and registers per die the chain read of each read queue on the
+//   open chain's plane (the first eligible chainable read, behind the head only if it passes no
+//   aged entry or is the named successor; with none in the windows, the named successor found
+//   by its entry state: a re-read queued in front of a first-read head moves it back by one,
+//   out of the window from position 3), the successor of the read each queue would issue (the
+//   first other chainable read of the die's window on its plane, not aborted, eligible or
+//   waiting only for it, passing no aged entry, and for a host read only the background-read
+//   head while that is an eligible aged read) and whether a write or erase head is due by
+//   aging; keeps per die the chain state (open, plane, named successor); restricts a die with
+//   an open chain to its chain reads (ch_only, ch_cls_ok, ch_e, ch_mid); at each issue sets the
+//   read's cache field and the successor row of the operation register.
 // Latency: window positions follow a queue change within three cycles and are not used until
 //   then (a die with an open chain takes nothing meanwhile); the per-die registers lag them by
 //   one cycle; the successors reach the decision through the pick stages with the candidate.
@@ -336,13 +337,15 @@ module bnf_sched_chain #(
         end
       end
       // The named successor wherever it is in its read queue (C4). Entries ahead of it leave,
-      // but a re-read goes to the front of its queue (R8), so re-reads queued while the chain
-      // is open move the named successor back, and they can move it out of the window. With
-      // no chain read in either window it is found by its own state (queued in a read queue
-      // of the die, chainable, not aborted, eligible, on the chain's plane) and is the chain
-      // read of its queue, behind the head unless it is the head, with no successor: it goes
-      // as CACHE_LAST, which closes the chain before the re-reads. Found after the successor
-      // search, so that search never takes it as the read a queue would issue.
+      // and the window skips the re-reads behind a queue's head, but the first re-read queued
+      // in front of a first-read head (R8) moves the entries behind it back by one, so a named
+      // successor at position 3 of the other read queue than the read on the die leaves the
+      // window. With no chain read in either window it is found by its own state (queued in a
+      // read queue of the die, chainable, not aborted, eligible, on the chain's plane) and is
+      // the chain read of its queue, behind the head unless it is the head, with no successor:
+      // it goes as CACHE_LAST, which closes the chain before the re-reads. Found after the
+      // successor search, so that search never takes it as the read a queue would issue; its
+      // index is a register (nm_q), so its selects come from flops as the window's do.
       y = nm_q[dd*EW+:EW];
       r = {31'd0, e_cls[y*2]};
       if (open_q[dd] && !cr_d[dd*2] && !cr_d[dd*2+1] && e_queued[y] && !e_cls[y*2+1] &&

@@ -67,9 +67,10 @@ module bnf_sched_pair #(
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] pr_prev,
     // pairing hold: the die's write head is held back from the candidate stage
     output reg  [                       NUM_CH*DIES_PER_CH-1:0] pr_hold,
-    // window position 1 of each queue (the entry behind the head), for the chain stage
     // the last of the re-reads that lead each queue (while its head is a re-read)
     input  wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] q_rlead,
+    // window position 1 of each queue, for the chain stage: the entry behind the head, or
+    // behind the leading re-reads of a read queue
     output wire [                     NUM_CH*DIES_PER_CH*4-1:0] w1_v,
     output wire [NUM_CH*DIES_PER_CH*4*$clog2(NUM_TAGS+NRR)-1:0] w1_e,
     // the decision: operation register load of channel ex_ch; ex_pair: a pair is issued
@@ -246,7 +247,9 @@ module bnf_sched_pair #(
         // re-read queued at the front would otherwise move the chain's successor back). Valid
         // while the entry it was read for is still the head (a re-read queued behind the head
         // changes the last one: the chain stage sees that insertion as a queue event): the
-        // chain stage sees the entry behind a new head two cycles after the pop.
+        // chain stage sees the entry behind a new head two cycles after the pop. The select's
+        // index is one of two flops, chosen by a flop (the head's top bit: entries from
+        // NUM_TAGS on are re-reads and NRR < NUM_TAGS), and its result is registered.
         wire [EW-1:0] tail = q_tail[gq*EW+:EW];
         wire          rr_led = head >= NT_E;
         wire [EW-1:0] w1_src = rr_led ? q_rlead[gq*EW+:EW] : head;

@@ -30,10 +30,25 @@
 //   re-reads in front: host reads h0 (block 100, plane 0), h1 (block 101, plane 1), h2 (block
 //     103, plane 1), h3 (block 102, plane 0), pages 1 to 4, operations of 300 cycles. h0's
 //     successor is h3 at position 3. While h0 is on the die, two re-reads of h0 (its die, the
-//     host-read class) go to the front of the queue (R8), five places behind the head: h3 is
-//     still the chain read (C2, C4: the window skips the re-reads behind the head), from behind
-//     the head, and closes the chain: h0 FIRST (nrow h3), h3 LAST, the re-reads CACHE_NONE,
-//     then h1 FIRST (nrow h2), h2 LAST.
+//     host-read class) go to the front of the queue (R8): the queue is the two re-reads, h1,
+//     h2, h3, and its window (C2) the first re-read, h1, h2, h3 (the one behind the head is
+//     left out). h3 is the chain read (C4), from behind the head, and closes the chain: h0
+//     FIRST (nrow h3), h3 LAST, the re-reads CACHE_NONE, then h1 FIRST (nrow h2), h2 LAST.
+//   chain behind the re-reads: host reads h0 (block 120, plane 0), h1 (block 121, plane 1), h2
+//     (block 122, plane 0), h3 (block 124, plane 0), pages 1 to 4, operations of 300 cycles.
+//     h0's successor is h2. While h0 is on the die, two re-reads of h0 go to the front of the
+//     queue: the queue is the two re-reads, h1, h2, h3, its window the first re-read, h1, h2,
+//     h3, so h2, the chain read, has h3 for successor and the chain goes on (C2, C4): h0 FIRST
+//     (nrow h2), h2 NEXT (nrow h3), h3 LAST, the re-reads CACHE_NONE, then h1 CACHE_NONE.
+//   re-read in front of the other queue: host read h0 (block 110, page 1, plane 0), background
+//     reads b1 (block 111, page 2), b2 (block 113, page 3), b3 (block 115, page 4), all on plane
+//     1, and b4 (block 112, page 5, plane 0), operations of 300 cycles. h0's successor is b4,
+//     at position 3 of the background-read queue. While h0 is on the die, one re-read of b1
+//     (the background-read class) goes to the front of that queue, in front of its first-read
+//     head, which moves b4 out of its window (the re-read, b1, b2, b3), and neither window
+//     holds a chain read: b4, the named successor, is the chain read by its entry state (C4),
+//     from behind the head, and closes the chain: h0 FIRST (nrow b4), b4 LAST, the re-read
+//     CACHE_NONE, then b1 FIRST (nrow b2), b2 NEXT (nrow b3), b3 LAST.
 //   pair: host reads h0 (block 60, page 5, plane 0), h1 (block 61, page 5, plane 1), h2 (block
 //     60, page 6), background read b3 (block 61, page 6), operations of 300 cycles. h0 and h1
 //     pair; their issue releases h2 (behind h0) and b3 (behind the partner h1). b3, the head of
@@ -231,6 +246,42 @@ class bnf_sched_test_cache extends bnf_sched_test_pair;
       rr_after_first_op(0, d, row_of(100, 1), 2);
     join_none
     phase("re-reads in front");
+    op_time = 20;
+    // the chain goes on with the first reads behind the re-reads
+    send(0, RING_HOST_RD, OPK_READ, d, 120, 1, 2, 0, 0);
+    send(1, RING_HOST_RD, OPK_READ, d, 121, 2, 2, 0, 0);
+    send(2, RING_HOST_RD, OPK_READ, d, 122, 3, 2, 0, 0);
+    send(3, RING_HOST_RD, OPK_READ, d, 124, 4, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(122, 3));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_NEXT, row_of(124, 4));
+    expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_NONE, -1);
+    op_time = 300;
+    fork
+      rr_after_first_op(0, d, row_of(120, 1), 2);
+    join_none
+    phase("chain behind the re-reads");
+    op_time = 20;
+    // a re-read in front of the other queue's first-read head moves the named successor out
+    // of the window
+    send(0, RING_HOST_RD, OPK_READ, d, 110, 1, 2, 0, 0);
+    send(1, RING_BG, OPK_READ, d, 111, 2, 2, 0, 0);
+    send(2, RING_BG, OPK_READ, d, 113, 3, 2, 0, 0);
+    send(3, RING_BG, OPK_READ, d, 115, 4, 2, 0, 0);
+    send(4, RING_BG, OPK_READ, d, 112, 5, 2, 0, 0);
+    expect_op(OPK_READ, 0, 0, 0, CACHE_FIRST, row_of(112, 5));
+    expect_op(OPK_READ, 4, 0, 0, CACHE_LAST, -1);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_NONE, -1);
+    expect_op(OPK_READ, 1, 0, 0, CACHE_FIRST, row_of(113, 3));
+    expect_op(OPK_READ, 2, 0, 0, CACHE_NEXT, row_of(115, 4));
+    expect_op(OPK_READ, 3, 0, 0, CACHE_LAST, -1);
+    op_time = 300;
+    fork
+      rr_after_first_op(1, d, row_of(111, 2), 1);
+    join_none
+    phase("re-read in front of the other queue");
     op_time = 20;
     // a pair's issue releases the reads behind both of its entries
     send(0, RING_HOST_RD, OPK_READ, d, 60, 5, 2, 0, 0);
