@@ -733,13 +733,21 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        codewords (2 at boot-2ch, 8 at enterprise-8ch) of die 1 whose every codeword the model
        predicts to fail both hard decoders at the default offset and to be corrected by the
        retry ladder (optimum at ladder step 1), as many as leave fewer than ``n + 3`` slots free
-       (six at boot-2ch: 12 of 16 slots; 15 at enterprise-8ch: 120 of 128); once their reads
-       hold their slots (``POOL.sts_pool_free`` read until it shows them all taken; the test
-       fails if a first read of ``n`` slots would still fit), a clean read of ``n`` codewords of
-       die 0 on the same channel. The re-reads of die 1 are the only way to free slots, so every
-       command must complete (the first read within ``MAX_CYCLES``, default 2,500,000), with
-       its data, its codewords' decode history and the decode counters checked; prints the
-       first read's time from submission to completion and one ``MEASURE`` line per page
+       (six at boot-2ch: 12 of 16 slots; 15 at enterprise-8ch: 120 of 128), read behind a
+       clean lead read of die 1 and with AGE_LIMIT at its largest: the re-reads that the ladder
+       queues go to the front of the die's queue and before its first reads, except while a
+       cache-read chain is open, which passes them while none of them is aged (page "Die
+       scheduler", R8, C2, C4), so the lead read keeps the die busy while the pages' reads are
+       queued, they go as one chain, and the pages of enterprise-8ch take longer than the reset
+       limit; once their reads hold their slots
+       (``POOL.sts_pool_free`` read until it shows them all taken, for at most 1,000,000 core
+       cycles; the test fails if a first read of ``n`` slots would still fit), AGE_LIMIT back
+       at its reset value, a clean read of ``n`` codewords of die 0 on the same channel. The
+       re-reads of die 1 are the only way to free slots, so every command must complete (the
+       first read within ``MAX_CYCLES``, default 2,500,000), with its data, its codewords'
+       decode history and the decode counters checked; prints the time the reads of die 1 took
+       to fill the pool, the first read's time from submission to completion and one
+       ``MEASURE`` line per page
    * - ``progress_same_die`` (49)
      - the case of ``progress_lane`` with the first read on die 1 itself, the die whose
        codewords wait in recovery (page "Die scheduler", "Reads in recovery", R8): die 1 is

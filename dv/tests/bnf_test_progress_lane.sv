@@ -5,8 +5,9 @@
 // iteration limits 4), N_ERR pages of CW_N codewords of die 1 are placed (reference model) so
 // that every codeword fails bit-flip and hard min-sum decoding at the default offset and is
 // corrected by the retry ladder (page optimum at the offset of ladder step RETRY_STEP): every
-// codeword waits in recovery, in its slot, for re-reads of die 1. Their reads take
-// CW_N * N_ERR slots, which leaves fewer than CW_N + PROG_MAX free (PROG_MAX = 3). A clean read
+// codeword waits in recovery, in its slot, for re-reads of die 1. Their reads, queued behind a
+// clean lead read of die 1 so that they go as one cache-read chain, take CW_N * N_ERR slots,
+// which leaves fewer than CW_N + PROG_MAX free (PROG_MAX = 3). A clean read
 // of CW_N codewords of die 0, on the same channel, is then submitted: it is not a progress
 // request and does not fit until contexts end, and contexts end only through re-reads of die 1,
 // which are progress requests of the same channel. Every command must complete, with its data
@@ -71,6 +72,7 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
     page_err_t cand[$];
     int err_row[$];
     int clean_row;
+    int lead_row;
     int first_die;
     int n_free;
     int unsigned t0;
@@ -95,15 +97,17 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
       fail($sformatf("FIRST_DIE %0d: the first read goes to die 0 or die 1", first_die));
       return;
     end
-    // Pages: N_ERR on die 1 that need RETRY_STEP + 1 re-reads, one clean page on die 0, each
-    // in a block of its own; the programs are submitted together and the reads start once all
-    // have completed.
+    // Pages: N_ERR on die 1 that need RETRY_STEP + 1 re-reads, one clean page on die 0 (the
+    // first read), one clean page on die 1 (the lead read), each in a block of its own; the
+    // programs are submitted together and the reads start once all have completed.
     for (int i = 0; i < N_ERR; i++) begin
       err_row.push_back(env.make_row(16 + 2 * i, env.rng.range(0, 255)));
       env.submit(env.new_program(RING_HOST_WR, 1, err_row[i]));
     end
     clean_row = env.make_row(40, env.rng.range(0, 255));
     env.submit(env.new_program(RING_HOST_WR, first_die, clean_row));
+    lead_row = env.make_row(60, env.rng.range(0, 255));
+    env.submit(env.new_program(RING_HOST_WR, 1, lead_row));
     wait_all(plusarg_int("MAX_CYCLES", 2_500_000));
     if (failed()) return;
     for (int i = 0; i < N_ERR; i++) begin
@@ -119,18 +123,40 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
     end
     cand = '{'{0.30, 0}, '{0.28, 0}, '{0.25, 0}, '{0.20, 0}};
     void'(search_both("clean page", first_die, clean_row, cand, TIER_BF, 0));
+    void'(search_both("lead page", 1, lead_row, cand, TIER_BF, 0));
     if (failed()) return;
-    // The reads of die 1 fill the pool with codewords that wait for re-reads.
+    // The reads of die 1 fill the pool with codewords that wait for re-reads. The re-reads that
+    // the ladder queues go to the front of die 1's host-read queue (Die scheduler, "Reads in
+    // recovery", R8) and before its first reads, except while a cache-read chain is open, which
+    // passes them while none of them is aged (Die scheduler, C2 and C4). So the clean lead read
+    // keeps die 1 busy while the pages' reads are queued, which then go as one chain; at the
+    // reset age limit (131,072 core cycles) that chain would end after about six of the pages
+    // of enterprise-8ch (some 23,000 core cycles of data-out each), the re-reads would go next
+    // and free slots, and the pool would never be full. So the age limit is at its largest
+    // until the pool is full, and back at its reset value before the first read.
+    env.fw.wr(R_AGE_LIMIT, 32'h0000_FFFF);
+    submit_read(1, lead_row, 0, CW_N);
     for (int i = 0; i < N_ERR; i++) submit_read(1, err_row[i], 0, CW_N);
     n = 0;
     n_free = BUF_SLOTS;
-    while (n_free > BUF_SLOTS - CW_N * N_ERR && n < 400_000) begin
+    while (n_free > BUF_SLOTS - CW_N * N_ERR && n < 1_000_000) begin
       env.wait_cycles(64);
       n += 64;
       env.fw.pool_free(n_free);
     end
-    bnf_report::info(1, name, $sformatf(
-                     "%0d slots free after the reads of die 1 took theirs", n_free));
+    env.fw.wr(R_AGE_LIMIT, 32'd2048);
+    bnf_report::info(
+        1, name, $sformatf(
+        "%0d slots free after the reads of die 1 took theirs (%0d core cycles)", n_free, n));
+    foreach (env.dies[1].read_log[i]) begin
+      bnf_report::info(2, name, $sformatf(
+                       "die 1 array read %0d: row %05h offset %0d at PHY cycle %0d",
+                       i,
+                       env.dies[1].read_log[i].row,
+                       env.dies[1].read_log[i].offset,
+                       env.dies[1].read_log[i].cycle
+                       ));
+    end
     if (n_free >= CW_N + PROG_MAX) begin
       fail($sformatf(
            "%0d slots free: a %0d-slot first read would fit, the case is not built", n_free, CW_N));
@@ -167,14 +193,15 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
     wait_all(plusarg_int("MAX_CYCLES", 2_500_000));
     if (failed()) return;
     check_counters();
-    check_counts(CW_N * (N_ERR + 1));
-    if (env.sb.n_sectors_checked < CW_N * (N_ERR + 1))
+    check_counts(CW_N * (N_ERR + 2));
+    if (env.sb.n_sectors_checked < CW_N * (N_ERR + 2))
       fail($sformatf(
            "%0d sectors checked in host memory, expected %0d",
            env.sb.n_sectors_checked,
-           CW_N * (N_ERR + 1)
+           CW_N * (N_ERR + 2)
            ));
-    for (int i = 0; i < N_ERR; i++) measure($sformatf("retry page %0d", i), rd_cmds[i]);
+    measure("lead page", rd_cmds[0]);
+    for (int i = 0; i < N_ERR; i++) measure($sformatf("retry page %0d", i), rd_cmds[i+1]);
     measure($sformatf("first read of die %0d", first_die), first);
   endtask
 
