@@ -43,8 +43,9 @@ Rules
 1. Insertion. A command from ``qm_cmd_*`` (or a re-read from ``rc_rd_*``; a command has priority
    when both arrive) is appended at the tail of the queue of its die and class (a re-read at
    its front, behind the re-reads already there: R8), with one exception: a read command
-   whose same-block predecessor (rule 2) is an entry of the die's ``C_WR`` or ``C_ER`` queue, either a program or erase (or read-level sweep) that is queued or
-   on the die (issued and not done, suspended included), or a read placed there before and not
+   whose same-block predecessor (rule 2) is an entry of the die's ``C_WR`` or ``C_ER`` queue, either
+   a program or erase (or read-level sweep) that is queued or on the die (issued and not done,
+   suspended included), or a read placed there before and not
    yet issued, is appended to that entry's queue instead. It keeps its kind (it goes to the die
    as a read) and is scheduled as a head of that class (rules 5 to 7). A read-queue head
    therefore never waits for a program or erase: not for a queued one, which may in turn wait
@@ -89,7 +90,7 @@ Rules
    - abort: an aborted read behind a read leaves (rule 7) once its predecessor has been issued,
      and releases its own successor then, which may be a program or erase that becomes eligible
      while the older read is still on the die; it still starts only after the die's done;
-   - offline: entries of an offline die leave as before, once their predecessor-wait bit is
+   - offline: entries of an offline die leave as in rule 7, once their predecessor-wait bit is
      clear;
    - suspend: a read released while its die is suspended is one more read for the suspended die
      (S2, S4; the resume is checked against the current read-waiting state); a die with a
@@ -196,8 +197,9 @@ Rules
    the die's status (TIMEOUT, DIE_OFFLINE); the entry is freed (a re-read entry returns to its
    free list). ``offline = 1`` marks the die
    offline (rule 7). A done with status REQUEUE is not an end: see R8. An offline die takes no
-   candidate but a die reset at the head of its ``C_ER`` queue; that reset's done with status OK brings the die back online (the Channel
-   sequencer page: the reset clears the die's offline state when it becomes ready).
+   candidate but a die reset at the head of its ``C_ER`` queue; that reset's done with status OK
+   brings the die back online (the Channel sequencer page: the reset clears the die's offline state
+   when it becomes ready).
 
    Each channel's dones enter the done input stage (section "Pipeline and timing"), a
    two-word FIFO per channel whose not-full flag is ``cs_done_ready``; the scheduler takes the
@@ -497,8 +499,9 @@ P1. Window. The window of a queue is the entries at positions 1 to ``PAIR_WIN - 
     pop, with or without a partner unlinked, or an insertion into an empty queue), when an
     entry is taken from behind its head (D4) or inserted behind it (a re-read behind the
     re-reads that lead a read queue, or a requeued read behind them, R8; both counted as a head
-    change), when its tail changes while its result is not known to be of a full window (an insertion into a
-    queue with fewer than ``PAIR_WIN`` entries), and when the waiting partner of its result
+    change), when its tail changes while its result is not known to be of a full window (an
+    insertion into a queue with fewer than ``PAIR_WIN`` entries), and when the waiting partner of
+    its result
     becomes eligible; it is cleared in the cycle the walker reads the queue's head, and an
     event in that cycle is covered by that walk. Changes are seen from the queue registers, one
     cycle after the update.
@@ -607,7 +610,7 @@ P7. Pairing hold (``cfg_pair_hold``, SCHED_CTRL). The DMA stages programs one af
     first a candidate (P3); a predecessor partner whose predecessor is still queued is left
     behind as any entry that is not eligible. A predecessor partner whose staging is still
     incomplete when it is released is a staging partner from then on. The hold ends, and rules
-    5 and 6 apply to the head as before, as soon as any of these holds:
+    5 and 6 apply to the head as without the hold, as soon as any of these holds:
 
     - the partner becomes eligible: it is the partner at once (P3) and the two leave as a pair
       (P4);
@@ -740,8 +743,8 @@ C4. While a chain is open the die takes only a chain read, and no other candidat
     Timing of a successor that waits for the read before it: that read's issue clears the
     successor's predecessor-wait bit at the end of the decision cycle, and the pop or unlink
     changes the queue at the same edge, so the successor is an eligible entry of the window from
-    the next cycle on, and its position is known once the queue has settled (C2). The chain's per-die
-    registers follow one cycle later. The operation reaches ``sd_op`` one cycle after the
+    the next cycle on, and its position is known once the queue has settled (C2). The chain's
+    per-die registers follow one cycle later. The operation reaches ``sd_op`` one cycle after the
     decision, the sequencer returns the die's done at the earliest one cycle after taking it,
     and the scheduler takes that done from its done input stage one cycle after the port
     handshake (rule 9); the die's candidates are computed again only after that done has
@@ -761,8 +764,9 @@ C5. A successor can only disappear by an abort (it leaves its queue head, rule 7
     (C2). An offline die closes the scheduler's chain (the sequencer's die reset closed the
     die's). A chained read that gives its die back (R8) closes the scheduler's chain too: the
     re-read it gave the die back for cannot chain, and the sequencer closes its own chain with
-    3Fh before that re-read, as before any operation outside a chain. With a successor aborted after the decision and no other chainable read on the
-    plane, C4 would stop the die; the die then takes its next candidate as usual (the sequencer
+    3Fh before that re-read, as before any operation outside a chain. With a successor aborted after
+    the decision and no other chainable read on the plane, C4 would stop the die; the die then takes
+    its next candidate as usual (the sequencer
     clears its chain state when it loads an operation outside the chain) and the chain is
     closed: that operation can find the array still reading ahead. The chain cannot be closed
     properly in that case within the interfaces: a chain ends only with a ``CACHE_LAST`` read,
@@ -795,8 +799,8 @@ operation of the die between them (a suspend or resume included), all on one pla
 ``mp = 0``, ``nreads = 1`` and no re-read context; that ``nrow_vld`` is set exactly for
 ``CACHE_FIRST`` and ``CACHE_NEXT``, with ``nrow`` on the read's plane; that a read issued from
 behind its queue's head is a ``CACHE_NEXT`` or ``CACHE_LAST`` of an open chain on its plane,
-eligible and not aborted; and that an operation outside an open chain comes only after an abort since the chain opened, on a die that went
-offline, or after a done with REQUEUE of the die (C5).
+eligible and not aborted; and that an operation outside an open chain comes only after an abort
+since the chain opened, on a die that went offline, or after a done with REQUEUE of the die (C5).
 
 Suspend and resume
 ------------------
@@ -952,7 +956,7 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - the entries in flops: state bits, payload, tag and re-read fields; the insertion update
        with the queue class of a placed read (rule 1), the releases with the successor release
        (rule 3), the counts and holds of reads in recovery (R2, R3), staging (rule 4), abort
-       marks (rule 8), the age bits and the eligibility flags of every entry
+       marks (rule 8), the aged flags and the eligibility flags of every entry
    * - ``bnf_sched_queue``
      - the queues (head, tail, non-empty per die and class; next pointers through the entries;
        the unlink of an entry taken from behind its head, a designated dependency entry (D4)
