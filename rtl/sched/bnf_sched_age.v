@@ -57,20 +57,21 @@ module bnf_sched_age #(
 
   // Order bits (datapath): the column of an entry is written whole at its insertion, and its
   // bit in every other column is cleared then (it is younger than all of them), so no bit is
-  // read that its entry's insertion has not written.
-  reg [NE-1:0] ob_q[0:NE-1];
+  // read that its entry's insertion has not written. One register per entry, not an array:
+  // every column is read in every cycle (flops; no RAM is to be inferred).
   wire [NE-1:0] ins_oh = {{(NE - 1) {1'b0}}, 1'b1} << ins_e_q;
 
   genvar ge;
   generate
     for (ge = 0; ge < NE; ge = ge + 1) begin : g_ord
+      reg [NE-1:0] ob_q;
       always @(posedge clk) begin
         if (ins_upd_q) begin
-          if (ins_e_q == ge[EW-1:0]) ob_q[ge] <= dm_q & ~ins_oh;
-          else ob_q[ge] <= ob_q[ge] & ~ins_oh;
+          if (ins_e_q == ge[EW-1:0]) ob_q <= dm_q & ~ins_oh;
+          else ob_q <= ob_q & ~ins_oh;
         end
       end
-      assign e_first[ge] = ~|(ob_q[ge] & ac_q);
+      assign e_first[ge] = ~|(ob_q & ac_q);
     end
   endgenerate
 
