@@ -749,15 +749,19 @@ parts through their make targets (``make test-top-<name>-p<k>-<cfg>``), the othe
        to fill the pool, the first read's time from submission to completion and one
        ``MEASURE`` line per page
    * - ``progress_same_die`` (49)
-     - the case of ``progress_lane`` with the first read on die 1 itself, the die whose
-       codewords wait in recovery (page "Die scheduler", "Reads in recovery", R8): die 1 is
-       busy with the first read while its reservation is refused, so the re-reads of die 1 can
-       run only if the first read gives its die back (requeue report) and repeats its array
-       read later. Every command must complete, with the checks of ``progress_lane``; the
-       scoreboard accepts repeats of the first read's own array read (and only of it), the test
-       fails if its page was read fewer than twice (no requeue: the case was not built), and
-       ``progress_lane`` in turn requires exactly one array read of its first read's page (die
-       0 has no re-read to give way to); prints the number of array reads
+     - the case of ``progress_lane`` with the first read on die 1 itself, the die whose codewords
+       wait in recovery (page "Die scheduler", "Reads in recovery", R8). The first read is
+       submitted right behind the pages' reads, so it is the last read of their cache-read chain
+       (C2, C4) and its array read follows the last page's, when the pool is full and no re-read of
+       die 1 has run (submitted once the pool is full, it would be queued behind those re-reads,
+       which go first, and get the die only once they had freed slots). Die 1 is busy with the
+       first read while its reservation is refused, so the re-reads of die 1 can run only if the
+       first read gives its die back (requeue report) and repeats its array read later. Every
+       command must complete, with the checks of ``progress_lane``; the scoreboard accepts repeats
+       of the first read's own array read (and only of it), the test fails if its page was read
+       fewer than twice (no requeue: the case was not built), and ``progress_lane`` in turn
+       requires exactly one array read of its first read's page (die 0 has no re-read to give way
+       to); prints the number of array reads
    * - ``ctab_reject`` (41)
      - three code images that the min-sum decoder's code-table copy must reject (page "Layered
        min-sum decoder", "Code-table checks"), each made from the last code's image in the
@@ -1072,22 +1076,24 @@ machine; the RTL of 19 December 2026):
        completes UNCORR (its re-read decoded the erased page), where OK was predicted
      - passes (259,432 core cycles; 3.3 min, 0.6 min of CPU); fails on the tree before the
        rule as at enterprise-8ch
-   * - ``progress_lane``
-     - passes (32 completions, 128 sectors and 16 pages checked, 128 codewords against the
-       decode history, 120 of them corrected by the ladder; 8 slots free when the first read of
-       die 0 was submitted, which completed 613,632 core cycles later; 2,006,684 core cycles,
-       about 858,000 of them programming the 16 pages one after the other; 27 min, 20.5 min of
-       CPU)
-     - passes (14 completions, 14 sectors and 7 pages checked, 14 codewords against the decode
-       history; the first read of die 0 completed 260,160 core cycles after its submission;
-       458,426 core cycles; 255 s, 69 s of CPU); with the requeue, the same completion time
-       and one array read of the first read's page
-   * - ``progress_same_die``
-     - not run to its end: a run on the machine shared with other builds was stopped after
-       21 minutes, still in its programming phase (980 us of simulated time)
-     - passes (the first read of die 1 completed 239,232 core cycles after its submission, its
-       page read 20 times, 19 of them repeats after a requeue; 166 s). Fails on the tree before
-       the requeue (section "Top-level tests", below the table)
+   * - ``progress_lane`` (the RTL of 22 December 2026)
+     - passes (34 completions, 136 sectors and 17 pages checked, 136 codewords against the
+       decode history, 120 of them corrected by the ladder; 8 slots free 338,816 core cycles
+       after the reads of die 1 were submitted; the first read of die 0 completed 613,728 core
+       cycles after its submission, one array read of its page; 2,017,527 core cycles; 876 s)
+     - passes (16 completions, 16 sectors and 8 pages checked, 16 codewords against the decode
+       history, 12 of them corrected by the ladder; 4 slots free after 38,208 core cycles; the
+       first read of die 0 completed 261,680 core cycles after its submission, one array read
+       of its page; 447,365 core cycles; 54 s)
+   * - ``progress_same_die`` (the RTL of 22 December 2026)
+     - passes (34 completions, 136 sectors and 17 pages checked, 136 codewords against the
+       decode history; 8 slots free after 338,816 core cycles; the first read of die 1, the
+       last read of the chain, completed 1,507,357 core cycles after its submission, its page
+       read twice, once more after a requeue; 2,031,732 core cycles; 887 s)
+     - passes (16 completions, 16 sectors and 8 pages checked; 4 slots free after 38,208 core
+       cycles; the first read of die 1 completed 290,674 core cycles after its submission, its
+       page read 19 times, 18 of them repeats after a requeue; 457,474 core cycles; 56 s).
+       Fails on the tree before the requeue (section "Top-level tests", below the table)
    * - ``cache_close_timeout``
      - not run (the enterprise-8ch testbench was built before the test's last change)
      - passes (pool free count 16 before the reads and 16 at the end); on the tree before the

@@ -14,9 +14,10 @@
 // and its codewords' decode history checked by the scoreboard, within MAX_CYCLES; a channel
 // whose first read held its re-reads back would stop here for ever. The test fails if the case
 // was not built (the free count when the die 0 read is submitted, the predicted outcomes).
-// +FIRST_DIE=1 puts the first read on die 1 itself (the test progress_same_die): the die is
-// then busy with the first read while it waits for slots, and the re-reads of die 1 wait in
-// the die scheduler; the first read must give its die back (Die scheduler, "Reads in
+// +FIRST_DIE=1 puts the first read on die 1 itself (the test progress_same_die), submitted
+// right behind the pages' reads so that it is their chain's last read and meets the full pool:
+// the die is then busy with the first read while it waits for slots, and the re-reads of die 1
+// wait in the die scheduler; the first read must give its die back (Die scheduler, "Reads in
 // recovery", requeue).
 class bnf_test_progress_lane extends bnf_test_rcv_base;
 
@@ -137,6 +138,16 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
     env.fw.wr(R_AGE_LIMIT, 32'h0000_FFFF);
     submit_read(1, lead_row, 0, CW_N);
     for (int i = 0; i < N_ERR; i++) submit_read(1, err_row[i], 0, CW_N);
+    // A first read of die 1 goes right behind the pages' reads: it is the chain's last read
+    // (the successor named for the last page, taken whatever has aged, C4), so its array read
+    // follows the last page's and meets the full pool, while the re-reads of die 1 wait behind
+    // the chain. Submitted after the pool is full, it would be queued behind those re-reads,
+    // which go first (R8), and would get the die only once they had freed slots.
+    if (first_die == 1) begin
+      submit_read(first_die, clean_row, 0, CW_N);
+      first = rd_cmds[rd_cmds.size()-1];
+      t0 = env.ctl_vif.cycle;
+    end
     n = 0;
     n_free = BUF_SLOTS;
     while (n_free > BUF_SLOTS - CW_N * N_ERR && n < 1_000_000) begin
@@ -163,9 +174,11 @@ class bnf_test_progress_lane extends bnf_test_rcv_base;
       return;
     end
     // The first read of die 0 on the same channel, which does not fit.
-    submit_read(first_die, clean_row, 0, CW_N);
-    first = rd_cmds[rd_cmds.size()-1];
-    t0 = env.ctl_vif.cycle;
+    if (first_die == 0) begin
+      submit_read(first_die, clean_row, 0, CW_N);
+      first = rd_cmds[rd_cmds.size()-1];
+      t0 = env.ctl_vif.cycle;
+    end
     env.wait_cid(first.cid, plusarg_int("MAX_CYCLES", 2_500_000), ok);
     if (!ok) begin
       fail($sformatf("first read %s without completion: the channel waits for ever", first.sprint()

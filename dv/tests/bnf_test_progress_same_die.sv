@@ -3,8 +3,11 @@
 //
 // Die scheduler, "Reads in recovery" (requeue); Channel sequencer, "Arbitration and
 // interleaving" (slot reservation). The case of progress_lane with the first read on die 1,
-// the die whose reads fill the pool with codewords that wait for re-reads of die 1: the die is
-// busy with the first read while its reservation is refused, and the re-reads of die 1 can
+// the die whose reads fill the pool with codewords that wait for re-reads of die 1. The first
+// read is submitted right behind the pages' reads, so it is the last read of their cache-read
+// chain and meets the full pool before any re-read of die 1 has run (Die scheduler, C2, C4;
+// submitted later, it would wait behind those re-reads, R8, until they had freed slots): the die
+// is busy with the first read while its reservation is refused, and the re-reads of die 1 can
 // only run once the first read gives the die back (done with the requeue report, requeued at
 // its queue's head without a completion) and repeats its array read after them. Every command
 // must complete within MAX_CYCLES, with its data and decode history checked by the
