@@ -9,19 +9,19 @@ the Interfaces page (``qm_cmd_*``, ``sd_done_*``, ``dh_stg_*``, ``rc_rd_*``, ``q
 Entries
 -------
 
-The scheduler holds ``NE = NUM_TAGS + NRR`` entries in flops: entry ``t < NUM_TAGS`` belongs to
-tag ``t``; entries ``NUM_TAGS .. NE - 1`` are re-read entries (``NRR = max(2, NUM_TAGS / 4)``)
-taken from a free list for each ``rc_rd_*`` request, which is held off (``rc_rd_ready = 0``) while
-none is free. An entry records: die, class, kind, row, codeword range, code, feature address and
-data, the no-pair and no-cache flags, for programs the staged-codeword count and the slot of each
-codeword, for re-reads the command's tag, context, offset set and soft flag, the insertion time
-(in units of 64 cycles), the predecessor-wait bit, the successor pointer, the "latest for its
-block" bit, the aborted bit, the queue it was written into (its class, or the write or erase
-class for a read placed behind a program or erase, rule 1), and the next pointer of its queue;
-for tag entries also the number of reads of its block that a program or erase waits for, and,
-for a read, the hold bit and the pointer to the program or erase that counts it (section "Reads
-in recovery"). Beside the entries, ``bnf_sched_age`` holds per entry one bit per entry of its
-die accepted before it (rule 5).
+The scheduler holds ``NE = NUM_TAGS + NRR`` entries in flops: entry ``t < NUM_TAGS`` belongs to tag
+``t``; entries ``NUM_TAGS .. NE - 1`` are re-read entries (``NRR = max(2, NUM_TAGS / 4)``) taken
+from a free list for each ``rc_rd_*`` request, which is held off (``rc_rd_ready = 0``) while none
+is free. An entry records: die, class, kind, row, codeword range, code, feature address and data,
+the no-pair and no-cache flags, for programs the staged-codeword count and the slot of each
+codeword, for re-reads the command's tag, context, offset set and soft flag, the insertion time (in
+units of 64 cycles), the predecessor-wait bit, the successor pointer, the "latest for its block"
+bit, the aborted bit, the queue it was written into (its class, or the write or erase class for a
+read placed behind a program or erase, rule 1), the reads-first mark (S9), and the next pointer of
+its queue; for tag entries also the number of reads of its block that a program or erase waits for,
+and, for a read, the hold bit and the pointer to the program or erase that counts it (section
+"Reads in recovery"). Beside the entries, ``bnf_sched_age`` holds per entry one bit per entry of
+its die accepted before it (rule 5).
 
 Classes
 -------
@@ -141,9 +141,10 @@ Rules
    Bound. Once a ``C_BRD``, ``C_WR`` or ``C_ER`` head is aged, at most one command of its die
    accepted after it starts on the die before it (one decided before it aged), two with an open
    cache-read chain (the successor named before it aged, C4), except where its class is held
-   back: a write or erase head while its die has a suspended program or erase (S3) or its
-   reads go first after one (S9), a write or erase head that is no dependency entry in
-   dependency mode (D2).
+   back: a write or erase head while its die has a suspended program or erase (S3), or, once
+   that operation has ended, while a read accepted for the die up to its end has not been
+   issued (S9: at most the reads that were then in the scheduler), a write or erase head that
+   is no dependency entry in dependency mode (D2).
 6. Per channel, a round robin over the channel's dies that have a candidate and whose sequencer
    context is free (``cs_ctx_busy`` low) picks one die; its candidate is removed from the queue
    head, the die becomes busy with that entry, and the operation goes to ``sd_op_*``. At most one
@@ -774,7 +775,7 @@ suspend controller, not by the die), ``swait`` (the suspend's done has not come)
 suspend's done came with ``susp_done = 0``: the operation is held by the sequencer and needs a
 resume), ``rwait`` (the resume's done has not come), the reads issued since the suspend and the
 time since the suspend (ticks of 64 cycles), ``fin`` (the suspend found the operation
-finishing, S6) and ``rdfirst`` (below).
+finishing, S6) and ``rdfirst`` (below; with a mark per entry in ``bnf_sched_ent``).
 
 Every change that a done makes to this state, as to the rest of the scheduler, happens in the
 cycle the done is taken from the done input stage (rule 9), one cycle after its port handshake
@@ -868,11 +869,26 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
     - a read that arrives while the operation is suspended is served before the resume, unless
       the read or time limit is reached; a read that is not served waits for that one
       operation's end;
-    - ``rdfirst``: when a program or erase that was suspended ends, its die's reads go before
-      any program or erase: programs and erases do not age on that die (the read classes do,
-      rule 5) until no eligible read is waiting at its read queue heads (on a die idle for two
-      cycles, as in S4). So a read that waited behind a resumed operation is not overtaken by a
-      second, aged one;
+    - ``rdfirst``: when a program or erase that was suspended ends, the reads that wait for its
+      die then go before any program or erase: every read of the die's host-read and
+      background-read queues accepted (rule 1) up to the cycle in which the operation's done is
+      taken (rule 9) is marked, and programs and erases do not age on that die (the read
+      classes do, rule 5) while a marked read is queued. A mark clears when its entry's
+      operation ends (its done, other than REQUEUE) or the entry leaves without one (rule 7);
+      a marked read that gives its die back (R8) is queued and counts again. So a read that
+      waited behind a resumed operation is not overtaken by a second, aged one, and the state
+      ends once those reads have been issued: reads that arrive later do not prolong it, and
+      the die's programs and erases age again as rule 5 says. A read that arrives later and
+      finds an aged program or erase started on the die suspends it (S1, the first case).
+
+      The marks are set in the cycle after the done is taken: on the reads then queued and on
+      the one in the insertion's update stage, and in the cycle after that on the one then in
+      the update stage (accepted in the cycle of the done). The die's state is the registered
+      OR of the marks of its queued entries, set also in the cycle after the done and in the
+      two cycles in which the marks are written, so the candidate stage sees it from the first
+      cycle in which the die is free. A marked read on the die does not count (the die is busy
+      with it, and its done is taken three cycles after its issue at the earliest, when the
+      register no longer counts it), so the die's candidates after that done age again;
     - a read placed behind a program or erase of its block (rule 1) waits for that operation,
       which it does not suspend, and the die takes no other program or erase until the read
       has been issued (section "Reads behind a program or erase of their block", D6 for its
@@ -915,7 +931,8 @@ The scheduler is split by function into modules connected by name in ``bnf_sched
      - the entries in flops: state bits, payload, tag and re-read fields; the insertion update
        with the queue class of a placed read (rule 1), the releases with the successor release
        (rule 3), the counts and holds of reads in recovery (R2, R3), staging (rule 4), abort
-       marks (rule 8), the age bits and the eligibility flags of every entry
+       marks (rule 8), the reads-first marks and their per-die OR (S9), the age bits and the
+       eligibility flags of every entry
    * - ``bnf_sched_queue``
      - the queues (head, tail, non-empty per die and class; next pointers through the entries;
        the unlink of an entry taken from behind its head, a designated dependency entry (D4)

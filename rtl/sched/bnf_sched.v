@@ -288,6 +288,8 @@ module bnf_sched #(
   wire [NDIE-1:0] sp_no_pe;
   wire [NDIE-1:0] sp_no_age;
   wire [NDIE-1:0] sp_no_op;
+  wire [NDIE-1:0] rdf_mark;  // a die's suspended operation ended: mark its reads
+  wire [NDIE-1:0] rdf_wait;  // a marked read of the die is queued
   wire sp_busy_clr;
   wire [NDIE-1:0] s_held;
   wire [NDIE*EW-1:0] s_entry;
@@ -463,6 +465,8 @@ module bnf_sched #(
       .ins_cls_upd   (ins_cls_upd),
       .t_rcv         (t_rcv),
       .d_rrf         (d_rrf),
+      .d_rdf_mark    (rdf_mark),
+      .d_rdf_wait_q  (rdf_wait),
       .rc_close      (rc_close),
       .rc_close_tag  (rc_close_tag),
       .e_rd_open     (e_rd_open),
@@ -708,6 +712,7 @@ module bnf_sched #(
       .d_entry           (d_entry),
       .rd_wait           (rd_wait),
       .rd_rcv            (rd_rcv),
+      .rdf_wait          (rdf_wait),
       .ex_issue          (ex_issue),
       .ex_aux            (ex_aux),
       .ex_aux_res        (ex_aux_res),
@@ -722,6 +727,7 @@ module bnf_sched #(
       .sp_entry          (sp_entry),
       .sp_no_pe          (sp_no_pe),
       .sp_no_age         (sp_no_age),
+      .sp_rdf_mark       (rdf_mark),
       .sp_no_op          (sp_no_op),
       .sp_go             (sp_go),
       .sp_busy_clr       (sp_busy_clr),

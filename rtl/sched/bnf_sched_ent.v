@@ -11,10 +11,14 @@
 //   release; an issue, with the release over a read-after-read link), the closing of held
 //   reads, the staging reports and the abort marks, and derives each entry's eligibility flags
 //   (a first read is not eligible while its die serves the re-reads it was given back for).
+//   Marks the reads of a die's read queues accepted up to the cycle in which its suspended
+//   program or erase ended (d_rdf_mark) and tells per die whether a marked read is queued
+//   (d_rdf_wait_q).
 // Latency: every update lands at the end of its cycle; a read's close (leave, done, last
 //   codeword report) is registered and counted off its program or erase one cycle later;
 //   e_aged is registered (one cycle behind the time base); the flags are combinational from
-//   the registers.
+//   the registers; d_rdf_wait_q is registered, one cycle behind the marks, and set in the two
+//   cycles after d_rdf_mark, while the marks of the insertion pipeline are written.
 // Handshakes: none (dh_stg and qm_abort are always accepted by the scheduler).
 `include "bnf_assert.vh"
 
@@ -63,6 +67,10 @@ module bnf_sched_ent #(
     input  wire [                           NUM_TAGS-1:0] t_rcv,
     // per die: its first reads wait for its queued re-reads (a first read gave the die back)
     input  wire [                               NDIE-1:0] d_rrf,
+    // per die: its suspended program or erase ended in the last cycle (mark its reads); a
+    // marked read of the die is queued (registered)
+    input  wire [                               NDIE-1:0] d_rdf_mark,
+    output reg  [                               NDIE-1:0] d_rdf_wait_q,
     input  wire                                           rc_close,
     input  wire [                   $clog2(NUM_TAGS)-1:0] rc_close_tag,
     // read commands not closed (queued, on the die, or with codewords in recovery), tag t
@@ -200,6 +208,19 @@ module bnf_sched_ent #(
   // and the die stays busy until the cycle after it, so the register is in time for the die's
   // next candidate.
   reg [NUM_TAGS-1:0] t_rrm_q;
+
+  // Reads first after a suspended operation (S9): the reads of a die's host-read and
+  // background-read queues accepted up to the cycle in which its suspended program or erase
+  // ended are marked: in the cycle after it (d_rdf_mark) the queued ones and the one in the
+  // update stage, in the cycle after that (rdf_mark2_q) the one in the update stage (accepted in
+  // the cycle of the end). A mark clears when its entry is released (its done or its leave), so
+  // a marked read that gives its die back (R8) is still marked when it is queued again. Only
+  // queued marked reads hold the die's state: one on the die holds the die anyway, and its done
+  // is taken three cycles after its issue at the earliest, by when d_rdf_wait_q no longer
+  // counts it.
+  reg [NE-1:0] e_rdf_q;
+  reg [NDIE-1:0] rdf_mark2_q;
+  wire [NDIE-1:0] rdf_ins = d_rdf_mark | rdf_mark2_q;
 
   // Age time base: one tick every 64 cycles
   reg [5:0] ts_pre_q;
@@ -514,6 +535,44 @@ module bnf_sched_ent #(
         end
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_rdf_q     <= {NE{1'b0}};
+      rdf_mark2_q <= {NDIE{1'b0}};
+    end else begin
+      rdf_mark2_q <= d_rdf_mark;
+      for (i = 0; i < NE; i = i + 1) begin
+        if (rel[i]) begin
+          e_rdf_q[i] <= 1'b0;
+        end else if (ins_upd_q && ins_e_q == i[EW-1:0]) begin
+          e_rdf_q[i] <= rdf_ins[ins_die_q] && !ins_cls_upd[1];
+        end else if (d_rdf_mark[e_die_q[i]] && e_valid_q[i] && !e_iss_q[i] && !e_cls_q[i][1]) begin
+          e_rdf_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Per die, a marked read is queued: one AND-OR over the entries, registered; set while the
+  // marks are written.
+  reg [NDIE-1:0] rdf_wait_d;
+  integer dd;
+  always @(*) begin
+    rdf_wait_d = rdf_ins;
+    for (dd = 0; dd < NDIE; dd = dd + 1) begin
+      for (i = 0; i < NE; i = i + 1) begin
+        if (e_rdf_q[i] && e_valid_q[i] && !e_iss_q[i] && e_die_q[i] == dd[DIE_W-1:0]) begin
+          rdf_wait_d[dd] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) d_rdf_wait_q <= {NDIE{1'b0}};
+    else d_rdf_wait_q <= rdf_wait_d;
   end
 
   // Time base and abort history (control state)

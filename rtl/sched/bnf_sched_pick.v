@@ -226,7 +226,8 @@ module bnf_sched_pick #(
         c_rdy[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
         c_elig[c] = c_rdy[c] && c_ok[c];
         // After a suspended operation has ended, programs and erases do not age until the
-        // reads that waited are served (S9); the read classes keep their age.
+        // reads accepted for the die up to then have been issued (S9); the read classes keep
+        // their age.
         c_aged[c] = c_elig[c] && f_aged[h[c]] && (!c[1] || !sp_no_age[d]);
       end
       rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];

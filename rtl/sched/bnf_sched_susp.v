@@ -6,13 +6,16 @@
 //   or erase that has not been suspended, and OPK_RESUME (sp_req, sp_res = 1) once the read or
 //   time limit is reached, no read waits or the die is offline, with no read on the die. Holds
 //   the suspended operation's entry (s_held, s_entry) so that its done finds it; keeps the die
-//   from starting programs, erases and maintenance while suspended (sp_no_pe) and from aging
-//   after a suspended operation has ended until its waiting reads are served (sp_no_age).
+//   from starting programs, erases and maintenance while suspended (sp_no_pe) and, after a
+//   suspended operation has ended, from aging its programs and erases (sp_no_age) until the
+//   reads accepted for it up to then have been issued: sp_rdf_mark has bnf_sched_ent mark those
+//   reads, rdf_wait says that a marked one is still queued.
 //   Reports every accepted suspend done on sd_perf_susp_*. sp_go confirms a suspend or resume
 //   decision against the current state (a stale one is dropped).
 // Latency: sp_req is a register of the state, which changes at the end of the decision or done
 //   cycle; the pick stages hold a channel three cycles after a decision, so a request is fresh
-//   when it is picked again. The event pulse is one cycle after the done.
+//   when it is picked again. sp_rdf_mark is one cycle after the done; rdf_wait covers the
+//   cycles after it. The event pulse is one cycle after the done.
 // Handshakes: none (sd_perf_susp_* is a pulse).
 `include "bnf_assert.vh"
 
@@ -33,6 +36,8 @@ module bnf_sched_susp #(
     input  wire [NDIE*$clog2(NE)-1:0] d_entry,
     input  wire [           NDIE-1:0] rd_wait,
     input  wire [           NDIE-1:0] rd_rcv,
+    // a read marked by sp_rdf_mark is queued (bnf_sched_ent, registered)
+    input  wire [           NDIE-1:0] rdf_wait,
     // the decision: an issue (with the entry's kind) or a suspend or resume
     input  wire                       ex_issue,
     input  wire                       ex_aux,
@@ -50,6 +55,7 @@ module bnf_sched_susp #(
     output wire [NDIE*$clog2(NE)-1:0] sp_entry,
     output wire [           NDIE-1:0] sp_no_pe,
     output wire [           NDIE-1:0] sp_no_age,
+    output wire [           NDIE-1:0] sp_rdf_mark,
     output wire [           NDIE-1:0] sp_no_op,
     output wire                       sp_go,
     output wire                       sp_busy_clr,
@@ -95,7 +101,8 @@ module bnf_sched_susp #(
   reg  [NDIE-1:0] swait_q;  // the suspend's done has not come
   reg  [NDIE-1:0] susp_q;  // held by the sequencer: needs a resume
   reg  [NDIE-1:0] rwait_q;  // the resume's done has not come
-  reg  [NDIE-1:0] rdfirst_q;  // a suspended operation ended: reads first, no aging
+  // A suspended operation's done was taken in the last cycle: the die's reads are marked now.
+  reg  [NDIE-1:0] rdf_end_q;
   reg  [NDIE-1:0] fin_q;  // the suspend found the operation finishing: its done is due
   // The die has not been busy in the last cycle either: a read's done releases its same-block
   // successor one cycle after it frees the die, and the read-waiting register follows one
@@ -132,7 +139,7 @@ module bnf_sched_susp #(
           swait_q[gd]   <= 1'b0;
           susp_q[gd]    <= 1'b0;
           rwait_q[gd]   <= 1'b0;
-          rdfirst_q[gd] <= 1'b0;
+          rdf_end_q[gd] <= 1'b0;
           fin_q[gd]     <= 1'b0;
           quiet_q[gd]   <= 1'b0;
           nrd_q         <= 8'd0;
@@ -169,9 +176,8 @@ module bnf_sched_susp #(
             susp_q[gd] <= 1'b0;
             fin_q[gd]  <= 1'b0;
           end
-          if (dn_me && dn_is_pe && used_q[gd]) rdfirst_q[gd] <= 1'b1;
-          else if (!rd_wait[gd] && quiet_q[gd] && !d_busy[gd]) rdfirst_q[gd] <= 1'b0;
-          quiet_q[gd] <= !d_busy[gd];
+          rdf_end_q[gd] <= dn_me && dn_is_pe && used_q[gd];
+          quiet_q[gd]   <= !d_busy[gd];
         end
       end
 
@@ -206,7 +212,10 @@ module bnf_sched_susp #(
   assign sp_req      = req_q;
   assign sp_res      = res_q;
   assign sp_no_pe    = held_q | swait_q | rwait_q;
-  assign sp_no_age   = rdfirst_q;
+  // Reads first after a suspended operation's end: no program or erase of the die ages while a
+  // read accepted up to that end is still queued (S9).
+  assign sp_no_age   = rdf_end_q | rdf_wait;
+  assign sp_rdf_mark = rdf_end_q;
   // No operation at all from the suspend to its done (the reads start once the sequencer holds
   // the operation, so none is in flight when the suspend turns out to cross the operation's
   // end), nor after a crossing until the operation's own done: the reads that waited start once
