@@ -1306,14 +1306,21 @@ operation register taken) of a read becoming eligible; reads sent only between t
 the resume, one at a time, at most ``cfg_susp_reads``, each the head of its queue, host before
 background; a resume only for a held operation, within 64 cycles of the die reaching its read
 count or time limit with no read on it (earlier is allowed); none after a crossing; after the
-resume no read before the operation's done; each operation's done reported once. The sequencer
-agent answers ``OPK_SUSPEND`` with ``susp_done`` 0 (the operation held, its time stopped) or 1
+resume no read before the operation's done; each operation's done reported once; once a
+suspended operation has ended, no program or erase of its die ages while a read of its read
+queues accepted up to that end is still queued (S9; reads accepted in the cycles after the end
+may or may not count). The sequencer agent answers ``OPK_SUSPEND`` with ``susp_done`` 0 (the operation held, its time stopped) or 1
 (finished in the window, or already finished: the suspend's done then follows the operation's
 own), runs the reads served while suspended in a second context, and answers ``OPK_RESUME``
 once that context is idle. Tests: ``sched_susp`` (seeds 1, 2: reads, re-reads and long
 programs and erases on four dies, every suspend held), ``sched_susp_cross`` (half of the
 suspends cross), ``sched_susp_limit`` (a phase at ``cfg_susp_reads`` = 2, a phase at
-``cfg_susp_time`` = 1).
+``cfg_susp_time`` = 1), ``sched_rdfirst`` (S9's reads-first state is bounded: on one die with
+``cfg_susp_reads`` = 1 and an age limit of one unit, a long program is suspended by a read and
+resumed, three host reads wait for its end while a second program, in a second round an erase,
+has aged behind it, and from the program's done a stream of host reads keeps three reads of the
+die queued; the three waiting reads must go first, then the aged program or erase, before any
+read of the stream).
 
 Status of the suspend tests, run on the fixed seeds above from random initial state with
 assertions on, in the CI command's run of the whole suite (``.ci/run`` on a fresh clone, the RTL

@@ -25,7 +25,10 @@
 // none after a crossing (susp_done = 1); after the
 // resume, no read before the operation's done (after a crossing, reads may run before it). A
 // die busy with an unsuspended program or
-// erase while an eligible read waits must get its suspend within SP_LAT cycles.
+// erase while an eligible read waits must get its suspend within SP_LAT cycles. Once a program
+// or erase that was suspended has ended, the die's programs and erases do not age (rule 5)
+// while a read of its host-read or background-read queues accepted up to that end is still
+// queued (S9); reads accepted in the cycles after the end may or may not be counted.
 // Reads in recovery (Die scheduler page, "Reads in recovery"): a read command with a done of
 // status OK keeps its codewords in recovery until their rc_cw_* reports; a program or erase is
 // eligible (and leaves) only once every older read command of its block has closed, and none is
@@ -105,6 +108,8 @@ class bnf_sched_model;
     bit            requeued;    // a read that gave its die back and is queued again
     bit            ab_die;      // aborted while on the die (the unit marks it, rule 8)
     bit            dep_lv;      // a dependency entry in a cycle in which it was free to leave
+    int            rf;          // S9: queued for its die when a suspended operation ended (NO,
+                                // MAYBE, YES)
   } ent_t;
 
   typedef struct {
@@ -588,10 +593,12 @@ class bnf_sched_model;
     int c;
     int n;
     int ghosts[$];  // heads that may be present or gone
+    int rf_die;
     set.delete();
     definite = 1'b0;
     n = 0;
     if (busy[d]) return;
+    rf_die = rf3(d);
     for (c = 0; c < NCLS; c++) begin
       bit behind;
       h[c]   = -1;
@@ -631,6 +638,12 @@ class bnf_sched_model;
         if (behind && st[c] == YES) st[c] = MAYBE;
         if (st[c] == YES && now - e[h[c]].t_ins < INS_LAT) st[c] = MAYBE;
         ag[c] = age3(h[c]);
+        // S9: after a suspended operation's end no program or erase ages while a read that
+        // was queued then is still queued
+        if (c == C_WR || c == C_ER) begin
+          if (rf_die == YES) ag[c] = NO;
+          else if (rf_die == MAYBE && ag[c] == YES) ag[c] = MAYBE;
+        end
       end
       rrb[c] = (h[c] >= 0) && e[h[c]].is_rr;
       ord[c] = (h[c] >= 0) ? e[h[c]].t_ins : 0;
@@ -834,6 +847,7 @@ class bnf_sched_model;
     e[x].t_req = -1;
     e[x].pred = -1;
     e[x].seq = seq_next++;
+    e[x].rf = (kind == OPK_READ && rf_open[die]) ? MAYBE : NO;
     case (kind)
       OPK_READ:    e[x].cls = (ring == RING_HOST_RD) ? C_HRD : C_BRD;
       OPK_PROGRAM: e[x].cls = C_WR;
@@ -939,6 +953,7 @@ class bnf_sched_model;
     e[x].t_req = -1;
     e[x].pred = -1;
     e[x].seq = seq_next++;
+    e[x].rf = rf_open[die] ? MAYBE : NO;
     e[x].cls = tag_bg[tag] ? C_BRD : C_HRD;
     e[x].ncls = e[x].cls;
     e[x].ppred = -1;
@@ -1008,6 +1023,9 @@ class bnf_sched_model;
     string cs;
     d = ch * dies_per_ch + ce;
     x = -1;
+    // S9: the unit has taken the done of a suspended operation before it issues anything to the
+    // die, so its marks are set; reads accepted from now on are not marked
+    rf_open[d] = 1'b0;
     if (sp_on && sp_op(ch, kind, ce, tag, rctx, rctx_vld)) return;
     cs = set_str(cand_h[(now-1)%HIST][d]);
     tr($sformatf(
@@ -1730,6 +1748,11 @@ class bnf_sched_model;
   longint sp_wait_t[MAX_DIE];  // since when a suspend is due (-1: none due)
   longint sp_hrd_t[MAX_DIE];  // since when a host read has been eligible at its head (-1)
   bit sp_once[MAX_E];  // the program or erase entry has been suspended
+  // S9: a suspended operation of the die has ended and the die has had no operation since (the
+  // unit may still mark the reads accepted meanwhile)
+  bit rf_open[MAX_DIE];
+  int n_rf_start;  // ends of suspended operations
+  int n_rf_marked;  // reads queued at such an end
   // statistics
   int n_susp;
   int n_susp_held;
@@ -1754,8 +1777,44 @@ class bnf_sched_model;
       sp_pe_end_t[d] = -1000;
       sp_wait_t[d] = -1;
       sp_hrd_t[d] = -1;
+      rf_open[d] = 1'b0;
     end
     for (int x = 0; x < MAX_E; x++) sp_once[x] = 1'b0;
+  endfunction
+
+  // S9: a suspended program or erase of die d has ended (sure: the unit takes this done after
+  // every suspend of the operation). The unit marks every read of the die's read queues accepted
+  // up to the cycle in which it takes the done, one or more cycles from now: the reads queued
+  // now are marked YES, MAYBE where their queue is uncertain or the unit may not have counted
+  // the end; reads accepted from now until the die's next operation MAYBE (ev_cmd, ev_rr).
+  function void rf_start(int d, bit sure);
+    n_rf_start++;
+    rf_open[d] = 1'b1;
+    for (int x = 0; x < MAX_E; x++) begin
+      if (e[x].valid && !e[x].on_die && e[x].die == d && e[x].kind == OPK_READ &&
+          (e[x].cls == C_HRD || e[x].cls == C_BRD || e[x].dual)) begin
+        if (sure && !e[x].dual) e[x].rf = YES;
+        else if (e[x].rf == NO) e[x].rf = MAYBE;
+        n_rf_marked++;
+      end
+    end
+  endfunction
+
+  // S9: whether die d's programs and erases are kept from aging: YES while a surely marked read
+  // is surely in its read queue, MAYBE while one may be (or the unit's marks may still come).
+  function int rf3(int d);
+    int r;
+    bit sure;
+    if (n_rf_start == 0) return NO;
+    r = rf_open[d] ? MAYBE : NO;
+    for (int x = 0; x < MAX_E; x++) begin
+      if (e[x].valid && !e[x].on_die && e[x].die == d && e[x].rf != NO) begin
+        sure = e[x].rf == YES && !e[x].dual && (e[x].cls == C_HRD || e[x].cls == C_BRD);
+        if (sure && !maybe_gone(x)) return YES;
+        r = MAYBE;
+      end
+    end
+    return r;
   endfunction
 
   function void sp_cfg(bit on, int reads, int time_units);
@@ -1815,6 +1874,8 @@ class bnf_sched_model;
                ) : "nothing"
                ));
         n_susp_late++;
+        // the unit may have taken the operation's done after this suspend: reads first then
+        if (now - sp_pe_end_t[d] <= RACE) rf_start(d, 1'b0);
         sp_state[d] = SP_ISSUED;
         sp_entry[d] = -1;
         sp_nrd[d]   = 0;
@@ -1993,6 +2054,7 @@ class bnf_sched_model;
              "%s completed on die %0d while suspended, with no resume", ename(d_entry[d]), d));
       if (sp_state[d] == SP_ISSUED) sp_entry[d] = -1;  // its suspend done follows (crossing)
       else sp_state[d] = SP_NONE;
+      if (sp_once[d_entry[d]]) rf_start(d, 1'b1);
       sp_once[d_entry[d]] = 1'b0;
       sp_pe_end_t[d] = now;
       if (sp_rd[d] >= 0) begin

@@ -2,9 +2,10 @@
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_reread_order,
 // sched_offline, sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit,
-// sched_pair, sched_cache, sched_pair_abort, sched_pair_done, sched_dep. The common cells
-// inside the unit carry their bound checkers. The result is one line, TEST PASSED: <name> or TEST FAILED:
-// <name>: <reason>; a failure ends with $fatal. A watchdog on simulated time stops a hung run.
+// sched_rdfirst, sched_pair, sched_cache, sched_pair_abort, sched_pair_done, sched_dep. The
+// common cells inside the unit carry their bound checkers. The result is one line, TEST PASSED:
+// <name> or TEST FAILED: <name>: <reason>; a failure ends with $fatal. A watchdog on simulated
+// time stops a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
 
@@ -229,6 +230,11 @@ module bnf_sched_tb;
       end
       "sched_susp_limit": begin
         bnf_sched_test_susp_limit t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_rdfirst": begin
+        bnf_sched_test_rdfirst t;
         t = new(tname, sif);
         test = t;
       end

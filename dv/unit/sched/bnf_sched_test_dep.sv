@@ -41,8 +41,7 @@ class bnf_sched_test_dep extends bnf_sched_test_base;
     kn.fail_pct = 5;
     kn.dur_min = 20;
     kn.dur_max = 150;
-    // suspend on, with the reset age limit: the model does not follow S9's reads-first rule
-    // after a resumed operation ends, which only aging could show
+    // suspend on, with the reset age limit
     kn.sp_en = 1;
   endfunction
 

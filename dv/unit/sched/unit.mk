@@ -36,7 +36,8 @@ test-sched-boot: $(foreach t,$(SCHED_TESTS),test-sched-boot-$(subst :,-,$(t)))
 # Suspend and resume tests of the scheduler (the Die scheduler page, "Suspend and resume"), run
 # from the same model under their own names so that their state is reported apart:
 #   make test-sched_susp         both configurations
-SCHED_SUSP_TESTS := sched_susp:1 sched_susp:2 sched_susp_cross:1 sched_susp_limit:1
+SCHED_SUSP_TESTS := sched_susp:1 sched_susp:2 sched_susp_cross:1 sched_susp_limit:1 \
+                    sched_rdfirst:1
 $(foreach c,enterprise boot,$(foreach t,$(SCHED_SUSP_TESTS),\
   $(eval $(call UNIT_RUN_RULE,sched_susp,$(c),$(call SCHED_BIN,$(c)),\
     $(RUN_FLAGS) +verilator+error+limit+1000,$(t)))))
