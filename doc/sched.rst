@@ -878,8 +878,10 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
       a marked read that gives its die back (R8) is queued and counts again. So a read that
       waited behind a resumed operation is not overtaken by a second, aged one, and the state
       ends once those reads have been issued: reads that arrive later do not prolong it, and
-      the die's programs and erases age again as rule 5 says. A read that arrives later and
-      finds an aged program or erase started on the die suspends it (S1, the first case).
+      the die's programs and erases age again as rule 5 says. A read that arrives later (one
+      whose tag was allocated before the end but that the scheduler accepts after it
+      included) and finds an aged program or erase started on the die suspends it (S1, the
+      first case).
 
       The marks are set in the cycle after the done is taken: on the reads then queued and on
       the one in the insertion's update stage, and in the cycle after that on the one then in
