@@ -271,7 +271,7 @@ How the targets are met (enterprise-8ch, tR = 5,000 PHY cycles)
   make the rest hold: all 64 tags available to programs (no tags kept for host reads,
   SQ0_ARB ``sq_tag_resv`` 0; with the reset value of 8, 56 tags carry 28 pairs for 32
   dies), no read slot minimum beyond the progress reserve (POOL ``pool_read_min`` 0: 125
-  write slots instead of 96), and pages striped over the channels first (die ``ce`` of every
+  write slots instead of 93), and pages striped over the channels first (die ``ce`` of every
   channel, then ``ce + 1``), because the DMA stages in submission order and a channel given
   four pairs in a row holds 64 slots for 73,728 cycles while the other channels wait. The
   queue manager lets at most 8 staging jobs wait for the DMA (Flow control), so a die's next

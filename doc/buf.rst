@@ -133,8 +133,9 @@ Slot credits (bnf_buf_pool)
   wait until it has finished (``BUF_SLOTS`` cycles).
 - Allocation: an allocator's request (pool, n, progress) fits when ``free >= n + keep``,
   ``free`` being the free-list occupancy and ``keep`` what the request must leave free: 0 for a
-  progress request, ``PROG_MAX`` for another read-pool request and ``max(cfg_pool_read_min,
-  PROG_MAX)`` for a write-pool request (section "Progress reserve and freedom from deadlock").
+  progress request, ``PROG_MAX`` for another read-pool request and ``cfg_pool_read_min +
+  PROG_MAX`` for a write-pool request (section "Progress reserve and freedom from deadlock").
+  ``cfg_pool_read_min`` is sized to hold the largest first read (same section).
   The fitting requests go through a round-robin arbiter (``bnf_arb_rr``, only fitting requests
   take part, so a request that does not fit never blocks another). The winner is accepted when
   no grant sequence is running; its ``n`` slots are popped in the acceptance cycle and the
@@ -175,8 +176,8 @@ Progress reserve and freedom from deadlock
 
 A hold waits for frees, and most slots are freed without any new allocation: a codeword in a
 decoder, in the DMA or waiting for its report, a codeword on its way from the die into slots
-already reserved, a program's staged codewords. The exception is a recovery context that waits
-for a re-read ("Recovery controller", section "Contexts"): it keeps its slot until the re-read
+already reserved, a program's staged codewords (once the program has its die, below). The
+exception is a recovery context that waits for a re-read ("Recovery controller", section "Contexts"): it keeps its slot until the re-read
 arrives, and the re-read needs an allocation. Without a rule for these, every read slot in use
 could belong to such contexts while fewer slots are free than an old request needs; the hold
 would then wait for frees that only the allocations it holds back can bring, and the read path
@@ -209,9 +210,45 @@ Other requests complete: while an old read-pool request that is not a progress r
 no context is opened (first reads and write staging are held back), progress requests still
 go ahead, and each context ends after a bounded number of re-reads (the retry ladder, then one
 soft read), so the contexts' slots drain, together with the slots that need no allocation,
-until the holder fits. A write-pool holder needs ``n + max(cfg_pool_read_min, PROG_MAX)`` free
-slots; program staging only fills the write pool, and staged codewords leave with their
-program.
+until the holder fits; the slots of staged programs drain only once their dies are free, which
+the read minimum provides (next paragraphs).
+
+Staged programs need their dies. A staged program's codewords leave the buffer with its data-in,
+so only once its die is free, and a die can be held by a first read that waits for slots: the
+die is busy with the read from its issue to its data-out (below, "What the lanes cannot reach").
+If the staged programs held so many slots that a first read could not fit even with every read
+slot drained, the first read would wait for frees that only the programs of its die can bring,
+and they for the die. The read minimum excludes this:
+
+- Read minimum. A write-pool request is accepted only if it leaves at least
+  ``cfg_pool_read_min + PROG_MAX`` slots free. Slots enter the write pool only by such
+  acceptances, so the staged slots never exceed ``BUF_SLOTS - cfg_pool_read_min - PROG_MAX``,
+  and once the read slots have drained at least ``cfg_pool_read_min + PROG_MAX`` slots are
+  free: a first read of at most ``cfg_pool_read_min`` slots then fits, whatever dies the staged
+  programs wait for.
+
+A first read that does not fit grows old and holds; the read slots drain under its hold as
+above (no first read or staging is accepted meanwhile, progress requests go ahead, the contexts
+end), so it is accepted, its data-out ends the die's busy state, and the programs of that die
+run and free their slots. A write-pool holder needs ``n + cfg_pool_read_min + PROG_MAX`` free
+slots; it holds back only other write-pool requests, and every slot it waits for is freed
+without one: the read slots drain, and every staged program gets its die, since a first read
+that holds one fits by the read minimum.
+
+Sizing of the read minimum: ``cfg_pool_read_min`` at least the slots of the largest first read
+(``cw_cnt``, both planes' ``cw_cnt + cw_cnt2`` for a multi-plane read, at most 8), and
+``cfg_pool_read_min + PROG_MAX + n <= BUF_SLOTS`` for the largest program's ``n`` codewords, or
+that program is never staged. The reset value ``BUF_SLOTS / 4`` meets both at enterprise-8ch
+(32: every first read, and 93 slots for staging). At boot-2ch it is 4: first reads of up to
+four codewords (a 4 KiB read, and a multi-plane pair of them) with programs of up to eight
+codewords. Sixteen slots cannot hold an eight-codeword first read, the reserve and an
+eight-codeword program at once (8 + 3 + 8 > 16), so at boot-2ch larger first reads need a
+larger minimum and programs of at most ``BUF_SLOTS - PROG_MAX - cfg_pool_read_min`` codewords
+(Registers page, POOL). A setting of 0, for a phase of programs only (Integration page,
+"Software"), keeps only the reserve and bounds no first read; it is set back before reads are
+submitted. The bound then holds for every staging accepted after the change, and the slots
+staged before it leave with their programs, which no first read holds back while none has been
+submitted.
 
 A program's slots free as each codeword's data leaves the buffer for the die, in both planes of
 a multi-plane program ("PHY adapter", "Write path"); plane two's staged slots of a multi-plane
@@ -309,7 +346,10 @@ The buffer has no error responses: the agents' protocol is checked by the bound 
   first read then holds while the re-reads (some contexts need two) are presented, and every
   request must complete within a bound. A second phase fills the pool again, lets one re-read
   take a reserve slot and arrive late, and checks that an old soft read (three-slot progress
-  request) is served before a re-read presented after it had grown old.
+  request) is served before a re-read presented after it had grown old. A third phase stages
+  one-slot write-pool requests with a read minimum of 4 (exactly ``BUF_SLOTS - 4 - PROG_MAX``
+  are accepted) and keeps their slots, as programs do while a first read holds their die; a
+  four-slot first read must then be accepted without any free.
 - The FIFOs and credit counters are common cells with their own bound checkers.
 
 Not implemented

@@ -552,10 +552,10 @@ Word ``w`` of a slot is bits ``w*W .. w*W + W - 1`` of its codeword (``doc/codec
 
 Only the agents that need a handshake have it: the PHY adapter and the DMA have all five; decoders
 and the encoder read and write; the combiner's ports only read; the min-sum decoder only writes.
-Pools: ``POOL_READ_MIN`` (register) slots are kept for reads; a write-pool allocation is accepted
-only if ``free - n >= POOL_READ_MIN``. Three slots (a soft read's) are kept for re-reads of live
-recovery contexts: any other allocation is accepted only if it leaves them free ("Buffer manager",
-section "Progress reserve and freedom from deadlock"). Slots are allocated by the channel sequencer
+Pools: three slots (a soft read's) are kept for re-reads of live recovery contexts: any other
+allocation is accepted only if it leaves them free; ``POOL_READ_MIN`` (register) slots more are
+kept for reads: a write-pool allocation is accepted only if ``free - n >= POOL_READ_MIN + 3``
+("Buffer manager", section "Progress reserve and freedom from deadlock"). Slots are allocated by the channel sequencer
 through its PHY adapter's port (reads) and by the DMA (program staging); they are freed by the DMA
 (after the last write response of a read sector, or on a staging failure), by the PHY adapter (a
 program codeword once it has gone to the die, in either plane of a multi-plane program), by the

@@ -57,7 +57,12 @@ Identification and global control (0x0000)
    * - 0x01C
      - POOL
      - RW
-     - ``[7:0]`` ``pool_read_min`` (BUF_SLOTS / 4); ``[23:16]`` ``sts_pool_free`` (RO)
+     - ``[7:0]`` ``pool_read_min`` (BUF_SLOTS / 4), the read minimum: a write-pool (staging)
+       allocation of ``n`` slots is accepted only if it leaves ``pool_read_min + 3`` slots free
+       (3 the progress reserve); set it to at least the codewords of the largest first read
+       (both planes of a multi-plane read) and to at most BUF_SLOTS - 3 - the codewords of the
+       largest program; 0 only while no reads are submitted (page "Buffer manager", "Progress
+       reserve and freedom from deadlock"); ``[23:16]`` ``sts_pool_free`` (RO)
 
 Rings (0x0100)
 --------------

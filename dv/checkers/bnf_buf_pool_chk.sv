@@ -94,8 +94,7 @@ module bnf_buf_pool_chk #(
           int n;
           int need;
           n = int'(alloc_n[a*4+:4]);
-          if (alloc_pool[a])
-            need = n + ((int'(cfg_pool_read_min) > PROG_MAX) ? int'(cfg_pool_read_min) : PROG_MAX);
+          if (alloc_pool[a]) need = n + int'(cfg_pool_read_min) + PROG_MAX;
           else need = n + (alloc_prog[a] ? 0 : PROG_MAX);
           if (int'(pl_fl_count) < need)
             chk_fail($sformatf(

@@ -59,7 +59,7 @@ class bnf_test_program_throughput extends bnf_test_phy_busy_base;
     // so that both programs of a pair can be staged at once.
     env.fw.cw_per_page = (BUF_SLOTS >= 64) ? 8 : 4;
     // A write-only workload keeps no read slots beyond the progress reserve (Buffer manager,
-    // "Slot credits": a write leaves max(pool_read_min, PROG_MAX) slots free) ...
+    // "Slot credits": a write leaves pool_read_min + PROG_MAX slots free) ...
     env.fw.pool_read_min = 0;
     init_env();
     if (failed()) return;

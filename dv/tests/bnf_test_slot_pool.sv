@@ -3,14 +3,16 @@
 // POOL_READ_MIN is set to a non-default value that leaves a write pool of two pages (one at
 // boot). A long erase keeps die 0 busy while more programs to die 0 are posted than the write
 // pool can stage: they are staged (Buffer manager, "Slot credits": a write-pool allocation of n
-// slots is accepted only if free - n >= POOL_READ_MIN) and wait with their slots held. With the
-// write pool exhausted, POOL.sts_pool_free must read exactly POOL_READ_MIN (a whole page per
-// allocation), and reads of four codewords on other dies must complete while the programs still
-// wait. When the erase ends the programs drain; every command completes with its predicted status
+// slots is accepted only if free - n >= POOL_READ_MIN + PROG_MAX, PROG_MAX = 3 the progress
+// reserve) and wait with their slots held. With the write pool exhausted, POOL.sts_pool_free
+// must read exactly POOL_READ_MIN + PROG_MAX (a whole page per allocation), and reads of four
+// codewords on other dies must complete while the programs still wait. When the erase ends the programs drain; every command completes with its predicted status
 // and data, and all slots are free again at the end.
 class bnf_test_slot_pool extends bnf_test_base;
 
-  localparam int POOL_MIN = (BUF_SLOTS >= 64) ? BUF_SLOTS - 16 : BUF_SLOTS / 2;
+  localparam int PROG_MAX = 3;
+  localparam int POOL_MIN = ((BUF_SLOTS >= 64) ? BUF_SLOTS - 16 : BUF_SLOTS / 2) - PROG_MAX;
+  localparam int POOL_KEEP = POOL_MIN + PROG_MAX;
   localparam int T_BERS = 40000;
 
   function new(bnf_env env);
@@ -55,7 +57,7 @@ class bnf_test_slot_pool extends bnf_test_base;
     env.wait_cycles(1000);
     // More programs than the write pool holds, all waiting for die 0. At most NUM_TAGS - 2 so that
     // tags are left for the reads.
-    n_held = (BUF_SLOTS - POOL_MIN) / env.fw.cw_per_page;
+    n_held = (BUF_SLOTS - POOL_KEEP) / env.fw.cw_per_page;
     n_prog = n_held + 2;
     if (n_prog > NUM_TAGS - 3) n_prog = NUM_TAGS - 3;
     for (int i = 0; i < n_prog; i++) begin
@@ -66,12 +68,18 @@ class bnf_test_slot_pool extends bnf_test_base;
     env.wait_cycles(20_000);
     env.fw.rd(R_POOL, v);
     bnf_report::info(1, name, $sformatf("%0d programs waiting, POOL %08h", n_prog, v));
-    if (n_prog > n_held && int'(v[23:16]) != POOL_MIN)
+    if (n_prog > n_held && int'(v[23:16]) != POOL_KEEP)
       fail($sformatf(
-           "write pool exhausted: %0d slots free, expected POOL_READ_MIN %0d", v[23:16], POOL_MIN));
-    if (int'(v[23:16]) < POOL_MIN)
+           "write pool exhausted: %0d slots free, expected POOL_READ_MIN + PROG_MAX %0d",
+           v[23:16],
+           POOL_KEEP
+           ));
+    if (int'(v[23:16]) < POOL_KEEP)
       fail($sformatf(
-           "%0d slots free: staged writes took the read pool minimum %0d", v[23:16], POOL_MIN));
+           "%0d slots free: staged writes took the read pool minimum %0d or the reserve",
+           v[23:16],
+           POOL_MIN
+           ));
     // Reads of other dies while the programs hold their slots.
     for (int i = 0; i < 2 * rd_dies.size(); i++) begin
       d = env.new_read((i & 1) ? RING_BG : RING_HOST_RD, rd_dies[i%rd_dies.size()], row,

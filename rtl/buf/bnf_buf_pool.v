@@ -3,7 +3,7 @@
 // Function: a free list (bnf_fifo_sync of BUF_SLOTS entries) filled with every slot after reset,
 //   one per cycle. A progress request (alloc_prog: a re-read or soft read of a live recovery
 //   context, read pool, n <= PROG_MAX) fits when free >= n; any other request leaves PROG_MAX
-//   slots: free >= n + PROG_MAX (read pool), free >= n + max(cfg_pool_read_min, PROG_MAX)
+//   slots: free >= n + PROG_MAX (read pool), free >= n + cfg_pool_read_min + PROG_MAX
 //   (write pool). Fitting requests are arbitrated round robin and the winner is accepted when
 //   no grant sequence runs; its n slots are popped in the acceptance cycle and the n - 1 cycles
 //   after it, each shown on agnt the cycle after its pop (all or none).
@@ -103,8 +103,14 @@ module bnf_buf_pool #(
   // Allocation
   wire [        NA-1:0] pl_prog;
   wire [        FW-1:0] pl_cfg_min;
-  wire [        FW-1:0] pl_keep_wr;
-  reg  [     NA*FW-1:0] pl_keep;
+  wire [        FW-1:0] pl_fl_cnt;
+  wire                  pl_fl_res;
+  wire [        FW-1:0] pl_fl_avl;
+  reg  [     NA*FW-1:0] pl_n_ext;
+  reg  [     NA*FW-1:0] pl_need_wr;
+  reg  [        NA-1:0] pl_fit_pg;
+  reg  [        NA-1:0] pl_fit_rd;
+  reg  [        NA-1:0] pl_fit_wr;
   reg  [        NA-1:0] pl_fit_raw;
   wire [        NA-1:0] pl_fit;
   wire [        NA-1:0] pl_al_gnt;
@@ -163,19 +169,28 @@ module bnf_buf_pool #(
   // ---------------------------------------------------------------- allocation
   // Fit check per allocator against the registered occupancy (nobody else pops the list while
   // a grant sequence runs, and no sequence runs at acceptance). A request that is not a
-  // progress request leaves PROG_MAX slots (the progress reserve), a write-pool request at
-  // least the read minimum.
+  // progress request leaves PROG_MAX slots (the progress reserve); a write-pool request leaves
+  // the read minimum on top of the reserve, so that staged programs, which need their dies,
+  // never hold the slots that a first read holding one of those dies needs.
+  // Timing: the reserve is taken off the registered occupancy (pl_fl_avl) in parallel with the
+  // write-pool sum n + cfg_pool_read_min, so each fit is one compare after one add, and the
+  // request's pool and progress flags only select among the compares.
   assign pl_prog    = alloc_prog & ~alloc_pool;
   assign pl_cfg_min = {{(FW - 8) {1'b0}}, cfg_pool_read_min};
-  assign pl_keep_wr = (pl_cfg_min > PROG_RES) ? pl_cfg_min : PROG_RES;
+  assign pl_fl_cnt  = {{(FW - CW) {1'b0}}, pl_fl_count};
+  assign pl_fl_res  = (pl_fl_cnt >= PROG_RES);
+  assign pl_fl_avl  = pl_fl_cnt - PROG_RES;
 
   integer a;
   always @* begin
     for (a = 0; a < NA; a = a + 1) begin
-      pl_keep[a*FW+:FW] = alloc_pool[a] ? pl_keep_wr : (pl_prog[a] ? {FW{1'b0}} : PROG_RES);
+      pl_n_ext[a*FW+:FW] = {{(FW - 4) {1'b0}}, alloc_n[a*4+:4]};
+      pl_need_wr[a*FW+:FW] = pl_n_ext[a*FW+:FW] + pl_cfg_min;
+      pl_fit_pg[a] = (pl_fl_cnt >= pl_n_ext[a*FW+:FW]);
+      pl_fit_rd[a] = pl_fl_res && (pl_fl_avl >= pl_n_ext[a*FW+:FW]);
+      pl_fit_wr[a] = pl_fl_res && (pl_fl_avl >= pl_need_wr[a*FW+:FW]);
       pl_fit_raw[a] = alloc_valid[a]
-          && ({{(FW - CW) {1'b0}}, pl_fl_count} >= ({{(FW - 4) {1'b0}}, alloc_n[a*4+:4]}
-          + pl_keep[a*FW+:FW]));
+          && (alloc_pool[a] ? pl_fit_wr[a] : (pl_prog[a] ? pl_fit_pg[a] : pl_fit_rd[a]));
     end
   end
 

@@ -8,10 +8,16 @@
 // old slot; every third context needs a second re-read; 30 cycles after its last arrival a
 // context reports and frees its slot. Phase 2: the pool is filled again, one re-read takes a
 // reserve slot and arrives late, then a soft read (three-slot progress request) grows old
-// while a further re-read waits behind it. Checks from the specification's rules: first reads
-// never leave fewer than PROG_MAX slots free, every request completes (no deadlock) within a
-// bound, the soft read is served before the re-read that came after it had grown old, grants
-// go to the right allocator with unique slots, and every slot is free at the end.
+// while a further re-read waits behind it. Phase 3: write-pool requests (staged programs, one
+// slot each) fill the pool; their slots stay held, as staged programs do while the die they
+// wait for is busy with a first read that waits for slots; a first read of the read minimum's
+// size must then be accepted without any free, and only after its slots have left do the
+// programs go and free theirs. Checks from the specification's rules: first reads never leave
+// fewer than PROG_MAX slots free, write-pool requests never fewer than the read minimum plus
+// PROG_MAX (exactly SLOTS - READ_MIN - PROG_MAX are staged), every request completes (no
+// deadlock) within a bound, the soft read is served before the re-read that came after it had
+// grown old, grants go to the right allocator with unique slots, and every slot is free at the
+// end.
 class bnf_pool_test_deadlock;
   localparam int NA = 3;
   localparam int NF = 2;
@@ -20,11 +26,15 @@ class bnf_pool_test_deadlock;
   localparam int MOVE_DELAY = 8;
   localparam int REPORT_DELAY = 30;
   localparam int PHASE_TIMEOUT = 4000;
+  localparam int READ_MIN = 4;
 
   typedef struct {
     int n;
     bit prog;
-    int ctx;   // context the request serves, -1 for a first read that opens contexts
+    bit pool;  // write pool (a staged program)
+    // context the request serves, -1 for a first read that opens contexts, -2 for a staged
+    // program, -3 for phase 3's first read
+    int ctx;
     int id;    // request number, for the order checks
   } req_t;
 
@@ -69,6 +79,9 @@ class bnf_pool_test_deadlock;
   int big_done;
   int big_wait;
   bit late_arrival;
+  // phase 3: staged programs' slots (held until the die is free), the first read served
+  int staged[$];
+  bit p3_read_done;
 
   function new(
   virtual bnf_pool_tb_if #(
@@ -94,10 +107,11 @@ class bnf_pool_test_deadlock;
     return h;
   endfunction
 
-  function int push_req(int a, int n, bit prog, int ctx);
+  function int push_req(int a, int n, bit prog, int ctx, bit pool = 1'b0);
     req_t r;
     r.n = n;
     r.prog = prog;
+    r.pool = pool;
     r.ctx = ctx;
     r.id = next_id++;
     q[a].push_back(r);
@@ -111,10 +125,10 @@ class bnf_pool_test_deadlock;
   endfunction
 
   function void drive();
-    vif.cfg_pool_read_min = 8'd4;
+    vif.cfg_pool_read_min = 8'(READ_MIN);
     for (int a = 0; a < NA; a++) begin
       vif.alloc_valid[a]  = (q[a].size() != 0);
-      vif.alloc_pool[a]   = 1'b0;
+      vif.alloc_pool[a]   = (q[a].size() != 0) ? q[a][0].pool : 1'b0;
       vif.alloc_prog[a]   = (q[a].size() != 0) ? q[a][0].prog : 1'b0;
       vif.alloc_n[a*4+:4] = 4'((q[a].size() != 0) ? q[a][0].n : 1);
     end
@@ -127,7 +141,15 @@ class bnf_pool_test_deadlock;
   // A request's slots have all arrived: a first read opens one context per slot, a re-read
   // arrives (the context moves after MOVE_DELAY), a soft read likewise with its three slots.
   function void granted(req_t r, int slots[$]);
-    if (r.ctx < 0) begin
+    if (r.ctx == -2) begin
+      foreach (slots[k]) staged.push_back(slots[k]);
+    end else if (r.ctx == -3) begin
+      p3_read_done = 1'b1;
+      foreach (slots[k]) begin
+        free_at_slot.push_back(slots[k]);
+        free_at_cycle.push_back(cycle + 20);
+      end
+    end else if (r.ctx < 0) begin
       if (r.n == 1) begin
         ctx_slot[n_ctx] = slots[0];
         ctx_rereads[n_ctx] = (n_ctx % 3 == 0) ? 2 : 1;
@@ -224,7 +246,9 @@ class bnf_pool_test_deadlock;
       n_checks++;
       // a request that is not a progress request leaves the reserve (frees still in flight
       // count as held here, so this bound is looser than the pool's own)
-      if (!r.prog && SLOTS - n_held() < r.n + int'(prog_max))
+      if (r.pool && SLOTS - n_held() < r.n + READ_MIN + int'(prog_max))
+        fail($sformatf("write of %0d accepted with %0d free", r.n, SLOTS - n_held()));
+      else if (!r.prog && SLOTS - n_held() < r.n + int'(prog_max))
         fail($sformatf("first read of %0d accepted with %0d free", r.n, SLOTS - n_held()));
       if (r.n == 3 && !r.prog) big_wait = waited[acc];
       waited[acc] = 0;
@@ -252,6 +276,7 @@ class bnf_pool_test_deadlock;
     if (n_reported != n_ctx) return 1'b0;
     foreach (q[a]) if (q[a].size() != 0) return 1'b0;
     if (due_left != 0 || free_at_cycle.size() != 0 || ev_cycle.size() != 0) return 1'b0;
+    if (staged.size() != 0) return 1'b0;
     foreach (to_free[f]) if (to_free[f].size() != 0) return 1'b0;
     return 1'b1;
   endfunction
@@ -344,6 +369,53 @@ class bnf_pool_test_deadlock;
            ));
   endtask
 
+  // Staged programs fill the write pool and wait for a die that a first read of the read
+  // minimum's size holds; the first read must fit without a free (the write pool leaves the
+  // read minimum and the reserve); once its codewords have left, the programs run and free
+  // their slots, and the staging requests still presented are served.
+  task phase3();
+    int n_wr = SLOTS;
+    int t = 0;
+    int t_read;
+    for (int k = 0; k < n_wr; k++) void'(push_req(2, 1, 1'b0, -2, 1'b1));
+    repeat (n_wr * 4 + 3 * age_limit) step();
+    n_checks++;
+    if (staged.size() != SLOTS - READ_MIN - int'(prog_max))
+      fail($sformatf(
+           "phase 3: %0d programs staged, expected %0d (read minimum %0d, reserve %0d)",
+           staged.size(),
+           SLOTS - READ_MIN - int'(prog_max),
+           READ_MIN,
+           prog_max
+           ));
+    void'(push_req(1, READ_MIN, 1'b0, -3));
+    while (!p3_read_done && t < PHASE_TIMEOUT) begin
+      step();
+      t++;
+    end
+    t_read = t;
+    n_checks++;
+    if (!p3_read_done)
+      fail($sformatf(
+           "phase 3: deadlock, a first read of %0d slots not served with %0d programs staged",
+           READ_MIN,
+           staged.size()
+           ));
+    // the first read's codewords leave (20 cycles), then the die is free for the programs
+    repeat (40) step();
+    while (staged.size() != 0) release_slot(staged.pop_front());
+    while (!idle() && t < 2 * PHASE_TIMEOUT) begin
+      step();
+      if (staged.size() != 0) release_slot(staged.pop_front());
+      t++;
+    end
+    n_checks++;
+    if (!idle()) fail("phase 3: the staging requests were not all served");
+    $display("MEASURE buf_pool deadlock phase 3: first read of %0d served after %0d cycles",
+             READ_MIN, t_read);
+    repeat (10) step();
+  endtask
+
   task run();
     vif.rst_n = 1'b1;
     #1;
@@ -354,6 +426,7 @@ class bnf_pool_test_deadlock;
     repeat (SLOTS + 4) @(negedge vif.clk);
     phase1();
     phase2();
+    phase3();
     n_checks++;
     if (int'(vif.sts_pool_free) != SLOTS)
       fail($sformatf("%0d slots free at the end, expected %0d", vif.sts_pool_free, SLOTS));

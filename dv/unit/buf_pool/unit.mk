@@ -1,6 +1,7 @@
 # Slot-credit pool unit tests: aging of allocation requests (a large request among small ones
-# that keep fitting) and the hold against re-reads of waiting recovery contexts (+test=deadlock),
-# with the pool's bound checker (boot-2ch sized pool, one build, each test on two seeds).
+# that keep fitting), the hold against re-reads of waiting recovery contexts and the read minimum
+# against staged programs (+test=deadlock), with the pool's bound checker (boot-2ch sized pool,
+# one build, each test on two seeds).
 #   make test-buf_pool              every test and seed
 BUF_POOL_DIR   = $(BUILD)/unit/buf_pool
 BUF_POOL_RUNS  := aging:1 aging:2 deadlock:1 deadlock:2
