@@ -982,11 +982,10 @@ coalescing settings, the two checkers, the code-table rule, aging, the read of a
 pairing walk and the give-back condition), with the test's own message or, for
 ``progress_behind_reads`` and ``xor_rebuild_reserve``, the cycle watchdog; ``read_behind_staging``
 at boot-2ch and ``pair_sequential`` part 1 passed there too, as they should.
-``rdfirst_bound`` fails on this tree, with its own message, in both parts at both
-configurations (listed in ``dv/known_failures.txt``): the reads-first state after a suspended
-operation lasts while any eligible read of the die waits (Die scheduler page, S9), so all nine
-reads of the stream submitted after the operation's end start before the waiting program or
-erase, which starts once the stream has drained.
+``rdfirst_bound`` passes in both parts at both configurations: the reads-first state after a
+suspended operation covers only the reads accepted for the die up to the operation's end (Die
+scheduler page, S9), so the waiting program or erase starts after those reads and before the
+stream's later reads (none of the nine later reads starts before it, bound one).
 
 Status
 ------
