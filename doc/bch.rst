@@ -735,8 +735,9 @@ of the conversion stage); ``bnf_bch_syn`` 4,820 cells with 517 flops, 11 gates;
 ``bnf_bch_eng`` (queue, BM, search, read-modify-write) 20,307 cells with 2,483 flops, 19 gates
 (the BM's degree and fail decision: the nonzero detect of the coefficients, the priority, the
 length sum and its compare). A 2 ns stage on ASAP7 at the slow corner holds about one 32-bit
-addition, so these depths are expected to meet 500 MHz; the synthesis and static timing of the
-flow have not been run on them.
+addition, so these depths are expected to meet 500 MHz; ``bnf_bch_rd``, which holds the joins
+and the engine, meets setup before placement in both configurations (``make synth``; Integration
+page).
 
 Write path (``make test-top-bch_write-<cfg>``, the RTL of this page, 20 December 2026): passes
 at both configurations; every programmed page of the BCH-enabled code matches the reference
@@ -768,8 +769,8 @@ The miscorrections are vectors with more than ``t`` errors that galois's decoder
 engine with it, decodes to another codeword (at ``t = 1`` two errors decode to a third
 position about half the time); the CRC check catches them at the top level once the recovery
 tier exists. The engine never reports success with a root count that differs from the
-locator's degree (checker of ``bnf_bch_chien``). Not run: synthesis and timing of the units on
-ASAP7 (``make synth`` covers the units of ``rtl/bnf.f`` only).
+locator's degree (checker of ``bnf_bch_chien``). The units are synthesized and timed with the
+units of ``bnf_top`` that hold them (``bnf_bch_rd``, the DMA's encoder in ``bnf_dma``).
 
 Not implemented
 ---------------
@@ -777,8 +778,8 @@ Not implemented
 The read path, the recovery step and the registers are in RTL, and the reference model
 predicts the BCH step (section "Verification"); what is not done:
 
-- The latency of the result stage and the engine at the top level is not measured, and the
-  synthesis and timing of ``bnf_bch_join`` and ``bnf_bch_rd`` have not been run.
+- The latency of the result stage and the engine at the top level is not measured; no layout
+  of ``bnf_bch_rd`` has been made.
 - A bit-flip success whose syndromes are nonzero and whose engine job fails goes to hard
   min-sum on the slot as the bit-flip decoder wrote it back (its information part over the raw
   read's parity; section "Recovery with BCH": as the decoder's failure), not on the raw read;

@@ -536,4 +536,6 @@ writer), and the driver call ``bnf_desc_sweep``. Not built or not run:
 - No sweep counters in the register file.
 - A cache-read chain across block groups reads at its first read's set (section "Use in reads
   and the retry ladder").
-- Synthesis and timing of the new logic on ASAP7 (not run for this change).
+- A layout of ``bnf_chseq`` with the tracked-offset table (``bnf_rlt_sweep`` is laid out; its
+  synthesis and that of the sequencer and the PHY adapter meet setup before placement, ``make
+  synth``).

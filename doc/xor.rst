@@ -510,7 +510,8 @@ Not yet in RTL, and weaknesses of what is:
   the completion ring is full, they wait behind the entry that waits for ring space, and the
   rebuild waits with them.
 - ``bnf_xor_rb`` has no unit testbench: it runs in the top-level tests (the test plan's XOR
-  entries) with its bound checker. The XOR units, the rebuild engine included, are not
-  synthesized yet, so their timing at 500 MHz is not measured.
+  entries) with its bound checker. The XOR units, the rebuild engine included, meet setup at
+  500 MHz before placement in both configurations (``make synth``; Integration page); they are
+  not laid out.
 - A rebuild's completion word 1 ``[13]`` (corrected by BCH) and its error-log bit ``[87]`` are
   not taken from its members (the engine's reports of the rebuild tag carry no BCH flag).

@@ -53,17 +53,19 @@ synth-clean:
 	rm -rf $(SYNTH_DIR)
 
 # One unit: the flow's synthesis (incremental: the flow's make rebuilds only what changed), then
-# STA of the netlist at both corners. Of the SDC, the flow's synthesis reads only the clock
-# period (its clock_period.txt, which it remakes whenever the SDC is newer, and which then
-# remakes the netlist): when the period it would write equals the one the netlist was made
-# with, the file is passed to the flow's make as old (-o), so that a change of port delays or
-# exceptions reruns the STA only.
+# STA of the netlist at both corners. The stack limit is raised first: with the default 8 MB
+# Yosys crashes in a clean-up pass on the enterprise-8ch scheduler. Of the SDC, the flow's
+# synthesis reads only the clock period (its clock_period.txt, which it remakes whenever the
+# SDC is newer, and which then remakes the netlist): when the period it would write equals the
+# one the netlist was made with, the file is passed to the flow's make as old (-o), so that a
+# change of port delays or exceptions reruns the STA only.
 define SYNTH_UNIT_RULE
 .PHONY: synth-unit-$(1)
 synth-unit-$(1):
 	@mkdir -p $(SYNTH_DIR)/$(1)/sta
 	@echo "synth $(1): flow (log $(SYNTH_DIR)/$(1)/flow.log)"
-	@w=$(abspath $(SYNTH_DIR)/$(1)); cp=$$$$w/results/asap7/$(1)/base/clock_period.txt; \
+	@ulimit -s unlimited 2>/dev/null || true; \
+	w=$(abspath $(SYNTH_DIR)/$(1)); cp=$$$$w/results/asap7/$(1)/base/clock_period.txt; \
 	old=; \
 	if [ -f $$$$cp ] && [ -f $$$$w/results/asap7/$(1)/base/1_2_yosys.v ]; then \
 	  $(SYNTH_ORFS) BNF_UNIT=$(1) WORK_HOME=$$$$w SDC_FILE_CLOCK_PERIOD=$$$$w/clock_period.new \
