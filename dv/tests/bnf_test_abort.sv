@@ -138,6 +138,9 @@ class bnf_test_abort extends bnf_test_base;
     env.submit(v);
     q = env.new_read(RING_BG, die_a, row0, 1, 2);
     env.submit(q);
+    // c reads q's page: a block's order is the order in which it takes commands in, whatever
+    // the rings, so c is submitted once q has been taken in, to be its successor
+    env.wait_cycles(600);
     c = env.new_read(RING_HOST_RD, die_a, row0, 0, 3);
     env.submit(c);
     env.wait_cycles(1500);
