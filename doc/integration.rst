@@ -312,20 +312,21 @@ delay, so a unit laid out on its own meets hold and setup at its ports against a
 clocked as late as its own flops (an ideal clock at the port would ask hold repair to delay
 every input by the whole insertion delay).
 
-The input-to-output paths are all those that OpenSTA finds from an input port to an output port
-of each unit synthesized in both configurations (every input timed to every output; both have
-the same paths, only deeper at enterprise-8ch). The arrivals were chosen, per net, from the
-synthesis of both configurations (``make synth`` and ``make synth SYNTH_CFG=boot``), so that
-every part of every chain (driver's flops to the port, the paths below, the port to the
-receiver's flops) meets its budget at WC and BC in both before placement, with at least 100 ps
-to spare at WC at boot-2ch; at enterprise-8ch the least left is 13.5 ps (``bnf_dma``'s
-``dh_xe_staged`` from ``enc_done_slot``). "logic" is the worst path at WC of the two
-configurations, "left" the least, over both, of the output's arrival less an input's arrival
-less that input's path. Buses are named without their index. ``bnf_qm`` and ``bnf_sched`` have
-not been synthesized with these arrivals: their rows give boot-2ch figures only, and their ends
-of the chains are not timed in either configuration. One arrival rests on the RTL alone for that
-reason: ``bnf_qm``'s ``qm_pc_open`` at 500 ps, which, like ``qm_ab_aborted`` at 500 ps, comes
-straight from a register (the open-tag bits of the queue manager's pieces).
+The input-to-output paths are all those that OpenSTA finds from an input port to an output port of
+each unit synthesized in both configurations (every input timed to every output; both have the same
+paths, only deeper at enterprise-8ch). The arrivals were chosen, per net, from the synthesis of both
+configurations (``make synth`` and ``make synth SYNTH_CFG=boot``), so that every part of every chain
+(driver's flops to the port, the paths below, the port to the receiver's flops) meets its budget at
+WC and BC in both before placement, with at least 100 ps to spare at WC at boot-2ch; at
+enterprise-8ch the least left was 13.5 ps (``bnf_dma``'s ``dh_xe_staged`` from ``enc_done_slot``),
+and is 7.9 ps in ``bnf_buf`` synthesized later with the slot pool's present write-pool rule. "logic"
+is the worst path at WC of the two configurations, "left" the least, over both, of the output's
+arrival less an input's arrival less that input's path. Buses are named without their index.
+``bnf_qm`` and ``bnf_sched`` were synthesized after the arrivals were chosen: their rows give the
+boot-2ch figures of the earlier synthesis, and their own paths meet the budgets (``bnf_qm`` in both
+configurations, ``bnf_sched`` at boot-2ch; below). ``bnf_qm``'s ``qm_pc_open`` at 500 ps, like
+``qm_ab_aborted`` at 500 ps, comes straight from a register (the open-tag bits of the queue
+manager's pieces).
 
 .. list-table::
    :header-rows: 1
@@ -715,21 +716,25 @@ time-out settings), ``bnf_dma``'s ``dh_xe_clear`` (about 650 ps (630 ps) from th
 slot), ``bnf_rcv``'s ``ph_cw_ready`` (about 640 ps (390 ps) from the codeword's slot and read
 context) and ``bnf_xor_rb``'s ``xa_tag`` (about 630 ps (270 ps) from the aborted and open tag
 vectors). The least left, at enterprise-8ch, are those of ``dh_xe_staged`` (13.5 ps),
-``cs_sw_start`` (14.2 ps) and ``cs_alloc_ready`` / ``cs_rc_alloc_ready`` (17.9 ps).
+``cs_sw_start`` (14.2 ps) and ``cs_alloc_ready`` / ``cs_rc_alloc_ready`` (17.9 ps when the
+arrivals were chosen, 7.9 ps with the slot pool's present write-pool rule).
 
-With these budgets the sixteen units other than ``bnf_qm`` and ``bnf_sched`` (which have not
-been synthesized with them) have no failing setup endpoint at WC or BC in either configuration.
-``make synth SYNTH_CFG=boot`` (441,383 cells for the sixteen, each unit times its instances):
-least slack at WC 101.0 ps (``bnf_dma``, ``dh_alloc_ready`` to ``dh_xe_clear``), at BC 136.8 ps
-(``bnf_bch_rd``, ``bc_res_ready`` to ``ev_corr``). ``make synth`` (1,687,492 cells for the
-sixteen): least slack at WC 13.5 ps (``bnf_dma``, ``enc_done_slot`` to ``dh_xe_staged``), then
-14.2 ps (``bnf_chseq``, ``cfg_retry_max`` to ``cs_sw_start``) and 17.9 ps (``bnf_buf``,
-``dh_alloc_valid`` to ``cs_alloc_ready``), all port paths; at BC 136.8 ps, the same path as at
-boot-2ch. Hold fails in ``bnf_ldpc_ms`` alone: its ``ctab_wr_data`` port drives the code-table
-macros' data pins directly, whose 50 ps hold time is above the 20 ps minimum input delay (-30.0
-ps at 323 endpoints at WC and 803 at BC at boot-2ch, 646 and 3,634 at enterprise-8ch, the BC
-ones including flops wired straight into macro data pins); every other unit meets hold at both
-corners (least slack 1.1 ps at WC, 10.0 ps at BC, a flop sampling an input port).
+With these budgets no unit synthesized has a failing setup endpoint at WC or BC in either
+configuration. ``make synth SYNTH_CFG=boot`` (555,567 cells, each unit times its instances): least
+slack at WC 84.7 ps (``bnf_qm``), then 97.3 ps (``bnf_sched``, ``cfg_age_limit`` into the aged
+flags) and 101.0 ps (``bnf_dma``, ``dh_alloc_ready`` to ``dh_xe_clear``), at BC 136.8 ps
+(``bnf_bch_rd``, ``bc_res_ready`` to ``ev_corr``). ``make synth`` (1,765,321 cells for the 17 units
+other than ``bnf_sched``, whose enterprise-8ch run did not finish in this release's flow time):
+least slack at WC 7.9 ps (``bnf_buf``, ``cs_rc_alloc_valid`` to ``cs_alloc_ready``), 13.5 ps
+(``bnf_dma``, ``enc_done_slot`` to ``dh_xe_staged``) and 14.2 ps (``bnf_chseq``, ``cfg_retry_max``
+to ``cs_sw_start``), all port paths; at BC 136.8 ps, the same path as at boot-2ch. Hold fails at
+macro input pins, by 30.0 ps, in two units: ``bnf_ldpc_ms``, whose ``ctab_wr_data`` port drives the
+code-table macros' data pins directly (their 50 ps hold time is above the 20 ps minimum input delay;
+323 endpoints at WC and 803 at BC at boot-2ch, 646 and 3,634 at enterprise-8ch, the BC ones
+including flops wired straight into macro data pins), and ``bnf_qm`` at enterprise-8ch (its
+``ds_tt_tag`` port and flops into the tag table's and prefetch RAM's macros: 12 at WC, 227 at BC);
+every other unit meets hold at both corners (least slack 1.1 ps at WC, 10.0 ps at BC, a flop
+sampling an input port).
 
 What is timed before placement. Only data pins: the reset nets are not buffered before placement
 (one net drives every flop's asynchronous set or reset), so recovery and removal checks mean
@@ -893,11 +898,33 @@ quarter period of input and output delay and the same as its minimum delay, coun
 ideal clock at the port, not the port budgets and the flop clock pin reference of "Synthesis and
 timing".
 
-Not laid out: the sixteen other units. The boot-2ch sizes of all eighteen after synthesis (``make
-synth SYNTH_CFG=boot``, unit by unit, with the port budgets above): ``bnf_ldpc_bf`` 99,303 cells
-(28 macros), ``bnf_ldpc_ms`` 89,310 (111), ``bnf_qm`` 64,083, ``bnf_sched`` 45,231, ``bnf_buf``
-37,952 (36), ``bnf_regs`` 27,533, ``bnf_chseq`` 23,055, ``bnf_bch_rd`` 21,393, ``bnf_dma``
-18,641, ``bnf_ldpc_enc`` 18,290 (9), ``bnf_rcv`` 17,081, ``bnf_phy_adapter`` 15,120,
+Under the present port budgets (``make pnr PNR_UNITS="bnf_rst_sync bnf_axi_mst bnf_ldpc_soft
+bnf_rlt_sweep"``, ``PNR_CORES`` 4, one unit after the other, then the report): four units, with
+the RTL they have in this tree and the SDC before its last budget change, which moved one input
+group of these units, ``ctab_wr_*`` of ``bnf_ldpc_soft``, to an earlier arrival (less input
+delay; the minimum delay is unchanged). Each routed with 0 router DRC violations after the last
+iteration and 0 antenna violations; no negative slack at either corner (worst slack, ps):
+
+=================  =====  ==================  =============  ============  =================
+unit               cells  die, utilization    setup WC / BC  hold WC / BC  power WC / BC, mW
+=================  =====  ==================  =============  ============  =================
+``bnf_rst_sync``   66     125.3 um^2, 6 %     396.1 / 451.8  8.6 / 11.6    0.003 / 0.004
+``bnf_axi_mst``    4,106  1,404.2 um^2, 46 %  149.4 / 238.8  22.5 / 19.4   1.86 / 3.00
+``bnf_ldpc_soft``  4,573  1,497.2 um^2, 43 %  100.6 / 180.6  16.0 / 17.6   0.41 / 0.64
+``bnf_rlt_sweep``  7,727  3,101.5 um^2, 42 %  136.0 / 341.5  10.4 / 13.1   3.48 / 5.60
+=================  =====  ==================  =============  ============  =================
+
+``bnf_rst_sync`` runs at ``BNF_UTIL_bnf_rst_sync`` 2 (its few cells leave no usable row at
+40 %). Flow and routed timing took 2, 8, 15 and 23 minutes. ``bnf_xor`` at 40 % utilization
+failed in the repair after global routing (the detailed placer found no site for a buffer,
+DPL-0036); a run at 30 % (``BNF_UTIL_bnf_xor=30``) was not made.
+
+Not laid out: the fourteen other units (``bnf_phy_adapter`` and ``bnf_chseq`` only under the
+earlier SDC, above). The boot-2ch sizes of all eighteen after synthesis (``make synth
+SYNTH_CFG=boot``, unit by unit, with the present port budgets): ``bnf_ldpc_bf`` 99,669 cells (28
+macros), ``bnf_ldpc_ms`` 88,848 (111), ``bnf_qm`` 64,319, ``bnf_sched`` 49,688, ``bnf_buf``
+38,129 (36), ``bnf_regs`` 27,715, ``bnf_chseq`` 23,055, ``bnf_bch_rd`` 21,393, ``bnf_dma``
+18,641, ``bnf_ldpc_enc`` 18,379 (9), ``bnf_rcv`` 17,081, ``bnf_phy_adapter`` 15,120,
 ``bnf_xor_rb`` 12,891 (18), ``bnf_xor`` 8,119 (34), ``bnf_rlt_sweep`` 7,142, ``bnf_ldpc_soft``
 4,070, ``bnf_axi_mst`` 3,127, ``bnf_rst_sync`` 6. At the adapter's rate on this machine (about
 7,500 cells an hour) a unit of more than about 30,000 cells (``bnf_ldpc_bf``, ``bnf_ldpc_ms``,

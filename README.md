@@ -97,27 +97,35 @@ overrides of `bnf_top`.
 
 ## Release 1.0
 
-The VERSION register reads 1.0 (`BNF_VERSION_VALUE` in `sw/bnf_regs.h`). Release 1.0 is the
-first release's feature set: the queue manager, AXI master, die scheduler (suspend and resume,
-multi-plane pairing, cache-read chaining, reads bound behind programs and erases), channel
-sequencers and PHY adapters, buffer manager and DMA, the codec (encoder, bit-flip, soft-read
-combiner, layered min-sum, recovery ladder) and the register file, at both configurations, with
-the figures of "Measured results" (each with the make target that measured it) and the list of
-"Known issues". The tree also carries the next release's units, wired into `bnf_top` and tested
-at the top level but not part of 1.0's scope: cross-die XOR parity with rebuild reads, the outer
-BCH code with its read path, and read-level tracking with the sweep command. Sign-off state of
-1.0: `make lint`, `make test`, `make elab` and `make formal` in the CI command; `make synth` of
-enterprise-8ch unit by unit and of boot-2ch whole; `make pnr` of two boot-2ch units; `make gls`
-on the boot-2ch netlist of this release's start; `make mutants` on this tree (29 killed, one
-waived); `make coverage` complete at boot-2ch on the tree of this release's start and not run at
-enterprise-8ch (see "Known issues").
+The VERSION register reads 1.0 (`BNF_VERSION_VALUE` in `sw/bnf_regs.h`). Release 1.0 is the first
+release's feature set: the queue manager, AXI master, die scheduler (suspend and resume, multi-plane
+pairing, cache-read chaining, reads bound behind programs and erases), channel sequencers and PHY
+adapters, buffer manager and DMA, the codec (encoder, bit-flip, soft-read combiner, layered min-sum,
+recovery ladder) and the register file, at both configurations, with the figures of "Measured
+results" (each with the make target that measured it) and the list of "Known issues". The tree also
+carries the next release's units, wired into `bnf_top` and tested at the top level but not part of
+1.0's scope: cross-die XOR parity with rebuild reads, the outer BCH code with its read path, and
+read-level tracking with the sweep command. Sign-off state of 1.0: `make lint`, `make test`, `make
+elab` and `make formal` in the CI command; `make synth` of enterprise-8ch and of boot-2ch unit by
+unit with the unit-port budgets of `syn/bnf_top.sdc` (setup met at both corners in every unit at
+boot-2ch and in every unit but `bnf_sched` at enterprise-8ch, whose run did not finish; hold missed
+before clock-tree synthesis by 30 ps at macro pins of `bnf_ldpc_ms` and, at enterprise-8ch,
+`bnf_qm`); `make pnr` of 4 of the 18 boot-2ch units (each routed clean, no negative slack); `make
+gls` on a boot-2ch netlist of an earlier tree; `make mutants` on an earlier tree (29 killed, one
+waived; the rows whose lines moved since are re-pointed, and only M22 and M23 run again: killed);
+`make coverage` complete at boot-2ch on an earlier tree and not run at enterprise-8ch (see "Known
+issues").
 
 ## Features as they stand
 
 - Queue manager: four submission rings with tail doorbells, prefetch of up to 8 descriptors per
   ring in multi-descriptor bursts, weighted ring arbitration, tag table with free list and per-ring
-  reserve, descriptor validation, out-of-order completion ring with phase bit and full-ring
-  backpressure, fetch-error completions, abort by command id.
+  reserve, descriptor validation, a staging queue of one entry per tag (a program waiting for its
+  host data holds only its tag) with a window of 8 staging jobs (while it is full, a ring whose
+  oldest descriptor is a program waits and the other rings' descriptors are taken in, so a host
+  read with a reserved tag is never held back by programs), out-of-order completion ring with
+  phase bit (taken when the entry issues) and full-ring backpressure, fetch-error completions,
+  abort by command id.
 - AXI master: descriptor fetch, DMA reads and writes, completion writes; INCR bursts of at most
   16 beats inside 4 KiB, 16 IDs by source, per-source outstanding limits, SLVERR/DECERR routed to
   the owning command, register slices on all five channels.
@@ -125,10 +133,14 @@ enterprise-8ch (see "Known issues").
   erase/maintenance), same-block submission order (across rings, the order in which the block
   takes commands in, not that of the doorbell writes), reads first with aging of background
   reads, writes and erases (an aged head before every head of its die accepted after it, the
-  oldest first), two-level pipelined arbitration, program staging, re-read entries for the
+  oldest first), two-level pipelined arbitration (the channel's round robin moves on an issue
+  or leave only, so a dropped decision keeps its die's turn), program staging, re-read entries
+  for the
   recovery controller, offline dies and die reset; program and erase suspend for reads (one
   suspend per operation, resume by read count, time or no read waiting, retry and soft re-reads
-  served while suspended, a suspend that crosses the operation's completion); multi-plane pairing over a
+  served while suspended, a suspend that crosses the operation's completion; after a suspended
+  operation ends, the reads accepted up to then go before any program or erase, later ones
+  do not hold the die's aged programs and erases back); multi-plane pairing over a
   four-entry window of each queue (one window walker per channel), with a bounded hold of a
   staged program head while its plane partner stages (`SCHED_CTRL.pair_hold`), and a partner
   that waited for its predecessor paired once the predecessor's done releases it (sequential
@@ -165,7 +177,9 @@ enterprise-8ch (see "Known issues").
   staged slots.
 - Buffer manager and DMA: banked one-port slot RAMs with per-bank arbiters, slot credits with a
   read pool, aging of allocation requests and a reserve for the re-reads of waiting recovery
-  contexts (so a large request is not starved and the hold cannot deadlock the pool),
+  contexts (so a large request is not starved and the hold cannot deadlock the pool), program
+  staging that leaves the read minimum on top of that reserve (so a first read that holds a die
+  fits whatever dies the staged programs wait for),
   host-to-slot with CRC-32 insertion, slot-to-host with CRC-32 check, in any order.
 - Codec: code-table copies written by broadcast, encoder (two circulants per cycle at
   enterprise), bit-flip decoders, layered offset min-sum decoder with two codewords in flight and
@@ -177,7 +191,9 @@ enterprise-8ch (see "Known issues").
   acceptance reaches the min-sum decoder with the pair, so a code-table write between the two
   units' acceptances cannot split it); a code-table write and the units' job acceptance are one
   decision (the write is decided in its one APB wait state, and no job of its code is accepted
-  until the word is in every copy; `make test-bf-boot-bf_ctab_race-1`).
+  until the word is in every copy; `make test-bf-boot-bf_ctab_race-1`); one code-table rule
+  (`rtl/include/bnf_ctab_rule.vh`) shared by every copy and the register file: a code that fails
+  it is not loaded (CTAB_STATUS shows it rejected) and its commands complete INVALID.
 - Outer BCH code (`rtl/bch`, in `rtl/bnf.f`): GF(2^15) with x^15 + x + 1, t from 0 to 8 (4 at
   boot-2ch, `BCH_T_MAX`) per code in header word 2 of the code table, kept and checked by the
   register file (BCH_STATUS); one BCH-enabled code per configuration (131 + 13 block columns
@@ -223,7 +239,8 @@ enterprise-8ch (see "Known issues").
   the die model's failed-die mode (every read noise, or the die stuck busy), the reference
   model's parity pages, rebuilt sectors and statuses, and the top-level tests `xor_stripe`,
   `xor_double_fail`, `xor_incomplete`, `xor_abort`, `xor_mix`, `xor_rebuild_latency` and
-  `xor_prog_throughput`, `xor_reset`, `xor_reset_decode` and `xor_rebuild_tags` (the Test
+  `xor_prog_throughput`, `xor_reset`, `xor_reset_decode`, `xor_rebuild_tags` and
+  `xor_rebuild_reserve` (the Test
   plan page, "Cross-die XOR parity top-level tests"); a bound checker of every completion's
   XOR fields at the AXI port (`bnf_xor_cpl_chk`) and one of the rebuild engine
   (`bnf_xor_rb_chk`). Rebuild reads (`bnf_xor_rb`): the member list fetched over AXI, one internal read per
@@ -259,7 +276,7 @@ except where a row says otherwise. Targets are the requirements' (enterprise-8ch
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 99.2% of lines, 98.4% of branches in total, every unit at least 92.2% (the lowest: `rtl/xor` branches); 246 of 282 covergroup bins, 17 ignored: one complete run of all 161 boot-2ch tests on the tree of this release's start (before the rebuild engine, BCH read path, sweep and the two stimulus tests `ring_matrix` and `tier_code`, which hit 23 of the 36 bins left and were run with coverage on their own); enterprise-8ch not run | `make coverage COV_CFGS=boot` |
 | SymbiYosys proofs (FIFOs, arbiter, credit counter, slot credits, tag free list) | every task a full proof | 17 of 17 tasks proved (abc pdr or k-induction), 423 s for `make -j2 formal` on the shared machine, longest task 241 s | `make formal` |
-| one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived, on this tree (the table's lines re-pointed after this release's changes; 21 minutes with three rows at a time) | `make mutants` |
+| one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived, on an earlier tree (21 minutes with three rows at a time); the rows' lines re-pointed to their statements after the later changes, and M22 and M23, whose scheduler files changed last, run again on this tree: both killed | `make mutants`, `make mutants MUTANTS=M22,M23` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
 
 Sequential multi-plane programs, breakdown (`make test-top-program_throughput-enterprise`, its
@@ -306,27 +323,28 @@ be on the same plane (the die model's cache register is per plane). The bit-flip
 busy 28.8% and 17.6% of the window's core cycles, and a codeword waited with both busy in 0.6%
 of them. The run took 946 s in the CI run below.
 
-Synthesis and static timing (`make synth`, enterprise-8ch, ASAP7, stock OpenROAD flow
-synthesis, unit by unit: the units add up to about 2.3 million cells, far past one run on this
-machine; each repeated unit once; timed before placement on data pins after the flow's
-electrical repair, ideal clocks, no wire parasitics; core clock 500 MHz, PHY clocks 200 MHz):
+Synthesis and static timing (`make synth`, enterprise-8ch, and `make synth SYNTH_CFG=boot`,
+ASAP7, stock OpenROAD flow synthesis, unit by unit, each repeated unit once: the enterprise-8ch
+units add up to about 2 million cells, far past one run on this machine; timed before placement
+on data pins after the flow's electrical repair, ideal clocks, no wire parasitics; core clock
+500 MHz, PHY clocks 200 MHz; every unit port with the arrival budget of `syn/bnf_top.sdc`,
+Integration page, "Port budgets of the units"), every unit synthesized with the RTL of this tree:
 
 | figure | measured | make target |
 |---|---|---|
-| setup, slow corner (WC), core clock | no failing endpoint in any unit; least slack 11.8 ps (`bnf_sched`, from its `qm_abort_valid` input port, 500 ps input delay, into the queue heads), 104.5 ps (`bnf_ldpc_ms`), 127.5 ps (`bnf_buf`); the scheduler's paths from its `cs_done_*` ports now pass (they failed by 227 ps at the last landing, before the done input stage) | `make synth` |
-| setup, slow corner, PHY clock | no failing endpoint; least slack 1,241 ps (`bnf_phy_adapter`) | `make synth` |
-| setup, fast corner (BC) | no failing endpoint; least slack 580.8 ps (`bnf_buf`) | `make synth` |
-| hold, slow corner | no failing endpoint; least slack 47.7 ps | `make synth` |
-| hold, fast corner, core clock | fails: -2.0 ps at 3,289 endpoints (`bnf_ldpc_ms` 2,987, `bnf_qm` 302), each a flop straight into a macro data pin; every other unit passes (`bnf_sched` 28.3 ps least slack) | `make synth` |
-| cells, area, macros (each unit times its instances) | 2,301,669 cells, 433,007 um^2 (`bnf_sched` 739,649 cells and 79,349 um^2 of it); 288 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 6 fakeregfile_64x64 | `make synth` |
+| setup, slow corner (WC), core clock | no failing endpoint in any unit of either configuration; least slack at enterprise-8ch 7.9 ps (`bnf_buf`, its `cs_rc_alloc_valid` input to its `cs_alloc_ready` output, inside the ports' budgets), 13.5 ps (`bnf_dma`), 14.2 ps (`bnf_chseq`), in the 17 units other than `bnf_sched`, whose enterprise-8ch synthesis did not finish in this release's flow time (see the known issues); at boot-2ch 84.7 ps (`bnf_qm`), every unit | `make synth`, `make synth SYNTH_CFG=boot` |
+| setup, slow corner, PHY clock | no failing endpoint; least slack 1,291.2 ps (`bnf_phy_adapter`, enterprise-8ch) | `make synth` |
+| setup, fast corner (BC) | no failing endpoint; least slack 136.8 ps (`bnf_bch_rd`, both configurations) | `make synth` |
+| hold, both corners | fails in two units only, each by 30.0 ps at macro input pins: `bnf_ldpc_ms` (its `ctab_wr_data` port straight into the code-table macros' data pins, hold time 50 ps against the 20 ps minimum input delay, and flops wired straight into macro data pins; 646 endpoints at WC and 3,634 at BC at enterprise-8ch, 323 and 803 at boot-2ch) and, at enterprise-8ch, `bnf_qm` (its `ds_tt_tag` port and flops into the tag table's and prefetch RAM's macro pins; 12 at WC, 227 at BC); every other unit passes (least 1.1 ps at WC, 10.0 ps at BC, a flop sampling an input port) | `make synth` |
+| cells, area, macros (each unit times its instances) | enterprise-8ch 1,765,321 cells, 412,174 um^2 for the 17 units other than `bnf_sched` (376 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 8 fakeregfile_64x64); boot-2ch 555,567 cells, 146,427 um^2 (88 fakeram7_128x64, 19 fakeram7_256x32, 129 fakeregfile_128x64) | `make synth` |
 
-These figures are of the tree before the latest changes: every unit was synthesized then (the
-six units that had changed in one `make synth SYNTH_UNITS=...` run, the other eight earlier the
-same day). Not synthesized since: the sequencer's requeue, chain-close release and status-read
-hold, the PHY adapter's program slot release, the scheduler's requeue, the register file's
-code-table wait state and the codec units' code-table hold (`bnf_chseq`, `bnf_phy_adapter`,
-`bnf_sched`, `bnf_regs`, `bnf_ldpc_*`), and the outer BCH and read-level tracking units, which
-have never been synthesized.
+`make synth` fails on these hold figures (its check counts every failing endpoint): hold repair
+at macro pins is the layout flow's, after clock-tree synthesis, and neither unit has been laid
+out (see the known issues). Flow time: the 16 units other than `bnf_qm` and `bnf_sched` took 35
+minutes at enterprise-8ch and about 20 at boot-2ch (two units at a time); with the default stack
+limit of 8 MB, Yosys crashed in a clean-up pass on `bnf_sched` at enterprise-8ch, so
+`syn/synth.mk` now raises the limit for each unit's flow (the run of `bnf_sched` was made with
+the limit raised by hand, the same setting).
 
 Synthesis of the whole boot-2ch top as one run (`make synth SYNTH_CFG=boot SYNTH_MODE=top`,
 same flow and corners, timed before placement, on the tree of this release's start, 26 minutes
@@ -355,33 +373,47 @@ word; Berlekamp-Massey 3 t + 3 cycles; Chien search 1,048 cycles per codeword at
 (16 positions per cycle) and 4,176 at boot-2ch (4 per cycle); engine at most 1,140 and 4,224
 cycles from a job to its result. Read-level tracking units (`make test-rlt`, unit testbench):
 ones count 4 cycles after a codeword's last word, valley 5 cycles after its sweep, table
-response the cycle after its read. Last full run of the CI command (`.ci/run` on a fresh clone, empty HOME, `CI=true`, a PATH
-whose `python3` is the system Python, so the run put NumPy and galois into a virtual
-environment of its own; `taskset -c 0-6`, seven job slots on the eight-core machine, with a
-coverage run and a gate-level build beside it): lint (39 checks), elab and formal (17 proofs)
-passed; 356 tests passed, 1 known failure (`read_throughput` at 84.6%) and 2 failed:
-`xor_incomplete` at both configurations, where the model and the rebuild engine read the failed
-mask of a rebuild refused for an invalid list entry differently and, at boot-2ch, the engine
-missed an invalid last entry of a list (entry index of a 64-bit beat). Both were corrected after
-the run (the page's reading, no codeword in the mask, for the model; the beat's entry index in
-the RTL), and every XOR top-level test that makes a rebuild read passes at boot-2ch and
-`xor_incomplete` at enterprise-8ch with the corrections (`make test-top-<test>-<cfg>`, one by
-one; `make lint` and `make elab` pass on the corrected tree). The test runs added up to about 23,100 s (enterprise-8ch 17,500 s, boot-2ch 5,500 s); the
-longest were `progress_same_die` (1,566 s) and `progress_lane` (1,207 s) at enterprise-8ch,
-`xor_prog_throughput` (972 s), `read_throughput` (800 s) and `program_throughput` (657 s); the
-run took 64 minutes of wall time (20,362 s of CPU). On two cores (`taskset -c 0,1 bash
-.ci/run`) the CI command has not been run: from those test seconds it would take over three
-hours, against a target of 60 minutes (Test plan page, "Simulation cost").
-Layout (`make pnr`, boot-2ch, ASAP7, stock OpenROAD flow through detailed routing, unit by
-unit: boot-2ch synthesizes whole to 446,405 cells, past one layout run on this machine; core
-clock 500 MHz, PHY clocks 200 MHz; run on the tree of this release's start, before the
-parallel RTL changes of this release were merged):
+response the cycle after its read.
 
-| unit | result | make target |
-|---|---|---|
-| `bnf_phy_adapter` (one channel, both clocks and their crossings) | routed, 0 DRC and 0 antenna violations; setup worst slack 535.0 ps (`clk`) and 1,141.9 ps (`phy_clk_0`) at WC, 728.0 / 1,338.7 ps at BC; hold 59.1 / 60.5 ps at WC, 27.0 / 26.9 ps at BC (no negative slack, TNS 0); 15,426 cells, no macros, die 5,702.5 um^2, 42% utilization; 4.57 mW at WC, 7.36 mW at BC (default activity) | `make pnr PNR_UNITS=bnf_phy_adapter` |
-| `bnf_chseq` (one channel's sequencer) | routed, 0 DRC and 0 antenna violations; setup worst slack 544.5 ps at WC, 1,089.8 ps at BC; hold 81.2 ps at WC, 37.1 ps at BC (no negative slack, TNS 0); 21,232 cells, no macros, die 6,953.1 um^2, 42% utilization; 6.18 mW at WC, 9.83 mW at BC (default activity); laid out on the tree of this release's start, before its sequencer changes (the read confirms' tWB and the tracked-offset table) were merged | `make pnr PNR_UNITS=bnf_chseq` |
-| `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf`, `bnf_qm` | not laid out yet (see the known issues) | `make pnr` |
+Last full run of the CI command (`.ci/run` on a fresh clone of this tree before its last test
+change, empty HOME, `CI=true`, a PATH whose `python3` is the system Python, so the run put NumPy and
+galois into a virtual environment of its own; `taskset -c 0-6`, seven job slots on the eight-core
+machine, beside a synthesis run and other test runs): lint (39 checks), elab and formal (18 proofs)
+passed; 403 tests passed, 1 known failure (`read_throughput` at 84.6%) and 1 failed: `abort` part 0
+at boot-2ch, whose host read of the background read's page was taken in first (the rings are
+arbitrated, and a block's order is the order in which it takes commands in), so the aborted
+background read waited for that read's issue. The test now submits the host read once the background
+read has been taken in; part 0 passes with it at both configurations (`make test-top-abort-p0-boot`,
+`make test-top-abort-p0-enterprise`, one by one after the run; part 1, which passed in the run, does
+not take that step). The test runs added up to about 17,400 s (enterprise-8ch 12,600 s, boot-2ch
+4,600 s); the longest were `progress_same_die` (917 s) and `progress_lane` (912 s) at
+enterprise-8ch, `xor_prog_throughput` (699 s), `read_throughput` (556 s) and `program_throughput`
+(460 s); the run took 49 minutes of wall time. On two cores (`taskset -c 0,1 bash .ci/run`) the CI
+command has not been run: from those test seconds it would take over two hours, against a target of
+60 minutes (Test plan page, "Simulation cost").
+
+Layout (`make pnr`, boot-2ch, ASAP7, stock OpenROAD flow through detailed routing, unit by unit,
+a repeated unit once: boot-2ch synthesizes whole to 446,405 cells, past one layout run on this
+machine; core clock 500 MHz, PHY clocks 200 MHz; the unit-port budgets of `syn/bnf_top.sdc`,
+port delays counted from a clock pin of the unit's own flops; routed timing with the extracted
+parasitics and propagated clocks; power from the flow's default activity). Four units, laid out
+with the RTL they have in this tree and the SDC before its last budget change, which moved only
+one input group of these units, `ctab_wr_*` of `bnf_ldpc_soft`, to an earlier arrival (less
+input delay, the minimum delay unchanged); 2, 8, 15 and 23 minutes of flow and routed timing,
+detailed routing ending with 0 violations in each:
+
+| unit | cells (after layout) | die, utilization | setup worst slack WC / BC | hold worst slack WC / BC | DRC, antenna | power WC / BC | make target |
+|---|---|---|---|---|---|---|---|
+| `bnf_rst_sync` | 66 | 125.3 um^2, 6% (`BNF_UTIL_bnf_rst_sync` 2) | 396.1 / 451.8 ps | 8.6 / 11.6 ps | 0, 0 | 0.003 / 0.004 mW | `make pnr PNR_UNITS="bnf_rst_sync bnf_axi_mst bnf_ldpc_soft bnf_rlt_sweep"` |
+| `bnf_axi_mst` | 4,106 | 1,404.2 um^2, 46% | 149.4 / 238.8 ps | 22.5 / 19.4 ps | 0, 0 | 1.86 / 3.00 mW | `make pnr PNR_UNITS="bnf_rst_sync bnf_axi_mst bnf_ldpc_soft bnf_rlt_sweep"` |
+| `bnf_ldpc_soft` | 4,573 | 1,497.2 um^2, 43% | 100.6 / 180.6 ps | 16.0 / 17.6 ps | 0, 0 | 0.41 / 0.64 mW | `make pnr PNR_UNITS="bnf_rst_sync bnf_axi_mst bnf_ldpc_soft bnf_rlt_sweep"` |
+| `bnf_rlt_sweep` | 7,727 | 3,101.5 um^2, 42% | 136.0 / 341.5 ps | 10.4 / 13.1 ps | 0, 0 | 3.48 / 5.60 mW | `make pnr PNR_UNITS="bnf_rst_sync bnf_axi_mst bnf_ldpc_soft bnf_rlt_sweep"` |
+Laid out before, under the earlier SDC (a quarter period of input and output delay at every unit
+port, the same as its minimum delay) and on trees that predate later RTL changes of theirs:
+`bnf_phy_adapter` (one channel, both clocks: 15,426 cells, setup 535.0 ps on `clk` and 1,141.9 ps
+on `phy_clk_0` at WC, hold 27.0 ps at BC, 0 DRC and antenna violations) and `bnf_chseq` (one
+channel: 21,232 cells, setup 544.5 ps at WC, hold 37.1 ps at BC, 0 violations). Not laid out:
+see the known issues.
 
 ## Known issues
 
@@ -404,23 +436,24 @@ parallel RTL changes of this release were merged):
   the architecture allows it to stage while plane one transfers, which is not built (it costs
   946 PHY cycles per die gap at enterprise-8ch and about half of the gap at boot-2ch, 3,439 of
   7,153).
-- Hold at the fast corner before clock-tree synthesis misses by 2.0 ps at 3,289 endpoints
-  (`bnf_ldpc_ms`, `bnf_qm`; `make synth`): flops wired straight into macro data pins whose hold
-  time (50 ps) is above a flop's fastest clock-to-output with ideal clocks; hold repair after
-  clock-tree synthesis is the layout flow's, and no layout of these units has been run. The
-  whole boot-2ch top shows the same at 480 endpoints (`make synth SYNTH_CFG=boot
-  SYNTH_MODE=top`).
-- The scheduler meets setup at the slow corner by 11.8 ps only (`make synth`): the least-slack
-  paths run 32 levels from its `qm_abort_valid` input port (the unit's SDC gives input ports 500
-  ps of the 2 ns period; inside the whole chip the port is driven by a flop of the queue
-  manager's abort stage, but the whole chip has not been timed) through the abort mark into the
-  queue heads. The scheduler is 739,649 cells; its per-tag counts of reads in recovery (a 64-bit
-  population count in the insertion update, three 64-to-1 selects in the close stage) are new
-  in this release.
+- Hold before clock-tree synthesis misses by 30.0 ps at macro input pins in `bnf_ldpc_ms` (both
+  configurations: its `ctab_wr_data` input drives the code-table macros' data pins, whose hold
+  time of 50 ps is above the 20 ps minimum input delay, and flops feed macro data pins
+  directly) and in `bnf_qm` at enterprise-8ch (its `ds_tt_tag` input and flops into macro
+  pins), so `make synth` fails on hold; hold repair after clock-tree synthesis is the layout
+  flow's, and neither unit has been laid out. Setup meets every unit-port budget of
+  `syn/bnf_top.sdc` in both configurations (the budgets were moved once, from both
+  configurations' synthesis, after the first enterprise-8ch run missed by up to 138.9 ps at
+  four units' port paths), but at enterprise-8ch by little: 7.9 ps (`bnf_buf`), 13.5 ps
+  (`bnf_dma`), 14.2 ps (`bnf_chseq`) before placement, which layout may use up.
+- `bnf_sched` at enterprise-8ch has no synthesis of this tree: its run did not finish within
+  this release's flow time (after a crash at the default 8 MB stack limit, the rerun spent over
+  an hour in technology mapping); its last enterprise-8ch timing is of an earlier tree and the
+  earlier budgets (setup met by 11.8 ps). At boot-2ch it meets setup (97.3 ps) and hold.
 - CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: about
-  64 minutes on seven job slots at the last run (about 23,100 s of test runs, so over three
-  hours estimated on two cores, not run), after 82 minutes (24,100 s) and 86 minutes on six
-  slots (19,600 s) at the landings before. Attempts: one make with every build and
+  49 minutes on seven job slots at the last run (about 17,400 s of test runs, so over two hours
+  estimated on two cores, not run), after 64 minutes (23,100 s), 82 minutes (24,100 s) and 86
+  minutes on six slots (19,600 s) at the landings before. Attempts: one make with every build and
   test run longest first; the rotators' next-state logic under their enable and a quieter PHY
   model drive; long tests split into parts; the multi-plane tests' dies given their commands
   channel first; the sequencer-engine, FIFO and round-robin checkers sampled through one vector
@@ -443,8 +476,8 @@ parallel RTL changes of this release were merged):
   `bnf_xor_rb.v` is 720 lines and `bnf_dma_h2s.v` 976 (the staging path with the stripe and the
   outer BCH stages), past the 600-line mark (to be split). Possible long paths, not timed: the
   open-tag lookup of up to 8 member tags into the abort-by-tag request, the member-tag lookups
-  in the completion writer and the DMA, the 31-to-1 list-entry select into the intake. The XOR
-  units are not synthesized.
+  in the completion writer and the DMA, the 31-to-1 list-entry select into the intake: they meet
+  setup in `make synth` (no failing path in `bnf_xor_rb`, `bnf_qm`, `bnf_dma`), not laid out.
 - Read-level sweep: an abort in the few cycles while a sweep sits in the sequencer's operation
   register, or after the result writer's tag lookup, does not stop its apply (the completion is
   ABORTED); the sequencer takes `sweep_num` when its engine loads the sweep, a few cycles after
@@ -453,21 +486,26 @@ parallel RTL changes of this release were merged):
   `sweep_num` of 0 or above 8, an abort after the last read, a tie in the top-level counts (the
   tie rule runs in the unit vectors only). No bound checker for the sweep controller or the
   DMA's result writer. A cache-read chain across block groups reads at its first read's set.
-  Not synthesized (the Read-level tracking page, "Not implemented").
 - The outer BCH code: the result stage adds two register cycles to every decoder result, with
   BCH off too (`read_latency` 351 to 356 core cycles at enterprise-8ch); BCH_CTRL.en resets to
   1, so a min-sum stop at the limit on a BCH-enabled code costs one engine job before the next
   tier; the correction engine takes about 1,100 cycles per codeword at enterprise-8ch (4,200
   at boot-2ch), so it keeps up with at most about one codeword in three; `bnf_bch_join` and
-  `bnf_bch_rd` have no unit testbench (bound checker and top-level tests); the BCH units are not
-  synthesized (the Outer BCH code page, "Not implemented").
-- `make pnr` has laid out two units, `bnf_phy_adapter` and `bnf_chseq` (one channel), both
-  on trees that predate later RTL changes of theirs and neither laid out again since;
-  `bnf_ldpc_ms`, `bnf_sched`, `bnf_buf` and `bnf_qm` have not been laid out: the sequencer's
-  21,232 cells took 2 hours 55 minutes on the shared machine (detailed routing 1 hour 49
-  minutes, five iterations), and one flow run at a time fits; this release's flow slot went to
-  the synthesis of the whole boot-2ch top for the gate-level run. `make pnr` as a whole has
-  therefore not passed.
+  `bnf_bch_rd` have no unit testbench (bound checker and top-level tests); `bnf_bch_rd` is
+  synthesized, not laid out (the Outer BCH code page, "Not implemented").
+- `make pnr` (boot-2ch, unit by unit, a repeated unit once) has not passed as a whole: of the
+  18 units of `bnf_top`, four are routed with no DRC or antenna violation and no negative setup
+  or hold slack at either corner (`bnf_rst_sync`, `bnf_axi_mst`, `bnf_ldpc_soft`,
+  `bnf_rlt_sweep`; "Measured results"); the other 14 are not laid out. `bnf_ldpc_bf` (99,669
+  cells at boot-2ch), `bnf_ldpc_ms` (88,848), `bnf_qm` (64,319), `bnf_sched` (49,688) and `bnf_buf`
+  (38,129) are each past what one layout run routes here (about 7,500 to 30,000 cells an hour,
+  one flow run at a time); `bnf_xor` (its layout at 40% utilization failed: the detailed placer
+  found no site for a buffer of the repair after global routing), `bnf_xor_rb`,
+  `bnf_phy_adapter`, `bnf_rcv`, `bnf_ldpc_enc`, `bnf_dma`, `bnf_bch_rd`, `bnf_chseq` and
+  `bnf_regs` did not fit this release's flow time, which went to the four layouts and to `make
+  synth` of both configurations with the present budgets. `bnf_phy_adapter` and `bnf_chseq` had
+  been laid out under the earlier SDC (a quarter period at each unit port, the same as its
+  minimum delay). `make pnr`'s report fails while any unit has no layout.
 - The gate-level run (`make gls`) passed on the boot-2ch netlist of this release's start (the
   whole top synthesized before this release's rebuild engine, BCH read path and sweep were
   merged), not on the netlist of this tree; it runs `program_read` and `suspend_soft` (a
@@ -502,6 +540,33 @@ parallel RTL changes of this release were merged):
   completion entry whose write failed keeps the phase bit of its last successful write: software
   that steps over a lost entry (CQ_TAIL lost count, ERR_STATUS completion-write error) first
   writes the current pass's phase into that entry's phase bit.
+- Die scheduler: an aged program or erase closes an open cache-read chain even when the chain's
+  next reads are older than it (throughput only, at short age limits); an aborted read still at its
+  queue head counts as a waiting read for a suspend (S1), so a program or erase can be suspended for
+  nothing and spend its one suspend (`sched_dep` seed 77 at enterprise-8ch, not registered, fails on
+  it). `sched_random` seed 113 at enterprise-8ch (not registered) fails in the ordering model, which
+  counts an aborted program still staging as a staging dependency entry; the RTL follows the page
+  there. Of seeds 1 to 128 of both tests at both configurations, run on the tree before the
+  reads-first bound, only these two failed.
+- Tag reserves with XOR rebuild reads: a ring's reserve can be one tag short while a rebuild's
+  first member read holds a tag, when the rebuild read was taken inside its ring's reserve with
+  two or more of it unused, or when a reserve is raised while tags are held (Queue manager page,
+  "Tag allocation and decode"); every rebuild still completes.
+- Code-table rule: a code is loaded only if its information part is the sector's (16,640 bits,
+  16,768 with the outer BCH code), so with BC_MAX 144 only Z = 128 codes are usable at
+  enterprise-8ch (and Z = 32 at boot-2ch), though the RTL takes Z from 32 to 128.
+- Slot pool at boot-2ch: the reset read minimum (`pool_read_min` 4) guarantees first reads of
+  up to 4 codewords while staged programs hold slots; a larger first read needs a larger read
+  minimum, which 16 slots cannot give beside an 8-codeword program (Buffer manager page,
+  "Progress reserve and freedom from deadlock"). Enterprise-8ch's reset value covers every
+  first read.
+- Test cases that one configuration cannot build: `read_behind_staging` at boot-2ch (the
+  host-read reserve leaves the programs fewer tags than the staging window's 8 jobs, so it
+  checks the bound only), `mp_read_giveback` at enterprise-8ch (its decoders fail the die's
+  codewords while the page is still on the bus, so the pair finds free slots; boot-2ch only),
+  `progress_behind_reads` (needs boot-2ch's 16 slots; boot-2ch only), `ctab_unusable` at
+  enterprise-8ch (a different refused code: Z 64 with too short an information part). The
+  completion-writer checker would flag a ring that wraps past the top of the AXI address space.
 - The scheduler's staging count relies on an ordering of the queue manager and the DMA (no
   staging report precedes its program's acceptance; Die scheduler page, rule 4).
 - With the randomizer on, the default soft-read table gives half of the weak bits the least
@@ -527,9 +592,8 @@ parallel RTL changes of this release were merged):
 - The mutant check's one waived row (M18, every min-sum circulant shift lowered by one) is
   waived as equivalent by argument (the same checks, renumbered within a block row), not by an
   eqy or mcy proof.
-- `sched_random` seed 3 at enterprise-8ch passes its idle-channel bound (rule 6) by one cycle: a
-  change of the testbench's process structure that changed its random stream made it fail;
-  not yet understood.
+- `sched_random` seed 3 at enterprise-8ch passed its idle-channel bound (rule 6) by one cycle
+  before the channel round robin moved on carried-out decisions only; not re-examined since.
 - A read queued behind a queued program or erase of its block waits for that operation, which
   then goes next on its die (Die scheduler page, "Reads behind a program or erase of their
   block"); the read can still wait behind a second program or erase in the cases listed there
