@@ -343,8 +343,9 @@ at macro pins is the layout flow's, after clock-tree synthesis, and neither unit
 out (see the known issues). Flow time: the 16 units other than `bnf_qm` and `bnf_sched` took 35
 minutes at enterprise-8ch and about 20 at boot-2ch (two units at a time); with the default stack
 limit of 8 MB, Yosys crashed in a clean-up pass on `bnf_sched` at enterprise-8ch, so
-`syn/synth.mk` now raises the limit for each unit's flow (the run of `bnf_sched` was made with
-the limit raised by hand, the same setting).
+`syn/synth.mk` now raises the limit for each unit's flow (the rerun of `bnf_sched`, with the
+limit raised by hand to the same setting, passed that point and did not finish within this
+release's flow time).
 
 Synthesis of the whole boot-2ch top as one run (`make synth SYNTH_CFG=boot SYNTH_MODE=top`,
 same flow and corners, timed before placement, on the tree of this release's start, 26 minutes
