@@ -548,7 +548,7 @@ module bnf_sched_ent #(
           e_rdf_q[i] <= 1'b0;
         end else if (ins_upd_q && ins_e_q == i[EW-1:0]) begin
           e_rdf_q[i] <= rdf_ins[ins_die_q] && !ins_cls_upd[1];
-        end else if (d_rdf_mark[e_die_q[i]] && e_valid_q[i] && !e_iss_q[i] && !e_cls_q[i][1]) begin
+        end else if (d_rdf_mark[e_die_q[i]] && e_queued[i] && !e_cls_q[i][1]) begin
           e_rdf_q[i] <= 1'b1;
         end
       end
@@ -558,15 +558,10 @@ module bnf_sched_ent #(
   // Per die, a marked read is queued: one AND-OR over the entries, registered; set while the
   // marks are written.
   reg [NDIE-1:0] rdf_wait_d;
-  integer dd;
   always @(*) begin
     rdf_wait_d = rdf_ins;
-    for (dd = 0; dd < NDIE; dd = dd + 1) begin
-      for (i = 0; i < NE; i = i + 1) begin
-        if (e_rdf_q[i] && e_valid_q[i] && !e_iss_q[i] && e_die_q[i] == dd[DIE_W-1:0]) begin
-          rdf_wait_d[dd] = 1'b1;
-        end
-      end
+    for (i = 0; i < NE; i = i + 1) begin
+      if (e_rdf_q[i] && e_queued[i]) rdf_wait_d[e_die_q[i]] = 1'b1;
     end
   end
 
