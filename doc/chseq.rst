@@ -100,7 +100,7 @@ Each die ``d`` has two engines, ``2d`` and ``2d + 1``, and an active-engine bit.
 takes the die's new operations; the other one is free, or holds a suspended program or erase.
 ``OPK_SUSPEND`` flips the active bit, so the reads served while suspended run in the free engine
 while the suspended one keeps its state; ``OPK_RESUME`` flips it back once the reads have
-finished. Die state held here: the current read offset set (or unknown) and the offline flag.
+finished, and a withdrawn suspend (see "Suspend and resume") flips it back at once. Die state held here: the current read offset set (or unknown) and the offline flag.
 
 ``cs_ctx_busy[d]`` is high while the die's active engine holds an operation, while a resume is
 pending or running, or while the op register holds an operation for the die other than a
@@ -514,21 +514,41 @@ Suspend and resume
 
 ``OPK_SUSPEND`` for a die whose active engine holds a program or erase marks that engine and makes
 the other engine of the die active; the new active engine's segments are held back until the
-suspend is resolved. The marked engine acts when it is in its main busy wait (not in a time-out
+suspend is resolved. The scheduler may send the suspend while the operation is still in its
+data-in, its command phases or its multi-plane tDBSY; it sends nothing else to the die until
+the suspend's done. The marked engine acts when it is in its main busy wait (not in a time-out
 reset, in the tDBSY wait of a multi-plane command's plane one, or in the reset after a program's
-CRC mismatch, whose ready status is not the program's): ``SEG_SUSPEND`` (high class) sends the vendor suspend opcode
-``cfg_opc_suspend``, waits the suspend latency ``cfg_t_susp`` and reads the status byte (70h),
-then:
+CRC mismatch, whose ready status is not the program's) and no data segment of the channel is
+outstanding (granted, its closing SYNC not back): a suspend command queued behind a codeword
+transfer would be decided that transfer's time before it reaches the bus. It then looks at the
+die's read-waiting flag ``sd_rd_wait`` (the Interfaces page; the scheduler's register, registered
+again here, so two cycles old):
 
-- status bit ``cfg_stat_susp_bit`` set: done for the suspend op (``susp_done = 0``), the engine
-  holds the operation in ``CX_SUSP``, its busy timer stopped;
-- ready (status bit 6) and the suspend bit clear: the operation had finished (the suspend
-  crossed its completion); the status byte is its result: done for the suspend op with
-  ``susp_done = 1``, then the operation's own done; no resume is needed;
-- neither: ``SEG_STATUS`` again until one of the two. The busy timer keeps running over these
-  status reads, so a die that neither suspends nor becomes ready times out under the operation's
-  limit and takes the time-out path (die reset; a program ends with ``TIMEOUT``, an erase is
-  retried and the suspend is tried again on the retry).
+- clear (no read waits for the die any more: the reads that asked for the suspend have left,
+  aborted or otherwise gone): the suspend is withdrawn. No command is sent; the engine returns
+  the suspend op's done with status ABORTED and ``susp_done = 0``, the die's active bit flips back
+  to the engine, which goes on with its busy wait (the busy timer runs on; the ready/busy guard
+  is not reloaded, no command having been sent). The operation's one suspend is not spent (the
+  Die scheduler page, S2).
+- set: ``SEG_SUSPEND`` (high class) sends the vendor suspend opcode
+  ``cfg_opc_suspend``, waits the suspend latency ``cfg_t_susp`` and reads the status byte (70h),
+  then:
+
+  - status bit ``cfg_stat_susp_bit`` set: done for the suspend op (``susp_done = 0``, status
+    OK), the engine holds the operation in ``CX_SUSP``, its busy timer stopped;
+  - ready (status bit 6) and the suspend bit clear: the operation had finished (the suspend
+    crossed its completion); the status byte is its result: done for the suspend op with
+    ``susp_done = 1``, then the operation's own done; no resume is needed;
+  - neither: ``SEG_STATUS`` again until one of the two. The busy timer keeps running over these
+    status reads, so a die that neither suspends nor becomes ready times out under the
+    operation's limit and takes the time-out path (die reset; a program ends with ``TIMEOUT``,
+    an erase is retried and the suspend is tried again on the retry).
+
+A suspend is sent for a read that has left only when the read leaves after the check or in
+the cycles before it that ``sd_rd_wait`` lags (the scheduler's candidate stage and the two
+registers); from the check to the opcode on the bus there are only the grant (behind the segment
+that the generator is producing, if any) and the non-data segments of other engines already in
+the micro-op FIFO.
 
 If the operation finishes before the engine reaches its busy wait (or ends in a time-out), the
 suspend op completes with ``susp_done = 1`` after the operation's own processing, before the

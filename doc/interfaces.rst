@@ -315,10 +315,19 @@ Die scheduler to channel sequencer ``c``: re-read waiting (``sd_rr_wait[DIES_PER
   is refused its slots gives the die back (done with REQUEUE). A level, no handshake; the
   sequencer registers it.
 
+Die scheduler to channel sequencer ``c``: read waiting (``sd_rd_wait[DIES_PER_CH-1:0]``)
+  A register per die: an eligible read that is not to leave without an operation heads one of
+  the die's read queues (the candidate stage's "read waiting" register, page "Die scheduler",
+  S1). The sequencer sends a suspend command for the die only while it is set and withdraws the
+  suspend otherwise (page "Channel sequencer", "Suspend and resume"). A level, no handshake; the
+  sequencer registers it.
+
 Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)
   ``valid``, ``ready``, ``ce``, ``kind[3:0]``, ``tag``, ``tag2``, ``mp``, ``status[7:0]``,
   ``data[31:0]``, ``offline`` (the die went offline), ``susp_done`` (a suspended operation had
-  already finished: no resume needed). For a read, done means the array read ended and every
+  already finished: no resume needed). The done of an ``OPK_SUSPEND`` has status OK, or ABORTED
+  with ``susp_done = 0`` when the sequencer withdrew it (no command sent, the operation goes on
+  in its busy wait; page "Channel sequencer", "Suspend and resume"). For a read, done means the array read ended and every
   codeword was handed to the recovery controller. A multi-plane operation (``mp = 1``: a program,
   erase or read of ``row`` and ``row2`` on the two planes of one die) has one done: ``tag`` and
   ``tag2``, ``data[7:0]`` the status code of plane one (``tag``), ``data[15:8]`` that of plane
@@ -476,7 +485,8 @@ Units to register file
 
 Die scheduler to register file: suspend events (``sd_perf_susp_*``, pulse)
   ``sd_perf_susp_valid``, ``sd_perf_susp_die[DIE_W-1:0]``, ``sd_perf_susp_cross``: one pulse per
-  ``OPK_SUSPEND`` done accepted from a sequencer; ``cross = 1`` when the suspend found the
+  ``OPK_SUSPEND`` done accepted from a sequencer, a withdrawn one (status ABORTED) excepted;
+  ``cross = 1`` when the suspend found the
   operation already finished (``susp_done``). Counted per die in ``DIE_SUSP`` (the Registers
   page).
 

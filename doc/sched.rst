@@ -816,7 +816,10 @@ suspend controller, not by the die), ``swait`` (the suspend's done has not come)
 suspend's done came with ``susp_done = 0``: the operation is held by the sequencer and needs a
 resume), ``rwait`` (the resume's done has not come), the reads issued since the suspend and the
 time since the suspend (ticks of 64 cycles), ``fin`` (the suspend found the operation
-finishing, S6) and ``rdfirst`` (below; with a mark per entry in ``bnf_sched_ent``).
+finishing, S6) and ``rdfirst`` (below; with a mark per entry in ``bnf_sched_ent``). ``used`` is
+set by the suspend decision and cleared by the operation's done, or by the suspend's done when
+the sequencer withdrew the suspend (S2): an operation's one suspend is spent only by a suspend
+command that went to the bus.
 
 Every change that a done makes to this state, as to the rest of the scheduler, happens in the
 cycle the done is taken from the done input stage (rule 9), one cycle after its port handshake
@@ -839,20 +842,31 @@ S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase th
     those queues), requests ``OPK_SUSPEND``. A read whose same-block predecessor is that
     operation is not such a read: it waits in the write or erase queue (rule 1), so it neither
     blocks the read-queue heads behind it nor keeps them from requesting the suspend, and it
-    runs after the operation's end. The request is a register computed from the
-    candidate stage's per-die "read waiting" register, so the suspend is decided three cycles
-    after the read reaches its queue head. In the channel stage a die's suspend or resume
+    runs after the operation's end. Nor is a head that is to leave without an operation (an
+    aborted read, or any head of an offline die, rule 7): it waits for nothing. The request is
+    a register computed from the candidate stage's per-die "read waiting" register, so the
+    suspend is decided three cycles after the read reaches its queue head. The same register
+    goes to the die's sequencer (``sd_rd_wait``, the Interfaces page), which sends the suspend
+    command only while it is set (S2). In the channel stage a die's suspend or resume
     request goes before the channel's other candidates (fixed priority among the channel's
     dies), without the context-busy check; in the last stage it competes in the round robin over
     channels like any pick, so it waits at most ``NUM_CH - 1`` cycles there and never behind a
     data transfer. The sequencer gives the suspend segment its high bus class.
 S2. When the suspend is issued, the operation's entry moves from the die to the controller
     (``held``), ``used`` and ``swait`` are set, and the die is no longer busy. It takes no
-    operation until the suspend's done (S3); when that done comes with ``susp_done = 0`` (the
-    sequencer holds the operation: the sequencer's context of the die is free again), its reads
-    become candidates, host reads first, then background reads (rule 5: of its classes only the
-    background reads age while the operation is held, S3). Reads
+    operation until the suspend's done (S3); when that done comes with ``susp_done = 0`` and
+    status OK (the sequencer holds the operation: the sequencer's context of the die is free
+    again), its reads become candidates, host reads first, then background reads (rule 5: of
+    its classes only the background reads age while the operation is held, S3). Reads
     are therefore never in flight when a suspend turns out to cross the operation's end (S6).
+    The decision may come while the operation is still in its data-in, its multi-plane tDBSY or
+    its first cycles (the sequencer sends the suspend command only once the operation is in
+    its busy wait); if by then ``sd_rd_wait`` of the die is clear (every read that waited has
+    left: aborted, or otherwise gone), the sequencer withdraws the suspend: no command goes to
+    the bus and the suspend's done comes with status ABORTED and ``susp_done = 0``. That done
+    moves the entry back to the die, which is busy again, and clears ``held``, ``used`` and
+    ``swait``; it reports no suspend event. The operation goes on as if it had not been
+    suspended, and a read that arrives later suspends it (S1).
 S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write or the erase and
     maintenance class (no program, erase, die reset or other maintenance) and no second suspend.
     A die takes no candidate at all while ``swait`` is set (from the suspend to its done) or
@@ -882,8 +896,8 @@ S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK
     the die, which is busy again, ``held`` and ``susp`` clear and ``rwait`` is set; reads that
     arrive meanwhile wait for the operation's end.
 S5. Dones. A done of kind ``OPK_SUSPEND`` or ``OPK_RESUME`` ends no entry and reports nothing to
-    the queue manager: it clears ``swait`` (and sets ``susp`` when ``susp_done = 0``) or
-    ``rwait``. A done of kind program or erase for a die with ``held`` belongs to the held entry
+    the queue manager: it clears ``swait`` (and sets ``susp`` when ``susp_done = 0`` and the
+    status is OK; a withdrawn suspend, status ABORTED, is S2's) or ``rwait``. A done of kind program or erase for a die with ``held`` belongs to the held entry
     (the die's busy bit belongs to the read on the die); otherwise to the die's entry. The
     program's or erase's done clears ``pe``, ``used``, ``held``, ``susp`` and ``fin``.
 S6. Suspend crossing completion. When the operation finishes before the suspend takes effect,
@@ -939,7 +953,8 @@ S9. Bound on the wait of a read. A read waits behind at most one program or eras
 
     With ``cfg_susp_en = 0`` there is no suspend, and a read can wait behind the operation on
     the die and an aged one.
-S10. Events. Every done of kind ``OPK_SUSPEND`` gives one pulse on ``sd_perf_susp_valid`` with
+S10. Events. Every done of kind ``OPK_SUSPEND`` other than a withdrawn one (status ABORTED, S2)
+    gives one pulse on ``sd_perf_susp_valid`` with
     the die on ``sd_perf_susp_die`` and ``sd_perf_susp_cross = susp_done``, one cycle after the
     done is taken from the done input stage (two cycles after its port handshake at the
     earliest).
@@ -952,9 +967,11 @@ The bound checker ``bnf_sched_susp_chk`` follows the ``sd_op`` port and the done
 scheduler takes them from the done input stage (the order of the ``cs_done`` port, one cycle
 later; the stage's own checker ties the two) and checks: a suspend goes only to a die that
 has a program or erase issued and not done, at most
-once per operation; no program or erase (and no other operation than a read) is issued to a die
-whose operation is suspended; a resume goes only to a die whose suspend came back with
-``susp_done = 0`` and that has not been resumed; every program or erase gets exactly one done.
+once per operation (a withdrawn suspend, done status ABORTED, is not counted); no program or
+erase (and no other operation than a read) is issued to a die whose operation is suspended, and
+no operation at all to a die whose suspend's done has not come; a resume goes only to a die
+whose suspend came back with ``susp_done = 0`` and status OK and that has not been resumed;
+every program or erase gets exactly one done.
 
 Implementation
 --------------
