@@ -16,7 +16,7 @@
 // Handshakes: qm_cmd, rc_rd, cs_done (ready = FIFO not full), sd_op (one register per channel),
 //   sd_done and sd_rd_drop (FIFO outputs), sd_free (from a register: the staged slots of a
 //   program that leaves without an operation, one per cycle); dh_stg and qm_abort are always
-//   accepted; sd_perf_susp is a pulse.
+//   accepted; sd_perf_susp is a pulse; sd_rr_wait and sd_rd_wait are levels from registers.
 `include "bnf_assert.vh"
 
 module bnf_sched #(
@@ -118,6 +118,10 @@ module bnf_sched #(
     input  wire [                                  NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy,
     // per die: a re-read or soft read of the die is queued (registered)
     output wire [                                  NUM_CH*DIES_PER_CH-1:0] sd_rr_wait,
+    // per die: an eligible read that is not to leave without an operation heads one of the
+    // die's read queues (the candidate stage's register); the sequencer sends a suspend command
+    // only while it is set
+    output wire [                                  NUM_CH*DIES_PER_CH-1:0] sd_rd_wait,
     // dones from the channel sequencers
     input  wire [                                              NUM_CH-1:0] cs_done_valid,
     output wire [                                              NUM_CH-1:0] cs_done_ready,
@@ -268,6 +272,7 @@ module bnf_sched #(
   wire dn_busy_clr;
   wire [3:0] dn_kind;
   wire dn_susp_done;
+  wire [7:0] dn_status;
   wire dn_rd_ok;
   wire [NDIE-1:0] rd_rcv;
   wire [NUM_TAGS-1:0] t_rcv;
@@ -291,6 +296,7 @@ module bnf_sched #(
   wire [NDIE-1:0] rdf_mark;  // a die's suspended operation ended: mark its reads
   wire [NDIE-1:0] rdf_wait;  // a marked read of the die is queued
   wire sp_busy_clr;
+  wire [NDIE-1:0] sp_restore;  // a withdrawn suspend's done: the die takes its held entry back
   wire [NDIE-1:0] s_held;
   wire [NDIE*EW-1:0] s_entry;
   // pairing and chaining
@@ -545,6 +551,8 @@ module bnf_sched #(
       .ex_issue   (ex_issue),
       .ex_res     (ex_res),
       .sp_busy_clr(sp_busy_clr),
+      .sp_restore (sp_restore),
+      .s_entry    (s_entry),
       .ex_die     (ex_die),
       .ex_cls     (ex_cls),
       .ex_entry   (ex_entry),
@@ -652,6 +660,10 @@ module bnf_sched #(
       .ex_pop     (ex_pop)
   );
 
+  // The read-waiting register goes to the sequencers as it is (S1): a suspend is sent only
+  // while it is set.
+  assign sd_rd_wait = rd_wait;
+
   // Intake order of each die's entries, for the oldest of the aged candidates (rule 5)
   bnf_sched_age #(
       .NDIE(NDIE),
@@ -725,6 +737,7 @@ module bnf_sched #(
       .dn_die            (dn_die),
       .dn_kind           (dn_kind),
       .dn_susp_done      (dn_susp_done),
+      .dn_status         (dn_status),
       .sp_req            (sp_req),
       .sp_res            (sp_res),
       .sp_entry          (sp_entry),
@@ -734,6 +747,7 @@ module bnf_sched #(
       .sp_no_op          (sp_no_op),
       .sp_go             (sp_go),
       .sp_busy_clr       (sp_busy_clr),
+      .sp_restore        (sp_restore),
       .s_held            (s_held),
       .s_entry           (s_entry),
       .sd_perf_susp_valid(sd_perf_susp_valid),
@@ -825,6 +839,7 @@ module bnf_sched #(
       .dn_busy_clr      (dn_busy_clr),
       .dn_kind          (dn_kind),
       .dn_susp_done     (dn_susp_done),
+      .dn_status        (dn_status),
       .dn_rd_ok         (dn_rd_ok),
       .dn_die           (dn_die),
       .dn_entry         (dn_entry),

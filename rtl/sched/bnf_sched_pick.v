@@ -9,11 +9,11 @@
 //   the queue's partner when the head pairs, the chain successor when it is a read; no write
 //   head that the pairing hold holds; in dependency mode only dependency entries of the write
 //   and erase classes, the designated one from anywhere in its queue; ex_mid marks an entry
-//   taken from behind its queue's head, a designated one or a chain read) and the die's "read
-//   waiting" bit for the suspend controller; stage 2 registers one pick per channel: a die's
-//   suspend or resume request first (lowest die), else the round robin over its dies; stage 3
-//   chooses one channel per cycle (round robin over channels) and registers the decision on
-//   ex_* (ex_aux for a suspend or resume).
+//   taken from behind its queue's head) and the die's "read waiting" bit (an eligible read head
+//   not to leave without an operation) for the suspend controller and the sequencer; stage 2
+//   registers one pick per channel: a die's suspend or resume request first (lowest die), else
+//   the round robin over its dies; stage 3 chooses one channel per cycle (round robin over
+//   channels) and registers the decision on ex_* (ex_aux for a suspend or resume).
 // Hazards: a channel that won stage 3 is held for HOLD cycles, until its candidates and pick are
 //   recomputed after the pop; its die pointer moves in the hold, past a die whose decision was
 //   carried out (ex_pop) only. Stage 3 checks the context-busy flag and the op register.
@@ -48,6 +48,7 @@ module bnf_sched_pick #(
     input  wire                                                     rep_room,
     input  wire                                                     cfg_enable,
     // suspend controller: requests (sp_res: a resume), their entries, blocks; read waiting
+    // (registered; also the sequencers' sd_rd_wait)
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_req,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_res,
     input  wire [                NUM_CH*DIES_PER_CH*$clog2(NE)-1:0] sp_entry,
@@ -174,6 +175,7 @@ module bnf_sched_pick #(
   reg [NQ_PER_DIE-1:0] c_aged;
   reg [NQ_PER_DIE-1:0] c_ok;  // classes the die may start now
   reg [NQ_PER_DIE-1:0] c_rdy;  // eligible heads, whatever the suspend state
+  reg [NQ_PER_DIE-1:0] c_wait;  // eligible heads that are not to leave without an operation
   reg [1:0] sel_cls;
   reg sel_v;
   reg sel_drain;
@@ -228,13 +230,17 @@ module bnf_sched_pick #(
         c_drain[c] = q_ne[d*NQ_PER_DIE+c] && f_free[h[c]] &&
             (f_drain[h[c]] || (d_offline[d] && !f_reset[h[c]]));
         c_rdy[c] = q_ne[d*NQ_PER_DIE+c] && f_elig[h[c]];
+        c_wait[c] = c_rdy[c] && !c_drain[c];
         c_elig[c] = c_rdy[c] && c_ok[c];
         // After a suspended operation has ended, programs and erases do not age until the
         // reads accepted for the die up to then have been issued (S9); the read classes keep
         // their age.
         c_aged[c] = c_elig[c] && f_aged[h[c]] && (!c[1] || !sp_no_age[d]);
       end
-      rd_wait_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
+      // Read waiting (S1): an eligible read-queue head that is not to leave without an
+      // operation (aborted, or any head of an offline die): a read that has left, or is about
+      // to, asks for no suspend and keeps no die suspended.
+      rd_wait_d[d] = c_wait[CLS_HRD] || c_wait[CLS_BRD];
       // An open chain's read of a read queue may be behind its head: its eligibility is the
       // chain stage's (c_ok carries it), its entry replaces the head's.
       for (c = 0; c < NQ_PER_DIE; c = c + 1) hx[c] = h[c];

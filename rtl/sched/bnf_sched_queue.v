@@ -2,17 +2,18 @@
 // 1, 5, 6 and 9; "Reads in recovery", R8).
 //
 // Function: one linked-list queue per die and class (head, tail, non-empty; next pointers
-//   through the entries): a push at the insertion's update stage (at the tail; a re-read at
-//   the front, behind the re-reads that lead its queue), a pop at a decision (a pair's partner
+//   through the entries): a push at the insertion's update stage (at the tail; a re-read at the
+//   front, behind the re-reads that lead its queue), a pop at a decision (a pair's partner
 //   unlinked with its head; an entry from behind the head, ex_mid, unlinked through the entry
 //   before it, found by a compare of the next pointers); per die the busy bit (from an issue to
-//   its done; cleared by a suspend, set by the resume), the entry on the die and the offline
-//   bit; a requeued read (done ST_REQUEUE) goes back behind its queue's leading re-reads, else
-//   to the head, from a one-entry register that waits for a cycle without a push or pop on that
-//   queue, and only then ends the die's busy state; per die, whether a re-read of the die is
-//   queued (sd_rr_wait), and the re-reads-first bit (set by a requeue, cleared once none is)
-//   that keeps the die's first reads off it; decisions taken before an insertion changed a
-//   non-empty queue's head are dropped.
+//   its done; cleared by a suspend, set by the resume or a withdrawn suspend's done, which also
+//   put the held entry back), the entry on the die and the offline bit; a requeued read (done
+//   ST_REQUEUE) goes back behind its queue's leading re-reads, else to the head, from a
+//   one-entry register that waits for a cycle without a push or pop on that queue, and only then
+//   ends the die's busy state; per die, whether a re-read of the die is queued (sd_rr_wait), and
+//   the re-reads-first bit (set by a requeue, cleared once none is) that keeps the die's first
+//   reads off it; decisions taken before an insertion changed a non-empty queue's head are
+//   dropped.
 // Latency: updates land at the end of the cycle of the push, pop, issue or done; a requeue one
 //   or two cycles after its done; the re-read waiting bit one cycle after the entries change.
 // Handshakes: none (rq_busy_q holds the done arbiter while a requeue waits).
@@ -37,6 +38,9 @@ module bnf_sched_queue #(
     input  wire                         ex_issue,
     input  wire                         ex_res,
     input  wire                         sp_busy_clr,
+    // a withdrawn suspend's done: die d is busy again with its held entry (s_entry)
+    input  wire [             NDIE-1:0] sp_restore,
+    input  wire [  NDIE*$clog2(NE)-1:0] s_entry,
     input  wire [     $clog2(NDIE)-1:0] ex_die,
     input  wire [                  1:0] ex_cls,
     input  wire [       $clog2(NE)-1:0] ex_entry,
@@ -98,7 +102,6 @@ module bnf_sched_queue #(
 
   reg [NQ*EW-1:0] q_tail_q;
   reg [EW-1:0] e_next_q[0:NE-1];
-  reg [EW-1:0] d_entry_q[0:NDIE-1];
 
   wire [QW-1:0] push_q = {ins_die_q, ins_cls_q};
   wire [QW-1:0] ex_q = {ex_die, ex_cls};
@@ -321,8 +324,13 @@ module bnf_sched_queue #(
   assign q_tail = q_tail_q;
 
   // ============================================================================================
-  // Dies: busy from an issue to its done; offline from a done with the offline flag
+  // Dies: busy from an issue to its done; offline from a done with the offline flag. A suspend
+  // frees the die for reads; a resume, or the done of a withdrawn suspend (no read issued in
+  // between: the die takes nothing while the suspend's done is due), makes it busy again with
+  // its held entry. The restore never meets an issue, resume or suspend of its die: those need
+  // a candidate or request of the die, which the suspend's pending done blocks.
   // ============================================================================================
+  integer di;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_busy_q    <= {NDIE{1'b0}};
@@ -335,6 +343,9 @@ module bnf_sched_queue #(
       end
       if (sp_busy_clr) d_busy_q[ex_die] <= 1'b0;
       if (rq_apply && rq_clr_q) d_busy_q[rq_die] <= 1'b0;
+      for (di = 0; di < NDIE; di = di + 1) begin
+        if (sp_restore[di]) d_busy_q[di] <= 1'b1;
+      end
       if (ex_issue || ex_res) d_busy_q[ex_die] <= 1'b1;
     end
   end
@@ -368,14 +379,16 @@ module bnf_sched_queue #(
     end
   end
 
-  always @(posedge clk) begin
-    if (ex_issue || ex_res) d_entry_q[ex_die] <= ex_entry;
-  end
-
+  // The entry on each die (datapath): the issued or resumed entry, or the held entry back
   genvar gd;
   generate
     for (gd = 0; gd < NDIE; gd = gd + 1) begin : g_die
-      assign d_entry[gd*EW+:EW] = d_entry_q[gd];
+      reg [EW-1:0] d_entry_q;
+      always @(posedge clk) begin
+        if ((ex_issue || ex_res) && (ex_die == gd[DW-1:0])) d_entry_q <= ex_entry;
+        else if (sp_restore[gd]) d_entry_q <= s_entry[gd*EW+:EW];
+      end
+      assign d_entry[gd*EW+:EW] = d_entry_q;
     end
   endgenerate
 

@@ -11,7 +11,8 @@
 //   that cycle; a leave is written in its decision cycle. rep_room allows a leave decision only
 //   while both FIFOs keep room for the one in flight and the slot-free register is empty.
 // Handshakes: cs_done (ready is the round-robin grant while the FIFOs have room, no leave is
-//   written and no requeue waits), sd_done and sd_rd_drop (FIFO heads), sd_free (register, held until accepted).
+//   written and no requeue waits), sd_done and sd_rd_drop (FIFO heads), sd_free (register,
+//   held until accepted).
 `include "bnf_assert.vh"
 
 module bnf_sched_rpt #(
@@ -47,6 +48,7 @@ module bnf_sched_rpt #(
     output wire                                                            dn_busy_clr,
     output wire [                                                     3:0] dn_kind,
     output wire                                                            dn_susp_done,
+    output wire [                                                     7:0] dn_status,
     output wire                                                            dn_rd_ok,
     output wire [                          $clog2(NUM_CH*DIES_PER_CH)-1:0] dn_die,
     output wire [                                $clog2(NUM_TAGS+NRR)-1:0] dn_entry,
@@ -119,7 +121,6 @@ module bnf_sched_rpt #(
   wire dn_is_rr = (dn_entry >= NT_E);
   wire [EW-1:0] dn_rr_full = dn_entry - NT_E;
   wire [RRW-1:0] dn_rr_idx = dn_rr_full[RRW-1:0];
-  wire [7:0] dn_status = cs_done_status[dn_ch*8+:8];
 
   // A suspend's or resume's done ends no entry. A program's or erase's done for a die whose
   // operation is held by the suspend controller belongs to the held entry; the die's busy bit
@@ -137,6 +138,7 @@ module bnf_sched_rpt #(
   assign dn_busy_clr = dn_rel && !dn_held && !dn_sub;
   assign dn_kind = cs_done_kind[dn_ch*4+:4];
   assign dn_susp_done = cs_done_susp_done[dn_ch];
+  assign dn_status = cs_done_status[dn_ch*8+:8];
   assign dn_die = {dn_ch, dn_ce};
   assign dn_entry     = dn_sub ? pr_sub_entry[dn_ch*EW+:EW] :
                         dn_held ? s_entry[dn_die*EW+:EW] : d_entry[dn_die*EW+:EW];

@@ -5,17 +5,18 @@
 //   OPK_SUSPEND (sp_req, sp_res = 0) when an eligible read waits for a die busy with a program
 //   or erase that has not been suspended, and OPK_RESUME (sp_req, sp_res = 1) once the read or
 //   time limit is reached, no read waits or the die is offline, with no read on the die. Holds
-//   the suspended operation's entry (s_held, s_entry) so that its done finds it; keeps the die
-//   from starting programs, erases and maintenance while suspended (sp_no_pe) and, after a
-//   suspended operation has ended, from aging its programs and erases (sp_no_age) until the
-//   reads accepted for it up to then have been issued: sp_rdf_mark has bnf_sched_ent mark those
-//   reads, rdf_wait says that a marked one is still queued.
-//   Reports every accepted suspend done on sd_perf_susp_*. sp_go confirms a suspend or resume
-//   decision against the current state (a stale one is dropped).
+//   the suspended operation's entry (s_held, s_entry) so that its done finds it; a suspend's
+//   done with ABORTED (withdrawn by the sequencer) gives it back to the die (sp_restore) and
+//   leaves the operation unsuspended. Keeps the die from starting programs, erases and
+//   maintenance while suspended (sp_no_pe) and, after a suspended operation has ended, from
+//   aging its programs and erases (sp_no_age) until the reads accepted for it up to then have
+//   been issued (sp_rdf_mark, rdf_wait: marks in bnf_sched_ent). Reports every accepted suspend
+//   done but a withdrawn one on sd_perf_susp_*; sp_go confirms a decision (a stale one is
+//   dropped).
 // Latency: sp_req is a register of the state, which changes at the end of the decision or done
 //   cycle; the pick stages hold a channel three cycles after a decision, so a request is fresh
-//   when it is picked again. sp_rdf_mark is one cycle after the done; rdf_wait covers the
-//   cycles after it. The event pulse is one cycle after the done.
+//   when it is picked again. sp_restore is in the done's cycle; sp_rdf_mark one cycle after the
+//   done; rdf_wait covers the cycles after it. The event pulse is one cycle after the done.
 // Handshakes: none (sd_perf_susp_* is a pulse).
 `include "bnf_assert.vh"
 
@@ -49,6 +50,7 @@ module bnf_sched_susp #(
     input  wire [   $clog2(NDIE)-1:0] dn_die,
     input  wire [                3:0] dn_kind,
     input  wire                       dn_susp_done,
+    input  wire [                7:0] dn_status,
     // requests to the pick stages
     output wire [           NDIE-1:0] sp_req,
     output wire [           NDIE-1:0] sp_res,
@@ -59,6 +61,8 @@ module bnf_sched_susp #(
     output wire [           NDIE-1:0] sp_no_op,
     output wire                       sp_go,
     output wire                       sp_busy_clr,
+    // a withdrawn suspend's done (per die): the die is busy again with its held entry, s_entry
+    output wire [           NDIE-1:0] sp_restore,
     // the held operation, for the done routing
     output wire [           NDIE-1:0] s_held,
     output wire [NDIE*$clog2(NE)-1:0] s_entry,
@@ -81,6 +85,10 @@ module bnf_sched_susp #(
   wire       ex_is_rd = (ex_kind == OPK_READ);
   wire       dn_is_pe = (dn_kind == OPK_PROGRAM) || (dn_kind == OPK_ERASE);
   wire       dn_is_susp = (dn_kind == OPK_SUSPEND);
+  // The sequencer answers a suspend with OK, or with ABORTED when it withdrew the suspend
+  // before sending the command (no read waited for the die any more): the operation goes on in
+  // its busy wait and its one suspend is not spent (S2).
+  wire       dn_wd = (dn_status == ST_ABORTED);
   wire       dn_is_res = (dn_kind == OPK_RESUME);
 
   // Time base of the suspend time limit: one tick every 64 cycles
@@ -96,7 +104,7 @@ module bnf_sched_susp #(
   end
 
   reg  [NDIE-1:0] pe_q;  // a program or erase is issued and its done has not come
-  reg  [NDIE-1:0] used_q;  // it has been suspended (at most once)
+  reg  [NDIE-1:0] used_q;  // it has been suspended (at most once; a withdrawal undoes it)
   reg  [NDIE-1:0] held_q;  // its entry is held here, not by the die
   reg  [NDIE-1:0] swait_q;  // the suspend's done has not come
   reg  [NDIE-1:0] susp_q;  // held by the sequencer: needs a resume
@@ -165,8 +173,15 @@ module bnf_sched_susp #(
           end
           if (dn_me && dn_is_susp) begin
             swait_q[gd] <= 1'b0;
-            if (!dn_susp_done && held_q[gd]) susp_q[gd] <= 1'b1;
-            if (dn_susp_done && held_q[gd]) fin_q[gd] <= 1'b1;
+            if (dn_wd) begin
+              // Withdrawn: the entry goes back to the die (sp_restore); the operation can be
+              // suspended by a later read.
+              held_q[gd] <= 1'b0;
+              used_q[gd] <= 1'b0;
+            end else begin
+              if (!dn_susp_done && held_q[gd]) susp_q[gd] <= 1'b1;
+              if (dn_susp_done && held_q[gd]) fin_q[gd] <= 1'b1;
+            end
           end
           if (dn_me && dn_is_res) rwait_q[gd] <= 1'b0;
           if (dn_me && dn_is_pe) begin
@@ -204,6 +219,11 @@ module bnf_sched_susp #(
       end
 
       assign res_now[gd] = want_res;
+      // The die takes its held entry back in the cycle the withdrawal is taken, as swait clears,
+      // so that no candidate stage sees the die free in between. A withdrawal comes only while
+      // the entry is held (the sequencer withdraws only from the operation's busy wait, before
+      // the operation's done); without one it moves nothing.
+      assign sp_restore[gd] = dn_me && dn_is_susp && dn_wd && held_q[gd];
       assign sp_entry[gd*EW+:EW] = res_q[gd] ? s_entry_q : d_entry[gd*EW+:EW];
       assign s_entry[gd*EW+:EW] = s_entry_q;
     end
@@ -236,12 +256,12 @@ module bnf_sched_susp #(
     if (!rst_n) begin
       sd_perf_susp_valid <= 1'b0;
     end else begin
-      sd_perf_susp_valid <= dn_acc && dn_is_susp;
+      sd_perf_susp_valid <= dn_acc && dn_is_susp && !dn_wd;
     end
   end
 
   always @(posedge clk) begin
-    if (dn_acc && dn_is_susp) begin
+    if (dn_acc && dn_is_susp && !dn_wd) begin
       sd_perf_susp_die   <= dn_die;
       sd_perf_susp_cross <= dn_susp_done;
     end
