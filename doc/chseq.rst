@@ -115,7 +115,8 @@ Operation intake: ``sd_op_ready`` is the op register being empty; an accepted op
 dispatched in a later cycle to the die's active engine when that engine is idle (the scheduler
 only sends to a free context, except suspend, resume and reads while suspended, which are held in
 the op register until the engine is free). ``OPK_SUSPEND`` goes to the engine that holds the
-program or erase (if there is none, it completes at once with ``susp_done = 1``);
+program or erase (if there is none, it completes at once with ``susp_done = 1``; an engine whose
+program has ended and that is returning slots, ``CX_FREE``, holds none);
 ``OPK_RESUME`` sets the die's resume-pending bit.
 
 Engine states
@@ -148,8 +149,10 @@ Engine states
      - returning slots that will not be filled or sent: the rest of a soft read, plane two's
        slots of a multi-plane program that ends after plane one, or the staged slots (both
        planes) of a program that never reached its data-in
-   * - ``CX_DONE_SUSP``, ``CX_DONE``
-     - a done is waiting for the output register (the suspend op's, then the operation's)
+   * - ``CX_DONE_AUX``, ``CX_DONE``
+     - a done is waiting for the output register: a suspend's or resume's (the engine then
+       holds its operation, returns to its busy wait, or goes on to the operation's done), or
+       the operation's
    * - ``CX_SUSP``
      - holding a suspended program or erase
    * - ``CX_SWRES``
@@ -519,13 +522,20 @@ data-in, its command phases or its multi-plane tDBSY; it sends nothing else to t
 the suspend's done. The marked engine acts when it is in its main busy wait (not in a time-out
 reset, in the tDBSY wait of a multi-plane command's plane one, or in the reset after a program's
 CRC mismatch, whose ready status is not the program's) and no data segment of the channel is
-outstanding (granted, its closing SYNC not back): a suspend command queued behind a codeword
-transfer would be decided that transfer's time before it reaches the bus. It then looks at the
+outstanding (in the grant register, or granted and its closing SYNC not back): a suspend command
+queued behind a codeword transfer would be decided that transfer's time before it reaches the
+bus. An engine that waits only for that holds back the grant of every data segment of the
+channel (a register, as the per-plane status reads of a multi-plane operation do, see
+"Arbitration and interleaving"), and acts only once the hold has been in force for a cycle, so
+that no data segment is granted between its check and its suspend request. It then looks at the
 die's read-waiting flag ``sd_rd_wait`` (the Interfaces page; the scheduler's register, registered
 again here, so two cycles old):
 
 - clear (no read waits for the die any more: the reads that asked for the suspend have left,
-  aborted or otherwise gone): the suspend is withdrawn. No command is sent; the engine returns
+  aborted or otherwise gone), and the suspend command has not gone to the bus for this suspend
+  op before (it has once when an erase was retried after a time-out with its suspend
+  unresolved; it is then sent again, the operation's one suspend being spent): the suspend is
+  withdrawn. No command is sent; the engine returns
   the suspend op's done with status ABORTED and ``susp_done = 0``, the die's active bit flips back
   to the engine, which goes on with its busy wait (the busy timer runs on; the ready/busy guard
   is not reloaded, no command having been sent). The operation's one suspend is not spent (the
@@ -548,9 +558,12 @@ A suspend is sent for a read that has left only when the read leaves after the c
 the cycles before it that ``sd_rd_wait`` lags (the scheduler's candidate stage and the two
 registers); from the check to the opcode on the bus there are only the grant (behind the segment
 that the generator is producing, if any) and the non-data segments of other engines already in
-the micro-op FIFO.
+the sequencer's and the PHY adapter's micro-op FIFOs. Those are command, address and status
+phases, short, except for their waits: the longest are another die's die reset (``cfg_t_rst``)
+and another die's suspend latency (``cfg_t_susp``).
 
-If the operation finishes before the engine reaches its busy wait (or ends in a time-out), the
+If the operation finishes before the engine acts on the suspend (before its busy wait, or in it
+while a data segment is outstanding: ready is seen there as always), or ends in a time-out, the
 suspend op completes with ``susp_done = 1`` after the operation's own processing, before the
 operation's done. ``OPK_RESUME`` sets resume-pending; once the die's active engine is idle, the
 suspended engine issues ``SEG_RESUME`` (``cfg_opc_resume``; done for the resume op), becomes the
@@ -612,7 +625,10 @@ engine reads the per-plane status of a multi-plane program or erase (its two ``S
 segments, from the first one's request to the second one's status byte), no data segment is
 granted either: otherwise a data segment granted between the two reads would delay the second
 one by a whole page transfer (9,216 PHY cycles for eight codewords), and with it the die's done
-and so its next program. The two reads cost the bus about 50 PHY cycles. The grant is
+and so its next program. The two reads cost the bus about 50 PHY cycles. Nor is one granted
+while an engine is ready to act on a suspend and waits only for the outstanding data segment
+(see "Suspend and resume"): it then decides and requests its suspend before the next transfer.
+The grant is
 registered; the next cycle copies the owner's fields into the generator, so a segment starts three
 cycles after its request when the bus is free.
 

@@ -235,7 +235,8 @@ Status codes
      - rebuild read: success, the data was rebuilt from the stripe's other members
 
 Code 0Ch is internal (a first read requeued by the die scheduler) and never appears in a
-completion.
+completion. ABORTED is also the status of a suspend's done that the sequencer withdrew (page
+"Channel sequencer", "Suspend and resume"), internal as well.
 
 When several pieces of one command fail, the completion carries the first failure in this order
 of precedence: ABORTED, FETCH_ERR, INVALID, DIE_OFFLINE, TIMEOUT, INT_DATA_ERR, PROG_FAIL,
@@ -318,8 +319,8 @@ Die scheduler to channel sequencer ``c``: re-read waiting (``sd_rr_wait[DIES_PER
 Die scheduler to channel sequencer ``c``: read waiting (``sd_rd_wait[DIES_PER_CH-1:0]``)
   A register per die: an eligible read that is not to leave without an operation heads one of
   the die's read queues (the candidate stage's "read waiting" register, page "Die scheduler",
-  S1). The sequencer sends a suspend command for the die only while it is set and withdraws the
-  suspend otherwise (page "Channel sequencer", "Suspend and resume"). A level, no handshake; the
+  S1). The sequencer looks at it once, when it can send a pending suspend command for the die,
+  and withdraws the suspend if it is clear (page "Channel sequencer", "Suspend and resume"). A level, no handshake; the
   sequencer registers it.
 
 Channel sequencer ``c`` to die scheduler: done (``cs_done_*``)

@@ -415,7 +415,7 @@ Performance and per-die counters (0x0900, 0x0A00)
      - RO
      - die ``d``: ``[15:0]`` suspends that held the program or erase, ``[31:16]`` suspends that
        found it already finished and suspends that the operation's busy time-out overtook (each
-       saturating); a suspend that the sequencer withdrew, sending no command, is not counted
+       saturating); a suspend that the sequencer withdrew (its done status ABORTED) is not counted
    * - 0xC00 + 4d
      - DIE_STATE[d]
      - RO

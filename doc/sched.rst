@@ -845,9 +845,10 @@ S1. Suspend. With ``cfg_susp_en``, a die that is busy with a program or erase th
     runs after the operation's end. Nor is a head that is to leave without an operation (an
     aborted read, or any head of an offline die, rule 7): it waits for nothing. The request is
     a register computed from the candidate stage's per-die "read waiting" register, so the
-    suspend is decided three cycles after the read reaches its queue head. The same register
-    goes to the die's sequencer (``sd_rd_wait``, the Interfaces page), which sends the suspend
-    command only while it is set (S2). In the channel stage a die's suspend or resume
+    suspend is decided three cycles after the read reaches its queue head; the decision is
+    dropped if that register has cleared by then (the read left in between). The same register
+    goes to the die's sequencer (``sd_rd_wait``, the Interfaces page), which looks at it once,
+    when it can send the suspend command, and withdraws the suspend if it is clear (S2). In the channel stage a die's suspend or resume
     request goes before the channel's other candidates (fixed priority among the channel's
     dies), without the context-busy check; in the last stage it competes in the round robin over
     channels like any pick, so it waits at most ``NUM_CH - 1`` cycles there and never behind a
@@ -875,8 +876,11 @@ S3. A die with ``held``, ``swait`` or ``rwait`` takes no candidate of the write 
     Heads that must leave without an operation still leave (rule 7).
 S4. Resume. A die with ``susp`` and no read on the die (not busy) requests ``OPK_RESUME`` when
     ``cfg_susp_reads`` reads have been issued since the suspend, or ``cfg_susp_time`` ticks have
-    passed since it, or no eligible read is waiting at its read queue heads and no read
-    codeword of the die is in recovery, or the die is offline. "No read waiting" is trusted only
+    passed since it, or no eligible read is at its read queue heads and no read
+    codeword of the die is in recovery, or the die is offline. Here a head that is to leave
+    without an operation counts (a second per-die register of the candidate stage, "read at a
+    head", which S1's does not): the reads behind it are not seen until it has left, so the die
+    stays suspended until then. "No read waiting" is trusted only
     on a die that has not been busy for two cycles: a read's done releases its same-block
     successor one cycle after it frees the die, and the read-waiting register follows a cycle
     later; the resume decision is checked again against the current state when it is taken. A
