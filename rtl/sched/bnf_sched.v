@@ -287,6 +287,7 @@ module bnf_sched #(
   wire [NUM_CH-1:0] op_free;
   // suspend controller
   wire [NDIE-1:0] rd_wait;
+  wire [NDIE-1:0] rd_head;
   wire [NDIE-1:0] sp_req;
   wire [NDIE-1:0] sp_res;
   wire [NDIE*EW-1:0] sp_entry;
@@ -621,6 +622,7 @@ module bnf_sched #(
       .sp_no_age  (sp_no_age),
       .sp_no_op   (sp_no_op),
       .rd_wait_q  (rd_wait),
+      .rd_head_q  (rd_head),
       .pr_ok      (pr_ok),
       .pr_e2      (pr_e2),
       .pr_pos     (pr_pos),
@@ -726,6 +728,7 @@ module bnf_sched #(
       .d_offline         (d_offline),
       .d_entry           (d_entry),
       .rd_wait           (rd_wait),
+      .rd_head           (rd_head),
       .rd_rcv            (rd_rcv),
       .rdf_wait          (rdf_wait),
       .ex_issue          (ex_issue),

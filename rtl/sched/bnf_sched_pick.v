@@ -9,8 +9,9 @@
 //   the queue's partner when the head pairs, the chain successor when it is a read; no write
 //   head that the pairing hold holds; in dependency mode only dependency entries of the write
 //   and erase classes, the designated one from anywhere in its queue; ex_mid marks an entry
-//   taken from behind its queue's head) and the die's "read waiting" bit (an eligible read head
-//   not to leave without an operation) for the suspend controller and the sequencer; stage 2
+//   taken from behind its queue's head), the die's "read waiting" bit (an eligible read head
+//   not to leave without an operation; suspend controller and sequencer) and "read at a head"
+//   bit (one to leave included; resume condition); stage 2
 //   registers one pick per channel: a die's suspend or resume request first (lowest die), else
 //   the round robin over its dies; stage 3 chooses one channel per cycle (round robin over
 //   channels) and registers the decision on ex_* (ex_aux for a suspend or resume).
@@ -56,6 +57,9 @@ module bnf_sched_pick #(
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_age,
     input  wire [                           NUM_CH*DIES_PER_CH-1:0] sp_no_op,
     output reg  [                           NUM_CH*DIES_PER_CH-1:0] rd_wait_q,
+    // read at a head: an eligible read-queue head, one to leave without an operation included
+    // (registered; the resume condition)
+    output reg  [                           NUM_CH*DIES_PER_CH-1:0] rd_head_q,
     // pairing: the partner of each queue's head; chaining: dies restricted to chain reads
     input  wire [                NUM_CH*DIES_PER_CH*NQ_PER_DIE-1:0] pr_ok,
     input  wire [     NUM_CH*DIES_PER_CH*NQ_PER_DIE*$clog2(NE)-1:0] pr_e2,
@@ -152,6 +156,7 @@ module bnf_sched_pick #(
   reg [NDIE*2-1:0] cand_cls_d;
   reg [NDIE*EW-1:0] cand_entry_d;
   reg [NDIE-1:0] rd_wait_d;
+  reg [NDIE-1:0] rd_head_d;
   // pairing fields of the candidate: partner, its position, the entry before it
   reg [NDIE-1:0] cand_pair_q;
   reg [NDIE*EW-1:0] cand_e2_q;
@@ -212,6 +217,7 @@ module bnf_sched_pick #(
     cand_cls_d   = {(NDIE * 2) {1'b0}};
     cand_entry_d = {(NDIE * EW) {1'b0}};
     rd_wait_d    = {NDIE{1'b0}};
+    rd_head_d    = {NDIE{1'b0}};
     cand_pair_d  = {NDIE{1'b0}};
     cand_cn_v_d  = {NDIE{1'b0}};
     cand_mid_d   = {NDIE{1'b0}};
@@ -241,6 +247,9 @@ module bnf_sched_pick #(
       // operation (aborted, or any head of an offline die): a read that has left, or is about
       // to, asks for no suspend and keeps no die suspended.
       rd_wait_d[d] = c_wait[CLS_HRD] || c_wait[CLS_BRD];
+      // Read at a head (S4): a head that is to leave counts, since the reads behind it are not
+      // seen until it has left; a suspended die is not resumed before then.
+      rd_head_d[d] = c_rdy[CLS_HRD] || c_rdy[CLS_BRD];
       // An open chain's read of a read queue may be behind its head: its eligibility is the
       // chain stage's (c_ok carries it), its entry replaces the head's.
       for (c = 0; c < NQ_PER_DIE; c = c + 1) hx[c] = h[c];
@@ -376,12 +385,14 @@ module bnf_sched_pick #(
     if (!rst_n) begin
       cand_v_q    <= {NDIE{1'b0}};
       rd_wait_q   <= {NDIE{1'b0}};
+      rd_head_q   <= {NDIE{1'b0}};
       cand_pair_q <= {NDIE{1'b0}};
       cand_cn_v_q <= {NDIE{1'b0}};
       cand_mid_q  <= {NDIE{1'b0}};
     end else begin
       cand_v_q    <= cand_v_d;
       rd_wait_q   <= rd_wait_d;
+      rd_head_q   <= rd_head_d;
       cand_pair_q <= cand_pair_d;
       cand_cn_v_q <= cand_cn_v_d;
       cand_mid_q  <= cand_mid_d;

@@ -3,16 +3,15 @@
 //
 // Function: follows each die's program or erase from its issue to its done; requests
 //   OPK_SUSPEND (sp_req, sp_res = 0) when an eligible read waits for a die busy with a program
-//   or erase that has not been suspended, and OPK_RESUME (sp_req, sp_res = 1) once the read or
-//   time limit is reached, no read waits or the die is offline, with no read on the die. Holds
-//   the suspended operation's entry (s_held, s_entry) so that its done finds it; a suspend's
-//   done with ABORTED (withdrawn by the sequencer) gives it back to the die (sp_restore) and
-//   leaves the operation unsuspended. Keeps the die from starting programs, erases and
-//   maintenance while suspended (sp_no_pe) and, after a suspended operation has ended, from
-//   aging its programs and erases (sp_no_age) until the reads accepted for it up to then have
-//   been issued (sp_rdf_mark, rdf_wait: marks in bnf_sched_ent). Reports every accepted suspend
-//   done but a withdrawn one on sd_perf_susp_*; sp_go confirms a decision (a stale one is
-//   dropped).
+//   or erase not yet suspended, OPK_RESUME (sp_res = 1) at the read or time limit, with no read
+//   at the die's read-queue heads or with the die offline, and no read on the die. Holds the
+//   suspended operation's entry (s_held, s_entry) for its done; a suspend's done with ABORTED
+//   (withdrawn by the sequencer) gives it back to the die (sp_restore), the operation not
+//   suspended. Keeps the die from programs, erases and maintenance while suspended (sp_no_pe)
+//   and, after a suspended operation ended, from aging them (sp_no_age) until the reads accepted
+//   up to then are issued (sp_rdf_mark, rdf_wait: marks in bnf_sched_ent). Reports accepted
+//   suspend dones but withdrawn ones on sd_perf_susp_*; sp_go confirms a decision (a stale one
+//   is dropped).
 // Latency: sp_req is a register of the state, which changes at the end of the decision or done
 //   cycle; the pick stages hold a channel three cycles after a decision, so a request is fresh
 //   when it is picked again. sp_restore is in the done's cycle; sp_rdf_mark one cycle after the
@@ -35,7 +34,9 @@ module bnf_sched_susp #(
     input  wire [           NDIE-1:0] d_busy,
     input  wire [           NDIE-1:0] d_offline,
     input  wire [NDIE*$clog2(NE)-1:0] d_entry,
+    // a read waits at a read-queue head (S1); a read is at a head, one to leave included (S4)
     input  wire [           NDIE-1:0] rd_wait,
+    input  wire [           NDIE-1:0] rd_head,
     input  wire [           NDIE-1:0] rd_rcv,
     // a read marked by sp_rdf_mark is queued (bnf_sched_ent, registered)
     input  wire [           NDIE-1:0] rdf_wait,
@@ -205,7 +206,7 @@ module bnf_sched_susp #(
       assign want_susp = cfg_susp_en && pe_q[gd] && !used_q[gd] && d_busy[gd] &&
                          !swait_q[gd] && !rwait_q[gd] && rd_wait[gd] && !d_offline[gd];
       assign want_res = susp_q[gd] && held_q[gd] && !swait_q[gd] && !rwait_q[gd] &&
-                        !d_busy[gd] && (at_limit || (!rd_wait[gd] && !rd_rcv[gd] && quiet_q[gd]) ||
+                        !d_busy[gd] && (at_limit || (!rd_head[gd] && !rd_rcv[gd] && quiet_q[gd]) ||
                         d_offline[gd]);
 
       always @(posedge clk or negedge rst_n) begin
@@ -243,12 +244,13 @@ module bnf_sched_susp #(
   assign sp_no_op    = fin_q | swait_q;
   assign s_held      = held_q;
   // A decision taken on a request that the last cycles have made stale is dropped: a suspend
-  // whose operation has ended (its done accepted before the decision); a resume whose condition
+  // whose operation has ended (its done accepted before the decision) or whose read has left
+  // (the read-waiting register has cleared since the request); a resume whose condition
   // no longer holds (a read on the die, or a read that has become eligible since: a read's
   // done releases a same-block successor one cycle after it frees the die). A suspend decided
   // in the cycle of the operation's own done goes out; the sequencer answers it with
   // susp_done = 1.
-  assign sp_go       = ex_aux && (ex_aux_res ? res_now[ex_die] : pe_q[ex_die]);
+  assign sp_go       = ex_aux && (ex_aux_res ? res_now[ex_die] : (pe_q[ex_die] && rd_wait[ex_die]));
   assign sp_busy_clr = sp_go && !ex_aux_res;
 
   // Suspend events
