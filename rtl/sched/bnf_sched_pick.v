@@ -1,6 +1,5 @@
 // bnf_sched_pick: the die scheduler's arbitration pipeline (the Die scheduler page, "Rules":
 // per-die candidates, the channel round robin, heads that leave without an operation).
-//
 // Function: stage 1 registers one candidate per die (a head that must leave without an
 //   operation, else the oldest aged head by bnf_sched_age's order, else host read, background
 //   read, write, erase, a re-read heading the background-read queue before a first read heading
@@ -9,12 +8,11 @@
 //   the queue's partner when the head pairs, the chain successor when it is a read; no write
 //   head that the pairing hold holds; in dependency mode only dependency entries of the write
 //   and erase classes, the designated one from anywhere in its queue; ex_mid marks an entry
-//   taken from behind its queue's head), the die's "read waiting" bit (an eligible read head
-//   not to leave without an operation; suspend controller and sequencer) and "read at a head"
-//   bit (one to leave included; resume condition); stage 2
-//   registers one pick per channel: a die's suspend or resume request first (lowest die), else
-//   the round robin over its dies; stage 3 chooses one channel per cycle (round robin over
-//   channels) and registers the decision on ex_* (ex_aux for a suspend or resume).
+//   taken from behind its queue's head), the die's "read waiting" bit (an eligible read head not
+//   to leave without an operation: suspend controller, sequencer) and "read at a head" bit (one
+//   to leave included: resume); stage 2 registers one pick per channel: a die's suspend or
+//   resume request first (lowest die), else the round robin over its dies; stage 3 chooses one
+//   channel per cycle (round robin over channels), registers the decision on ex_* (ex_aux: aux).
 // Hazards: a channel that won stage 3 is held for HOLD cycles, until its candidates and pick are
 //   recomputed after the pop; its die pointer moves in the hold, past a die whose decision was
 //   carried out (ex_pop) only. Stage 3 checks the context-busy flag and the op register.
