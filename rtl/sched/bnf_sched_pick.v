@@ -12,7 +12,7 @@
 //   to leave without an operation: suspend controller, sequencer) and "read at a head" bit (one
 //   to leave included: resume); stage 2 registers one pick per channel: a die's suspend or
 //   resume request first (lowest die), else the round robin over its dies; stage 3 chooses one
-//   channel per cycle (round robin over channels), the decision on ex_* (ex_aux: suspend or resume).
+//   channel per cycle (round robin over channels) into ex_* (ex_aux: a suspend or resume).
 // Hazards: a channel that won stage 3 is held for HOLD cycles, until its candidates and pick are
 //   recomputed after the pop; its die pointer moves in the hold, past a die whose decision was
 //   carried out (ex_pop) only. Stage 3 checks the context-busy flag and the op register.
