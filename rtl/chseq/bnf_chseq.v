@@ -9,7 +9,7 @@
 //   (bnf_chseq_done, cs_done_*).
 // Handshakes: sd_op_ready = op register empty (a flop); cs_done, cs_alloc, cs_rc_alloc and
 //   cs_free are output registers held until their ready; cs_uop is a FIFO head. ph_* returns
-//   are pulses.
+//   are pulses; sd_rr_wait and sd_rd_wait are levels, registered at the input.
 // Latency: sd_op accepted in cycle t is loaded into its engine at t+1 (when the engine is free
 //   and ctab_hold does not mark its code); its first micro-op enters the micro-op FIFO at about
 //   t+7 when the bus is free.
@@ -55,6 +55,9 @@ module bnf_chseq #(
     output wire [                                  DIES_PER_CH-1:0] cs_ctx_busy,
     // a re-read or soft read of the die waits at the head of its scheduler queue
     input  wire [                                  DIES_PER_CH-1:0] sd_rr_wait,
+    // a read waits for the die at the head of one of its scheduler read queues: a suspend
+    // command for the die is sent only while it is set, and withdrawn otherwise
+    input  wire [                                  DIES_PER_CH-1:0] sd_rd_wait,
     // die state to the register file
     output wire [                               16*DIES_PER_CH-1:0] cs_die_state,
     // done to the scheduler
@@ -305,6 +308,7 @@ module bnf_chseq #(
   wire [NENG-1:0] e_holds_pe;
   wire [NENG-1:0] e_suspended;
   wire [NENG-1:0] e_resolving;
+  wire [NENG-1:0] e_susp_wd;
   wire [NUM_CODES*NENG-1:0] e_code_busy;
   wire [NENG-1:0] e_swp;
   wire [NENG-1:0] e_sw_tok_req;
@@ -333,6 +337,7 @@ module bnf_chseq #(
   wire rc_push;
   wire rc_wr_ready;
   wire data_sync_ret;
+  wire ba_data_busy;  // a data segment is granted and its closing SYNC is outstanding
 
   // ---------------------------------------------------------------- owner fields (muxed)
   reg [3:0] mx_seg;
@@ -363,8 +368,9 @@ module bnf_chseq #(
   wire [15:0] ct_cwb_new;
   reg [9:0] pre_cnt_q;
   reg pre_tick_q;
-  // The scheduler's re-read-waiting flags, registered at the unit's input.
+  // The scheduler's re-read-waiting and read-waiting flags, registered at the unit's input.
   reg [D-1:0] rr_wait_q;
+  reg [D-1:0] rd_wait_q;
 
   // Inputs this module does not need: the high status byte (the PHY returns a byte in the low
   // half), the code header fields other than z_log2 and n_b, the pending-resume bits and the
@@ -477,6 +483,7 @@ module bnf_chseq #(
       .e_suspended      (e_suspended),
       .e_resolving      (e_resolving),
       .e_kind           (e_kind),
+      .e_susp_wd        (e_susp_wd),
       .e_upd_ofs        (e_upd_ofs),
       .e_upd_ofs_val    (e_upd_ofs_val),
       .e_upd_unknown    (e_upd_unknown),
@@ -548,6 +555,7 @@ module bnf_chseq #(
           .die_ch_open         (die_ch_open[DIE]),
           .die_ch_row          (die_ch_row[20*DIE+:20]),
           .rr_wait             (rr_wait_q[DIE]),
+          .rd_wait             (rd_wait_q[DIE]),
           .upd_ch_set          (e_ch_set[ge]),
           .upd_ch_row          (e_ch_row[20*ge+:20]),
           .upd_ch_clr          (e_ch_clr[ge]),
@@ -589,6 +597,7 @@ module bnf_chseq #(
           .cx_req_hi           (e_req_hi[ge]),
           .cx_gnt              (e_gnt[ge]),
           .cx_seg_end          (e_seg_end[ge]),
+          .data_busy           (ba_data_busy),
           .cx_seg              (e_seg[4*ge+:4]),
           .cx_ofs              (e_ofs[ge]),
           .cx_swp              (e_swp[ge]),
@@ -639,6 +648,7 @@ module bnf_chseq #(
           .cx_holds_pe         (e_holds_pe[ge]),
           .cx_suspended        (e_suspended[ge]),
           .cx_resolving        (e_resolving[ge]),
+          .cx_susp_wd          (e_susp_wd[ge]),
           .cx_code_busy        (e_code_busy[NUM_CODES*ge+:NUM_CODES]),
           .cx_st_pend          (e_st_pend[ge])
       );
@@ -702,7 +712,8 @@ module bnf_chseq #(
       .sg_end       (sg_end),
       .sg_end_eng   (sg_end_eng),
       .data_sync_ret(data_sync_ret),
-      .st_hold      (|e_st_pend)
+      .st_hold      (|e_st_pend),
+      .ba_data_busy (ba_data_busy)
   );
 
   // Owner fields for the generator, selected by the registered grant.
@@ -924,6 +935,14 @@ module bnf_chseq #(
       rr_wait_q <= {D{1'b0}};
     end else begin
       rr_wait_q <= sd_rr_wait;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_wait_q <= {D{1'b0}};
+    end else begin
+      rd_wait_q <= sd_rd_wait;
     end
   end
 

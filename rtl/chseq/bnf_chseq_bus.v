@@ -6,12 +6,16 @@
 //   at most one data segment (SEG_RDDATA, SEG_PROG) outstanding: a data request is held back
 //   from the grant of a data segment until that segment's closing SYNC has come back, and
 //   while an engine reads the per-plane status of a multi-plane program or erase (st_hold).
+//   ba_data_busy tells the engines that a data segment is outstanding (an engine decides a
+//   suspend only while none is).
 // Handshakes: an engine holds e_req until its e_gnt pulse; a grant is given only when the
 //   generator is free (!sg_busy) and no grant is in flight. e_seg_end pulses for the owner when
 //   the generator ends its segment.
 // Latency: request to the registered grant (ba_gnt_vld) one cycle; the generator copies the
-//   owner's fields in the cycle of ba_gnt_vld.
-// Timing: two round-robin arbiters over NENG requests and a 2:1 class select into registers.
+//   owner's fields in the cycle of ba_gnt_vld. ba_data_busy is high from the cycle of a data
+//   segment's ba_gnt_vld to the cycle of its data_sync_ret.
+// Timing: two round-robin arbiters over NENG requests and a 2:1 class select into registers;
+//   ba_data_busy is a register ORed with an NENG:1 select by the registered grant index.
 `include "bnf_assert.vh"
 
 module bnf_chseq_bus #(
@@ -36,7 +40,9 @@ module bnf_chseq_bus #(
     // closing SYNC of a data segment returned
     input  wire                    data_sync_ret,
     // an engine is between or in its per-plane status reads (78h per plane)
-    input  wire                    st_hold
+    input  wire                    st_hold,
+    // a data segment is granted and its closing SYNC has not come back (a level)
+    output wire                    ba_data_busy
 );
 
   localparam integer EW = $clog2(NENG);
@@ -124,7 +130,10 @@ module bnf_chseq_bus #(
     end
   endgenerate
 
-  assign ba_gnt_vld = ba_gnt_vld_q;
-  assign ba_gnt_idx = ba_gnt_idx_q;
+  assign ba_gnt_vld   = ba_gnt_vld_q;
+  assign ba_gnt_idx   = ba_gnt_idx_q;
+  // The register rises in the cycle after the grant; the grant register covers that cycle, so a
+  // suspend is never decided while a codeword transfer is granted ahead of it.
+  assign ba_data_busy = ba_data_busy_q || (ba_gnt_vld_q && e_req_data[ba_gnt_idx_q]);
 
 endmodule

@@ -4,9 +4,10 @@
 //   "Channel sequencer"): requests the bus for a segment (cx_req, class cx_req_hi), waits for
 //   the segment's SYNC or status bytes, watches ready/busy or polls status, supervises the busy
 //   time, resets the die and retries after a time-out, reserves slots before a data-out, and
-//   reports its done. It also resolves a suspend (holding the operation in CX_SUSP) and runs
-//   the resume, runs the two planes of a multi-plane operation (first plane in the multi-plane
-//   form, then per-plane status reads or data-outs) and the reads of a cache-read chain.
+//   reports its done. It also resolves a suspend (holding the operation in CX_SUSP) or
+//   withdraws it when no read waits for the die any more, runs the resume, runs the two planes
+//   of a multi-plane operation (first plane in the multi-plane form, then per-plane status
+//   reads or data-outs) and the reads of a cache-read chain.
 // Handshakes: op_ld only while idle; al_req/al_n held until al_acc, or withdrawn with al_wd (a
 //   first read that gives its die back); fr_req/fr_slot held until fr_ack; dn_req and the dn_*
 //   fields held until dn_ack; cx_req held until cx_gnt.
@@ -64,6 +65,9 @@ module bnf_chseq_ctx #(
     input  wire [                   19:0] die_ch_row,
     // a re-read or soft read of this die waits at the head of its queue in the scheduler
     input  wire                           rr_wait,
+    // a read waits for this die at the head of one of its read queues in the scheduler
+    // (sd_rd_wait, registered): a suspend command is sent only while it is set
+    input  wire                           rd_wait,
     output wire                           upd_ch_set,
     output wire [                   19:0] upd_ch_row,
     output wire                           upd_ch_clr,
@@ -112,6 +116,8 @@ module bnf_chseq_ctx #(
     output wire                           cx_req_hi,
     input  wire                           cx_gnt,
     input  wire                           cx_seg_end,
+    // a data segment of the channel is granted and its closing SYNC is outstanding
+    input  wire                           data_busy,
     output wire [                    3:0] cx_seg,
     output wire                           cx_ofs,
     output wire                           cx_swp,
@@ -167,6 +173,8 @@ module bnf_chseq_ctx #(
     output wire                           cx_holds_pe,
     output wire                           cx_suspended,
     output wire                           cx_resolving,
+    // the suspend is withdrawn (pulse): the die's active engine becomes this one again
+    output wire                           cx_susp_wd,
     output wire [          NUM_CODES-1:0] cx_code_busy,
     // the per-plane status reads of a multi-plane program or erase are under way: the bus
     // arbiter grants no data segment meanwhile
@@ -272,6 +280,7 @@ module bnf_chseq_ctx #(
   wire                f_sub_adv;
   wire                f_plane_adv;
   wire                f_susp_run_set;
+  wire                f_susp_wd;  // suspend op withdrawn: no read waits any more
   wire                f_susp_resolved;  // suspend op resolved as suspended
   wire                f_susp_finished;  // suspend op resolved as already finished
   wire                f_aux;  // go to CX_DONE_AUX
@@ -307,6 +316,7 @@ module bnf_chseq_ctx #(
   wire                sp_pend;
   wire                sp_run;
   wire                sp_fin;
+  wire                sp_wd;
   wire                sp_lost;
   wire                sp_aux_res;
   wire [         3:0] sp_aux_ret;
@@ -483,7 +493,10 @@ module bnf_chseq_ctx #(
       .sp_pend          (sp_pend),
       .sp_run           (sp_run),
       .sp_lost          (sp_lost),
+      .sp_wd            (sp_wd),
       .sp_aux_ret       (sp_aux_ret),
+      .rd_wait          (rd_wait),
+      .data_busy        (data_busy),
       .die_offline      (die_offline),
       .die_ch_open      (die_ch_open),
       .die_ch_row       (die_ch_row),
@@ -531,6 +544,7 @@ module bnf_chseq_ctx #(
       .f_free_one       (f_free_one),
       .f_free_two       (f_free_two),
       .f_susp_run_set   (f_susp_run_set),
+      .f_susp_wd        (f_susp_wd),
       .f_susp_resolved  (f_susp_resolved),
       .f_susp_finished  (f_susp_finished),
       .f_aux            (f_aux),
@@ -573,7 +587,8 @@ module bnf_chseq_ctx #(
       .bt_start         (f_enter_busy && (cx_state_q == CX_SYNC)),
       .bt_stop          (f_ready || f_recov_set || f_offline || f_fail || f_finish),
       .bt_enter         (f_enter_busy),
-      .bt_in_busy       (cx_state_q == CX_BUSY),
+      // The done of a withdrawn suspend interrupts no busy wait: guard and poll interval count on.
+      .bt_in_busy       ((cx_state_q == CX_BUSY) || ((cx_state_q == CX_DONE_AUX) && sp_wd)),
       .bt_hold          (cx_state_q == CX_SUSP),
       .bt_recov         (cx_recov_q),
       .bt_kind          ((cx_close_q || sw_is) ? OPK_READ : cx_kind_q),
@@ -639,6 +654,7 @@ module bnf_chseq_ctx #(
       .sp_finished   (f_susp_finished),
       .sp_abort      (f_recov_set),
       .sp_finish     (f_finish),
+      .sp_wd_set     (f_susp_wd),
       .sp_lost_set   ((cx_state_q == CX_SUSP) && die_reset_other),
       .sp_aux        (f_aux),
       .sp_aux_res_nxt(f_aux_res),
@@ -648,6 +664,7 @@ module bnf_chseq_ctx #(
       .sp_pend       (sp_pend),
       .sp_run        (sp_run),
       .sp_fin        (sp_fin),
+      .sp_wd         (sp_wd),
       .sp_lost       (sp_lost),
       .sp_aux_res    (sp_aux_res),
       .sp_aux_ret    (sp_aux_ret),
@@ -795,8 +812,10 @@ module bnf_chseq_ctx #(
   assign dn_tag = (cx_state_q == CX_DONE_AUX) ? sp_aux_tag : cx_tag_q;
   assign dn_tag2 = cx_tag2_q;
   assign dn_mp = (cx_state_q == CX_DONE) && cx_mp_q;
-  // A sweep that ended its reads takes the valley result's status and word 1.
-  assign dn_status = (cx_state_q == CX_DONE_AUX) ? ST_OK :
+  // A sweep that ended its reads takes the valley result's status and word 1. A withdrawn
+  // suspend's done is ABORTED; its susp_done is 0, as the operation does not finish between
+  // the withdrawal and the done's acknowledge (sp_fin stays clear).
+  assign dn_status = (cx_state_q == CX_DONE_AUX) ? (sp_wd ? ST_ABORTED : ST_OK) :
                      (sw_is && (rp_result == ST_OK)) ? sw_status : rp_result;
   assign dn_data = sw_is ? sw_w1 : rp_data;
   assign dn_offline = (cx_state_q == CX_DONE) && rp_offline;
@@ -809,6 +828,7 @@ module bnf_chseq_ctx #(
                         !sp_pend;
   assign cx_suspended = (cx_state_q == CX_SUSP);
   assign cx_resolving = sp_pend;
+  assign cx_susp_wd = f_susp_wd;
   assign cx_st_pend   = cx_post_q && w_pe && (cx_seg_q == SEG_POLL) &&
                         ((cx_state_q == CX_REQ) || (cx_state_q == CX_RUN) || (cx_state_q == CX_ST));
 

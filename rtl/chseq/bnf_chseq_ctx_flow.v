@@ -5,12 +5,12 @@
 //   suspend and resume), decides the next state and segment and the one-cycle events that the
 //   engine's parts act on (f_*): the end of a busy wait, a status check, a failure, a time-out
 //   reset and its retry, the plane advance of a multi-plane operation, the sub-reads of a soft
-//   read, the suspend resolution, the chain updates of a cache read and the close of a chain
-//   left open (3Fh before an operation outside the chain), and the finish with its slot release
-//   (plane two's slots of a multi-plane program when plane one failed its CRC or took the die
-//   offline) and dones (specification: "Channel sequencer", "Operation sequences",
-//   "Multi-plane commands", "Cache reads", "Busy wait, polling and time-outs", "Suspend and
-//   resume").
+//   read, the suspend's start, withdrawal (no read waits any more) and resolution, the chain
+//   updates of a cache read and the close of a chain left open (3Fh before an operation outside
+//   the chain), and the finish with its slot release (plane two's slots of a multi-plane
+//   program when plane one failed its CRC or took the die offline) and dones (specification:
+//   "Channel sequencer", "Operation sequences", "Multi-plane commands", "Cache reads", "Busy
+//   wait, polling and time-outs", "Suspend and resume").
 // Handshakes: none; events are taken only in the state that expects them (the route FIFOs and
 //   the engine's request ports guarantee that).
 // Latency: combinational from registers and this cycle's events.
@@ -60,7 +60,12 @@ module bnf_chseq_ctx_flow (
     input  wire        sp_pend,
     input  wire        sp_run,
     input  wire        sp_lost,
+    input  wire        sp_wd,
     input  wire [ 3:0] sp_aux_ret,
+    // a read waits for the die in the scheduler (sd_rd_wait, registered); a data segment of the
+    // channel is granted and its closing SYNC is outstanding
+    input  wire        rd_wait,
+    input  wire        data_busy,
     // die state
     input  wire        die_offline,
     input  wire        die_ch_open,
@@ -120,6 +125,7 @@ module bnf_chseq_ctx_flow (
     output reg         f_free_two,
     // suspend resolution and aux done
     output reg         f_susp_run_set,
+    output reg         f_susp_wd,
     output reg         f_susp_resolved,
     output reg         f_susp_finished,
     output reg         f_aux,
@@ -225,6 +231,7 @@ module bnf_chseq_ctx_flow (
     f_sw_adv        = 1'b0;
     f_sw_done       = 1'b0;
     f_susp_run_set  = 1'b0;
+    f_susp_wd       = 1'b0;
     f_susp_resolved = 1'b0;
     f_susp_finished = 1'b0;
     f_aux           = 1'b0;
@@ -329,12 +336,24 @@ module bnf_chseq_ctx_flow (
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_RESET;
         end else if (sp_pend && !sp_run && !cx_recov && !cx_close && cx_pe &&
-                     !(cx_tmp && !cx_plane) && !((cx_bseg == SEG_PROG) && cx_crc_bad)) begin
+                     !(cx_tmp && !cx_plane) && !((cx_bseg == SEG_PROG) && cx_crc_bad) &&
+                     !data_busy) begin
           // Not in tDBSY, nor in the reset after a CRC mismatch: a suspend found finished there
-          // would take the reset's status for the program's.
-          f_susp_run_set = 1'b1;
-          f_state_nxt    = CX_REQ;
-          f_seg_nxt      = SEG_SUSPEND;
+          // would take the reset's status for the program's. Not while a codeword transfer is
+          // granted: the suspend command would reach the bus that transfer's time after the
+          // read-waiting flag was looked at (the busy wait goes on meanwhile).
+          if (rd_wait) begin
+            f_susp_run_set = 1'b1;
+            f_state_nxt    = CX_REQ;
+            f_seg_nxt      = SEG_SUSPEND;
+          end else begin
+            // No read waits for the die any more: withdrawn, no command sent. The suspend op's
+            // done (ABORTED) goes out and the engine returns to this busy wait.
+            f_susp_wd = 1'b1;
+            f_aux     = 1'b1;
+            f_aux_res = 1'b0;
+            f_aux_ret = CX_BUSY;
+          end
         end else if (bt_rb_ready) begin
           f_ready = 1'b1;
         end else if (cfg_poll_mode && bt_poll_due) begin
@@ -425,10 +444,12 @@ module bnf_chseq_ctx_flow (
           f_state_nxt = CX_DONE;
         end
       end
+      // Back to the busy wait after a resume: a new busy wait (guard and poll interval
+      // reloaded); after a withdrawn suspend: the same busy wait, no command having been sent.
       CX_DONE_AUX: begin
         if (dn_ack) begin
           f_state_nxt  = sp_aux_ret;
-          f_enter_busy = (sp_aux_ret == CX_BUSY);
+          f_enter_busy = (sp_aux_ret == CX_BUSY) && !sp_wd;
         end
       end
       CX_DONE: begin

@@ -3,9 +3,11 @@
 // Function: remembers that a suspend op waits to be resolved for the engine's program or erase
 //   (sp_pend), that the suspend command has been issued (sp_run; cleared when the suspend is
 //   resolved or abandoned for a time-out reset), that the operation finished
-//   before it could be suspended (sp_fin), that the die was reset while the operation was
-//   suspended (sp_lost), and which aux done (suspend or resume op, its tag, the state after it)
-//   the engine owes (specification: "Channel sequencer", "Suspend and resume").
+//   before it could be suspended (sp_fin), that the suspend was withdrawn because no read
+//   waited for the die any more when the engine reached its busy wait (sp_wd: the suspend op's
+//   done is ABORTED), that the die was reset while the operation was suspended (sp_lost), and
+//   which aux done (suspend or resume op, its tag, the state after it) the engine owes
+//   (specification: "Channel sequencer", "Suspend and resume").
 // Handshakes: none; the engine's flow decisions drive the set and clear inputs, one per event.
 // Latency: registers.
 // Timing: flag registers with one-level set/clear logic.
@@ -26,6 +28,7 @@ module bnf_chseq_ctx_susp #(
     input  wire                        sp_finished,
     input  wire                        sp_abort,
     input  wire                        sp_finish,
+    input  wire                        sp_wd_set,
     input  wire                        sp_lost_set,
     input  wire                        sp_aux,
     input  wire                        sp_aux_res_nxt,
@@ -37,6 +40,7 @@ module bnf_chseq_ctx_susp #(
     output wire                        sp_pend,
     output wire                        sp_run,
     output wire                        sp_fin,
+    output wire                        sp_wd,
     output wire                        sp_lost,
     output wire                        sp_aux_res,
     output wire [                 3:0] sp_aux_ret,
@@ -56,6 +60,7 @@ module bnf_chseq_ctx_susp #(
   reg             sp_pend_q;  // a suspend op waits to be resolved
   reg             sp_run_q;  // the suspend command has been issued
   reg             sp_fin_q;  // the operation finished before it was suspended
+  reg             sp_wd_q;  // the suspend was withdrawn: no command was sent
   reg             sp_lost_q;  // the die was reset while suspended
   reg             sp_aux_res_q;  // the pending aux done is a resume (else a suspend)
   reg [      3:0] sp_aux_ret_q;  // state after the aux done
@@ -81,16 +86,23 @@ module bnf_chseq_ctx_susp #(
     end
   end
 
+  // sp_wd is read only in the withdrawn suspend's aux done; the engine enters CX_DONE_AUX again
+  // only after the next suspend op, whose load clears it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_fin_q  <= 1'b0;
+      sp_wd_q   <= 1'b0;
       sp_lost_q <= 1'b0;
     end else if (susp_ld) begin
       sp_fin_q  <= 1'b0;
+      sp_wd_q   <= 1'b0;
       sp_lost_q <= 1'b0;
     end else begin
       if (sp_finish && sp_pend_q) begin
         sp_fin_q <= 1'b1;
+      end
+      if (sp_wd_set) begin
+        sp_wd_q <= 1'b1;
       end
       if (sp_lost_set) begin
         sp_lost_q <= 1'b1;
@@ -120,6 +132,7 @@ module bnf_chseq_ctx_susp #(
   assign sp_pend    = sp_pend_q;
   assign sp_run     = sp_run_q;
   assign sp_fin     = sp_fin_q;
+  assign sp_wd      = sp_wd_q;
   assign sp_lost    = sp_lost_q;
   assign sp_aux_res = sp_aux_res_q;
   assign sp_aux_ret = sp_aux_ret_q;

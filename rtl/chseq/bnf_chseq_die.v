@@ -1,14 +1,16 @@
 // bnf_chseq_die: operation dispatch and die state of the channel sequencer.
 //
 // Function: decodes the operation register (held in bnf_chseq) into an engine load, a suspend
-//   load or a pending resume, keeps per die the active-engine bit, the read offset set, the
+//   load or a pending resume, keeps per die the active-engine bit (flipped by a suspend load, a
+//   resume start and the withdrawal of a suspend by its engine), the read offset set, the
 //   offline flag, the resume-pending bit and the cache-read chain (open flag, read-ahead row),
 //   starts a pending resume once the die's active engine is idle, holds the immediate done (a
 //   suspend with nothing to suspend, a resume with nothing suspended) and drives cs_ctx_busy
 //   and cs_die_state (specification: "Channel sequencer", "Engines and die state", "Suspend
 //   and resume", "Die state output", "Cache reads").
 // Handshakes: op_pop pulses in the cycle the operation register is consumed; im_vld and the
-//   im_* fields are held until im_ack; e_op_ld, e_susp_ld and e_resume_go are one-hot pulses.
+//   im_* fields are held until im_ack; e_op_ld, e_susp_ld and e_resume_go are one-hot pulses;
+//   e_susp_wd pulses from the die's marked engine while its other engine is idle.
 // Latency: combinational from the operation register to op_pop and the engine loads; the die
 //   state, cs_ctx_busy and cs_die_state are registers.
 // Timing: the decode is a 2:1 select of engine flags by the die's active bit and a compare of the
@@ -38,6 +40,8 @@ module bnf_chseq_die #(
     input  wire [                                2*DIES_PER_CH-1:0] e_suspended,
     input  wire [                                2*DIES_PER_CH-1:0] e_resolving,
     input  wire [                              4*2*DIES_PER_CH-1:0] e_kind,
+    // the engine withdrew its suspend (no read waits for the die any more): it is active again
+    input  wire [                                2*DIES_PER_CH-1:0] e_susp_wd,
     // die state updates from the engines
     input  wire [                                2*DIES_PER_CH-1:0] e_upd_ofs,
     input  wire [                              4*2*DIES_PER_CH-1:0] e_upd_ofs_val,
@@ -179,7 +183,10 @@ module bnf_chseq_die #(
       wire dsu_unknown;
       wire dsu_res_set;
       wire dsu_res_clr;
-      assign dsu_flip    = (ds_susp && (op_ce == gd)) || rs_go[gd];
+      // A withdrawn suspend makes the marked engine active again at once: the scheduler sends
+      // the die nothing from the suspend to its done, so the other engine is still idle then.
+      assign dsu_flip    = (ds_susp && (op_ce == gd)) || rs_go[gd] || e_susp_wd[2*gd] ||
+                           e_susp_wd[2*gd+1];
       assign dsu_unknown = e_upd_unknown[2*gd] || e_upd_unknown[2*gd+1];
       assign dsu_res_set = ds_res_pend && (op_ce == gd);
       assign dsu_res_clr = rs_go[gd] || (rs_imm_any && (rs_imm_idx == gd));

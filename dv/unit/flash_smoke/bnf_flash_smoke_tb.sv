@@ -196,6 +196,8 @@ module bnf_flash_smoke_tb;
       .cs_ctx_busy         (cs_ctx_busy),
       // no scheduler here: no re-read ever waits, so no first read gives its die back
       .sd_rr_wait          ({D{1'b0}}),
+      // a read always waits: every suspend the test sends is carried out, none withdrawn
+      .sd_rd_wait          ({D{1'b1}}),
       .cs_die_state        (cs_die_state),
       .cs_done_valid       (cs_done_valid),
       .cs_done_ready       (cs_done_ready),
