@@ -585,6 +585,7 @@ module bnf_top #(
   wire [   NUM_CH*8*SLOT_W-1:0] sd_op_slots2;
   wire [NUM_CH*DIES_PER_CH-1:0] cs_ctx_busy;
   wire [NUM_CH*DIES_PER_CH-1:0] sd_rr_wait;
+  wire [NUM_CH*DIES_PER_CH-1:0] sd_rd_wait;
   wire [            NUM_CH-1:0] cs_done_valid;
   wire [            NUM_CH-1:0] cs_done_ready;
   wire [       NUM_CH*CE_W-1:0] cs_done_ce;
@@ -1389,6 +1390,7 @@ module bnf_top #(
       .sd_op_slots2      (sd_op_slots2),
       .cs_ctx_busy       (cs_ctx_busy),
       .sd_rr_wait        (sd_rr_wait),
+      .sd_rd_wait        (sd_rd_wait),
       .cs_done_valid     (cs_done_valid),
       .cs_done_ready     (cs_done_ready),
       .cs_done_ce        (cs_done_ce),
@@ -1480,6 +1482,7 @@ module bnf_top #(
           .sd_op_nrow_vld      (sd_op_nrow_vld[c]),
           .cs_ctx_busy         (cs_ctx_busy[c*DIES_PER_CH+:DIES_PER_CH]),
           .sd_rr_wait          (sd_rr_wait[c*DIES_PER_CH+:DIES_PER_CH]),
+          .sd_rd_wait          (sd_rd_wait[c*DIES_PER_CH+:DIES_PER_CH]),
           .cs_die_state        (cs_die_state[c*DIES_PER_CH*16+:DIES_PER_CH*16]),
           .cs_done_valid       (cs_done_valid[c]),
           .cs_done_ready       (cs_done_ready[c]),
