@@ -19,7 +19,10 @@
 // resume"), checked when sp_on is set: an OPK_SUSPEND only with cfg_susp_en, for a die busy
 // with a program or erase not suspended before, while a read is queued for it; reads go to
 // the die only between the suspend and the resume, at most cfg_susp_reads of them and one at
-// a time, each the head of its queue (host before background); a resume only after a
+// a time, each the head of its queue (host before background); a suspend that the sequencer
+// withdrew (done status ABORTED) leaves the operation on the die, unsuspended, and is not its one
+// suspend; a read aborted before it could be an eligible queue head is no waiting read (S1);
+// a resume only after a
 // suspend that held the operation (susp_done = 0), due within SP_LAT cycles once the read
 // count or the time limit is reached and no read is on the die (an earlier resume is allowed);
 // none after a crossing (susp_done = 1); after the
@@ -111,6 +114,8 @@ class bnf_sched_model;
     longint        t_free;      // first cycle in which it had to leave (rule 7; -1: never)
     int            rf;          // S9: queued for its die when a suspended operation ended (NO,
                                 // MAYBE, YES)
+    bit            sp_hd;       // S1: a read that may have been an eligible head of its read
+                                // queue before it was aborted (a waiting read for a suspend)
   } ent_t;
 
   typedef struct {
@@ -1773,6 +1778,7 @@ class bnf_sched_model;
   int n_susp_held;
   int n_susp_cross;
   int n_susp_late;  // suspends that found the die's operation already done
+  int n_susp_wdr;  // suspends withdrawn by the sequencer (done status ABORTED)
   int n_resume;
   int n_susp_rd;
   int n_susp_rd_hrd;
@@ -1854,8 +1860,10 @@ class bnf_sched_model;
     return -1;
   endfunction
 
-  // A read queued for die d (one aborted in the last WIN cycles counts: the suspend is decided
-  // from registered state, S1, older than the abort's mark).
+  // A read queued for die d. One aborted in the last WIN cycles counts if it may have been an
+  // eligible head before its abort (the suspend is decided from registered state, S1, older
+  // than the abort's mark); one aborted before that never does (a head that is to leave
+  // without an operation is no waiting read, S1).
   function bit sp_read_queued(int d);
     for (int c = C_HRD; c <= C_BRD; c++) begin
       foreach (q[qidx(
@@ -1863,10 +1871,29 @@ class bnf_sched_model;
       )][k]) begin
         int x;
         x = q[qidx(d, c)][k];
-        if (!must_leave(x) || (e[x].aborted && now - e[x].t_abort <= WIN)) return 1'b1;
+        if (!must_leave(x) || (e[x].aborted && e[x].sp_hd && now - e[x].t_abort <= WIN))
+          return 1'b1;
       end
     end
     return 1'b0;
+  endfunction
+
+  // S1: mark the reads of die d's read queues that may be eligible heads now, not aborted: in
+  // the unit's queue (counted from one cycle before the insertion latency), not surely
+  // ineligible, and behind only entries that may have left. Called at the end of a cycle, after
+  // that cycle's abort: a read aborted in this cycle, which the unit still counts in it, is not
+  // marked now; the early cycle of the insertion latency stands for it.
+  function void sp_mark_heads(int d);
+    for (int c = C_HRD; c <= C_BRD; c++) begin
+      foreach (q[qidx(
+          d, c
+      )][k]) begin
+        int x;
+        x = q[qidx(d, c)][k];
+        if (!e[x].aborted && elig3(x) != NO && now - e[x].t_ins >= INS_LAT - 1) e[x].sp_hd = 1'b1;
+        if (!maybe_gone(x)) break;
+      end
+    end
   endfunction
 
   // An operation on sd_op_* of channel ch: suspend, resume, or a read to a die with a suspend
@@ -2031,9 +2058,19 @@ class bnf_sched_model;
     int d;
     d = ch * dies_per_ch + ce;
     if (kind == OPK_SUSPEND) begin
-      tr($sformatf("suspend done die %0d susp_done %0d", d, susp_done));
+      tr($sformatf("suspend done die %0d susp_done %0d status %0d", d, susp_done, status));
       if (sp_state[d] != SP_ISSUED) begin
         fail("Extensions (suspend)", $sformatf("suspend done on die %0d with no suspend", d));
+        return 1'b1;
+      end
+      if (status == ST_ABORTED) begin
+        // withdrawn by the sequencer (S2): no command went to the bus, the operation is on the
+        // die again, unsuspended, and a later read may suspend it
+        n_susp_wdr++;
+        if (sp_entry[d] >= 0) sp_once[sp_entry[d]] = 1'b0;
+        sp_state[d]  = SP_NONE;
+        sp_entry[d]  = -1;
+        sp_wait_t[d] = -1;
         return 1'b1;
       end
       if (susp_done || sp_entry[d] < 0) begin
@@ -2102,6 +2139,7 @@ class bnf_sched_model;
     for (int d = 0; d < ndie; d++) begin
       int ch;
       ch = d / dies_per_ch;
+      sp_mark_heads(d);
       // only a host read surely in its read queue waits there (a dual one may be placed, S3)
       if (sp_read_head(d, 1'b1) < 0 || e[sp_read_head(d, 1'b1)].dual) sp_hrd_t[d] = -1;
       else if (sp_hrd_t[d] < 0) sp_hrd_t[d] = now;

@@ -11,6 +11,12 @@
 // done with susp_done 1 after that operation's done. Reads sent while suspended run in a
 // second context; OPK_RESUME is answered once that context is idle, and the operation's time
 // runs again. While suspended, cs_ctx_busy follows the second context and a pending resume.
+// A program or erase spends kn.pe_pre_min..pe_pre_max cycles (data-in, command phases) before
+// its busy wait, in which its time runs; a suspend taken before then is acted on once the busy
+// wait starts. Acting, the agent looks at the die's sd_rd_wait as the sequencer registers it
+// (the value of the cycle before): clear, the suspend is withdrawn (no command: done of kind
+// OPK_SUSPEND with ABORTED and susp_done 0 at once, the operation runs on and any operation
+// for the die before its done is an error); set, it goes to the bus as above.
 class bnf_sched_cs_agent;
   sched_vif_t     vif;
   bnf_sched_tags  tags;
@@ -44,12 +50,23 @@ class bnf_sched_cs_agent;
   int             r2_rctx     [DIES_PER_CH];
   bit             r2_rctx_vld [DIES_PER_CH];
   int             r2_timer    [DIES_PER_CH];
-  int             sp_done_q   [          $];  // {src, die}: src 1 read, 2 suspend, 3 resume
+  int             sp_done_q   [          $];  // {withdrawn, susp_done, src, die}: src 1 read,
+                                              // 2 suspend, 3 resume
   int             pres_src;
   bit             pres_sdone;
+  bit             pres_wdr;
   int             n_sp_held;
   int             n_sp_cross;
   int             n_sp_reads;
+  // the busy wait and the withdrawn suspend (n_sp_early: suspends taken before the busy wait)
+  int             pre         [DIES_PER_CH];  // cycles left before the operation's busy wait
+  bit             sp_mark     [DIES_PER_CH];  // a suspend waits for the busy wait
+  bit             rdw_q       [DIES_PER_CH];  // sd_rd_wait of the die, registered
+  bit             sp_wdr      [DIES_PER_CH];  // the operation runs on after a withdrawn suspend
+  int             sp_cmds     [DIES_PER_CH];  // suspend commands sent to the die's bus
+  int             sp_wdrs     [DIES_PER_CH];  // suspends withdrawn
+  int             n_sp_early;
+  int             n_sp_wdr;
 
   function new(sched_vif_t vif, bnf_sched_tags tags, bnf_sched_mon mon, bnf_sched_knobs kn, int ch);
     this.vif = vif;
@@ -60,6 +77,12 @@ class bnf_sched_cs_agent;
     n_ops = 0;
     n_offline = 0;
     n_requeue = 0;
+    n_sp_early = 0;
+    n_sp_wdr = 0;
+    for (int d = 0; d < DIES_PER_CH; d++) begin
+      sp_cmds[d] = 0;
+      sp_wdrs[d] = 0;
+    end
     reset();
   endfunction
 
@@ -77,6 +100,10 @@ class bnf_sched_cs_agent;
       sp_after_pe[d] = 1'b0;
       sp_cross[d] = 1'b0;
       r2_active[d] = 1'b0;
+      pre[d] = 0;
+      sp_mark[d] = 1'b0;
+      rdw_q[d] = 1'b0;
+      sp_wdr[d] = 1'b0;
     end
     sp_done_q.delete();
     pres_src = 0;
@@ -113,7 +140,12 @@ class bnf_sched_cs_agent;
       timer[ce] = kn.dur_min + $urandom_range(kn.dur_max - kn.dur_min) *
           ((kind[ce] == OPK_PROGRAM || kind[ce] == OPK_ERASE) ? 2 : 1);
       if (timer[ce] < 1) timer[ce] = 1;
-      ctx_busy[ce]  = 1'b1;
+      // (no random draw without pe_pre_max: the other tests keep their random streams)
+      pre[ce] = 0;
+      if (kn.pe_pre_max > 0 && (kind[ce] == OPK_PROGRAM || kind[ce] == OPK_ERASE))
+        pre[ce] = kn.pe_pre_min + $urandom_range(kn.pe_pre_max - kn.pe_pre_min);
+      sp_wdr[ce] = 1'b0;
+      ctx_busy[ce] = 1'b1;
       ctx_timer[ce] = 0;
       n_ops++;
     end
@@ -126,13 +158,16 @@ class bnf_sched_cs_agent;
         sp_done_q.push_back((2 << 8) | (1 << 12) | pres_ce);
       end
       active[pres_ce] = 1'b0;
+      sp_wdr[pres_ce] = 1'b0;
       ctx_timer[pres_ce] = $urandom_range(kn.ctx_tail_max);
       if (rctx_vld[pres_ce] && pres_status == ST_OK) tags.rr_end(rctx[pres_ce]);
       gap = $urandom_range(kn.done_gap_max);
     end
     // operations and contexts
     for (int d = 0; d < DIES_PER_CH; d++) begin
-      if (active[d] && timer[d] > 0 && sp_state[d] < 2) begin
+      if (active[d] && pre[d] > 0) begin
+        pre[d]--;
+      end else if (active[d] && timer[d] > 0 && sp_state[d] < 2) begin
         timer[d]--;
         if (timer[d] == 0) done_q.push_back(d);
       end
@@ -177,6 +212,8 @@ class bnf_sched_cs_agent;
     end
     vif.cs_done_valid[ch] = presenting;
     vif.sd_op_ready[ch]   = ($urandom_range(99) < kn.op_ready_pct);
+    // the sequencer's register of sd_rd_wait, used in the next cycle
+    for (int d = 0; d < DIES_PER_CH; d++) rdw_q[d] = (vif.sd_rd_wait[ch*DIES_PER_CH+d] === 1'b1);
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -189,18 +226,15 @@ class bnf_sched_cs_agent;
     ce = int'(vif.sd_op_ce[ch*CE_W+:CE_W]);
     k  = int'(vif.sd_op_kind[ch*4+:4]);
     if (k == OPK_SUSPEND) begin
+      sp_wdr[ce] = 1'b0;
       if (active[ce] && (kind[ce] == OPK_PROGRAM || kind[ce] == OPK_ERASE) && timer[ce] > 0) begin
-        if ($urandom_range(99) < kn.sp_cross_pct) begin
-          // the operation ends inside the suspend window
-          n_sp_cross++;
-          sp_state[ce] = 1;
-          sp_cross[ce] = 1'b1;
-          sp_timer[ce] = 1 + $urandom_range(kn.sp_lat_max);
+        sp_state[ce] = 1;
+        if (pre[ce] > 0) begin
+          // not yet in its busy wait: acted on once it is (sp_tick)
+          n_sp_early++;
+          sp_mark[ce] = 1'b1;
         end else begin
-          n_sp_held++;
-          sp_state[ce] = 1;
-          sp_cross[ce] = 1'b0;
-          sp_timer[ce] = 1 + $urandom_range(kn.sp_lat_max);
+          sp_act(ce);
         end
       end else if (active[ce] && (kind[ce] == OPK_PROGRAM || kind[ce] == OPK_ERASE)) begin
         // finished, its done not yet taken: the suspend's done follows it
@@ -225,6 +259,15 @@ class bnf_sched_cs_agent;
       end
       return 1'b1;
     end
+    // after a withdrawn suspend the die is busy with its operation until that operation's done
+    if (sp_wdr[ce] && sp_state[ce] == 0 && !sp_after_pe[ce]) begin
+      mon.fail("cs agent", $sformatf(
+               "operation kind %0d for die %0d, whose operation runs on after a withdrawn suspend",
+               k,
+               ch * DIES_PER_CH + ce
+               ));
+      return 1'b1;
+    end
     // (also a read after a suspend that crossed, while the operation's done is still to come)
     if (sp_state[ce] != 0 || sp_after_pe[ce] ||
         (k == OPK_READ && active[ce] && (kind[ce] == OPK_PROGRAM || kind[ce] == OPK_ERASE))) begin
@@ -245,9 +288,37 @@ class bnf_sched_cs_agent;
     return 1'b0;
   endfunction
 
-  // Per cycle and die: the suspend's latency, the read's time, the resume.
+  // A suspend acted on by the engine in its busy wait (Channel sequencer page, "Suspend and
+  // resume"): withdrawn when the registered sd_rd_wait of the die is clear, else sent (held, or
+  // crossing the operation's end with kn.sp_cross_pct).
+  function void sp_act(int d);
+    sp_mark[d] = 1'b0;
+    if (!rdw_q[d]) begin
+      n_sp_wdr++;
+      sp_wdrs[d]++;
+      sp_state[d] = 0;
+      sp_wdr[d]   = 1'b1;
+      sp_done_q.push_back((2 << 8) | (1 << 13) | d);
+      return;
+    end
+    sp_cmds[d]++;
+    if ($urandom_range(99) < kn.sp_cross_pct) begin
+      // the operation ends inside the suspend window
+      n_sp_cross++;
+      sp_cross[d] = 1'b1;
+      sp_timer[d] = 1 + $urandom_range(kn.sp_lat_max);
+    end else begin
+      n_sp_held++;
+      sp_cross[d] = 1'b0;
+      sp_timer[d] = 1 + $urandom_range(kn.sp_lat_max);
+    end
+  endfunction
+
+  // Per cycle and die: the busy wait's start, the suspend's latency, the read's time, the
+  // resume.
   function void sp_tick(int d);
-    if (sp_state[d] == 1 && !sp_after_pe[d] && sp_timer[d] > 0) begin
+    if (sp_mark[d] && pre[d] == 0) sp_act(d);
+    if (sp_state[d] == 1 && !sp_mark[d] && !sp_after_pe[d] && sp_timer[d] > 0) begin
       sp_timer[d]--;
       if (sp_timer[d] == 0 && (sp_cross[d] || !active[d] || timer[d] == 0)) begin
         // finished in the window: done with susp_done 1, then the operation's own done
@@ -282,6 +353,7 @@ class bnf_sched_cs_agent;
     pres_ce = d;
     pres_src = (v >> 8) & 3;
     pres_sdone = v[12];
+    pres_wdr = v[13];
     vif.cs_done_ce[ch*CE_W+:CE_W] = CE_W'(d);
     vif.cs_done_tag2[ch*TAG_W+:TAG_W] = '0;
     vif.cs_done_mp[ch] = 1'b0;
@@ -299,6 +371,7 @@ class bnf_sched_cs_agent;
         vif.cs_done_kind[ch*4+:4] = 4'(OPK_SUSPEND);
         vif.cs_done_tag[ch*TAG_W+:TAG_W] = TAG_W'(tag[d]);
         vif.cs_done_susp_done[ch] = pres_sdone;
+        if (pres_wdr) pres_status = ST_ABORTED;
       end
       default: begin
         vif.cs_done_kind[ch*4+:4] = 4'(OPK_RESUME);

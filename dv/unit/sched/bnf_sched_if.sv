@@ -109,6 +109,7 @@ interface bnf_sched_if #(
   logic [NUM_CH*8*SLOT_W-1:0] sd_op_slots2;
   logic [           NDIE-1:0] cs_ctx_busy;
   logic [           NDIE-1:0] sd_rr_wait;
+  logic [           NDIE-1:0] sd_rd_wait;
   // dones from the channel sequencers
   logic [         NUM_CH-1:0] cs_done_valid;
   logic [         NUM_CH-1:0] cs_done_ready;
@@ -124,4 +125,8 @@ interface bnf_sched_if #(
   // observed inside the scheduler: the done input stage's output to the done arbiter
   logic [         NUM_CH-1:0] dbuf_valid;
   logic [         NUM_CH-1:0] dbuf_ready;
+  // suspend events to the register file
+  logic                       sd_perf_susp_valid;
+  logic [          DIE_W-1:0] sd_perf_susp_die;
+  logic                       sd_perf_susp_cross;
 endinterface

@@ -48,6 +48,10 @@ class bnf_sched_knobs;
   int sp_time        = 1024;  // units of 64 cycles
   int sp_cross_pct   = 0;  // suspends that find the operation finishing (susp_done 1)
   int sp_lat_max     = 20;  // cycles from a suspend or resume to its done
+  // cycles from a program's or erase's acceptance to its busy wait (data-in and command phases;
+  // a suspend is acted on only in the busy wait), drawn from [pe_pre_min, pe_pre_max]
+  int pe_pre_min     = 0;
+  int pe_pre_max     = 0;
   // report sinks
   int done_ready_pct = 70;
   int drop_ready_pct = 70;

@@ -2,10 +2,10 @@
 // (BNF_CFG_BOOT selects boot-2ch). +test=<name> selects the test: sched_ordering,
 // sched_chains, sched_aging, sched_fairness, sched_staging, sched_reread, sched_reread_order,
 // sched_offline, sched_random, sched_reset, sched_susp, sched_susp_cross, sched_susp_limit,
-// sched_rdfirst, sched_pair, sched_cache, sched_pair_abort, sched_pair_done, sched_dep. The
-// common cells inside the unit carry their bound checkers. The result is one line, TEST PASSED:
-// <name> or TEST FAILED: <name>: <reason>; a failure ends with $fatal. A watchdog on simulated
-// time stops a hung run.
+// sched_susp_left, sched_rdfirst, sched_pair, sched_cache, sched_pair_abort, sched_pair_done,
+// sched_dep. The common cells inside the unit carry their bound checkers. The result is one
+// line, TEST PASSED: <name> or TEST FAILED: <name>: <reason>; a failure ends with $fatal. A
+// watchdog on simulated time stops a hung run.
 module bnf_sched_tb;
   import bnf_sched_tb_pkg::*;
 
@@ -120,6 +120,7 @@ module bnf_sched_tb;
       .sd_op_slots2      (sif.sd_op_slots2),
       .cs_ctx_busy       (sif.cs_ctx_busy),
       .sd_rr_wait        (sif.sd_rr_wait),
+      .sd_rd_wait        (sif.sd_rd_wait),
       // dones from the channel sequencers
       .cs_done_valid     (sif.cs_done_valid),
       .cs_done_ready     (sif.cs_done_ready),
@@ -136,10 +137,10 @@ module bnf_sched_tb;
       .rc_cw_valid       (sif.rc_cw_valid),
       .rc_cw_ready       (sif.rc_cw_ready),
       .rc_cw_tag         (sif.rc_cw_tag),
-      // suspend counters of the register file (not observed by these tests)
-      .sd_perf_susp_valid(),
-      .sd_perf_susp_die  (),
-      .sd_perf_susp_cross()
+      // suspend events to the register file
+      .sd_perf_susp_valid(sif.sd_perf_susp_valid),
+      .sd_perf_susp_die  (sif.sd_perf_susp_die),
+      .sd_perf_susp_cross(sif.sd_perf_susp_cross)
   );
 
   // The done arbiter takes the buffered dones of the done input stage (rule 9); the monitor
@@ -230,6 +231,11 @@ module bnf_sched_tb;
       end
       "sched_susp_limit": begin
         bnf_sched_test_susp_limit t;
+        t = new(tname, sif);
+        test = t;
+      end
+      "sched_susp_left": begin
+        bnf_sched_test_susp_left t;
         t = new(tname, sif);
         test = t;
       end

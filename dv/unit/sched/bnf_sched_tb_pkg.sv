@@ -50,6 +50,7 @@ package bnf_sched_tb_pkg;
   `include "bnf_sched_test_susp.sv"
   `include "bnf_sched_test_susp_cross.sv"
   `include "bnf_sched_test_susp_limit.sv"
+  `include "bnf_sched_test_susp_left.sv"
   `include "bnf_sched_test_rdfirst.sv"
   `include "bnf_sched_test_pair.sv"
   `include "bnf_sched_test_cache.sv"

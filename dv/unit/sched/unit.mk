@@ -10,7 +10,8 @@ SCHED_TESTS := sched_ordering:1 sched_chains:1 sched_aging:1 sched_aging:2 sched
                sched_random:1 sched_random:2 sched_random:3 sched_random:31 sched_random:83 \
                sched_reset:1 sched_pair:1 sched_cache:1 sched_pair_abort:1 sched_pair_done:1 \
                sched_reread_order:1 sched_reread_order:2 sched_requeue:1 sched_requeue:2 \
-               sched_dep:1 sched_dep:2 sched_dep:35 sched_dep:37 sched_dep:60
+               sched_dep:1 sched_dep:2 sched_dep:35 sched_dep:37 sched_dep:60 sched_dep:77 \
+               sched_susp_left:1 sched_susp_left:2
 SCHED_RTL   := -F rtl/common/common.f -F rtl/sched/sched.f
 SCHED_CHK   := -F dv/checkers/common_chk.f -F dv/checkers/sched_chk.f
 
