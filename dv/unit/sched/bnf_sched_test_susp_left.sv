@@ -229,6 +229,11 @@ class bnf_sched_test_susp_left extends bnf_sched_test_base;
       end
       while (ok && cycle < t_acc + ABORT_AFTER) step(ok);
       if (!ok) return;
+      if (!cs[CH].sp_mark[CE] || cs[CH].pre[CE] < PRE / 2) begin
+        fail_reason = $sformatf("%s: X's busy wait would start too soon after A's abort", rn);
+        ok = 1'b0;
+        return;
+      end
       qm.abort_at[a.tag] = cycle;
       // the suspend's done: withdrawn (no read waits at X's busy wait); nothing else meanwhile
       seen_sp_done = 1'b0;
