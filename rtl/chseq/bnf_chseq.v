@@ -309,6 +309,7 @@ module bnf_chseq #(
   wire [NENG-1:0] e_suspended;
   wire [NENG-1:0] e_resolving;
   wire [NENG-1:0] e_susp_wd;
+  wire [NENG-1:0] e_susp_hold;  // ready to act on a suspend: no data segment is granted
   wire [NUM_CODES*NENG-1:0] e_code_busy;
   wire [NENG-1:0] e_swp;
   wire [NENG-1:0] e_sw_tok_req;
@@ -649,6 +650,7 @@ module bnf_chseq #(
           .cx_suspended        (e_suspended[ge]),
           .cx_resolving        (e_resolving[ge]),
           .cx_susp_wd          (e_susp_wd[ge]),
+          .cx_susp_hold        (e_susp_hold[ge]),
           .cx_code_busy        (e_code_busy[NUM_CODES*ge+:NUM_CODES]),
           .cx_st_pend          (e_st_pend[ge])
       );
@@ -713,6 +715,7 @@ module bnf_chseq #(
       .sg_end_eng   (sg_end_eng),
       .data_sync_ret(data_sync_ret),
       .st_hold      (|e_st_pend),
+      .susp_hold    (|e_susp_hold),
       .ba_data_busy (ba_data_busy)
   );
 

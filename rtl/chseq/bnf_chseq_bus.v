@@ -4,10 +4,10 @@
 //   "Channel sequencer", "Arbitration and interleaving"): the high class (read command phases,
 //   suspend, resume) before the low class, round robin within each class (two bnf_arb_rr), and
 //   at most one data segment (SEG_RDDATA, SEG_PROG) outstanding: a data request is held back
-//   from the grant of a data segment until that segment's closing SYNC has come back, and
-//   while an engine reads the per-plane status of a multi-plane program or erase (st_hold).
-//   ba_data_busy tells the engines that a data segment is outstanding (an engine decides a
-//   suspend only while none is).
+//   from the grant of a data segment until that segment's closing SYNC has come back, while an
+//   engine reads the per-plane status of a multi-plane program or erase (st_hold), and while
+//   an engine is ready to act on a suspend (susp_hold). ba_data_busy tells the engines that a
+//   data segment is outstanding (an engine decides a suspend only while none is).
 // Handshakes: an engine holds e_req until its e_gnt pulse; a grant is given only when the
 //   generator is free (!sg_busy) and no grant is in flight. e_seg_end pulses for the owner when
 //   the generator ends its segment.
@@ -15,7 +15,8 @@
 //   owner's fields in the cycle of ba_gnt_vld. ba_data_busy is high from the cycle of a data
 //   segment's ba_gnt_vld to the cycle of its data_sync_ret.
 // Timing: two round-robin arbiters over NENG requests and a 2:1 class select into registers;
-//   ba_data_busy is a register ORed with an NENG:1 select by the registered grant index.
+//   st_hold and susp_hold are ORs of engine registers; ba_data_busy is a register ORed with an
+//   NENG:1 select by the registered grant index.
 `include "bnf_assert.vh"
 
 module bnf_chseq_bus #(
@@ -41,6 +42,8 @@ module bnf_chseq_bus #(
     input  wire                    data_sync_ret,
     // an engine is between or in its per-plane status reads (78h per plane)
     input  wire                    st_hold,
+    // an engine is ready to act on a suspend (its hold register: set since the cycle before)
+    input  wire                    susp_hold,
     // a data segment is granted and its closing SYNC has not come back (a level)
     output wire                    ba_data_busy
 );
@@ -72,8 +75,13 @@ module bnf_chseq_bus #(
   assign ba_req_hi = e_req & e_req_hi;
   // The two 78h reads of a multi-plane operation's status are two segments: without the hold, a
   // data segment granted after the first one's would delay the second by a whole page transfer
-  // (the status, and so the die's next program, would wait for it).
-  assign ba_req_lo = e_req & ~e_req_hi & ~((ba_data_busy_q || st_hold) ? e_req_data : {NENG{1'b0}});
+  // (the status, and so the die's next program, would wait for it). An engine ready to act on a
+  // suspend holds them too: a data segment granted between its check of the read-waiting flag
+  // and its suspend request would put a codeword transfer between the two. Its hold is in force
+  // from the cycle after it became ready, and it acts only then, so no data grant is loaded
+  // in the cycle of its check or the next, and its high-class request goes first after that.
+  assign ba_req_lo = e_req & ~e_req_hi &
+                     ~((ba_data_busy_q || st_hold || susp_hold) ? e_req_data : {NENG{1'b0}});
   assign ba_any_hi = |ba_req_hi;
   assign ba_any = ba_any_hi || (|ba_req_lo);
   assign ba_free = !sg_busy && !ba_gnt_vld_q;

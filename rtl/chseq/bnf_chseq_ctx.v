@@ -5,7 +5,8 @@
 //   the segment's SYNC or status bytes, watches ready/busy or polls status, supervises the busy
 //   time, resets the die and retries after a time-out, reserves slots before a data-out, and
 //   reports its done. It also resolves a suspend (holding the operation in CX_SUSP) or
-//   withdraws it when no read waits for the die any more, runs the resume, runs the two planes
+//   withdraws it when no read waits for the die any more (holding back the channel's data
+//   grants while it is ready to act on it, cx_susp_hold), runs the resume, runs the two planes
 //   of a multi-plane operation (first plane in the multi-plane form, then per-plane status
 //   reads or data-outs) and the reads of a cache-read chain.
 // Handshakes: op_ld only while idle; al_req/al_n held until al_acc, or withdrawn with al_wd (a
@@ -175,6 +176,9 @@ module bnf_chseq_ctx #(
     output wire                           cx_resolving,
     // the suspend is withdrawn (pulse): the die's active engine becomes this one again
     output wire                           cx_susp_wd,
+    // ready to act on a suspend since the cycle before (a register): the bus arbiter grants no
+    // data segment meanwhile
+    output wire                           cx_susp_hold,
     output wire [          NUM_CODES-1:0] cx_code_busy,
     // the per-plane status reads of a multi-plane program or erase are under way: the bus
     // arbiter grants no data segment meanwhile
@@ -250,6 +254,7 @@ module bnf_chseq_ctx #(
   wire                w_seg_busy;
   wire                w_busy_seg_end;  // a busy-making segment has been emitted
   wire                w_rq_go;  // a first read refused its slots gives its die back
+  wire                w_sp_ready;  // ready to act on a pending suspend
 
   // ---------------------------------------------------------------- read-level sweep
   wire                sw_is;
@@ -315,6 +320,8 @@ module bnf_chseq_ctx #(
   wire [8*SLOT_W-1:0] sl_slots;
   wire                sp_pend;
   wire                sp_run;
+  wire                sp_sent;
+  wire                sp_hold;
   wire                sp_fin;
   wire                sp_wd;
   wire                sp_lost;
@@ -347,6 +354,15 @@ module bnf_chseq_ctx #(
                       (cx_seg_q == SEG_GETFEAT) || (cx_seg_q == SEG_SETFEAT) ||
                       (cx_seg_q == SEG_CACHE) || (cx_seg_q == SEG_CACHE_END);
   assign w_busy_seg_end = (cx_state_q == CX_RUN) && cx_seg_end && w_seg_busy;
+
+  // Ready to act on a pending suspend: the operation's main busy wait, the suspend not issued.
+  // Not in a time-out reset or the close of a chain, nor in tDBSY or the reset after a CRC
+  // mismatch: a suspend found finished there would take the tDBSY's or the reset's ready
+  // status for the operation's. A function of registers only; registered again (sp_hold), it
+  // is the engine's hold on the channel's data grants, read by the bus arbiter.
+  assign w_sp_ready = (cx_state_q == CX_BUSY) && sp_pend && !sp_run && !cx_recov_q &&
+                      !cx_close_q && w_pe && !(w_tmp && !cx_plane_q) &&
+                      !((cx_bseg_q == SEG_PROG) && cx_crc_bad_q);
 
   // Give-back: a first read (not a re-read or soft read of a recovery context) whose slot
   // reservation has not been accepted for two prescaler ticks (1,024 to 2,048 cycles) while a
@@ -477,7 +493,6 @@ module bnf_chseq_ctx #(
       .cx_crc_bad       (cx_crc_bad_q),
       .cx_row           (cx_row_q),
       .cx_cnt2          (cx_cnt2_q),
-      .cx_pe            (w_pe),
       .cx_tmp           (w_tmp),
       .cx_pcs           (w_pcs),
       .sw_is            (sw_is),
@@ -495,6 +510,9 @@ module bnf_chseq_ctx #(
       .sp_lost          (sp_lost),
       .sp_wd            (sp_wd),
       .sp_aux_ret       (sp_aux_ret),
+      .sp_ready         (w_sp_ready),
+      .sp_hold          (sp_hold),
+      .sp_sent          (sp_sent),
       .rd_wait          (rd_wait),
       .data_busy        (data_busy),
       .die_offline      (die_offline),
@@ -656,6 +674,7 @@ module bnf_chseq_ctx #(
       .sp_finish     (f_finish),
       .sp_wd_set     (f_susp_wd),
       .sp_lost_set   ((cx_state_q == CX_SUSP) && die_reset_other),
+      .sp_ready      (w_sp_ready),
       .sp_aux        (f_aux),
       .sp_aux_res_nxt(f_aux_res),
       .sp_aux_ret_nxt(f_aux_ret),
@@ -663,6 +682,8 @@ module bnf_chseq_ctx #(
       .aux_tag       (aux_tag),
       .sp_pend       (sp_pend),
       .sp_run        (sp_run),
+      .sp_sent       (sp_sent),
+      .sp_hold       (sp_hold),
       .sp_fin        (sp_fin),
       .sp_wd         (sp_wd),
       .sp_lost       (sp_lost),
@@ -823,12 +844,16 @@ module bnf_chseq_ctx #(
 
   assign cx_busy = (cx_state_q != CX_IDLE);
   assign cx_kind = cx_kind_q;
-  assign cx_holds_pe  = (cx_state_q != CX_IDLE) && (cx_state_q != CX_DONE) &&
-                        (cx_state_q != CX_DONE_AUX) && (cx_state_q != CX_SUSP) && w_pe &&
-                        !sp_pend;
+  // A program in CX_FREE has ended (plane one's CRC mismatch, offline in plane one, never sent
+  // after its chain close): a suspend then completes at once (susp_done = 1) instead of marking
+  // an operation that will not run again.
+  assign cx_holds_pe  = (cx_state_q != CX_IDLE) && (cx_state_q != CX_FREE) &&
+                        (cx_state_q != CX_DONE) && (cx_state_q != CX_DONE_AUX) &&
+                        (cx_state_q != CX_SUSP) && w_pe && !sp_pend;
   assign cx_suspended = (cx_state_q == CX_SUSP);
   assign cx_resolving = sp_pend;
   assign cx_susp_wd = f_susp_wd;
+  assign cx_susp_hold = sp_hold;
   assign cx_st_pend   = cx_post_q && w_pe && (cx_seg_q == SEG_POLL) &&
                         ((cx_state_q == CX_REQ) || (cx_state_q == CX_RUN) || (cx_state_q == CX_ST));
 

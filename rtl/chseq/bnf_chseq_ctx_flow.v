@@ -5,12 +5,13 @@
 //   suspend and resume), decides the next state and segment and the one-cycle events that the
 //   engine's parts act on (f_*): the end of a busy wait, a status check, a failure, a time-out
 //   reset and its retry, the plane advance of a multi-plane operation, the sub-reads of a soft
-//   read, the suspend's start, withdrawal (no read waits any more) and resolution, the chain
-//   updates of a cache read and the close of a chain left open (3Fh before an operation outside
-//   the chain), and the finish with its slot release (plane two's slots of a multi-plane
-//   program when plane one failed its CRC or took the die offline) and dones (specification:
-//   "Channel sequencer", "Operation sequences", "Multi-plane commands", "Cache reads", "Busy
-//   wait, polling and time-outs", "Suspend and resume").
+//   read, the suspend's start or withdrawal (no read waits any more; either only with the
+//   engine's hold on the data grants in force and no data segment outstanding) and its
+//   resolution, the chain updates of a cache read and the close of a chain left open (3Fh
+//   before an operation outside the chain), and the finish with its slot release (plane two's
+//   slots of a multi-plane program when plane one failed its CRC or took the die offline) and
+//   dones (specification: "Channel sequencer", "Operation sequences", "Multi-plane commands",
+//   "Cache reads", "Busy wait, polling and time-outs", "Suspend and resume").
 // Handshakes: none; events are taken only in the state that expects them (the route FIFOs and
 //   the engine's request ports guarantee that).
 // Latency: combinational from registers and this cycle's events.
@@ -40,7 +41,6 @@ module bnf_chseq_ctx_flow (
     input  wire        cx_crc_bad,
     input  wire [19:0] cx_row,
     input  wire [ 3:0] cx_cnt2,
-    input  wire        cx_pe,
     input  wire        cx_tmp,
     input  wire        cx_pcs,
     // read-level sweep: an OPK_SWEEP, its last read, no reads at all (n = 0), abort mark, the
@@ -62,8 +62,14 @@ module bnf_chseq_ctx_flow (
     input  wire        sp_lost,
     input  wire        sp_wd,
     input  wire [ 3:0] sp_aux_ret,
+    // ready to act on a pending suspend (main busy wait, suspend not issued), the same one
+    // cycle before (the engine's hold on the channel's data grants), the suspend command has
+    // gone to the bus for this suspend op before
+    input  wire        sp_ready,
+    input  wire        sp_hold,
+    input  wire        sp_sent,
     // a read waits for the die in the scheduler (sd_rd_wait, registered); a data segment of the
-    // channel is granted and its closing SYNC is outstanding
+    // channel is in the grant register, or granted and its closing SYNC is outstanding
     input  wire        rd_wait,
     input  wire        data_busy,
     // die state
@@ -335,14 +341,15 @@ module bnf_chseq_ctx_flow (
           f_recov_set = 1'b1;
           f_state_nxt = CX_REQ;
           f_seg_nxt   = SEG_RESET;
-        end else if (sp_pend && !sp_run && !cx_recov && !cx_close && cx_pe &&
-                     !(cx_tmp && !cx_plane) && !((cx_bseg == SEG_PROG) && cx_crc_bad) &&
-                     !data_busy) begin
-          // Not in tDBSY, nor in the reset after a CRC mismatch: a suspend found finished there
-          // would take the reset's status for the program's. Not while a codeword transfer is
-          // granted: the suspend command would reach the bus that transfer's time after the
-          // read-waiting flag was looked at (the busy wait goes on meanwhile).
-          if (rd_wait) begin
+        end else if (sp_ready && sp_hold && !data_busy) begin
+          // Not while a codeword transfer is granted: the suspend command would reach the bus
+          // that transfer's time after the read-waiting flag was looked at (the busy wait goes
+          // on meanwhile). Only with the hold in force since the cycle before: no data segment
+          // is granted at the end of this cycle or the next, and from then on the suspend's
+          // high-class request goes first.
+          if (rd_wait || sp_sent) begin
+            // A read waits, or this suspend op's command already went to the bus once (an
+            // erase retried after a time-out): the operation's one suspend is spent.
             f_susp_run_set = 1'b1;
             f_state_nxt    = CX_REQ;
             f_seg_nxt      = SEG_SUSPEND;

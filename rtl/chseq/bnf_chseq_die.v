@@ -126,8 +126,9 @@ module bnf_chseq_die #(
 
   // ================================================================ dispatch
   // A normal operation goes to the die's active engine once it is idle. A suspend goes to the
-  // engine holding a program or erase (the other engine becomes active); with none, it
-  // completes at once with susp_done. A resume waits in the die's resume-pending bit.
+  // engine holding a program or erase (the other engine becomes active); with none (an engine
+  // returning the slots of an ended program holds none), it completes at once with susp_done.
+  // A resume waits in the die's resume-pending bit.
   assign ds_act = {op_ce, die_act_q[op_ce]};
   assign ds_oth = {op_ce, !die_act_q[op_ce]};
   assign ds_is_susp = (op_kind == OPK_SUSPEND);
