@@ -1350,6 +1350,25 @@ has aged behind it, and from the program's done a stream of host reads keeps thr
 die queued; the three waiting reads must go first, then the aged program or erase, before any
 read of the stream).
 
+``sched_susp_left`` (``make test-sched``, seeds 1 and 2, both configurations; the Die scheduler page,
+S1 and S2): the sequencer agent models a program's or erase's cycles before its busy wait (its
+knobs ``pe_pre_min`` and ``pe_pre_max``, 0 in every other test), acts on a suspend only once the
+busy wait has begun, and then withdraws it (done ABORTED, ``susp_done`` 0, no command) when the
+die's ``sd_rd_wait``, as the sequencer registers it, is clear. Four rounds on one die: a program
+and an erase whose suspend was decided for a read A that is aborted before the busy wait (the
+suspend must be withdrawn, no command, resume, read or event must follow); a program and an
+erase with two reads aborted in the cycle after their acceptance, the second behind the first
+(no suspend at all, S1). In every round a later read B must suspend the operation, be issued
+while it is suspended, and the operation must complete once with its own status; exactly one
+suspend command and one ``sd_perf_susp`` event per round. ``bnf_sched_susp_chk`` checks that a
+withdrawn suspend is not the operation's one suspend and gives no event, that no operation goes
+to a die whose suspend's done has not come, and that after a withdrawal the die holds its
+operation again and its done goes to that entry. On the tree before the withdrawal (the
+scheduler without ``sd_rd_wait``, the test run through an internal tap of the read-waiting
+register) both seeds fail at both configurations, the checker flagging the event pulse of the
+withdrawn suspend; ``sched_dep`` seed 77 (now in ``make test-sched``) failed at enterprise-8ch
+at cycle 16770 (below) and passes with the change.
+
 Status of the suspend tests, run on the fixed seeds above from random initial state with
 assertions on, in the CI command's run of the whole suite (``.ci/run`` on a fresh clone, the RTL
 of 19 December 2026 with the scheduler's suspend, pairing and chaining; ``suspend_read`` after
@@ -1837,7 +1856,8 @@ and keeps the aged write head as the only candidate, with its age, where D5 puts
 after every other), and ``sched_dep`` seed 77 at cycle 16770 ("suspend on die 1 with no read
 queued for it": the read that requested the suspend was aborted in the cycle after its
 acceptance, stayed at its queue's head as a read waiting for S1, and its leave was passed by
-the suspend, which goes first in the channel stage).
+the suspend, which goes first in the channel stage). Seed 77 passes since a head that is to
+leave without an operation no longer counts as a waiting read (``sched_susp_left`` above).
 
 ``sched_requeue`` (seeds 1, 2; page "Die scheduler", "Reads in recovery", R8): the sequencer
 model answers a quarter of the first reads with the requeue report, at random times, with
