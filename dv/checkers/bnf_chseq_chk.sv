@@ -5,8 +5,15 @@
 // collide, that operations are loaded only into idle engines, that the per-engine one-hot
 // selects (bus grant, done, allocation, free, load) are one-hot or zero, that a resume goes only
 // to a suspended engine, and that the two engines of a die never both run operations outside a
-// suspend. The allocation, free, routing, bus and done parts have their own checkers
-// (bnf_chseq_slot_chk, bnf_chseq_ret_chk, bnf_chseq_bus_chk, bnf_chseq_done_chk).
+// suspend. Suspend decisions ("Suspend and resume"): an engine requests its suspend segment
+// only with its die's read-waiting flag (sd_rd_wait, registered at the input: the value of two
+// cycles before the first request cycle) set, and withdraws a suspend only with it clear; either
+// decision only with no data segment of the channel outstanding (granted, its closing SYNC not
+// back); a suspend segment is granted only with no data segment outstanding (the suspend
+// command never waits behind a codeword transfer); and at a withdrawal the die's active-engine
+// bit already points at the withdrawing engine. The allocation, free, routing, bus and done
+// parts have their own checkers (bnf_chseq_slot_chk, bnf_chseq_ret_chk, bnf_chseq_bus_chk,
+// bnf_chseq_done_chk).
 module bnf_chseq_chk #(
     parameter int DIES_PER_CH = 4,
     parameter int NUM_TAGS    = 64,
@@ -24,6 +31,7 @@ module bnf_chseq_chk #(
     input logic [             CE_W-1:0] sd_op_ce,
     input logic [ $clog2(NUM_TAGS)-1:0] sd_op_tag,
     input logic [                 19:0] sd_op_row,
+    input logic [      DIES_PER_CH-1:0] sd_rd_wait,
     input logic                         cs_done_valid,
     input logic                         cs_done_ready,
     input logic [             CE_W-1:0] cs_done_ce,
@@ -67,7 +75,17 @@ module bnf_chseq_chk #(
     input logic [             NENG-1:0] e_al_acc,
     input logic [             NENG-1:0] e_fr_ack,
     input logic [             NENG-1:0] e_susp_ld,
-    input logic [             NENG-1:0] e_resume_go
+    input logic [             NENG-1:0] e_resume_go,
+    input logic [             NENG-1:0] e_req,
+    input logic [           4*NENG-1:0] e_seg,
+    input logic [             NENG-1:0] e_req_data,
+    input logic [           4*NENG-1:0] e_dn_kind,
+    input logic [           8*NENG-1:0] e_dn_status,
+    input logic [      DIES_PER_CH-1:0] die_act,
+    // bus arbiter: registered grant, closing SYNC of a data segment returned
+    input logic                         ba_gnt_vld,
+    input logic [               EW-1:0] ba_gnt_idx,
+    input logic                         data_sync_ret
 );
 
   import bnf_chk_pkg::chk_fail;
@@ -152,6 +170,86 @@ module bnf_chseq_chk #(
     end
   endgenerate
 
+  // ---------------------------------------------------------------- suspend decisions
+  localparam logic [3:0] SEG_SUSPEND = 4'd11;
+  localparam logic [3:0] OPK_SUSPEND = 4'd8;
+  localparam logic [7:0] ST_ABORTED = 8'h0A;
+
+  // The read-waiting flags as the sequencer registers them (rdw1_q) and one cycle later
+  // (rdw2_q: at the first cycle of a decision's effect, the value the decision saw). A data
+  // segment is outstanding from its registered grant until its closing SYNC (dbusy_q after the
+  // grant cycle); dout_q keeps that at the last edge.
+  logic [DIES_PER_CH-1:0] rdw1_q;
+  logic [DIES_PER_CH-1:0] rdw2_q;
+  logic                   dbusy_q;
+  logic                   dout;
+  logic                   dout_q;
+  logic [       NENG-1:0] sreq;
+  logic [       NENG-1:0] sreq_q;
+  logic [       NENG-1:0] wdn;
+  logic [       NENG-1:0] wdn_q;
+  logic [       NENG-1:0] sgnt;
+
+  assign dout = dbusy_q || (ba_gnt_vld && e_req_data[ba_gnt_idx]);
+  for (genvar ge = 0; ge < NENG; ge++) begin : g_sreq
+    assign sreq[ge] = e_req[ge] && (e_seg[4*ge+:4] == SEG_SUSPEND);
+    assign sgnt[ge] = e_gnt[ge] && (e_seg[4*ge+:4] == SEG_SUSPEND);
+    assign wdn[ge]  = e_dn_req[ge] && (e_dn_kind[4*ge+:4] == OPK_SUSPEND) &&
+                      (e_dn_status[8*ge+:8] == ST_ABORTED);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdw1_q  <= '0;
+      rdw2_q  <= '0;
+      dbusy_q <= 1'b0;
+      dout_q  <= 1'b0;
+      sreq_q  <= '0;
+      wdn_q   <= '0;
+    end else begin
+      rdw1_q <= sd_rd_wait;
+      rdw2_q <= rdw1_q;
+      if (ba_gnt_vld && e_req_data[ba_gnt_idx]) dbusy_q <= 1'b1;
+      else if (data_sync_ret) dbusy_q <= 1'b0;
+      dout_q <= dout;
+      sreq_q <= sreq;
+      wdn_q  <= wdn;
+    end
+  end
+
+  for (genvar ge = 0; ge < NENG; ge++) begin : g_susp
+    a_susp_rd_wait :
+    assert property (@(posedge clk) disable iff (chk_off)
+        !(sreq[ge] && !sreq_q[ge]) || (rdw2_q[ge/2] && !dout_q))
+    else
+      chk_fail($sformatf(
+               "%m: engine %0d requests a suspend segment (read waiting %0b, data outstanding %0b)",
+               ge,
+               rdw2_q[ge/2],
+               dout_q
+               ));
+
+    a_wd_rd_wait :
+    assert property (@(posedge clk) disable iff (chk_off)
+        !(wdn[ge] && !wdn_q[ge]) || (!rdw2_q[ge/2] && !dout_q))
+    else
+      chk_fail($sformatf(
+               "%m: engine %0d withdraws a suspend (read waiting %0b, data outstanding %0b)",
+               ge,
+               rdw2_q[ge/2],
+               dout_q
+               ));
+
+    a_susp_gnt_data :
+    assert property (@(posedge clk) disable iff (chk_off) !sgnt[ge] || !dbusy_q)
+    else chk_fail($sformatf("%m: engine %0d suspend segment granted behind a data segment", ge));
+
+    a_wd_active :
+    assert property (@(posedge clk) disable iff (chk_off)
+        !(wdn[ge] && !wdn_q[ge]) || (die_act[ge/2] == ((ge % 2) == 1)))
+    else chk_fail($sformatf("%m: engine %0d withdraws a suspend but is not the active one", ge));
+  end
+
   logic ctl_known;
   assign ctl_known = !$isunknown(
       {sd_op_ready, cs_done_valid, cs_uop_valid, cs_alloc_valid, cs_rc_alloc_valid, cs_free_valid}
@@ -179,6 +277,7 @@ bind bnf_chseq bnf_chseq_chk #(
     .sd_op_ce         (sd_op_ce),
     .sd_op_tag        (sd_op_tag),
     .sd_op_row        (sd_op_row),
+    .sd_rd_wait       (sd_rd_wait),
     .cs_done_valid    (cs_done_valid),
     .cs_done_ready    (cs_done_ready),
     .cs_done_ce       (cs_done_ce),
@@ -218,5 +317,14 @@ bind bnf_chseq bnf_chseq_chk #(
     .e_al_acc         (e_al_acc),
     .e_fr_ack         (e_fr_ack),
     .e_susp_ld        (e_susp_ld),
-    .e_resume_go      (e_resume_go)
+    .e_resume_go      (e_resume_go),
+    .e_req            (e_req),
+    .e_seg            (e_seg),
+    .e_req_data       (e_req_data),
+    .e_dn_kind        (e_dn_kind),
+    .e_dn_status      (e_dn_status),
+    .die_act          (die_act),
+    .ba_gnt_vld       (ba_gnt_vld),
+    .ba_gnt_idx       (ba_gnt_idx),
+    .data_sync_ret    (data_sync_ret)
 );

@@ -11,6 +11,13 @@
 // below the retry limit, a plane advance never with the finish, a slot release only when the die
 // goes offline or plane one of a multi-plane program failed its CRC (and then no plane advance),
 // and a suspend command only for a program or erase outside a time-out reset.
+// Suspend ("Suspend and resume"): the suspend is decided (its command requested, or withdrawn)
+// only in the operation's main busy wait (not in a time-out reset, a multi-plane tDBSY, the
+// reset after a CRC mismatch or the close of a chain); a suspend segment is granted only for a
+// pending suspend op; the suspend op's done is OK, or, withdrawn, of kind OPK_SUSPEND with
+// status ABORTED and susp_done = 0; a withdrawn suspend had no suspend segment, a suspend that
+// holds the operation had one; a withdrawal keeps the busy timer running, does not reload the
+// ready/busy guard, and returns the engine to its busy wait.
 // Cache reads ("Cache reads"): an operation outside the chain (not a reset) that finds its die's
 // chain open gets no segment but the closing 3Fh (or a poll, or a time-out reset) until the chain
 // is closed, and only a read of a chain opens or moves the chain.
@@ -48,6 +55,7 @@ module bnf_chseq_ctx_chk #(
     input logic [ $clog2(NUM_TAGS)-1:0] dn_tag,
     input logic [                  7:0] dn_status,
     input logic [                 31:0] dn_data,
+    input logic                         dn_susp_done,
     input logic                         dn_ack,
     input logic                         cx_inbusy_q,
     input logic                         f_ready,
@@ -59,8 +67,14 @@ module bnf_chseq_ctx_chk #(
     input logic                         f_free_start,
     input logic                         f_offline,
     input logic                         f_susp_run_set,
+    input logic                         f_enter_busy,
+    input logic                         f_recov_set,
+    input logic                         sp_pend,
     input logic                         w_pe,
+    input logic                         w_tmp,
     input logic                         cx_recov_q,
+    input logic                         cx_close_q,
+    input logic [                  3:0] cx_bseg_q,
     input logic                         die_ch_open,
     input logic                         upd_ch_set,
     input logic [                  3:0] cx_kind_q,
@@ -83,16 +97,22 @@ module bnf_chseq_ctx_chk #(
   localparam logic [3:0] CX_ALLOC = 4'd8;
   localparam logic [3:0] CX_GNT = 4'd9;
   localparam logic [3:0] CX_FREE = 4'd10;
+  localparam logic [3:0] CX_DONE_AUX = 4'd11;
   localparam logic [3:0] CX_SUSP = 4'd13;
   localparam logic [3:0] CX_SWRES = 4'd14;
   localparam logic [3:0] SEG_RDDATA = 4'd1;
+  localparam logic [3:0] SEG_PROG = 4'd2;
+  localparam logic [3:0] SEG_SUSPEND = 4'd11;
   localparam logic [3:0] SEG_RESET = 4'd4;
   localparam logic [3:0] SEG_POLL = 4'd7;
   localparam logic [3:0] SEG_CACHE_END = 4'd14;
   localparam logic [3:0] OPK_READ = 4'd0;
   localparam logic [3:0] OPK_PROGRAM = 4'd1;
   localparam logic [3:0] OPK_RESET = 4'd3;
+  localparam logic [3:0] OPK_SUSPEND = 4'd8;
   localparam logic [3:0] OPK_SWEEP = 4'd10;
+  localparam logic [7:0] ST_OK = 8'h00;
+  localparam logic [7:0] ST_ABORTED = 8'h0A;
   localparam logic [1:0] CACHE_NONE = 2'd0;
   localparam logic [3:0] SEG_RDDATA_C = 4'd15;
 
@@ -138,7 +158,15 @@ module bnf_chseq_ctx_chk #(
   localparam int PR_SUSP_PE = 24;
   localparam int PR_CLOSE_FIRST = 25;
   localparam int PR_CHAIN_SET = 26;
-  localparam int PR_N = 27;
+  localparam int PR_SUSP_MAIN = 27;
+  localparam int PR_SUSP_SEG_PEND = 28;
+  localparam int PR_AUX_FIELDS = 29;
+  localparam int PR_WD_NO_SEG = 30;
+  localparam int PR_HELD_SEG = 31;
+  localparam int PR_WD_TIMER = 32;
+  localparam int PR_WD_NO_GUARD = 33;
+  localparam int PR_WD_RET_BUSY = 34;
+  localparam int PR_N = 35;
 
   localparam int DONE_W = 4 + $clog2(NUM_TAGS) + 8 + 32;
 
@@ -196,6 +224,44 @@ module bnf_chseq_ctx_chk #(
   logic chain_rd;
   assign chain_rd = (cx_kind_q == OPK_READ) && (cx_cache_q != CACHE_NONE) && !cx_mp_q && !cx_soft_q;
 
+  // Suspend: the main busy wait of a program or erase, where the engine acts on a suspend op
+  // (not a time-out reset, the tDBSY wait of a multi-plane command's plane one, the reset after
+  // a program's CRC mismatch or the close of a chain left open).
+  logic main_wait;
+  assign main_wait = (cx_state_q == CX_BUSY) && w_pe && !cx_recov_q && !cx_close_q &&
+                     !(w_tmp && !cx_plane_q) && !((cx_bseg_q == SEG_PROG) && cx_crc_bad_q);
+
+  // The suspend op's done (CX_DONE_AUX with kind OPK_SUSPEND), the withdrawn one (status
+  // ABORTED), and the one that leaves the operation held (OK, susp_done = 0).
+  logic aux_done;
+  logic wd_done;
+  logic held_done;
+  assign aux_done  = dn_req && (cx_state_q == CX_DONE_AUX);
+  assign wd_done   = aux_done && (dn_kind == OPK_SUSPEND) && (dn_status == ST_ABORTED);
+  assign held_done = aux_done && (dn_kind == OPK_SUSPEND) && (dn_status == ST_OK) && !dn_susp_done;
+
+  // A suspend segment was granted since the suspend op was loaded (a time-out reset abandons
+  // it: the suspend is tried again on the retry). The engine was in its main busy wait at the
+  // last edge; a withdrawn done was presented, and acknowledged, at the last edge.
+  logic susp_sent_q;
+  logic main_wait_q;
+  logic wd_done_q;
+  logic wd_ack_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      susp_sent_q <= 1'b0;
+      main_wait_q <= 1'b0;
+      wd_done_q   <= 1'b0;
+      wd_ack_q    <= 1'b0;
+    end else begin
+      if (susp_ld || f_recov_set) susp_sent_q <= 1'b0;
+      else if (cx_gnt && (cx_seg == SEG_SUSPEND)) susp_sent_q <= 1'b1;
+      main_wait_q <= main_wait;
+      wd_done_q   <= wd_done;
+      wd_ack_q    <= wd_done && dn_ack;
+    end
+  end
+
   // Requests held until served, events in their states.
   always_comb begin
     pr_ok[PR_STATE_LEGAL] = cx_state_q <= CX_SWRES;
@@ -231,6 +297,17 @@ module bnf_chseq_ctx_chk #(
         !(cx_gnt && die_ch_open && !chain_rd && (cx_kind_q != OPK_RESET)) ||
         (cx_seg == SEG_CACHE_END) || (cx_seg == SEG_POLL) || (cx_seg == SEG_RESET);
     pr_ok[PR_CHAIN_SET] = !upd_ch_set || chain_rd;
+    // suspend decisions and the suspend op's done
+    pr_ok[PR_SUSP_MAIN] = (!f_susp_run_set || main_wait) &&
+        (!(wd_done && !wd_done_q) || main_wait_q);
+    pr_ok[PR_SUSP_SEG_PEND] = !(cx_gnt && (cx_seg == SEG_SUSPEND)) || sp_pend;
+    pr_ok[PR_AUX_FIELDS] = !aux_done || (dn_status == ST_OK) ||
+        ((dn_status == ST_ABORTED) && (dn_kind == OPK_SUSPEND) && !dn_susp_done);
+    pr_ok[PR_WD_NO_SEG] = !wd_done || !susp_sent_q;
+    pr_ok[PR_HELD_SEG] = !held_done || susp_sent_q;
+    pr_ok[PR_WD_TIMER] = !wd_done || cx_inbusy_q;
+    pr_ok[PR_WD_NO_GUARD] = !(wd_done && dn_ack && f_enter_busy);
+    pr_ok[PR_WD_RET_BUSY] = !wd_ack_q || (cx_state_q == CX_BUSY);
   end
 
   a_state_legal :
@@ -347,6 +424,45 @@ module bnf_chseq_ctx_chk #(
   assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_CHAIN_SET])
   else chk_fail($sformatf("%m: cache-read chain moved by an operation outside a chain"));
 
+  // ---------------------------------------------------------------- suspend and its withdrawal
+  a_susp_main :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_SUSP_MAIN])
+  else chk_fail($sformatf("%m: suspend decided outside the operation's main busy wait"));
+
+  a_susp_seg_pend :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_SUSP_SEG_PEND])
+  else chk_fail($sformatf("%m: suspend segment granted without a pending suspend op"));
+
+  a_aux_fields :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_AUX_FIELDS])
+  else
+    chk_fail($sformatf(
+             "%m: suspend or resume done kind %0d status %0h susp_done %0b",
+             dn_kind,
+             dn_status,
+             dn_susp_done
+             ));
+
+  a_wd_no_seg :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_WD_NO_SEG])
+  else chk_fail($sformatf("%m: withdrawn suspend after a suspend segment"));
+
+  a_held_seg :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_HELD_SEG])
+  else chk_fail($sformatf("%m: operation held suspended without a suspend segment"));
+
+  a_wd_timer :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_WD_TIMER])
+  else chk_fail($sformatf("%m: busy timer stopped by a withdrawn suspend"));
+
+  a_wd_no_guard :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_WD_NO_GUARD])
+  else chk_fail($sformatf("%m: ready/busy guard reloaded after a withdrawn suspend"));
+
+  a_wd_ret_busy :
+  assert property (@(posedge clk) disable iff (chk_off) pr_ok[PR_WD_RET_BUSY])
+  else chk_fail($sformatf("%m: state %0d after a withdrawn suspend's done", cx_state_q));
+
 endmodule
 
 bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
@@ -383,6 +499,7 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .dn_tag        (dn_tag),
     .dn_status     (dn_status),
     .dn_data       (dn_data),
+    .dn_susp_done  (dn_susp_done),
     .dn_ack        (dn_ack),
     .cx_inbusy_q   (bt_inbusy),
     .f_ready       (f_ready),
@@ -394,8 +511,14 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .f_free_start  (f_free_start),
     .f_offline     (f_offline),
     .f_susp_run_set(f_susp_run_set),
+    .f_enter_busy  (f_enter_busy),
+    .f_recov_set   (f_recov_set),
+    .sp_pend       (sp_pend),
     .w_pe          (w_pe),
+    .w_tmp         (w_tmp),
     .cx_recov_q    (cx_recov_q),
+    .cx_close_q    (cx_close_q),
+    .cx_bseg_q     (cx_bseg_q),
     .die_ch_open   (die_ch_open),
     .upd_ch_set    (upd_ch_set),
     .cx_kind_q     (cx_kind_q),

@@ -1,10 +1,12 @@
 // bnf_flash_smoke_tb: smoke test of the channel sequencer and the PHY adapter of one
 // channel. bnf_chseq and bnf_phy_adapter are connected as in bnf_top; the test drives the
-// sd_op port with directed die operations, a behavioural NAND responder (bnf_fs_nand) answers
-// on the PHY interface and a buffer model (bnf_fs_buf) serves the buffer agent port. Expected
-// values come from the specification: status, ID and feature bytes from the responder's
-// definition, page contents from the test's own CRC-32 and randomizer (bnf_fs_ref), command
-// counts from the micro-program of the specification page "Channel sequencer".
+// sd_op port with directed die operations and the per-die read-waiting flags (sd_rd_wait), a
+// behavioural NAND responder (bnf_fs_nand) answers on the PHY interface and a buffer model
+// (bnf_fs_buf) serves the buffer agent port. Expected values come from the specification:
+// status, ID and feature bytes from the responder's definition, page contents from the test's
+// own CRC-32 and randomizer (bnf_fs_ref), command counts from the micro-program of the
+// specification page "Channel sequencer", suspend outcomes and die states from that page's
+// rules (bnf_fs_ref).
 // Build with +define+BNF_FS_BOOT for the boot-2ch parameters (enterprise-8ch otherwise), and
 // --timescale 1ps/1ps.
 module bnf_flash_smoke_tb;
@@ -150,6 +152,10 @@ module bnf_flash_smoke_tb;
   logic [         11:0] cfg_soft_set = {4'd3, 4'd2, 4'd1};
   logic                 cfg_rand_en = 1'b1;
   logic [         22:0] cfg_rand_seed = 23'h5A5A5A;
+  // The scheduler's per-die read-waiting flags (Interfaces page, sd_rd_wait). All set unless a
+  // case clears one: a suspend sent by the tests then finds its read still waiting, as the
+  // scheduler's suspends do.
+  logic [        D-1:0] sd_rd_wait = '1;
 
   bnf_fs_phy_if #(.D(D)) phy_if (.clk(phy_clk));
   bnf_fs_buf_if #(
@@ -196,6 +202,8 @@ module bnf_flash_smoke_tb;
       .cs_ctx_busy         (cs_ctx_busy),
       // no scheduler here: no re-read ever waits, so no first read gives its die back
       .sd_rr_wait          ({D{1'b0}}),
+      // the scheduler's read-waiting flags, driven by the suspend withdrawal cases
+      .sd_rd_wait          (sd_rd_wait),
       .cs_die_state        (cs_die_state),
       .cs_done_valid       (cs_done_valid),
       .cs_done_ready       (cs_done_ready),
@@ -404,6 +412,7 @@ module bnf_flash_smoke_tb;
     bit [31:0] data;
     bit offline;
     bit susp_done;
+    longint t;  // core cycle of the handshake
   } done_t;
   typedef struct {
     int tag;
@@ -430,7 +439,7 @@ module bnf_flash_smoke_tb;
     if (rst_n && cs_done_valid && cs_done_ready) begin
       done_q.push_back('{int'(cs_done_ce), int'(cs_done_kind), int'(cs_done_tag),
                        int'(cs_done_tag2), cs_done_mp, int'(cs_done_status), cs_done_data,
-                       cs_done_offline, cs_done_susp_done});
+                       cs_done_offline, cs_done_susp_done, cycle});
     end
     if (rst_n && ph_cw_valid && ph_cw_ready) begin
       cw_q.push_back('{int'(ph_cw_tag), int'(ph_cw_slot), int'(ph_cw_cw), int'(ph_cw_code),
@@ -676,6 +685,7 @@ module bnf_flash_smoke_tb;
   // ---------------------------------------------------------------- the test
   `include "bnf_flash_smoke_hold.svh"
   `include "bnf_flash_smoke_susp.svh"
+  `include "bnf_flash_smoke_susp_wd.svh"
   `include "bnf_flash_smoke_mp.svh"
   `include "bnf_flash_smoke_cache.svh"
   `include "bnf_flash_smoke_done_mp.svh"

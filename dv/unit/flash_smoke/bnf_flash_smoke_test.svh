@@ -390,6 +390,7 @@ initial begin : test_main
   tag++;
   cfg_to_read = 16'd3;
   susp_tests(tag);
+  susp_wd_tests(tag);
 
   // ------------------------------------------------------------ multi-plane program and read
   // One multi-plane program and read of one codeword per plane, one done carrying both tags.

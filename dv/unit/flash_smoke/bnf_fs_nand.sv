@@ -2,18 +2,18 @@
 // test. It decodes the PHY interface every PHY clock (command, address, data-in, data-out
 // request per "Interfaces", "PHY interface"), keeps a page register per die and sparse page
 // storage, answers reset, read ID, read status (70h, 78h), get and set features, page read,
-// page program, block erase, suspend and resume, drives ready/busy, and returns data-out words
-// after a fixed latency. It checks the bus rules (one strobe per cycle, one CE low, commands
-// only to a ready die except status, reset and suspend) and the timing minimums tADL, tWHR,
-// tRHW and tCCS. Two planes per die (plane = row bit 8): multi-plane program (80h-11h, then
-// 80h-10h), erase (60h-D1h, then 60h-D0h) and read (00h-32h, then 00h-30h, data-out per plane
-// after 06h-E0h), with a short busy (t_dbsy) after each first-plane command, and read status
-// enhanced (78h) with the fail bit of the addressed plane. Cache reads: 31h moves the page
-// register to the cache register and starts the array on the next page (00h, address, 31h: on
-// that page), 3Fh moves the last page without a new array read; status bit 6 is the cache
-// register ready (and ready/busy), bit 5 the array ready; data-out then comes from the cache.
-// Faults: stuck busy for the next n array commands or the next n feature commands (until a
-// reset), program fail, erase fail (whole die or one plane).
+// page program, block erase, suspend and resume (of a multi-plane program or erase too), drives
+// ready/busy, and returns data-out words after a fixed latency. It checks the bus rules (one
+// strobe per cycle, one CE low, commands only to a ready die except status, reset and suspend)
+// and the timing minimums tADL, tWHR, tRHW and tCCS. Two planes per die (plane = row bit 8):
+// multi-plane program (80h-11h, then 80h-10h), erase (60h-D1h, then 60h-D0h) and read
+// (00h-32h, then 00h-30h, data-out per plane after 06h-E0h), with a short busy (t_dbsy) after
+// each first-plane command, and read status enhanced (78h) with the fail bit of the addressed
+// plane. Cache reads: 31h moves the page register to the cache register and starts the array
+// on the next page (00h, address, 31h: on that page), 3Fh moves the last page without a new
+// array read; status bit 6 is the cache register ready (and ready/busy), bit 5 the array ready;
+// data-out then comes from the cache. Faults: stuck busy for the next n array commands or the
+// next n feature commands (until a reset), program fail, erase fail (whole die or one plane).
 class bnf_fs_nand #(
     int D = 4
 );
@@ -56,6 +56,10 @@ class bnf_fs_nand #(
   int susp_left[D];
   int susp_kind[D];
   int susp_row[D];
+  // a suspended multi-plane operation: its pairing, plane one's row and page register
+  bit susp_mp[D];
+  int susp_mp_row[D];
+  bit [7:0] susp_preg1[D][PAGE];
   // multi-plane state: the first plane's command and row, its page register, per-plane fails
   bit [7:0] preg1[D][PAGE];
   int mp_kind[D];
@@ -97,6 +101,7 @@ class bnf_fs_nand #(
   bit fail_erase_pl[D][2];
   // logs for the test
   int n_cmd[D][256];
+  longint t_cmd[D][256];  // PHY cycle of each command byte's latest cycle on the bus, -1 none
   bit [31:0] feat_log[$];  // {die, faddr, ...} of each set features: see feat_log_*
   int feat_log_die[$];
   int feat_log_addr[$];
@@ -143,7 +148,10 @@ class bnf_fs_nand #(
         fail_prog_pl[d][p]  = 0;
         fail_erase_pl[d][p] = 0;
       end
-      for (int c = 0; c < 256; c++) n_cmd[d][c] = 0;
+      for (int c = 0; c < 256; c++) begin
+        n_cmd[d][c] = 0;
+        t_cmd[d][c] = -1;
+      end
     end
   endfunction
 
@@ -285,6 +293,7 @@ class bnf_fs_nand #(
 
   function void command(int d, bit [7:0] b);
     n_cmd[d][b]++;
+    t_cmd[d][b] = cyc;
     if (trace) $display("nand %0d: die %0d cmd %02h busy %0d", cyc, d, b, busy[d]);
     if (busy[d] != 0 && !(b inside {8'h70, 8'h78, 8'hFF, 8'h84})) begin
       err($sformatf("die %0d: command %02h while busy", d, b));
@@ -421,11 +430,14 @@ class bnf_fs_nand #(
       end
       8'h84: begin
         if (busy[d] > 0 && (kind[d] == K_PROG || kind[d] == K_ERASE) && !susp[d]) begin
-          susp[d]      = 1;
-          susp_left[d] = busy[d];
-          susp_kind[d] = kind[d];
-          susp_row[d]  = row[d];
+          susp[d]        = 1;
+          susp_left[d]   = busy[d];
+          susp_kind[d]   = kind[d];
+          susp_row[d]    = row[d];
+          susp_mp[d]     = mp_pair[d];
+          susp_mp_row[d] = mp_row[d];
           for (int i = 0; i < PAGE; i++) susp_preg[d][i] = preg[d][i];
+          for (int i = 0; i < PAGE; i++) susp_preg1[d][i] = preg1[d][i];
           busy[d] = t_susp;
           kind[d] = K_SUSP;
         end
@@ -435,8 +447,11 @@ class bnf_fs_nand #(
           susp[d] = 0;
           busy[d] = susp_left[d];
           kind[d] = susp_kind[d];
-          row[d]  = susp_row[d];
+          row[d] = susp_row[d];
+          mp_pair[d] = susp_mp[d];
+          mp_row[d] = susp_mp_row[d];
           for (int i = 0; i < PAGE; i++) preg[d][i] = susp_preg[d][i];
+          for (int i = 0; i < PAGE; i++) preg1[d][i] = susp_preg1[d][i];
         end
       end
       default: err($sformatf("die %0d: unknown command %02h", d, b));

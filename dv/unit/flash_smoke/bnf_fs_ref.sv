@@ -1,7 +1,11 @@
 // bnf_fs_ref: reference functions of the flash smoke test, written from the page
-// "LDPC codec: formats and algorithms":
-// CRC-32 as zlib computes it, the randomizer sequence and the codeword column layout.
+// "LDPC codec: formats and algorithms": CRC-32 as zlib computes it, the randomizer sequence and
+// the codeword column layout; and from the page "Channel sequencer": the outcome of a suspend
+// ("Suspend and resume") and the die state word ("Die state output").
 class bnf_fs_ref;
+
+  // Status codes and operation kinds.
+  `include "bnf_defs.vh"
 
   // zlib CRC-32 (reflected polynomial 0xEDB88320, initial 0xFFFFFFFF, final inversion) of the
   // first n bytes.
@@ -51,6 +55,44 @@ class bnf_fs_ref;
     crc = crc32(cw, 2076);
     for (int i = 0; i < 4; i++) cw[2076+i] = crc[8*i+:8];
     if (corrupt) cw[100] = cw[100] ^ 8'h10;
+  endfunction
+
+  // Outcome of an OPK_SUSPEND for a die whose active engine holds a program or erase. finished:
+  // the operation ended before the engine reached its main busy wait (or ended in a time-out);
+  // rd_wait: the die's read-waiting flag (sd_rd_wait) as the sequencer sees it when the engine
+  // acts, in its main busy wait with no data segment of the channel outstanding; st: the status
+  // byte read after the suspend command, with the suspend bit (susp_bit, cfg_stat_susp_bit) or
+  // the ready bit (6) set. Gives whether the suspend command goes to the die, the suspend op's
+  // done (status, susp_done) and whether the engine then holds the operation (a resume is
+  // needed). Finished: no command, susp_done = 1. Read-waiting flag clear: withdrawn, no command,
+  // ABORTED with susp_done = 0, the operation goes on in its busy wait. Set: the command; the
+  // suspend bit holds the operation (OK, susp_done = 0), the ready bit means the suspend crossed
+  // the operation's completion (OK, susp_done = 1).
+  static function void susp_expect(input bit finished, input bit rd_wait, input bit [7:0] st,
+                                   input int susp_bit, output bit sent, output bit [7:0] status,
+                                   output bit susp_done, output bit held);
+    sent      = 1'b0;
+    status    = ST_OK;
+    susp_done = 1'b0;
+    held      = 1'b0;
+    if (finished) begin
+      susp_done = 1'b1;
+    end else if (!rd_wait) begin
+      status = ST_ABORTED;
+    end else begin
+      sent = 1'b1;
+      if (st[susp_bit]) held = 1'b1;
+      else if (st[6]) susp_done = 1'b1;
+    end
+  endfunction
+
+  // Die state word of one die: [0] the active engine holds an operation, [4:1] its kind, [5] the
+  // other engine holds one (suspended, its suspend being resolved, or its done pending after
+  // the suspend), [9:6] its kind, [10] offline, [11] resume pending; kinds zero when not held.
+  static function bit [15:0] die_state(input bit act, input bit [3:0] act_kind, input bit oth,
+                                       input bit [3:0] oth_kind, input bit offline,
+                                       input bit res_pend);
+    return {4'h0, res_pend, offline, oth ? oth_kind : 4'h0, oth, act ? act_kind : 4'h0, act};
   endfunction
 
 endclass
