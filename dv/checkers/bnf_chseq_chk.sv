@@ -7,13 +7,14 @@
 // to a suspended engine, and that the two engines of a die never both run operations outside a
 // suspend. Suspend decisions ("Suspend and resume"): an engine requests its suspend segment
 // only with its die's read-waiting flag (sd_rd_wait, registered at the input: the value of two
-// cycles before the first request cycle) set, and withdraws a suspend only with it clear; either
-// decision only with no data segment of the channel outstanding (granted, its closing SYNC not
-// back); a suspend segment is granted only with no data segment outstanding (the suspend
-// command never waits behind a codeword transfer); and at a withdrawal the die's active-engine
-// bit already points at the withdrawing engine. The allocation, free, routing, bus and done
-// parts have their own checkers (bnf_chseq_slot_chk, bnf_chseq_ret_chk, bnf_chseq_bus_chk,
-// bnf_chseq_done_chk).
+// cycles before the first request cycle) set, or when it has sent the suspend command for the
+// same suspend op before (an erase retried after a time-out), and withdraws a suspend only with
+// the flag clear; either decision only with no data segment of the channel outstanding (in the
+// grant register, or granted and its closing SYNC not back); a suspend segment is granted only
+// with no data segment outstanding (the suspend command never waits behind a codeword
+// transfer); and at a withdrawal the die's active-engine bit already points at the withdrawing
+// engine. The allocation, free, routing, bus and done parts have their own checkers
+// (bnf_chseq_slot_chk, bnf_chseq_ret_chk, bnf_chseq_bus_chk, bnf_chseq_done_chk).
 module bnf_chseq_chk #(
     parameter int DIES_PER_CH = 4,
     parameter int NUM_TAGS    = 64,
@@ -189,6 +190,7 @@ module bnf_chseq_chk #(
   logic [       NENG-1:0] wdn;
   logic [       NENG-1:0] wdn_q;
   logic [       NENG-1:0] sgnt;
+  logic [       NENG-1:0] sent_q;  // a suspend segment was granted since the suspend load
 
   assign dout = dbusy_q || (ba_gnt_vld && e_req_data[ba_gnt_idx]);
   for (genvar ge = 0; ge < NENG; ge++) begin : g_sreq
@@ -206,6 +208,7 @@ module bnf_chseq_chk #(
       dout_q  <= 1'b0;
       sreq_q  <= '0;
       wdn_q   <= '0;
+      sent_q  <= '0;
     end else begin
       rdw1_q <= sd_rd_wait;
       rdw2_q <= rdw1_q;
@@ -214,13 +217,14 @@ module bnf_chseq_chk #(
       dout_q <= dout;
       sreq_q <= sreq;
       wdn_q  <= wdn;
+      sent_q <= (sent_q | sgnt) & ~e_susp_ld;
     end
   end
 
   for (genvar ge = 0; ge < NENG; ge++) begin : g_susp
     a_susp_rd_wait :
     assert property (@(posedge clk) disable iff (chk_off)
-        !(sreq[ge] && !sreq_q[ge]) || (rdw2_q[ge/2] && !dout_q))
+        !(sreq[ge] && !sreq_q[ge]) || ((rdw2_q[ge/2] || sent_q[ge]) && !dout_q))
     else
       chk_fail($sformatf(
                "%m: engine %0d requests a suspend segment (read waiting %0b, data outstanding %0b)",

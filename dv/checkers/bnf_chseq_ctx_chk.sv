@@ -15,7 +15,8 @@
 // only in the operation's main busy wait (not in a time-out reset, a multi-plane tDBSY, the
 // reset after a CRC mismatch or the close of a chain); a suspend segment is granted only for a
 // pending suspend op; the suspend op's done is OK, or, withdrawn, of kind OPK_SUSPEND with
-// status ABORTED and susp_done = 0; a withdrawn suspend had no suspend segment, a suspend that
+// status ABORTED and susp_done = 0; a withdrawn suspend had no suspend segment since its load
+// (one sent before an erase's time-out retry is sent again, not withdrawn), a suspend that
 // holds the operation had one; a withdrawal keeps the busy timer running, does not reload the
 // ready/busy guard, and returns the engine to its busy wait.
 // Cache reads ("Cache reads"): an operation outside the chain (not a reset) that finds its die's
@@ -68,7 +69,6 @@ module bnf_chseq_ctx_chk #(
     input logic                         f_offline,
     input logic                         f_susp_run_set,
     input logic                         f_enter_busy,
-    input logic                         f_recov_set,
     input logic                         sp_pend,
     input logic                         w_pe,
     input logic                         w_tmp,
@@ -240,9 +240,9 @@ module bnf_chseq_ctx_chk #(
   assign wd_done   = aux_done && (dn_kind == OPK_SUSPEND) && (dn_status == ST_ABORTED);
   assign held_done = aux_done && (dn_kind == OPK_SUSPEND) && (dn_status == ST_OK) && !dn_susp_done;
 
-  // A suspend segment was granted since the suspend op was loaded (a time-out reset abandons
-  // it: the suspend is tried again on the retry). The engine was in its main busy wait at the
-  // last edge; a withdrawn done was presented, and acknowledged, at the last edge.
+  // A suspend segment was granted since the suspend op was loaded (also before a time-out
+  // reset and retry of the operation). The engine was in its main busy wait at the last edge; a
+  // withdrawn done was presented, and acknowledged, at the last edge.
   logic susp_sent_q;
   logic main_wait_q;
   logic wd_done_q;
@@ -254,7 +254,7 @@ module bnf_chseq_ctx_chk #(
       wd_done_q   <= 1'b0;
       wd_ack_q    <= 1'b0;
     end else begin
-      if (susp_ld || f_recov_set) susp_sent_q <= 1'b0;
+      if (susp_ld) susp_sent_q <= 1'b0;
       else if (cx_gnt && (cx_seg == SEG_SUSPEND)) susp_sent_q <= 1'b1;
       main_wait_q <= main_wait;
       wd_done_q   <= wd_done;
@@ -512,7 +512,6 @@ bind bnf_chseq_ctx bnf_chseq_ctx_chk #(
     .f_offline     (f_offline),
     .f_susp_run_set(f_susp_run_set),
     .f_enter_busy  (f_enter_busy),
-    .f_recov_set   (f_recov_set),
     .sp_pend       (sp_pend),
     .w_pe          (w_pe),
     .w_tmp         (w_tmp),

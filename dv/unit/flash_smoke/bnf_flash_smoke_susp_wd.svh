@@ -19,6 +19,8 @@
 //   decision waits for that data segment's SYNC, so a flag cleared during the transfer
 //   withdraws the suspend (and the stuck erase still times out within its limit); with the flag
 //   set the suspend command enters the micro-op stream only after that SYNC;
+// - an erase stuck busy once with its suspend command sent times out and is retried: the
+//   suspend is sent again on the retry, flag clear or not, and holds it;
 // - after a withdrawal the die state shows the operation in the active engine, and a read
 //   sent after the program's done runs in it normally.
 // Die 0 throughout, die 1 for the multi-plane program and for the data-out of another die.
@@ -98,19 +100,22 @@ function automatic longint wd_sync_nth(input int die, input int from, input int 
   return -1;
 endfunction
 
-// The suspend op's done and the die's suspend commands against the reference outcome.
+// The suspend op's done and the die's suspend commands against the reference outcome (n_susp0:
+// the die's suspend commands before the suspend op; sent_before: one more went to the die for
+// this suspend op before the engine acted on it again, after an erase's time-out retry).
 function automatic void expect_susp(input string what, input done_t ds, input bit finished,
                                     input bit rd_wait, input int die, input int n_susp0,
-                                    output bit held);
+                                    output bit held, input bit sent_before = 1'b0);
   bit       sent;
   bit [7:0] status;
   bit       susp_done;
-  bnf_fs_ref::susp_expect(finished, rd_wait, WD_ST_SUSPENDED, int'(cfg_stat_susp_bit), sent, status,
-                          susp_done, held);
+  bnf_fs_ref::susp_expect(finished, rd_wait, sent_before, WD_ST_SUSPENDED, int'(cfg_stat_susp_bit),
+                          sent, status, susp_done, held);
   expect_eq({what, ": suspend done status"}, ds.status, status);
   expect_eq({what, ": suspend done susp_done"}, ds.susp_done, susp_done);
   expect_eq({what, ": suspend done offline"}, ds.offline, 0);
-  expect_eq({what, ": suspend commands"}, nand_m.n_cmd[die][cfg_opc_suspend], n_susp0 + int'(sent));
+  expect_eq({what, ": suspend commands"}, nand_m.n_cmd[die][cfg_opc_suspend],
+            n_susp0 + int'(sent_before) + int'(sent));
 endfunction
 
 // The die state word of `die` against the reference.
@@ -451,6 +456,39 @@ task automatic susp_wd_tests(inout int tag);
     expect_die_idle("erase behind a data-out", 0);
     tag += 5;
   end
+
+  // ------------------------------------------------------------ erase retried, suspend sent
+  // The erase is stuck busy once: its suspend command goes out at the busy wait, the die
+  // neither suspends nor becomes ready, and the erase times out and is retried with the suspend
+  // unresolved. The flag, cleared after that first command, does not withdraw the suspend on
+  // the retry: the command has gone to the bus for this suspend op, so it is sent again and
+  // holds the retried erase.
+  nand_m.t_bers = 1000;
+  cfg_to_erase = 16'd4;
+  nand_m.stuck_ops[0] = 1;
+  row = 20'h02C00;
+  n84 = nand_m.n_cmd[0][cfg_opc_suspend];
+  n60 = nand_m.n_cmd[0][8'h60];
+  nff = nand_m.n_cmd[0][8'hFF];
+  send_op(OPK_ERASE, 0, tag, .row(row));
+  send_op(OPK_SUSPEND, 0, tag + 1);
+  wait_cmd(0, cfg_opc_suspend, n84);
+  set_rd_wait(0, 1'b0);
+  wait_cmd(0, 8'hFF, nff, 20000);
+  wait_done(OPK_SUSPEND, tag + 1, ds);
+  expect_susp("suspend sent before an erase retry", ds, 0, 0, 0, n84, held, 1'b1);
+  expect_eq("suspend sent before an erase retry: time-out resets", nand_m.n_cmd[0][8'hFF], nff + 1);
+  expect_eq("suspend sent before an erase retry: erases", nand_m.n_cmd[0][8'h60], n60 + 2);
+  repeat (2) @(posedge clk);
+  expect_die_state("suspend sent before an erase retry", 0, !held, OPK_ERASE, held, OPK_ERASE);
+  resume_held("suspend sent before an erase retry", 0, ds, tag + 2);
+  set_rd_wait(0, 1'b1);
+  wait_done(OPK_ERASE, tag, d);
+  expect_eq("suspend sent before an erase retry: erase status", d.status, ST_OK);
+  cfg_to_erase = 16'd64;
+  repeat (2) @(posedge clk);
+  expect_die_idle("suspend sent before an erase retry", 0);
+  tag += 3;
 
   // ------------------------------------------------------------ die state after a withdrawal
   row = 20'h02A00;

@@ -58,26 +58,28 @@ class bnf_fs_ref;
   endfunction
 
   // Outcome of an OPK_SUSPEND for a die whose active engine holds a program or erase. finished:
-  // the operation ended before the engine reached its main busy wait (or ended in a time-out);
+  // the operation ended before the engine acted on the suspend (or ended in a time-out);
   // rd_wait: the die's read-waiting flag (sd_rd_wait) as the sequencer sees it when the engine
-  // acts, in its main busy wait with no data segment of the channel outstanding; st: the status
-  // byte read after the suspend command, with the suspend bit (susp_bit, cfg_stat_susp_bit) or
-  // the ready bit (6) set. Gives whether the suspend command goes to the die, the suspend op's
-  // done (status, susp_done) and whether the engine then holds the operation (a resume is
-  // needed). Finished: no command, susp_done = 1. Read-waiting flag clear: withdrawn, no command,
-  // ABORTED with susp_done = 0, the operation goes on in its busy wait. Set: the command; the
-  // suspend bit holds the operation (OK, susp_done = 0), the ready bit means the suspend crossed
-  // the operation's completion (OK, susp_done = 1).
-  static function void susp_expect(input bit finished, input bit rd_wait, input bit [7:0] st,
-                                   input int susp_bit, output bit sent, output bit [7:0] status,
-                                   output bit susp_done, output bit held);
+  // acts, in its main busy wait with no data segment of the channel outstanding; sent_before:
+  // the suspend command went to the bus for this suspend op before (an erase retried after a
+  // time-out with its suspend unresolved); st: the status byte read after the suspend command,
+  // with the suspend bit (susp_bit, cfg_stat_susp_bit) or the ready bit (6) set. Gives whether
+  // the suspend command goes to the die (now), the suspend op's done (status, susp_done) and
+  // whether the engine then holds the operation (a resume is needed). Finished: no command,
+  // susp_done = 1. Read-waiting flag clear and no command sent before: withdrawn, no command,
+  // ABORTED with susp_done = 0, the operation goes on in its busy wait. Otherwise the command;
+  // the suspend bit holds the operation (OK, susp_done = 0), the ready bit means the suspend
+  // crossed the operation's completion (OK, susp_done = 1).
+  static function void susp_expect(input bit finished, input bit rd_wait, input bit sent_before,
+                                   input bit [7:0] st, input int susp_bit, output bit sent,
+                                   output bit [7:0] status, output bit susp_done, output bit held);
     sent      = 1'b0;
     status    = ST_OK;
     susp_done = 1'b0;
     held      = 1'b0;
     if (finished) begin
       susp_done = 1'b1;
-    end else if (!rd_wait) begin
+    end else if (!rd_wait && !sent_before) begin
       status = ST_ABORTED;
     end else begin
       sent = 1'b1;
