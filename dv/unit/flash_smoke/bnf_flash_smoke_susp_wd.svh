@@ -19,6 +19,8 @@
 //   decision waits for that data segment's SYNC, so a flag cleared during the transfer
 //   withdraws the suspend (and the stuck erase still times out within its limit); with the flag
 //   set the suspend command enters the micro-op stream only after that SYNC;
+// - a program whose data-in ends as another die's data-out is requested: the suspend command
+//   never enters the micro-op stream while that data segment is in flight;
 // - an erase stuck busy once with its suspend command sent times out and is retried: the
 //   suspend is sent again on the retry, flag clear or not, and holds it;
 // - after a withdrawal the die state shows the operation in the active engine, and a read
@@ -35,6 +37,8 @@ longint wd_uop_t[D][256];  // core cycle of the latest command micro-op per die 
 int wd_uop_n[D][256];  // command micro-ops per die and byte
 longint wd_sync_t[$];  // core cycle of every SYNC return
 int wd_sync_ce[$];  // and its die
+longint wd_dout_t[$];  // core cycle of every data-out micro-op
+int wd_dout_ce[$];  // and its die
 
 initial begin
   for (int d = 0; d < D; d++) begin
@@ -53,6 +57,10 @@ always @(posedge clk) begin
   if (rst_n && ph_sync_valid) begin
     wd_sync_t.push_back(cycle);
     wd_sync_ce.push_back(int'(ph_sync_ce));
+  end
+  if (rst_n && cs_uop_valid && cs_uop_ready && (cs_uop_type == UOP_DOUT)) begin
+    wd_dout_t.push_back(cycle);
+    wd_dout_ce.push_back(int'(cs_uop_ce));
   end
 end
 
@@ -97,6 +105,13 @@ function automatic longint wd_sync_nth(input int die, input int from, input int 
       if (k == n) return wd_sync_t[i];
     end
   end
+  return -1;
+endfunction
+
+// Core cycle of the first data-out micro-op of `die` from index `from` of the data-out log, -1 if
+// there is none yet.
+function automatic longint wd_dout_first(input int die, input int from);
+  for (int i = from; i < wd_dout_t.size(); i++) if (wd_dout_ce[i] == die) return wd_dout_t[i];
   return -1;
 endfunction
 
@@ -159,6 +174,8 @@ task automatic susp_wd_tests(inout int tag);
   int           n80;
   int           ne0;
   int           n06;
+  int           n30;
+  int           dq0;
   int           sy0;
   bit           held;
   longint       t0;
@@ -456,6 +473,72 @@ task automatic susp_wd_tests(inout int tag);
     expect_die_idle("erase behind a data-out", 0);
     tag += 5;
   end
+
+  // ------------------------------------------------------------ program, data-out waiting
+  // Die 1's read ends its array time during die 0's data-in, so its data-out waits for the bus
+  // and is requested when the program's data segment ends, in the cycles where the program's
+  // engine reaches its busy wait and acts on its suspend. Whichever comes first, the suspend
+  // command never enters the micro-op stream while that data segment is in flight (granted,
+  // its SYNC not back): the suspend is decided either before the data segment is granted, or
+  // after its SYNC.
+  nand_m.t_r = 1500;
+  row = 20'h02E00;
+  for (int i = 0; i < NCW; i++) begin
+    bnf_fs_ref::make_cw(CWB, 0, cw);
+    pg[i] = cw;
+    sl[i] = stage_cw(cw);
+  end
+  n84 = nand_m.n_cmd[0][cfg_opc_suspend];
+  n30 = nand_m.n_cmd[1][8'h30];
+  sy0 = wd_sync_t.size();
+  dq0 = wd_dout_t.size();
+  send_op(OPK_READ, 1, tag, .row(20'h02200), .cws(0), .cnt(2));
+  wait_cmd(1, 8'h30, n30);
+  send_op(OPK_PROGRAM, 0, tag + 1, .row(row), .cws(0), .cnt(NCW), .slots(sl));
+  wait_din(0);
+  send_op(OPK_SUSPEND, 0, tag + 2);
+  wait_done(OPK_SUSPEND, tag + 2, ds);
+  expect_susp("suspend with a data-out waiting", ds, 0, 1, 0, n84, held);
+  // The scenario: the read's data-out segment was granted after the program's data SYNC and
+  // within a few cycles of it.
+  t_es = wd_sync_nth(0, sy0, 1);
+  t_p1 = wd_dout_first(1, dq0);
+  t_p2 = wd_sync_nth(1, sy0, 2);
+  if (!(t_es >= 0 && t_p1 > t_es && t_p1 < t_es + 100 && t_p2 > t_p1)) begin
+    fail($sformatf(
+         "suspend with a data-out waiting: not reached (program SYNC %0d, data-out %0d, SYNC %0d)",
+         t_es,
+         t_p1,
+         t_p2
+         ));
+  end
+  if (wd_uop_t[0][cfg_opc_suspend] > t_p1 && wd_uop_t[0][cfg_opc_suspend] < t_p2) begin
+    fail("suspend with a data-out waiting: suspend command queued behind the data-out");
+  end
+  $display(
+      "INFO suspend with a data-out waiting: suspend command %0d cycles after the data-in's SYNC",
+      wd_uop_t[0][cfg_opc_suspend] - t_es);
+  resume_held("suspend with a data-out waiting", 0, ds, tag + 3);
+  wait_done(OPK_PROGRAM, tag + 1, d);
+  expect_eq("suspend with a data-out waiting: program status", d.status, ST_OK);
+  for (int i = 0; i < NCW; i++) begin
+    cw = pg[i];
+    check_page("suspend with a data-out waiting", 0, row, i, cw);
+  end
+  wait_done(OPK_READ, tag, d);
+  expect_eq("suspend with a data-out waiting: read status", d.status, ST_OK);
+  bnf_fs_ref::prbs_mask(cfg_rand_seed, 20'h02200, 3'd0, CWB, ff);
+  foreach (ff[i]) ff[i] = 8'hFF ^ ff[i];
+  wait_cw(tag, 0, c);
+  check_slot("suspend with a data-out waiting: read", c.slot, ff);
+  bnf_fs_ref::prbs_mask(cfg_rand_seed, 20'h02200, 3'd1, CWB, ff);
+  foreach (ff[i]) ff[i] = 8'hFF ^ ff[i];
+  wait_cw(tag, 1, c);
+  check_slot("suspend with a data-out waiting: read", c.slot, ff);
+  nand_m.t_r = 200;
+  repeat (2) @(posedge clk);
+  expect_die_idle("suspend with a data-out waiting", 0);
+  tag += 4;
 
   // ------------------------------------------------------------ erase retried, suspend sent
   // The erase is stuck busy once: its suspend command goes out at the busy wait, the die
