@@ -55,8 +55,8 @@ module bnf_chseq #(
     output wire [                                  DIES_PER_CH-1:0] cs_ctx_busy,
     // a re-read or soft read of the die waits at the head of its scheduler queue
     input  wire [                                  DIES_PER_CH-1:0] sd_rr_wait,
-    // a read waits for the die at the head of one of its scheduler read queues: a suspend
-    // command for the die is sent only while it is set, and withdrawn otherwise
+    // a read waits for the die at the head of one of its scheduler read queues: a pending
+    // suspend finding it clear when it could be sent is withdrawn (if never sent before)
     input  wire [                                  DIES_PER_CH-1:0] sd_rd_wait,
     // die state to the register file
     output wire [                               16*DIES_PER_CH-1:0] cs_die_state,

@@ -67,7 +67,7 @@ module bnf_chseq_ctx #(
     // a re-read or soft read of this die waits at the head of its queue in the scheduler
     input  wire                           rr_wait,
     // a read waits for this die at the head of one of its read queues in the scheduler
-    // (sd_rd_wait, registered): a suspend command is sent only while it is set
+    // (sd_rd_wait, registered): a pending suspend finding it clear is withdrawn
     input  wire                           rd_wait,
     output wire                           upd_ch_set,
     output wire [                   19:0] upd_ch_row,

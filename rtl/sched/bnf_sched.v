@@ -119,8 +119,8 @@ module bnf_sched #(
     // per die: a re-read or soft read of the die is queued (registered)
     output wire [                                  NUM_CH*DIES_PER_CH-1:0] sd_rr_wait,
     // per die: an eligible read that is not to leave without an operation heads one of the
-    // die's read queues (the candidate stage's register); the sequencer sends a suspend command
-    // only while it is set
+    // die's read queues (the candidate stage's register); a pending suspend of the die that
+    // finds it clear in the sequencer is withdrawn
     output wire [                                  NUM_CH*DIES_PER_CH-1:0] sd_rd_wait,
     // dones from the channel sequencers
     input  wire [                                              NUM_CH-1:0] cs_done_valid,
