@@ -797,3 +797,21 @@ read-offset set-features before a read, the multi-plane commands and the cache r
 this unit's smoke test and, issued by the die scheduler (page "Die scheduler", sections
 "Suspend and resume", "Multi-plane pairing", "Cache-read chaining"), in the top-level tests of
 the Test plan page (``suspend_*``, ``multiplane_*``, ``cache_read*``).
+
+The withdrawal of a suspend runs in the smoke test's suspend-withdrawal cases (the bench drives
+``sd_rd_wait`` per die, all ones in every other case): a program sent the suspend in its data-in
+with the flag cleared before the data-in ends (withdrawn, no command; a second suspend with the
+flag set holds it and the resume completes it; stuck busy, it still times out within its limit),
+the flag set throughout (the command after the confirm), a multi-plane program (suspend in plane
+one's data-in, flag cleared in plane two's), an erase sent the suspend in its command phase, an
+erase whose busy wait begins while another die's data-out is outstanding (the decision waits for
+that segment's SYNC), a program whose data-in ends as another die's data-out is requested (the
+suspend command never enters the micro-op stream while that transfer is in flight), an erase
+retried after a time-out with its suspend command sent (sent again, not withdrawn), and the die
+state and a later read after a withdrawal. Expected outcomes come from the bench's reference
+functions; ``bnf_chseq_ctx_chk`` and ``bnf_chseq_die_chk`` check that a withdrawn suspend sends
+no suspend segment, that its done is ``OPK_SUSPEND`` with ABORTED and ``susp_done = 0``, that the
+engine returns to its busy wait and the die's active bit flips back in that cycle, and that a
+suspend segment is requested only with the die's registered read-waiting bit set (or the command
+sent before) and no data segment outstanding. In the top level the withdrawal runs in
+``suspend_read_left`` (Test plan page).
