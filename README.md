@@ -138,7 +138,11 @@ issues").
   for the
   recovery controller, offline dies and die reset; program and erase suspend for reads (one
   suspend per operation, resume by read count, time or no read waiting, retry and soft re-reads
-  served while suspended, a suspend that crosses the operation's completion; after a suspended
+  served while suspended, a suspend that crosses the operation's completion; a suspend decided
+  while the operation is still in its data-in or first cycles is withdrawn by the sequencer,
+  with no command sent and the operation's one suspend kept for a later read, when no read waits
+  for the die by the time the command could go to the bus (an aborted read at a queue head is no
+  waiting read); after a suspended
   operation ends, the reads accepted up to then go before any program or erase, later ones
   do not hold the die's aged programs and erases back); multi-plane pairing over a
   four-entry window of each queue (one window walker per channel), with a bounded hold of a
@@ -542,13 +546,20 @@ see the known issues.
   that steps over a lost entry (CQ_TAIL lost count, ERR_STATUS completion-write error) first
   writes the current pass's phase into that entry's phase bit.
 - Die scheduler: an aged program or erase closes an open cache-read chain even when the chain's
-  next reads are older than it (throughput only, at short age limits); an aborted read still at its
-  queue head counts as a waiting read for a suspend (S1), so a program or erase can be suspended for
-  nothing and spend its one suspend (`sched_dep` seed 77 at enterprise-8ch, not registered, fails on
-  it). `sched_random` seed 113 at enterprise-8ch (not registered) fails in the ordering model, which
-  counts an aborted program still staging as a staging dependency entry; the RTL follows the page
-  there. Of seeds 1 to 128 of both tests at both configurations, run on the tree before the
-  reads-first bound, only these two failed.
+  next reads are older than it (throughput only, at short age limits). `sched_random` seed 113 at
+  enterprise-8ch (not registered) fails in the ordering model, which counts an aborted program
+  still staging as a staging dependency entry; the RTL follows the page there. Of seeds 1 to 128
+  of `sched_random` and `sched_dep` at both configurations, run on the tree before the reads-first
+  bound, only it and `sched_dep` seed 77 failed (77 passes since the suspend withdrawal and is now
+  in `make test-sched`); the 128 seeds were not run again.
+- Suspend withdrawal: a read that leaves in the last few cycles before the sequencer's check
+  (the read-waiting flag's lag: the scheduler's candidate stage and two registers), or after it,
+  still has the suspend sent and spends the operation's one suspend; after the check the command
+  can still wait behind the non-data segments already queued for the bus, whose longest waits are
+  another die's reset (`cfg_t_rst`) or suspend latency (`cfg_t_susp`). A suspend waits for a data
+  segment of another die granted in the cycle its engine enters the busy wait (the 600-cycle
+  bound's "no other transfer holds the channel"); every suspend decision takes one cycle more than
+  before the withdrawal (the hold on the data grants).
 - Tag reserves with XOR rebuild reads: a ring's reserve can be one tag short while a rebuild's
   first member read holds a tag, when the rebuild read was taken inside its ring's reserve with
   two or more of it unused, or when a reserve is raised while tags are held (Queue manager page,
