@@ -1325,6 +1325,39 @@ read channel in ``bnf_test_suspend_base``) and from the completion entry's write
        one end after it; the programmed pages read back correct. The reference model takes a
        TIMEOUT erase for one whose retries are exhausted and marks its die offline; the test
        clears that mark after the erase's prediction, as the page says the die stays online
+   * - ``suspend_read_left`` (67), parts 0, 1 and 2
+     - a suspend decided for a read that has left is withdrawn, and a later read still gets the
+       operation's one suspend in time (requirements, suspend and its target; page "Die
+       scheduler", S1, S2, S5, S10; page "Channel sequencer", "Suspend and resume"). Suspend
+       on, chaining off, host memory of one or two cycles' latency without backpressure, array
+       time 6,000 PHY cycles (12,000 at boot-2ch), pages of four codewords (two at boot-2ch),
+       one die (4; 3 at boot-2ch). The operation: a program (part 0); two programs of one page
+       on both planes, pairing on (part 1); an erase, with ``t_wb`` of its channel at 255 PHY
+       cycles (part 2). A host read A of another block of the die, fetched once the (first) 80h
+       is on the bus (parts 0 and 1) or after D0h (part 2) and aborted (ABORT) 20 core cycles
+       after its fetch; each part fails unless the abort was done before the 10h (parts 0 and
+       1) or before ``t_wb`` had run out (part 2), that is before the operation's busy wait.
+       Then a host read B of a third block 2,000 core cycles after the confirm (10h, D0h).
+       Checks: A completes ABORTED and never reaches the die; no suspend command (VENDOR_OPC)
+       on the die before B's fetch; the suspend command within 600 core cycles of the R beat
+       that completes B's descriptor, printed as ``MEASURE
+       suspend_read_left_<program|mp_program|erase>_core_cycles <n> target <= 600`` and failing
+       above it at both configurations; one suspend, one suspended state, one resume, B the one
+       read served while suspended, the operation's one end after the resume, the pair as one
+       multi-plane program; every status as the reference model predicts; DIE_SUSP of the die
+       one more held suspend and none more found finished (a withdrawn suspend is not counted,
+       page "Registers"); the programmed pages read back correct, the erased block's page gone.
+       Not built at the top level: an aborted read heading its queue while the operation is
+       already in its array time (S1, the head that is to leave without an operation). The
+       read would have to be aborted between its offer on ``qm_cmd_*`` and the insertion's
+       update stage (rule 8), but the queue manager finds a tag only once its tag-table write
+       is done and broadcasts three cycles after the request, and the scheduler takes the
+       command in the cycle it is offered. Measured with the ABORT write timed from the read's
+       submission (host memory latency one cycle): at enterprise-8ch the earliest abort that
+       found the read was broadcast 21 core cycles after the submission, while the read was
+       offered and accepted 18 cycles after it and its entry written 20 cycles after it, before
+       the mark; at boot-2ch 27, 24 and 26 cycles. An ABORT write one cycle earlier did not find
+       the read
 
 Scheduler unit testbench (``make test-sched_susp``, both configurations): the ordering model
 (``dv/model/bnf_sched_model.sv``) checks the suspend rules on top of the page's others: an
@@ -1383,6 +1416,17 @@ its pairing and chaining were turned off, run again by ``make test-top-suspend_r
    * - ``suspend_mix`` (``make test-top-suspend_mix-<cfg>``, not in that CI run)
      - passes (40 completions, 45 sectors and 19 pages checked; 807,202 core cycles)
      - passes (40 completions, 45 sectors and 19 pages checked; 1,477,494 core cycles)
+
+``suspend_read_left`` (``make test-top-suspend_read_left-p<k>-<cfg>``, seed 67, on the RTL of 22
+December 2026, before the withdrawn suspend of the Channel sequencer page and the read-waiting
+change of S1 are built): every part fails at both configurations, with ``MEASURE
+suspend_read_left_<case>_core_cycles none``. The suspend decided for read A goes to the bus once
+the operation's busy wait starts (0.1 to 0.2 us after the 10h of the program and of the
+multi-plane program, 1.3 us after the erase's D0h, after tWB), the operation is resumed about
+2.4 us later with no read served, and read B, fetched 2,000 core cycles after the confirm, gets
+no suspend: its array read follows the operation's end (about 14,000 core cycles after its
+fetch at enterprise-8ch, 29,000 at boot-2ch). The test has not been run on the RTL with the
+change.
 
 ``suspend_bound`` with the reads behind a program of their own block (the RTL of 20 December
 2026): at boot-2ch it passes, ``MEASURE suspend_bound_max_pe_per_read 1 target <= 1``, 32

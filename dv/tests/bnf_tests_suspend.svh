@@ -1,7 +1,8 @@
-// bnf_tests_suspend: the top-level tests of program and erase suspend and resume, and the bound
-// on a host read's fetch-to-bus time behind programs that wait for host data (which uses the
-// suspend tests' fetch monitor), one per file, and their selection by name (+TEST=); included
-// into bnf_tests_pkg after the directed tests.
+// bnf_tests_suspend: the top-level tests of program and erase suspend and resume (a suspend
+// withdrawn for a read that left included), and the bound on a host read's fetch-to-bus time
+// behind programs that wait for host data (which uses the suspend tests' fetch monitor), one per
+// file, and their selection by name (+TEST=); included into bnf_tests_pkg after the directed
+// tests.
 
 `include "bnf_test_suspend_base.sv"
 `include "bnf_test_suspend_latency.sv"
@@ -13,6 +14,7 @@
 `include "bnf_test_suspend_mix.sv"
 `include "bnf_test_mp_suspend.sv"
 `include "bnf_test_read_behind_staging.sv"
+`include "bnf_test_suspend_read_left.sv"
 
 // The suspend test named name, or null.
 function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env env);
@@ -51,6 +53,10 @@ function automatic bnf_test_base bnf_test_create_suspend(string name, bnf_env en
     end
     "read_behind_staging": begin
       bnf_test_read_behind_staging t = new(env);
+      return t;
+    end
+    "suspend_read_left": begin
+      bnf_test_suspend_read_left t = new(env);
       return t;
     end
     default: return null;

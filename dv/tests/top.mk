@@ -87,6 +87,10 @@ TOP_ARGS_progress_behind_reads := +WATCHDOG=800000
 # watchdog at the latest)
 TOP_LIST  += rdfirst_bound:66
 TOP_ARGS_rdfirst_bound := +WATCHDOG=1000000
+# a host read aborted before the operation's busy wait: the suspend decided for it is withdrawn,
+# and a later read gets the operation's one suspend in time; a program (part 0), a multi-plane
+# program (part 1), an erase (part 2)
+TOP_LIST  += suspend_read_left:67
 # mp_read_giveback runs at boot-2ch only: at enterprise-8ch the decoders fail die 0's codewords
 # while its page is still on the bus, so its re-read is queued before the die is free and goes
 # before the pair, which then finds the slots the re-reads free (the case is not built)
@@ -103,6 +107,7 @@ TOP_PARTS_age_bg_read        := 0 1
 TOP_PARTS_pair_sequential    := 0 1
 TOP_PARTS_suspend_same_block := 0 1
 TOP_PARTS_rdfirst_bound      := 0 1
+TOP_PARTS_suspend_read_left  := 0 1 2
 top_name  = $(word 1,$(subst :, ,$(1)))
 top_seed  = $(word 2,$(subst :, ,$(1)))
 # The configurations of one TOP_LIST entry: TOP_CFGS_<test> where a test's case exists only in
