@@ -1444,8 +1444,11 @@ the operation's busy wait starts (0.1 to 0.2 us after the 10h of the program and
 multi-plane program, 1.3 us after the erase's D0h, after tWB), the operation is resumed about
 2.4 us later with no read served, and read B, fetched 2,000 core cycles after the confirm, gets
 no suspend: its array read follows the operation's end (about 14,000 core cycles after its
-fetch at enterprise-8ch, 29,000 at boot-2ch). The test has not been run on the RTL with the
-change.
+fetch at enterprise-8ch, 29,000 at boot-2ch). With the change (this tree; ``make
+test-top-suspend_read_left-<cfg>``) every part passes at both configurations: read A's suspend is
+withdrawn, no suspend command goes to the bus before B's fetch, and B's suspend comes 37 core
+cycles after its fetch for the program and the multi-plane program and 38 for the erase at
+enterprise-8ch, 39 for each at boot-2ch (target at most 600).
 
 ``suspend_bound`` with the reads behind a program of their own block (the RTL of 20 December
 2026): at boot-2ch it passes, ``MEASURE suspend_bound_max_pe_per_read 1 target <= 1``, 32

@@ -142,7 +142,8 @@ issues").
   while the operation is still in its data-in or first cycles is withdrawn by the sequencer,
   with no command sent and the operation's one suspend kept for a later read, when no read waits
   for the die by the time the command could go to the bus (an aborted read at a queue head is no
-  waiting read); after a suspended
+  waiting read; `suspend_read_left`, `sched_susp_left`, the channel sequencer's smoke test);
+  after a suspended
   operation ends, the reads accepted up to then go before any program or erase, later ones
   do not hold the die's aged programs and erases back); multi-plane pairing over a
   four-entry window of each queue (one window walker per channel), with a bounded hold of a
@@ -268,7 +269,7 @@ except where a row says otherwise. Targets are the requirements' (enterprise-8ch
 |---|---|---|---|
 | clean 4 KiB read on an idle die: last PHY data beat to completion written | at most 1,000 core cycles | 356 core cycles (351 before the outer BCH result stage, which adds two register cycles to every decoder result) | `make test-top-read_latency-enterprise` |
 | 4 KiB random reads, queue depth 64, 32 dies, tR 5,000 PHY cycles, sparse errors: PHY data cycles busy (data cycles of the eight channels over their PHY cycles, window from completion 128 to the last submission, 1,048 reads inside it) | at least 90% | 84.6% (lowest channel 78.9%, information): missed | `make test-top-read_throughput-enterprise` |
-| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch (from the R beat that completes the read's descriptor to the suspend opcode on the PHY bus) | within 600 core cycles | 36 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
+| read to a programming or erasing die: suspend opcode on the bus after the descriptor's fetch (from the R beat that completes the read's descriptor to the suspend opcode on the PHY bus) | within 600 core cycles | 38 core cycles (program), 37 (erase) | `make test-top-suspend_latency-enterprise` |
 | no read waits behind more than one program or erase (counted from the read's tag allocation; a read waiting in its ring for a tag is not yet the scheduler's) | at most one | at most one (`MEASURE suspend_bound_max_pe_per_read 1`) | `make test-top-suspend_bound-enterprise` |
 | sequential multi-plane programs, full pages of eight codewords per plane, program time 50,000 PHY cycles: PHY data cycles busy (data cycles of all channels over their PHY cycles, steady-state window) | at least 90% | 93.4% (93.4% on the lowest channel), every program paired | `make test-top-program_throughput-enterprise` |
 | sequential multi-plane programs with every program a member of a cross-die XOR stripe: drop of PHY data-busy against the same run without stripes | at most one point | 0.0 points (93.4% with and without stripes, lowest channel 93.3%) | `make test-top-xor_prog_throughput-enterprise` |
