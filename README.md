@@ -381,22 +381,19 @@ cycles from a job to its result. Read-level tracking units (`make test-rlt`, uni
 ones count 4 cycles after a codeword's last word, valley 5 cycles after its sweep, table
 response the cycle after its read.
 
-Last full run of the CI command (`.ci/run` on a fresh clone of this tree before its last test
-change, empty HOME, `CI=true`, a PATH whose `python3` is the system Python, so the run put NumPy and
-galois into a virtual environment of its own; `taskset -c 0-6`, seven job slots on the eight-core
-machine, beside a synthesis run and other test runs): lint (39 checks), elab and formal (18 proofs)
-passed; 403 tests passed, 1 known failure (`read_throughput` at 84.6%) and 1 failed: `abort` part 0
-at boot-2ch, whose host read of the background read's page was taken in first (the rings are
-arbitrated, and a block's order is the order in which it takes commands in), so the aborted
-background read waited for that read's issue. The test now submits the host read once the background
-read has been taken in; part 0 passes with it at both configurations (`make test-top-abort-p0-boot`,
-`make test-top-abort-p0-enterprise`, one by one after the run; part 1, which passed in the run, does
-not take that step). The test runs added up to about 17,400 s (enterprise-8ch 12,600 s, boot-2ch
-4,600 s); the longest were `progress_same_die` (917 s) and `progress_lane` (912 s) at
-enterprise-8ch, `xor_prog_throughput` (699 s), `read_throughput` (556 s) and `program_throughput`
-(460 s); the run took 49 minutes of wall time. On two cores (`taskset -c 0,1 bash .ci/run`) the CI
-command has not been run: from those test seconds it would take over two hours, against a target of
-60 minutes (Test plan page, "Simulation cost").
+Last full run of the CI command (`.ci/run` on a fresh clone of this tree before its last
+documents, empty HOME, `CI=true`, a PATH whose `python3` is the system Python, so the run put NumPy
+and galois into a virtual environment of its own; `taskset -c 0-6`, seven job slots on the
+eight-core machine, beside a synthesis run): lint (39 checks), elab and formal (17 proofs) passed;
+416 tests passed, 0 failed, 1 known failure (`read_throughput` at 84.6%). The test runs added up to
+about 30,500 s (enterprise-8ch 22,400 s, boot-2ch 7,900 s); the longest were `progress_same_die`
+(1,603 s) and `progress_lane` (1,574 s) at enterprise-8ch, `xor_prog_throughput` (1,318 s),
+`read_throughput` (1,006 s) and `program_throughput` (876 s), each about 1.7 times its time in the
+run before (17,400 s in all; both runs beside a synthesis run), with the same tests and seeds;
+the tests added since (`suspend_read_left`, `sched_susp_left`, `sched_dep` seed 77) and the
+sequencer smoke test's withdrawal cases account for about 500 s of it. The run took 91 minutes of wall time. On
+two cores (`taskset -c 0,1 bash .ci/run`) the CI command has not been run: from those test seconds
+it would take over four hours, against a target of 60 minutes (Test plan page, "Simulation cost").
 
 Layout (`make pnr`, boot-2ch, ASAP7, stock OpenROAD flow through detailed routing, unit by unit,
 a repeated unit once: boot-2ch synthesizes whole to 446,405 cells, past one layout run on this
@@ -456,10 +453,11 @@ see the known issues.
   this release's flow time (after a crash at the default 8 MB stack limit, the rerun spent over
   an hour in technology mapping); its last enterprise-8ch timing is of an earlier tree and the
   earlier budgets (setup met by 11.8 ps). At boot-2ch it meets setup (97.3 ps) and hold.
-- CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: about
-  49 minutes on seven job slots at the last run (about 17,400 s of test runs, so over two hours
-  estimated on two cores, not run), after 64 minutes (23,100 s), 82 minutes (24,100 s) and 86
-  minutes on six slots (19,600 s) at the landings before. Attempts: one make with every build and
+- CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: 91
+  minutes on seven job slots at the last run (about 30,500 s of test runs, each test about 1.7
+  times its time at the landing before, so over four hours estimated on two cores, not run),
+  after 49 minutes (17,400 s), 64 minutes (23,100 s), 82 minutes (24,100 s) and 86 minutes on six
+  slots (19,600 s) at the landings before. Attempts: one make with every build and
   test run longest first; the rotators' next-state logic under their enable and a quieter PHY
   model drive; long tests split into parts; the multi-plane tests' dies given their commands
   channel first; the sequencer-engine, FIFO and round-robin checkers sampled through one vector
