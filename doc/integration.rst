@@ -416,7 +416,7 @@ manager's pieces).
      - ``cs_sw_start`` (1500)
      - ``cfg_to_erase``, ``cfg_to_other``, ``ph_st_valid`` (500); ``cfg_to_prog``, ``cfg_to_read`` (750); ``cfg_poll_mode``, ``cfg_retry_max``, ``ph_rb_n``, ``ph_st_data`` (1000)
      - 720
-     - 14
+     - 7
    * - ``bnf_dma``
      - ``da_data`` (1250)
      - ``ds_rdat_data``, ``xo_rdat_data`` (1000)
@@ -708,6 +708,10 @@ manager's pieces).
      - 516
      - 234
 
+``bnf_chseq``'s row: "left" is of the enterprise-8ch synthesis with the suspend withdrawal (7.3
+ps, from ``cfg_poll_mode``; 14 ps when the arrivals were chosen), "logic" of the synthesis when
+they were chosen (that run's per-input paths were not measured again).
+
 None of these paths has to be registered to fit one period before placement. The deepest, where
 layout could first use up the budget, are, at enterprise-8ch (boot-2ch in brackets),
 ``bnf_buf``'s slot grants (``*_alloc_ready``, about 850 ps (700 ps) through the pool's read
@@ -716,18 +720,20 @@ time-out settings), ``bnf_dma``'s ``dh_xe_clear`` (about 650 ps (630 ps) from th
 slot), ``bnf_rcv``'s ``ph_cw_ready`` (about 640 ps (390 ps) from the codeword's slot and read
 context) and ``bnf_xor_rb``'s ``xa_tag`` (about 630 ps (270 ps) from the aborted and open tag
 vectors). The least left, at enterprise-8ch, are those of ``dh_xe_staged`` (13.5 ps),
-``cs_sw_start`` (14.2 ps) and ``cs_alloc_ready`` / ``cs_rc_alloc_ready`` (17.9 ps when the
-arrivals were chosen, 7.9 ps with the slot pool's present write-pool rule).
+``cs_sw_start`` (14.2 ps when the arrivals were chosen, 7.3 ps with the suspend withdrawal) and
+``cs_alloc_ready`` / ``cs_rc_alloc_ready`` (17.9 ps when the arrivals were chosen, 7.9 ps with the
+slot pool's present write-pool rule).
 
 With these budgets no unit synthesized has a failing setup endpoint at WC or BC in either
-configuration. ``make synth SYNTH_CFG=boot`` (555,567 cells, each unit times its instances): least
-slack at WC 84.7 ps (``bnf_qm``), then 97.3 ps (``bnf_sched``, ``cfg_age_limit`` into the aged
-flags) and 101.0 ps (``bnf_dma``, ``dh_alloc_ready`` to ``dh_xe_clear``), at BC 136.8 ps
-(``bnf_bch_rd``, ``bc_res_ready`` to ``ev_corr``). ``make synth`` (1,765,321 cells for the 17 units
-other than ``bnf_sched``, whose enterprise-8ch run did not finish in this release's flow time):
-least slack at WC 7.9 ps (``bnf_buf``, ``cs_rc_alloc_valid`` to ``cs_alloc_ready``), 13.5 ps
-(``bnf_dma``, ``enc_done_slot`` to ``dh_xe_staged``) and 14.2 ps (``bnf_chseq``, ``cfg_retry_max``
-to ``cs_sw_start``), all port paths; at BC 136.8 ps, the same path as at boot-2ch. Hold fails at
+configuration. ``make synth SYNTH_CFG=boot`` (555,611 cells, each unit times its instances): least
+slack at WC 84.7 ps (``bnf_qm``), then 101.0 ps (``bnf_dma``, ``dh_alloc_ready`` to
+``dh_xe_clear``), at BC 136.8 ps (``bnf_bch_rd``, ``bc_res_ready`` to ``ev_corr``); ``bnf_sched``
+128.5 ps at WC. ``make synth`` (1,767,473 cells for the 17 units other than ``bnf_sched``, whose
+enterprise-8ch run has not finished): least slack at WC 7.3 ps (``bnf_chseq``, ``cfg_poll_mode``
+to ``cs_sw_start``, with the suspend withdrawal's terms in the busy wait's next-state logic;
+14.2 ps from ``cfg_retry_max`` before), 7.9 ps (``bnf_buf``, ``cs_rc_alloc_valid`` to
+``cs_alloc_ready``) and 13.5 ps (``bnf_dma``, ``enc_done_slot`` to ``dh_xe_staged``), all port
+paths; at BC 136.8 ps, the same path as at boot-2ch. Hold fails at
 macro input pins, by 30.0 ps, in two units: ``bnf_ldpc_ms``, whose ``ctab_wr_data`` port drives the
 code-table macros' data pins directly (their 50 ps hold time is above the 20 ps minimum input delay;
 323 endpoints at WC and 803 at BC at boot-2ch, 646 and 3,634 at enterprise-8ch, the BC ones

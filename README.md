@@ -337,20 +337,21 @@ Integration page, "Port budgets of the units"), every unit synthesized with the 
 
 | figure | measured | make target |
 |---|---|---|
-| setup, slow corner (WC), core clock | no failing endpoint in any unit of either configuration; least slack at enterprise-8ch 7.9 ps (`bnf_buf`, its `cs_rc_alloc_valid` input to its `cs_alloc_ready` output, inside the ports' budgets), 13.5 ps (`bnf_dma`), 14.2 ps (`bnf_chseq`), in the 17 units other than `bnf_sched`, whose enterprise-8ch synthesis did not finish in this release's flow time (see the known issues); at boot-2ch 84.7 ps (`bnf_qm`), every unit | `make synth`, `make synth SYNTH_CFG=boot` |
+| setup, slow corner (WC), core clock | no failing endpoint in any unit of either configuration; least slack at enterprise-8ch 7.3 ps (`bnf_chseq`, its `cfg_poll_mode` input to its `cs_sw_start` output, inside the ports' budgets), 7.9 ps (`bnf_buf`), 13.5 ps (`bnf_dma`), in the 17 units other than `bnf_sched`, whose enterprise-8ch synthesis did not finish in this release's flow time (see the known issues); at boot-2ch 84.7 ps (`bnf_qm`), every unit | `make synth`, `make synth SYNTH_CFG=boot` |
 | setup, slow corner, PHY clock | no failing endpoint; least slack 1,291.2 ps (`bnf_phy_adapter`, enterprise-8ch) | `make synth` |
 | setup, fast corner (BC) | no failing endpoint; least slack 136.8 ps (`bnf_bch_rd`, both configurations) | `make synth` |
 | hold, both corners | fails in two units only, each by 30.0 ps at macro input pins: `bnf_ldpc_ms` (its `ctab_wr_data` port straight into the code-table macros' data pins, hold time 50 ps against the 20 ps minimum input delay, and flops wired straight into macro data pins; 646 endpoints at WC and 3,634 at BC at enterprise-8ch, 323 and 803 at boot-2ch) and, at enterprise-8ch, `bnf_qm` (its `ds_tt_tag` port and flops into the tag table's and prefetch RAM's macro pins; 12 at WC, 227 at BC); every other unit passes (least 1.1 ps at WC, 10.0 ps at BC, a flop sampling an input port) | `make synth` |
-| cells, area, macros (each unit times its instances) | enterprise-8ch 1,765,321 cells, 412,174 um^2 for the 17 units other than `bnf_sched` (376 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 8 fakeregfile_64x64); boot-2ch 555,567 cells, 146,427 um^2 (88 fakeram7_128x64, 19 fakeram7_256x32, 129 fakeregfile_128x64) | `make synth` |
+| cells, area, macros (each unit times its instances) | enterprise-8ch 1,767,473 cells, 412,685 um^2 for the 17 units other than `bnf_sched` (376 fakeram7_128x64, 38 fakeram7_64x21, 162 fakeregfile_128x64, 48 fakeregfile_32x46, 8 fakeregfile_64x64); boot-2ch 555,611 cells, 146,455 um^2 (88 fakeram7_128x64, 19 fakeram7_256x32, 129 fakeregfile_128x64) | `make synth` |
 
 `make synth` fails on these hold figures (its check counts every failing endpoint): hold repair
 at macro pins is the layout flow's, after clock-tree synthesis, and neither unit has been laid
-out (see the known issues). Flow time: the 16 units other than `bnf_qm` and `bnf_sched` took 35
-minutes at enterprise-8ch and about 20 at boot-2ch (two units at a time); with the default stack
-limit of 8 MB, Yosys crashed in a clean-up pass on `bnf_sched` at enterprise-8ch, so
-`syn/synth.mk` now raises the limit for each unit's flow (the rerun of `bnf_sched`, with the
-limit raised by hand to the same setting, passed that point and did not finish within this
-release's flow time).
+out (see the known issues). Flow time of the runs of this tree (three units at a time, beside the
+CI run or another synthesis): 30 minutes for the 17 units at enterprise-8ch other than `bnf_sched`
+(`bnf_chseq` taken from its own run of 3 minutes), 13 minutes for boot-2ch (`bnf_chseq` and
+`bnf_sched` taken from their own runs of 2 and 4 minutes). `bnf_sched` at enterprise-8ch: with the
+default stack limit of 8 MB Yosys crashed in a clean-up pass, so `syn/synth.mk` raises the limit
+for each unit's flow; with it, the run passes that point and spends hours in technology mapping
+(see the known issues).
 
 Synthesis of the whole boot-2ch top as one run (`make synth SYNTH_CFG=boot SYNTH_MODE=top`,
 same flow and corners, timed before placement, on the tree of this release's start, 26 minutes
