@@ -112,7 +112,8 @@ boot-2ch and in every unit but `bnf_sched` at enterprise-8ch, whose run did not 
 before clock-tree synthesis by 30 ps at macro pins of `bnf_ldpc_ms` and, at enterprise-8ch,
 `bnf_qm`); `make pnr` of 4 of the 18 boot-2ch units (each routed clean, no negative slack); `make
 gls` on a boot-2ch netlist of an earlier tree; `make mutants` on an earlier tree (29 killed, one
-waived; the rows whose lines moved since are re-pointed, and only M22 and M23 run again: killed);
+waived; the rows whose lines moved since are re-pointed, and only those of the last changes run
+again: M22 and M23, then M11, M13, M15, M22 and M29 after the suspend withdrawal: killed);
 `make coverage` complete at boot-2ch on an earlier tree and not run at enterprise-8ch (see "Known
 issues").
 
@@ -281,7 +282,7 @@ except where a row says otherwise. Targets are the requirements' (enterprise-8ch
 | encoder cycles per codeword, back to back | at most 330 | 285 | `make test-enc-enterprise-enc_cycles-1` |
 | RTL lines and branches covered by the suite, boot-2ch (10 exclusions, 218 lines of constant functions), per unit and in total | at least 90% each | 99.2% of lines, 98.4% of branches in total, every unit at least 92.2% (the lowest: `rtl/xor` branches); 246 of 282 covergroup bins, 17 ignored: one complete run of all 161 boot-2ch tests on the tree of this release's start (before the rebuild engine, BCH read path, sweep and the two stimulus tests `ring_matrix` and `tier_code`, which hit 23 of the 36 bins left and were run with coverage on their own); enterprise-8ch not run | `make coverage COV_CFGS=boot` |
 | SymbiYosys proofs (FIFOs, arbiter, credit counter, slot credits, tag free list) | every task a full proof | 17 of 17 tasks proved (abc pdr or k-induction), 423 s for `make -j2 formal` on the shared machine, longest task 241 s | `make formal` |
-| one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived, on an earlier tree (21 minutes with three rows at a time); the rows' lines re-pointed to their statements after the later changes, and M22 and M23, whose scheduler files changed last, run again on this tree: both killed | `make mutants`, `make mutants MUTANTS=M22,M23` |
+| one-line RTL faults (mutants) caught by their tests | 30, at most two waived | 29 killed, 1 waived as equivalent by argument (M18), 0 survived, on an earlier tree (21 minutes with three rows at a time); the rows' lines re-pointed to their statements after the later changes, and the rows in the files changed last run again on this tree (M11, M13, M15, M22, M29, after M22 and M23 on the tree before): all killed | `make mutants`, `make mutants MUTANTS=M11,M13,M15,M22,M29` |
 | 2,000 fixed-seed codewords per resident code at the specification's error counts, corrected | at least 99% per code | bit-flip 99.25% to 99.85%, hard min-sum 99.70% to 100%, soft min-sum 100% | `make test-codec_stats` |
 
 Sequential multi-plane programs, breakdown (`make test-top-program_throughput-enterprise`, its
@@ -448,12 +449,16 @@ see the known issues.
   flow's, and neither unit has been laid out. Setup meets every unit-port budget of
   `syn/bnf_top.sdc` in both configurations (the budgets were moved once, from both
   configurations' synthesis, after the first enterprise-8ch run missed by up to 138.9 ps at
-  four units' port paths), but at enterprise-8ch by little: 7.9 ps (`bnf_buf`), 13.5 ps
-  (`bnf_dma`), 14.2 ps (`bnf_chseq`) before placement, which layout may use up.
-- `bnf_sched` at enterprise-8ch has no synthesis of this tree: its run did not finish within
-  this release's flow time (after a crash at the default 8 MB stack limit, the rerun spent over
-  an hour in technology mapping); its last enterprise-8ch timing is of an earlier tree and the
-  earlier budgets (setup met by 11.8 ps). At boot-2ch it meets setup (97.3 ps) and hold.
+  four units' port paths), but at enterprise-8ch by little: 7.3 ps (`bnf_chseq`), 7.9 ps
+  (`bnf_buf`), 13.5 ps (`bnf_dma`) before placement, which layout may use up.
+- `bnf_sched` at enterprise-8ch has no synthesis of this tree: its run (`make
+  synth-unit-bnf_sched`, the scheduler's RTL of this tree) was still in technology mapping after
+  more than four hours, five hours into the flow, when this release landed: the flattened
+  scheduler reaches the mapping as about 1.16 million gates (the netlist the flow hands to ABC),
+  which the flow maps in one ABC process with its speed script. The run before it, on the
+  previous tree, was stopped in ABC after 80 minutes. Its last enterprise-8ch timing is of an
+  earlier tree and the earlier budgets (setup met by 11.8 ps). At boot-2ch it meets setup (128.5
+  ps) and hold. A hierarchical synthesis of the scheduler's modules was not tried.
 - CI is over its ten-minute aim and over the 60 minutes targeted on a two-core machine: 91
   minutes on seven job slots at the last run (about 30,500 s of test runs, each test about 1.7
   times its time at the landing before, so over four hours estimated on two cores, not run),
