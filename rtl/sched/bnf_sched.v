@@ -662,8 +662,8 @@ module bnf_sched #(
       .ex_pop     (ex_pop)
   );
 
-  // The read-waiting register goes to the sequencers as it is (S1): a suspend is sent only
-  // while it is set.
+  // The read-waiting register goes to the sequencers as it is (S1): a pending suspend that
+  // finds it clear when its command could be sent is withdrawn there.
   assign sd_rd_wait = rd_wait;
 
   // Intake order of each die's entries, for the oldest of the aged candidates (rule 5)
