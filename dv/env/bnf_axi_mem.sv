@@ -133,6 +133,18 @@ class bnf_axi_mem;
   // ------------------------------------------------------------------------------------------
   // Backdoor access (the host CPU's view of its memory)
   // ------------------------------------------------------------------------------------------
+  // Fixed timing for latency measurements: always ready, no R or B gap cycles, read and write
+  // latency from lat_min to lat_max cycles.
+  function void set_fixed_timing(int lat_min, int lat_max);
+    ready_pct  = 100;
+    r_gap_pct  = 0;
+    b_gap_pct  = 0;
+    rd_lat_min = lat_min;
+    rd_lat_max = lat_max;
+    wr_lat_min = lat_min;
+    wr_lat_max = lat_max;
+  endfunction
+
   function byte unsigned rd8(longint unsigned a);
     return mem.exists(a) ? mem[a] : 8'h00;
   endfunction

@@ -34,7 +34,6 @@ class bnf_test_mp_suspend extends bnf_test_suspend_base;
   // Round checks from t0: one multi-plane operation (n_mp before), one suspend held, one
   // resume, n_rd reads while suspended (reads0 before), one operation end after the resume.
   function void check_round(string what, int n_mp_now, int n_mp, realtime t0, int reads0);
-    realtime t_res;
     if (n_mp_now != n_mp + 1)
       fail($sformatf("%s: %0d multi-plane operations, expected 1", what, n_mp_now - n_mp));
     if (susp_cmds(k, t0, $realtime) != 1)
@@ -50,11 +49,7 @@ class bnf_test_mp_suspend extends bnf_test_suspend_base;
           ));
     if (pe_ends(k, t0, $realtime) != 1)
       fail($sformatf("%s: %0d operation ends, expected 1", what, pe_ends(k, t0, $realtime)));
-    t_res = 0;
-    foreach (env.dies[k].resume_t[i])
-    if (env.dies[k].resume_t[i] > t0) t_res = env.dies[k].resume_t[i];
-    foreach (env.dies[k].pe_end_t[i])
-    if (env.dies[k].pe_end_t[i] > t0 && env.dies[k].pe_end_t[i] < t_res)
+    if (pe_end_before_resume(k, t0))
       fail($sformatf("%s: the operation ended before its resume", what));
     if (failed())
       bnf_report::info(0, name, $sformatf("%s: die %0d:%s", what, k, die_story(k, t0, $realtime)));

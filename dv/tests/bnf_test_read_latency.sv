@@ -27,13 +27,7 @@ class bnf_test_read_latency extends bnf_test_base;
     // The target holds with the device-model tR of 5,000 PHY cycles (+T_R changes it).
     env.set_array_times(plusarg_int("T_R", 5000), 1500, 2500);
     env.err.mode = ERR_ZERO;
-    env.mem.ready_pct = 100;
-    env.mem.r_gap_pct = 0;
-    env.mem.b_gap_pct = 0;
-    env.mem.rd_lat_min = 8;
-    env.mem.rd_lat_max = 8;
-    env.mem.wr_lat_min = 8;
-    env.mem.wr_lat_max = 8;
+    env.mem.set_fixed_timing(8, 8);
     env.mem.record_writes = 1'b1;
     init_env();
     if (failed()) return;

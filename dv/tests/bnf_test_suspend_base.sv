@@ -160,6 +160,24 @@ virtual class bnf_test_suspend_base extends bnf_test_base;
     return n;
   endfunction
 
+  // The last resume to die after t0; 0 when none.
+  function realtime last_resume(int die, realtime t0);
+    realtime t;
+    t = 0;
+    foreach (env.dies[die].resume_t[i])
+    if (env.dies[die].resume_t[i] > t0) t = env.dies[die].resume_t[i];
+    return t;
+  endfunction
+
+  // A program or erase of die ended after t0 and before the last resume to die after t0.
+  function bit pe_end_before_resume(int die, realtime t0);
+    realtime t_res;
+    t_res = last_resume(die, t0);
+    foreach (env.dies[die].pe_end_t[i])
+    if (env.dies[die].pe_end_t[i] > t0 && env.dies[die].pe_end_t[i] < t_res) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // The retry ladder and the soft reads of one page read while a program or erase (op) of die
   // is suspended, from the die's records after t0: the first read, one re-read per retry step
   // and three soft reads; each retry step's and each soft read's offset among the reads served
@@ -171,7 +189,6 @@ virtual class bnf_test_suspend_base extends bnf_test_base;
     int n_row;
     int n_feat;
     int offs[int];
-    realtime t_res;
     n_row = 0;
     foreach (env.dies[die].read_cmd_t[i])
     if (env.dies[die].read_cmd_t[i] > t0 && env.dies[die].read_cmd_row[i] == row) n_row++;
@@ -201,12 +218,7 @@ virtual class bnf_test_suspend_base extends bnf_test_base;
            n_feat,
            env.fw.retry_steps
            ));
-    t_res = 0;
-    foreach (env.dies[die].resume_t[i])
-    if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
-    foreach (env.dies[die].pe_end_t[i])
-    if (env.dies[die].pe_end_t[i] > t0 && env.dies[die].pe_end_t[i] < t_res)
-      fail($sformatf("%sthe %s ended before its resume", pfx, op));
+    if (pe_end_before_resume(die, t0)) fail($sformatf("%sthe %s ended before its resume", pfx, op));
     return n_row;
   endfunction
 

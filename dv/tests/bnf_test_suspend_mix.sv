@@ -163,9 +163,7 @@ class bnf_test_suspend_mix extends bnf_test_suspend_base;
     // The limit counts from the suspend's issue, a few cycles before its command on the bus,
     // in whole ticks of 64 core cycles: one tick of slack.
     t_susp = first_susp(die, t0);
-    t_res  = 0;
-    foreach (env.dies[die].resume_t[i])
-      if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
+    t_res  = last_resume(die, t0);
     if (t_res - t_susp < (TimeUnits - 1) * 64 * CLK_PERIOD_NS)
       fail($sformatf(
            "%s: resume %0.0f ns after the suspend, before the time limit of %0.0f ns",

@@ -216,7 +216,6 @@ class bnf_test_suspend_read_left extends bnf_test_suspend_base;
     realtime t_conf;
     realtime tfb;
     realtime t_susp;
-    realtime t_res;
     logic [31:0] v;
     logic [31:0] v0;
     int reads0;
@@ -334,12 +333,8 @@ class bnf_test_suspend_read_left extends bnf_test_suspend_base;
       fail($sformatf("%s: the aborted read A reached the die", what));
     if (pe_ends(die, t0, $realtime) != 1)
       fail($sformatf("%s: the operation ended %0d times", what, pe_ends(die, t0, $realtime)));
-    t_res = 0;
-    foreach (env.dies[die].resume_t[i])
-      if (env.dies[die].resume_t[i] > t0) t_res = env.dies[die].resume_t[i];
-    foreach (env.dies[die].pe_end_t[i])
-      if (env.dies[die].pe_end_t[i] > t0 && env.dies[die].pe_end_t[i] < t_res)
-        fail($sformatf("%s: the operation ended before its resume", what));
+    if (pe_end_before_resume(die, t0))
+      fail($sformatf("%s: the operation ended before its resume", what));
     if (op == OP_MP_PROG && int'(env.dies[die].n_mp_prog) != n_mp + 1)
       fail($sformatf(
            "%s: %0d multi-plane programs on the die, expected the pair as one",
@@ -397,13 +392,7 @@ class bnf_test_suspend_read_left extends bnf_test_suspend_base;
     env.fw.susp_en = 1'b1;
     // pairing only in part 1 (a lone program would wait for a plane partner)
     env.fw.mp_en = 1'b0;
-    env.mem.ready_pct = 100;
-    env.mem.r_gap_pct = 0;
-    env.mem.b_gap_pct = 0;
-    env.mem.rd_lat_min = 1;
-    env.mem.rd_lat_max = 2;
-    env.mem.wr_lat_min = 1;
-    env.mem.wr_lat_max = 2;
+    env.mem.set_fixed_timing(1, 2);
     init_env();
     if (failed()) return;
     start_mon();
